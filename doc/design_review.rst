@@ -1,0 +1,130 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had no part in it. They
+worked concrete cases through the plan and reported only faults they could show. A second
+review of the plan added the cases from R17 on. Each row gives the failing case, its severity,
+the fix now in the design (or the reason for none) and the test or run that covers it. A test
+named here runs in ``make test`` unless the row says otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - R1
+     - An FIR loop in mandatory mode has loads in slots 0 and 1 and a MAC in slot 4, so every
+       bundle splits. The next MAC reads ``acc0`` before the previous result reaches any
+       bypass and accumulates onto a stale value.
+     - high
+     - The accumulate operand is bypassed in EX2 from the CK and WB results over the value
+       read in RR, youngest older writer first.
+     - not yet covered
+   * - R2
+     - A slot-0 ``sw`` and a slot-1 device ``lw`` share a bundle. The load waits for the
+       store to drain, the store waits for its group to commit, and the core hangs.
+     - high
+     - The gate commits the slots before a device load, drains and acknowledges the store,
+       then issues the load. Stores are never forwarded to device loads.
+     - not yet covered (device loads are not built)
+   * - R3
+     - A correctable flip in a device load's base register gives both lanes the same wrong
+       address, the read goes out with its side effect, and the replay commits the held
+       response. An MPU fault in slot 0 with a device load in slot 1 pops a device FIFO twice.
+     - high
+     - A device load issues only when no operand of its group has an ECC flag and no older
+       slot raises an exception. The held response is tagged with PC, slot and address.
+     - not yet covered (device loads are not built)
+   * - R4
+     - A hardware loop of count 4 has a mispredicted branch in its body. The EX1 redirect
+       restores the count from the committed copy while the loop-end bundle is in flight,
+       and the body runs five times.
+     - high
+     - Each group carries its speculative loop state. EX1 redirects restore from the branch
+       group's copy and WB redirects from the committed copy.
+     - not yet covered (hardware loops are not built)
+   * - R5
+     - A slot-0 ``sb`` and a slot-1 ``lw`` of the same word stall forever, or a load waiting
+       on an older partial store starves that store's drain or returns the old byte.
+     - high
+     - The same bundle's store is merged byte by byte. The awaited drain takes the bank ahead
+       of loads, and the load reads again after it.
+     - not yet covered
+   * - R6
+     - A data bit flips in the producer's CK-to-WB result register. Both consumer lanes take
+       the flipped value through the WB bypass and agree.
+     - high
+     - Main and shadow copies travel to WB, and shadow lanes bypass from shadow copies.
+     - not yet covered
+   * - R7
+     - A flip in shared group-end state makes the gate commit half a split bundle and skip
+       slots, or end a group early and run slots twice.
+     - high
+     - Steering runs in two copies. Each lane record carries first slot, last slot and next
+       resume PC, compared in CK and required equal in WB.
+     - not yet covered
+   * - R8
+     - A core reset alone during a DMA burst leaves W beats that are taken as data of the
+       next burst. A refill in flight at reset fills the I-cache with stale data.
+     - high
+     - A separate bus reset holds the AXI and APB boundary logic. After a core reset the
+       slave absorbs leftover W beats with SLVERR and the master discards old responses.
+     - not yet covered (bus interfaces are not built)
+   * - R9
+     - The replay budget is used to the last cycle. An ITCM correction write, a backlog of
+       sub-word read-modify-writes or a DMA burst pushes the commit past 10 cycles.
+     - high
+     - Fetch is redirected from the registered CK verdict. No DMA, read-modify-write or
+       scrub starts in the replay window.
+     - not yet covered
+   * - R10
+     - A greedy re-pairing scan over 8 slots takes about 5 ns, and the EX2 load path with
+       SECDED correction in series about 2.5 ns.
+     - high
+     - Static substitute maps and a precomputed collision matrix. NOP and class predecoded
+       in F2. DTCM ECC checked beside the load path and replayed on error.
+     - not yet covered (synthesis at the slow corner not yet run)
+   * - R11
+     - A flip in lane 0's base operand of a TCM load reads a valid word from the wrong row
+       for both lanes. The load address is not compared.
+     - high
+     - The load address and size are compared in CK, and DTCM check bits cover the word
+       address.
+     - not yet covered
+   * - R12
+     - An ITCM flip turns ``addi x1, x0, 0`` in a shadow slot into the NOP word, so it is
+       neither issued nor checked.
+     - high
+     - A slot is a NOP only when its whole codeword equals the NOP codeword, and every word
+       of a bundle is checked.
+     - not yet covered
+   * - R13
+     - In off mode a store's read-modify-write collides with a later load. A split between
+       them shifts the load against the drain, and the split costs no cycle.
+     - medium
+     - The memory back end advances in steps that skip a second group's first EX1 cycle.
+       Drain eligibility is counted in steps, and the front end is frozen during the split.
+     - not yet covered
+   * - R14
+     - In the paired 2-slot build slot 1 sits on the shadow lane, which has no DTCM port.
+     - medium
+     - The memory slots are the main slots among 0 and 1, only slot 0 in that build.
+     - not yet covered
+   * - R15
+     - A bundle with a divide replays through the divider again and takes far more than 10
+       cycles.
+     - medium
+     - The divider keeps its last operands and result, and a replay reuses them unless the
+       divide's own result mismatched. That case is a known limit of the replay target.
+     - not yet covered
+   * - R16
+     - Self-test groups carry no operations, so the gate's ECC, resume-PC and slot inputs are
+       never driven and its write enables never observed.
+     - medium
+     - The self-test drives every checker and gate input and reads the gate's enables back
+       through a capture register.
+     - not yet covered (the self-test is not built)
