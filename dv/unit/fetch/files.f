@@ -1,0 +1,13 @@
+// The testbench forces copies of the triplicated fetch state to model upsets.
+-Wno-MULTIDRIVEN
++define+COR_RAM_HOOKS
+rtl/pkg/cor_pkg.sv
+rtl/common/cor_secded_pkg.sv
+rtl/fe/cor_fe_pkg.sv
+rtl/common/sim/fakeram7_2048x39.sv
+rtl/common/cor_ram_sp.sv
+rtl/fe/cor_btb.sv
+rtl/fe/cor_itcm.sv
+rtl/fe/cor_fetch.sv
+dv/unit/fetch/tb_fetch.sv
+dv/unit/fetch/tb_fetch_dpi.cpp

@@ -1,0 +1,280 @@
+// Fetch unit
+
+module cor_fetch
+  import cor_pkg::*;
+  import cor_fe_pkg::*;
+#(
+    parameter int unsigned NUM_SLOTS  = 8,
+    parameter int unsigned ITCM_BYTES = 128 * 1024
+) (
+    input logic clk_i,
+    // The assertions' disable iff reads the asynchronous reset as a plain signal.
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // Start
+    input word_t boot_addr_i,
+    input logic  fetch_enable_i,
+
+    // Redirect from the core
+    input logic  redirect_valid_i,
+    input word_t redirect_pc_i,
+
+    // Bundle to decode
+    output logic       fe_valid_o,
+    output fe_bundle_t fe_bundle_o,
+    input  logic       de_ready_i,
+
+    // BTB update at commit
+    input logic  btb_upd_valid_i,
+    input word_t btb_upd_pc_i,
+    input logic  btb_upd_taken_i,
+    input word_t btb_upd_target_i,
+
+    // ITCM correction from decode
+    input logic  itcm_fix_valid_i,
+    input word_t itcm_fix_addr_i,
+
+    // ITCM zeroing
+    input  logic tcm_init_i,
+    output logic itcm_init_busy_o,
+
+    // Hardware loops
+    input  logic  [1:0] loop_valid_i,
+    input  word_t [1:0] loop_start_i,
+    input  word_t [1:0] loop_end_i,
+    input  word_t [1:0] loop_count_i,
+    output logic        loop_taken_o,
+
+    // DMA into the ITCM
+    input  logic  dma_req_i,
+    input  logic  dma_we_i,
+    input  word_t dma_addr_i,
+    input  word_t dma_wdata_i,
+    output logic  dma_gnt_o,
+    output cw32_t dma_rdata_o
+);
+
+  `include "cor_assert.svh"
+
+  localparam int unsigned BUNDLE_SHIFT = $clog2(4 * NUM_SLOTS);
+  localparam int unsigned ITCM_ADDR_W = $clog2(ITCM_BYTES);
+  localparam int unsigned COPIES = 3;
+  localparam int unsigned SKID_DEPTH = 2;
+
+  `COR_STATIC_ASSERT(gen_slots_check, NUM_SLOTS == 2 || NUM_SLOTS == 4 || NUM_SLOTS == 8,
+                     "NUM_SLOTS must be 2, 4 or 8")
+
+  typedef logic [1:0] count_t;
+
+  // Hardware loops and DMA are not built yet, so their inputs are ignored.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_ports;
+  assign unused_ports = ^{loop_valid_i, loop_start_i, loop_end_i, loop_count_i, dma_req_i,
+                          dma_we_i, dma_addr_i, dma_wdata_i};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign loop_taken_o = 1'b0;
+  assign dma_gnt_o = 1'b0;
+  assign dma_rdata_o = '0;
+
+  // Fetch state, three copies each
+  word_t      [   COPIES-1:0] pc_q;
+  logic       [   COPIES-1:0] started_q;
+  logic       [   COPIES-1:0] stopped_q;
+  logic       [   COPIES-1:0] f2_valid_q;
+  count_t     [   COPIES-1:0] skid_count_q;
+  word_t                      pc_vote;
+  logic                       started_vote;
+  logic                       stopped_vote;
+  logic                       f2_valid;
+  count_t                     skid_count;
+  count_t                     skid_count_d;
+  word_t                      pc_d;
+  logic                       started_d;
+  logic                       stopped_d;
+
+  logic                       itcm_ready;
+  cw32_t      [NUM_SLOTS-1:0] itcm_rdata;
+  logic                       btb_hit;
+  word_t                      btb_target;
+
+  word_t                      f1_pc;
+  logic                       f1_stopped;
+  logic                       f1_space;
+  logic                       f1_fire;
+  logic                       f1_fault;
+  word_t                      f1_next_pc;
+
+  word_t                      f2_pc_q;
+  pred_t                      f2_pred_q;
+  logic                       f2_fault_q;
+  logic                       f2_fault_copy_q;
+  fe_bundle_t                 f2_bundle;
+
+  fe_bundle_t                 skid_q          [SKID_DEPTH];
+  logic                       transfer;
+  logic                       skid_pop;
+  logic                       skid_push;
+
+  // Vote the fetch state
+  // The valid and count copies keep one flip from losing a fault bundle, which would hang fetch.
+  assign pc_vote = (pc_q[0] & pc_q[1]) | (pc_q[0] & pc_q[2]) | (pc_q[1] & pc_q[2]);
+  assign started_vote = (started_q[0] & started_q[1]) | (started_q[0] & started_q[2])
+                        | (started_q[1] & started_q[2]);
+  assign stopped_vote = (stopped_q[0] & stopped_q[1]) | (stopped_q[0] & stopped_q[2])
+                        | (stopped_q[1] & stopped_q[2]);
+  assign f2_valid = (f2_valid_q[0] & f2_valid_q[1]) | (f2_valid_q[0] & f2_valid_q[2])
+                    | (f2_valid_q[1] & f2_valid_q[2]);
+  assign skid_count = (skid_count_q[0] & skid_count_q[1]) | (skid_count_q[0] & skid_count_q[2])
+                      | (skid_count_q[1] & skid_count_q[2]);
+
+  // Pick the F1 PC, a redirect first
+  assign f1_pc = redirect_valid_i ? redirect_pc_i : pc_vote;
+  assign f1_stopped = stopped_vote && !redirect_valid_i;
+  assign f1_fault = f1_pc[XLEN-1:ITCM_ADDR_W] != ITCM_BASE[XLEN-1:ITCM_ADDR_W];
+
+  // Issue only when the skid buffer can take the bundle whatever decode does next cycle.
+  // This keeps de_ready_i out of the ITCM address path.
+  assign f1_space = redirect_valid_i || skid_count == count_t'(0)
+                    || (skid_count == count_t'(1) && !f2_valid);
+  assign f1_fire = started_vote && !f1_stopped && f1_space && itcm_ready;
+
+  // Go to the predicted target or the next bundle
+  assign f1_next_pc = btb_hit ? btb_target
+                              : {f1_pc[XLEN-1:BUNDLE_SHIFT] + 1'b1, {BUNDLE_SHIFT{1'b0}}};
+
+  always_comb begin
+    pc_d      = f1_pc;
+    started_d = started_vote;
+    stopped_d = f1_stopped;
+    if (!started_vote) begin
+      pc_d      = boot_addr_i;
+      started_d = fetch_enable_i;
+      stopped_d = 1'b0;
+    end else if (f1_fire) begin
+      pc_d      = f1_next_pc;
+      stopped_d = f1_fault;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pc_q         <= '0;
+      started_q    <= '0;
+      stopped_q    <= '0;
+      f2_valid_q   <= '0;
+      skid_count_q <= '0;
+    end else begin
+      pc_q         <= {COPIES{pc_d}};
+      started_q    <= {COPIES{started_d}};
+      stopped_q    <= {COPIES{stopped_d}};
+      f2_valid_q   <= {COPIES{f1_fire}};
+      skid_count_q <= {COPIES{skid_count_d}};
+    end
+  end
+
+  // Branch target buffer
+  cor_btb #(
+      .NUM_SLOTS (NUM_SLOTS),
+      .ITCM_BYTES(ITCM_BYTES)
+  ) u_btb (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .lookup_pc_i (f1_pc),
+      .hit_o       (btb_hit),
+      .target_o    (btb_target),
+      .upd_valid_i (btb_upd_valid_i),
+      .upd_pc_i    (btb_upd_pc_i),
+      .upd_taken_i (btb_upd_taken_i),
+      .upd_target_i(btb_upd_target_i)
+  );
+
+  // Instruction TCM
+  cor_itcm #(
+      .NUM_SLOTS (NUM_SLOTS),
+      .ITCM_BYTES(ITCM_BYTES)
+  ) u_itcm (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .tcm_init_i   (tcm_init_i),
+      .init_busy_o  (itcm_init_busy_o),
+      .fetch_ready_o(itcm_ready),
+      .fetch_req_i  (f1_fire && !f1_fault),
+      .fetch_row_i  (f1_pc[ITCM_ADDR_W-1:BUNDLE_SHIFT]),
+      .rdata_o      (itcm_rdata),
+      .fix_valid_i  (itcm_fix_valid_i),
+      .fix_addr_i   (itcm_fix_addr_i)
+  );
+
+  // Track the bundle in F2
+  always_ff @(posedge clk_i) begin
+    if (f1_fire) begin
+      f2_pc_q          <= f1_pc;
+      f2_pred_q.taken  <= btb_hit;
+      f2_pred_q.target <= btb_hit ? btb_target : '0;
+      f2_fault_q       <= f1_fault;
+      f2_fault_copy_q  <= f1_fault;
+    end
+  end
+
+  // Predecode the ITCM words, padding unbuilt slots with NOPs
+  always_comb begin
+    f2_bundle             = '0;
+    f2_bundle.pc          = f2_pc_q;
+    f2_bundle.pred        = f2_pred_q;
+    f2_bundle.fetch_fault = f2_fault_q;
+    for (int unsigned slot = 0; slot < MAX_SLOTS; slot++) begin
+      if (slot >= NUM_SLOTS) begin
+        f2_bundle.cw[slot] = cor_secded_pkg::NOP_CW;
+      end else if (!f2_fault_q) begin
+        f2_bundle.cw[slot] = itcm_rdata[slot];
+      end
+      f2_bundle.is_nop[slot] = predecode_nop(f2_bundle.cw[slot]);
+      f2_bundle.uclass[slot] = predecode_class(f2_bundle.cw[slot]);
+    end
+
+    // Cover the flags with even parity, the fault bit from its own copy
+    f2_bundle.flag_parity = ^{f2_bundle.is_nop, f2_bundle.uclass, f2_fault_copy_q};
+  end
+
+  // Offer the oldest bundle, skid entries before F2
+  assign fe_valid_o = (skid_count != count_t'(0) || f2_valid) && !redirect_valid_i;
+  assign fe_bundle_o = (skid_count != count_t'(0)) ? skid_q[0] : f2_bundle;
+  assign transfer = fe_valid_o && de_ready_i;
+
+  // Park an F2 bundle that decode does not take
+  assign skid_pop = transfer && skid_count != count_t'(0);
+  assign skid_push = f2_valid && !redirect_valid_i && !(transfer && skid_count == count_t'(0));
+  assign skid_count_d = redirect_valid_i ? count_t'(0)
+                                         : skid_count + count_t'(skid_push) - count_t'(skid_pop);
+
+  always_ff @(posedge clk_i) begin
+    if (skid_pop) begin
+      skid_q[0] <= skid_q[1];
+    end
+    if (skid_push) begin
+      if (skid_count == count_t'(skid_pop)) begin
+        skid_q[0] <= f2_bundle;
+      end else begin
+        skid_q[1] <= f2_bundle;
+      end
+    end
+  end
+
+  `COR_ASSERT(bundle_held_until_taken,
+              fe_valid_o && !de_ready_i |=> redirect_valid_i || fe_valid_o && $stable(fe_bundle_o))
+  `COR_ASSERT(bundle_known, fe_valid_o |-> !$isunknown({fe_bundle_o.pc, fe_bundle_o.pred,
+                                                        fe_bundle_o.fetch_fault}))
+  `COR_ASSERT(no_fetch_while_init, itcm_init_busy_o |-> !f1_fire && !fe_valid_o)
+  `COR_ASSERT(redirect_drops_offer, redirect_valid_i |-> !fe_valid_o)
+  `COR_ASSERT(redirect_empties_skid, redirect_valid_i |=> skid_count == count_t'(0))
+  `COR_ASSERT(skid_within_depth, skid_count <= count_t'(SKID_DEPTH))
+  `COR_ASSERT(skid_room_for_f2, skid_count + count_t'(f2_valid) <= count_t'(SKID_DEPTH))
+  `COR_ASSERT(redirect_after_start, redirect_valid_i |-> started_vote)
+  `COR_ASSERT(redirect_word_aligned, redirect_valid_i |-> redirect_pc_i[1:0] == 2'b00)
+  `COR_ASSERT_KNOWN(valid_known, fe_valid_o)
+  `COR_ASSERT_KNOWN(fire_known, f1_fire)
+
+endmodule
