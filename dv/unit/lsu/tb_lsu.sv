@@ -1,0 +1,1072 @@
+// Load-store unit testbench
+
+module tb_lsu;
+
+  import cor_pkg::*;
+
+  parameter int unsigned NUM_MEM = 2;
+  parameter int unsigned DTCM_BYTES = 16 * 1024;
+  parameter int unsigned SB_ENTRIES = 16;
+  parameter int unsigned RANDOM_GROUPS = 6000;
+
+  localparam int unsigned WORDS = DTCM_BYTES / 4;
+  localparam int unsigned BANKS = 8;
+  localparam int unsigned BANK_WORDS = WORDS / BANKS;
+  localparam int unsigned MACRO_WORDS = 2048;
+  localparam int unsigned WINDOW = 48;
+  localparam int unsigned WATCHDOG = 400000;
+  localparam int unsigned HANG_LIMIT = 2000;
+
+  import "DPI-C" function int tb_lsu_macros(input string tag);
+  import "DPI-C" context function int tb_lsu_peek(
+    input string tag,
+    input int column,
+    input int row,
+    input int index,
+    output longint unsigned codeword
+  );
+  import "DPI-C" context function int tb_lsu_poke(
+    input string tag,
+    input int column,
+    input int row,
+    input int index,
+    input longint unsigned codeword
+  );
+
+  // Reference code
+
+  // Columns of the (39,32) code with the DTCM address fold, built from their definition
+  logic [6:0] data_col[32];
+  logic [6:0] addr_col[17];
+
+  function automatic void build_columns();
+    int data_count = 0;
+    int addr_count = 0;
+    for (int value = 1; value < 128; value++) begin
+      if ($countones(value) == 3 && data_count < 32) begin
+        data_col[data_count] = 7'(value);
+        data_count++;
+      end
+      if ($countones(value) == 2 && addr_count < 17) begin
+        addr_col[addr_count] = 7'(value);
+        addr_count++;
+      end
+    end
+  endfunction
+
+  function automatic logic [6:0] ref_check_bits(logic [31:0] data, int waddr);
+    logic [6:0] check = '0;
+    for (int j = 0; j < 32; j++) begin
+      if (data[j]) check ^= data_col[j];
+    end
+    for (int k = 0; k < 17; k++) begin
+      if (((waddr >> k) & 1) != 0) check ^= addr_col[k];
+    end
+    return check;
+  endfunction
+
+  function automatic logic [38:0] ref_encode(logic [31:0] data, int waddr);
+    return {ref_check_bits(data, waddr), data};
+  endfunction
+
+  // Decode: 0 clean, 1 corrected, 2 uncorrectable
+  function automatic int ref_decode(logic [38:0] cw, int waddr, output logic [31:0] data);
+    logic [6:0] syndrome = cw[38:32] ^ ref_check_bits(cw[31:0], waddr);
+    data = cw[31:0];
+    if (syndrome == 0) return 0;
+    if ($countones(syndrome) == 1) return 1;
+    for (int j = 0; j < 32; j++) begin
+      if (syndrome == data_col[j]) begin
+        data[j] = ~data[j];
+        return 1;
+      end
+    end
+    return 2;
+  endfunction
+
+  // DUT
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  mem_req_t [NUM_MEM-1:0] ex1_req;
+  logic hold_ex1;
+  logic kill_ex1;
+  logic hold_ex2;
+  logic kill_ex2;
+  logic stall_ex1;
+  logic stall_ex2;
+  mem_rsp_t [NUM_MEM-1:0] ex2_rsp;
+  logic [NUM_MEM-1:0] commit_st;
+  logic flush;
+  logic step;
+  logic replay_window;
+  logic sb_stall;
+  logic sb_empty;
+  logic sb_uncommitted;
+  logic sb_fatal;
+  logic tcm_init;
+  logic init_busy;
+  logic dma_gnt;
+  logic dma_rvalid;
+  word_t dma_rdata;
+  logic dma_err;
+
+  always #5 clk = ~clk;
+
+  cor_lsu #(
+      .NUM_MEM   (NUM_MEM),
+      .DTCM_BYTES(DTCM_BYTES),
+      .SB_ENTRIES(SB_ENTRIES)
+  ) dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .ex1_req_i       (ex1_req),
+      .hold_ex1_i      (hold_ex1),
+      .kill_ex1_i      (kill_ex1),
+      .hold_ex2_i      (hold_ex2),
+      .kill_ex2_i      (kill_ex2),
+      .stall_ex1_o     (stall_ex1),
+      .stall_ex2_o     (stall_ex2),
+      .ex2_rsp_o       (ex2_rsp),
+      .commit_st_i     (commit_st),
+      .flush_i         (flush),
+      .step_i          (step),
+      .replay_window_i (replay_window),
+      .sb_stall_o      (sb_stall),
+      .sb_empty_o      (sb_empty),
+      .sb_uncommitted_o(sb_uncommitted),
+      .sb_fatal_o      (sb_fatal),
+      .tcm_init_i      (tcm_init),
+      .dtcm_init_busy_o(init_busy),
+      .dma_req_i       (1'b0),
+      .dma_we_i        (1'b0),
+      .dma_addr_i      ('0),
+      .dma_wdata_i     ('0),
+      .dma_strb_i      ('0),
+      .dma_gnt_o       (dma_gnt),
+      .dma_rvalid_o    (dma_rvalid),
+      .dma_rdata_o     (dma_rdata),
+      .dma_err_o       (dma_err)
+  );
+
+  // Pipeline model
+
+  typedef struct {
+    int        id;
+    bit        ld[2];
+    bit        st[2];
+    mem_size_e size[2];
+    word_t     addr[2];
+    word_t     data[2];
+    bit        second;
+    bit        trap;
+    int        trap_port;
+    bit        mismatch;
+    bit        replay_head;
+  } group_t;
+
+  typedef struct {
+    bit     valid;
+    group_t grp;
+    bit     ecc;
+  } stage_t;
+
+  typedef struct {
+    int         waddr;
+    logic [3:0] strb;
+    word_t      data;
+  } store_t;
+
+  group_t issue_q[$];
+  stage_t rr;
+  stage_t ex1;
+  stage_t ex2;
+  stage_t ck;
+  stage_t wb;
+  bit ex1_new;
+  bit mispredict_q;
+  bit div_stall_q;
+  bit stall_ck_q;
+  bit window_q;
+  int window_cycles;
+
+  word_t arch_mem[WORDS];
+  store_t pending[$];
+
+  // Values each word held since the last reset, any of which may survive a reset
+  word_t history[int][$];
+
+  // Knobs
+  int p_stall_ck = 0;
+  int p_div = 0;
+  int p_mispredict = 0;
+  int p_mismatch = 0;
+  int p_trap = 0;
+  int p_inject = 0;
+
+  // Statistics
+  int cycle = 0;
+  int loads_checked = 0;
+  int stores_committed = 0;
+  int ex2_stall_cycles = 0;
+  int sb_stall_cycles = 0;
+  int step_low_in_wait = 0;
+  int ecc_replays = 0;
+  int injections = 0;
+  int flushes = 0;
+  int errors = 0;
+  int last_progress = 0;
+  int next_id = 0;
+  int directed_ex2_stalls = 0;
+  bit watch_no_stall = 0;
+  int fwd_errors = 0;
+  int ex1_stall_cycles = 0;
+
+  // Drain timing probe
+  bit probe_on = 0;
+  int probe_bank = 0;
+  int probe_leave = -1;
+  int probe_write = -1;
+
+  function automatic int word_index(word_t addr);
+    return int'((addr - DTCM_BASE) >> 2);
+  endfunction
+
+  function automatic bit has_store(group_t g);
+    return g.st[0] || g.st[1];
+  endfunction
+
+  function automatic bit has_mem(group_t g);
+    return g.st[0] || g.st[1] || g.ld[0] || g.ld[1];
+  endfunction
+
+  function automatic group_t empty_group();
+    group_t g;
+    g.id = next_id;
+    next_id++;
+    for (int m = 0; m < 2; m++) begin
+      g.ld[m]   = 0;
+      g.st[m]   = 0;
+      g.size[m] = SIZE_W;
+      g.addr[m] = DTCM_BASE;
+      g.data[m] = '0;
+    end
+    g.second      = 0;
+    g.trap        = 0;
+    g.trap_port   = 0;
+    g.mismatch    = 0;
+    g.replay_head = 0;
+    return g;
+  endfunction
+
+  // Data as the lane sends it, already on its byte lanes
+  function automatic word_t lane_data(mem_size_e size, word_t addr, word_t value);
+    unique case (size)
+      SIZE_B:  return word_t'(value[7:0]) << (8 * addr[1:0]);
+      SIZE_H:  return word_t'(value[15:0]) << (16 * addr[1]);
+      default: return value;
+    endcase
+  endfunction
+
+  function automatic void set_op(ref group_t g, input int port, input bit is_store,
+                                 input mem_size_e size, input int word, input int byte_offset,
+                                 input word_t value);
+    g.ld[port]   = !is_store;
+    g.st[port]   = is_store;
+    g.size[port] = size;
+    g.addr[port] = DTCM_BASE + word_t'(word * 4 + byte_offset);
+    g.data[port] = is_store ? lane_data(size, g.addr[port], value) : '0;
+  endfunction
+
+  // Memory as the load must see it: committed state, then every older store in order
+  function automatic word_t spec_word(int waddr);
+    word_t value = arch_mem[waddr];
+    foreach (pending[i]) begin
+      if (pending[i].waddr == waddr) begin
+        for (int b = 0; b < 4; b++) begin
+          if (pending[i].strb[b]) value[8*b+:8] = pending[i].data[8*b+:8];
+        end
+      end
+    end
+    return value;
+  endfunction
+
+  function automatic void commit_one();
+    store_t s;
+    if (pending.size() == 0) begin
+      $display("ERROR: commit with no pending store");
+      errors++;
+      return;
+    end
+    s = pending.pop_front();
+    history[s.waddr].push_back(arch_mem[s.waddr]);
+    for (int b = 0; b < 4; b++) begin
+      if (s.strb[b]) arch_mem[s.waddr][8*b+:8] = s.data[8*b+:8];
+    end
+    stores_committed++;
+  endfunction
+
+  // Check the load data of a group leaving EX2 and allocate its stores
+  function automatic void leave_ex2(ref stage_t stage);
+    word_t expected;
+    word_t got;
+    word_t mask;
+    logic [31:0] corrected;
+    int waddr;
+    int status;
+    for (int m = 0; m < NUM_MEM; m++) begin
+      if (stage.grp.ld[m]) begin
+        waddr = word_index(stage.grp.addr[m]);
+        mask  = '0;
+        for (int b = 0; b < 4; b++) begin
+          if (size_strb(stage.grp.size[m], stage.grp.addr[m][1:0]) [b]) mask[8*b+:8] = 8'hff;
+        end
+        status = ref_decode(ex2_rsp[m].bank_cw, waddr, corrected);
+        if (!ex2_rsp[m].valid) begin
+          $display("ERROR: cycle %0d group %0d port %0d load without response", cycle,
+                   stage.grp.id, m);
+          errors++;
+        end
+        if (ex2_rsp[m].exc_valid || status == 2) begin
+          $display("ERROR: cycle %0d group %0d port %0d uncorrectable load", cycle, stage.grp.id,
+                   m);
+          errors++;
+        end
+        if (ex2_rsp[m].fwd_err) fwd_errors++;
+        if (status == 1 || ex2_rsp[m].fwd_err) begin
+          stage.ecc = 1;
+          continue;
+        end
+        expected = spec_word(waddr);
+        if (m == 1 && stage.grp.st[0] && word_index(stage.grp.addr[0]) == waddr) begin
+          for (int b = 0; b < 4; b++) begin
+            if (size_strb(stage.grp.size[0], stage.grp.addr[0][1:0]) [b]) begin
+              expected[8*b+:8] = stage.grp.data[0][8*b+:8];
+            end
+          end
+        end
+        got = ex2_rsp[m].word;
+        if ((got & mask) !== (expected & mask)) begin
+          $display("ERROR: cycle %0d group %0d port %0d load 0x%08x got 0x%08x expected 0x%08x",
+                   cycle, stage.grp.id, m, stage.grp.addr[m], got & mask, expected & mask);
+          errors++;
+        end
+        loads_checked++;
+      end
+    end
+    for (int m = 0; m < NUM_MEM; m++) begin
+      if (stage.grp.st[m]) begin
+        store_t s;
+        s.waddr = word_index(stage.grp.addr[m]);
+        s.strb  = size_strb(stage.grp.size[m], stage.grp.addr[m][1:0]);
+        s.data  = stage.grp.data[m];
+        pending.push_back(s);
+      end
+    end
+  endfunction
+
+  // Decide the fate of a group in WB
+  function automatic bit wb_withholds(stage_t stage);
+    return stage.valid && (stage.ecc || stage.grp.mismatch || stage.grp.trap);
+  endfunction
+
+  function automatic logic [NUM_MEM-1:0] wb_commits(stage_t stage);
+    logic [NUM_MEM-1:0] commits = '0;
+    if (!stage.valid) return '0;
+    for (int m = 0; m < NUM_MEM; m++) begin
+      if (stage.grp.st[m]) begin
+        if (!wb_withholds(stage)) commits[m] = 1'b1;
+        else if (!stage.ecc && !stage.grp.mismatch && stage.grp.trap && m < stage.grp.trap_port)
+          commits[m] = 1'b1;
+      end
+    end
+    return commits;
+  endfunction
+
+  // Control seen by the DUT
+
+  assign hold_ex1      = stall_ex1 || stall_ex2 || div_stall_q || stall_ck_q;
+  assign hold_ex2      = stall_ex2 || stall_ck_q;
+  assign flush         = wb_withholds(wb);
+  assign commit_st     = wb_commits(wb);
+  assign kill_ex1      = flush || mispredict_q;
+  assign kill_ex2      = flush;
+  assign step          = !(ex1.valid && ex1.grp.second && ex1_new);
+  assign replay_window = window_q;
+
+  always_comb begin
+    for (int m = 0; m < NUM_MEM; m++) begin
+      ex1_req[m]         = '0;
+      ex1_req[m].valid   = ex1.valid && (ex1.grp.ld[m] || ex1.grp.st[m]);
+      ex1_req[m].load    = ex1.grp.ld[m];
+      ex1_req[m].store   = ex1.grp.st[m];
+      ex1_req[m].size    = ex1.grp.size[m];
+      ex1_req[m].addr    = ex1.grp.addr[m];
+      ex1_req[m].st_data = ex1.grp.data[m];
+      ex1_req[m].slot    = slot_t'(m);
+    end
+  end
+
+  // One clock of the model
+
+  task automatic advance();
+    bit hold_ck;
+    bit kill_ck;
+    bit kill_rr;
+    bit hold_rr;
+    stage_t bubble;
+    stage_t wb_n;
+    stage_t ck_n;
+    stage_t ex2_n;
+    stage_t ex1_n;
+    stage_t rr_n;
+    bit ex1_new_n;
+    bit mispredict_n;
+    group_t requeue[$];
+
+    bubble.valid = 0;
+    bubble.ecc   = 0;
+    hold_ck      = stall_ck_q;
+    kill_ck      = flush;
+    kill_rr      = flush || mispredict_q;
+    hold_rr      = hold_ex1;
+
+    if (stall_ex2) ex2_stall_cycles++;
+    if (stall_ex1) ex1_stall_cycles++;
+    if (sb_stall) sb_stall_cycles++;
+    if (stall_ex2 && !step) step_low_in_wait++;
+    if (watch_no_stall && stall_ex2) directed_ex2_stalls++;
+    if (probe_on && ex1.valid && !hold_ex1 && !kill_ex1 && ex1.grp.st[0]) probe_leave = cycle;
+    if (probe_on && probe_write < 0 && dut.u_dtcm.req_i[probe_bank] && dut.u_dtcm.we_i[probe_bank])
+      probe_write = cycle;
+
+    // Commit or withhold in WB
+    for (int m = 0; m < NUM_MEM; m++) begin
+      if (commit_st[m]) commit_one();
+    end
+    if (wb.valid) last_progress = cycle;
+    if (flush) begin
+      flushes++;
+      if (wb.ecc) ecc_replays++;
+      pending.delete();
+      if (!wb.grp.trap || wb.ecc || wb.grp.mismatch) begin
+        requeue.push_back(wb.grp);
+        if (ck.valid) requeue.push_back(ck.grp);
+        if (ex2.valid) requeue.push_back(ex2.grp);
+        if (ex1.valid) requeue.push_back(ex1.grp);
+        if (rr.valid) requeue.push_back(rr.grp);
+        for (int i = requeue.size() - 1; i >= 0; i--) begin
+          group_t g = requeue[i];
+          g.mismatch    = 0;
+          g.trap        = 0;
+          g.replay_head = i == 0;
+          issue_q.push_front(g);
+        end
+      end
+    end
+
+    // Leave EX2
+    if (ex2.valid && !hold_ex2 && !kill_ex2) leave_ex2(ex2);
+
+    // Advance the stages
+    wb_n  = (ck.valid && !hold_ck && !kill_ck) ? ck : bubble;
+    ck_n  = kill_ck ? bubble : (hold_ck ? ck : ((!hold_ex2 && ex2.valid) ? ex2 : bubble));
+    ex2_n = kill_ex2 ? bubble : (hold_ex2 ? ex2 : ((!hold_ex1 && !kill_ex1) ? ex1 : bubble));
+    if (!ex2_n.valid) ex2_n = bubble;
+    ex1_new_n = 0;
+    if (kill_ex1) ex1_n = bubble;
+    else if (hold_ex1) ex1_n = ex1;
+    else begin
+      ex1_n     = kill_rr ? bubble : rr;
+      ex1_new_n = ex1_n.valid;
+    end
+    if (ex1_n.valid) ex1_n.ecc = 0;
+
+    // A mispredict is raised when the branch group leaves EX1
+    mispredict_n = ex1.valid && !hold_ex1 && !kill_ex1 && !ex1.grp.second &&
+        ($urandom_range(999) < p_mispredict);
+
+    // Issue from D unless a store meets a full buffer
+    if (kill_rr) rr_n = bubble;
+    else if (hold_rr) rr_n = rr;
+    else begin
+      rr_n = bubble;
+      if (!flush && issue_q.size() > 0 && !(has_store(issue_q[0]) && sb_stall)) begin
+        rr_n.valid = 1;
+        rr_n.ecc   = 0;
+        rr_n.grp   = issue_q.pop_front();
+      end
+    end
+
+    // Keep the replay window open until the replayed group leaves EX1
+    if (flush) begin
+      window_q      <= 1;
+      window_cycles <= 0;
+    end else if ((ex1.valid && ex1.grp.replay_head && (!hold_ex1 || kill_ex1))
+                 || window_cycles > 16) begin
+      window_q <= 0;
+    end else begin
+      window_cycles <= window_cycles + 1;
+    end
+
+    // Withhold decisions travel with the group
+    if (wb_n.valid && $urandom_range(999) < p_mismatch) wb_n.grp.mismatch = 1;
+    if (wb_n.valid && !wb_n.grp.mismatch && $urandom_range(999) < p_trap) begin
+      wb_n.grp.trap      = 1;
+      wb_n.grp.trap_port = $urandom_range(NUM_MEM);
+    end
+
+    wb           <= wb_n;
+    ck           <= ck_n;
+    ex2          <= ex2_n;
+    ex1          <= ex1_n;
+    rr           <= rr_n;
+    ex1_new      <= ex1_new_n;
+    mispredict_q <= mispredict_n;
+    div_stall_q  <= ex1_n.valid && ($urandom_range(999) < p_div);
+    stall_ck_q   <= $urandom_range(999) < p_stall_ck;
+  endtask
+
+  // Memory access by the hooks
+
+  function automatic longint unsigned peek_word(int waddr);
+    longint unsigned cw;
+    int bank = waddr % BANKS;
+    int index = waddr / BANKS;
+    if (tb_lsu_peek("dtcm", bank, index / MACRO_WORDS, index % MACRO_WORDS, cw) == 0) begin
+      $fatal(1, "FAIL: no DTCM macro holds word %0d", waddr);
+    end
+    return cw;
+  endfunction
+
+  function automatic void poke_word(int waddr, longint unsigned cw);
+    int bank = waddr % BANKS;
+    int index = waddr / BANKS;
+    if (tb_lsu_poke("dtcm", bank, index / MACRO_WORDS, index % MACRO_WORDS, cw) == 0) begin
+      $fatal(1, "FAIL: no DTCM macro holds word %0d", waddr);
+    end
+  endfunction
+
+  // Flip one bit of a clean word, never making a double error
+  function automatic void inject(int waddr, int bit_index);
+    logic [31:0] data;
+    longint unsigned cw = peek_word(waddr);
+    if (ref_decode(cw[38:0], waddr, data) != 0) return;
+    poke_word(waddr, cw ^ (64'd1 << bit_index));
+    injections++;
+  endfunction
+
+  // Stimulus
+
+  function automatic int random_word();
+    return $urandom_range(WINDOW - 1);
+  endfunction
+
+  function automatic group_t random_group();
+    group_t g = empty_group();
+    for (int m = 0; m < NUM_MEM; m++) begin
+      int kind = $urandom_range(99);
+      mem_size_e size = mem_size_e'($urandom_range(2));
+      int offset = (size == SIZE_B) ? $urandom_range(
+          3
+      ) : (size == SIZE_H) ? 2 * $urandom_range(
+          1
+      ) : 0;
+      if (kind < 40) set_op(g, m, 0, size, random_word(), offset, '0);
+      else if (kind < 80) set_op(g, m, 1, size, random_word(), offset, $urandom());
+    end
+    return g;
+  endfunction
+
+  function automatic group_t second_group();
+    group_t g = empty_group();
+    g.second = 1;
+    return g;
+  endfunction
+
+  task automatic run_cycles(int count);
+    repeat (count) begin
+      @(posedge clk);
+      advance();
+      cycle++;
+      if (cycle > WATCHDOG) $fatal(1, "FAIL: watchdog after %0d cycles", cycle);
+      if (cycle - last_progress > HANG_LIMIT) begin
+        $fatal(1, "FAIL: no group reached WB for %0d cycles (stall_ex1 %0b stall_ex2 %0b)",
+               HANG_LIMIT, stall_ex1, stall_ex2);
+      end
+      #1;
+      if (p_inject > 0 && $urandom_range(999) < p_inject) begin
+        inject(random_word(), $urandom_range(38));
+      end
+    end
+  endtask
+
+  // Run until every group has left and the buffer is empty
+  task automatic settle();
+    int guard = 0;
+    while (issue_q.size() > 0 || rr.valid || ex1.valid || ex2.valid || ck.valid || wb.valid
+           || !sb_empty) begin
+      run_cycles(1);
+      last_progress = cycle;
+      guard++;
+      if (guard > 20000) $fatal(1, "FAIL: pipeline does not drain");
+    end
+    run_cycles(8);
+  endtask
+
+  task automatic quiet();
+    p_stall_ck   = 0;
+    p_div        = 0;
+    p_mispredict = 0;
+    p_mismatch   = 0;
+    p_trap       = 0;
+    p_inject     = 0;
+  endtask
+
+  // Compare every DTCM word with the reference memory
+  task automatic check_memory(string label);
+    int bad = 0;
+    for (int w = 0; w < WORDS; w++) begin
+      logic [31:0] data;
+      longint unsigned cw = peek_word(w);
+      int status = ref_decode(cw[38:0], w, data);
+      if (status == 2 || data !== arch_mem[w]) begin
+        if (bad < 8) begin
+          $display("ERROR: %s word %0d holds 0x%08x (status %0d), expected 0x%08x", label, w, data,
+                   status, arch_mem[w]);
+        end
+        bad++;
+      end
+    end
+    errors += bad;
+    $display("  %s: DTCM compared, %0d bad words", label, bad);
+  endtask
+
+  task automatic expect_true(bit condition, string what);
+    if (!condition) begin
+      $display("ERROR: %s", what);
+      errors++;
+    end
+  endtask
+
+  // Directed cases
+
+  task automatic case_partial_overlap();
+    group_t g;
+    int stalls_before = ex2_stall_cycles;
+    $display("case: byte store then word load of the same word");
+    g = empty_group();
+    set_op(g, 0, 1, SIZE_B, 5, 1, 32'h000000a5);
+    issue_q.push_back(g);
+    g = empty_group();
+    set_op(g, 0, 0, SIZE_W, 5, 0, '0);
+    issue_q.push_back(g);
+    settle();
+    expect_true(ex2_stall_cycles > stalls_before, "partial overlap did not stall EX2");
+  endtask
+
+  task automatic case_same_bundle_merge();
+    group_t g;
+    $display("case: slot-0 store merged into slot-1 load");
+    if (NUM_MEM < 2) return;
+    settle();
+    directed_ex2_stalls = 0;
+    watch_no_stall = 1;
+    g = empty_group();
+    set_op(g, 0, 1, SIZE_H, 9, 2, 32'h0000beef);
+    set_op(g, 1, 0, SIZE_W, 9, 0, '0);
+    issue_q.push_back(g);
+    g = empty_group();
+    set_op(g, 0, 1, SIZE_B, 10, 3, 32'h0000007e);
+    set_op(g, 1, 0, SIZE_H, 10, 2, '0);
+    issue_q.push_back(g);
+    run_cycles(6);
+    watch_no_stall = 0;
+    expect_true(directed_ex2_stalls == 0, "same-bundle merge stalled EX2");
+    settle();
+  endtask
+
+  task automatic case_two_stores_one_word();
+    group_t g;
+    $display("case: two stores of one bundle to one word");
+    if (NUM_MEM < 2) return;
+    g = empty_group();
+    set_op(g, 0, 1, SIZE_W, 12, 0, 32'h11223344);
+    set_op(g, 1, 1, SIZE_B, 12, 1, 32'h000000cc);
+    issue_q.push_back(g);
+    g = empty_group();
+    set_op(g, 0, 0, SIZE_W, 12, 0, '0);
+    issue_q.push_back(g);
+    g = empty_group();
+    set_op(g, 0, 1, SIZE_B, 13, 0, 32'h00000011);
+    set_op(g, 1, 1, SIZE_H, 13, 0, 32'h00002222);
+    issue_q.push_back(g);
+    settle();
+    g = empty_group();
+    set_op(g, 0, 0, SIZE_W, 13, 0, '0);
+    issue_q.push_back(g);
+    settle();
+    expect_true(arch_mem[12] == 32'h1122cc44, "slot 1 did not win byte 1");
+    expect_true(arch_mem[13][15:0] == 16'h2222, "slot 1 did not win the half");
+  endtask
+
+  task automatic case_subword_rmw();
+    group_t g;
+    $display("case: sub-word stores drain as read-modify-writes");
+    for (int i = 0; i < 24; i++) begin
+      g = empty_group();
+      set_op(g, 0, 1, (i % 2 == 1) ? SIZE_H : SIZE_B, 16 + (i % 8), (i % 2 == 1) ? 2 : i % 4,
+             $urandom());
+      if (NUM_MEM > 1) begin
+        set_op(g, 1, 1, SIZE_B, 24 + (i % 8), (i + 1) % 4, $urandom());
+      end
+      issue_q.push_back(g);
+    end
+    settle();
+    check_memory("sub-word stores");
+  endtask
+
+  task automatic case_scrub_race();
+    group_t g;
+    int replays_before = ecc_replays;
+    $display("case: correctable bank error, scrub racing a committed store");
+    for (int gap = 0; gap < 10; gap++) begin
+      for (int size = 0; size < 3; size++) begin
+        int word = 32 + (gap % 8);
+        settle();
+        inject(word, (gap * 7 + size) % 39);
+        g = empty_group();
+        set_op(g, 0, 1, mem_size_e'(size), word, 0, 32'hc0de0000 + gap * 16 + size);
+        issue_q.push_back(g);
+        for (int i = 0; i < gap; i++) issue_q.push_back(empty_group());
+        g = empty_group();
+        set_op(g, 0, 0, SIZE_W, word, 0, '0);
+        issue_q.push_back(g);
+        settle();
+      end
+    end
+    expect_true(ecc_replays > replays_before, "no load saw the injected error");
+    check_memory("scrub race");
+  endtask
+
+  task automatic case_flush();
+    group_t g;
+    $display("case: flush removes uncommitted entries");
+    for (int i = 0; i < 3; i++) begin
+      g = empty_group();
+      set_op(g, 0, 1, SIZE_W, 40 + i, 0, 32'hdead0000 + i);
+      issue_q.push_back(g);
+    end
+    g = empty_group();
+    set_op(g, 0, 1, SIZE_W, 44, 0, 32'hfeedface);
+    g.trap      = 1;
+    g.trap_port = 0;
+    issue_q.push_back(g);
+    for (int i = 0; i < 3; i++) begin
+      g = empty_group();
+      set_op(g, 0, 1, SIZE_B, 45 + i, 0, 32'h5a);
+      issue_q.push_back(g);
+    end
+    while (!flush) run_cycles(1);
+    run_cycles(1);
+    expect_true(!sb_uncommitted, "uncommitted entry left after flush");
+    issue_q.delete();
+    settle();
+    check_memory("flush");
+  endtask
+
+  task automatic case_full_buffer();
+    group_t g;
+    int full_before = sb_stall_cycles;
+    $display("case: full store buffer");
+    for (int i = 0; i < 40; i++) begin
+      g = empty_group();
+      set_op(g, 0, 1, SIZE_B, 8 * (i % 4), i % 4, $urandom());
+      if (NUM_MEM > 1) set_op(g, 1, 1, SIZE_H, 8 * (i % 4) + 8, 0, $urandom());
+      issue_q.push_back(g);
+    end
+    settle();
+    expect_true(sb_stall_cycles > full_before, "buffer never reported full");
+    check_memory("full buffer");
+  endtask
+
+  task automatic case_step_rule();
+    group_t g;
+    int low_before = step_low_in_wait;
+    $display("case: load waits for a drain across a split");
+    for (int i = 0; i < 4; i++) begin
+      g = empty_group();
+      set_op(g, 0, 1, SIZE_B, 20 + i, 2, 32'h00000077 + i);
+      issue_q.push_back(g);
+      g = empty_group();
+      set_op(g, 0, 0, SIZE_W, 20 + i, 0, '0);
+      issue_q.push_back(g);
+      issue_q.push_back(second_group());
+      settle();
+    end
+    expect_true(step_low_in_wait > low_before, "step never low while a load waited");
+  endtask
+
+  task automatic case_bank_conflict();
+    group_t g;
+    int before_stalls;
+    $display("case: two loads of one bundle, other banks and the same bank");
+    if (NUM_MEM < 2) return;
+    settle();
+    before_stalls = ex1_stall_cycles;
+    for (int i = 0; i < 8; i++) begin
+      g = empty_group();
+      set_op(g, 0, 0, SIZE_W, i, 0, '0);
+      set_op(g, 1, 0, SIZE_W, (i + 1) % 8 + 8, 0, '0);
+      issue_q.push_back(g);
+    end
+    settle();
+    expect_true(ex1_stall_cycles == before_stalls, "loads to two banks stalled EX1");
+    for (int i = 0; i < 8; i++) begin
+      g = empty_group();
+      set_op(g, 0, 0, SIZE_W, i, 0, '0);
+      set_op(g, 1, 0, SIZE_B, i + 8, 3, '0);
+      issue_q.push_back(g);
+    end
+    settle();
+    expect_true(ex1_stall_cycles - before_stalls == 8, $sformatf(
+                "%0d EX1 stall cycles for 8 bank conflicts", ex1_stall_cycles - before_stalls));
+  endtask
+
+  task automatic case_drain_timing();
+    group_t g;
+    $display("case: a store drains on the fourth step after it left EX1");
+    for (int split = 0; split < 3; split++) begin
+      settle();
+      probe_on    = 1;
+      probe_bank  = 3;
+      probe_leave = -1;
+      probe_write = -1;
+      g = empty_group();
+      set_op(g, 0, 1, SIZE_W, 3, 0, 32'h600d0000 + split);
+      issue_q.push_back(g);
+      for (int i = 0; i < split; i++) issue_q.push_back(second_group());
+      settle();
+      probe_on = 0;
+      expect_true(probe_write - probe_leave == 4 + split, $sformatf(
+                  "drain %0d cycles after EX1 with %0d non-steps", probe_write - probe_leave, split
+                  ));
+    end
+  endtask
+
+  task automatic case_scrub_corrects();
+    group_t g;
+    logic [31:0] data;
+    longint unsigned cw;
+    $display("case: a correctable bank error is scrubbed");
+    for (int i = 0; i < 8; i++) begin
+      settle();
+      inject(33 + i, 5 * i);
+      g = empty_group();
+      set_op(g, 0, 0, SIZE_W, 33 + i, 0, '0);
+      if (NUM_MEM > 1) set_op(g, 1, 0, SIZE_H, 33 + ((i + 3) % 8), 2, '0);
+      issue_q.push_back(g);
+      settle();
+      cw = peek_word(33 + i);
+      expect_true(ref_decode(cw[38:0], 33 + i, data) == 0, $sformatf("word %0d not scrubbed", 33 + i
+                  ));
+    end
+  endtask
+
+  task automatic case_forward_error();
+    group_t g;
+    int before_errors = fwd_errors;
+    $display("case: errors in store-buffer data and address words");
+    for (int i = 0; i < 4; i++) begin
+      settle();
+      g = empty_group();
+      set_op(g, 0, 1, SIZE_W, 2 + 8 * i, 0, 32'hab000000 + i);
+      issue_q.push_back(g);
+      g = empty_group();
+      set_op(g, 0, 0, SIZE_W, 2 + 8 * i, 0, '0);
+      issue_q.push_back(g);
+      while (!(ex2.valid && ex2.grp.st[0])) run_cycles(1);
+      run_cycles(1);
+      #1;
+      dut.u_store_buffer.data_q[dut.u_store_buffer.tail_o-1'b1][7*i] ^= 1'b1;
+      settle();
+    end
+    for (int i = 0; i < 6; i++) begin
+      settle();
+      g = empty_group();
+      set_op(g, 0, 1, SIZE_H, 4 + 8 * i, 2, 32'h00007100 + i);
+      issue_q.push_back(g);
+      g = empty_group();
+      set_op(g, 0, 0, SIZE_H, 4 + 8 * i, 2, '0);
+      issue_q.push_back(g);
+      while (!(ex2.valid && ex2.grp.st[0])) run_cycles(1);
+      run_cycles(1);
+      #1;
+      dut.u_store_buffer.meta_q[dut.u_store_buffer.tail_o-1'b1][i*5] ^= 1'b1;
+      settle();
+    end
+    expect_true(fwd_errors > before_errors, "no forwarded entry error seen");
+    check_memory("forwarded entry errors");
+  endtask
+
+  // Core reset in mid-traffic, then an access in the first cycle after it
+  task automatic case_mid_reset();
+    group_t g;
+    int bad = 0;
+    $display("case: reset in mid-traffic");
+    for (int round = 0; round < 4; round++) begin
+      settle();
+      history.delete();
+      p_stall_ck = 20;
+      p_div      = 20;
+      for (int i = 0; i < 60 + 17 * round; i++) begin
+        issue_q.push_back(random_group());
+        while (issue_q.size() > 4) run_cycles(1);
+      end
+      quiet();
+      #2;
+      rst_n = 1'b0;
+      tcm_init = 1'b0;
+      issue_q.delete();
+      pending.delete();
+      rr.valid     = 0;
+      ex1.valid    = 0;
+      ex2.valid    = 0;
+      ck.valid     = 0;
+      wb.valid     = 0;
+      ex1_new      = 0;
+      mispredict_q = 0;
+      div_stall_q  = 0;
+      stall_ck_q   = 0;
+      window_q     = 0;
+
+      // Committed stores not yet drained are lost, each word holds one of its values
+      for (int w = 0; w < WORDS; w++) begin
+        logic [31:0] data;
+        longint unsigned cw = peek_word(w);
+        int status = ref_decode(cw[38:0], w, data);
+        bit known = data == arch_mem[w];
+        if (history.exists(w)) begin
+          foreach (history[w][i]) known |= data == history[w][i];
+        end
+        if (status == 2 || !known) begin
+          if (bad < 8) $display("ERROR: word %0d holds 0x%08x after reset", w, data);
+          bad++;
+        end
+        arch_mem[w] = data;
+      end
+      errors += bad;
+      history.delete();
+      repeat (2) @(posedge clk);
+      #2;
+      rst_n = 1'b1;
+      g = empty_group();
+      set_op(g, 0, 0, SIZE_W, 6 + round, 0, '0);
+      if (NUM_MEM > 1) set_op(g, 1, 1, SIZE_B, 7 + round, 1, 32'h000000e1);
+      ex1.valid = 1;
+      ex1.ecc   = 0;
+      ex1.grp   = g;
+      ex1_new   = 1;
+      last_progress = cycle;
+      settle();
+    end
+    $display("  reset: %0d words checked four times, %0d bad", WORDS, bad);
+    check_memory("after resets");
+  endtask
+
+  task automatic random_phase(string label, int groups);
+    $display("case: random traffic, %s, %0d groups", label, groups);
+    for (int i = 0; i < groups; i++) begin
+      issue_q.push_back(random_group());
+      if ($urandom_range(99) < 20) issue_q.push_back(second_group());
+      if ($urandom_range(99) < 10) issue_q.push_back(empty_group());
+      while (issue_q.size() > 8) run_cycles(1);
+      if (i % 1000 == 999) begin
+        $display("  %0d groups, %0d loads checked, %0d stores committed, cycle %0d", i + 1,
+                 loads_checked, stores_committed, cycle);
+      end
+    end
+    settle();
+    quiet();
+    settle();
+    check_memory(label);
+  endtask
+
+  // Main
+
+  initial begin
+    build_columns();
+    rr.valid     = 0;
+    ex1.valid    = 0;
+    ex2.valid    = 0;
+    ck.valid     = 0;
+    wb.valid     = 0;
+    ex1_new      = 0;
+    mispredict_q = 0;
+    div_stall_q  = 0;
+    stall_ck_q   = 0;
+    window_q     = 0;
+    tcm_init     = 1'b1;
+
+    $display("tb_lsu: NUM_MEM %0d, DTCM %0d bytes, %0d store-buffer entries", NUM_MEM, DTCM_BYTES,
+             SB_ENTRIES);
+
+    // Reset and zero the DTCM
+    repeat (4) @(posedge clk);
+    if (tb_lsu_macros("dtcm") != BANKS * ((BANK_WORDS + MACRO_WORDS - 1) / MACRO_WORDS)) begin
+      $fatal(1, "FAIL: %0d DTCM macros registered", tb_lsu_macros("dtcm"));
+    end
+    #1 rst_n = 1'b1;
+    while (init_busy) begin
+      @(posedge clk);
+      cycle++;
+    end
+    #1;
+    for (int w = 0; w < WORDS; w++) arch_mem[w] = '0;
+    check_memory("zeroing");
+
+    // Load random contents through the hooks
+    for (int w = 0; w < WORDS; w++) begin
+      arch_mem[w] = $urandom();
+      poke_word(w, 64'(ref_encode(arch_mem[w], w)));
+    end
+    last_progress = cycle;
+
+    case_partial_overlap();
+    case_same_bundle_merge();
+    case_two_stores_one_word();
+    case_subword_rmw();
+    case_scrub_race();
+    case_flush();
+    case_full_buffer();
+    case_step_rule();
+    case_drain_timing();
+    case_bank_conflict();
+    case_scrub_corrects();
+    case_forward_error();
+    case_mid_reset();
+    check_memory("directed cases");
+
+    random_phase("no faults", RANDOM_GROUPS / 2);
+    p_stall_ck   = 50;
+    p_div        = 50;
+    p_mispredict = 30;
+    p_mismatch   = 30;
+    p_trap       = 10;
+    p_inject     = 20;
+    random_phase("stalls, kills, flushes and bank errors", RANDOM_GROUPS);
+
+    $display("summary: %0d cycles, %0d loads checked, %0d stores committed, %0d flushes,", cycle,
+             loads_checked, stores_committed, flushes);
+    $display("         %0d ECC replays, %0d injections, %0d EX2 stall cycles, %0d full cycles",
+             ecc_replays, injections, ex2_stall_cycles, sb_stall_cycles);
+    $display("         %0d forwarded entry errors", fwd_errors);
+    if (errors != 0 || loads_checked == 0) begin
+      $fatal(1, "TEST FAILED: %0d errors", errors);
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

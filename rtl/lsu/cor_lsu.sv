@@ -1,0 +1,571 @@
+// Load-store unit
+
+module cor_lsu
+  import cor_pkg::*;
+  import cor_lsu_pkg::*;
+#(
+    parameter int unsigned NUM_MEM = 2,
+    parameter int unsigned DTCM_BYTES = 256 * 1024,
+    parameter int unsigned SB_ENTRIES = 16
+) (
+    input logic clk_i,
+    // Assertions use the reset in their disable clause, which the linter counts as a synchronous use.
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // EX1 requests and pipeline control
+    input  mem_req_t [NUM_MEM-1:0] ex1_req_i,
+    input  logic                   hold_ex1_i,
+    input  logic                   kill_ex1_i,
+    input  logic                   hold_ex2_i,
+    input  logic                   kill_ex2_i,
+    output logic                   stall_ex1_o,
+    output logic                   stall_ex2_o,
+
+    // EX2 load data
+    output mem_rsp_t [NUM_MEM-1:0] ex2_rsp_o,
+
+    // Commit, flush and cycle steps
+    input logic [NUM_MEM-1:0] commit_st_i,
+    input logic               flush_i,
+    input logic               step_i,
+    input logic               replay_window_i,
+
+    // Store-buffer state
+    output logic sb_stall_o,
+    output logic sb_empty_o,
+    output logic sb_uncommitted_o,
+    output logic sb_fatal_o,
+
+    // TCM zeroing
+    input  logic tcm_init_i,
+    output logic dtcm_init_busy_o,
+
+    // DMA port, not connected yet
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Inputs of the DMA port stay unused until the AXI slave is built.
+    input  logic  dma_req_i,
+    input  logic  dma_we_i,
+    input  word_t dma_addr_i,
+    input  word_t dma_wdata_i,
+    input  strb_t dma_strb_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic  dma_gnt_o,
+    output logic  dma_rvalid_o,
+    output word_t dma_rdata_o,
+    output logic  dma_err_o
+);
+
+  `include "cor_assert.svh"
+
+  localparam int unsigned WADDR_W = $clog2(DTCM_BYTES / BYTES);
+  localparam int unsigned IDX_W = $clog2(SB_ENTRIES);
+  localparam int unsigned CNT_W = IDX_W + 1;
+  localparam int unsigned STALL_BOUND = 64;
+  localparam int unsigned STALL_W = $clog2(STALL_BOUND + 1);
+
+  // Bank ports
+  logic [NUM_BANKS-1:0] bank_req;
+  logic [NUM_BANKS-1:0] bank_we;
+  waddr_t [NUM_BANKS-1:0] bank_waddr;
+  cw32_t [NUM_BANKS-1:0] bank_wdata;
+  cw32_t [NUM_BANKS-1:0] bank_rdata;
+  logic init_busy;
+  logic back_step;
+
+  // Arbiter requests and grants per bank
+  logic [NUM_BANKS-1:0] cont_req;
+  logic [NUM_BANKS-1:0] await_req;
+  logic [NUM_BANKS-1:0][NUM_MEM-1:0] load_req;
+  logic [NUM_BANKS-1:0] scrub_req;
+  logic [NUM_BANKS-1:0] drain_req;
+  logic [NUM_BANKS-1:0] reserved;
+  logic [NUM_BANKS-1:0] cont_gnt;
+  logic [NUM_BANKS-1:0] await_gnt;
+  logic [NUM_BANKS-1:0][NUM_MEM-1:0] load_gnt;
+  logic [NUM_BANKS-1:0] scrub_gnt;
+  logic [NUM_BANKS-1:0] drain_gnt;
+  // DMA grants stay unused until the AXI slave is built.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_BANKS-1:0] dma_gnt;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Sequencers
+  logic [NUM_BANKS-1:0] drain_cont;
+  logic [NUM_BANKS-1:0] drain_reserved;
+  logic [NUM_BANKS-1:0] scrub_cont;
+  logic [NUM_BANKS-1:0] scrub_reserved;
+  bank_op_t drain_op;
+  bank_op_t scrub_op;
+  logic drain_pop;
+
+  // EX1 ports
+  waddr_t [NUM_MEM-1:0] ex1_waddr;
+  logic [NUM_MEM-1:0] ex1_load;
+  logic [NUM_MEM-1:0] ex1_store;
+  logic [NUM_MEM-1:0] ld_req;
+  logic [NUM_MEM-1:0] ld_gnt;
+  logic [NUM_MEM-1:0] ex1_done_q;
+  logic [NUM_MEM-1:0] ex1_read_q;
+  cw32_t [NUM_MEM-1:0] ex1_cap_q;
+  cw32_t [NUM_MEM-1:0] ex1_image;
+  cw32_t [NUM_MEM-1:0] ex1_snooped;
+  logic ex1_leave;
+  logic ex1_stay;
+
+  // EX2 register
+  logic [NUM_MEM-1:0] ex2_valid_q;
+  logic [NUM_MEM-1:0] ex2_load_q;
+  logic [NUM_MEM-1:0] ex2_store_q;
+  mem_size_e [NUM_MEM-1:0] ex2_size_q;
+  logic [NUM_MEM-1:0][1:0] ex2_offset_q;
+  waddr_t [NUM_MEM-1:0] ex2_waddr_q;
+  cw32_t [NUM_MEM-1:0] ex2_data_q;
+  cw32_t [NUM_MEM-1:0] ex2_meta_q;
+  logic [NUM_MEM-1:0] ex2_read_q;
+  cw32_t [NUM_MEM-1:0] ex2_cap_q;
+  logic [1:0] ex2_steps_q;
+  cw32_t [NUM_MEM-1:0] ex2_image;
+  cw32_t [NUM_MEM-1:0] ex2_snooped;
+  logic ex2_leave;
+
+  // Forwarding and merge
+  strb_t [NUM_MEM-1:0] ld_strb;
+  strb_t slot0_strb;
+  strb_t [NUM_MEM-1:0] same_strb;
+  strb_t [NUM_MEM-1:0] sb_strb;
+  word_t slot0_word;
+  logic [NUM_MEM-1:0] fwd_hit;
+  logic [NUM_MEM-1:0] fwd_partial;
+  logic [NUM_MEM-1:0][IDX_W-1:0] fwd_idx;
+  cw32_t [NUM_MEM-1:0] fwd_cw;
+  logic [NUM_MEM-1:0] fwd_bad;
+  logic [NUM_MEM-1:0] fwd_lost;
+  logic [NUM_MEM-1:0] ld_wait;
+
+  // Store buffer
+  sb_view_t [SB_ENTRIES-1:0] sb_view;
+  logic [IDX_W-1:0] sb_tail;
+  logic sb_meta_err;
+  logic head_ready;
+  logic head_lost;
+  waddr_t head_waddr;
+  strb_t head_strb;
+  cw32_t head_data;
+  logic [NUM_MEM-1:0] alloc;
+  logic [1:0] alloc_steps;
+  logic [CNT_W-1:0] inflight;
+  logic fix_q;
+  logic [IDX_W-1:0] fix_idx_q;
+
+  // Scrub reports
+  logic [NUM_MEM-1:0] report_q;
+  waddr_t [NUM_MEM-1:0] report_waddr_q;
+  cw32_t [NUM_MEM-1:0] report_cw_q;
+  logic [NUM_MEM-1:0] report;
+
+  logic await;
+
+  assign back_step = step_i && !init_busy;
+
+  // Snoop a bank write into a held load word
+  // A load reads its bank once. While its group is held in EX1 or EX2, every later write to
+  // that word is copied into the held word, so the load sees the bank as it stands when the
+  // group moves on without taking the bank again.
+  function automatic cw32_t snoop(cw32_t image, waddr_t waddr, logic [NUM_BANKS-1:0] req,
+                                  logic [NUM_BANKS-1:0] we, waddr_t [NUM_BANKS-1:0] wr_waddr,
+                                  cw32_t [NUM_BANKS-1:0] wdata);
+    bank_t bank;
+    bank = waddr[BANK_W-1:0];
+    if (req[bank] && we[bank] && wr_waddr[bank] == waddr) begin
+      return wdata[bank];
+    end
+    return image;
+  endfunction
+
+  // EX1
+
+  // Request the bank once per load
+  for (genvar m = 0; m < NUM_MEM; m++) begin : gen_ex1
+    assign ex1_waddr[m] = waddr_t'(ex1_req_i[m].addr[2+:WADDR_W]);
+    assign ex1_load[m]  = ex1_req_i[m].valid && ex1_req_i[m].load;
+    assign ex1_store[m] = ex1_req_i[m].valid && ex1_req_i[m].store;
+    assign ld_req[m]    = ex1_load[m] && !kill_ex1_i && !ex1_done_q[m];
+
+    for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : gen_bank_req
+      assign load_req[bank][m] = ld_req[m] && ex1_waddr[m][BANK_W-1:0] == BANK_W'(bank);
+    end
+
+    assign ld_gnt[m] = ld_req[m] && load_gnt[ex1_waddr[m][BANK_W-1:0]][m];
+    assign ex1_image[m] = ex1_read_q[m] ? bank_rdata[ex1_waddr[m][BANK_W-1:0]] : ex1_cap_q[m];
+    assign ex1_snooped[m] = snoop(
+        ex1_image[m], ex1_waddr[m], bank_req, bank_we, bank_waddr, bank_wdata
+    );
+  end
+
+  assign stall_ex1_o = |(ld_req & ~ld_gnt);
+  assign ex1_leave   = !hold_ex1_i && !kill_ex1_i;
+  assign ex1_stay    = hold_ex1_i && !kill_ex1_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ex1_done_q <= '0;
+      ex1_read_q <= '0;
+    end else begin
+      ex1_done_q <= ex1_stay ? (ex1_done_q | ld_gnt) : '0;
+      ex1_read_q <= ex1_stay ? ld_gnt : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    ex1_cap_q <= ex1_snooped;
+  end
+
+  // EX2
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ex2_valid_q <= '0;
+      ex2_load_q  <= '0;
+      ex2_store_q <= '0;
+      ex2_read_q  <= '0;
+      ex2_steps_q <= '0;
+    end else if (kill_ex2_i) begin
+      ex2_valid_q <= '0;
+      ex2_read_q  <= '0;
+    end else if (!hold_ex2_i) begin
+      for (int unsigned m = 0; m < NUM_MEM; m++) begin
+        ex2_valid_q[m] <= ex1_leave && ex1_req_i[m].valid;
+        ex2_load_q[m]  <= ex1_req_i[m].load;
+        ex2_store_q[m] <= ex1_req_i[m].store;
+        ex2_read_q[m]  <= ld_gnt[m];
+      end
+      ex2_steps_q <= '0;
+    end else begin
+      ex2_read_q <= '0;
+      if (step_i && ex2_steps_q != 2'd3) begin
+        ex2_steps_q <= ex2_steps_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned m = 0; m < NUM_MEM; m++) begin
+      if (!hold_ex2_i) begin
+        ex2_size_q[m] <= ex1_req_i[m].size;
+        ex2_offset_q[m] <= ex1_req_i[m].addr[1:0];
+        ex2_waddr_q[m] <= ex1_waddr[m];
+        ex2_data_q[m] <= cor_secded_pkg::secded39_encode(ex1_req_i[m].st_data);
+        ex2_meta_q[m] <= cor_secded_pkg::secded39_encode(
+            meta_word(size_strb(ex1_req_i[m].size, ex1_req_i[m].addr[1:0]), ex1_waddr[m])
+        );
+        ex2_cap_q[m] <= ex1_snooped[m];
+      end else begin
+        ex2_cap_q[m] <= ex2_snooped[m];
+      end
+    end
+  end
+
+  assign ex2_leave = !hold_ex2_i && !kill_ex2_i;
+
+  // Byte strobes, the same bundle's slot-0 store goes over a slot-1 load
+  assign slot0_strb = (ex2_valid_q[0] && ex2_store_q[0]) ? size_strb(
+      ex2_size_q[0], ex2_offset_q[0]
+  ) : '0;
+  assign slot0_word = ex2_data_q[0][XLEN-1:0];
+
+  for (genvar m = 0; m < NUM_MEM; m++) begin : gen_ex2
+    assign ld_strb[m] = (ex2_valid_q[m] && ex2_load_q[m]) ? size_strb(
+        ex2_size_q[m], ex2_offset_q[m]
+    ) : '0;
+
+    if (m == 1) begin : gen_same
+      assign same_strb[m] = (ex2_waddr_q[0] == ex2_waddr_q[1]) ? (slot0_strb & ld_strb[1]) : '0;
+    end else begin : gen_first
+      assign same_strb[m] = '0;
+    end
+    assign sb_strb[m] = ld_strb[m] & ~same_strb[m];
+
+    assign ex2_image[m] = ex2_read_q[m] ? bank_rdata[ex2_waddr_q[m][BANK_W-1:0]] : ex2_cap_q[m];
+    assign ex2_snooped[m] = snoop(
+        ex2_image[m], ex2_waddr_q[m], bank_req, bank_we, bank_waddr, bank_wdata
+    );
+
+    cor_lsu_forward #(
+        .ENTRIES(SB_ENTRIES)
+    ) u_forward (
+        .view_i   (sb_view),
+        .tail_i   (sb_tail),
+        .valid_i  (sb_strb[m] != '0),
+        .waddr_i  (ex2_waddr_q[m]),
+        .strb_i   (sb_strb[m]),
+        .hit_o    (fwd_hit[m]),
+        .partial_o(fwd_partial[m]),
+        .idx_o    (fwd_idx[m]),
+        .data_cw_o(fwd_cw[m])
+    );
+
+    // Check the forwarded entry beside the merge
+    // Only the flags of the check are used here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    cor_secded_pkg::secded32_res_t fwd_res;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic fwd_err;
+    logic fwd_fatal;
+    assign fwd_res     = cor_secded_pkg::secded39_check(fwd_cw[m]);
+    assign fwd_err     = fwd_res.err;
+    assign fwd_fatal   = fwd_res.fatal;
+    assign fwd_bad[m]  = fwd_hit[m] && !fwd_partial[m] && (fwd_err || fwd_fatal);
+    assign fwd_lost[m] = fwd_hit[m] && !fwd_partial[m] && fwd_fatal;
+
+    // Load word
+    word_t merged;
+    assign merged = merge_bytes(
+        merge_bytes(
+            ex2_image[m][XLEN-1:0], fwd_cw[m][XLEN-1:0], fwd_hit[m] ? sb_strb[m] : '0
+        ),
+        slot0_word,
+        same_strb[m]
+    );
+
+    assign ld_wait[m] = ex2_valid_q[m] && ex2_load_q[m] && (fwd_partial[m] || sb_meta_err);
+
+    always_comb begin
+      ex2_rsp_o[m]           = '0;
+      ex2_rsp_o[m].valid     = ex2_valid_q[m] && ex2_load_q[m];
+      ex2_rsp_o[m].bank_cw   = ex2_image[m];
+      ex2_rsp_o[m].word      = merged;
+      ex2_rsp_o[m].fwd_err   = fwd_bad[m];
+      ex2_rsp_o[m].exc_valid = fwd_lost[m];
+      ex2_rsp_o[m].exc_cause = EXC_LOAD_ACCESS;
+    end
+  end
+
+  // A partly covered load waits for the drain of the entries it overlaps
+  assign stall_ex2_o = |ld_wait;
+  assign await       = |(ex2_valid_q & ex2_load_q & fwd_partial);
+
+  // Store buffer
+
+  always_comb begin
+    inflight = '0;
+    for (int unsigned m = 0; m < NUM_MEM; m++) begin
+      inflight = inflight + CNT_W'(ex1_store[m]) + CNT_W'(ex2_valid_q[m] && ex2_store_q[m]);
+    end
+  end
+
+  assign alloc       = (ex2_leave && !flush_i) ? (ex2_valid_q & ex2_store_q) : '0;
+  assign alloc_steps = (ex2_steps_q == 2'd3) ? 2'd3 : ex2_steps_q + 2'(step_i);
+
+  // Correct a forwarded entry in place in the next cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fix_q     <= 1'b0;
+      fix_idx_q <= '0;
+    end else begin
+      fix_q     <= |fwd_bad;
+      fix_idx_q <= fwd_bad[0] ? fwd_idx[0] : fwd_idx[NUM_MEM-1];
+    end
+  end
+
+  cor_store_buffer #(
+      .NUM_MEM(NUM_MEM),
+      .ENTRIES(SB_ENTRIES)
+  ) u_store_buffer (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .step_i       (back_step),
+      .alloc_i      (alloc),
+      .alloc_meta_i (ex2_meta_q),
+      .alloc_data_i (ex2_data_q),
+      .alloc_steps_i(alloc_steps),
+      .commit_i     (commit_st_i),
+      .flush_i      (flush_i),
+      .inflight_i   (inflight),
+      .sb_stall_o   (sb_stall_o),
+      .empty_o      (sb_empty_o),
+      .uncommitted_o(sb_uncommitted_o),
+      .view_o       (sb_view),
+      .tail_o       (sb_tail),
+      .meta_err_o   (sb_meta_err),
+      .head_ready_o (head_ready),
+      .head_waddr_o (head_waddr),
+      .head_strb_o  (head_strb),
+      .head_data_o  (head_data),
+      .head_lost_o  (head_lost),
+      .pop_i        (drain_pop),
+      .fix_i        (fix_q),
+      .fix_idx_i    (fix_idx_q)
+  );
+
+  assign sb_fatal_o = drain_pop && head_lost;
+
+  // Sequencers
+
+  cor_lsu_drain u_drain (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .step_i         (back_step),
+      .replay_window_i(replay_window_i),
+      .await_i        (await),
+      .head_ready_i   (head_ready),
+      .head_lost_i    (head_lost),
+      .head_waddr_i   (head_waddr),
+      .head_strb_i    (head_strb),
+      .head_data_i    (head_data),
+      .pop_o          (drain_pop),
+      .await_req_o    (await_req),
+      .drain_req_o    (drain_req),
+      .cont_req_o     (drain_cont),
+      .reserved_o     (drain_reserved),
+      .start_gnt_i    (await_gnt | drain_gnt),
+      .cont_gnt_i     (cont_gnt),
+      .rdata_i        (bank_rdata),
+      .op_o           (drain_op)
+  );
+
+  // Report a correctable bank error once the load leaves EX2
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      report_q <= '0;
+    end else begin
+      report_q <= ex2_leave ? (ex2_valid_q & ex2_load_q) : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    report_waddr_q <= ex2_waddr_q;
+    report_cw_q    <= ex2_image;
+  end
+
+  for (genvar m = 0; m < NUM_MEM; m++) begin : gen_report
+    // Only the flags of the check are used here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    cor_secded_pkg::secded32_res_t res;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic res_err;
+    logic res_fatal;
+    assign res       = cor_secded_pkg::dtcm_check(report_cw_q[m], report_waddr_q[m]);
+    assign res_err   = res.err;
+    assign res_fatal = res.fatal;
+    assign report[m] = report_q[m] && res_err && !res_fatal;
+  end
+
+  cor_lsu_scrub #(
+      .NUM_MEM(NUM_MEM)
+  ) u_scrub (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .step_i         (back_step),
+      .replay_window_i(replay_window_i),
+      .report_i       (report),
+      .report_waddr_i (report_waddr_q),
+      .scrub_req_o    (scrub_req),
+      .cont_req_o     (scrub_cont),
+      .reserved_o     (scrub_reserved),
+      .start_gnt_i    (scrub_gnt),
+      .cont_gnt_i     (cont_gnt),
+      .rdata_i        (bank_rdata),
+      .op_o           (scrub_op)
+  );
+
+  // Banks
+
+  assign cont_req = drain_cont | scrub_cont;
+  assign reserved = drain_reserved | scrub_reserved;
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : gen_bank
+    cor_bank_arb #(
+        .NUM_MEM(NUM_MEM)
+    ) u_arb (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .step_i         (back_step),
+        .replay_window_i(replay_window_i),
+        .reserved_i     (reserved[bank]),
+        .cont_i         (cont_req[bank]),
+        .await_i        (await_req[bank]),
+        .load_i         (load_req[bank]),
+        .scrub_i        (scrub_req[bank]),
+        .drain_i        (drain_req[bank]),
+        .dma_i          (1'b0),
+        .cont_gnt_o     (cont_gnt[bank]),
+        .await_gnt_o    (await_gnt[bank]),
+        .load_gnt_o     (load_gnt[bank]),
+        .scrub_gnt_o    (scrub_gnt[bank]),
+        .drain_gnt_o    (drain_gnt[bank]),
+        .dma_gnt_o      (dma_gnt[bank])
+    );
+
+    // Drive the bank from its one winner
+    always_comb begin
+      bank_req[bank]   = 1'b0;
+      bank_we[bank]    = 1'b0;
+      bank_waddr[bank] = '0;
+      bank_wdata[bank] = '0;
+      if ((drain_cont[bank] && cont_gnt[bank]) || await_gnt[bank] || drain_gnt[bank]) begin
+        bank_req[bank]   = 1'b1;
+        bank_we[bank]    = drain_op.we;
+        bank_waddr[bank] = drain_op.waddr;
+        bank_wdata[bank] = drain_op.wdata;
+      end else if ((scrub_cont[bank] && cont_gnt[bank]) || scrub_gnt[bank]) begin
+        bank_req[bank]   = 1'b1;
+        bank_we[bank]    = scrub_op.we;
+        bank_waddr[bank] = scrub_op.waddr;
+        bank_wdata[bank] = scrub_op.wdata;
+      end else begin
+        for (int unsigned m = 0; m < NUM_MEM; m++) begin
+          if (load_gnt[bank][m]) begin
+            bank_req[bank]   = 1'b1;
+            bank_waddr[bank] = ex1_waddr[m];
+          end
+        end
+      end
+    end
+  end
+
+  cor_dtcm #(
+      .DTCM_BYTES(DTCM_BYTES)
+  ) u_dtcm (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .tcm_init_i (tcm_init_i),
+      .init_busy_o(init_busy),
+      .req_i      (bank_req),
+      .we_i       (bank_we),
+      .waddr_i    (bank_waddr),
+      .wdata_i    (bank_wdata),
+      .rdata_o    (bank_rdata)
+  );
+
+  assign dtcm_init_busy_o = init_busy;
+
+  // DMA is not connected yet
+  assign dma_gnt_o    = 1'b0;
+  assign dma_rvalid_o = 1'b0;
+  assign dma_rdata_o  = '0;
+  assign dma_err_o    = 1'b0;
+
+  // Checks
+
+  logic [STALL_W-1:0] stall_ex2_cycles_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stall_ex2_cycles_q <= '0;
+    end else if (!stall_ex2_o || kill_ex2_i) begin
+      stall_ex2_cycles_q <= '0;
+    end else if (stall_ex2_cycles_q != STALL_W'(STALL_BOUND)) begin
+      stall_ex2_cycles_q <= stall_ex2_cycles_q + 1'b1;
+    end
+  end
+
+  `COR_ASSERT(stall_ex2_bounded, stall_ex2_cycles_q != STALL_W'(STALL_BOUND))
+  `COR_ASSERT(only_loads_stall_ex1, stall_ex1_o |-> |ex1_load)
+  `COR_ASSERT(no_load_off_step, !back_step |-> ld_gnt == '0)
+  `COR_ASSERT(no_alloc_when_killed, kill_ex2_i |-> alloc == '0)
+  `COR_ASSERT_KNOWN(stall_ex1_known, stall_ex1_o)
+  `COR_ASSERT_KNOWN(stall_ex2_known, stall_ex2_o)
+
+endmodule
