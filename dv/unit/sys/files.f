@@ -1,0 +1,4 @@
+rtl/pkg/cor_pkg.sv
+rtl/sys/cor_csr.sv
+rtl/sys/cor_cfg.sv
+dv/unit/sys/tb_sys.sv

@@ -1,0 +1,339 @@
+// Machine CSR and configuration slave unit testbench
+
+module tb_sys;
+  import cor_pkg::*;
+
+  localparam int unsigned NUM_SLOTS = 4;
+  localparam int unsigned BUNDLE_BYTES = 4 * NUM_SLOTS;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic bus_rst_n = 1'b0;
+  always #5 clk = !clk;
+
+  int unsigned errors = 0;
+
+  // CSR ports
+  logic [CSR_W-1:0] raddr;
+  logic rd, will_write;
+  word_t rdata;
+  logic illegal;
+  logic we;
+  logic [CSR_W-1:0] waddr;
+  word_t wdata;
+  logic trap;
+  logic [XLEN-1:0] cause;
+  word_t epc, tval;
+  logic mret;
+  logic [3:0] instret_inc;
+  word_t mtvec, mepc;
+  logic mie;
+
+  // APB ports
+  logic psel, penable, pwrite;
+  logic [11:0] paddr;
+  word_t pwdata, prdata;
+  logic [3:0] pstrb;
+  logic pready, pslverr;
+  mode_e default_mode;
+
+  cor_csr #(
+      .NUM_SLOTS(NUM_SLOTS)
+  ) u_csr (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .raddr_i      (raddr),
+      .rd_i         (rd),
+      .will_write_i (will_write),
+      .rdata_o      (rdata),
+      .illegal_o    (illegal),
+      .we_i         (we),
+      .waddr_i      (waddr),
+      .wdata_i      (wdata),
+      .trap_i       (trap),
+      .cause_i      (cause),
+      .epc_i        (epc),
+      .tval_i       (tval),
+      .mret_i       (mret),
+      .instret_inc_i(instret_inc),
+      .mtvec_o      (mtvec),
+      .mepc_o       (mepc),
+      .mie_o        (mie)
+  );
+
+  cor_cfg #(
+      .NUM_SLOTS (NUM_SLOTS),
+      .SCHEME    (SCHEME_DEDICATED),
+      .NUM_REGS  (32),
+      .ITCM_BYTES(32 * 1024),
+      .DTCM_BYTES(64 * 1024)
+  ) u_cfg (
+      .clk_i         (clk),
+      .bus_rst_ni    (bus_rst_n),
+      .rst_ni        (rst_n),
+      .psel_i        (psel),
+      .penable_i     (penable),
+      .pwrite_i      (pwrite),
+      .paddr_i       (paddr),
+      .pwdata_i      (pwdata),
+      .pstrb_i       (pstrb),
+      .prdata_o      (prdata),
+      .pready_o      (pready),
+      .pslverr_o     (pslverr),
+      .default_mode_o(default_mode)
+  );
+
+  task automatic check(input bit ok, input string what);
+    if (!ok) begin
+      errors++;
+      $display("ERROR at %0t: %s", $time, what);
+    end
+  endtask
+
+  // Read a CSR in the EX1 port
+  task automatic csr_read(input logic [CSR_W-1:0] addr, input bit writes, output word_t value,
+                          output bit bad);
+    @(negedge clk);
+    raddr = addr;
+    rd = 1'b1;
+    will_write = writes;
+    #1;
+    value = rdata;
+    bad = illegal;
+    rd = 1'b0;
+    will_write = 1'b0;
+  endtask
+
+  // Write a CSR at commit for one cycle
+  task automatic csr_write(input logic [CSR_W-1:0] addr, input word_t value);
+    @(negedge clk);
+    we = 1'b1;
+    waddr = addr;
+    wdata = value;
+    @(negedge clk);
+    we = 1'b0;
+  endtask
+
+  // Look at a CSR without waiting for a clock edge
+  task automatic peek(input logic [CSR_W-1:0] addr, output word_t value);
+    raddr = addr;
+    #1;
+    value = rdata;
+  endtask
+
+  task automatic expect_csr(input logic [CSR_W-1:0] addr, input word_t expected, input string what);
+    word_t value;
+    peek(addr, value);
+    check(value == expected, $sformatf("%s: %h expected %h", what, value, expected));
+  endtask
+
+  // Run one APB transfer with zero wait states
+  task automatic apb(input bit write, input logic [11:0] addr, input word_t data,
+                     input logic [3:0] strb, output word_t read_data, output bit error);
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = addr;
+    pwdata = data;
+    pstrb = strb;
+    @(negedge clk);
+    penable = 1'b1;
+    #1;
+    check(pready, "PREADY low in the access phase");
+    read_data = prdata;
+    error = pslverr;
+    @(posedge clk);
+    #1;
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  word_t value;
+  bit bad;
+  word_t data;
+  bit error;
+  word_t id_expected;
+  logic [CSR_W-1:0] list[5] = '{CSR_MVENDORID, CSR_MARCHID, CSR_MIMPID, CSR_MHARTID, CSR_MIP};
+
+  initial begin
+    raddr = '0;
+    rd = 1'b0;
+    will_write = 1'b0;
+    we = 1'b0;
+    waddr = '0;
+    wdata = '0;
+    trap = 1'b0;
+    cause = '0;
+    epc = '0;
+    tval = '0;
+    mret = 1'b0;
+    instret_inc = '0;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    pstrb = '0;
+    repeat (2) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    bus_rst_n = 1'b1;
+    repeat (2) @(posedge clk);
+
+    $display("CSR: reset values and read-only registers");
+    csr_read(CSR_MISA, 1'b0, value, bad);
+    check(value == 32'h4080_1100 && !bad, "misa");
+    csr_read(CSR_MISA, 1'b1, value, bad);
+    check(bad, "write to misa must be illegal");
+    csr_read(CSR_MSTATUS, 1'b0, value, bad);
+    check(value == 32'h0000_1800 && !bad, "mstatus reset");
+    for (int i = 0; i < 5; i++) begin
+      csr_read(list[i], 1'b0, value, bad);
+      check(value == '0 && !bad, $sformatf("read-only %h", list[i]));
+      csr_read(list[i], 1'b1, value, bad);
+      check(bad, $sformatf("write to read-only %h must be illegal", list[i]));
+    end
+    csr_read(12'h7c0, 1'b0, value, bad);
+    check(bad, "unknown CSR must be illegal");
+
+    $display("CSR: read and write");
+    csr_write(CSR_MSCRATCH, 32'hdead_beef);
+    csr_read(CSR_MSCRATCH, 1'b0, value, bad);
+    check(value == 32'hdead_beef, "mscratch");
+    csr_write(CSR_MTVEC, 32'h0000_1237);
+    check(mtvec == (32'h0000_1237 & ~word_t'(BUNDLE_BYTES - 1)), "mtvec alignment");
+    csr_write(CSR_MEPC, 32'h0000_2003);
+    check(mepc == 32'h0000_2000, "mepc alignment");
+    csr_write(CSR_MIE, 32'hffff_ffff);
+    csr_read(CSR_MIE, 1'b0, value, bad);
+    check(value == '0 && !bad, "mie reads zero");
+    csr_write(CSR_MSTATUS, 32'hffff_ffff);
+    csr_read(CSR_MSTATUS, 1'b0, value, bad);
+    check(value == 32'h0000_1888 && mie, "mstatus write");
+
+    $display("CSR: trap entry and return");
+    @(negedge clk);
+    trap  = 1'b1;
+    cause = 32'd2;
+    epc   = 32'h0000_0108;
+    tval  = 32'h1234_5678;
+    @(negedge clk);
+    trap = 1'b0;
+    expect_csr(CSR_MEPC, 32'h0000_0108, "mepc on trap");
+    expect_csr(CSR_MCAUSE, 32'd2, "mcause on trap");
+    expect_csr(CSR_MTVAL, 32'h1234_5678, "mtval on trap");
+    expect_csr(CSR_MSTATUS, 32'h0000_1880, "mstatus on trap");
+    mret = 1'b1;
+    @(negedge clk);
+    mret = 1'b0;
+    expect_csr(CSR_MSTATUS, 32'h0000_1888, "mstatus on return");
+
+    $display("CSR: counters");
+    begin
+      word_t first, second;
+      peek(CSR_MCYCLE, first);
+      @(negedge clk);
+      peek(CSR_MCYCLE, second);
+      check(second == first + 1, "mcycle counts cycles");
+      peek(CSR_MINSTRET, first);
+      instret_inc = 4'd5;
+      @(negedge clk);
+      instret_inc = 4'd3;
+      @(negedge clk);
+      instret_inc = 4'd0;
+      expect_csr(CSR_MINSTRET, first + 8, "minstret counts retired operations");
+      we = 1'b1;
+      waddr = CSR_MINSTRETH;
+      wdata = 32'h0000_0007;
+      instret_inc = 4'd2;
+      @(negedge clk);
+      we = 1'b1;
+      waddr = CSR_MINSTRET;
+      wdata = 32'hffff_fffe;
+      @(negedge clk);
+      we = 1'b0;
+      instret_inc = 4'd3;
+      @(negedge clk);
+      instret_inc = 4'd0;
+      expect_csr(CSR_MINSTRETH, 32'h0000_0008, "minstret carry into the high word");
+      expect_csr(CSR_MINSTRET, 32'd1, "minstret write replaces the increment");
+      csr_write(CSR_MCYCLEH, 32'h0000_00aa);
+      expect_csr(CSR_MCYCLEH, 32'h0000_00aa, "mcycleh write");
+    end
+
+    $display("APB: reset value, identification and mode register");
+    apb(1'b0, 12'h000, '0, 4'h0, data, error);
+    check(!error && data == 32'd2 && default_mode == MODE_MANDATORY, "CFG_MODE reset value");
+    id_expected = {3'd0, 5'd16, 3'd0, 5'd15, 8'd32, 3'd0, 1'b1, 4'd4};
+    apb(1'b0, 12'h004, '0, 4'h0, data, error);
+    check(!error && data == id_expected, $sformatf("CFG_ID %h expected %h", data, id_expected));
+    apb(1'b1, 12'h000, 32'd0, 4'h1, data, error);
+    check(!error && default_mode == MODE_OFF, "CFG_MODE write off");
+    apb(1'b1, 12'h000, 32'd1, 4'h0, data, error);
+    check(!error && default_mode == MODE_OFF, "write without strobe has no effect");
+    apb(1'b1, 12'h000, 32'd3, 4'h1, data, error);
+    apb(1'b0, 12'h000, '0, 4'h0, data, error);
+    check(data == 32'd3 && default_mode == MODE_MANDATORY, "reserved mode reads 3, acts mandatory");
+
+    $display("APB: errors");
+    apb(1'b0, 12'h008, '0, 4'h0, data, error);
+    check(error && data == '0, "unmapped read must fail");
+    apb(1'b1, 12'h004, 32'd0, 4'h1, data, error);
+    check(error, "write to CFG_ID must fail");
+    apb(1'b1, 12'h100, 32'd1, 4'h1, data, error);
+    check(error && default_mode == MODE_MANDATORY, "unmapped write must fail with no effect");
+
+    $display("APB: core reset alone");
+    apb(1'b1, 12'h000, 32'd1, 4'h1, data, error);
+    @(negedge clk);
+    rst_n = 1'b0;
+    #1;
+    check(default_mode == MODE_MANDATORY, "core reset restores the mode");
+    apb(1'b1, 12'h000, 32'd0, 4'h1, data, error);
+    check(error && default_mode == MODE_MANDATORY, "write during core reset must fail");
+    apb(1'b0, 12'h000, '0, 4'h0, data, error);
+    check(error, "read during core reset must fail");
+    @(negedge clk);
+    psel   = 1'b1;
+    pwrite = 1'b1;
+    paddr  = 12'h000;
+    pwdata = 32'd0;
+    pstrb  = 4'h1;
+    @(posedge clk);
+    #1 rst_n = 1'b1;
+    @(negedge clk);
+    penable = 1'b1;
+    #1;
+    check(pslverr, "access in the first cycle after core reset must fail");
+    @(posedge clk);
+    #1;
+    psel = 1'b0;
+    penable = 1'b0;
+    check(default_mode == MODE_MANDATORY, "failed access has no effect");
+    apb(1'b1, 12'h000, 32'd1, 4'h1, data, error);
+    check(!error && default_mode == MODE_OPPORTUNISTIC, "second cycle after core reset works");
+
+    $display("APB: bus reset alone in mid-transfer");
+    @(negedge clk);
+    psel   = 1'b1;
+    pwrite = 1'b0;
+    paddr  = 12'h004;
+    @(negedge clk);
+    bus_rst_n = 1'b0;
+    psel = 1'b0;
+    @(negedge clk);
+    bus_rst_n = 1'b1;
+    check(default_mode == MODE_OPPORTUNISTIC, "bus reset keeps the core's mode");
+    apb(1'b0, 12'h000, '0, 4'h0, data, error);
+    check(!error && data == 32'd1, "read in the first cycle after bus reset");
+
+    if (errors != 0) begin
+      $display("TEST FAILED: %0d errors", errors);
+      $fatal(1, "system unit test failed");
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

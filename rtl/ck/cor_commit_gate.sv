@@ -1,0 +1,481 @@
+// Commit gate and architectural resume PC
+
+`include "cor_assert.svh"
+
+// The assertions sample the reset in their disable condition.
+/* verilator lint_off SYNCASYNCNET */
+
+module cor_commit_gate
+  import cor_pkg::*;
+#(
+    parameter int unsigned NUM_SLOTS = 8,
+    parameter scheme_e SCHEME = SCHEME_PAIRED,
+    parameter int unsigned NUM_LANES = (SCHEME == SCHEME_PAIRED) ? NUM_SLOTS : 2 * NUM_SLOTS,
+    parameter int unsigned NUM_PAIRS = NUM_LANES / 2,
+    parameter int unsigned NUM_MEM = (SCHEME == SCHEME_PAIRED && NUM_SLOTS == 2) ? 1 : 2,
+    localparam int unsigned NUM_WR = (SCHEME == SCHEME_PAIRED) ? NUM_LANES : NUM_SLOTS,
+    localparam int unsigned NUM_MAC = (NUM_PAIRS == 1) ? 2 : 4,
+    localparam int unsigned INC_W = $clog2(MAX_SLOTS + 1)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Start of fetch
+    input word_t boot_addr_i,
+    input logic  fetch_enable_i,
+
+    // WB register and verdict from the checker
+    input wb_rec_t [NUM_LANES-1:0]      wb_i,
+    input word_t   [  NUM_MEM-1:0]      wb_st_data_i,
+    input logic    [  NUM_MEM-1:0][3:0] wb_st_strb_i,
+    input logic    [NUM_PAIRS-1:0]      compared_i,
+    input logic    [NUM_PAIRS-1:0]      mismatch_i,
+    input logic                         ck_fail_i,
+
+    // Trap and return targets
+    input word_t mtvec_i,
+    input word_t mepc_i,
+
+    // Architectural writes
+    output gpr_wr_t [ NUM_WR-1:0] gpr_wr_o,
+    output acc_wr_t [NUM_MAC-1:0] acc_wr_o,
+    output logic    [NUM_MEM-1:0] commit_st_o,
+    output logic                  csr_we_o,
+    output logic    [  CSR_W-1:0] csr_waddr_o,
+    output word_t                 csr_wdata_o,
+
+    // Trap, return and serialization
+    output logic              trap_o,
+    output logic  [ XLEN-1:0] trap_cause_o,
+    output word_t             trap_epc_o,
+    output word_t             trap_tval_o,
+    output logic              mret_o,
+    output logic              serialize_o,
+    output logic  [INC_W-1:0] instret_inc_o,
+    output logic              fatal_o,
+
+    // Withhold report
+    output logic      commit_valid_o,
+    output logic      withhold_o,
+    output withhold_e withhold_cause_o,
+    output logic      withhold_fast_o,
+
+    // Branch target buffer update
+    output logic  btb_upd_valid_o,
+    output word_t btb_upd_pc_o,
+    output logic  btb_upd_taken_o,
+    output word_t btb_upd_target_o,
+
+    // Resume PC and commit record
+    output word_t   arch_pc_o,
+    output commit_t commit_o
+);
+
+  // Derived sizes must match the build
+  localparam int unsigned BUILD_LANES = (SCHEME == SCHEME_PAIRED) ? NUM_SLOTS : 2 * NUM_SLOTS;
+
+  `COR_STATIC_ASSERT(g_check_lanes, NUM_LANES == BUILD_LANES && NUM_PAIRS == NUM_LANES / 2,
+                     "lane and pair counts do not match NUM_SLOTS and SCHEME")
+  `COR_STATIC_ASSERT(g_check_mem, NUM_MEM == ((SCHEME == SCHEME_PAIRED && NUM_SLOTS == 2) ? 1 : 2),
+                     "memory port count does not match the build")
+
+  localparam int unsigned OFFSET_W = $clog2(4 * NUM_SLOTS);
+  localparam int unsigned SLOT_SEL_W = OFFSET_W - 2;
+  localparam int unsigned NUM_COPIES = 3;
+
+  function automatic int unsigned mac_lane(int unsigned k);
+    return (k < 2) ? k : NUM_PAIRS + k - 2;
+  endfunction
+
+  word_t [NUM_COPIES-1:0] pc_d, pc_q;
+  logic [NUM_COPIES-1:0] started_d, started_q;
+  word_t arch_pc;
+  logic  started;
+
+  grp_t  grp;
+  logic [NUM_LANES-1:0] lane_valid, lane_main, lane_busy;
+  logic group_valid;
+
+  logic [NUM_PAIRS-1:0] pair_formed, pair_claimed, pair_differs;
+  logic grp_differs, valid_differs, verdict_differs, control_differs;
+  logic ecc_err_any, ecc_flag_any, pc_match;
+
+  logic [MAX_SLOTS-1:0] slot_exc, slot_fatal, slot_stop, slot_clear, trap_slot;
+  logic [NUM_LANES-1:0] lane_keep, lane_commit, lane_trap;
+  logic commit, trap, fatal_trap, mret, serialize, branch;
+  word_t branch_target, next_pc;
+  logic [XLEN-1:0] trap_cause;
+  word_t trap_tval, trap_epc;
+  logic [SLOT_SEL_W-1:0] trap_offset;
+
+  // Vote the resume PC and the start flag
+  always_comb begin
+    arch_pc = (pc_q[0] & pc_q[1]) | (pc_q[0] & pc_q[2]) | (pc_q[1] & pc_q[2]);
+    started = (started_q[0] & started_q[1]) | (started_q[0] & started_q[2])
+        | (started_q[1] & started_q[2]);
+  end
+
+  // Classify lanes
+  always_comb begin
+    for (int l = 0; l < NUM_LANES; l++) begin
+      lane_valid[l] = wb_i[l].valid;
+      lane_main[l]  = wb_i[l].valid && wb_i[l].role == ROLE_MAIN && l < NUM_WR;
+      lane_busy[l]  = wb_i[l].valid && wb_i[l].role != ROLE_IDLE;
+    end
+  end
+
+  assign group_valid = |lane_valid;
+  assign grp = wb_i[0].grp;
+
+  // Check that every copy of the group fields agrees
+  always_comb begin
+    valid_differs = group_valid && !(&lane_valid);
+    grp_differs   = 1'b0;
+    for (int l = 1; l < NUM_LANES; l++) begin
+      if (wb_i[l].grp != grp) begin
+        grp_differs = 1'b1;
+      end
+    end
+  end
+
+  // Check main and shadow copies of the write controls
+  for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_pair
+    localparam int unsigned S = p + NUM_PAIRS;
+
+    assign pair_formed[p] = wb_i[p].valid && wb_i[S].valid && wb_i[p].role == ROLE_MAIN
+        && wb_i[S].role == ROLE_SHADOW && wb_i[p].checked && wb_i[S].checked;
+    assign pair_claimed[p] = (wb_i[p].valid && wb_i[p].checked)
+        || (wb_i[S].valid && wb_i[S].checked)
+        || (wb_i[p].valid && wb_i[S].valid && wb_i[p].role == ROLE_MAIN
+            && wb_i[S].role == ROLE_SHADOW);
+
+    always_comb begin
+      pair_differs[p] = pair_claimed[p] != compared_i[p];
+      if (compared_i[p]) begin
+        pair_differs[p] = pair_differs[p] || !pair_formed[p]
+            || wb_i[p].slot != wb_i[S].slot || wb_i[p].op != wb_i[S].op
+            || wb_i[p].rd != wb_i[S].rd || wb_i[p].rd_we != wb_i[S].rd_we
+            || wb_i[p].acc != wb_i[S].acc || wb_i[p].acc_we != wb_i[S].acc_we
+            || wb_i[p].ld_en != wb_i[S].ld_en || wb_i[p].st_en != wb_i[S].st_en
+            || wb_i[p].br_taken != wb_i[S].br_taken
+            || wb_i[p].br_target != wb_i[S].br_target
+            || wb_i[p].csr_we != wb_i[S].csr_we || wb_i[p].csr != wb_i[S].csr
+            || wb_i[p].csr_wdata != wb_i[S].csr_wdata
+            || wb_i[p].exc_valid != wb_i[S].exc_valid
+            || wb_i[p].exc_cause != wb_i[S].exc_cause
+            || wb_i[p].exc_tval != wb_i[S].exc_tval;
+      end
+    end
+  end
+
+  // Collect operand ECC flags
+  always_comb begin
+    ecc_err_any  = 1'b0;
+    ecc_flag_any = 1'b0;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      ecc_err_any  = ecc_err_any || (lane_busy[l] && wb_i[l].ecc_err);
+      ecc_flag_any = ecc_flag_any || (lane_busy[l] && (wb_i[l].ecc_err || wb_i[l].ecc_fatal));
+    end
+  end
+
+  // Recompute the fast verdict so that a flip in its flop withholds the group
+  assign verdict_differs = ck_fail_i != (group_valid && ((|mismatch_i) || ecc_flag_any));
+
+  assign control_differs = valid_differs || grp_differs || (|pair_differs) || verdict_differs;
+
+  // Match the first slot against the resume PC
+  assign pc_match = grp.bundle_pc[OFFSET_W-1:0] == '0
+      && grp.bundle_pc[XLEN-1:OFFSET_W] == arch_pc[XLEN-1:OFFSET_W]
+      && grp.first_slot == slot_t'(arch_pc[OFFSET_W-1:2]) && arch_pc[1:0] == 2'b00;
+
+  // Decide between commit and withhold
+  always_comb begin
+    withhold_o = 1'b0;
+    withhold_cause_o = WH_NONE;
+    if (group_valid) begin
+      if (|mismatch_i) begin
+        withhold_o = 1'b1;
+        withhold_cause_o = WH_MISMATCH;
+      end else if (ecc_err_any) begin
+        withhold_o = 1'b1;
+        withhold_cause_o = WH_ECC;
+      end else if (control_differs) begin
+        withhold_o = 1'b1;
+        withhold_cause_o = WH_CONTROL;
+      end else if (!pc_match || !started) begin
+        withhold_o = 1'b1;
+        withhold_cause_o = WH_RESUME_PC;
+      end
+    end
+  end
+
+  assign withhold_fast_o = withhold_o && ck_fail_i;
+  assign commit = group_valid && !withhold_o;
+
+  // Find the lowest slot that raises an exception or a machine check
+  always_comb begin
+    slot_exc   = '0;
+    slot_fatal = '0;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (lane_main[l] && wb_i[l].exc_valid) begin
+        slot_exc[wb_i[l].slot] = 1'b1;
+      end
+      if (lane_busy[l] && wb_i[l].ecc_fatal) begin
+        slot_fatal[wb_i[l].slot] = 1'b1;
+      end
+    end
+    slot_stop = slot_exc | slot_fatal;
+  end
+
+  // Mark the slots below every stop and the first stop itself
+  for (genvar s = 0; s < MAX_SLOTS; s++) begin : g_slot
+    assign slot_clear[s] = !(|slot_stop[s:0]);
+    if (s == 0) begin : g_first
+      assign trap_slot[s] = slot_stop[s];
+    end else begin : g_later
+      assign trap_slot[s] = slot_stop[s] && !(|slot_stop[s-1:0]);
+    end
+  end
+
+  assign trap = commit && (|slot_stop);
+  assign fatal_trap = trap && (|(trap_slot & slot_fatal));
+
+  always_comb begin
+    trap_offset = '0;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if (trap_slot[s]) begin
+        trap_offset = SLOT_SEL_W'(s);
+      end
+    end
+  end
+
+  // Commit main lanes ahead of the trap slot
+  always_comb begin
+    for (int l = 0; l < NUM_LANES; l++) begin
+      lane_keep[l]   = lane_main[l] && slot_clear[wb_i[l].slot];
+      lane_commit[l] = commit && lane_keep[l];
+      lane_trap[l]   = lane_main[l] && wb_i[l].exc_valid && trap_slot[wb_i[l].slot];
+    end
+  end
+
+  // Select trap cause and value
+  always_comb begin
+    trap_cause = '0;
+    trap_tval  = '0;
+    if (fatal_trap) begin
+      trap_cause = XLEN'(EXC_MACHINE_CHECK);
+    end else begin
+      for (int l = 0; l < NUM_LANES; l++) begin
+        if (lane_trap[l]) begin
+          trap_cause = trap_cause | XLEN'(wb_i[l].exc_cause);
+          trap_tval  = trap_tval | wb_i[l].exc_tval;
+        end
+      end
+    end
+    trap_epc = {grp.bundle_pc[XLEN-1:OFFSET_W], trap_offset, 2'b00};
+  end
+
+  // Find return, serialization and taken branch among the committed slots
+  always_comb begin
+    mret = 1'b0;
+    serialize = 1'b0;
+    branch = 1'b0;
+    branch_target = '0;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (lane_commit[l]) begin
+        if (wb_i[l].op == OP_MRET) begin
+          mret = 1'b1;
+        end
+        if (wb_i[l].op inside {OP_CSRRW, OP_CSRRS, OP_CSRRC, OP_MRET, OP_WFI, OP_FENCE,
+                               OP_FENCE_I}) begin
+          serialize = 1'b1;
+        end
+        if (wb_i[l].br_taken) begin
+          branch = 1'b1;
+          branch_target = branch_target | wb_i[l].br_target;
+        end
+      end
+    end
+  end
+
+  // Pick the next resume PC
+  always_comb begin
+    if (trap) begin
+      next_pc = mtvec_i;
+    end else if (mret) begin
+      next_pc = mepc_i;
+    end else if (branch) begin
+      next_pc = branch_target;
+    end else begin
+      next_pc = grp.next_pc;
+    end
+  end
+
+  // Update every copy from the voted value
+  always_comb begin
+    for (int c = 0; c < NUM_COPIES; c++) begin
+      if (!started) begin
+        pc_d[c] = boot_addr_i;
+        started_d[c] = fetch_enable_i;
+      end else begin
+        pc_d[c] = commit ? next_pc : arch_pc;
+        started_d[c] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pc_q <= '0;
+      started_q <= '0;
+    end else begin
+      pc_q <= pc_d;
+      started_q <= started_d;
+    end
+  end
+
+  assign arch_pc_o = arch_pc;
+
+  // Register file writes
+  always_comb begin
+    for (int w = 0; w < NUM_WR; w++) begin
+      gpr_wr_o[w].en   = lane_commit[w] && wb_i[w].rd_we;
+      gpr_wr_o[w].addr = wb_i[w].rd;
+      gpr_wr_o[w].data = wb_i[w].result_cw;
+    end
+  end
+
+  // Accumulator writes
+  always_comb begin
+    for (int k = 0; k < NUM_MAC; k++) begin
+      acc_wr_o[k].en   = lane_commit[mac_lane(k)] && wb_i[mac_lane(k)].acc_we;
+      acc_wr_o[k].addr = wb_i[mac_lane(k)].acc;
+      acc_wr_o[k].data = wb_i[mac_lane(k)].acc_cw;
+    end
+  end
+
+  // Store commits of the memory slots
+  always_comb begin
+    for (int m = 0; m < NUM_MEM; m++) begin
+      commit_st_o[m] = lane_commit[m] && wb_i[m].st_en;
+    end
+  end
+
+  // CSR write
+  always_comb begin
+    csr_we_o = 1'b0;
+    csr_waddr_o = '0;
+    csr_wdata_o = '0;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (lane_commit[l] && wb_i[l].csr_we) begin
+        csr_we_o = 1'b1;
+        csr_waddr_o = wb_i[l].csr;
+        csr_wdata_o = wb_i[l].csr_wdata;
+      end
+    end
+  end
+
+  // Count committed operations
+  always_comb begin
+    instret_inc_o = '0;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      instret_inc_o = instret_inc_o + INC_W'(lane_commit[l]);
+    end
+  end
+
+  assign trap_o = trap;
+  assign trap_cause_o = trap_cause;
+  assign trap_epc_o = trap_epc;
+  assign trap_tval_o = trap_tval;
+  assign mret_o = mret;
+  assign serialize_o = serialize;
+  assign fatal_o = fatal_trap;
+  assign commit_valid_o = commit;
+
+  // Train the BTB when the last group of a bundle commits
+  assign btb_upd_valid_o = commit && grp.bundle_end && !trap;
+  assign btb_upd_pc_o = grp.bundle_pc;
+  assign btb_upd_taken_o = branch;
+  assign btb_upd_target_o = branch_target;
+
+  // Fill the commit record slot by slot
+  always_comb begin
+    commit_o = '0;
+    commit_o.valid = commit;
+    if (commit) begin
+      commit_o.bundle_pc = grp.bundle_pc;
+      commit_o.trap = trap;
+      commit_o.cause = trap_cause;
+      commit_o.epc = trap ? trap_epc : '0;
+      commit_o.tval = trap_tval;
+      commit_o.next_pc = next_pc;
+      for (int l = 0; l < NUM_LANES; l++) begin
+        if (lane_commit[l]) begin
+          commit_o.slot[wb_i[l].slot].valid  = 1'b1;
+          commit_o.slot[wb_i[l].slot].rd_we  = wb_i[l].rd_we;
+          commit_o.slot[wb_i[l].slot].acc_we = wb_i[l].acc_we;
+          commit_o.slot[wb_i[l].slot].ld_en  = wb_i[l].ld_en;
+          commit_o.slot[wb_i[l].slot].st_en  = wb_i[l].st_en;
+          if (wb_i[l].rd_we) begin
+            commit_o.slot[wb_i[l].slot].rd = wb_i[l].rd;
+            commit_o.slot[wb_i[l].slot].rd_data = wb_i[l].result_cw[XLEN-1:0];
+          end
+          if (wb_i[l].acc_we) begin
+            commit_o.slot[wb_i[l].slot].acc = wb_i[l].acc;
+            commit_o.slot[wb_i[l].slot].acc_data = wb_i[l].acc_cw[63:0];
+          end
+          if (wb_i[l].ld_en || wb_i[l].st_en) begin
+            commit_o.slot[wb_i[l].slot].mem_addr = wb_i[l].mem_addr;
+          end
+        end
+      end
+      for (int m = 0; m < NUM_MEM; m++) begin
+        if (lane_commit[m] && wb_i[m].st_en) begin
+          commit_o.slot[wb_i[m].slot].st_data = wb_st_data_i[m];
+          commit_o.slot[wb_i[m].slot].st_strb = wb_st_strb_i[m];
+        end
+      end
+    end
+  end
+
+  // Invariants
+`ifndef SYNTHESIS
+  logic  any_write;
+  logic  replay_pending_q;
+  word_t replay_pc_q;
+
+  always_comb begin
+    any_write = (|commit_st_o) || csr_we_o || trap || mret;
+    for (int w = 0; w < NUM_WR; w++) begin
+      any_write = any_write || gpr_wr_o[w].en;
+    end
+    for (int k = 0; k < NUM_MAC; k++) begin
+      any_write = any_write || acc_wr_o[k].en;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      replay_pending_q <= 1'b0;
+      replay_pc_q <= '0;
+    end else if (withhold_o) begin
+      replay_pending_q <= 1'b1;
+      replay_pc_q <= arch_pc;
+    end else if (commit) begin
+      replay_pending_q <= 1'b0;
+    end
+  end
+`endif
+
+  `COR_ASSERT(a_no_write_when_withheld, withhold_o |-> !any_write)
+  `COR_ASSERT(a_write_needs_commit, ((|lane_commit) || any_write) |-> commit && !withhold_o)
+  `COR_ASSERT(a_withheld_writes_replay_only, commit && replay_pending_q |-> arch_pc == replay_pc_q)
+  `COR_ASSERT(a_pc_moves_on_commit, $past(started) && !$past(commit) |-> $stable(arch_pc))
+  `COR_ASSERT(a_checked_pair_compared, commit |-> (pair_formed & ~compared_i) == '0 && !$isunknown
+                                       (mismatch_i) && mismatch_i == '0)
+  `COR_ASSERT(a_commit_in_order, commit |-> pc_match)
+  `COR_ASSERT(a_trap_one_slot, $onehot0(trap_slot))
+  `COR_ASSERT(a_pc_aligned, started |-> arch_pc[1:0] == 2'b00)
+  `COR_ASSERT_KNOWN(a_decision_known, {withhold_o, commit, trap, arch_pc})
+
+endmodule
