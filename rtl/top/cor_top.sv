@@ -123,6 +123,137 @@ module cor_top
   output logic [MAX_PAIRS-1:0] fault_pairs_o
 );
 
+
+  trace_t trace;
+  logic core_rst_n;
+  logic bus_rst_n;
+  logic dbg_rst_n;
+  mode_e default_mode;
+  logic core_fatal;
+  logic core_corrected;
+
+  // Reset synchronizers
+  cor_rst_sync u_core_rst_sync (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .rst_no(core_rst_n)
+  );
+
+  cor_rst_sync u_bus_rst_sync (
+    .clk_i (clk_i),
+    .rst_ni(bus_rst_ni),
+    .rst_no(bus_rst_n)
+  );
+
+  cor_rst_sync u_dbg_rst_sync (
+    .clk_i (clk_i),
+    .rst_ni(dbg_rst_ni),
+    .rst_no(dbg_rst_n)
+  );
+
+  // Configuration registers
+  cor_cfg #(
+    .NUM_SLOTS (NUM_SLOTS),
+    .SCHEME    (SCHEME),
+    .NUM_REGS  (NUM_REGS),
+    .ITCM_BYTES(ITCM_BYTES),
+    .DTCM_BYTES(DTCM_BYTES)
+  ) u_cfg (
+    .clk_i         (clk_i),
+    .bus_rst_ni    (bus_rst_n),
+    .rst_ni        (core_rst_n),
+    .psel_i        (cfg_psel_i),
+    .penable_i     (cfg_penable_i),
+    .pwrite_i      (cfg_pwrite_i),
+    .paddr_i       (cfg_paddr_i),
+    .pwdata_i      (cfg_pwdata_i),
+    .pstrb_i       (cfg_pstrb_i),
+    .prdata_o      (cfg_prdata_o),
+    .pready_o      (cfg_pready_o),
+    .pslverr_o     (cfg_pslverr_o),
+    .default_mode_o(default_mode)
+  );
+
+  // Core
+  cor_core #(
+    .NUM_SLOTS (NUM_SLOTS),
+    .SCHEME    (SCHEME),
+    .NUM_REGS  (NUM_REGS),
+    .ITCM_BYTES(ITCM_BYTES),
+    .DTCM_BYTES(DTCM_BYTES)
+  ) u_core (
+    .clk_i            (clk_i),
+    .rst_ni           (core_rst_n),
+    .boot_addr_i      (boot_addr_i),
+    .fetch_enable_i   (fetch_enable_i),
+    .tcm_init_i       (tcm_init_i),
+    .default_mode_i   (default_mode),
+    .fault_corrected_o(core_corrected),
+    .fault_fatal_o    (core_fatal),
+    .trace_o          (trace)
+  );
+
+  // Fault outputs
+  assign fault_corrected_o = core_corrected;
+  assign fault_fatal_o = core_fatal;
+  assign fault_pairs_o = '0;
+
+  // AXI master, not built yet: idle
+  assign m_axi_awid_o = '0;
+  assign m_axi_awaddr_o = '0;
+  assign m_axi_awlen_o = '0;
+  assign m_axi_awsize_o = '0;
+  assign m_axi_awburst_o = '0;
+  assign m_axi_awlock_o = 1'b0;
+  assign m_axi_awcache_o = '0;
+  assign m_axi_awprot_o = '0;
+  assign m_axi_awvalid_o = 1'b0;
+  assign m_axi_wdata_o = '0;
+  assign m_axi_wstrb_o = '0;
+  assign m_axi_wlast_o = 1'b0;
+  assign m_axi_wvalid_o = 1'b0;
+  assign m_axi_bready_o = 1'b0;
+  assign m_axi_arid_o = '0;
+  assign m_axi_araddr_o = '0;
+  assign m_axi_arlen_o = '0;
+  assign m_axi_arsize_o = '0;
+  assign m_axi_arburst_o = '0;
+  assign m_axi_arlock_o = 1'b0;
+  assign m_axi_arcache_o = '0;
+  assign m_axi_arprot_o = '0;
+  assign m_axi_arvalid_o = 1'b0;
+  assign m_axi_rready_o = 1'b0;
+
+  // AXI slave, not built yet: accepts nothing
+  assign s_axi_awready_o = 1'b0;
+  assign s_axi_wready_o = 1'b0;
+  assign s_axi_bid_o = '0;
+  assign s_axi_bresp_o = '0;
+  assign s_axi_bvalid_o = 1'b0;
+  assign s_axi_arready_o = 1'b0;
+  assign s_axi_rid_o = '0;
+  assign s_axi_rdata_o = '0;
+  assign s_axi_rresp_o = '0;
+  assign s_axi_rlast_o = 1'b0;
+  assign s_axi_rvalid_o = 1'b0;
+
+  // Debug port, not built yet: every transfer ends in an error
+  assign dbg_prdata_o = '0;
+  assign dbg_pready_o = 1'b1;
+  assign dbg_pslverr_o = 1'b1;
+
+  // Inputs of the bus interfaces, debug port and interrupt controller, which are not built yet
+  logic unused_inputs;
+  assign unused_inputs = ^{m_axi_awready_i, m_axi_wready_i, m_axi_bid_i, m_axi_bresp_i,
+                           m_axi_bvalid_i, m_axi_arready_i, m_axi_rid_i, m_axi_rdata_i,
+                           m_axi_rresp_i, m_axi_rlast_i, m_axi_rvalid_i, s_axi_awid_i,
+                           s_axi_awaddr_i, s_axi_awlen_i, s_axi_awsize_i, s_axi_awburst_i,
+                           s_axi_awvalid_i, s_axi_wdata_i, s_axi_wstrb_i, s_axi_wlast_i,
+                           s_axi_wvalid_i, s_axi_bready_i, s_axi_arid_i, s_axi_araddr_i,
+                           s_axi_arlen_i, s_axi_arsize_i, s_axi_arburst_i, s_axi_arvalid_i,
+                           s_axi_rready_i, dbg_psel_i, dbg_penable_i, dbg_pwrite_i, dbg_paddr_i,
+                           dbg_pwdata_i, dbg_pstrb_i, irq_i, dbg_rst_n};
+
   // Parameter checks
   `COR_STATIC_ASSERT(g_check_slots, NUM_SLOTS == 2 || NUM_SLOTS == 4 || NUM_SLOTS == 8,
                      "NUM_SLOTS must be 2, 4 or 8")

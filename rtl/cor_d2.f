@@ -1,0 +1,4 @@
+// d2 build, simulation and lint
+rtl/cfg/cor_cfg_d2.sv
+-f rtl/cor_rtl.f
+rtl/common/sim/fakeram7_2048x39.sv

@@ -1,0 +1,4 @@
+// large build, simulation and lint
+rtl/cfg/cor_cfg_large.sv
+-f rtl/cor_rtl.f
+rtl/common/sim/fakeram7_2048x39.sv

@@ -1,0 +1,3 @@
+// large build, synthesis
+rtl/cfg/cor_cfg_large.sv
+-f rtl/cor_rtl.f

@@ -1,0 +1,4 @@
+// p8 build, simulation and lint
+rtl/cfg/cor_cfg_p8.sv
+-f rtl/cor_rtl.f
+rtl/common/sim/fakeram7_2048x39.sv

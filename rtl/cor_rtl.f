@@ -1,0 +1,44 @@
+// Design sources shared by every build
++incdir+rtl/include
+rtl/pkg/cor_pkg.sv
+rtl/common/cor_secded_pkg.sv
+rtl/fe/cor_fe_pkg.sv
+rtl/lsu/cor_lsu_pkg.sv
+rtl/common/cor_secded39_enc.sv
+rtl/common/cor_secded39_dec.sv
+rtl/common/cor_secded72_enc.sv
+rtl/common/cor_secded72_dec.sv
+rtl/common/cor_ram_sp.sv
+rtl/common/cor_rst_sync.sv
+rtl/fe/cor_btb.sv
+rtl/fe/cor_itcm.sv
+rtl/fe/cor_fetch.sv
+rtl/id/cor_decoder.sv
+rtl/id/cor_bundle_check.sv
+rtl/id/cor_steer.sv
+rtl/id/cor_decode.sv
+rtl/rf/cor_regfile.sv
+rtl/rf/cor_accfile.sv
+rtl/core/cor_fwd_pick.sv
+rtl/core/cor_acc_pick.sv
+rtl/core/cor_rr_stage.sv
+rtl/ex/cor_alu.sv
+rtl/ex/cor_dsp_alu.sv
+rtl/ex/cor_branch.sv
+rtl/ex/cor_mac.sv
+rtl/ex/cor_div.sv
+rtl/ex/cor_lane.sv
+rtl/lsu/cor_dtcm.sv
+rtl/lsu/cor_bank_arb.sv
+rtl/lsu/cor_lsu_forward.sv
+rtl/lsu/cor_lsu_drain.sv
+rtl/lsu/cor_lsu_scrub.sv
+rtl/lsu/cor_store_buffer.sv
+rtl/lsu/cor_lsu.sv
+rtl/ck/cor_checker.sv
+rtl/ck/cor_commit_gate.sv
+rtl/ck/cor_rollback.sv
+rtl/sys/cor_csr.sv
+rtl/sys/cor_cfg.sv
+rtl/core/cor_core.sv
+rtl/top/cor_top.sv

@@ -1,0 +1,3 @@
+// small build, synthesis
+rtl/cfg/cor_cfg_small.sv
+-f rtl/cor_rtl.f

@@ -1,0 +1,10 @@
+`verilator_config
+
+// Assertions name the reset in their disable clause, which is not a synchronous use of it
+lint_off -rule SYNCASYNCNET
+
+// Outputs left open at an instance are unused on purpose in that build
+lint_off -rule PINCONNECTEMPTY
+
+// Every build's configuration package has the same name, and its file names the build
+lint_off -rule DECLFILENAME -file "*rtl/cfg/*"
