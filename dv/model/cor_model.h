@@ -1,0 +1,179 @@
+// Bundle-level reference model
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <string>
+#include <vector>
+
+namespace cor {
+
+struct Config {
+  std::string name;
+  unsigned numSlots = 8;
+  bool paired = true;
+  unsigned numRegs = 64;
+  uint32_t itcmBytes = 128 * 1024;
+  uint32_t dtcmBytes = 256 * 1024;
+
+  unsigned bundleBytes() const { return 4 * numSlots; }
+  unsigned halfSlots() const { return numSlots / 2; }
+  bool memorySlot(unsigned slot) const;
+  bool multiplySlot(unsigned slot) const;
+};
+
+// Returns false for an unknown build name
+bool configForBuild(const std::string& build, Config& config);
+
+constexpr uint32_t ITCM_BASE = 0x00000000u;
+constexpr uint32_t DTCM_BASE = 0x00100000u;
+constexpr uint32_t APERTURE_BYTES = 0x00100000u;
+constexpr uint32_t NOP_WORD = 0x00000013u;
+
+enum Cause : uint32_t {
+  CAUSE_INSTR_MISALIGNED = 0,
+  CAUSE_INSTR_ACCESS = 1,
+  CAUSE_ILLEGAL = 2,
+  CAUSE_BREAKPOINT = 3,
+  CAUSE_LOAD_MISALIGNED = 4,
+  CAUSE_LOAD_ACCESS = 5,
+  CAUSE_STORE_MISALIGNED = 6,
+  CAUSE_STORE_ACCESS = 7,
+  CAUSE_ECALL_M = 11,
+  CAUSE_MACHINE_CHECK = 24
+};
+
+enum Csr : uint32_t {
+  CSR_MSTATUS = 0x300,
+  CSR_MISA = 0x301,
+  CSR_MIE = 0x304,
+  CSR_MTVEC = 0x305,
+  CSR_MSCRATCH = 0x340,
+  CSR_MEPC = 0x341,
+  CSR_MCAUSE = 0x342,
+  CSR_MTVAL = 0x343,
+  CSR_MIP = 0x344,
+  CSR_MCYCLE = 0xb00,
+  CSR_MINSTRET = 0xb02,
+  CSR_MCYCLEH = 0xb80,
+  CSR_MINSTRETH = 0xb82,
+  CSR_MVENDORID = 0xf11,
+  CSR_MARCHID = 0xf12,
+  CSR_MIMPID = 0xf13,
+  CSR_MHARTID = 0xf14
+};
+
+// Effects of one committed slot
+struct SlotEffect {
+  unsigned slot = 0;
+  uint32_t pc = 0;
+  uint32_t word = 0;
+  bool rdWrite = false;
+  unsigned rd = 0;
+  uint32_t rdData = 0;
+  bool rdUnknown = false;
+  bool accWrite = false;
+  unsigned acc = 0;
+  uint64_t accData = 0;
+  bool load = false;
+  bool store = false;
+  uint32_t address = 0;
+  unsigned size = 0;
+  uint32_t storeData = 0;
+  uint8_t storeStrobe = 0;
+
+  // CSR access, kept so an unknown old value can be replaced later
+  bool csrAccess = false;
+  uint32_t csr = 0;
+  unsigned csrFunct3 = 0;
+  uint32_t csrOperand = 0;
+  bool csrWrite = false;
+};
+
+// Outcome of one bundle entry
+struct BundleResult {
+  uint32_t bundlePc = 0;
+  unsigned firstSlot = 0;
+  std::vector<SlotEffect> slots;
+  uint32_t nopMask = 0;
+  bool trap = false;
+  uint32_t cause = 0;
+  uint32_t epc = 0;
+  uint32_t tval = 0;
+  uint32_t nextPc = 0;
+  bool nextPcUnknown = false;
+  bool split = false;
+};
+
+class Model {
+ public:
+  explicit Model(const Config& config);
+
+  const Config& config() const { return config_; }
+
+  // Loading and reset
+  void reset(uint32_t bootAddress);
+  bool loadBytes(uint32_t address, const std::vector<uint8_t>& bytes, std::string& error);
+
+  // Execute the bundle at the resume PC
+  BundleResult step();
+
+  // Architectural state
+  uint32_t pc() const { return pc_; }
+  void setPc(uint32_t pc) { pc_ = pc; }
+  uint32_t gpr(unsigned index) const { return index < gprs_.size() ? gprs_[index] : 0; }
+  void setGpr(unsigned index, uint32_t value);
+  uint64_t acc(unsigned index) const { return accs_[index & 3]; }
+  uint32_t dtcmWord(uint32_t wordOffset) const;
+  uint32_t itcmWord(uint32_t wordOffset) const;
+  uint64_t splitCount() const { return splits_; }
+  uint64_t bundleCount() const { return bundles_; }
+
+  // Replace a value that the model cannot know from the specification
+  void adoptCsrRead(const SlotEffect& effect, uint32_t seen);
+  void adoptNextPc(const BundleResult& result, uint32_t seen);
+
+ private:
+  struct Decoded;
+
+  Decoded decode(uint32_t word) const;
+  bool csrExists(uint32_t csr) const;
+  bool csrReadOnly(uint32_t csr) const;
+  uint32_t csrRead(uint32_t csr, bool& unknown) const;
+  void csrWrite(uint32_t csr, uint32_t value);
+  bool dtcmAccess(uint32_t address, unsigned size) const;
+  uint32_t load(uint32_t address, unsigned size) const;
+  void store(uint32_t address, unsigned size, uint32_t data);
+  void enterTrap(BundleResult& result, uint32_t cause, uint32_t epc, uint32_t tval);
+
+  Config config_;
+  uint32_t pc_ = 0;
+  std::vector<uint32_t> gprs_;
+  std::array<uint64_t, 4> accs_{};
+  std::vector<uint8_t> itcm_;
+  std::vector<uint8_t> dtcm_;
+
+  // CSRs, with a flag for values that reset leaves open
+  uint32_t mstatus_ = 0;
+  uint32_t mie_ = 0;
+  uint32_t mtvec_ = 0;
+  uint32_t mscratch_ = 0;
+  uint32_t mepc_ = 0;
+  uint32_t mcause_ = 0;
+  uint32_t mtval_ = 0;
+  uint64_t minstret_ = 0;
+  uint64_t mcycle_ = 0;
+  uint32_t mstatusUnknown_ = 0;
+  bool mtvecKnown_ = false;
+  bool mscratchKnown_ = false;
+  bool mepcKnown_ = false;
+  bool mcauseKnown_ = false;
+  bool mtvalKnown_ = false;
+  bool minstretLowKnown_ = false;
+  bool minstretHighKnown_ = false;
+
+  uint64_t splits_ = 0;
+  uint64_t bundles_ = 0;
+};
+
+}  // namespace cor

@@ -1,0 +1,122 @@
+// Standalone model runner
+
+#include <cinttypes>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <string>
+
+#include "cor_elf.h"
+#include "cor_model.h"
+#include "cor_trace.h"
+
+namespace {
+
+void usage() {
+  std::fprintf(stderr,
+               "usage: run_model [--build=large|small|p2|p8|d2] [--trace[=FILE]] "
+               "[--max-bundles=N] [--verbose] PROGRAM.elf\n");
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  std::string build = "large";
+  std::string elfPath;
+  std::string tracePath;
+  uint64_t maxBundles = 2000000;
+  bool verbose = false;
+
+  // Parse the options, where a bare --trace writes the trace to standard output
+  bool traceToOutput = false;
+  for (int index = 1; index < argc; ++index) {
+    std::string argument = argv[index];
+    if (argument.rfind("--build=", 0) == 0) build = argument.substr(8);
+    else if (argument == "--build" && index + 1 < argc) build = argv[++index];
+    else if (argument.rfind("--trace=", 0) == 0) tracePath = argument.substr(8);
+    else if (argument == "--trace") traceToOutput = true;
+    else if (argument.rfind("--max-bundles=", 0) == 0) maxBundles = std::strtoull(argument.c_str() + 14, nullptr, 0);
+    else if (argument.rfind("--elf=", 0) == 0) elfPath = argument.substr(6);
+    else if (argument == "--verbose") verbose = true;
+    else if (!argument.empty() && argument[0] != '-') elfPath = argument;
+    else {
+      usage();
+      return 2;
+    }
+  }
+  cor::Config config;
+  if (elfPath.empty() || !cor::configForBuild(build, config)) {
+    usage();
+    return 2;
+  }
+
+  // Load the program
+  std::vector<cor::ElfSegment> segments;
+  uint32_t entry = 0;
+  std::string error;
+  cor::Model model(config);
+  if (!cor::loadElf(elfPath, segments, entry, error)) {
+    std::printf("FAIL: %s\n", error.c_str());
+    return 1;
+  }
+  for (const cor::ElfSegment& segment : segments) {
+    if (!model.loadBytes(segment.address, segment.bytes, error)) {
+      std::printf("FAIL: %s\n", error.c_str());
+      return 1;
+    }
+  }
+  model.reset(0);
+  FILE* trace = traceToOutput ? stdout : nullptr;
+  if (!tracePath.empty()) {
+    trace = std::fopen(tracePath.c_str(), "w");
+    if (!trace) {
+      std::printf("FAIL: cannot write %s\n", tracePath.c_str());
+      return 1;
+    }
+  }
+  std::printf("model: build %s, %s\n", build.c_str(), elfPath.c_str());
+
+  // Run to the exit call
+  int exitCode = -1;
+  uint64_t traps = 0;
+  while (model.bundleCount() < maxBundles) {
+    cor::BundleResult result = model.step();
+    for (const cor::SlotEffect& effect : result.slots) {
+      if (effect.rdWrite) cor::traceRegister(trace, effect.pc, effect.rd, effect.rdData);
+      if (effect.store) cor::traceStore(trace, effect.pc, effect.address, effect.size, effect.storeData);
+      if (verbose) {
+        std::printf("  %08x slot %u word %08x", effect.pc, effect.slot, effect.word);
+        if (effect.rdWrite) std::printf(" x%u=%08x", effect.rd, effect.rdData);
+        if (effect.accWrite) std::printf(" acc%u=%016" PRIx64, effect.acc, effect.accData);
+        if (effect.load) std::printf(" load [%08x]", effect.address);
+        if (effect.store) std::printf(" store [%08x]=%08x/%x", effect.address, effect.storeData, effect.storeStrobe);
+        std::printf("\n");
+      }
+    }
+    if (result.trap) {
+      ++traps;
+      if (verbose || result.cause != cor::CAUSE_ECALL_M) {
+        std::printf("  trap cause %u epc %08x tval %08x\n", result.cause, result.epc, result.tval);
+      }
+      if (result.cause == cor::CAUSE_ECALL_M && model.gpr(17) == 93) {
+        exitCode = static_cast<int>(model.gpr(10));
+        break;
+      }
+    }
+  }
+  if (trace && trace != stdout) std::fclose(trace);
+
+  // Report
+  std::printf("model: %" PRIu64 " bundles, %" PRIu64 " split in mandatory mode, %" PRIu64 " traps\n",
+              model.bundleCount(), model.splitCount(), traps);
+  if (exitCode < 0) {
+    std::printf("FAIL: no exit call within %" PRIu64 " bundles\n", maxBundles);
+    return 1;
+  }
+  if (exitCode != 0) {
+    std::printf("FAIL: exit code %d\n", exitCode);
+    return 1;
+  }
+  std::printf("PASS\n");
+  return 0;
+}

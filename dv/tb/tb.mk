@@ -1,0 +1,66 @@
+# Top-level testbench build and run
+
+BUILD ?= large
+TB_BUILDS := large small p2 p8 d2
+TB_FILELIST ?= rtl/cor_$(BUILD).f
+TB_OUT ?= build/tb/$(BUILD)
+TB_SEED ?= 1
+TB_MODE ?= mand
+TB_MAX_CYCLES ?= 200000
+TB_CXXFLAGS := -std=c++17 -O2 -I$(CURDIR)/dv/model -DCOR_BUILD=\\\"$(BUILD)\\\"
+
+TB_SOURCES := dv/tb/tb_top.sv
+TB_CXX_SOURCES := $(CURDIR)/dv/tb/tb_main.cc $(CURDIR)/dv/model/cor_model.cc $(CURDIR)/dv/model/cor_elf.cc
+TB_HEADERS := $(wildcard dv/model/*.h)
+
+# Options shared by both simulators
+TB_VERILATOR_ARGS := --cc --exe --top-module tb_top --assert +define+COR_RAM_HOOKS rtl/lint/cor_lint.vlt \
+	--x-assign unique --x-initial unique -Wno-fatal -O2 \
+	-CFLAGS "$(TB_CXXFLAGS)" \
+	-f $(TB_FILELIST) $(TB_SOURCES) $(TB_CXX_SOURCES)
+
+.PHONY: tb-build tb-run tb-modes tb-test model-build
+
+# Build the harness for one build
+tb-build: $(TB_OUT)/Vtb_top
+
+$(TB_OUT)/Vtb_top: $(TB_FILELIST) $(TB_SOURCES) $(TB_CXX_SOURCES) $(TB_HEADERS) $(filter %.sv %.svh %.v,$(shell cat $(TB_FILELIST) 2>/dev/null))
+	@mkdir -p $(TB_OUT)
+	verilator $(TB_VERILATOR_ARGS) --Mdir $(TB_OUT)/obj -o ../Vtb_top --build -j 4 \
+		-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O1"
+
+# Run one ELF in one mode
+tb-run: $(TB_OUT)/Vtb_top
+	@test -n "$(ELF)" || { echo "FAIL: set ELF=program.elf"; exit 1; }
+	$(TB_OUT)/Vtb_top +elf=$(ELF) +mode=$(TB_MODE) +seed=$(TB_SEED) \
+		+max_cycles=$(TB_MAX_CYCLES) $(if $(TRACE),+trace=$(TRACE))
+
+# Run every ELF in the three modes and check the cycle targets
+tb-modes: $(TB_OUT)/Vtb_top
+	dv/tb/run_modes.sh $(TB_OUT)/Vtb_top $(ELFS)
+
+# Every listed program of every build in the three modes
+TB_ROOT_OUT ?= build/tb
+TB_MODES_FLAGS ?=
+
+define tb_build_rules
+.PHONY: tb-test-$(1)
+tb-test-$(1): $$(call tests_elfs,$(1))
+	$$(MAKE) --no-print-directory BUILD=$(1) TB_OUT=$(TB_ROOT_OUT)/$(1) tb-build
+	SEED=$(TB_SEED) dv/tb/run_modes.sh $(TB_MODES_FLAGS) $(TB_ROOT_OUT)/$(1)/Vtb_top $$(call tests_elfs,$(1))
+endef
+
+$(foreach build,$(TB_BUILDS),$(eval $(call tb_build_rules,$(build))))
+
+tb-test: $(addprefix tb-test-,$(TB_BUILDS))
+
+# Standalone model runner
+MODEL_OUT ?= build/tb
+
+model-build: $(MODEL_OUT)/run_model
+
+$(MODEL_OUT)/run_model: dv/model/run_model.cc dv/model/cor_model.cc dv/model/cor_elf.cc $(TB_HEADERS)
+	@mkdir -p $(MODEL_OUT)
+	$(CXX) -std=c++17 -O2 -Wall -Wextra -o $@ dv/model/run_model.cc dv/model/cor_model.cc dv/model/cor_elf.cc
+
+-include tools/sim.mk

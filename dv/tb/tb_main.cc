@@ -1,0 +1,595 @@
+// Top-level harness
+
+#include <cinttypes>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <map>
+#include <memory>
+#include <string>
+#include <tuple>
+#include <vector>
+
+#include "Vtb_top.h"
+#include "Vtb_top__Dpi.h"
+#include "cor_ecc.h"
+#include "cor_elf.h"
+#include "cor_model.h"
+#include "cor_trace.h"
+#include "svdpi.h"
+#include "verilated.h"
+
+#ifndef COR_BUILD
+#define COR_BUILD "large"
+#endif
+
+namespace {
+
+constexpr unsigned MAX_SLOTS = 8;
+constexpr unsigned MACRO_WORDS = 2048;
+constexpr unsigned DTCM_BANKS = 8;
+
+struct DutSlot {
+  bool valid = false;
+  unsigned rd = 0;
+  bool rdWrite = false;
+  uint32_t rdData = 0;
+  unsigned acc = 0;
+  bool accWrite = false;
+  uint64_t accData = 0;
+  bool load = false;
+  bool store = false;
+  uint32_t address = 0;
+  uint32_t storeData = 0;
+  uint8_t strobe = 0;
+};
+
+struct DutCommit {
+  uint32_t bundlePc = 0;
+  DutSlot slots[MAX_SLOTS];
+  bool trap = false;
+  uint32_t cause = 0;
+  uint32_t epc = 0;
+  uint32_t tval = 0;
+  uint32_t nextPc = 0;
+};
+
+std::string hex(uint64_t value, int digits = 8) {
+  char text[24];
+  std::snprintf(text, sizeof text, "%0*" PRIx64, digits, value);
+  return text;
+}
+
+// Lockstep comparison of the commit stream against the model
+class Harness {
+ public:
+  explicit Harness(const cor::Config& config) : config_(config), model_(config) {
+    dutGprs_.assign(config.numRegs, 0);
+  }
+
+  cor::Model& model() { return model_; }
+  bool failed() const { return failed_; }
+  bool exited() const { return exited_; }
+  int exitCode() const { return exitCode_; }
+  uint64_t exitCycle() const { return exitCycle_; }
+  uint64_t lastStoreCycle() const { return lastStoreCycle_; }
+  uint64_t splits() const { return exited_ ? exitSplits_ : splits_; }
+  uint64_t bundles() const { return exited_ ? exitBundles_ : bundles_; }
+  uint64_t mismatches() const { return mismatches_; }
+  uint64_t withholds() const { return withholds_; }
+  uint64_t splitIssues() const { return splitIssues_; }
+  uint64_t busRequests() const { return busRequests_; }
+  void setCycle(uint64_t cycle) { cycle_ = cycle; }
+  void setTrace(FILE* trace) { trace_ = trace; }
+
+  void fail(const std::string& message) {
+    if (failed_) return;
+    failed_ = true;
+    std::printf("harness: MISMATCH at cycle %" PRIu64 ": %s\n", cycle_, message.c_str());
+  }
+
+  DutSlot& slot(unsigned index) { return record_.slots[index]; }
+
+  // Compare one commit record
+  void commit(const DutCommit& dut) {
+    if (failed_) return;
+    if (!active_) {
+      pending_ = model_.step();
+      next_ = 0;
+      active_ = true;
+      if (pending_.split) ++splits_;
+      ++bundles_;
+    }
+    const cor::BundleResult& expected = pending_;
+    std::string where = "bundle " + hex(expected.bundlePc);
+    if (dut.bundlePc != expected.bundlePc) {
+      fail(where + ": expected bundle PC " + hex(expected.bundlePc) + ", seen " + hex(dut.bundlePc));
+      return;
+    }
+    for (unsigned index = 0; index < MAX_SLOTS && !failed_; ++index) {
+      const DutSlot& seen = dut.slots[index];
+      if (!seen.valid) continue;
+      traceSlot(dut.bundlePc + 4 * index, seen);
+      if (index >= config_.numSlots) {
+        fail(where + ": commit of slot " + std::to_string(index) + " beyond the bundle");
+        return;
+      }
+      if ((expected.nopMask >> index) & 1u) {
+        if (hasEffect(seen)) fail(where + " slot " + std::to_string(index) + ": NOP slot has effects");
+        continue;
+      }
+      if (next_ >= expected.slots.size() || expected.slots[next_].slot != index) {
+        std::string wanted = next_ < expected.slots.size()
+                                 ? "slot " + std::to_string(expected.slots[next_].slot)
+                                 : std::string(expected.trap ? "the trap" : "no further slot");
+        fail(where + ": expected " + wanted + ", seen commit of slot " + std::to_string(index));
+        return;
+      }
+      compareSlot(where, expected.slots[next_], seen);
+      ++next_;
+    }
+    if (failed_) return;
+
+    // Trap ends the bundle
+    if (dut.trap) {
+      if (!expected.trap || next_ != expected.slots.size()) {
+        std::string wanted = expected.trap ? "commit of slot " + std::to_string(expected.slots[next_].slot)
+                                           : std::string("no trap");
+        fail(where + ": expected " + wanted + ", seen trap cause " + std::to_string(dut.cause));
+        return;
+      }
+      if (dut.cause != expected.cause || dut.epc != expected.epc || dut.tval != expected.tval) {
+        fail(where + ": expected trap cause " + std::to_string(expected.cause) + " epc " +
+             hex(expected.epc) + " tval " + hex(expected.tval) + ", seen cause " +
+             std::to_string(dut.cause) + " epc " + hex(dut.epc) + " tval " + hex(dut.tval));
+        return;
+      }
+      finishBundle(where, dut);
+      return;
+    }
+    if (next_ == expected.slots.size() && !expected.trap) {
+      finishBundle(where, dut);
+      return;
+    }
+
+    // Part of a split bundle, resuming inside it
+    if (dut.nextPc <= dut.bundlePc || dut.nextPc >= dut.bundlePc + config_.bundleBytes()) {
+      std::string wanted = next_ < expected.slots.size()
+                               ? "commit of slot " + std::to_string(expected.slots[next_].slot)
+                               : "trap cause " + std::to_string(expected.cause);
+      fail(where + ": expected " + wanted + ", seen end of bundle with next PC " + hex(dut.nextPc));
+    }
+  }
+
+  void events(bool mismatch, bool withhold, bool splitIssue, bool busRequest) {
+    if (mismatch) ++mismatches_;
+    if (withhold) ++withholds_;
+    if (splitIssue) ++splitIssues_;
+    if (busRequest) ++busRequests_;
+  }
+
+  // Compare the GPRs rebuilt from the commit stream
+  bool compareGprs() {
+    bool same = true;
+    for (unsigned index = 1; index < config_.numRegs; ++index) {
+      if (dutGprs_[index] != model_.gpr(index)) {
+        std::printf("harness: x%u expected %08x, seen %08x\n", index, model_.gpr(index),
+                    dutGprs_[index]);
+        same = false;
+      }
+    }
+    return same;
+  }
+
+  bool bundleOpen() const { return active_; }
+
+ private:
+  static bool hasEffect(const DutSlot& seen) {
+    return (seen.rdWrite && seen.rd != 0) || seen.accWrite || seen.load || seen.store;
+  }
+
+  void traceSlot(uint32_t pc, const DutSlot& seen) {
+    if (seen.rdWrite && seen.rd != 0) {
+      if (seen.rd < dutGprs_.size()) dutGprs_[seen.rd] = seen.rdData;
+      cor::traceRegister(trace_, pc, seen.rd, seen.rdData);
+    }
+    if (seen.store) {
+      lastStoreCycle_ = cycle_;
+      unsigned size = __builtin_popcount(seen.strobe);
+      uint32_t address = (seen.address & ~3u) | (seen.strobe ? __builtin_ctz(seen.strobe) : 0);
+      cor::traceStore(trace_, pc, address, size, seen.storeData);
+    }
+  }
+
+  void compareSlot(const std::string& where, const cor::SlotEffect& expected, const DutSlot& seen) {
+    std::string at = where + " slot " + std::to_string(expected.slot) + " (" + hex(expected.word) + ")";
+    bool seenRd = seen.rdWrite && seen.rd != 0;
+    if (expected.rdWrite != seenRd || (seenRd && seen.rd != expected.rd)) {
+      fail(at + ": expected " + (expected.rdWrite ? "x" + std::to_string(expected.rd) + " write" : "no GPR write") +
+           ", seen " + (seenRd ? "x" + std::to_string(seen.rd) + " write" : "no GPR write"));
+      return;
+    }
+    if (seenRd && !expected.rdUnknown && seen.rdData != expected.rdData) {
+      fail(at + ": expected x" + std::to_string(expected.rd) + "=" + hex(expected.rdData) + ", seen " +
+           hex(seen.rdData));
+      return;
+    }
+    if (seenRd && expected.rdUnknown) model_.adoptCsrRead(expected, seen.rdData);
+    if (expected.accWrite != seen.accWrite ||
+        (seen.accWrite && (seen.acc != expected.acc || seen.accData != expected.accData))) {
+      fail(at + ": expected " + (expected.accWrite ? "acc" + std::to_string(expected.acc) + "=" + hex(expected.accData, 16)
+                                                   : std::string("no accumulator write")) +
+           ", seen " + (seen.accWrite ? "acc" + std::to_string(seen.acc) + "=" + hex(seen.accData, 16)
+                                      : std::string("no accumulator write")));
+      return;
+    }
+    if (expected.load != seen.load || (seen.load && seen.address != expected.address)) {
+      fail(at + ": expected " + (expected.load ? "load from " + hex(expected.address) : std::string("no load")) +
+           ", seen " + (seen.load ? "load from " + hex(seen.address) : std::string("no load")));
+      return;
+    }
+    uint32_t byteMask = 0;
+    for (int byte = 0; byte < 4; ++byte) {
+      if ((seen.strobe >> byte) & 1u) byteMask |= 0xffu << (8 * byte);
+    }
+    if (expected.store != seen.store ||
+        (seen.store && ((seen.address & ~3u) != (expected.address & ~3u) ||
+                        seen.strobe != expected.storeStrobe ||
+                        (seen.storeData & byteMask) != expected.storeData))) {
+      fail(at + ": expected " +
+           (expected.store ? "store [" + hex(expected.address) + "]=" + hex(expected.storeData) + " strobe " +
+                                 hex(expected.storeStrobe, 1)
+                           : std::string("no store")) +
+           ", seen " +
+           (seen.store ? "store [" + hex(seen.address) + "]=" + hex(seen.storeData) + " strobe " + hex(seen.strobe, 1)
+                       : std::string("no store")));
+    }
+  }
+
+  void finishBundle(const std::string& where, const DutCommit& dut) {
+    active_ = false;
+    if (pending_.nextPcUnknown) {
+      model_.adoptNextPc(pending_, dut.nextPc);
+    } else if (dut.nextPc != pending_.nextPc) {
+      fail(where + ": expected next PC " + hex(pending_.nextPc) + ", seen " + hex(dut.nextPc));
+      return;
+    }
+    if (pending_.trap && pending_.cause == cor::CAUSE_ECALL_M && model_.gpr(17) == 93 && !exited_) {
+      exited_ = true;
+      trace_ = nullptr;
+      exitCode_ = static_cast<int>(model_.gpr(10));
+      exitCycle_ = cycle_;
+      exitSplits_ = splits_;
+      exitBundles_ = bundles_;
+    }
+  }
+
+  cor::Config config_;
+  cor::Model model_;
+  cor::BundleResult pending_;
+  size_t next_ = 0;
+  bool active_ = false;
+  bool failed_ = false;
+  bool exited_ = false;
+  int exitCode_ = -1;
+  uint64_t exitCycle_ = 0;
+  uint64_t exitSplits_ = 0;
+  uint64_t exitBundles_ = 0;
+  uint64_t cycle_ = 0;
+  uint64_t lastStoreCycle_ = 0;
+  uint64_t splits_ = 0;
+  uint64_t bundles_ = 0;
+  uint64_t mismatches_ = 0;
+  uint64_t withholds_ = 0;
+  uint64_t splitIssues_ = 0;
+  uint64_t busRequests_ = 0;
+  std::vector<uint32_t> dutGprs_;
+  DutCommit record_;
+  FILE* trace_ = nullptr;
+};
+
+Harness* harness = nullptr;
+std::map<std::tuple<std::string, int, int>, svScope> ramScopes;
+bool ramScopeMissing = false;
+
+// Plusarg value, or the fallback
+std::string plusarg(int argc, char** argv, const std::string& name, const std::string& fallback) {
+  std::string prefix = "+" + name + "=";
+  for (int index = 1; index < argc; ++index) {
+    if (std::strncmp(argv[index], prefix.c_str(), prefix.size()) == 0) return argv[index] + prefix.size();
+  }
+  return fallback;
+}
+
+bool ramWrite(const std::string& tag, unsigned column, unsigned row, unsigned index, uint64_t codeword) {
+  auto found = ramScopes.find(std::make_tuple(tag, static_cast<int>(column), static_cast<int>(row)));
+  if (found == ramScopes.end()) return false;
+  svSetScope(found->second);
+  cor_ram_write(static_cast<int>(index), codeword);
+  return true;
+}
+
+bool ramRead(const std::string& tag, unsigned column, unsigned row, unsigned index, uint64_t& codeword) {
+  auto found = ramScopes.find(std::make_tuple(tag, static_cast<int>(column), static_cast<int>(row)));
+  if (found == ramScopes.end()) return false;
+  svSetScope(found->second);
+  codeword = static_cast<uint64_t>(cor_ram_read(static_cast<int>(index)));
+  return true;
+}
+
+}  // namespace
+
+// RAM models announce themselves at time 0
+extern "C" void cor_ram_register(const char* tag, int column, int row) {
+  svScope scope = svGetScope();
+  if (!scope) ramScopeMissing = true;
+  ramScopes[std::make_tuple(std::string(tag), column, row)] = scope;
+}
+
+extern "C" void cor_tb_commit_slot(int slot, svBit valid, int rd, svBit rdWrite, int rdData, int acc,
+                                   svBit accWrite, long long accData, svBit load, svBit store,
+                                   int address, int storeData, int strobe) {
+  if (!harness || slot < 0 || slot >= static_cast<int>(MAX_SLOTS)) return;
+  DutSlot& record = harness->slot(static_cast<unsigned>(slot));
+  record.valid = valid;
+  record.rd = static_cast<unsigned>(rd);
+  record.rdWrite = rdWrite;
+  record.rdData = static_cast<uint32_t>(rdData);
+  record.acc = static_cast<unsigned>(acc);
+  record.accWrite = accWrite;
+  record.accData = static_cast<uint64_t>(accData);
+  record.load = load;
+  record.store = store;
+  record.address = static_cast<uint32_t>(address);
+  record.storeData = static_cast<uint32_t>(storeData);
+  record.strobe = static_cast<uint8_t>(strobe & 0xf);
+}
+
+extern "C" void cor_tb_commit(int bundlePc, svBit trap, int cause, int epc, int tval, int nextPc) {
+  if (!harness) return;
+  DutCommit record;
+  record.bundlePc = static_cast<uint32_t>(bundlePc);
+  for (unsigned index = 0; index < MAX_SLOTS; ++index) record.slots[index] = harness->slot(index);
+  record.trap = trap;
+  record.cause = static_cast<uint32_t>(cause);
+  record.epc = static_cast<uint32_t>(epc);
+  record.tval = static_cast<uint32_t>(tval);
+  record.nextPc = static_cast<uint32_t>(nextPc);
+  harness->commit(record);
+}
+
+extern "C" void cor_tb_events(svBit mismatch, svBit withhold, int, svBit splitIssue, int, svBit busRequest) {
+  if (harness) harness->events(mismatch, withhold, splitIssue, busRequest);
+}
+
+int main(int argc, char** argv) {
+  // Options
+  std::string build = plusarg(argc, argv, "build", COR_BUILD);
+  std::string elfPath = plusarg(argc, argv, "elf", "");
+  std::string modeName = plusarg(argc, argv, "mode", "mand");
+  std::string tracePath = plusarg(argc, argv, "trace", "");
+  uint32_t seed = static_cast<uint32_t>(std::strtoul(plusarg(argc, argv, "seed", "1").c_str(), nullptr, 0));
+  uint64_t maxCycles = std::strtoull(plusarg(argc, argv, "max_cycles", "200000").c_str(), nullptr, 0);
+  bool allowMismatch = plusarg(argc, argv, "allow_mismatch", "0") != "0";
+  unsigned mode = modeName == "off" ? 0 : modeName == "opp" ? 1 : modeName == "mand" ? 2 : 99;
+  if (build != COR_BUILD) {
+    std::printf("FAIL: harness was built for %s, asked for %s\n", COR_BUILD, build.c_str());
+    return 1;
+  }
+  cor::Config config;
+  if (!cor::configForBuild(build, config) || elfPath.empty() || mode > 2) {
+    std::printf("FAIL: usage: +elf=FILE [+mode=off|opp|mand] [+seed=N] [+max_cycles=N] [+trace=FILE]\n");
+    return 1;
+  }
+  std::printf("harness: build %s, mode %s, seed %u, %s\n", build.c_str(), modeName.c_str(), seed,
+              elfPath.c_str());
+
+  // Random initial state of every flop
+  auto context = std::make_unique<VerilatedContext>();
+  context->randReset(2);
+  context->randSeed(static_cast<int>(seed));
+  context->fatalOnError(false);
+  context->commandArgs(argc, argv);
+  auto top = std::make_unique<Vtb_top>(context.get(), "tb");
+  Harness checker(config);
+  harness = &checker;
+
+  // Time 0, where the RAM models register
+  top->clk_i = 0;
+  top->bus_rst_ni = 1;
+  top->rst_ni = 1;
+  top->dbg_rst_ni = 1;
+  top->fetch_enable_i = 0;
+  top->cfg_req_i = 0;
+  top->cfg_addr_i = 0;
+  top->cfg_wdata_i = 0;
+  top->eval();
+
+  // Assert every reset with a falling edge, so asynchronous resets act before the first clock
+  top->bus_rst_ni = 0;
+  top->rst_ni = 0;
+  top->dbg_rst_ni = 0;
+  top->eval();
+  uint64_t cycle = 0;
+  auto tick = [&]() {
+    top->clk_i = 1;
+    top->eval();
+    context->timeInc(1);
+    top->clk_i = 0;
+    top->eval();
+    context->timeInc(1);
+    ++cycle;
+    checker.setCycle(cycle);
+  };
+
+  // Check that every TCM macro registered
+  unsigned itcmRows = (config.itcmBytes / 4 / config.numSlots + MACRO_WORDS - 1) / MACRO_WORDS;
+  unsigned dtcmRows = (config.dtcmBytes / 4 / DTCM_BANKS + MACRO_WORDS - 1) / MACRO_WORDS;
+  size_t expectedMacros = config.numSlots * itcmRows + DTCM_BANKS * dtcmRows;
+  std::printf("harness: %zu RAM models registered, %zu TCM macros expected\n", ramScopes.size(), expectedMacros);
+  if (ramScopeMissing) {
+    std::printf("FAIL: a RAM model registered without a DPI scope (the import must be a context import)\n");
+    return 1;
+  }
+  for (unsigned column = 0; column < config.numSlots; ++column) {
+    for (unsigned row = 0; row < itcmRows; ++row) {
+      if (!ramScopes.count(std::make_tuple(std::string("itcm"), column, row))) {
+        std::printf("FAIL: ITCM macro column %u row %u did not register\n", column, row);
+        return 1;
+      }
+    }
+  }
+  for (unsigned column = 0; column < DTCM_BANKS; ++column) {
+    for (unsigned row = 0; row < dtcmRows; ++row) {
+      if (!ramScopes.count(std::make_tuple(std::string("dtcm"), column, row))) {
+        std::printf("FAIL: DTCM macro bank %u row %u did not register\n", column, row);
+        return 1;
+      }
+    }
+  }
+
+  // Load the program into the model and both TCMs
+  std::vector<cor::ElfSegment> segments;
+  uint32_t entry = 0;
+  std::string error;
+  if (!cor::loadElf(elfPath, segments, entry, error)) {
+    std::printf("FAIL: %s\n", error.c_str());
+    return 1;
+  }
+  for (const cor::ElfSegment& segment : segments) {
+    if (!checker.model().loadBytes(segment.address, segment.bytes, error)) {
+      std::printf("FAIL: %s\n", error.c_str());
+      return 1;
+    }
+  }
+  checker.model().reset(0);
+  for (const auto& entryScope : ramScopes) {
+    const std::string& tag = std::get<0>(entryScope.first);
+    unsigned column = static_cast<unsigned>(std::get<1>(entryScope.first));
+    unsigned row = static_cast<unsigned>(std::get<2>(entryScope.first));
+    for (unsigned index = 0; index < MACRO_WORDS; ++index) {
+      if (tag == "itcm") {
+        uint32_t word = (row * MACRO_WORDS + index) * config.numSlots + column;
+        uint32_t data = word < config.itcmBytes / 4 ? checker.model().itcmWord(word) : 0;
+        ramWrite(tag, column, row, index, cor::encode32(data));
+      } else if (tag == "dtcm") {
+        uint32_t word = (row * MACRO_WORDS + index) * DTCM_BANKS + column;
+        uint32_t data = word < config.dtcmBytes / 4 ? checker.model().dtcmWord(word) : 0;
+        ramWrite(tag, column, row, index, cor::encode32(data, true, word));
+      }
+    }
+  }
+  std::printf("harness: loaded %zu segments\n", segments.size());
+
+  // Hold every reset, then release the bus side first
+  unsigned resetCycles = 4 + seed % 8;
+  for (unsigned count = 0; count < resetCycles; ++count) tick();
+  top->bus_rst_ni = 1;
+  tick();
+  top->rst_ni = 1;
+  top->dbg_rst_ni = 1;
+  for (unsigned count = 0; count < 4; ++count) tick();
+
+  // Program the default checking mode over the configuration port
+  top->cfg_addr_i = 0x000;
+  top->cfg_wdata_i = mode;
+  top->cfg_req_i = 1;
+  unsigned waited = 0;
+  while (!top->cfg_done_o && waited < 100) {
+    tick();
+    ++waited;
+  }
+  if (!top->cfg_done_o) {
+    std::printf("FAIL: configuration write of CFG_MODE got no response in 100 cycles\n");
+    return 1;
+  }
+  if (top->cfg_error_o) {
+    std::printf("FAIL: configuration write of CFG_MODE answered with an error\n");
+    return 1;
+  }
+  top->cfg_req_i = 0;
+  tick();
+  tick();
+
+  // Run in lockstep with the model
+  FILE* trace = nullptr;
+  if (!tracePath.empty()) {
+    trace = std::fopen(tracePath.c_str(), "w");
+    if (!trace) {
+      std::printf("FAIL: cannot write %s\n", tracePath.c_str());
+      return 1;
+    }
+    checker.setTrace(trace);
+  }
+  top->fetch_enable_i = 1;
+  uint64_t startCycle = cycle;
+  std::printf("harness: fetch enabled at cycle %" PRIu64 "\n", startCycle);
+  auto stopped = [&]() {
+    if (context->gotError()) checker.fail("an assertion or $error fired");
+    if (context->gotFinish()) checker.fail("the design called $finish");
+    return checker.failed();
+  };
+  while (!stopped() && !checker.exited() && cycle - startCycle < maxCycles) {
+    tick();
+    if ((cycle - startCycle) % 20000 == 0) {
+      std::printf("harness: cycle %" PRIu64 ", %" PRIu64 " bundles\n", cycle - startCycle, checker.bundles());
+      std::fflush(stdout);
+    }
+  }
+
+  // Let the stores drain, still in lockstep
+  uint64_t drainEnd = cycle + 64;
+  while (!stopped() && checker.exited() && (cycle < drainEnd || cycle < checker.lastStoreCycle() + 64) &&
+         cycle < drainEnd + 1000) {
+    tick();
+  }
+  top->final();
+  if (trace) std::fclose(trace);
+
+  // Verdict
+  bool pass = !checker.failed();
+  uint64_t cycles = checker.exited() ? checker.exitCycle() - startCycle : cycle - startCycle;
+  std::printf("harness: cycles=%" PRIu64 " bundles=%" PRIu64 " splits=%" PRIu64 " split_issues=%" PRIu64
+              " mismatches=%" PRIu64 " withholds=%" PRIu64 "\n",
+              cycles, checker.bundles(), checker.splits(), checker.splitIssues(), checker.mismatches(),
+              checker.withholds());
+  if (pass && !checker.exited()) {
+    std::printf("harness: watchdog, no exit call within %" PRIu64 " cycles\n", maxCycles);
+    pass = false;
+  }
+  if (pass && checker.mismatches() != 0 && !allowMismatch) {
+    std::printf("harness: checker reported mismatches in a fault-free run\n");
+    pass = false;
+  }
+  if (pass && checker.busRequests() != 0) {
+    std::printf("harness: the AXI master raised a valid on %" PRIu64 " cycles\n", checker.busRequests());
+    pass = false;
+  }
+  if (pass && !checker.compareGprs()) pass = false;
+  if (pass) {
+    unsigned differences = 0;
+    for (uint32_t word = 0; word < config.dtcmBytes / 4; ++word) {
+      uint64_t codeword = 0;
+      uint64_t expected = cor::encode32(checker.model().dtcmWord(word), true, word);
+      ramRead("dtcm", word % DTCM_BANKS, word / DTCM_BANKS / MACRO_WORDS, word / DTCM_BANKS % MACRO_WORDS,
+              codeword);
+      if (codeword != expected) {
+        if (differences < 8) {
+          std::printf("harness: DTCM %08x expected %s, seen %s\n", cor::DTCM_BASE + 4 * word,
+                      hex(expected, 10).c_str(), hex(codeword, 10).c_str());
+        }
+        ++differences;
+      }
+    }
+    if (differences != 0) {
+      std::printf("harness: %u DTCM words differ\n", differences);
+      pass = false;
+    }
+  }
+  if (pass && checker.exitCode() != 0) {
+    std::printf("harness: program exit code %d\n", checker.exitCode());
+    pass = false;
+  }
+  std::printf("%s\n", pass ? "PASS" : "FAIL");
+  return pass ? 0 : 1;
+}

@@ -1,0 +1,221 @@
+// Top-level testbench wrapper
+
+module tb_top
+  import cor_pkg::*;
+(
+    input  logic        clk_i,
+    input  logic        bus_rst_ni,
+    input  logic        rst_ni,
+    input  logic        dbg_rst_ni,
+    input  logic        fetch_enable_i,
+    input  logic        cfg_req_i,
+    input  logic [11:0] cfg_addr_i,
+    input  logic [31:0] cfg_wdata_i,
+    output logic        cfg_done_o,
+    output logic        cfg_error_o
+);
+
+  // Harness callbacks
+  import "DPI-C" function void cor_tb_commit_slot(
+    input int slot,
+    input bit valid,
+    input int rd,
+    input bit rd_we,
+    input int rd_data,
+    input int acc,
+    input bit acc_we,
+    input longint acc_data,
+    input bit ld_en,
+    input bit st_en,
+    input int mem_addr,
+    input int st_data,
+    input int st_strb
+  );
+  import "DPI-C" function void cor_tb_commit(
+    input int bundle_pc,
+    input bit trap,
+    input int cause,
+    input int epc,
+    input int tval,
+    input int next_pc
+  );
+  import "DPI-C" function void cor_tb_events(
+    input bit mismatch,
+    input bit withhold,
+    input int withhold_cause,
+    input bit split_issue,
+    input int mismatch_pairs,
+    input bit bus_request
+  );
+
+  typedef enum logic [1:0] {
+    APB_IDLE,
+    APB_SETUP,
+    APB_ACCESS,
+    APB_DONE
+  } apb_state_e;
+
+  apb_state_e apb_state_q;
+  logic cfg_psel;
+  logic cfg_penable;
+  logic [31:0] cfg_prdata;
+  logic cfg_pready;
+  logic cfg_pslverr;
+  logic m_axi_awvalid;
+  logic m_axi_arvalid;
+  logic m_axi_wvalid;
+  trace_t trace;
+
+  // Core under test, with its bus ports idle
+  // Outputs that the testbench does not observe are left open.
+  /* verilator lint_off PINCONNECTEMPTY */
+  cor_top dut (
+      .clk_i            (clk_i),
+      .bus_rst_ni       (bus_rst_ni),
+      .rst_ni           (rst_ni),
+      .dbg_rst_ni       (dbg_rst_ni),
+      .boot_addr_i      (32'h0),
+      .fetch_enable_i   (fetch_enable_i),
+      .tcm_init_i       (1'b0),
+      .m_axi_awid_o     (),
+      .m_axi_awaddr_o   (),
+      .m_axi_awlen_o    (),
+      .m_axi_awsize_o   (),
+      .m_axi_awburst_o  (),
+      .m_axi_awlock_o   (),
+      .m_axi_awcache_o  (),
+      .m_axi_awprot_o   (),
+      .m_axi_awvalid_o  (m_axi_awvalid),
+      .m_axi_awready_i  (1'b0),
+      .m_axi_wdata_o    (),
+      .m_axi_wstrb_o    (),
+      .m_axi_wlast_o    (),
+      .m_axi_wvalid_o   (m_axi_wvalid),
+      .m_axi_wready_i   (1'b0),
+      .m_axi_bid_i      ('0),
+      .m_axi_bresp_i    ('0),
+      .m_axi_bvalid_i   (1'b0),
+      .m_axi_bready_o   (),
+      .m_axi_arid_o     (),
+      .m_axi_araddr_o   (),
+      .m_axi_arlen_o    (),
+      .m_axi_arsize_o   (),
+      .m_axi_arburst_o  (),
+      .m_axi_arlock_o   (),
+      .m_axi_arcache_o  (),
+      .m_axi_arprot_o   (),
+      .m_axi_arvalid_o  (m_axi_arvalid),
+      .m_axi_arready_i  (1'b0),
+      .m_axi_rid_i      ('0),
+      .m_axi_rdata_i    ('0),
+      .m_axi_rresp_i    ('0),
+      .m_axi_rlast_i    (1'b0),
+      .m_axi_rvalid_i   (1'b0),
+      .m_axi_rready_o   (),
+      .s_axi_awid_i     ('0),
+      .s_axi_awaddr_i   ('0),
+      .s_axi_awlen_i    ('0),
+      .s_axi_awsize_i   ('0),
+      .s_axi_awburst_i  ('0),
+      .s_axi_awvalid_i  (1'b0),
+      .s_axi_awready_o  (),
+      .s_axi_wdata_i    ('0),
+      .s_axi_wstrb_i    ('0),
+      .s_axi_wlast_i    (1'b0),
+      .s_axi_wvalid_i   (1'b0),
+      .s_axi_wready_o   (),
+      .s_axi_bid_o      (),
+      .s_axi_bresp_o    (),
+      .s_axi_bvalid_o   (),
+      .s_axi_bready_i   (1'b0),
+      .s_axi_arid_i     ('0),
+      .s_axi_araddr_i   ('0),
+      .s_axi_arlen_i    ('0),
+      .s_axi_arsize_i   ('0),
+      .s_axi_arburst_i  ('0),
+      .s_axi_arvalid_i  (1'b0),
+      .s_axi_arready_o  (),
+      .s_axi_rid_o      (),
+      .s_axi_rdata_o    (),
+      .s_axi_rresp_o    (),
+      .s_axi_rlast_o    (),
+      .s_axi_rvalid_o   (),
+      .s_axi_rready_i   (1'b0),
+      .cfg_psel_i       (cfg_psel),
+      .cfg_penable_i    (cfg_penable),
+      .cfg_pwrite_i     (1'b1),
+      .cfg_paddr_i      (cfg_addr_i),
+      .cfg_pwdata_i     (cfg_wdata_i),
+      .cfg_pstrb_i      (4'hf),
+      .cfg_prdata_o     (cfg_prdata),
+      .cfg_pready_o     (cfg_pready),
+      .cfg_pslverr_o    (cfg_pslverr),
+      .dbg_psel_i       (1'b0),
+      .dbg_penable_i    (1'b0),
+      .dbg_pwrite_i     (1'b0),
+      .dbg_paddr_i      ('0),
+      .dbg_pwdata_i     ('0),
+      .dbg_pstrb_i      ('0),
+      .dbg_prdata_o     (),
+      .dbg_pready_o     (),
+      .dbg_pslverr_o    (),
+      .irq_i            ('0),
+      .fault_corrected_o(),
+      .fault_fatal_o    (),
+      .fault_pairs_o    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Observe the commit record
+  assign trace = dut.trace;
+
+  // Run one APB write per request, holding done until the request drops
+  always_ff @(posedge clk_i or negedge bus_rst_ni) begin
+    if (!bus_rst_ni) begin
+      apb_state_q <= APB_IDLE;
+      cfg_error_o <= 1'b0;
+    end else begin
+      unique case (apb_state_q)
+        APB_IDLE:  if (cfg_req_i) apb_state_q <= APB_SETUP;
+        APB_SETUP: apb_state_q <= APB_ACCESS;
+        APB_ACCESS:
+        if (cfg_pready) begin
+          apb_state_q <= APB_DONE;
+          cfg_error_o <= cfg_pslverr;
+        end
+        APB_DONE:  if (!cfg_req_i) apb_state_q <= APB_IDLE;
+        default:   apb_state_q <= APB_IDLE;
+      endcase
+    end
+  end
+
+  assign cfg_psel = apb_state_q == APB_SETUP || apb_state_q == APB_ACCESS;
+  assign cfg_penable = apb_state_q == APB_ACCESS;
+  assign cfg_done_o = apb_state_q == APB_DONE;
+
+  // Hand every commit and event to the harness once fetch is enabled, because the trace
+  // flops hold random values until the first clock edge of reset.
+  always @(posedge clk_i) begin
+    if (fetch_enable_i) begin
+      if (trace.commit.valid) begin
+        for (int slot = 0; slot < MAX_SLOTS; slot++) begin
+          cor_tb_commit_slot(slot, trace.commit.slot[slot].valid, 32'(trace.commit.slot[slot].rd),
+                             trace.commit.slot[slot].rd_we, trace.commit.slot[slot].rd_data,
+                             32'(trace.commit.slot[slot].acc), trace.commit.slot[slot].acc_we,
+                             trace.commit.slot[slot].acc_data, trace.commit.slot[slot].ld_en,
+                             trace.commit.slot[slot].st_en, trace.commit.slot[slot].mem_addr,
+                             trace.commit.slot[slot].st_data, 32'(trace.commit.slot[slot].st_strb));
+        end
+        cor_tb_commit(trace.commit.bundle_pc, trace.commit.trap, trace.commit.cause,
+                      trace.commit.epc, trace.commit.tval, trace.commit.next_pc);
+      end
+      cor_tb_events(trace.mismatch, trace.withhold, 32'(trace.withhold_cause), trace.split_issue,
+                    32'(trace.mismatch_pairs), m_axi_awvalid || m_axi_arvalid || m_axi_wvalid);
+    end
+  end
+
+  // Unused read data
+  logic unused_prdata;
+  assign unused_prdata = ^cfg_prdata;
+
+endmodule
