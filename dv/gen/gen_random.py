@@ -1,0 +1,581 @@
+#!/usr/bin/env python3
+# Random bundle program generator
+
+import argparse
+import random
+import sys
+
+# slots, memory slots, multiply slots, registers
+BUILDS = {
+    "large": (8, (0, 1), (0, 1, 4, 5), 64),
+    "p8": (8, (0, 1), (0, 1, 4, 5), 64),
+    "small": (4, (0, 1), (0, 1), 32),
+    "p2": (2, (0,), (0, 1), 32),
+    "d2": (2, (0, 1), (0, 1), 32),
+}
+
+# Registers with a fixed job: x2 stack, x8 window base, x9 loop count,
+# x27 pointer into the window, x30 and x31 for the trap handler.
+BASE = "x8"
+COUNT = "x9"
+POINTER = "x27"
+POOL_LOW = [1, 3, 4, 5, 6, 7] + list(range(10, 27)) + [28, 29]
+
+WINDOW_BYTES = 256
+ACCS = ["acc0", "acc1", "acc2", "acc3"]
+
+ALU_RR = ["add", "sub", "sll", "slt", "sltu", "xor", "srl", "sra", "or", "and"]
+ALU_RI = ["addi", "slti", "sltiu", "xori", "ori", "andi"]
+SHIFT_RI = ["slli", "srli", "srai"]
+MUL_RR = ["mul", "mulh", "mulhsu", "mulhu"]
+DIV_RR = ["div", "divu", "rem", "remu"]
+BRANCHES = ["beq", "bne", "blt", "bge", "bltu", "bgeu"]
+DSP_RR = ["sadd", "ssub", "ssll", "dmin", "dmax", "dminu", "dmaxu"]
+DSP_R = ["sneg", "sabs", "cls", "mov"]
+DSP_RI = ["sslli", "clip"]
+DSP_MULQ = ["mulq15", "mulq31"]
+ACC_MAC = ["mac", "msu", "macs", "msus"]
+LOADS = {"lb": 1, "lbu": 1, "lh": 2, "lhu": 2, "lw": 4}
+STORES = {"sb": 1, "sh": 2, "sw": 4}
+
+# Addresses that fault in every build: ITCM, local register window, device
+FAULT_ADDRESSES = [0x00000100, 0x000007f0, -16, -2048]
+
+
+class Bundle:
+    """Operations of one bundle, with the rule 1 bookkeeping."""
+
+    def __init__(self, slots):
+        self.ops = [None] * slots
+        self.reads = set()
+        self.writes = set()
+        self.labels = {}
+
+    def free(self, slot):
+        return self.ops[slot] is None
+
+    def place(self, slot, text, reads=(), writes=()):
+        self.ops[slot] = text
+        self.reads.update(r for r in reads if r != "x0")
+        self.writes.update(w for w in writes if w != "x0")
+
+    def can_read(self, register):
+        return register == "x0" or register not in self.writes
+
+    def can_write(self, register):
+        return register == "x0" or register not in self.reads
+
+
+class Generator:
+    def __init__(self, build, seed, iss, bundles, exceptions):
+        self.slots, self.mem_slots, self.mul_slots, self.num_regs = BUILDS[build]
+        self.build = build
+        self.rng = random.Random(f"{build}-{seed}")
+        self.seed = seed
+        self.dsp = not iss
+        self.exceptions = exceptions and not iss
+        self.target_bundles = bundles
+        self.last = self.slots - 1
+        self.pool = [f"x{n}" for n in POOL_LOW]
+        self.upper = [f"x{n}" for n in range(32, self.num_regs)] if self.dsp else []
+        self.lines = []
+        self.label_count = 0
+        self.pending = []
+        self.chain = None
+        self.protected = set()
+        self.stats = {}
+        self.next_distance = 1
+
+    # Output helpers
+
+    def emit(self, text):
+        self.lines.append(text)
+
+    def count(self, key):
+        self.stats[key] = self.stats.get(key, 0) + 1
+
+    def new_label(self):
+        self.label_count += 1
+        return f".Lr{self.label_count}"
+
+    def flush(self, bundle):
+        self.emit("  bundle")
+        if all(text is None for text in bundle.ops):
+            bundle.ops[0] = "addi x0, x0, 0"
+            self.count("nop_bundle")
+        for slot, text in enumerate(bundle.ops):
+            labels = bundle.labels.get(slot, [])
+            if text is None and not labels:
+                continue
+            self.emit(f"  slot {slot}")
+            for label in labels:
+                self.emit(f"{label}:")
+            if text is not None:
+                self.emit(f"  {text}")
+        self.emit("  endb")
+
+    # Operand choice
+
+    def source(self, bundle, wide=False):
+        choices = self.pool + (self.upper if wide else []) + ["x0"]
+        choices = [r for r in choices if bundle.can_read(r)]
+        return self.rng.choice(choices)
+
+    def dest(self, bundle, wide=False):
+        choices = self.pool + (self.upper if wide else [])
+        choices = [r for r in choices if bundle.can_write(r) and r not in self.protected]
+        if not choices:
+            return "x0"
+        return self.rng.choice(choices)
+
+    def acc_free(self, bundle, acc):
+        return acc not in bundle.reads and acc not in bundle.writes
+
+    # Operation classes
+
+    def alu(self, bundle, slot, rd=None, rs1=None):
+        kind = self.rng.random()
+        rs1 = rs1 or self.source(bundle)
+        rd = rd or self.dest(bundle)
+        if kind < 0.45:
+            rs2 = self.source(bundle)
+            op = self.rng.choice(ALU_RR)
+            bundle.place(slot, f"{op} {rd}, {rs1}, {rs2}", (rs1, rs2), (rd,))
+        elif kind < 0.75:
+            op = self.rng.choice(ALU_RI)
+            imm = self.rng.randint(-2048, 2047)
+            bundle.place(slot, f"{op} {rd}, {rs1}, {imm}", (rs1,), (rd,))
+        elif kind < 0.9:
+            op = self.rng.choice(SHIFT_RI)
+            bundle.place(slot, f"{op} {rd}, {rs1}, {self.rng.randint(0, 31)}", (rs1,), (rd,))
+        elif kind < 0.96:
+            bundle.place(slot, f"lui {rd}, 0x{self.rng.randint(0, 0xFFFFF):x}", (), (rd,))
+        else:
+            bundle.place(slot, f"auipc {rd}, 0x{self.rng.randint(0, 0xFF):x}", (), (rd,))
+        self.count("alu")
+
+    def dsp_sat(self, bundle, slot, rd=None, rs1=None):
+        wide = bool(self.upper)
+        rs1 = rs1 or self.source(bundle, wide)
+        rd = rd or self.dest(bundle, wide)
+        kind = self.rng.random()
+        if kind < 0.5:
+            rs2 = self.source(bundle, wide)
+            op = self.rng.choice(DSP_RR)
+            bundle.place(slot, f"{op} {rd}, {rs1}, {rs2}", (rs1, rs2), (rd,))
+        elif kind < 0.8:
+            op = self.rng.choice(DSP_R)
+            bundle.place(slot, f"{op} {rd}, {rs1}", (rs1,), (rd,))
+        else:
+            op = self.rng.choice(DSP_RI)
+            bundle.place(slot, f"{op} {rd}, {rs1}, {self.rng.randint(0, 31)}", (rs1,), (rd,))
+        self.count("dsp")
+
+    def mul(self, bundle, slot, rd=None, rs1=None):
+        rs1 = rs1 or self.source(bundle)
+        rs2 = self.source(bundle)
+        rd = rd or self.dest(bundle)
+        kind = self.rng.random()
+        if self.dsp and kind < 0.25:
+            op = self.rng.choice(DSP_MULQ)
+            self.count("mulq")
+        elif kind < 0.85:
+            op = self.rng.choice(MUL_RR)
+            self.count("mul")
+        else:
+            op = self.rng.choice(DIV_RR)
+            self.count("div")
+        bundle.place(slot, f"{op} {rd}, {rs1}, {rs2}", (rs1, rs2), (rd,))
+
+    def acc_op(self, bundle, slot, acc=None, rd=None):
+        accs = [a for a in ACCS if self.acc_free(bundle, a)]
+        if not accs:
+            return False
+        acc = acc if acc in accs else self.rng.choice(accs)
+        kind = self.rng.random()
+        if rd is not None or kind < 0.35:
+            rd = rd or self.dest(bundle)
+            choice = self.rng.random()
+            if choice < 0.5:
+                text = f"accrd {rd}, {acc}, {self.rng.choice([0, 1, 15, 31, 32, 63, self.rng.randint(0, 63)])}"
+            elif choice < 0.75:
+                text = f"accrdl {rd}, {acc}"
+            else:
+                text = f"accrdh {rd}, {acc}"
+            bundle.place(slot, text, (acc,), (rd,))
+            self.count("accrd")
+        elif kind < 0.85:
+            rs1, rs2 = self.source(bundle), self.source(bundle)
+            op = self.rng.choice(ACC_MAC)
+            bundle.place(slot, f"{op} {acc}, {rs1}, {rs2}", (rs1, rs2, acc), (acc,))
+            self.count("mac")
+        elif kind < 0.95:
+            rs1, rs2 = self.source(bundle), self.source(bundle)
+            bundle.place(slot, f"accwr {acc}, {rs1}, {rs2}", (rs1, rs2), (acc,))
+            self.count("accwr")
+        else:
+            bundle.place(slot, f"accclr {acc}", (), (acc,))
+            self.count("accclr")
+        return True
+
+    def address(self, size, fault):
+        if fault and self.rng.random() < 0.5 and size > 1:
+            offset = self.rng.randrange(0, WINDOW_BYTES, size) + self.rng.randint(1, size - 1)
+            self.count("misaligned")
+            return BASE, offset
+        if fault:
+            self.count("access_fault")
+            return "x0", self.rng.choice(FAULT_ADDRESSES)
+        if self.rng.random() < 0.2:
+            return POINTER, self.rng.randrange(0, 64, size)
+        return BASE, self.rng.randrange(0, WINDOW_BYTES, size)
+
+    def memory(self, bundle, slot, rd=None, store=None, word=None, data=None):
+        fault = self.exceptions and self.rng.random() < 0.06
+        store = self.rng.random() < 0.45 if store is None else store
+        if store:
+            op, size = self.rng.choice(list(STORES.items()))
+        else:
+            op, size = self.rng.choice(list(LOADS.items()))
+        base, offset = self.address(size, fault)
+        if word is not None and not fault:
+            base, offset = BASE, word + self.rng.randrange(0, 4, size)
+        if not bundle.can_read(base):
+            base = BASE
+        if store:
+            data = data or self.source(bundle)
+            bundle.place(slot, f"{op} {data}, {offset}({base})", (data, base), ())
+            self.count("store")
+        else:
+            rd = rd or self.dest(bundle)
+            bundle.place(slot, f"{op} {rd}, {offset}({base})", (base,), (rd,))
+            self.count("load")
+        if fault:
+            self.count(f"fault_slot{slot}")
+
+    # Bundle filling
+
+    def fill(self, bundle, density):
+        for slot in range(self.slots):
+            if not bundle.free(slot) or self.rng.random() > density:
+                continue
+            if slot == self.last and self.slots > 1 and self.rng.random() < 0.5:
+                continue
+            choice = self.rng.random()
+            if slot in self.mem_slots and choice < 0.3:
+                self.memory(bundle, slot)
+            elif slot in self.mul_slots and choice < 0.5:
+                if self.dsp and self.rng.random() < 0.4:
+                    if not self.acc_op(bundle, slot):
+                        self.alu(bundle, slot)
+                else:
+                    self.mul(bundle, slot)
+            elif self.dsp and choice < 0.7:
+                self.dsp_sat(bundle, slot)
+            else:
+                self.alu(bundle, slot)
+
+    def consume(self, bundle, register):
+        """Place one reader of register, for a forced forwarding distance."""
+        slots = [s for s in range(self.slots) if bundle.free(s)]
+        if not slots or not bundle.can_read(register):
+            return
+        slot = self.rng.choice(slots)
+        choice = self.rng.random()
+        if slot in self.mem_slots and choice < 0.3:
+            self.memory(bundle, slot, store=True, data=register)
+        elif slot in self.mul_slots and choice < 0.5:
+            self.mul(bundle, slot, rs1=register)
+        elif register in self.upper:
+            self.dsp_sat(bundle, slot, rs1=register)
+        else:
+            self.alu(bundle, slot, rs1=register)
+        self.count("forced_consumer")
+
+    def produce(self, bundle, index):
+        """Start a producer whose result is read exactly d bundles later."""
+        slots = [s for s in range(self.slots) if bundle.free(s)]
+        if not slots:
+            return
+        slot = self.rng.choice(slots)
+        rd = self.dest(bundle)
+        if rd == "x0" or any(rd == r for r, _ in self.pending):
+            return
+        classes = ["alu"]
+        if slot in self.mem_slots:
+            classes.append("load")
+        if slot in self.mul_slots:
+            classes.append("mul")
+            if self.dsp:
+                classes.append("accrd")
+        kind = self.rng.choice(classes)
+        if kind == "load":
+            self.memory(bundle, slot, rd=rd, store=False)
+        elif kind == "mul":
+            self.mul(bundle, slot, rd=rd)
+        elif kind == "accrd":
+            if not self.acc_op(bundle, slot, rd=rd):
+                return
+        else:
+            self.alu(bundle, slot, rd=rd)
+        distance = self.next_distance
+        self.next_distance = self.next_distance % 5 + 1
+        self.pending.append((rd, index + distance))
+        self.count(f"distance_{kind}_{distance}")
+
+    def mac_link(self, bundle):
+        acc, remaining = self.chain
+        slots = [s for s in self.mul_slots if s < self.slots and bundle.free(s)]
+        if not slots or not self.acc_free(bundle, acc):
+            self.chain = None
+            return
+        slot = self.rng.choice(slots)
+        rs1, rs2 = self.source(bundle), self.source(bundle)
+        op = self.rng.choice(ACC_MAC)
+        bundle.place(slot, f"{op} {acc}, {rs1}, {rs2}", (rs1, rs2, acc), (acc,))
+        self.count(f"chain_slot{slot}")
+        self.chain = (acc, remaining - 1) if remaining > 1 else None
+
+    def memory_mix(self, bundle):
+        """Store and load of one word, in one bundle or in two."""
+        word = self.rng.randrange(0, WINDOW_BYTES, 4)
+        if len(self.mem_slots) > 1 and bundle.free(0) and bundle.free(1):
+            second_store = self.rng.random() < 0.3
+            self.memory(bundle, 0, store=True, word=word)
+            self.memory(bundle, 1, store=second_store, word=word)
+            self.count("mix_same_bundle")
+            return None
+        if bundle.free(0):
+            self.memory(bundle, 0, store=True, word=word)
+            self.count("mix_next_bundle")
+            return word
+        return None
+
+    def make_bundle(self, index, region_end, allow_branch):
+        bundle = Bundle(self.slots)
+        self.protected = {r for r, due in self.pending if due > index}
+
+        # Forced readers first, so the rest of the bundle avoids their registers
+        due = [r for r, when in self.pending if when == index]
+        self.pending = [(r, when) for r, when in self.pending if when > index]
+        for register in due:
+            self.consume(bundle, register)
+
+        if self.dsp and self.chain:
+            self.mac_link(bundle)
+        elif self.dsp and self.rng.random() < 0.06:
+            self.chain = (self.rng.choice(ACCS), self.rng.randint(2, 7))
+            self.mac_link(bundle)
+
+        follow_word = None
+        if self.rng.random() < 0.12:
+            follow_word = self.memory_mix(bundle)
+        if self.rng.random() < 0.25:
+            self.produce(bundle, index)
+        if self.rng.random() < 0.08 and bundle.free(0) and bundle.can_write(POINTER):
+            offset = self.rng.randrange(0, WINDOW_BYTES - 64, 4)
+            bundle.place(0, f"addi {POINTER}, {BASE}, {offset}", (BASE,), (POINTER,))
+        if self.dsp and self.upper and self.rng.random() < 0.1:
+            slot = next((s for s in range(self.slots) if bundle.free(s)), None)
+            if slot is not None:
+                self.dsp_sat(bundle, slot)
+
+        self.fill(bundle, self.rng.choice([0.2, 0.5, 0.8, 1.0]))
+
+        # Forward branch or jump in the last slot, target inside this region
+        branch = None
+        if allow_branch and region_end > index + 1 and bundle.free(self.last) \
+                and self.rng.random() < 0.15:
+            target = self.rng.randint(index + 1, min(region_end, index + 4))
+            target_slot = self.rng.randrange(self.slots) if self.rng.random() < 0.3 else 0
+            label = self.new_label()
+            rs1, rs2 = self.source(bundle), self.source(bundle)
+            if self.rng.random() < 0.8:
+                op = self.rng.choice(BRANCHES)
+                bundle.place(self.last, f"{op} {rs1}, {rs2}, {label}", (rs1, rs2), ())
+                self.count("branch")
+            else:
+                rd = self.rng.choice(["x0", self.dest(bundle)])
+                bundle.place(self.last, f"jal {rd}, {label}", (), (rd,))
+                self.count("jal")
+            if target_slot:
+                self.count("target_inside_bundle")
+            branch = (target, target_slot, label)
+        elif self.dsp and bundle.free(self.last) and self.rng.random() < 0.05:
+            self.system(bundle)
+        elif self.exceptions and self.rng.random() < 0.01:
+            self.illegal(bundle)
+        return bundle, follow_word, branch
+
+    def system(self, bundle):
+        """CSR access, FENCE or EBREAK in the last slot."""
+        choice = self.rng.random()
+        rd = self.dest(bundle)
+        if choice < 0.35:
+            rs1 = self.source(bundle)
+            bundle.place(self.last, f"csrrw {rd}, mscratch, {rs1}", (rs1,), (rd,))
+            self.count("csr_mscratch")
+        elif choice < 0.6:
+            bundle.place(self.last, f"csrr {rd}, minstret", (), (rd,))
+            self.count("csr_minstret")
+        elif choice < 0.8:
+            bundle.place(self.last, self.rng.choice(["fence", "fence_i"]))
+            self.count("fence")
+        elif self.exceptions:
+            bundle.place(self.last, "ebreak")
+            self.count("ebreak")
+
+    def illegal(self, bundle):
+        """A reserved DSP encoding, which traps and is skipped by the handler."""
+        slots = [s for s in range(self.slots) if bundle.free(s)]
+        if not slots:
+            return
+        slot = self.rng.choice(slots)
+        funct7 = self.rng.choice([0x0D, 0x0E, 0x12, 0x7F])
+        word = (funct7 << 25) | (self.rng.getrandbits(18) << 7) | 0x0B
+        bundle.place(slot, f".word 0x{word:08x}")
+        bundle.labels.setdefault(slot, []).append(f"illegal_r{self.label_count}_{slot}")
+        self.label_count += 1
+        self.count("illegal")
+
+    def region(self, length):
+        bundles = {}
+        start = self.index
+        end = start + length - 1
+        targets = {}
+        follow = None
+        for index in range(start, end + 1):
+            bundle, word, branch = self.make_bundle(index, end, True)
+            if follow is not None and bundle.free(0):
+                self.memory(bundle, 0, store=False, word=follow)
+                self.count("mix_load_after")
+            follow = word
+            if branch:
+                target, slot, label = branch
+                targets.setdefault(target, []).append((slot, label))
+            bundles[index] = bundle
+        for index in range(start, end + 1):
+            for slot, label in targets.get(index, []):
+                bundles[index].labels.setdefault(slot, []).append(label)
+        for index in range(start, end + 1):
+            self.flush(bundles[index])
+        self.index = end + 1
+
+    def loop(self):
+        count = self.rng.randint(2, 5)
+        length = self.rng.randint(2, 8)
+        label = self.new_label()
+        self.pending = []
+        self.emit(f"  op1 addi {COUNT}, x0, {count}")
+        self.emit(f"{label}:")
+        self.region(length)
+        self.pending = []
+        self.emit(f"  op1 addi {COUNT}, {COUNT}, -1")
+        self.emit(f"  opl bne {COUNT}, x0, {label}")
+        self.count("loop")
+
+    # Program
+
+    def prologue(self):
+        self.emit("  la32 x8, rand_window")
+        self.emit(f"  op1 addi {POINTER}, {BASE}, 0")
+        if self.exceptions or self.dsp:
+            self.emit("  la32 x31, rand_trap")
+            self.emit("  opl csrw mtvec, x31")
+
+        # Random values in every register of the pool
+        registers = self.pool + self.upper
+        low = [r for r in registers if r not in self.upper]
+        for group in range(0, len(low), self.slots):
+            chunk = low[group:group + self.slots]
+            self.emit("  bundle")
+            for register in chunk:
+                self.emit(f"  lui {register}, 0x{self.rng.randint(0, 0xFFFFF):x}")
+            self.emit("  endb")
+            self.emit("  bundle")
+            for register in chunk:
+                self.emit(f"  addi {register}, {register}, {self.rng.randint(-2048, 2047)}")
+            self.emit("  endb")
+        for register in self.upper:
+            self.emit(f"  op1 mov {register}, {self.rng.choice(low)}")
+        if self.dsp:
+            for acc in ACCS:
+                self.emit(f"  op1 accwr {acc}, {self.rng.choice(low)}, {self.rng.choice(low)}")
+
+    def program(self):
+        self.index = 0
+        self.prologue()
+        while self.index < self.target_bundles:
+            if self.rng.random() < 0.3:
+                self.loop()
+            else:
+                self.region(self.rng.randint(3, 12))
+        self.pending = []
+        self.emit("  test_pass")
+
+    def handler(self):
+        return [
+            "",
+            "  /* Skip the faulting slot */",
+            "  bundle",
+            "rand_trap:",
+            "  last",
+            "  csrr x31, mcause",
+            "  endb",
+            "  op1 addi x30, x0, CAUSE_ECALL_M",
+            "  opl bne x31, x30, 1f",
+            "  opl j test_trap_end",
+            "1:",
+            "  opl csrr x31, mepc",
+            "  op1 addi x31, x31, 4",
+            "  opl csrw mepc, x31",
+            "  opl mret",
+        ]
+
+    def text(self):
+        self.program()
+        words = [self.rng.getrandbits(32) for _ in range(WINDOW_BYTES // 4 + 16)]
+        out = [
+            f"/* Random program, {self.build} build, seed {self.seed} */",
+            "",
+            '#include "bundle.h"',
+            "",
+            "  .data",
+            "  .balign 16",
+            "rand_window:",
+        ]
+        for start in range(0, len(words), 4):
+            out.append("  .word " + ", ".join(f"0x{w:08x}" for w in words[start:start + 4]))
+        out += ["", "  .text", "  .globl test_main", "test_main:"]
+        out += self.lines
+        if self.exceptions or self.dsp:
+            out += self.handler()
+        return "\n".join(out) + "\n"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", required=True, choices=sorted(BUILDS))
+    parser.add_argument("--seed", type=int, required=True)
+    parser.add_argument("--iss", action="store_true",
+                        help="no DSP operations, CSRs or traps, for the instruction-set simulator")
+    parser.add_argument("--bundles", type=int, default=160)
+    parser.add_argument("--no-exceptions", action="store_true")
+    parser.add_argument("-o", "--output", required=True)
+    parser.add_argument("--stats", action="store_true", help="print the operation counts")
+    args = parser.parse_args()
+
+    generator = Generator(args.build, args.seed, args.iss, args.bundles, not args.no_exceptions)
+    text = generator.text()
+    with open(args.output, "w") as handle:
+        handle.write(text)
+    print(f"gen_random: {args.output}: {args.build} seed {args.seed}, "
+          f"{generator.index} bundles{' (simulator variant)' if args.iss else ''}")
+    if args.stats:
+        for key in sorted(generator.stats):
+            print(f"  {key}: {generator.stats[key]}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

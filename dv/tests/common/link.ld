@@ -1,0 +1,49 @@
+/* Coriander-DSP test program layout */
+
+OUTPUT_ARCH(riscv)
+ENTRY(_start)
+
+/*
+ * The DTCM is sized for the smallest build, so every build can run the
+ * program. The ITCM limit is given per slot count with --defsym, because
+ * the builds with wider bundles also have larger ITCMs.
+ */
+MEMORY
+{
+  ITCM (rx) : ORIGIN = 0x00000000, LENGTH = 1M
+  DTCM (rw) : ORIGIN = 0x00100000, LENGTH = 16K
+}
+
+SECTIONS
+{
+  .text : {
+    KEEP(*(.text.start))
+    *(.text .text.*)
+  } > ITCM
+
+  .data : {
+    . = ALIGN(4);
+    *(.rodata .rodata.* .srodata .srodata.*)
+    *(.data .data.* .sdata .sdata.*)
+    . = ALIGN(4);
+  } > DTCM
+
+  .bss (NOLOAD) : {
+    __bss_start = .;
+    *(.sbss .sbss.* .bss .bss.* COMMON)
+    . = ALIGN(4);
+    __bss_end = .;
+  } > DTCM
+
+  /* Reserve the rest of the DTCM so a user-mode simulator maps it */
+  .stack (NOLOAD) : {
+    . = ORIGIN(DTCM) + LENGTH(DTCM);
+  } > DTCM
+
+  __stack_top = ORIGIN(DTCM) + LENGTH(DTCM);
+
+  PROVIDE(__itcm_bytes = 16K);
+  ASSERT(SIZEOF(.text) <= __itcm_bytes, "program does not fit the ITCM")
+
+  /DISCARD/ : { *(.comment) *(.note .note.*) }
+}
