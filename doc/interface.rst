@@ -2,11 +2,13 @@ Coriander-DSP interface guide
 =============================
 
 This guide lists what you see at the ports and registers of the core. Behaviour behind them
-is in the specification (``specification.rst``). Both shipped builds have the same ports. Only
-the width of the used part of ``fault_pairs_o`` differs.
+is in the Coriander-DSP specification. Both shipped builds have the same ports with the same
+widths. In builds with fewer than four pairs the upper bits of ``fault_pairs_o`` read zero.
 
 Ports
 -----
+
+Every port is synchronous to the rising edge of ``clk_i``. The core has no other clock.
 
 Clock, resets and straps
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -14,8 +16,9 @@ Clock, resets and straps
 ================== ===== ====== =============================================================
 Port               Dir   Width  Description
 ================== ===== ====== =============================================================
-``clk_i``          in    1      Core clock. Every port is synchronous to its rising edge.
-``bus_rst_ni``     in    1      Bus reset, active low. Resets the AXI and APB boundary logic.
+``clk_i``          in    1      Core clock
+``bus_rst_ni``     in    1      Bus reset, active low. Resets the AXI and configuration APB
+                                boundary logic.
 ``rst_ni``         in    1      Core reset, active low. Resets the pipeline, register files,
                                 store buffer, CSRs and configuration registers.
 ``dbg_rst_ni``     in    1      Debug reset, active low. Resets the debug port.
@@ -26,24 +29,96 @@ Port               Dir   Width  Description
                                 are written with zero codewords before fetch may start.
 ================== ===== ====== =============================================================
 
-Each reset is asserted asynchronously and released synchronously through a two-flop
-synchronizer inside the core, so the reset inputs may come from any source.
+The reset inputs may come from any source. The specification's section "Resets" gives how they
+are synchronized, their minimum length and what each does alone.
 
 AXI4 master
 ~~~~~~~~~~~
 
-The master port (``m_axi_*``) is 128 bits wide with a 4-bit ID (``M_ID_W``). ID 0 is reserved
-for I-cache refills and ID 1 for device loads and stores. The port carries every AXI4 signal
-except region, QoS and user signals. In this release neither the I-cache nor device accesses
-are built, so the master holds every valid output low and every ready output low.
+The master is 128 bits wide with a 4-bit ID (``M_ID_W``). It carries every AXI4 signal except
+region, QoS and user signals.
+
+=================================================== ===== ====== ==============================
+Port                                                Dir   Width  Description
+=================================================== ===== ====== ==============================
+``m_axi_awid_o``, ``m_axi_arid_o``                  out   4      Transaction ID
+``m_axi_awaddr_o``, ``m_axi_araddr_o``              out   32     Byte address
+``m_axi_awlen_o``, ``m_axi_arlen_o``                out   8      Burst length minus one
+``m_axi_awsize_o``, ``m_axi_arsize_o``              out   3      Bytes per beat, log2
+``m_axi_awburst_o``, ``m_axi_arburst_o``            out   2      Burst type
+``m_axi_awlock_o``, ``m_axi_arlock_o``              out   1      Always 0
+``m_axi_awcache_o``, ``m_axi_arcache_o``            out   4      Memory type
+``m_axi_awprot_o``, ``m_axi_arprot_o``              out   3      Protection type
+``m_axi_awvalid_o``, ``m_axi_arvalid_o``            out   1      Address valid
+``m_axi_awready_i``, ``m_axi_arready_i``            in    1      Address ready
+``m_axi_wdata_o``                                   out   128    Write data
+``m_axi_wstrb_o``                                   out   16     Write strobes
+``m_axi_wlast_o``                                   out   1      Last write beat
+``m_axi_wvalid_o``                                  out   1      Write valid
+``m_axi_wready_i``                                  in    1      Write ready
+``m_axi_bid_i``                                     in    4      Response ID
+``m_axi_bresp_i``                                   in    2      Write response
+``m_axi_bvalid_i``                                  in    1      Response valid
+``m_axi_bready_o``                                  out   1      Response ready
+``m_axi_rid_i``                                     in    4      Read ID
+``m_axi_rdata_i``                                   in    128    Read data
+``m_axi_rresp_i``                                   in    2      Read response
+``m_axi_rlast_i``                                   in    1      Last read beat
+``m_axi_rvalid_i``                                  in    1      Read valid
+``m_axi_rready_o``                                  out   1      Read ready
+=================================================== ===== ====== ==============================
+
+ID 0 carries I-cache refills, each a 4-beat INCR burst of one 64-byte line, with one refill
+outstanding. ID 1 carries device loads and stores as single beats of the access size, with the
+data on the byte lanes that the address selects. There is at most one device load and one
+device store outstanding. Stores are posted: a store has left the store buffer once its B
+response has returned, and an error response is reported as an imprecise bus error. A load's
+error response is a load access fault. ``AxCACHE`` is ``0b0000`` for device accesses and
+``0b0010`` for refills. ``AxPROT`` bit 0 is set in machine mode and bit 2 for refills.
+
+The master is not yet built. It holds every valid and ready output low.
 
 AXI4 slave
 ~~~~~~~~~~
 
-The slave port (``s_axi_*``) is 128 bits wide with a 4-bit ID (``S_ID_W``) and takes DMA
-transfers into the ITCM and the DTCM at the addresses of the address map. In this release the
-slave is not built and holds every ready and valid output low, so a master must not start a
-transfer on it.
+The slave is 128 bits wide with a 4-bit ID (``S_ID_W``) and takes DMA transfers into the ITCM
+and the DTCM at the addresses of the address map.
+
+=================================================== ===== ====== ==============================
+Port                                                Dir   Width  Description
+=================================================== ===== ====== ==============================
+``s_axi_awid_i``, ``s_axi_arid_i``                  in    4      Transaction ID
+``s_axi_awaddr_i``, ``s_axi_araddr_i``              in    32     Byte address
+``s_axi_awlen_i``, ``s_axi_arlen_i``                in    8      Burst length minus one
+``s_axi_awsize_i``, ``s_axi_arsize_i``              in    3      Bytes per beat, log2
+``s_axi_awburst_i``, ``s_axi_arburst_i``            in    2      Burst type
+``s_axi_awvalid_i``, ``s_axi_arvalid_i``            in    1      Address valid
+``s_axi_awready_o``, ``s_axi_arready_o``            out   1      Address ready
+``s_axi_wdata_i``                                   in    128    Write data
+``s_axi_wstrb_i``                                   in    16     Write strobes
+``s_axi_wlast_i``                                   in    1      Last write beat
+``s_axi_wvalid_i``                                  in    1      Write valid
+``s_axi_wready_o``                                  out   1      Write ready
+``s_axi_bid_o``                                     out   4      Response ID
+``s_axi_bresp_o``                                   out   2      Write response
+``s_axi_bvalid_o``                                  out   1      Response valid
+``s_axi_bready_i``                                  in    1      Response ready
+``s_axi_rid_o``                                     out   4      Read ID
+``s_axi_rdata_o``                                   out   128    Read data
+``s_axi_rresp_o``                                   out   2      Read response
+``s_axi_rlast_o``                                   out   1      Last read beat
+``s_axi_rvalid_o``                                  out   1      Read valid
+``s_axi_rready_i``                                  in    1      Read ready
+=================================================== ===== ====== ==============================
+
+The slave takes INCR, WRAP and FIXED bursts, narrow transfers and strobes, one write burst and
+one read burst at a time. A narrow or partly strobed write to a word is a read-modify-write in
+the bank. A read beat that meets an uncorrectable ECC error answers ``SLVERR``, and a beat
+outside the ITCM and the DTCM answers ``DECERR``. DMA takes the ITCM port ahead of fetch and
+a DTCM bank in the order the specification gives, with an age limit, except in a replay window.
+
+The slave is not yet built. It holds every ready and valid output low, so a master must not
+start a transfer on it.
 
 APB configuration slave
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -59,15 +134,23 @@ Port               Dir   Width  Description
 ``cfg_pstrb_i``    in    4      Write strobes
 ``cfg_prdata_o``   out   32     Read data
 ``cfg_pready_o``   out   1      Ready
-``cfg_pslverr_o``  out   1      Error. Set for an unmapped offset and while the core reset is
-                                asserted. A transfer with an error has no effect.
+``cfg_pslverr_o``  out   1      Error. Set for an unmapped offset, for a write to a read-only
+                                register and while the core reset or the bus reset is
+                                asserted. A transfer with an error has no effect and reads
+                                zero.
 ================== ===== ====== =============================================================
+
+Every transfer completes in its access phase, with no wait state. A write changes only the
+bytes whose strobe is set.
 
 APB debug slave
 ~~~~~~~~~~~~~~~
 
-The debug slave (``dbg_p*``) has the same signals as the configuration slave. In this release
-run control is not built, and every transfer completes at once with ``dbg_pslverr_o`` set and
+The debug slave has the same signals as the configuration slave, named ``dbg_psel_i``,
+``dbg_penable_i``, ``dbg_pwrite_i``, ``dbg_paddr_i`` (12 bits), ``dbg_pwdata_i``,
+``dbg_pstrb_i``, ``dbg_prdata_o``, ``dbg_pready_o`` and ``dbg_pslverr_o``. It is reset by the
+debug reset alone and answers ``PSLVERR`` with no effect while that reset is asserted. Run
+control is not yet built, and every transfer completes at once with ``dbg_pslverr_o`` set and
 no effect.
 
 Interrupts and faults
@@ -76,11 +159,12 @@ Interrupts and faults
 ===================== ===== ====== ==========================================================
 Port                  Dir   Width  Description
 ===================== ===== ====== ==========================================================
-``irq_i``             in    64     Interrupt sources. Not connected in this release.
+``irq_i``             in    64     Interrupt sources, synchronous to ``clk_i``. Not
+                                   connected in this release.
 ``fault_corrected_o`` out   1      One-cycle pulse for every group withheld because of a
                                    correctable ECC error.
-``fault_fatal_o``     out   1      High while an uncorrectable register-file error has been
-                                   seen since the core reset.
+``fault_fatal_o``     out   1      High from the first machine check (uncorrectable GPR
+                                   or accumulator error) until the core reset.
 ``fault_pairs_o``     out   4      Faulty-pair vector, bit ``p`` for pair ``p``. Reads zero in
                                    this release.
 ===================== ===== ====== ==========================================================
@@ -88,38 +172,238 @@ Port                  Dir   Width  Description
 Configuration registers
 -----------------------
 
-The configuration registers are reached through the APB configuration slave at the offsets
-below. Every register is 32 bits wide and reset by the core reset.
+The configuration registers are reached through the APB configuration slave and, once it is
+built, through the local register window at the same offsets. Every register is 32 bits wide
+and reset by the core reset. Bits not listed read zero and ignore writes. An offset that is
+not built answers ``PSLVERR``.
 
-======== ============ ====== ================================================================
-Offset   Name         Access Contents
-======== ============ ====== ================================================================
-``0x000`` CFG_MODE    RW     Bits 1:0: default checking mode (0 off, 1 opportunistic,
-                             2 mandatory, 3 acts as mandatory). Resets to 2.
-``0x004`` CFG_ID      RO     Bits 3:0 ``NUM_SLOTS``, bit 4 scheme (1 dedicated), bits 11:8
-                             ``NUM_REGS / 32``, bits 19:16 log2 of ``ITCM_BYTES``, bits 27:24
-                             log2 of ``DTCM_BYTES``.
-======== ============ ====== ================================================================
+Built registers
+~~~~~~~~~~~~~~~
 
-CSRs are listed in the specification. The local register window at ``0x0020_0000`` is not
-built in this release, and core accesses to it raise access faults.
+========= ============ ====== ================================================================
+Offset    Name         Access Contents
+========= ============ ====== ================================================================
+``0x000`` CFG_MODE     RW     Bits 1:0: default checking mode (0 off, 1 opportunistic,
+                              2 mandatory, 3 acts as mandatory). Resets to 2.
+``0x004`` CFG_ID       RO     Bits 3:0 ``NUM_SLOTS``, bit 4 scheme (1 dedicated), bits 11:8
+                              ``NUM_REGS / 32``, bits 20:16 log2 of ``ITCM_BYTES``, bits
+                              28:24 log2 of ``DTCM_BYTES``.
+========= ============ ====== ================================================================
+
+Reserved registers
+~~~~~~~~~~~~~~~~~~
+
+The registers below are reserved for units that are not yet built. In this release every
+offset of this table answers ``PSLVERR`` with no effect.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 20 8 54
+
+   * - Offset
+     - Name
+     - Access
+     - Contents
+   * - ``0x400 + 16n``
+     - PH_START(n)
+     - RW
+     - Phase entry ``n`` (``n`` below ``PHASE_ENTRIES``), start of the range, bundle aligned
+   * - ``0x404 + 16n``
+     - PH_END(n)
+     - RW
+     - End of the range, exclusive, bundle aligned
+   * - ``0x408 + 16n``
+     - PH_CTRL(n)
+     - RW
+     - Bit 0 valid (resets to 0), bits 2:1 mode as in CFG_MODE, bit 8 parity error seen
+       (read only)
+   * - ``0x800``, ``0x804``
+     - IRQ_ENABLE0, 1
+     - RW
+     - Enable of sources 31:0 and 63:32
+   * - ``0x808``, ``0x80C``
+     - IRQ_PENDING0, 1
+     - RW1C
+     - Pending bits of sources 31:0 and 63:32. Writing 1 clears an edge source's bit.
+   * - ``0x810``, ``0x814``
+     - IRQ_EDGE0, 1
+     - RW
+     - Trigger of sources 31:0 and 63:32, 1 for rising edge, 0 for level
+   * - ``0x820 + 4k``
+     - IRQ_PRIO(k)
+     - RW
+     - Priorities of sources ``8k`` to ``8k + 7`` (``k`` from 0 to 7), 4 bits each, source
+       ``8k + i`` in bits ``4i + 3:4i``
+   * - ``0xC00``
+     - SAFE_LIMITS
+     - RW
+     - Bits 3:0 ``PAIR_FAIL_LIMIT`` (resets to 3), bits 11:8 ``REPLAY_LIMIT`` (resets to 8)
+   * - ``0xC04``
+     - SAFE_FAULTY
+     - RO
+     - Faulty-pair vector, as on ``fault_pairs_o``
+   * - ``0xC08``
+     - SAFE_CLEAR
+     - W
+     - Writing bit 0 clears both syndromes, writing bit 1 clears every counter
+   * - ``0xC10``, ``0xC18``
+     - SAFE_FIRST, SAFE_LAST
+     - RO
+     - First and latest syndrome: bit 31 valid, bits 27:16 field mask, bits 9:8 pair,
+       bits 3:0 cause (1 mismatch, 2 correctable ECC, 3 write controls, 4 resume PC,
+       5 uncorrectable ECC, 6 bus write error, 7 self-test failure, 8 phase-table parity)
+   * - ``0xC14``, ``0xC1C``
+     - SAFE_FIRST_PC, SAFE_LAST_PC
+     - RO
+     - Bundle PC of the first and the latest syndrome
+   * - ``0xC40 + 4p``
+     - CNT_MISMATCH(p)
+     - RO
+     - Mismatches of pair ``p`` (``p`` from 0 to 3)
+   * - ``0xC50``
+     - CNT_REPLAY
+     - RO
+     - Replays
+   * - ``0xC54``, ``0xC58``
+     - CNT_GPR_CORR, CNT_GPR_UNCORR
+     - RO
+     - Corrected and uncorrectable GPR errors
+   * - ``0xC5C``, ``0xC60``
+     - CNT_ACC_CORR, CNT_ACC_UNCORR
+     - RO
+     - Corrected and uncorrectable accumulator errors
+   * - ``0xC64``, ``0xC68``
+     - CNT_ITCM_CORR, CNT_ITCM_UNCORR
+     - RO
+     - Corrected and uncorrectable ITCM errors
+   * - ``0xC6C``, ``0xC70``
+     - CNT_DTCM_CORR, CNT_DTCM_UNCORR
+     - RO
+     - Corrected and uncorrectable DTCM errors
+   * - ``0xC74``
+     - CNT_ICACHE_PARITY
+     - RO
+     - I-cache parity errors
+   * - ``0xC78``
+     - CNT_FAULTY_PAIRS
+     - RO
+     - Pairs marked faulty
+   * - ``0xC7C``
+     - CNT_SELFTEST_FAIL
+     - RO
+     - Self-test failures
+   * - ``0xE00``
+     - ST_CTRL
+     - RW
+     - Bit 0 enables the periodic checker self-test (resets to 0)
+   * - ``0xE04``
+     - ST_PERIOD
+     - RW
+     - Cycles from the end of one self-test to the request of the next
+   * - ``0xE08``
+     - ST_STATUS
+     - RO
+     - Bit 0 last self-test passed, bits 31:16 completed self-tests (saturating)
+   * - ``0xE0C``
+     - ST_CAPTURE
+     - RO
+     - Commit-gate write enables captured in the last test group
+
+Every counter is 32 bits wide, saturates and is cleared by the core reset and by SAFE_CLEAR.
+
+Debug registers
+~~~~~~~~~~~~~~~
+
+The debug registers are reached through the APB debug slave and reset by the debug reset.
+They are planned and not yet built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 20 8 54
+
+   * - Offset
+     - Name
+     - Access
+     - Contents
+   * - ``0x000``
+     - DBG_CTRL
+     - RW
+     - Bit 0 halt request (write 1), bit 1 resume request (write 1), bit 2 step (with a
+       resume request, run one bundle and halt again), bit 3 halt-on-reset, bit 4 EBREAK
+       enters debug mode
+   * - ``0x004``
+     - DBG_STATUS
+     - RO
+     - Bit 0 halted, bit 1 command busy, bit 2 command error, bits 7:4 halt cause
+       (1 request, 2 step, 3 breakpoint, 4 EBREAK, 5 halt-on-reset)
+   * - ``0x008``
+     - DBG_PC
+     - RW
+     - PC at which the core resumes, writable while halted
+   * - ``0x010 + 4b``
+     - DBG_BP(b)
+     - RW
+     - Breakpoint ``b`` (``b`` from 0 to 3): bits 31:2 bundle PC, bit 0 enable
+   * - ``0x020``
+     - DBG_CMD
+     - RW
+     - Register command, started by the write: bits 11:0 index (GPR number, accumulator
+       number or CSR address), bits 13:12 space (0 GPR, 1 accumulator, 2 CSR), bit 16 write.
+       A command while running sets the command error bit.
+   * - ``0x024``, ``0x028``
+     - DBG_DATA0, 1
+     - RW
+     - Command data, low and high word. The high word is used by accumulators only.
+
+CSRs and local register window
+------------------------------
+
+The CSRs are listed in the specification's section "Control and status registers". The local
+register window at ``0x0020_0000`` is not built in this release, and core accesses to it raise
+access faults.
 
 Requests that meet
 ------------------
 
-=================================================== =========================================
-Case                                                Outcome
-=================================================== =========================================
-Two writes of one bundle to one register            The value of the higher slot stands.
-Two stores of one bundle to one word                Slot 0's store takes effect first, so
-                                                    each byte holds the value of the last
-                                                    slot that wrote it.
-Slot-0 store with slot-1 load of the same bytes     The load returns the stored bytes.
-Scrub against a store-buffer drain to one word      Both complete. A scrub reads, corrects and
-                                                    writes the word in one atomic bank
-                                                    operation, so it never undoes the drain.
-APB write against a core read of CFG_MODE           The write applies to bundles decoded
-                                                    after the APB transfer completes.
-DMA write against a core store to one word          The order is free and no byte is lost.
-                                                    DMA is not built in this release.
-=================================================== =========================================
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - Two writes of one bundle to one GPR or accumulator
+     - The value of the higher slot stands, in every mode and when the two writes sit in
+       different groups of a split bundle.
+   * - Two stores of one bundle to one word
+     - Slot 0's store takes effect first, so each byte holds the value of the last slot that
+       wrote it.
+   * - Slot-0 store with slot-1 load of the same bytes
+     - The load returns the stored bytes.
+   * - Slot-0 store with slot-1 load that overlaps it in part
+     - The load returns the stored bytes where they overlap and the memory bytes elsewhere,
+       with no stall.
+   * - Slot-0 store with slot-1 device load
+     - Slot 0 commits, its store drains and is acknowledged, and then the load is issued.
+   * - Load of a word with an older partial store still in the buffer
+     - The load waits until that entry has drained, then reads the word again.
+   * - Scrub against a store-buffer drain to one word
+     - Both complete. A scrub reads, corrects and writes the word in one atomic bank
+       operation, and writes only if the fresh word still shows the error, so it never undoes
+       the drain.
+   * - DMA write against a core store to one word
+     - The order is free and no byte is lost. DMA is not built in this release.
+   * - DMA write against a core load of one word
+     - The order is free. The load returns the word either wholly before or wholly after the
+       DMA write.
+   * - APB write against a core read of CFG_MODE
+     - The write applies to bundles decoded after the APB transfer completes.
+   * - APB write against a core store to one configuration register in one cycle
+     - The order is free, and the register ends holding one of the two values whole. The
+       local register window is not built in this release.
+   * - Interrupt or debug halt against a mismatch in one cycle
+     - The replay commits first, then the interrupt or halt is taken at the next bundle
+       boundary.
+   * - Interrupt or debug halt between the groups of a split bundle
+     - It waits until the second group has committed.
+   * - Interrupt or debug halt after a device load's request was issued
+     - It waits until the load's bundle has committed.
