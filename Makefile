@@ -6,7 +6,7 @@ SHELL := /bin/bash
 BUILDS := large small p2 p8 d2
 BUILD ?= large
 SEED ?= 1
-JOBS ?= $(shell nproc)
+JOBS ?= 4
 BUILD_DIR := build
 
 VERILATOR ?= verilator
@@ -34,7 +34,7 @@ lint: lint-verilator lint-slang
 lint-verilator:
 	@for build in $(BUILDS); do \
 	  echo "lint: verilator $$build"; \
-	  $(VERILATOR) --lint-only -Wall --top-module cor_top -f rtl/cor_$$build.f; \
+	  $(VERILATOR) --lint-only -Wall rtl/lint/cor_lint.vlt --top-module cor_top -f rtl/cor_$$build.f; \
 	done
 
 lint-slang:
@@ -45,7 +45,7 @@ lint-slang:
 
 # Unit testbenches
 UNIT_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
-               -Wno-fatal -Irtl/include -O2 --build-jobs $(JOBS)
+               -Wno-fatal -Irtl/include --build-jobs $(JOBS) -CFLAGS -O1
 
 test-unit: $(addprefix test-unit-,$(UNIT_TESTS))
 
@@ -64,9 +64,12 @@ $(BUILD_DIR):
 
 test: $(BUILD_DIR) test-unit test-top
 
--include dv/tests/tests.mk
--include dv/tb/tb.mk
--include tools/tools.mk
+include dv/tests/tests.mk
+include dv/tb/tb.mk
+include tools/tools.mk
+
+# Top-level programs: bundle rules, simulator comparison, then every build in every mode
+test-top: model-build tests-check tests-iss-compare tb-test
 
 # Protocol models, outside CI
 model:

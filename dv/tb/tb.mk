@@ -5,6 +5,7 @@ TB_BUILDS := large small p2 p8 d2
 TB_FILELIST ?= rtl/cor_$(BUILD).f
 TB_OUT ?= build/tb/$(BUILD)
 TB_SEED ?= 1
+JOBS ?= 4
 TB_MODE ?= mand
 TB_MAX_CYCLES ?= 200000
 TB_CXXFLAGS := -std=c++17 -O2 -I$(CURDIR)/dv/model -DCOR_BUILD=\\\"$(BUILD)\\\"
@@ -26,8 +27,8 @@ tb-build: $(TB_OUT)/Vtb_top
 
 $(TB_OUT)/Vtb_top: $(TB_FILELIST) $(TB_SOURCES) $(TB_CXX_SOURCES) $(TB_HEADERS) $(filter %.sv %.svh %.v,$(shell cat $(TB_FILELIST) 2>/dev/null))
 	@mkdir -p $(TB_OUT)
-	verilator $(TB_VERILATOR_ARGS) --Mdir $(TB_OUT)/obj -o ../Vtb_top --build -j 4 \
-		-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O1"
+	verilator $(TB_VERILATOR_ARGS) --Mdir $(TB_OUT)/obj -o ../Vtb_top --build -j $(JOBS) \
+		-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1"
 
 # Run one ELF in one mode
 tb-run: $(TB_OUT)/Vtb_top

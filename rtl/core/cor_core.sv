@@ -91,7 +91,6 @@ module cor_core
   logic de_ready;
   logic itcm_fix_valid;
   word_t itcm_fix_addr;
-  logic itcm_init_busy;
   logic split_second;
 
   // Stage records
@@ -112,23 +111,27 @@ module cor_core
   fwd_t [NUM_LANES-1:0] wb_fwd;
   acc_fwd_t [NUM_LANES-1:0] ck_acc_fwd;
   acc_fwd_t [NUM_LANES-1:0] wb_acc_fwd;
+  /* verilator lint_off UNUSEDSIGNAL */
   dword_t [NUM_LANES-1:0] ex2_acc_base;
-  dword_t [NUM_LANES-1:0] ex2_acc;
   acc_t [NUM_LANES-1:0] ex2_acc_index;
+  /* verilator lint_on UNUSEDSIGNAL */
+  dword_t [NUM_LANES-1:0] ex2_acc;
 
   // Register files
   reg_t [2*NUM_LANES-1:0] gpr_raddr;
   word_t [2*NUM_LANES-1:0] gpr_rdata;
   logic [2*NUM_LANES-1:0] gpr_rerr;
   logic [2*NUM_LANES-1:0] gpr_rfatal;
-  gpr_wr_t [NUM_LANES-1:0] gpr_wr;
+  gpr_wr_t [NUM_GPR_WR-1:0] gpr_wr;
   acc_t [NUM_LANES-1:0] acc_raddr;
   dword_t [NUM_LANES-1:0] acc_rdata;
   logic [NUM_LANES-1:0] acc_rerr;
   logic [NUM_LANES-1:0] acc_rfatal;
   acc_wr_t [NUM_MAC-1:0] acc_wr;
 
-  // Lane outputs
+  // Lane outputs. Only the memory lanes' requests and the multiply lanes' accumulator
+  // operands are used, so the other lanes' bits are left unread.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_LANES-1:0] lane_stall_ex1;
   logic [NUM_LANES-1:0] br_valid;
   logic [NUM_LANES-1:0] br_taken;
@@ -139,6 +142,7 @@ module cor_core
   logic [NUM_LANES-1:0] lane_csr_will_write;
   logic [NUM_LANES-1:0] div_flush;
   logic div_reuse_ok;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Memory
   mem_req_t [NUM_MEM-1:0] mem_req;
@@ -147,7 +151,7 @@ module cor_core
   logic lsu_stall_ex2;
   logic sb_stall;
   logic sb_empty;
-  logic sb_uncommitted;
+  logic sb_fatal;
   logic sb_flush;
   logic [NUM_MEM-1:0] commit_st;
   logic replay_window;
@@ -211,7 +215,7 @@ module cor_core
     .itcm_fix_valid_i (itcm_fix_valid),
     .itcm_fix_addr_i  (itcm_fix_addr),
     .tcm_init_i       (tcm_init_i),
-    .itcm_init_busy_o (itcm_init_busy),
+    .itcm_init_busy_o (),
     .loop_valid_i     ('0),
     .loop_start_i     ('0),
     .loop_end_i       ('0),
@@ -259,7 +263,7 @@ module cor_core
     .rdata_o     (gpr_rdata),
     .rerr_o      (gpr_rerr),
     .rfatal_o    (gpr_rfatal),
-    .wr_i        (gpr_wr[NUM_GPR_WR-1:0]),
+    .wr_i        (gpr_wr),
     .scrub_busy_o()
   );
 
@@ -418,9 +422,19 @@ module cor_core
     .replay_window_i  (replay_window),
     .sb_stall_o       (sb_stall),
     .sb_empty_o       (sb_empty),
-    .sb_uncommitted_o (sb_uncommitted),
+    .sb_uncommitted_o (),
+    .sb_fatal_o       (sb_fatal),
     .tcm_init_i       (tcm_init_i),
-    .dtcm_init_busy_o (dtcm_init_busy)
+    .dtcm_init_busy_o (dtcm_init_busy),
+    .dma_req_i        (1'b0),
+    .dma_we_i         (1'b0),
+    .dma_addr_i       ('0),
+    .dma_wdata_i      ('0),
+    .dma_strb_i       ('0),
+    .dma_gnt_o        (),
+    .dma_rvalid_o     (),
+    .dma_rdata_o      (),
+    .dma_err_o        ()
   );
 
   // CSR read port serves the system operation of the EX1 group
@@ -526,7 +540,7 @@ module cor_core
     .ck_fail_i       (ck_fail),
     .mtvec_i         (mtvec),
     .mepc_i          (mepc),
-    .gpr_wr_o        (gpr_wr[NUM_GPR_WR-1:0]),
+    .gpr_wr_o        (gpr_wr),
     .acc_wr_o        (acc_wr),
     .commit_st_o     (commit_st),
     .csr_we_o        (csr_we),
@@ -670,7 +684,7 @@ module cor_core
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fatal_q <= 1'b0;
-    end else if (gate_fatal) begin
+    end else if (gate_fatal || sb_fatal) begin
       fatal_q <= 1'b1;
     end
   end

@@ -22,9 +22,11 @@ module cor_rr_stage
   input  logic [2*NUM_LANES-1:0]              gpr_rerr_i,
   input  logic [2*NUM_LANES-1:0]              gpr_rfatal_i,
 
-  // Accumulator read port, one per lane (used on multiply lanes)
+  // Accumulator read port, one per lane, read only on the multiply lanes
   output acc_t [NUM_LANES-1:0]                acc_raddr_o,
+  /* verilator lint_off UNUSEDSIGNAL */
   input  dword_t [NUM_LANES-1:0]              acc_rdata_i,
+  /* verilator lint_on UNUSEDSIGNAL */
   input  logic [NUM_LANES-1:0]                acc_rerr_i,
   input  logic [NUM_LANES-1:0]                acc_rfatal_i,
 
@@ -52,7 +54,9 @@ module cor_rr_stage
   lane_rec_t [NUM_LANES-1:0] ex1_rec_q;
   word_t [NUM_LANES-1:0] a_q;
   word_t [NUM_LANES-1:0] b_q;
+  /* verilator lint_off UNUSEDSIGNAL */
   dword_t [NUM_LANES-1:0] acc_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_LANES-1:0] ecc_err_q;
   logic [NUM_LANES-1:0] ecc_fatal_q;
   logic ex1_new_q;

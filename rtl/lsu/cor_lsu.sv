@@ -62,8 +62,6 @@ module cor_lsu
   localparam int unsigned WADDR_W = $clog2(DTCM_BYTES / BYTES);
   localparam int unsigned IDX_W = $clog2(SB_ENTRIES);
   localparam int unsigned CNT_W = IDX_W + 1;
-  localparam int unsigned STALL_BOUND = 64;
-  localparam int unsigned STALL_W = $clog2(STALL_BOUND + 1);
 
   // Bank ports
   logic [NUM_BANKS-1:0] bank_req;
@@ -549,6 +547,10 @@ module cor_lsu
 
   // Checks
 
+`ifndef SYNTHESIS
+  localparam int unsigned STALL_BOUND = 64;
+  localparam int unsigned STALL_W = $clog2(STALL_BOUND + 1);
+
   logic [STALL_W-1:0] stall_ex2_cycles_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -562,6 +564,7 @@ module cor_lsu
   end
 
   `COR_ASSERT(stall_ex2_bounded, stall_ex2_cycles_q != STALL_W'(STALL_BOUND))
+`endif
   `COR_ASSERT(only_loads_stall_ex1, stall_ex1_o |-> |ex1_load)
   `COR_ASSERT(no_load_off_step, !back_step |-> ld_gnt == '0)
   `COR_ASSERT(no_alloc_when_killed, kill_ex2_i |-> alloc == '0)
