@@ -51,6 +51,7 @@ test-unit: $(addprefix test-unit-,$(UNIT_TESTS))
 
 test-unit-%:
 	@echo "unit: building $*"
+	@mkdir -p $(BUILD_DIR)/unit/$*
 	@$(VERILATOR) $(UNIT_VFLAGS) -f dv/unit/$*/files.f --top-module tb_$* \
 	  -Mdir $(BUILD_DIR)/unit/$* -o sim > $(BUILD_DIR)/unit-$*.log 2>&1 \
 	  || { mkdir -p $(BUILD_DIR); cat $(BUILD_DIR)/unit-$*.log; exit 1; }

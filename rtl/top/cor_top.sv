@@ -124,7 +124,10 @@ module cor_top
 );
 
 
+  // Commit record and events, read by the testbench only
+  /* verilator lint_off UNUSEDSIGNAL */
   trace_t trace;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic core_rst_n;
   logic bus_rst_n;
   logic dbg_rst_n;
