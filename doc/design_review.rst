@@ -3,7 +3,8 @@ Design review
 
 The architecture was reviewed before design work by reviewers who had no part in it. They
 worked concrete cases through the plan and reported only faults they could show. A second
-review of the plan added the cases from R17 on. Each row gives the failing case, its severity,
+review of the plan added the cases from R17 on, and the protocol models added the rules listed
+in the specification's chapter on them. Each row gives the failing case, its severity,
 the fix now in the design (or the reason for none) and the test or run that covers it. A test
 named here runs in ``make test`` unless the row says otherwise.
 
@@ -23,14 +24,14 @@ named here runs in ``make test`` unless the row says otherwise.
      - high
      - The accumulate operand is bypassed in EX2 from the CK and WB results over the value
        read in RR, youngest older writer first.
-     - not yet covered
+     - ``mac_chain_split`` and ``mac_chain`` on every build in every mode (``make test``), against the reference model
    * - R2
      - A slot-0 ``sw`` and a slot-1 device ``lw`` share a bundle. The load waits for the
        store to drain, the store waits for its group to commit, and the core hangs.
      - high
      - The gate commits the slots before a device load, drains and acknowledges the store,
        then issues the load. Stores are never forwarded to device loads.
-     - not yet covered (device loads are not built)
+     - ``store_device`` checks the access fault that device loads raise until the AXI master exists. The fix itself is not built yet.
    * - R3
      - A correctable flip in a device load's base register gives both lanes the same wrong
        address, the read goes out with its side effect, and the replay commits the held
@@ -53,20 +54,20 @@ named here runs in ``make test`` unless the row says otherwise.
      - high
      - The same bundle's store is merged byte by byte. The awaited drain takes the bank ahead
        of loads, and the load reads again after it.
-     - not yet covered
+     - ``mem_same_bundle``, ``store_drain_split`` and ``load_behind_wait`` in every mode, the random programs, and the partial-overlap and merge cases of the load-store unit testbench (``dv/unit/lsu``)
    * - R6
      - A data bit flips in the producer's CK-to-WB result register. Both consumer lanes take
        the flipped value through the WB bypass and agree.
      - high
      - Main and shadow copies travel to WB, and shadow lanes bypass from shadow copies.
-     - not yet covered
+     - not yet covered: the pipeline injection campaign (``fi-smoke``) does not report per flop yet
    * - R7
      - A flip in shared group-end state makes the gate commit half a split bundle and skip
        slots, or end a group early and run slots twice.
      - high
      - Steering runs in two copies. Each lane record carries first slot, last slot and next
        resume PC, compared in CK and required equal in WB.
-     - not yet covered
+     - steering-copy agreement assertions and the steering cases of the decoder testbench (``dv/unit/decoder``). The directed force of each steering flop is not yet written.
    * - R8
      - A core reset alone during a DMA burst leaves W beats that are taken as data of the
        next burst. A refill in flight at reset fills the I-cache with stale data.
@@ -80,7 +81,7 @@ named here runs in ``make test`` unless the row says otherwise.
      - high
      - Fetch is redirected from the registered CK verdict. No DMA, read-modify-write or
        scrub starts in the replay window.
-     - not yet covered
+     - not yet covered: the replay-latency measurement of the injection campaign does not run in CI yet
    * - R10
      - A greedy re-pairing scan over 8 slots takes about 5 ns, and the EX2 load path with
        SECDED correction in series about 2.5 ns.
@@ -94,33 +95,33 @@ named here runs in ``make test`` unless the row says otherwise.
      - high
      - The load address and size are compared in CK, and DTCM check bits cover the word
        address.
-     - not yet covered
+     - the field-by-field mismatch cases, memory address included, of the checker and gate testbench (``dv/unit/commit``)
    * - R12
      - An ITCM flip turns ``addi x1, x0, 0`` in a shadow slot into the NOP word, so it is
        neither issued nor checked.
      - high
      - A slot is a NOP only when its whole codeword equals the NOP codeword, and every word
        of a bundle is checked.
-     - not yet covered
+     - ``near_nop`` in every mode, and the near-NOP codeword cases of the fetch and decoder testbenches (``dv/unit/fetch``, ``dv/unit/decoder``)
    * - R13
      - In off mode a store's read-modify-write collides with a later load. A split between
        them shifts the load against the drain, and the split costs no cycle.
      - medium
      - The memory back end advances in steps that skip a second group's first EX1 cycle.
        Drain eligibility is counted in steps, and the front end is frozen during the split.
-     - not yet covered
+     - cycle comparison of the three modes on every program (``make test``). Opportunistic equals off on every program. Mandatory differs on a few programs and is listed in the known issues.
    * - R14
      - In the paired 2-slot build slot 1 sits on the shadow lane, which has no DTCM port.
      - medium
      - The memory slots are the main slots among 0 and 1, only slot 0 in that build.
-     - not yet covered
+     - ``mem_p2_slot`` and every program of the paired 2-slot corner (``make test``)
    * - R15
      - A bundle with a divide replays through the divider again and takes far more than 10
        cycles.
      - medium
      - The divider keeps its last operands and result, and a replay reuses them unless the
        divide's own result mismatched. That case is a known limit of the replay target.
-     - not yet covered
+     - divider reuse cases of the lane testbench (``dv/unit/lane``). Replay latency with a divide in the replayed bundle is not measured yet.
    * - R16
      - Self-test groups carry no operations, so the gate's ECC, resume-PC and slot inputs are
        never driven and its write enables never observed.
@@ -128,3 +129,50 @@ named here runs in ``make test`` unless the row says otherwise.
      - The self-test drives every checker and gate input and reads the gate's enables back
        through a capture register.
      - not yet covered (the self-test is not built)
+   * - R17
+     - A bundle reads a device FIFO. Its read has been issued when an interrupt arrives, the
+       trap discards the response, and after MRET the load pops the FIFO again. One word is
+       lost with no upset.
+     - high
+     - Once a device load's request is issued, interrupts and debug halts wait until its
+       bundle commits, and the held response survives a replay in between.
+     - not yet covered (device loads and interrupts are not built)
+   * - R18
+     - A correctable DTCM word is read by a load, a committed sub-word store to the same word
+       drains, and the rollback then writes back the corrected old word. The store is lost.
+       DMA and the ITCM have the same race.
+     - high
+     - Every TCM correction is an atomic read, correct and write in the bank that uses the
+       fresh word and writes only if it still shows a correctable error.
+     - scrub racing a committed store in the load-store unit testbench (``dv/unit/lsu``), the
+       ITCM correction cases of the fetch testbench (``dv/unit/fetch``), and ``make model``
+       (``commit_replay``)
+   * - R19
+     - A loop reads one device register with the same PC, slot and address. After one
+       committed pass, a register-file flip withholds the next pass before its load issues,
+       and the replay takes the previous pass's held response.
+     - high
+     - The held response is dropped when its load's slot commits.
+     - ``make model`` (``commit_replay`` checks that each device load commits its own
+       response). The RTL is not built yet.
+   * - R20
+     - A flip in fetch's speculative hardware-loop count ends a loop early. Both steering
+       copies agree on the wrong exit and every commit check passes.
+     - high
+     - The commit gate compares each group's carried loop state with the triplicated
+       committed loop state.
+     - not yet covered (hardware loops are not built)
+   * - R21
+     - A core reset alone asserted just before a clock edge changes flops that feed logic
+       still running, and the TCM enables, inside their setup window.
+     - high
+     - Synchronize the assertion of each reset as well, and block crossings and TCM enables
+       first.
+     - open: not built yet, listed in the known issues
+   * - R22
+     - In mandatory mode a split bundle's slot-0 load waits for a byte store to drain. Its
+       second group is held in EX1, which was not a step, so the drain never runs.
+     - high
+     - Only the first cycle of a second group in EX1 is not a step.
+     - ``store_drain_split`` in every mode (``make test``), the step-rule case of the
+       load-store unit testbench, and ``make model`` (``lsu_pipeline``)

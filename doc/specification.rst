@@ -249,9 +249,9 @@ This holds when the links of the chain sit in different groups of split bundles.
 Interlocks are evaluated per bundle. Every result of a split bundle counts as produced by the
 bundle's last group, so a consumer waits for the same number of cycles in every mode.
 
-The divider is iterative with a fixed latency of ``DIV_CYCLES`` cycles that does not depend on
-the operands. A divide holds its group in EX1 for that time, and every younger group waits
-behind it.
+The divider is iterative with a fixed latency of ``DIV_CYCLES`` = 34 cycles that does not
+depend on the operands. A divide holds its group in EX1 for that time (33 stall cycles), and
+every younger group waits behind it.
 
 CSR accesses and the other system operations serialize. Their bundle waits in D until every
 older group has committed and the store buffer is empty, and the bundles after it are
@@ -660,9 +660,10 @@ Load data reaches both lanes of a pair as a codeword. Each lane checks its copy 
 as for register reads. A correctable error withholds the group and the rollback corrects the
 word, so the replay reads it clean. An uncorrectable error is a load access fault.
 
-A load reads its bank only in the cycle in which its group can leave EX1. When the group is
-held in EX1 for any reason, the read is repeated or deferred, so no drain, read-modify-write or
-scrub can change the word between its read and its use.
+A load reads its bank once in EX1. While its group is held in EX1, every later write to that
+word (a drain, the write of a read-modify-write or a scrub) is copied into the held load word,
+so the load returns the word as it stands in the cycle its group leaves EX1. No write can then
+come between the value a load returns and its use.
 
 Store buffer
 ~~~~~~~~~~~~
@@ -679,9 +680,9 @@ are triplicated. Entries are handled as follows:
 
 A load forwards from the youngest older entry that writes one of its bytes, when that entry
 covers every byte the load reads. When that entry covers only part of them, the load waits in
-EX2. The drains up to and including the awaited entry take the bank ahead of the core's loads,
-and after the awaited drain the load reads the bank again, then forwards and merges as in its
-first cycle.
+EX2. The drains up to and including the awaited entry take the bank ahead of the core's loads.
+Each drained word is copied into the waiting load's word as it is written, and after the awaited
+drain the load forwards and merges as in its first cycle.
 
 A load in slot 1 merges the same bundle's slot-0 store over the bank or forwarded data byte by
 byte, with no stall.
@@ -691,7 +692,8 @@ Bank arbiter
 
 Each bank serves one request per cycle, in this order:
 
-1. the second cycle of a read-modify-write in progress,
+1. the remaining cycles of a read-modify-write or scrub in progress, which holds the bank for
+   three cycles (read, merge or check, write) against every other write,
 2. a drain that a waiting load awaits,
 3. a DMA request that has waited 16 steps,
 4. the core's loads, slot 0 before slot 1,
@@ -946,7 +948,9 @@ two models, which ``make model`` runs outside CI.
 On eight threads ``commit_replay`` explores 6,664 states in under a second, and
 ``lsu_pipeline`` explores 9,784,289 states in about four minutes. Both report no error. The
 models leave out several banks, DMA and scrub in the pipeline model, interrupts, more than one
-device load in flight and the I-cache.
+device load in flight and the I-cache. The pipeline model reads the bank in the cycle a load's
+group leaves EX1, where the design reads once and copies later writes into the held word. Both
+return the same data, and the model does not check the design's three-cycle read-modify-write.
 
 Simulation hooks
 ----------------
@@ -977,5 +981,8 @@ Known deviations and limits
 * A split cycle that falls inside a wait for an AXI response is absorbed by the wait, so in
   mandatory mode code that waits on the bus may take up to one cycle less per such split than
   off mode plus one cycle per split bundle.
+* A split bundle with a divide in each of its groups runs the two divides one after the other,
+  because both groups use the divide lanes of pairs 0 and 1. In mandatory mode such a bundle
+  takes ``DIV_CYCLES - 1`` cycles more than off mode plus its one split cycle.
 * A replayed divide whose own result mismatched divides again and takes ``DIV_CYCLES`` more
   cycles, so it cannot meet the 10-cycle replay target.

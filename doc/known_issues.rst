@@ -1,0 +1,60 @@
+Known issues
+============
+
+This list holds every feature not yet built, every missed target and every weakness found by a
+test, a model or by reasoning. Each line gives the reason. Tests that fail stay in the suite and
+are listed here. None of these is waived.
+
+Features not yet built
+----------------------
+
+* AXI4 master: device loads and stores raise access faults, and the port holds its valid outputs
+  low.
+* AXI4 slave (DMA): the port holds its ready outputs low, so the TCMs can be loaded only through
+  the simulation hooks of the macro models. The arbiters' DMA inputs are tied off.
+* Local register window: core accesses raise access faults. The configuration registers are
+  reached over the APB configuration port only.
+* APB debug port and run control: every transfer answers with an error and has no effect.
+* Interrupt controller: ``irq_i`` is ignored.
+* Machine/user privilege and the MPU: the core always runs in machine mode.
+* Hardware loops: LPSETUP raises an illegal-instruction exception. The fetch and gate interfaces
+  for loop state are declared and tied off.
+* I-cache: code runs from the ITCM only.
+* Phase table: every bundle takes the default mode of ``CFG_MODE``.
+* Permanent-fault marking and re-pairing: retry counts are kept but no pair is ever marked
+  faulty, and ``fault_pairs_o`` reads zero.
+* Safety manager and the periodic checker self-test, so the 95 % stuck-at coverage target of
+  the self-test is not measured.
+* Synchronized assertion of each reset and the blocking of TCM enables ahead of a reset: each
+  reset is still asserted asynchronously. A reset that falls just before a clock edge can
+  therefore catch a TCM write or a boundary flop in its setup window, which RTL simulation does
+  not show.
+
+Missed targets and open results
+-------------------------------
+
+* Mandatory mode takes exactly one cycle more per split bundle than off mode on most programs
+  (``make test``), but not on all of them. A split bundle with a divide in both groups runs the
+  divides one after the other (a stated limit), and a few store-heavy programs differ by a few
+  cycles in either direction, which points at the memory back end's step rule. The harness
+  reports these differences and does not fail on them.
+* Timing at 400 MHz is not met by the lanes in a synthesis run of the lane alone: the multiply
+  partial products in EX1 behind the operand bypass miss by about 140 ps at the slow corner.
+  The full design has not been synthesized or timed (``make synth`` and ``make pnr`` do not
+  exist yet).
+* Coverage, formal proofs and the full 20,000-injection campaign do not run yet.
+
+Weaknesses
+----------
+
+* The DTCM address fold uses weight-2 columns, so a wrong-row read that differs in three address
+  bits can cancel out and read as clean.
+* CSR registers, the rollback record's cause and the retry counters carry no ECC or triplication.
+* The EX2 load-address register of the load-store unit is a single copy without parity, so a
+  flip there can make store-buffer forwarding miss an entry.
+* The load merge and forwarding logic is shared by both lanes of a pair, so a fault in it is
+  seen by both lanes alike.
+* ``minstreth`` read in a bundle does not see a carry out of the earlier slots of its own
+  bundle.
+* The triplicated state of fetch, the store buffer and the commit gate must be kept apart by
+  synthesis, which has not been checked.
