@@ -5,17 +5,17 @@
 module cor_acc_pick
   import cor_pkg::*;
 #(
-  parameter int unsigned NUM_LANES = 8,
-  parameter int unsigned NUM_SRC = 2
+    parameter int unsigned NUM_LANES = 8,
+    parameter int unsigned NUM_SRC   = 2
 ) (
-  input  logic                                 clk_i,
-  input  logic                                 rst_ni,
-  input  acc_t                                 acc_i,
-  input  logic                                 shadow_side_i,
-  input  acc_fwd_t [NUM_SRC-1:0][NUM_LANES-1:0]    views_i,
-  input  dword_t                                fallback_i,
-  output dword_t                                data_o,
-  output logic                                 hit_o
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
+    input  acc_t                                  acc_i,
+    input  logic                                  shadow_side_i,
+    input  acc_fwd_t [NUM_SRC-1:0][NUM_LANES-1:0] views_i,
+    input  dword_t                                fallback_i,
+    output dword_t                                data_o,
+    output logic                                  hit_o
 );
 
   logic [NUM_SRC-1:0][NUM_LANES-1:0] match;
@@ -55,7 +55,7 @@ module cor_acc_pick
 
   always_comb begin
     for (int src = 0; src < NUM_SRC; src++) begin
-      src_hit[src] = |match[src];
+      src_hit[src]  = |match[src];
       src_data[src] = '0;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         if (win[src][lane]) begin
@@ -68,11 +68,11 @@ module cor_acc_pick
   // Take the youngest source that hits
   always_comb begin
     data_o = fallback_i;
-    hit_o = 1'b0;
+    hit_o  = 1'b0;
     for (int src = NUM_SRC - 1; src >= 0; src--) begin
       if (src_hit[src]) begin
         data_o = src_data[src];
-        hit_o = 1'b1;
+        hit_o  = 1'b1;
       end
     end
   end

@@ -6,23 +6,23 @@ module cor_core
   import cor_pkg::*;
   import cor_fe_pkg::*;
 #(
-  parameter int unsigned NUM_SLOTS = 8,
-  parameter scheme_e SCHEME = SCHEME_PAIRED,
-  parameter int unsigned NUM_REGS = 64,
-  parameter int unsigned ITCM_BYTES = 128 * 1024,
-  parameter int unsigned DTCM_BYTES = 256 * 1024
+    parameter int unsigned NUM_SLOTS = 8,
+    parameter scheme_e SCHEME = SCHEME_PAIRED,
+    parameter int unsigned NUM_REGS = 64,
+    parameter int unsigned ITCM_BYTES = 128 * 1024,
+    parameter int unsigned DTCM_BYTES = 256 * 1024
 ) (
-  input  logic                 clk_i,
-  input  logic                 rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  word_t                boot_addr_i,
-  input  logic                 fetch_enable_i,
-  input  logic                 tcm_init_i,
-  input  mode_e                default_mode_i,
+    input word_t boot_addr_i,
+    input logic  fetch_enable_i,
+    input logic  tcm_init_i,
+    input mode_e default_mode_i,
 
-  output logic                 fault_corrected_o,
-  output logic                 fault_fatal_o,
-  output trace_t               trace_o
+    output logic   fault_corrected_o,
+    output logic   fault_fatal_o,
+    output trace_t trace_o
 );
 
   localparam int unsigned NUM_LANES = (SCHEME == SCHEME_PAIRED) ? NUM_SLOTS : 2 * NUM_SLOTS;
@@ -196,122 +196,122 @@ module cor_core
 
   // Front end
   cor_fetch #(
-    .NUM_SLOTS (NUM_SLOTS),
-    .ITCM_BYTES(ITCM_BYTES)
+      .NUM_SLOTS (NUM_SLOTS),
+      .ITCM_BYTES(ITCM_BYTES)
   ) u_fetch (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .boot_addr_i      (boot_addr_i),
-    .fetch_enable_i   (fetch_enable_i && !dtcm_init_busy),
-    .redirect_valid_i (redirect_valid),
-    .redirect_pc_i    (redirect_pc),
-    .fe_valid_o       (fe_valid),
-    .fe_bundle_o      (fe_bundle),
-    .de_ready_i       (de_ready),
-    .btb_upd_valid_i  (btb_upd_valid),
-    .btb_upd_pc_i     (btb_upd_pc),
-    .btb_upd_taken_i  (btb_upd_taken),
-    .btb_upd_target_i (btb_upd_target),
-    .itcm_fix_valid_i (itcm_fix_valid),
-    .itcm_fix_addr_i  (itcm_fix_addr),
-    .tcm_init_i       (tcm_init_i),
-    .itcm_init_busy_o (),
-    .loop_valid_i     ('0),
-    .loop_start_i     ('0),
-    .loop_end_i       ('0),
-    .loop_count_i     ('0),
-    .loop_taken_o     (),
-    .dma_req_i        (1'b0),
-    .dma_we_i         (1'b0),
-    .dma_addr_i       ('0),
-    .dma_wdata_i      ('0),
-    .dma_gnt_o        (),
-    .dma_rdata_o      ()
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .boot_addr_i     (boot_addr_i),
+      .fetch_enable_i  (fetch_enable_i && !dtcm_init_busy),
+      .redirect_valid_i(redirect_valid),
+      .redirect_pc_i   (redirect_pc),
+      .fe_valid_o      (fe_valid),
+      .fe_bundle_o     (fe_bundle),
+      .de_ready_i      (de_ready),
+      .btb_upd_valid_i (btb_upd_valid),
+      .btb_upd_pc_i    (btb_upd_pc),
+      .btb_upd_taken_i (btb_upd_taken),
+      .btb_upd_target_i(btb_upd_target),
+      .itcm_fix_valid_i(itcm_fix_valid),
+      .itcm_fix_addr_i (itcm_fix_addr),
+      .tcm_init_i      (tcm_init_i),
+      .itcm_init_busy_o(),
+      .loop_valid_i    ('0),
+      .loop_start_i    ('0),
+      .loop_end_i      ('0),
+      .loop_count_i    ('0),
+      .loop_taken_o    (),
+      .dma_req_i       (1'b0),
+      .dma_we_i        (1'b0),
+      .dma_addr_i      ('0),
+      .dma_wdata_i     ('0),
+      .dma_gnt_o       (),
+      .dma_rdata_o     ()
   );
 
   cor_decode #(
-    .NUM_SLOTS(NUM_SLOTS),
-    .SCHEME   (SCHEME),
-    .NUM_REGS (NUM_REGS)
+      .NUM_SLOTS(NUM_SLOTS),
+      .SCHEME   (SCHEME),
+      .NUM_REGS (NUM_REGS)
   ) u_decode (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .fe_valid_i      (fe_valid),
-    .fe_bundle_i     (fe_bundle),
-    .de_ready_o      (de_ready),
-    .default_mode_i  (default_mode_i),
-    .kill_d_i        (kill_d),
-    .hold_rr_i       (hold_rr),
-    .kill_rr_i       (kill_rr),
-    .rr_o            (rr_rec),
-    .pipe_empty_i    (pipe_empty),
-    .sb_stall_i      (sb_stall),
-    .itcm_fix_valid_o(itcm_fix_valid),
-    .itcm_fix_addr_o (itcm_fix_addr),
-    .split_second_o  (split_second)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .fe_valid_i      (fe_valid),
+      .fe_bundle_i     (fe_bundle),
+      .de_ready_o      (de_ready),
+      .default_mode_i  (default_mode_i),
+      .kill_d_i        (kill_d),
+      .hold_rr_i       (hold_rr),
+      .kill_rr_i       (kill_rr),
+      .rr_o            (rr_rec),
+      .pipe_empty_i    (pipe_empty),
+      .sb_stall_i      (sb_stall),
+      .itcm_fix_valid_o(itcm_fix_valid),
+      .itcm_fix_addr_o (itcm_fix_addr),
+      .split_second_o  (split_second)
   );
 
   // Register read
   cor_regfile #(
-    .NUM_REGS(NUM_REGS),
-    .NUM_RD  (2 * NUM_LANES),
-    .NUM_WR  (NUM_GPR_WR)
+      .NUM_REGS(NUM_REGS),
+      .NUM_RD  (2 * NUM_LANES),
+      .NUM_WR  (NUM_GPR_WR)
   ) u_regfile (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .raddr_i     (gpr_raddr),
-    .rdata_o     (gpr_rdata),
-    .rerr_o      (gpr_rerr),
-    .rfatal_o    (gpr_rfatal),
-    .wr_i        (gpr_wr),
-    .scrub_busy_o()
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .raddr_i     (gpr_raddr),
+      .rdata_o     (gpr_rdata),
+      .rerr_o      (gpr_rerr),
+      .rfatal_o    (gpr_rfatal),
+      .wr_i        (gpr_wr),
+      .scrub_busy_o()
   );
 
   cor_accfile #(
-    .NUM_RD(NUM_LANES),
-    .NUM_WR(NUM_MAC)
+      .NUM_RD(NUM_LANES),
+      .NUM_WR(NUM_MAC)
   ) u_accfile (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .raddr_i     (acc_raddr),
-    .rdata_o     (acc_rdata),
-    .rerr_o      (acc_rerr),
-    .rfatal_o    (acc_rfatal),
-    .wr_i        (acc_wr),
-    .scrub_busy_o()
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .raddr_i     (acc_raddr),
+      .rdata_o     (acc_rdata),
+      .rerr_o      (acc_rerr),
+      .rfatal_o    (acc_rfatal),
+      .wr_i        (acc_wr),
+      .scrub_busy_o()
   );
 
   cor_rr_stage #(
-    .NUM_LANES(NUM_LANES),
-    .NUM_PAIRS(NUM_PAIRS),
-    .MAC_LANES(MAC_LANES)
+      .NUM_LANES(NUM_LANES),
+      .NUM_PAIRS(NUM_PAIRS),
+      .MAC_LANES(MAC_LANES)
   ) u_rr_stage (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .rr_i           (rr_rec),
-    .kill_rr_i      (kill_rr),
-    .gpr_raddr_o    (gpr_raddr),
-    .gpr_rdata_i    (gpr_rdata),
-    .gpr_rerr_i     (gpr_rerr),
-    .gpr_rfatal_i   (gpr_rfatal),
-    .acc_raddr_o    (acc_raddr),
-    .acc_rdata_i    (acc_rdata),
-    .acc_rerr_i     (acc_rerr),
-    .acc_rfatal_i   (acc_rfatal),
-    .ex2_fwd_i      (ex2_fwd),
-    .ck_fwd_i       (ck_fwd),
-    .wb_fwd_i       (wb_fwd),
-    .ck_acc_fwd_i   (ck_acc_fwd),
-    .wb_acc_fwd_i   (wb_acc_fwd),
-    .hold_ex1_i     (hold_ex1),
-    .kill_ex1_i     (kill_ex1),
-    .ex1_rec_o      (ex1_rec),
-    .ex1_a_o        (ex1_a),
-    .ex1_b_o        (ex1_b),
-    .ex1_acc_o      (ex1_acc),
-    .ex1_ecc_err_o  (ex1_ecc_err),
-    .ex1_ecc_fatal_o(ex1_ecc_fatal),
-    .ex1_new_o      (ex1_new)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .rr_i           (rr_rec),
+      .kill_rr_i      (kill_rr),
+      .gpr_raddr_o    (gpr_raddr),
+      .gpr_rdata_i    (gpr_rdata),
+      .gpr_rerr_i     (gpr_rerr),
+      .gpr_rfatal_i   (gpr_rfatal),
+      .acc_raddr_o    (acc_raddr),
+      .acc_rdata_i    (acc_rdata),
+      .acc_rerr_i     (acc_rerr),
+      .acc_rfatal_i   (acc_rfatal),
+      .ex2_fwd_i      (ex2_fwd),
+      .ck_fwd_i       (ck_fwd),
+      .wb_fwd_i       (wb_fwd),
+      .ck_acc_fwd_i   (ck_acc_fwd),
+      .wb_acc_fwd_i   (wb_acc_fwd),
+      .hold_ex1_i     (hold_ex1),
+      .kill_ex1_i     (kill_ex1),
+      .ex1_rec_o      (ex1_rec),
+      .ex1_a_o        (ex1_a),
+      .ex1_b_o        (ex1_b),
+      .ex1_acc_o      (ex1_acc),
+      .ex1_ecc_err_o  (ex1_ecc_err),
+      .ex1_ecc_fatal_o(ex1_ecc_fatal),
+      .ex1_new_o      (ex1_new)
   );
 
   // Lanes
@@ -328,65 +328,65 @@ module cor_core
     end
 
     cor_lane #(
-      .LANE        (lane),
-      .HAS_MAC     (MAC_LANES[lane]),
-      .HAS_MEM_PATH(MEM_LANES[lane]),
-      .NUM_SLOTS   (NUM_SLOTS),
-      .NUM_PAIRS   (NUM_PAIRS),
-      .ITCM_BYTES  (ITCM_BYTES),
-      .DTCM_BYTES  (DTCM_BYTES)
+        .LANE        (lane),
+        .HAS_MAC     (MAC_LANES[lane]),
+        .HAS_MEM_PATH(MEM_LANES[lane]),
+        .NUM_SLOTS   (NUM_SLOTS),
+        .NUM_PAIRS   (NUM_PAIRS),
+        .ITCM_BYTES  (ITCM_BYTES),
+        .DTCM_BYTES  (DTCM_BYTES)
     ) u_lane (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .ex1_rec_i      (ex1_rec[lane]),
-      .ex1_a_i        (ex1_a[lane]),
-      .ex1_b_i        (ex1_b[lane]),
-      .ex1_acc_i      (ex1_acc[lane]),
-      .ex1_ecc_err_i  (ex1_ecc_err[lane]),
-      .ex1_ecc_fatal_i(ex1_ecc_fatal[lane]),
-      .hold_ex1_i     (hold_ex1),
-      .kill_ex1_i     (kill_ex1),
-      .hold_ex2_i     (hold_ex2),
-      .kill_ex2_i     (kill_ex2),
-      .hold_ck_i      (hold_ck),
-      .kill_ck_i      (kill_ck),
-      .stall_ex1_o    (lane_stall_ex1[lane]),
-      .br_valid_o     (br_valid[lane]),
-      .br_taken_o     (br_taken[lane]),
-      .br_target_o    (br_target[lane]),
-      .mem_req_o      (lane_mem_req[lane]),
-      .csr_raddr_o    (lane_csr_raddr[lane]),
-      .csr_rd_o       (lane_csr_rd[lane]),
-      .csr_will_write_o(lane_csr_will_write[lane]),
-      .ex2_acc_re_o   (),
-      .ex2_acc_o      (ex2_acc_index[lane]),
-      .csr_rdata_i    (csr_rdata),
-      .csr_illegal_i  (csr_illegal),
-      .div_reuse_ok_i (div_reuse_ok),
-      .div_flush_i    (div_flush[lane]),
-      .mem_rsp_i      (lane_rsp),
-      .ex2_acc_base_o (ex2_acc_base[lane]),
-      .ex2_acc_i      (ex2_acc[lane]),
-      .ex2_fwd_o      (ex2_fwd[lane]),
-      .ck_fwd_o       (ck_fwd[lane]),
-      .ck_acc_fwd_o   (ck_acc_fwd[lane]),
-      .ck_rec_o       (ck_rec[lane])
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .ex1_rec_i       (ex1_rec[lane]),
+        .ex1_a_i         (ex1_a[lane]),
+        .ex1_b_i         (ex1_b[lane]),
+        .ex1_acc_i       (ex1_acc[lane]),
+        .ex1_ecc_err_i   (ex1_ecc_err[lane]),
+        .ex1_ecc_fatal_i (ex1_ecc_fatal[lane]),
+        .hold_ex1_i      (hold_ex1),
+        .kill_ex1_i      (kill_ex1),
+        .hold_ex2_i      (hold_ex2),
+        .kill_ex2_i      (kill_ex2),
+        .hold_ck_i       (hold_ck),
+        .kill_ck_i       (kill_ck),
+        .stall_ex1_o     (lane_stall_ex1[lane]),
+        .br_valid_o      (br_valid[lane]),
+        .br_taken_o      (br_taken[lane]),
+        .br_target_o     (br_target[lane]),
+        .mem_req_o       (lane_mem_req[lane]),
+        .csr_raddr_o     (lane_csr_raddr[lane]),
+        .csr_rd_o        (lane_csr_rd[lane]),
+        .csr_will_write_o(lane_csr_will_write[lane]),
+        .ex2_acc_re_o    (),
+        .ex2_acc_o       (ex2_acc_index[lane]),
+        .csr_rdata_i     (csr_rdata),
+        .csr_illegal_i   (csr_illegal),
+        .div_reuse_ok_i  (div_reuse_ok),
+        .div_flush_i     (div_flush[lane]),
+        .mem_rsp_i       (lane_rsp),
+        .ex2_acc_base_o  (ex2_acc_base[lane]),
+        .ex2_acc_i       (ex2_acc[lane]),
+        .ex2_fwd_o       (ex2_fwd[lane]),
+        .ck_fwd_o        (ck_fwd[lane]),
+        .ck_acc_fwd_o    (ck_acc_fwd[lane]),
+        .ck_rec_o        (ck_rec[lane])
     );
 
     // Bypass the accumulate operand in EX2
     if (MAC_LANES[lane]) begin : g_ex2_acc
       cor_acc_pick #(
-        .NUM_LANES(NUM_LANES),
-        .NUM_SRC  (2)
+          .NUM_LANES(NUM_LANES),
+          .NUM_SRC  (2)
       ) u_ex2_acc (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .acc_i        (ex2_acc_index[lane]),
-        .shadow_side_i(ShadowSide),
-        .views_i      ({wb_acc_fwd, ck_acc_fwd}),
-        .fallback_i   (ex2_acc_base[lane]),
-        .data_o       (ex2_acc[lane]),
-        .hit_o        ()
+          .clk_i        (clk_i),
+          .rst_ni       (rst_ni),
+          .acc_i        (ex2_acc_index[lane]),
+          .shadow_side_i(ShadowSide),
+          .views_i      ({wb_acc_fwd, ck_acc_fwd}),
+          .fallback_i   (ex2_acc_base[lane]),
+          .data_o       (ex2_acc[lane]),
+          .hit_o        ()
       );
     end else begin : g_no_ex2_acc
       assign ex2_acc[lane] = '0;
@@ -403,38 +403,38 @@ module cor_core
   end
 
   cor_lsu #(
-    .NUM_MEM   (NUM_MEM),
-    .DTCM_BYTES(DTCM_BYTES)
+      .NUM_MEM   (NUM_MEM),
+      .DTCM_BYTES(DTCM_BYTES)
   ) u_lsu (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .ex1_req_i        (mem_req),
-    .hold_ex1_i       (hold_ex1),
-    .kill_ex1_i       (kill_ex1),
-    .hold_ex2_i       (hold_ex2),
-    .kill_ex2_i       (kill_ex2),
-    .stall_ex1_o      (lsu_stall_ex1),
-    .stall_ex2_o      (lsu_stall_ex2),
-    .ex2_rsp_o        (mem_rsp),
-    .commit_st_i      (commit_st),
-    .flush_i          (sb_flush),
-    .step_i           (step),
-    .replay_window_i  (replay_window),
-    .sb_stall_o       (sb_stall),
-    .sb_empty_o       (sb_empty),
-    .sb_uncommitted_o (),
-    .sb_fatal_o       (sb_fatal),
-    .tcm_init_i       (tcm_init_i),
-    .dtcm_init_busy_o (dtcm_init_busy),
-    .dma_req_i        (1'b0),
-    .dma_we_i         (1'b0),
-    .dma_addr_i       ('0),
-    .dma_wdata_i      ('0),
-    .dma_strb_i       ('0),
-    .dma_gnt_o        (),
-    .dma_rvalid_o     (),
-    .dma_rdata_o      (),
-    .dma_err_o        ()
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .ex1_req_i       (mem_req),
+      .hold_ex1_i      (hold_ex1),
+      .kill_ex1_i      (kill_ex1),
+      .hold_ex2_i      (hold_ex2),
+      .kill_ex2_i      (kill_ex2),
+      .stall_ex1_o     (lsu_stall_ex1),
+      .stall_ex2_o     (lsu_stall_ex2),
+      .ex2_rsp_o       (mem_rsp),
+      .commit_st_i     (commit_st),
+      .flush_i         (sb_flush),
+      .step_i          (step),
+      .replay_window_i (replay_window),
+      .sb_stall_o      (sb_stall),
+      .sb_empty_o      (sb_empty),
+      .sb_uncommitted_o(),
+      .sb_fatal_o      (sb_fatal),
+      .tcm_init_i      (tcm_init_i),
+      .dtcm_init_busy_o(dtcm_init_busy),
+      .dma_req_i       (1'b0),
+      .dma_we_i        (1'b0),
+      .dma_addr_i      ('0),
+      .dma_wdata_i     ('0),
+      .dma_strb_i      ('0),
+      .dma_gnt_o       (),
+      .dma_rvalid_o    (),
+      .dma_rdata_o     (),
+      .dma_err_o       ()
   );
 
   // CSR read port serves the system operation of the EX1 group
@@ -480,120 +480,120 @@ module cor_core
                                                  : csr_rdata_raw;
 
   cor_csr #(
-    .NUM_SLOTS(NUM_SLOTS)
+      .NUM_SLOTS(NUM_SLOTS)
   ) u_csr (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .raddr_i       (csr_raddr),
-    .rd_i          (csr_rd),
-    .will_write_i  (csr_will_write),
-    .rdata_o       (csr_rdata_raw),
-    .illegal_o     (csr_illegal),
-    .we_i          (csr_we),
-    .waddr_i       (csr_waddr),
-    .wdata_i       (csr_wdata),
-    .trap_i        (trap_valid),
-    .cause_i       (trap_cause),
-    .epc_i         (trap_epc),
-    .tval_i        (trap_tval),
-    .mret_i        (mret),
-    .instret_inc_i (instret_inc),
-    .mtvec_o       (mtvec),
-    .mepc_o        (mepc),
-    .mie_o         ()
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .raddr_i      (csr_raddr),
+      .rd_i         (csr_rd),
+      .will_write_i (csr_will_write),
+      .rdata_o      (csr_rdata_raw),
+      .illegal_o    (csr_illegal),
+      .we_i         (csr_we),
+      .waddr_i      (csr_waddr),
+      .wdata_i      (csr_wdata),
+      .trap_i       (trap_valid),
+      .cause_i      (trap_cause),
+      .epc_i        (trap_epc),
+      .tval_i       (trap_tval),
+      .mret_i       (mret),
+      .instret_inc_i(instret_inc),
+      .mtvec_o      (mtvec),
+      .mepc_o       (mepc),
+      .mie_o        ()
   );
 
   // Checker and commit gate
   cor_checker #(
-    .NUM_SLOTS(NUM_SLOTS),
-    .SCHEME   (SCHEME)
+      .NUM_SLOTS(NUM_SLOTS),
+      .SCHEME   (SCHEME)
   ) u_checker (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .ck_i        (ck_rec),
-    .hold_ck_i   (hold_ck),
-    .kill_ck_i   (kill_ck),
-    .wb_o        (wb_rec),
-    .wb_st_data_o(wb_st_data),
-    .wb_st_strb_o(wb_st_strb),
-    .compared_o  (compared),
-    .mismatch_o  (mismatch),
-    .mask_o      (mismatch_mask),
-    .ck_fail_o   (ck_fail),
-    .wb_fwd_o    (wb_fwd),
-    .wb_acc_fwd_o(wb_acc_fwd)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .ck_i        (ck_rec),
+      .hold_ck_i   (hold_ck),
+      .kill_ck_i   (kill_ck),
+      .wb_o        (wb_rec),
+      .wb_st_data_o(wb_st_data),
+      .wb_st_strb_o(wb_st_strb),
+      .compared_o  (compared),
+      .mismatch_o  (mismatch),
+      .mask_o      (mismatch_mask),
+      .ck_fail_o   (ck_fail),
+      .wb_fwd_o    (wb_fwd),
+      .wb_acc_fwd_o(wb_acc_fwd)
   );
 
   cor_commit_gate #(
-    .NUM_SLOTS(NUM_SLOTS),
-    .SCHEME   (SCHEME)
+      .NUM_SLOTS(NUM_SLOTS),
+      .SCHEME   (SCHEME)
   ) u_gate (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .boot_addr_i     (boot_addr_i),
-    .fetch_enable_i  (fetch_enable_i && !dtcm_init_busy),
-    .wb_i            (wb_rec),
-    .wb_st_data_i    (wb_st_data),
-    .wb_st_strb_i    (wb_st_strb),
-    .compared_i      (compared),
-    .mismatch_i      (mismatch),
-    .ck_fail_i       (ck_fail),
-    .mtvec_i         (mtvec),
-    .mepc_i          (mepc),
-    .gpr_wr_o        (gpr_wr),
-    .acc_wr_o        (acc_wr),
-    .commit_st_o     (commit_st),
-    .csr_we_o        (csr_we),
-    .csr_waddr_o     (csr_waddr),
-    .csr_wdata_o     (csr_wdata),
-    .trap_o          (trap_valid),
-    .trap_cause_o    (trap_cause),
-    .trap_epc_o      (trap_epc),
-    .trap_tval_o     (trap_tval),
-    .mret_o          (mret),
-    .serialize_o     (serialize),
-    .instret_inc_o   (instret_inc),
-    .btb_upd_valid_o (btb_upd_valid),
-    .btb_upd_pc_o    (btb_upd_pc),
-    .btb_upd_taken_o (btb_upd_taken),
-    .btb_upd_target_o(btb_upd_target),
-    .withhold_o      (withhold),
-    .withhold_cause_o(withhold_cause),
-    .withhold_fast_o (withhold_fast),
-    .arch_pc_o       (arch_pc),
-    .commit_o        (commit),
-    .fatal_o         (gate_fatal),
-    .commit_valid_o  (commit_valid)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .boot_addr_i     (boot_addr_i),
+      .fetch_enable_i  (fetch_enable_i && !dtcm_init_busy),
+      .wb_i            (wb_rec),
+      .wb_st_data_i    (wb_st_data),
+      .wb_st_strb_i    (wb_st_strb),
+      .compared_i      (compared),
+      .mismatch_i      (mismatch),
+      .ck_fail_i       (ck_fail),
+      .mtvec_i         (mtvec),
+      .mepc_i          (mepc),
+      .gpr_wr_o        (gpr_wr),
+      .acc_wr_o        (acc_wr),
+      .commit_st_o     (commit_st),
+      .csr_we_o        (csr_we),
+      .csr_waddr_o     (csr_waddr),
+      .csr_wdata_o     (csr_wdata),
+      .trap_o          (trap_valid),
+      .trap_cause_o    (trap_cause),
+      .trap_epc_o      (trap_epc),
+      .trap_tval_o     (trap_tval),
+      .mret_o          (mret),
+      .serialize_o     (serialize),
+      .instret_inc_o   (instret_inc),
+      .btb_upd_valid_o (btb_upd_valid),
+      .btb_upd_pc_o    (btb_upd_pc),
+      .btb_upd_taken_o (btb_upd_taken),
+      .btb_upd_target_o(btb_upd_target),
+      .withhold_o      (withhold),
+      .withhold_cause_o(withhold_cause),
+      .withhold_fast_o (withhold_fast),
+      .arch_pc_o       (arch_pc),
+      .commit_o        (commit),
+      .fatal_o         (gate_fatal),
+      .commit_valid_o  (commit_valid)
   );
 
   cor_rollback #(
-    .NUM_SLOTS(NUM_SLOTS),
-    .SCHEME   (SCHEME)
+      .NUM_SLOTS(NUM_SLOTS),
+      .SCHEME   (SCHEME)
   ) u_rollback (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .ck_fail_i       (ck_fail),
-    .commit_i        (commit_valid),
-    .withhold_i      (withhold),
-    .withhold_cause_i(withhold_cause),
-    .withhold_fast_i (withhold_fast),
-    .mismatch_i      (mismatch),
-    .mismatch_mask_i (mismatch_mask),
-    .trap_i          (trap_valid),
-    .mret_i          (mret),
-    .serialize_i     (serialize),
-    .arch_pc_i       (arch_pc),
-    .ex1_leave_i     (ex1_leave),
-    .redirect_valid_o(rollback_redirect_valid),
-    .redirect_pc_o   (rollback_redirect_pc),
-    .kill_all_o      (kill_all),
-    .sb_flush_o      (sb_flush),
-    .div_flush_o     (div_flush),
-    .replay_window_o (replay_window),
-    .record_pc_o     (),
-    .record_cause_o  (),
-    .retry_counts_o  (),
-    .replay_count_o  ()
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .ck_fail_i       (ck_fail),
+      .commit_i        (commit_valid),
+      .withhold_i      (withhold),
+      .withhold_cause_i(withhold_cause),
+      .withhold_fast_i (withhold_fast),
+      .mismatch_i      (mismatch),
+      .mismatch_mask_i (mismatch_mask),
+      .trap_i          (trap_valid),
+      .mret_i          (mret),
+      .serialize_i     (serialize),
+      .arch_pc_i       (arch_pc),
+      .ex1_leave_i     (ex1_leave),
+      .redirect_valid_o(rollback_redirect_valid),
+      .redirect_pc_o   (rollback_redirect_pc),
+      .kill_all_o      (kill_all),
+      .sb_flush_o      (sb_flush),
+      .div_flush_o     (div_flush),
+      .replay_window_o (replay_window),
+      .record_pc_o     (),
+      .record_cause_o  (),
+      .retry_counts_o  (),
+      .replay_count_o  ()
   );
 
   // Stall requests and holds
@@ -617,9 +617,9 @@ module cor_core
   assign div_reuse_ok = replay_window;
 
   // Resolve the next fetch PC of a bundle-end group in EX1
-  logic ex1_bundle_end;
-  logic ex1_exception;
-  logic ex1_taken;
+  logic  ex1_bundle_end;
+  logic  ex1_exception;
+  logic  ex1_taken;
   word_t ex1_target;
   word_t ex1_actual_next;
   word_t ex1_predicted_next;
@@ -703,7 +703,6 @@ module cor_core
   end
 
   `COR_ASSERT(kill_covers_younger, kill_ex2 |-> kill_ex1 && kill_rr && kill_d)
-  `COR_ASSERT(ex1_group_valid_uniform,
-              ex1_rec[0].valid == ex1_rec[NUM_LANES-1].valid)
+  `COR_ASSERT(ex1_group_valid_uniform, ex1_rec[0].valid == ex1_rec[NUM_LANES-1].valid)
 
 endmodule

@@ -5,18 +5,18 @@
 module cor_fwd_pick
   import cor_pkg::*;
 #(
-  parameter int unsigned NUM_LANES = 8,
-  parameter int unsigned NUM_SRC = 2
+    parameter int unsigned NUM_LANES = 8,
+    parameter int unsigned NUM_SRC   = 2
 ) (
-  input  logic                                 clk_i,
-  input  logic                                 rst_ni,
-  input  reg_t                                 reg_i,
-  input  logic                                 shadow_side_i,
-  input  fwd_t [NUM_SRC-1:0][NUM_LANES-1:0]    views_i,
-  input  word_t                                fallback_i,
-  output word_t                                data_o,
-  output logic                                 hit_o,
-  output logic                                 stale_o
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  reg_t                               reg_i,
+    input  logic                               shadow_side_i,
+    input  fwd_t  [NUM_SRC-1:0][NUM_LANES-1:0] views_i,
+    input  word_t                              fallback_i,
+    output word_t                              data_o,
+    output logic                               hit_o,
+    output logic                               stale_o
 );
 
   logic [NUM_SRC-1:0][NUM_LANES-1:0] match;
@@ -57,12 +57,12 @@ module cor_fwd_pick
 
   always_comb begin
     for (int src = 0; src < NUM_SRC; src++) begin
-      src_hit[src] = |match[src];
-      src_data[src] = '0;
+      src_hit[src]   = |match[src];
+      src_data[src]  = '0;
       src_ready[src] = 1'b0;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         if (win[src][lane]) begin
-          src_data[src] = src_data[src] | views_i[src][lane].data;
+          src_data[src]  = src_data[src] | views_i[src][lane].data;
           src_ready[src] = src_ready[src] | views_i[src][lane].ready;
         end
       end
@@ -71,13 +71,13 @@ module cor_fwd_pick
 
   // Take the youngest source that hits
   always_comb begin
-    data_o = fallback_i;
-    hit_o = 1'b0;
+    data_o  = fallback_i;
+    hit_o   = 1'b0;
     stale_o = 1'b0;
     for (int src = NUM_SRC - 1; src >= 0; src--) begin
       if (src_hit[src]) begin
-        data_o = src_data[src];
-        hit_o = 1'b1;
+        data_o  = src_data[src];
+        hit_o   = 1'b1;
         stale_o = !src_ready[src];
       end
     end

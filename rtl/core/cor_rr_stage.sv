@@ -5,50 +5,50 @@
 module cor_rr_stage
   import cor_pkg::*;
 #(
-  parameter int unsigned NUM_LANES = 8,
-  parameter int unsigned NUM_PAIRS = 4,
-  parameter logic [NUM_LANES-1:0] MAC_LANES = '0
+    parameter int unsigned NUM_LANES = 8,
+    parameter int unsigned NUM_PAIRS = 4,
+    parameter logic [NUM_LANES-1:0] MAC_LANES = '0
 ) (
-  input  logic                                clk_i,
-  input  logic                                rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // RR group from decode
-  input  lane_rec_t [NUM_LANES-1:0]           rr_i,
-  input  logic                                kill_rr_i,
+    // RR group from decode
+    input lane_rec_t [NUM_LANES-1:0] rr_i,
+    input logic                      kill_rr_i,
 
-  // GPR read ports, two per lane
-  output reg_t [2*NUM_LANES-1:0]              gpr_raddr_o,
-  input  word_t [2*NUM_LANES-1:0]             gpr_rdata_i,
-  input  logic [2*NUM_LANES-1:0]              gpr_rerr_i,
-  input  logic [2*NUM_LANES-1:0]              gpr_rfatal_i,
+    // GPR read ports, two per lane
+    output reg_t  [2*NUM_LANES-1:0] gpr_raddr_o,
+    input  word_t [2*NUM_LANES-1:0] gpr_rdata_i,
+    input  logic  [2*NUM_LANES-1:0] gpr_rerr_i,
+    input  logic  [2*NUM_LANES-1:0] gpr_rfatal_i,
 
-  // Accumulator read port, one per lane, read only on the multiply lanes
-  output acc_t [NUM_LANES-1:0]                acc_raddr_o,
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  dword_t [NUM_LANES-1:0]              acc_rdata_i,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input  logic [NUM_LANES-1:0]                acc_rerr_i,
-  input  logic [NUM_LANES-1:0]                acc_rfatal_i,
+    // Accumulator read port, one per lane, read only on the multiply lanes
+    output acc_t   [NUM_LANES-1:0] acc_raddr_o,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  dword_t [NUM_LANES-1:0] acc_rdata_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic   [NUM_LANES-1:0] acc_rerr_i,
+    input  logic   [NUM_LANES-1:0] acc_rfatal_i,
 
-  // Bypass views
-  input  fwd_t [NUM_LANES-1:0]                ex2_fwd_i,
-  input  fwd_t [NUM_LANES-1:0]                ck_fwd_i,
-  input  fwd_t [NUM_LANES-1:0]                wb_fwd_i,
-  input  acc_fwd_t [NUM_LANES-1:0]            ck_acc_fwd_i,
-  input  acc_fwd_t [NUM_LANES-1:0]            wb_acc_fwd_i,
+    // Bypass views
+    input fwd_t     [NUM_LANES-1:0] ex2_fwd_i,
+    input fwd_t     [NUM_LANES-1:0] ck_fwd_i,
+    input fwd_t     [NUM_LANES-1:0] wb_fwd_i,
+    input acc_fwd_t [NUM_LANES-1:0] ck_acc_fwd_i,
+    input acc_fwd_t [NUM_LANES-1:0] wb_acc_fwd_i,
 
-  // EX1 register control
-  input  logic                                hold_ex1_i,
-  input  logic                                kill_ex1_i,
+    // EX1 register control
+    input logic hold_ex1_i,
+    input logic kill_ex1_i,
 
-  // EX1 group toward the lanes
-  output lane_rec_t [NUM_LANES-1:0]           ex1_rec_o,
-  output word_t [NUM_LANES-1:0]               ex1_a_o,
-  output word_t [NUM_LANES-1:0]               ex1_b_o,
-  output dword_t [NUM_LANES-1:0]              ex1_acc_o,
-  output logic [NUM_LANES-1:0]                ex1_ecc_err_o,
-  output logic [NUM_LANES-1:0]                ex1_ecc_fatal_o,
-  output logic                                ex1_new_o
+    // EX1 group toward the lanes
+    output lane_rec_t [NUM_LANES-1:0] ex1_rec_o,
+    output word_t     [NUM_LANES-1:0] ex1_a_o,
+    output word_t     [NUM_LANES-1:0] ex1_b_o,
+    output dword_t    [NUM_LANES-1:0] ex1_acc_o,
+    output logic      [NUM_LANES-1:0] ex1_ecc_err_o,
+    output logic      [NUM_LANES-1:0] ex1_ecc_fatal_o,
+    output logic                      ex1_new_o
 );
 
   lane_rec_t [NUM_LANES-1:0] ex1_rec_q;
@@ -81,7 +81,7 @@ module cor_rr_stage
   acc_fwd_t [1:0][NUM_LANES-1:0] acc_views;
 
   // Order the sources youngest first
-  assign rr_views = {wb_fwd_i, ck_fwd_i};
+  assign rr_views  = {wb_fwd_i, ck_fwd_i};
   assign ex1_views = {ck_fwd_i, ex2_fwd_i};
   assign acc_views = {wb_acc_fwd_i, ck_acc_fwd_i};
 
@@ -95,33 +95,33 @@ module cor_rr_stage
 
     // Bypass from CK and WB in RR
     cor_fwd_pick #(
-      .NUM_LANES(NUM_LANES),
-      .NUM_SRC  (2)
+        .NUM_LANES(NUM_LANES),
+        .NUM_SRC  (2)
     ) u_rr_a (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .reg_i        (rr_i[lane].dec.rs1),
-      .shadow_side_i(ShadowSide),
-      .views_i      (rr_views),
-      .fallback_i   (gpr_rdata_i[2*lane]),
-      .data_o       (rr_a[lane]),
-      .hit_o        (rr_a_hit[lane]),
-      .stale_o      ()
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .reg_i        (rr_i[lane].dec.rs1),
+        .shadow_side_i(ShadowSide),
+        .views_i      (rr_views),
+        .fallback_i   (gpr_rdata_i[2*lane]),
+        .data_o       (rr_a[lane]),
+        .hit_o        (rr_a_hit[lane]),
+        .stale_o      ()
     );
 
     cor_fwd_pick #(
-      .NUM_LANES(NUM_LANES),
-      .NUM_SRC  (2)
+        .NUM_LANES(NUM_LANES),
+        .NUM_SRC  (2)
     ) u_rr_b (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .reg_i        (rr_i[lane].dec.rs2),
-      .shadow_side_i(ShadowSide),
-      .views_i      (rr_views),
-      .fallback_i   (gpr_rdata_i[2*lane+1]),
-      .data_o       (rr_b[lane]),
-      .hit_o        (rr_b_hit[lane]),
-      .stale_o      ()
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .reg_i        (rr_i[lane].dec.rs2),
+        .shadow_side_i(ShadowSide),
+        .views_i      (rr_views),
+        .fallback_i   (gpr_rdata_i[2*lane+1]),
+        .data_o       (rr_b[lane]),
+        .hit_o        (rr_b_hit[lane]),
+        .stale_o      ()
     );
 
     // Flag read errors of operands that came from the file
@@ -137,32 +137,32 @@ module cor_rr_stage
     // Bypass the accumulator in RR
     if (MAC_LANES[lane]) begin : g_acc
       cor_acc_pick #(
-        .NUM_LANES(NUM_LANES),
-        .NUM_SRC  (2)
+          .NUM_LANES(NUM_LANES),
+          .NUM_SRC  (2)
       ) u_rr_acc (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .acc_i        (rr_i[lane].dec.acc),
-        .shadow_side_i(ShadowSide),
-        .views_i      (acc_views),
-        .fallback_i   (acc_rdata_i[lane]),
-        .data_o       (rr_acc[lane]),
-        .hit_o        (rr_acc_hit[lane])
+          .clk_i        (clk_i),
+          .rst_ni       (rst_ni),
+          .acc_i        (rr_i[lane].dec.acc),
+          .shadow_side_i(ShadowSide),
+          .views_i      (acc_views),
+          .fallback_i   (acc_rdata_i[lane]),
+          .data_o       (rr_acc[lane]),
+          .hit_o        (rr_acc_hit[lane])
       );
 
       // Refresh the carried accumulator while EX1 holds
       cor_acc_pick #(
-        .NUM_LANES(NUM_LANES),
-        .NUM_SRC  (2)
+          .NUM_LANES(NUM_LANES),
+          .NUM_SRC  (2)
       ) u_ex1_acc (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .acc_i        (ex1_rec_q[lane].dec.acc),
-        .shadow_side_i(ShadowSide),
-        .views_i      (acc_views),
-        .fallback_i   (acc_q[lane]),
-        .data_o       (ex1_acc[lane]),
-        .hit_o        ()
+          .clk_i        (clk_i),
+          .rst_ni       (rst_ni),
+          .acc_i        (ex1_rec_q[lane].dec.acc),
+          .shadow_side_i(ShadowSide),
+          .views_i      (acc_views),
+          .fallback_i   (acc_q[lane]),
+          .data_o       (ex1_acc[lane]),
+          .hit_o        ()
       );
     end else begin : g_no_acc
       assign rr_acc[lane] = '0;
@@ -172,33 +172,33 @@ module cor_rr_stage
 
     // Bypass from EX2 and CK in EX1
     cor_fwd_pick #(
-      .NUM_LANES(NUM_LANES),
-      .NUM_SRC  (2)
+        .NUM_LANES(NUM_LANES),
+        .NUM_SRC  (2)
     ) u_ex1_a (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .reg_i        (ex1_rec_q[lane].dec.rs1),
-      .shadow_side_i(ShadowSide),
-      .views_i      (ex1_views),
-      .fallback_i   (a_q[lane]),
-      .data_o       (ex1_a[lane]),
-      .hit_o        (),
-      .stale_o      (ex1_a_stale[lane])
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .reg_i        (ex1_rec_q[lane].dec.rs1),
+        .shadow_side_i(ShadowSide),
+        .views_i      (ex1_views),
+        .fallback_i   (a_q[lane]),
+        .data_o       (ex1_a[lane]),
+        .hit_o        (),
+        .stale_o      (ex1_a_stale[lane])
     );
 
     cor_fwd_pick #(
-      .NUM_LANES(NUM_LANES),
-      .NUM_SRC  (2)
+        .NUM_LANES(NUM_LANES),
+        .NUM_SRC  (2)
     ) u_ex1_b (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .reg_i        (ex1_rec_q[lane].dec.rs2),
-      .shadow_side_i(ShadowSide),
-      .views_i      (ex1_views),
-      .fallback_i   (b_q[lane]),
-      .data_o       (ex1_b[lane]),
-      .hit_o        (),
-      .stale_o      (ex1_b_stale[lane])
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .reg_i        (ex1_rec_q[lane].dec.rs2),
+        .shadow_side_i(ShadowSide),
+        .views_i      (ex1_views),
+        .fallback_i   (b_q[lane]),
+        .data_o       (ex1_b[lane]),
+        .hit_o        (),
+        .stale_o      (ex1_b_stale[lane])
     );
 
     `COR_ASSERT(no_stale_operand_a,

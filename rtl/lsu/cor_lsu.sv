@@ -130,7 +130,10 @@ module cor_lsu
 
   // Forwarding and merge
   strb_t [NUM_MEM-1:0] ld_strb;
+  // Read only with two memory ports, where slot 0's store merges into slot 1's load
+  /* verilator lint_off UNUSEDSIGNAL */
   strb_t slot0_strb;
+  /* verilator lint_on UNUSEDSIGNAL */
   strb_t [NUM_MEM-1:0] same_strb;
   strb_t [NUM_MEM-1:0] sb_strb;
   word_t slot0_word;
