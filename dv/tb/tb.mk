@@ -8,17 +8,18 @@ TB_SEED ?= 1
 JOBS ?= 4
 TB_MODE ?= mand
 TB_MAX_CYCLES ?= 200000
-TB_CXXFLAGS := -std=c++17 -O2 -I$(CURDIR)/dv/model -DCOR_BUILD=\\\"$(BUILD)\\\"
+TB_EXTRA ?=
+TB_CXXFLAGS := -std=c++17 -O2 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/fi -DCOR_BUILD=\\\"$(BUILD)\\\"
 
 TB_SOURCES := dv/tb/tb_top.sv
 TB_CXX_SOURCES := $(CURDIR)/dv/tb/tb_main.cc $(CURDIR)/dv/model/cor_model.cc $(CURDIR)/dv/model/cor_elf.cc
-TB_HEADERS := $(wildcard dv/model/*.h)
+TB_HEADERS := $(wildcard dv/model/*.h dv/fi/*.h)
 
 # Options shared by both simulators
 TB_VERILATOR_ARGS := --cc --exe --top-module tb_top --assert +define+COR_RAM_HOOKS rtl/lint/cor_lint.vlt \
 	--x-assign unique --x-initial unique -Wno-fatal -O2 \
 	-CFLAGS "$(TB_CXXFLAGS)" \
-	-f $(TB_FILELIST) $(TB_SOURCES) $(TB_CXX_SOURCES)
+	-f $(TB_FILELIST) $(TB_SOURCES) $(TB_CXX_SOURCES) $(TB_EXTRA)
 
 .PHONY: tb-build tb-run tb-modes tb-test model-build
 

@@ -1,10 +1,17 @@
 // Top-level harness
 
+#include <sys/wait.h>
+#include <unistd.h>
+
+#include <algorithm>
 #include <cinttypes>
+#include <csignal>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <functional>
 #include <map>
+#include <set>
 #include <memory>
 #include <string>
 #include <tuple>
@@ -16,6 +23,7 @@
 #include "cor_elf.h"
 #include "cor_model.h"
 #include "cor_trace.h"
+#include "fi_support.h"
 #include "svdpi.h"
 #include "verilated.h"
 
@@ -81,11 +89,14 @@ class Harness {
   uint64_t busRequests() const { return busRequests_; }
   void setCycle(uint64_t cycle) { cycle_ = cycle; }
   void setTrace(FILE* trace) { trace_ = trace; }
+  void setQuiet(bool quiet) { quiet_ = quiet; }
+  const std::string& message() const { return message_; }
 
   void fail(const std::string& message) {
     if (failed_) return;
     failed_ = true;
-    std::printf("harness: MISMATCH at cycle %" PRIu64 ": %s\n", cycle_, message.c_str());
+    message_ = message;
+    if (!quiet_) std::printf("harness: MISMATCH at cycle %" PRIu64 ": %s\n", cycle_, message.c_str());
   }
 
   DutSlot& slot(unsigned index) { return record_.slots[index]; }
@@ -270,6 +281,8 @@ class Harness {
   size_t next_ = 0;
   bool active_ = false;
   bool failed_ = false;
+  bool quiet_ = false;
+  std::string message_;
   bool exited_ = false;
   int exitCode_ = -1;
   uint64_t exitCycle_ = 0;
@@ -289,6 +302,11 @@ class Harness {
 };
 
 Harness* harness = nullptr;
+fi::Tracker* fiTracker = nullptr;
+uint64_t fiStart = 0;
+uint64_t fiNow = 0;
+unsigned fiSlots = 8;
+bool fiCommitted = false;
 std::map<std::tuple<std::string, int, int>, svScope> ramScopes;
 bool ramScopeMissing = false;
 
@@ -299,6 +317,67 @@ std::string plusarg(int argc, char** argv, const std::string& name, const std::s
     if (std::strncmp(argv[index], prefix.c_str(), prefix.size()) == 0) return argv[index] + prefix.size();
   }
   return fallback;
+}
+
+// Program word at a PC, from the loaded image
+uint32_t programWord(uint32_t pc) {
+  if (!harness || pc >= harness->model().config().itcmBytes) return 0;
+  return harness->model().itcmWord(pc / 4);
+}
+
+// Whether a bundle holds a divide or remainder, whose replay is a known limit
+bool divideBundle(uint32_t bundlePc) {
+  for (unsigned slot = 0; slot < fiSlots; ++slot) {
+    uint32_t word = programWord(bundlePc + 4 * slot);
+    if ((word & 0x7f) == 0x33 && (word >> 25) == 1 && ((word >> 12) & 7) >= 4) return true;
+  }
+  return false;
+}
+
+// Reads of the cycle counter, whose value a replay changes
+bool cycleCounterRead(uint32_t word) {
+  uint32_t csr = word >> 20;
+  bool counter = csr == 0xb00 || csr == 0xb80 || csr == 0xc00 || csr == 0xc80 || csr == 0xc01 || csr == 0xc81;
+  return (word & 0x7f) == 0x73 && ((word >> 12) & 7) != 0 && counter;
+}
+
+// Slots and trap of one commit record, NOP slots without effects left out
+std::vector<fi::Entry> flatten(const DutCommit& record) {
+  std::vector<fi::Entry> entries;
+  for (unsigned index = 0; index < MAX_SLOTS; ++index) {
+    const DutSlot& seen = record.slots[index];
+    if (!seen.valid) continue;
+    bool rdWrite = seen.rdWrite && seen.rd != 0;
+    bool effect = rdWrite || seen.accWrite || seen.load || seen.store;
+    if (!effect && programWord(record.bundlePc + 4 * index) == cor::NOP_WORD) continue;
+    uint32_t byteMask = 0;
+    for (int byte = 0; byte < 4; ++byte) {
+      if ((seen.strobe >> byte) & 1u) byteMask |= 0xffu << (8 * byte);
+    }
+    fi::Entry entry;
+    entry.pc = record.bundlePc;
+    entry.slot = index;
+    entry.value[0] = rdWrite ? (seen.rd << 1 | 1u) : 0;
+    entry.value[1] = rdWrite && !cycleCounterRead(programWord(record.bundlePc + 4 * index)) ? seen.rdData : 0;
+    entry.value[2] = seen.accWrite ? (seen.acc << 1 | 1u) : 0;
+    entry.value[3] = seen.accWrite ? seen.accData : 0;
+    entry.value[4] = (seen.load || seen.store) ? (static_cast<uint64_t>(seen.address) << 8 | seen.strobe << 2 |
+                                                  (seen.store ? 2u : 0u) | (seen.load ? 1u : 0u))
+                                               : 0;
+    entry.value[5] = seen.store ? (seen.storeData & byteMask) : 0;
+    entries.push_back(entry);
+  }
+  if (record.trap) {
+    fi::Entry entry;
+    entry.pc = record.bundlePc;
+    entry.slot = fi::Entry::TRAP;
+    entry.value[0] = record.cause;
+    entry.value[1] = record.epc;
+    entry.value[2] = record.tval;
+    entry.value[3] = record.nextPc;
+    entries.push_back(entry);
+  }
+  return entries;
 }
 
 bool ramWrite(const std::string& tag, unsigned column, unsigned row, unsigned index, uint64_t codeword) {
@@ -316,6 +395,343 @@ bool ramRead(const std::string& tag, unsigned column, unsigned row, unsigned ind
   codeword = static_cast<uint64_t>(cor_ram_read(static_cast<int>(index)));
   return true;
 }
+
+// Golden run of one program, for fault injection
+bool saveGolden(const std::string& path, const fi::Tracker& tracker, const cor::Config& config) {
+  fi::Golden golden;
+  golden.cycles = tracker.lastCommit;
+  golden.firstCommit = tracker.firstCommit;
+  golden.lastCommit = tracker.lastCommit;
+  golden.entries = tracker.recorded;
+  std::set<uint32_t> fetched;
+  std::set<uint32_t> accessed;
+  for (const fi::Entry& entry : golden.entries) {
+    for (unsigned slot = 0; slot < config.numSlots && entry.pc < config.itcmBytes; ++slot) {
+      fetched.insert(entry.pc + 4 * slot);
+    }
+    uint32_t address = static_cast<uint32_t>(entry.value[4] >> 8) & ~3u;
+    if (entry.slot != fi::Entry::TRAP && (entry.value[4] & 3u) && address >= cor::DTCM_BASE &&
+        address < cor::DTCM_BASE + config.dtcmBytes) {
+      accessed.insert(address);
+    }
+  }
+  golden.fetched.assign(fetched.begin(), fetched.end());
+  golden.accessed.assign(accessed.begin(), accessed.end());
+  for (uint32_t word = 0; word < config.dtcmBytes / 4; ++word) {
+    uint32_t data = harness->model().dtcmWord(word);
+    if (data) golden.dtcm[word] = data;
+  }
+  return golden.save(path);
+}
+
+// Injection runs, each forked from the golden run just before its upset
+struct FaultRun {
+  int argc;
+  char** argv;
+  Vtb_top* top;
+  VerilatedContext* context;
+  Harness& checker;
+  const cor::Config& config;
+  std::function<void(const std::function<void()>&)> tick;
+  uint64_t& cycle;
+  uint64_t startCycle;
+
+  uint64_t done() const { return cycle - startCycle; }
+
+  // TCM word of the upset, to tell whether the core corrected it in place
+  struct UpsetWord {
+    std::string tag;
+    unsigned column = 0;
+    unsigned row = 0;
+    unsigned index = 0;
+    uint64_t codeword = 0;
+    bool valid = false;
+  } upsetWord;
+
+  static std::string clean(std::string text) {
+    std::replace(text.begin(), text.end(), ',', ';');
+    std::replace(text.begin(), text.end(), '\n', ' ');
+    return text;
+  }
+
+  static std::string row(const fi::Injection& injection, const std::string& kind, const std::string& detail,
+                         const std::string& counts = ",,,,,,,") {
+    return injection.id + "," + injection.target + "," + std::to_string(injection.bit) + "," +
+           std::to_string(injection.cycle) + "," + kind + counts + "," + clean(detail);
+  }
+
+  // Flip a flop bit or a TCM codeword bit
+  bool apply(const fi::Injection& injection, const fi::Flops& flops, std::string& error) {
+    const std::string& target = injection.target;
+    std::string tag = target.substr(0, 5);
+    if (tag != "itcm:" && tag != "dtcm:") return flops.flip(target, injection.bit, error);
+    uint32_t address = static_cast<uint32_t>(std::strtoul(target.c_str() + 5, nullptr, 0));
+    unsigned column = 0;
+    unsigned row = 0;
+    unsigned index = 0;
+    if (tag == "itcm:") {
+      uint32_t word = address / 4;
+      if (address >= config.itcmBytes) {
+        error = "address outside the ITCM";
+        return false;
+      }
+      column = word % config.numSlots;
+      row = word / config.numSlots / MACRO_WORDS;
+      index = word / config.numSlots % MACRO_WORDS;
+    } else {
+      uint32_t word = (address - cor::DTCM_BASE) / 4;
+      if (address < cor::DTCM_BASE || address >= cor::DTCM_BASE + config.dtcmBytes) {
+        error = "address outside the DTCM";
+        return false;
+      }
+      column = word % DTCM_BANKS;
+      row = word / DTCM_BANKS / MACRO_WORDS;
+      index = word / DTCM_BANKS % MACRO_WORDS;
+    }
+    uint64_t codeword = 0;
+    std::string name = target.substr(0, 4);
+    if (injection.bit >= 39 || !ramRead(name, column, row, index, codeword)) {
+      error = "no such TCM bit";
+      return false;
+    }
+    ramWrite(name, column, row, index, codeword ^ (uint64_t{1} << injection.bit));
+    upsetWord = {name, column, row, index, codeword, true};
+    return true;
+  }
+
+  // One injection run to its verdict
+  std::string child(const fi::Injection& injection, const fi::Golden& golden, const fi::Flops& flops) {
+    fi::Tracker tracker = *fiTracker;
+    fiTracker = &tracker;
+    checker.setQuiet(true);
+
+    // Upset at the clock edge of the injection cycle
+    std::string error;
+    bool applied = false;
+    tick([&]() { applied = apply(injection, flops, error); });
+    if (!applied) return row(injection, "error", error);
+
+    // Run to the end of the program, a divergence or the bound
+    uint64_t bound = golden.cycles + 1000;
+    bool fatal = false;
+    bool finished = false;
+    uint64_t corrected = 0;
+    uint64_t assertions = 0;
+    while (true) {
+      if (top->fault_fatal_o) fatal = true;
+      if (top->fault_corrected_o) ++corrected;
+      // Report an assertion and carry on, because a failed assertion also stops the simulator
+      if (context->gotError()) {
+        ++assertions;
+        context->gotError(false);
+        context->gotFinish(false);
+      }
+      if (context->gotFinish()) {
+        finished = true;
+        break;
+      }
+      if (tracker.diverged || fatal) break;
+      uint64_t now = done();
+      if (tracker.ended && ((now >= tracker.endCycle + 64 && now >= tracker.lastStoreCycle + 64) ||
+                            now >= tracker.endCycle + 1000)) {
+        break;
+      }
+      if (!tracker.ended && now >= bound) break;
+      tick(nullptr);
+    }
+
+    // A TCM word holding its original codeword again was corrected by the core
+    bool fixedInPlace = false;
+    if (upsetWord.valid) {
+      uint64_t codeword = 0;
+      ramRead(upsetWord.tag, upsetWord.column, upsetWord.row, upsetWord.index, codeword);
+      fixedInPlace = codeword == upsetWord.codeword;
+    }
+
+    // Compare the final DTCM, where a single flipped bit still holds the right data
+    unsigned latent = 0;
+    std::string memoryDifference;
+    if (tracker.ended && !tracker.diverged && !fatal && !finished) {
+      for (uint32_t word = 0; word < config.dtcmBytes / 4; ++word) {
+        auto found = golden.dtcm.find(word);
+        uint64_t expected = cor::encode32(found == golden.dtcm.end() ? 0 : found->second, true, word);
+        uint64_t codeword = 0;
+        ramRead("dtcm", word % DTCM_BANKS, word / DTCM_BANKS / MACRO_WORDS, word / DTCM_BANKS % MACRO_WORDS,
+                codeword);
+        int flipped = __builtin_popcountll(codeword ^ expected);
+        if (flipped == 1) ++latent;
+        if (flipped > 1 && memoryDifference.empty()) {
+          memoryDifference = "DTCM " + hex(cor::DTCM_BASE + 4 * word) + " expected " + hex(expected, 10) +
+                             ", seen " + hex(codeword, 10);
+        }
+      }
+    }
+
+    // Classify
+    std::string kind;
+    std::string detail;
+    if (finished) {
+      kind = "simulation";
+      detail = "the design called $finish";
+    } else if (tracker.diverged) {
+      kind = "flow";
+      detail = tracker.difference;
+    } else if (fatal) {
+      kind = "flow";
+      detail = "fault_fatal_o rose";
+    } else if (!tracker.ended) {
+      kind = "flow";
+      detail = "no end within " + std::to_string(bound) + " cycles, " + std::to_string(tracker.index) + " of " +
+               std::to_string(golden.entries.size()) + " commits";
+    } else if (tracker.dataDiffers) {
+      kind = "data";
+      detail = tracker.difference;
+    } else if (!memoryDifference.empty()) {
+      kind = "data";
+      detail = memoryDifference;
+    } else if (tracker.withholds || corrected || fixedInPlace) {
+      kind = "corrected";
+      if (fixedInPlace) detail = "TCM word corrected in place";
+      if (fixedInPlace && !tracker.withholds && !corrected) detail += " without a withhold or fault_corrected_o";
+    } else {
+      kind = "masked";
+    }
+    if (!checker.message().empty() && kind != "masked" && kind != "corrected") {
+      detail += "; model: " + checker.message();
+    }
+
+    // Replay latencies as cycles:cause, with m for a mismatch and d for a divide
+    std::string latencies;
+    for (const fi::Latency& latency : tracker.latencies) {
+      latencies += (latencies.empty() ? "" : " ") + std::to_string(latency.cycles) + ":" +
+                   std::to_string(latency.cause) + (latency.mismatch ? "m" : "") + (latency.divide ? "d" : "");
+    }
+    if (tracker.episodeOpen) {
+      latencies += (latencies.empty() ? "" : " ") + std::string("open:") + std::to_string(tracker.episode.cause);
+    }
+    std::string counts = "," + std::to_string(done()) + "," + std::to_string(tracker.withholds) + "," +
+                         std::to_string(tracker.mismatches) + "," + std::to_string(corrected) + "," +
+                         std::to_string(assertions) + "," + std::to_string(latent) + "," + latencies;
+    return row(injection, kind, detail, counts);
+  }
+
+  // Fork one run and collect its verdict
+  std::string fork(const fi::Injection& injection, const fi::Golden& golden, const fi::Flops& flops,
+                   unsigned wallSeconds) {
+    if (fiTracker->diverged || fiTracker->withholds || fiTracker->mismatches) {
+      return row(injection, "error", "the golden run no longer follows its record");
+    }
+    int channel[2];
+    if (pipe(channel) != 0) return row(injection, "error", "no pipe");
+    std::fflush(nullptr);
+    pid_t pid = ::fork();
+    if (pid < 0) return row(injection, "error", "fork failed");
+    if (pid == 0) {
+      close(channel[0]);
+      alarm(wallSeconds);
+      std::string line = child(injection, golden, flops);
+      size_t written = 0;
+      while (written < line.size()) {
+        ssize_t count = write(channel[1], line.data() + written, line.size() - written);
+        if (count <= 0) break;
+        written += static_cast<size_t>(count);
+      }
+      close(channel[1]);
+      _exit(0);
+    }
+    close(channel[1]);
+    std::string line;
+    char buffer[4096];
+    ssize_t count = 0;
+    while ((count = read(channel[0], buffer, sizeof buffer)) > 0) line.append(buffer, static_cast<size_t>(count));
+    close(channel[0]);
+    int status = 0;
+    waitpid(pid, &status, 0);
+
+    // A wall-clock limit leaves the run unclassified, any other stop is a simulation failure
+    if (WIFSIGNALED(status) && WTERMSIG(status) == SIGALRM) return row(injection, "timeout", "wall-clock limit");
+    if (WIFSIGNALED(status)) return row(injection, "simulation", "signal " + std::to_string(WTERMSIG(status)));
+    if (line.empty() || WEXITSTATUS(status) != 0) {
+      return row(injection, "simulation", "exit status " + std::to_string(WEXITSTATUS(status)) + " without a verdict");
+    }
+    return line;
+  }
+
+  int campaign(const std::string& goldenPath) {
+    // Golden run and the injection list
+    fi::Golden golden;
+    if (!golden.load(goldenPath)) {
+      std::printf("FAIL: cannot read the golden run %s\n", goldenPath.c_str());
+      return 1;
+    }
+    std::vector<fi::Injection> injections;
+    std::string listPath = plusarg(argc, argv, "fi_list", "");
+    if (!listPath.empty()) {
+      std::ifstream file(listPath);
+      std::string line;
+      while (std::getline(file, line)) {
+        if (line.empty() || line[0] == '#') continue;
+        fi::Injection injection;
+        if (!injection.parse(line)) {
+          std::printf("FAIL: bad injection line: %s\n", line.c_str());
+          return 1;
+        }
+        injections.push_back(injection);
+      }
+    } else {
+      fi::Injection injection;
+      injection.id = "single";
+      injection.target = plusarg(argc, argv, "fi_flop", plusarg(argc, argv, "fi_tcm", ""));
+      injection.bit = static_cast<unsigned>(std::strtoul(plusarg(argc, argv, "fi_bit", "0").c_str(), nullptr, 0));
+      injection.cycle = std::strtoull(plusarg(argc, argv, "fi_cycle", "0").c_str(), nullptr, 0);
+      if (!injection.target.empty()) injections.push_back(injection);
+    }
+    if (injections.empty()) {
+      std::printf("FAIL: no injections (give +fi_list=FILE, or +fi_flop=NAME or +fi_tcm=itcm:ADDR|dtcm:ADDR "
+                  "with +fi_bit=N and +fi_cycle=N)\n");
+      return 1;
+    }
+    std::stable_sort(injections.begin(), injections.end(),
+                     [](const fi::Injection& a, const fi::Injection& b) { return a.cycle < b.cycle; });
+    unsigned wallSeconds =
+        static_cast<unsigned>(std::strtoul(plusarg(argc, argv, "fi_wall", "600").c_str(), nullptr, 0));
+    std::string outPath = plusarg(argc, argv, "fi_out", "");
+    FILE* out = outPath.empty() ? stdout : std::fopen(outPath.c_str(), "w");
+    if (!out) {
+      std::printf("FAIL: cannot write %s\n", outPath.c_str());
+      return 1;
+    }
+    fi::Flops flops;
+    flops.scan(context, "tb.tb_top.");
+    fi::Tracker parent(&golden);
+    fiTracker = &parent;
+    fiCommitted = false;
+    std::printf("harness: %zu injections, %zu public flops, golden run of %" PRIu64 " cycles\n", injections.size(),
+                flops.size(), golden.cycles);
+
+    // Advance the golden run to each injection cycle and fork there
+    size_t count = 0;
+    for (const fi::Injection& injection : injections) {
+      while (done() + 1 < injection.cycle && !checker.failed()) tick(nullptr);
+      if (checker.failed()) {
+        std::printf("FAIL: the golden run diverged from the model: %s\n", checker.message().c_str());
+        return 1;
+      }
+      std::string line = injection.cycle == 0 || done() + 1 != injection.cycle
+                             ? row(injection, "error", "injection cycle out of range")
+                             : fork(injection, golden, flops, wallSeconds);
+      std::fprintf(out, "%s\n", line.c_str());
+      std::fflush(out);
+      if (++count % 25 == 0 || count == injections.size()) {
+        std::printf("harness: %zu of %zu injections done\n", count, injections.size());
+        std::fflush(stdout);
+      }
+    }
+    if (out != stdout) std::fclose(out);
+    std::printf("PASS\n");
+    return 0;
+  }
+};
 
 }  // namespace
 
@@ -356,10 +772,21 @@ extern "C" void cor_tb_commit(int bundlePc, svBit trap, int cause, int epc, int 
   record.tval = static_cast<uint32_t>(tval);
   record.nextPc = static_cast<uint32_t>(nextPc);
   harness->commit(record);
+  if (fiTracker) {
+    fiTracker->commit(flatten(record), fiNow);
+    fiCommitted = true;
+    if (harness->exited() && !fiTracker->ended && fiTracker->recorded.size()) fiTracker->close(fiNow);
+  }
 }
 
-extern "C" void cor_tb_events(svBit mismatch, svBit withhold, int, svBit splitIssue, int, svBit busRequest) {
+extern "C" void cor_tb_events(svBit mismatch, svBit withhold, int withholdCause, svBit splitIssue, int,
+                              svBit busRequest) {
   if (harness) harness->events(mismatch, withhold, splitIssue, busRequest);
+  if (fiTracker) {
+    bool divide = (mismatch || withhold) && !fiTracker->episodeOpen && divideBundle(fiTracker->pendingPc());
+    fiTracker->events(mismatch, withhold, static_cast<unsigned>(withholdCause), fiNow, fiCommitted, divide);
+    fiCommitted = false;
+  }
 }
 
 int main(int argc, char** argv) {
@@ -371,6 +798,9 @@ int main(int argc, char** argv) {
   uint32_t seed = static_cast<uint32_t>(std::strtoul(plusarg(argc, argv, "seed", "1").c_str(), nullptr, 0));
   uint64_t maxCycles = std::strtoull(plusarg(argc, argv, "max_cycles", "200000").c_str(), nullptr, 0);
   bool allowMismatch = plusarg(argc, argv, "allow_mismatch", "0") != "0";
+  std::string flopListPath = plusarg(argc, argv, "fi_flops", "");
+  std::string goldenOutPath = plusarg(argc, argv, "fi_golden_out", "");
+  std::string goldenPath = plusarg(argc, argv, "fi_golden", "");
   unsigned mode = modeName == "off" ? 0 : modeName == "opp" ? 1 : modeName == "mand" ? 2 : 99;
   if (build != COR_BUILD) {
     std::printf("FAIL: harness was built for %s, asked for %s\n", COR_BUILD, build.c_str());
@@ -393,6 +823,19 @@ int main(int argc, char** argv) {
   auto top = std::make_unique<Vtb_top>(context.get(), "tb");
   Harness checker(config);
   harness = &checker;
+  fiSlots = config.numSlots;
+
+  // List the public flops of an injection build and stop
+  if (!flopListPath.empty()) {
+    fi::Flops flops;
+    flops.scan(context.get(), "tb.tb_top.");
+    if (flops.size() == 0 || !flops.list(flopListPath)) {
+      std::printf("FAIL: no public flops listed (the harness needs the injection build)\n");
+      return 1;
+    }
+    std::printf("harness: %zu public flops written to %s\nPASS\n", flops.size(), flopListPath.c_str());
+    return 0;
+  }
 
   // Time 0, where the RAM models register
   top->clk_i = 0;
@@ -411,9 +854,14 @@ int main(int argc, char** argv) {
   top->dbg_rst_ni = 0;
   top->eval();
   uint64_t cycle = 0;
-  auto tick = [&]() {
+  auto tick = [&](const std::function<void()>& upset = nullptr) {
+    fiNow = cycle + 1 - fiStart;
     top->clk_i = 1;
     top->eval();
+    if (upset) {
+      upset();
+      top->eval();
+    }
     context->timeInc(1);
     top->clk_i = 0;
     top->eval();
@@ -521,9 +969,16 @@ int main(int argc, char** argv) {
     }
     checker.setTrace(trace);
   }
+  fi::Tracker goldenTracker(nullptr);
+  if (!goldenOutPath.empty()) fiTracker = &goldenTracker;
   top->fetch_enable_i = 1;
   uint64_t startCycle = cycle;
+  fiStart = startCycle;
   std::printf("harness: fetch enabled at cycle %" PRIu64 "\n", startCycle);
+  if (!goldenPath.empty()) {
+    FaultRun run{argc, argv, top.get(), context.get(), checker, config, tick, cycle, startCycle};
+    return run.campaign(goldenPath);
+  }
   auto stopped = [&]() {
     if (context->gotError()) checker.fail("an assertion or $error fired");
     if (context->gotFinish()) checker.fail("the design called $finish");
@@ -589,6 +1044,19 @@ int main(int argc, char** argv) {
   if (pass && checker.exitCode() != 0) {
     std::printf("harness: program exit code %d\n", checker.exitCode());
     pass = false;
+  }
+
+  // Keep the golden run for fault injection
+  if (pass && !goldenOutPath.empty()) {
+    if (checker.withholds() != 0 || goldenTracker.recorded.empty()) {
+      std::printf("harness: golden run withheld groups or committed nothing\n");
+      pass = false;
+    } else if (!saveGolden(goldenOutPath, goldenTracker, config)) {
+      std::printf("harness: cannot write %s\n", goldenOutPath.c_str());
+      pass = false;
+    } else {
+      std::printf("harness: golden run written to %s\n", goldenOutPath.c_str());
+    }
   }
   std::printf("%s\n", pass ? "PASS" : "FAIL");
   return pass ? 0 : 1;

@@ -12,7 +12,9 @@ module tb_top
     input  logic [11:0] cfg_addr_i,
     input  logic [31:0] cfg_wdata_i,
     output logic        cfg_done_o,
-    output logic        cfg_error_o
+    output logic        cfg_error_o,
+    output logic        fault_corrected_o,
+    output logic        fault_fatal_o
 );
 
   // Harness callbacks
@@ -160,8 +162,8 @@ module tb_top
       .dbg_pready_o     (),
       .dbg_pslverr_o    (),
       .irq_i            ('0),
-      .fault_corrected_o(),
-      .fault_fatal_o    (),
+      .fault_corrected_o(fault_corrected_o),
+      .fault_fatal_o    (fault_fatal_o),
       .fault_pairs_o    ()
   );
   /* verilator lint_on PINCONNECTEMPTY */

@@ -274,4 +274,7 @@ module cor_top
   `COR_STATIC_ASSERT(g_check_phase, PHASE_ENTRIES >= 8 && PHASE_ENTRIES <= 64,
                      "PHASE_ENTRIES must be from 8 to 64")
 
+  // Fault outputs are known out of reset
+  `COR_ASSERT_KNOWN(fault_outputs_known, {fault_corrected_o, fault_fatal_o}, clk_i, core_rst_n)
+
 endmodule
