@@ -67,6 +67,7 @@ test: $(BUILD_DIR) test-unit test-top
 
 include dv/tests/tests.mk
 include dv/tb/tb.mk
+include dv/fi/fi.mk
 include tools/tools.mk
 
 # Top-level programs: bundle rules, simulator comparison, then every build in every mode

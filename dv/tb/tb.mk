@@ -26,7 +26,7 @@ TB_VERILATOR_ARGS := --cc --exe --top-module tb_top --assert +define+COR_RAM_HOO
 # Build the harness for one build
 tb-build: $(TB_OUT)/Vtb_top
 
-$(TB_OUT)/Vtb_top: $(TB_FILELIST) $(TB_SOURCES) $(TB_CXX_SOURCES) $(TB_HEADERS) $(filter %.sv %.svh %.v,$(shell cat $(TB_FILELIST) 2>/dev/null))
+$(TB_OUT)/Vtb_top: $(TB_FILELIST) $(TB_SOURCES) $(TB_CXX_SOURCES) $(TB_HEADERS) $(filter %.sv %.svh %.v,$(shell cat $(TB_FILELIST) rtl/cor_rtl.f 2>/dev/null))
 	@mkdir -p $(TB_OUT)
 	verilator $(TB_VERILATOR_ARGS) --Mdir $(TB_OUT)/obj -o ../Vtb_top --build -j $(JOBS) \
 		-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1"

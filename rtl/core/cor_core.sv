@@ -342,7 +342,7 @@ module cor_core
         .ex1_a_i         (ex1_a[lane]),
         .ex1_b_i         (ex1_b[lane]),
         .ex1_acc_i       (ex1_acc[lane]),
-        .ex1_ecc_err_i   (ex1_ecc_err[lane]),
+        .ex1_ecc_err_i   (ex1_ecc_err[lane] || ex1_rec[lane].ifetch_ecc),
         .ex1_ecc_fatal_i (ex1_ecc_fatal[lane]),
         .hold_ex1_i      (hold_ex1),
         .kill_ex1_i      (kill_ex1),

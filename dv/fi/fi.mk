@@ -1,0 +1,56 @@
+# Fault injection
+
+FI_OUT ?= build/fi
+FI_SEED ?= 20261
+FI_JOBS ?= 4
+FI_PYTHON ?= python3
+
+# Programs per campaign, chosen for sub-word store traffic
+FI_SMOKE_PROGRAMS ?= load_store rand_large_1
+FI_SMOKE_SMALL_PROGRAMS ?= load_store rand_small_1
+FI_CI_PROGRAMS ?= load_store mem_same_bundle store_drain_split mac_chain dsp_acc mul_div rand_large_1 rand_large_2 randiss_large_3
+FI_FULL_PROGRAMS ?= $(call tests_for_build,large) $(foreach seed,$(TESTS_SEEDS),rand_large_$(seed) randiss_large_$(seed))
+
+.PHONY: fi-build fi-smoke fi-ci fi-full
+
+# Injection harness of one build, with public access to every clocked variable only
+define fi_build_rules
+$(FI_OUT)/$(1)/flops.vlt: $(filter %.sv %.svh %.v,$(shell cat rtl/cor_$(1).f $(filter %.f,$(shell cat rtl/cor_$(1).f 2>/dev/null)) 2>/dev/null)) dv/fi/fi_flops.py
+	@mkdir -p $(FI_OUT)/$(1)/json
+	$(VERILATOR) --json-only --top-module cor_top +define+COR_RAM_HOOKS -Wno-fatal rtl/lint/cor_lint.vlt \
+		-f rtl/cor_$(1).f --Mdir $(FI_OUT)/$(1)/json
+	$(FI_PYTHON) dv/fi/fi_flops.py $(FI_OUT)/$(1)/json/Vcor_top.tree.json --exclude-module fakeram7 \
+		--vlt $$@ --list $(FI_OUT)/$(1)/flop_vars.txt
+
+$(FI_OUT)/$(1)/flops.txt: $(FI_OUT)/$(1)/flops.vlt $(TB_SOURCES) $(TB_CXX_SOURCES) $(TB_HEADERS)
+	$$(MAKE) --no-print-directory BUILD=$(1) TB_OUT=$(FI_OUT)/tb_$(1) TB_EXTRA=$(FI_OUT)/$(1)/flops.vlt tb-build
+	$(FI_OUT)/tb_$(1)/Vtb_top +elf=none +fi_flops=$$@
+
+fi-build-$(1): $(FI_OUT)/$(1)/flops.txt
+endef
+
+$(foreach build,large small,$(eval $(call fi_build_rules,$(build))))
+
+fi-build: fi-build-large
+
+# Campaigns in mandatory mode, on the large build unless named
+fi_campaign = $(FI_PYTHON) dv/fi/campaign.py --harness $(FI_OUT)/tb_$(1)/Vtb_top --flops $(FI_OUT)/$(1)/flops.txt \
+	--elf-dir $(TESTS_BUILD)/$(tests_slots_$(1)) --seed $(FI_SEED) --jobs $(FI_JOBS)
+fi_elfs = $(addprefix $(TESTS_BUILD)/$(tests_slots_$(1))/,$(addsuffix .elf,$(2)))
+
+fi-smoke: fi-build-large fi-build-small $(call fi_elfs,large,$(FI_SMOKE_PROGRAMS)) \
+		$(call fi_elfs,small,$(FI_SMOKE_SMALL_PROGRAMS))
+	@status=0; \
+	$(call fi_campaign,large) --allowance smoke --programs "$(FI_SMOKE_PROGRAMS)" --out-dir $(FI_OUT)/smoke/large \
+		--pipeline 100 --regfile 20 --tcm 20 --batch-size 20 || status=1; \
+	$(call fi_campaign,small) --allowance smoke --programs "$(FI_SMOKE_SMALL_PROGRAMS)" --out-dir $(FI_OUT)/smoke/small \
+		--pipeline 60 --regfile 20 --tcm 20 --batch-size 20 || status=1; \
+	if [ $$status = 0 ]; then echo "fi-smoke: PASS"; else echo "fi-smoke: FAIL"; fi; exit $$status
+
+fi-ci: fi-build-large $(call fi_elfs,large,$(FI_CI_PROGRAMS))
+	$(call fi_campaign,large) --allowance ci --programs "$(FI_CI_PROGRAMS)" --out-dir $(FI_OUT)/ci \
+		--pipeline 800 --regfile 100 --tcm 100 --batch-size 40
+
+fi-full: fi-build-large $(call fi_elfs,large,$(FI_FULL_PROGRAMS))
+	$(call fi_campaign,large) --allowance full --programs "$(FI_FULL_PROGRAMS)" --out-dir $(FI_OUT)/full \
+		--pipeline 20000 --regfile 2000 --tcm 2000 --batch-size 100
