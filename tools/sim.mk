@@ -7,7 +7,7 @@ TB_SVA_OUT ?= $(TB_OUT)/sva
 # Build the same harness through the simulator's Verilator front end
 tb-sva-build: $(TB_SVA_OUT)/Vtb_top
 
-$(TB_SVA_OUT)/Vtb_top: $(TB_FILELIST) $(TB_SOURCES) $(TB_CXX_SOURCES) $(TB_HEADERS) $(filter %.sv %.svh %.v,$(shell cat $(TB_FILELIST) 2>/dev/null))
+$(TB_SVA_OUT)/Vtb_top: $(TB_FILELIST) $(TB_SOURCES) $(TB_CXX_SOURCES) $(TB_HEADERS) $(filter %.sv %.svh %.v,$(shell cat $(TB_FILELIST) rtl/cor_rtl.f 2>/dev/null))
 	@mkdir -p $(TB_SVA_OUT)
 	poppy verilate $(TB_VERILATOR_ARGS) --Mdir $(TB_SVA_OUT)/obj -o ../Vtb_top --build -j 4
 
