@@ -63,7 +63,7 @@ test-unit-%:
 $(BUILD_DIR):
 	@mkdir -p $@
 
-test: $(BUILD_DIR) test-unit test-top
+test: $(BUILD_DIR) test-unit test-top fi-smoke
 
 include dv/tests/tests.mk
 include dv/tb/tb.mk

@@ -60,7 +60,7 @@ named here runs in ``make test`` unless the row says otherwise.
        the flipped value through the WB bypass and agree.
      - high
      - Main and shadow copies travel to WB, and shadow lanes bypass from shadow copies.
-     - not yet covered: the pipeline injection campaign (``fi-smoke``) does not report per flop yet
+     - the injection campaigns, which list every injected flop (``make fi-smoke`` in CI, ``make fi-ci``). The subset found one WB result flip that reaches the register file as a correctable codeword, listed in the known issues.
    * - R7
      - A flip in shared group-end state makes the gate commit half a split bundle and skip
        slots, or end a group early and run slots twice.
@@ -81,7 +81,7 @@ named here runs in ``make test`` unless the row says otherwise.
      - high
      - Fetch is redirected from the registered CK verdict. No DMA, read-modify-write or
        scrub starts in the replay window.
-     - not yet covered: the replay-latency measurement of the injection campaign does not run in CI yet
+     - the replay latency of every replay in the injection campaigns, with sub-word store traffic (``make fi-smoke``: worst 8 cycles). The subset (``make fi-ci``) found one double replay of 14 cycles, listed in the known issues.
    * - R10
      - A greedy re-pairing scan over 8 slots takes about 5 ns, and the EX2 load path with
        SECDED correction in series about 2.5 ns.

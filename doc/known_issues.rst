@@ -42,7 +42,21 @@ Missed targets and open results
   partial products in EX1 behind the operand bypass miss by about 140 ps at the slow corner.
   The full design has not been synthesized or timed (``make synth`` and ``make pnr`` do not
   exist yet).
-* Coverage, formal proofs and the full 20,000-injection campaign do not run yet.
+* The 1,000-injection subset (``make fi-ci``) misses its allowance, so it is not part of CI. It
+  found two data failures in 1,000 pipeline, register-file and TCM injections. A flip of a
+  result bit in the WB register of the main copy reaches the register file as a correctable
+  codeword, and the commit record shows the flipped value. Its replay, after a second withhold
+  for the register-file error, commits 14 cycles after the mismatch, over the 10-cycle target.
+  A flip of the role bit of a main lane's EX1 record in ``mul_div`` lost a ``rem`` result. The
+  cause of the second is not found yet.
+* The full campaign (``make fi-full``, 20,000 pipeline injections with 2,000 register-file and
+  2,000 TCM injections) ran once before an ITCM error flag was connected to the commit gate.
+  It gave 60 data and 36 flow failures from pipeline flops (0.48 %, against the 0.1 % allowance)
+  and 43 from TCM flips. The TCM failures came from that missing flag, which is now fixed. Most
+  pipeline failures come from single-copy state: the CSRs (``mtvec``, ``mepc``, ``mscratch``,
+  ``minstret``), the WB result register, the drain and scrub state machines of the load-store
+  unit, the read-row registers of the RAM wrappers and the sticky fatal flag.
+* Coverage and formal proofs do not run yet.
 
 Weaknesses
 ----------

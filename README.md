@@ -79,3 +79,18 @@ served here, so programs free of DSP operations and machine CSRs are compared ag
 ## Measured results
 
 Results are listed with the make target that measured them.
+
+| result | figure | make target |
+|---|---|---|
+| lint, Verilator `-Wall` and slang, five builds | clean | `make lint` |
+| synthesis lint, five builds | no latch, loop, undriven or multiply driven net | `make elab` |
+| unit testbenches (SECDED, register files, fetch, decoder, lanes, load-store unit, checker and gate, CSRs and configuration) | 8 of 8 pass | `make test-unit` |
+| directed and random programs against the reference model, five builds | 194 of 194 pass in all three modes | `make test-top` |
+| programs free of DSP operations against `qemu-riscv32`, commit by commit | every program matches | `make tests-iss-compare` |
+| opportunistic mode cycles equal to off mode | on all 194 | `make test-top` |
+| mandatory mode cycles equal to off mode plus one per split bundle | on 156 of 194, see known issues | `make test-top` |
+| smoke injection campaign, large build, mandatory mode | 140 injections: 106 masked, 34 corrected, no data or flow failure, worst replay 8 cycles | `make fi-smoke` |
+| smoke injection campaign, small build | 100 injections: 81 masked, 19 corrected, no failure | `make fi-smoke` |
+| 1,000-injection subset, large build | 827 masked, 171 corrected, 2 data failures, worst replay 14 cycles (target missed, see known issues) | `make fi-ci` |
+| protocol models | no error: 6,664 and 9,784,289 states | `make model` |
+
