@@ -49,13 +49,17 @@ Missed targets and open results
   for the register-file error, commits 14 cycles after the mismatch, over the 10-cycle target.
   A flip of the role bit of a main lane's EX1 record in ``mul_div`` lost a ``rem`` result. The
   cause of the second is not found yet.
-* The full campaign (``make fi-full``, 20,000 pipeline injections with 2,000 register-file and
-  2,000 TCM injections) ran once before an ITCM error flag was connected to the commit gate.
-  It gave 60 data and 36 flow failures from pipeline flops (0.48 %, against the 0.1 % allowance)
-  and 43 from TCM flips. The TCM failures came from that missing flag, which is now fixed. Most
-  pipeline failures come from single-copy state: the CSRs (``mtvec``, ``mepc``, ``mscratch``,
-  ``minstret``), the WB result register, the drain and scrub state machines of the load-store
-  unit, the read-row registers of the RAM wrappers and the sticky fatal flag.
+* The full campaign (``make fi-full``: 20,000 pipeline, 2,000 register-file and 2,000 TCM
+  injections on every large-build program in mandatory mode) misses its allowance. Pipeline
+  flops gave 51 data and 21 flow failures (0.36 %, against 0.1 %), register-file flops none,
+  and TCM words one flow failure (a hang after an ITCM flip in ``rand_large_2``). The worst
+  replay took 9 cycles, and 41 cycles with a divide in the replayed bundle (the stated limit).
+  Most pipeline failures come from single-copy state: the CSRs (``mtvec``, ``mepc``,
+  ``mscratch``, ``minstret``), the WB result register, the drain and scrub state machines of
+  the load-store unit, the read-row registers of the RAM wrappers and the sticky fatal flag.
+* The mutant run (``make mutants``) is not part of CI yet. Its first run killed 22 of the 30
+  drawn faults, two rows did not build and were replaced by two new draws, and five survived
+  (``m08``, ``m09``, ``m12``, ``m18``, ``m30``). Their tests are being strengthened.
 * Coverage and formal proofs do not run yet.
 
 Weaknesses
