@@ -26,7 +26,7 @@ help:
 	@echo "make model       protocol models (outside CI)"
 	@echo "make ci          lint, test and elab"
 
-ci: lint test elab
+ci: lint test elab mutants
 
 # Lint
 lint: lint-verilator lint-slang
@@ -68,6 +68,7 @@ test: $(BUILD_DIR) test-unit test-top fi-smoke
 include dv/tests/tests.mk
 include dv/tb/tb.mk
 include dv/fi/fi.mk
+include dv/mutants/mutants.mk
 include tools/tools.mk
 
 # Top-level programs: bundle rules, simulator comparison, then every build in every mode

@@ -57,9 +57,9 @@ Missed targets and open results
   Most pipeline failures come from single-copy state: the CSRs (``mtvec``, ``mepc``,
   ``mscratch``, ``minstret``), the WB result register, the drain and scrub state machines of
   the load-store unit, the read-row registers of the RAM wrappers and the sticky fatal flag.
-* The mutant run (``make mutants``) is not part of CI yet. Its first run killed 22 of the 30
-  drawn faults, two rows did not build and were replaced by two new draws, and five survived
-  (``m08``, ``m09``, ``m12``, ``m18``, ``m30``). Their tests are being strengthened.
+* Two of the 30 mutant rows survive and are waived in the table with their reasons (``m09``, a
+  double-error flag that no unit testbench reaches, and ``m18``, a read enable that is argued
+  to be redundant but not proved so).
 * Coverage and formal proofs do not run yet.
 
 Weaknesses

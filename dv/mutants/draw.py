@@ -131,6 +131,7 @@ def candidate_lines(rel):
     header_depth = 0
     header_paren = False
     declaration = False
+    function_name = [""]
     assert_depth = 0
     in_block_comment = False
     lhs = ""
@@ -166,6 +167,7 @@ def candidate_lines(rel):
         if re.match(r"^(module|function|task)\b", text):
             if text.startswith("function"):
                 in_func = True
+                function_name = re.findall(r"(\w+)\s*\(", text)[:1] or [""]
             header_depth = paren_depth(text)
             header_paren = "(" in text
             if not (header_depth <= 0 and text.endswith(";")):
@@ -185,6 +187,7 @@ def candidate_lines(rel):
             continue
         if text.startswith("endfunction"):
             in_func = False
+            function_name = [""]
             continue
 
         # Skip assertions, including their continuation lines
@@ -216,7 +219,7 @@ def candidate_lines(rel):
             lhs = match.group(1) if not text.endswith(";") else ""
         elif text.endswith(";"):
             lhs = ""
-        yield number, raw.rstrip("\n"), statement_lhs
+        yield number, raw.rstrip("\n"), statement_lhs, function_name[0]
 
 
 def classify(text, lhs):
@@ -333,6 +336,26 @@ ASSIGN = re.compile(r"^(\s*(?:assign\s+)?(?:[\w, ']+:\s*)?[\w.]+(?:\[[^\]]*\])*(
 ENUM_VALUE = re.compile(r"^[A-Z][A-Z0-9_]+$")
 
 
+def enum_names():
+    """Names of signals and fields whose type is an enumeration."""
+    names = set()
+    for rel in rtl_files():
+        text = (ROOT / rel).read_text()
+        names.update(re.findall(r"\b\w+_e\s+(?:\[[^\]]*\]\s*)*(\w+)", text))
+    return names
+
+
+ENUMS = None
+
+
+def is_enum(lhs):
+    global ENUMS
+    if ENUMS is None:
+        ENUMS = enum_names()
+    name = re.sub(r"\[[^\]]*\]", "", lhs).split(".")[-1].strip()
+    return name in ENUMS
+
+
 def is_constant(text):
     return bool(re.fullmatch(r"'[01]|\d*'[bdh][0-9a-fA-F_]+|\d+|'\{.*\}", text))
 
@@ -343,6 +366,8 @@ def stuck(code, value):
         return None
     rhs = match.group(2).strip()
     if rhs in ("'0", "'1", "1'b0", "1'b1", "0", "1") or ENUM_VALUE.match(rhs) or "{" in rhs[:1]:
+        return None
+    if is_enum(re.sub(r"^\s*(assign\s+)?([\w, ']+:\s*)?", "", match.group(1)).split("=")[0].rstrip("<").strip()):
         return None
     return match.group(1) + value + match.group(3)
 
@@ -361,6 +386,8 @@ def op_enable_invert(code, kind):
         return None
     rhs = match.group(2).strip()
     if ENUM_VALUE.match(rhs) or is_constant(rhs):
+        return None
+    if is_enum(re.sub(r"^\s*(assign\s+)?([\w, ']+:\s*)?", "", match.group(1)).split("=")[0].rstrip("<").strip()):
         return None
     return match.group(1) + "~(" + rhs + ")" + match.group(3)
 
@@ -453,7 +480,8 @@ def write_table(rows):
 def main():
     parser = argparse.ArgumentParser(description="Draw one-line RTL mutants")
     parser.add_argument("--seed", type=int, default=SEED)
-    parser.add_argument("--per-kind", type=int, default=PER_KIND)
+    parser.add_argument("--control", type=int, default=PER_KIND, help="control lines to draw")
+    parser.add_argument("--datapath", type=int, default=PER_KIND, help="datapath lines to draw")
     parser.add_argument("--add", action="store_true",
                         help="add rows to an existing table (use a new seed)")
     parser.add_argument("--list", action="store_true", help="print the candidate pool only")
@@ -469,13 +497,13 @@ def main():
     pool = {"control": [], "datapath": []}
     for rel in rtl_files():
         unit = owners.get(rel, "top")
-        for number, text, lhs in candidate_lines(rel):
+        for number, text, lhs, function in candidate_lines(rel):
             kind = classify(text, lhs)
             picked = mutate(text, kind, args.seed, "%s:%d" % (rel, number))
             if not picked:
                 continue
             operator, old, new = picked
-            test = "unit:%s" % unit if unit != "top" else top_test(rel, text)
+            test = "unit:%s" % unit if unit != "top" else top_test(rel, text + " " + function)
             pool[kind].append("\t".join([rel, str(number), unit, kind, operator, old, new, test]))
     print("draw: %d control and %d datapath candidate lines" % (len(pool["control"]), len(pool["datapath"])))
     if args.list:
@@ -495,7 +523,7 @@ def main():
         for entry in shuffle(pool[kind], args.seed, kind):
             queues[entry.split("\t")[2]].append(entry)
         drawn = 0
-        while drawn < args.per_kind and any(queues.values()):
+        while drawn < getattr(args, kind) and any(queues.values()):
             queue = queues[units[turn % len(units)]]
             turn += 1
             while queue:

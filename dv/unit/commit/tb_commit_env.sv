@@ -846,6 +846,30 @@ module tb_commit_env
     ref_slow = (exp_withhold && !gv_ck_fail) || exp_trap || exp_mret || exp_serialize;
   endtask
 
+  // Hold a clean group at the boot PC in WB before fetch is enabled
+  task automatic check_enable_gate();
+    bit seen_withhold = 1'b0;
+    $display("[%s] group before fetch enable", NAME);
+    form_group(BOOT_PC, MODE_MANDATORY, ck_now);
+    ck = ck_now;
+    hold_ck = 1'b0;
+    @(posedge clk);
+    #1 ck = '0;
+    repeat (3) begin
+      @(negedge clk);
+      if (commit_valid) fail("commit before fetch was enabled");
+      if (withhold && withhold_cause == WH_RESUME_PC) seen_withhold = 1'b1;
+      @(posedge clk);
+      #1;
+    end
+    if (!seen_withhold) fail("group before fetch enable not withheld for the resume PC");
+
+    // Reset again so that the reference starts clean
+    rst_n = 1'b0;
+    @(posedge clk);
+    #1 rst_n = 1'b1;
+  endtask
+
   // Reset the reference with the design
   task automatic reset_reference();
     ref_pc = '0;
@@ -1059,6 +1083,9 @@ module tb_commit_env
 
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
+    check_enable_gate();
+    reset_reference();
+    mepc = ref_mepc;
 
     for (int unsigned cycle = 0; cycle < NUM_CYCLES; cycle++) begin
       bit kill_now, hold_now;

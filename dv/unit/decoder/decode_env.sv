@@ -69,6 +69,17 @@ module decode_env
     $display("FAIL [%s] %s", NAME, message);
   endfunction
 
+  // Check that the bundle rules never flag a slot beyond the build
+  if (NUM_SLOTS < MAX_SLOTS) begin : gen_unused_rules
+    always @(negedge clk) begin
+      if (rst_n && (u_dut.rule_violation[MAX_SLOTS-1:NUM_SLOTS] != '0
+                    || u_dut.rule_first[MAX_SLOTS-1:NUM_SLOTS] != '0)) begin
+        fail($sformatf("bundle rules flag unused slots: violation %b first %b",
+                       u_dut.rule_violation, u_dut.rule_first));
+      end
+    end
+  end
+
   // Bundles and their expected groups
   typedef struct {
     fe_bundle_t fe;

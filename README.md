@@ -66,10 +66,11 @@ exist and are held idle. See `doc/known_issues.rst`.
 | command | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every build |
-| `make test` | unit testbenches, then every top-level program on every build in every mode |
+| `make test` | unit testbenches, every top-level program on every build in every mode, and the smoke injection campaign |
 | `make elab` | synthesis lint of every build |
 | `make model` | the two protocol models (outside CI, needs the rumur package) |
-| `make ci` | lint, test and elab, as CI runs them (`.ci/run`) |
+| `make mutants` | the 30 deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each run against its test |
+| `make ci` | lint, test, elab and mutants, as CI runs them (`.ci/run`) |
 
 The top-level test needs Debian's `gcc-riscv64-unknown-elf` and `qemu-user`. Spike is not
 served here, so programs free of DSP operations and machine CSRs are compared against
@@ -93,4 +94,4 @@ Results are listed with the make target that measured them.
 | smoke injection campaign, small build | 100 injections: 81 masked, 19 corrected, no failure | `make fi-smoke` |
 | 1,000-injection subset, large build | 827 masked, 171 corrected, 2 data failures, worst replay 14 cycles (target missed, see known issues) | `make fi-ci` |
 | protocol models | no error: 6,664 and 9,784,289 states | `make model` |
-
+| deliberate RTL faults (mutants) | 30 rows: 27 killed, 1 proved equivalent, 2 waived with reasons | `make mutants` |
