@@ -11,6 +11,8 @@ package cor_fe_pkg;
     logic [MAX_SLOTS-1:0]    is_nop;
     uclass_e [MAX_SLOTS-1:0] uclass;
     pred_t                   pred;
+    mode_e                   mode;
+    logic                    mode_parity;
     logic                    fetch_fault;
     logic                    flag_parity;
   } fe_bundle_t;

@@ -285,6 +285,20 @@ package cor_pkg;
     logic csr_imm;
   } dec_t;
 
+  // Privilege levels
+  typedef enum logic {
+    PRIV_U = 1'b0,
+    PRIV_M = 1'b1
+  } priv_e;
+
+  // Hardware-loop state that fetch speculates on and every group carries
+  localparam int unsigned NUM_LOOPS = 2;
+
+  typedef struct packed {
+    logic [NUM_LOOPS-1:0] active;
+    word_t [NUM_LOOPS-1:0] count;
+  } loop_state_t;
+
   // Group record, one copy per steering side
   typedef struct packed {
     word_t bundle_pc;
@@ -292,9 +306,11 @@ package cor_pkg;
     slot_t last_slot;
     word_t next_pc;
     mode_e mode;
+    logic [MAX_PAIRS-1:0] req_pairs;
     logic split;
     logic second;
     logic bundle_end;
+    loop_state_t loop;
   } grp_t;
 
   // Branch prediction carried from fetch
@@ -492,7 +508,81 @@ package cor_pkg;
     withhold_e withhold_cause;
     logic [MAX_PAIRS-1:0] mismatch_pairs;
     logic split_issue;
+    logic irq_taken;
+    logic [5:0] irq_source;
+    logic halted;
+    priv_e priv;
+    logic [MAX_PAIRS-1:0] faulty_pairs;
+    logic fatal;
   } trace_t;
+
+  // Configuration register access, one request per register target. Read data and the
+  // error are answered combinationally from the address in the setup phase, and a write takes
+  // effect in the access phase.
+  localparam int unsigned NUM_REG_TARGETS = 4;
+  localparam int unsigned REG_ADDR_W = 12;
+
+  typedef enum logic [1:0] {
+    RT_PHASE = 2'd0,
+    RT_IRQ = 2'd1,
+    RT_SAFETY = 2'd2,
+    RT_SELFTEST = 2'd3
+  } reg_target_e;
+
+  typedef struct packed {
+    logic sel;
+    logic write;
+    logic commit;
+    logic [REG_ADDR_W-1:0] addr;
+    word_t wdata;
+    logic [3:0] strb;
+  } reg_req_t;
+
+  typedef struct packed {
+    word_t rdata;
+    logic err;
+  } reg_rsp_t;
+
+  // Causes of a safety syndrome, as the safety manager records them
+  typedef enum logic [3:0] {
+    SYN_NONE = 4'd0,
+    SYN_MISMATCH = 4'd1,
+    SYN_ECC_CORR = 4'd2,
+    SYN_CONTROL = 4'd3,
+    SYN_RESUME_PC = 4'd4,
+    SYN_ECC_UNCORR = 4'd5,
+    SYN_BUS_WRITE = 4'd6,
+    SYN_SELFTEST = 4'd7,
+    SYN_PHASE_PARITY = 4'd8
+  } syn_cause_e;
+
+  typedef struct packed {
+    logic valid;
+    syn_cause_e cause;
+    logic [PAIR_W-1:0] pair;
+    field_mask_t mask;
+    word_t pc;
+  } syndrome_t;
+
+  // Events from the core to the safety manager, one cycle each
+  typedef struct packed {
+    syndrome_t syndrome;
+    logic [MAX_PAIRS-1:0] mismatch;
+    logic replay;
+    logic gpr_corr;
+    logic gpr_uncorr;
+    logic acc_corr;
+    logic acc_uncorr;
+    logic itcm_corr;
+    logic itcm_uncorr;
+    logic dtcm_corr;
+    logic dtcm_uncorr;
+    logic icache_parity;
+    logic pair_faulty;
+    logic selftest_fail;
+    logic bus_write_err;
+    logic phase_parity;
+  } safety_ev_t;
 
   // Helpers
   /* verilator lint_off UNUSEDSIGNAL */

@@ -24,15 +24,16 @@ module cor_cfg
     input  logic         pwrite_i,
     input  logic  [11:0] paddr_i,
     input  word_t        pwdata_i,
-    // Only byte 0 holds a writable field.
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic  [ 3:0] pstrb_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     output word_t        prdata_o,
     output logic         pready_o,
     output logic         pslverr_o,
 
-    output mode_e default_mode_o
+    output mode_e default_mode_o,
+
+    // Register targets of the other units
+    output reg_req_t [NUM_REG_TARGETS-1:0] reg_req_o,
+    input  reg_rsp_t [NUM_REG_TARGETS-1:0] reg_rsp_i
 );
 
   localparam logic [11:0] CFG_MODE = 12'h000;
@@ -53,9 +54,11 @@ module cor_cfg
   logic [1:0] mode_d, mode_q;
   logic core_ready_q;
   logic setup, access;
-  logic hit_mode, hit_id, unmapped, read_only;
+  logic hit_mode, hit_id, hit_own, unmapped, read_only;
+  logic [NUM_REG_TARGETS-1:0] hit_target;
   word_t rdata_d, rdata_q;
-  logic error_d, error_q;
+  logic error_d;
+  logic error_q;
 
   // Mark the core side live from the first edge after its reset ends
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -69,21 +72,45 @@ module cor_cfg
   // Decode in the setup phase and answer in the access phase
   assign setup = psel_i && !penable_i;
   assign access = psel_i && penable_i;
+  assign hit_own = paddr_i[11:10] == 2'd0;
   assign hit_mode = paddr_i == CFG_MODE;
   assign hit_id = paddr_i == CFG_ID;
-  assign unmapped = !hit_mode && !hit_id;
+  assign unmapped = hit_own && !hit_mode && !hit_id;
   assign read_only = pwrite_i && hit_id;
+
+  // Decode the register targets: phase table, interrupts, safety manager, self-test
+  assign hit_target[RT_PHASE] = paddr_i[11:10] == 2'd1;
+  assign hit_target[RT_IRQ] = paddr_i[11:10] == 2'd2;
+  assign hit_target[RT_SAFETY] = paddr_i[11:9] == 3'b110;
+  assign hit_target[RT_SELFTEST] = paddr_i[11:9] == 3'b111;
+
+  for (genvar target = 0; target < NUM_REG_TARGETS; target++) begin : g_target
+    always_comb begin
+      reg_req_o[target].sel = psel_i && hit_target[target];
+      reg_req_o[target].write = pwrite_i;
+      reg_req_o[target].commit = access && pwrite_i && hit_target[target] && !error_q
+                                 && core_ready_q;
+      reg_req_o[target].addr = paddr_i;
+      reg_req_o[target].wdata = pwdata_i;
+      reg_req_o[target].strb = pstrb_i;
+    end
+  end
 
   always_comb begin
     rdata_d = '0;
+    error_d = unmapped || read_only;
     if (!pwrite_i && hit_mode) begin
       rdata_d = {30'd0, mode_q};
     end else if (!pwrite_i && hit_id) begin
       rdata_d = ID_VALUE;
     end
+    for (int target = 0; target < NUM_REG_TARGETS; target++) begin
+      if (hit_target[target]) begin
+        rdata_d = pwrite_i ? '0 : reg_rsp_i[target].rdata;
+        error_d = reg_rsp_i[target].err;
+      end
+    end
   end
-
-  assign error_d = unmapped || read_only;
 
   // Hold the response on the bus reset only, so a core reset cannot cut a transfer short
   always_ff @(posedge clk_i or negedge bus_rst_ni) begin

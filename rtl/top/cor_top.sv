@@ -134,6 +134,8 @@ module cor_top
   mode_e  default_mode;
   logic   core_fatal;
   logic   core_corrected;
+  reg_req_t [NUM_REG_TARGETS-1:0] reg_req;
+  reg_rsp_t [NUM_REG_TARGETS-1:0] reg_rsp;
 
   // Reset synchronizers
   cor_rst_sync u_core_rst_sync (
@@ -174,8 +176,20 @@ module cor_top
       .prdata_o      (cfg_prdata_o),
       .pready_o      (cfg_pready_o),
       .pslverr_o     (cfg_pslverr_o),
-      .default_mode_o(default_mode)
+      .default_mode_o(default_mode),
+      .reg_req_o     (reg_req),
+      .reg_rsp_i     (reg_rsp)
   );
+
+  // Register targets not built yet answer with an error
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg_req_t [NUM_REG_TARGETS-1:0] reg_req_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign reg_req_unused = reg_req;
+
+  for (genvar target = 0; target < NUM_REG_TARGETS; target++) begin : g_reg_unbuilt
+    assign reg_rsp[target] = '{rdata: '0, err: 1'b1};
+  end
 
   // Core
   cor_core #(
