@@ -2,6 +2,7 @@
 #pragma once
 
 #include <array>
+#include <map>
 #include <cstdint>
 #include <string>
 #include <vector>
@@ -115,6 +116,13 @@ class Model {
   void reset(uint32_t bootAddress);
   bool loadBytes(uint32_t address, const std::vector<uint8_t>& bytes, std::string& error);
 
+  // Configuration register write over the configuration port
+  void configWrite(uint32_t address, uint32_t data) { configRegs_[address & 0xfffu] = data; }
+  uint32_t configReg(uint32_t address) const {
+    auto found = configRegs_.find(address & 0xfffu);
+    return found == configRegs_.end() ? 0 : found->second;
+  }
+
   // Execute the bundle at the resume PC
   BundleResult step();
 
@@ -171,6 +179,8 @@ class Model {
   bool mtvalKnown_ = false;
   bool minstretLowKnown_ = false;
   bool minstretHighKnown_ = false;
+
+  std::map<uint32_t, uint32_t> configRegs_;
 
   uint64_t splits_ = 0;
   uint64_t bundles_ = 0;

@@ -31,7 +31,10 @@ for elf in "$@"; do
   splits=""
   for mode in off opp mand; do
     log=$(mktemp)
-    if ! "$harness" +elf="$elf" +mode=$mode +seed="$seed" >"$log" 2>&1; then
+    extra=()
+    cfg="${CASES_DIR:-dv/tests/cases}/$name.cfg"
+    [ -f "$cfg" ] && extra+=(+cfg_file="$cfg")
+    if ! "$harness" +elf="$elf" +mode=$mode +seed="$seed" "${extra[@]}" >"$log" 2>&1; then
       echo "$name: $mode mode failed"
       tail -5 "$log" | sed 's/^/    /'
       ok=0

@@ -9,9 +9,11 @@
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <fstream>
 #include <functional>
 #include <map>
 #include <set>
+#include <sstream>
 #include <memory>
 #include <string>
 #include <tuple>
@@ -958,6 +960,51 @@ int main(int argc, char** argv) {
   top->cfg_req_i = 0;
   tick();
   tick();
+
+  // Apply the program's own configuration writes, one "ADDR DATA" pair a line
+  std::string cfgPath = plusarg(argc, argv, "cfg_file", "");
+  if (!cfgPath.empty()) {
+    std::ifstream cfgFile(cfgPath);
+    if (!cfgFile) {
+      std::printf("FAIL: cannot read %s\n", cfgPath.c_str());
+      return 1;
+    }
+    std::string line;
+    unsigned writes = 0;
+    while (std::getline(cfgFile, line)) {
+      size_t hash = line.find('#');
+      if (hash != std::string::npos) line.resize(hash);
+      std::istringstream fields(line);
+      std::string addrText, dataText;
+      if (!(fields >> addrText)) continue;
+      if (!(fields >> dataText)) {
+        std::printf("FAIL: %s: line without data: %s\n", cfgPath.c_str(), line.c_str());
+        return 1;
+      }
+      uint32_t addr = static_cast<uint32_t>(std::strtoul(addrText.c_str(), nullptr, 0));
+      uint32_t data = static_cast<uint32_t>(std::strtoul(dataText.c_str(), nullptr, 0));
+      top->cfg_addr_i = addr;
+      top->cfg_wdata_i = data;
+      top->cfg_req_i = 1;
+      waited = 0;
+      tick();
+      while (!top->cfg_done_o && waited < 100) {
+        tick();
+        ++waited;
+      }
+      if (!top->cfg_done_o || top->cfg_error_o) {
+        std::printf("FAIL: configuration write %08x = %08x %s\n", addr, data,
+                    top->cfg_done_o ? "answered with an error" : "got no response in 100 cycles");
+        return 1;
+      }
+      checker.model().configWrite(addr, data);
+      top->cfg_req_i = 0;
+      tick();
+      tick();
+      ++writes;
+    }
+    std::printf("harness: %u configuration writes from %s\n", writes, cfgPath.c_str());
+  }
 
   // Run in lockstep with the model
   FILE* trace = nullptr;
