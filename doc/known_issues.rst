@@ -55,7 +55,8 @@ Missed targets and open results
   and TCM words one flow failure (a hang after an ITCM flip in ``rand_large_2``). The worst
   replay took 9 cycles, and 41 cycles with a divide in the replayed bundle (the stated limit).
   Most pipeline failures come from single-copy state: the CSRs (``mtvec``, ``mepc``,
-  ``mscratch``, ``minstret``), the WB result register, the drain and scrub state machines of
+  ``mscratch``, ``minstret``, triplicated since that run, which has not been repeated), the WB
+  result register, the drain and scrub state machines of
   the load-store unit, the read-row registers of the RAM wrappers and the sticky fatal flag.
 * Two of the 30 mutant rows survive and are waived in the table with their reasons (``m09``, a
   double-error flag that no unit testbench reaches, and ``m18``, a read enable that is argued
@@ -67,7 +68,7 @@ Weaknesses
 
 * The DTCM address fold uses weight-2 columns, so a wrong-row read that differs in three address
   bits can cancel out and read as clean.
-* CSR registers, the rollback record's cause and the retry counters carry no ECC or triplication.
+* The rollback record's cause and the retry counters carry no ECC or triplication.
 * The EX2 load-address register of the load-store unit is a single copy without parity, so a
   flip there can make store-buffer forwarding miss an entry.
 * The load merge and forwarding logic is shared by both lanes of a pair, so a fault in it is

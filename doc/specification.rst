@@ -595,6 +595,11 @@ replaces that word of the count when the bundle commits, and the writing bundle'
 operations are not added. ``mcycle`` counts every clock cycle after the core reset, and a write
 to one of its words sets that word when the bundle commits.
 
+Every writable CSR field, the counters included, is held in three copies. A read returns the
+bitwise majority of the copies, and every copy is loaded with the next value computed from the
+majority in every cycle. A flip in one copy is therefore never seen by software or by the trap
+logic, and it is overwritten at the next clock edge.
+
 The CSRs below are planned with the units that use them. They are not yet built, and an access
 to them is an illegal instruction in this release.
 

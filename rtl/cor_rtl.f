@@ -4,6 +4,7 @@ rtl/pkg/cor_pkg.sv
 rtl/common/cor_secded_pkg.sv
 rtl/fe/cor_fe_pkg.sv
 rtl/lsu/cor_lsu_pkg.sv
+rtl/sys/cor_sys_pkg.sv
 rtl/common/cor_secded39_enc.sv
 rtl/common/cor_secded39_dec.sv
 rtl/common/cor_secded72_enc.sv
@@ -38,6 +39,7 @@ rtl/lsu/cor_lsu.sv
 rtl/ck/cor_checker.sv
 rtl/ck/cor_commit_gate.sv
 rtl/ck/cor_rollback.sv
+rtl/sys/cor_tmr_reg.sv
 rtl/sys/cor_csr.sv
 rtl/sys/cor_cfg.sv
 rtl/core/cor_core.sv

@@ -500,7 +500,8 @@ module cor_core
       .instret_inc_i(instret_inc),
       .mtvec_o      (mtvec),
       .mepc_o       (mepc),
-      .mie_o        ()
+      .mie_o        (),
+      .tmr_err_o    ()
   );
 
   // Checker and commit gate

@@ -7,6 +7,7 @@
 
 module cor_csr
   import cor_pkg::*;
+  import cor_sys_pkg::*;
 #(
     parameter int unsigned NUM_SLOTS = 8,
     localparam int unsigned INC_W = $clog2(MAX_SLOTS + 1)
@@ -38,7 +39,10 @@ module cor_csr
 
     output word_t mtvec_o,
     output word_t mepc_o,
-    output logic  mie_o
+    output logic  mie_o,
+
+    // Copies of the state disagree
+    output logic tmr_err_o
 );
 
   localparam int unsigned OFFSET_W = $clog2(4 * NUM_SLOTS);
@@ -49,15 +53,7 @@ module cor_csr
   localparam word_t MTVEC_MASK = ~word_t'((1 << OFFSET_W) - 1);
   localparam word_t MEPC_MASK = 32'hffff_fffc;
 
-  logic mie_d, mie_q;
-  logic mpie_d, mpie_q;
-  word_t mtvec_d, mtvec_q;
-  word_t mscratch_d, mscratch_q;
-  word_t mepc_d, mepc_q;
-  word_t mcause_d, mcause_q;
-  word_t mtval_d, mtval_q;
-  dword_t mcycle_d, mcycle_q;
-  dword_t minstret_d, minstret_q;
+  csr_state_t state_d, state_q;
 
   logic known, read_only;
 
@@ -69,24 +65,24 @@ module cor_csr
     unique case (raddr_i)
       CSR_MSTATUS: begin
         rdata_o = MSTATUS_MPP;
-        rdata_o[MSTATUS_MIE] = mie_q;
-        rdata_o[MSTATUS_MPIE] = mpie_q;
+        rdata_o[MSTATUS_MIE] = state_q.mie;
+        rdata_o[MSTATUS_MPIE] = state_q.mpie;
       end
       CSR_MISA: begin
         rdata_o   = MISA_VALUE;
         read_only = 1'b1;
       end
       CSR_MIE: rdata_o = '0;
-      CSR_MTVEC: rdata_o = mtvec_q;
-      CSR_MSCRATCH: rdata_o = mscratch_q;
-      CSR_MEPC: rdata_o = mepc_q;
-      CSR_MCAUSE: rdata_o = mcause_q;
-      CSR_MTVAL: rdata_o = mtval_q;
+      CSR_MTVEC: rdata_o = state_q.mtvec;
+      CSR_MSCRATCH: rdata_o = state_q.mscratch;
+      CSR_MEPC: rdata_o = state_q.mepc;
+      CSR_MCAUSE: rdata_o = state_q.mcause;
+      CSR_MTVAL: rdata_o = state_q.mtval;
       CSR_MIP: read_only = 1'b1;
-      CSR_MCYCLE: rdata_o = mcycle_q[31:0];
-      CSR_MINSTRET: rdata_o = minstret_q[31:0];
-      CSR_MCYCLEH: rdata_o = mcycle_q[63:32];
-      CSR_MINSTRETH: rdata_o = minstret_q[63:32];
+      CSR_MCYCLE: rdata_o = state_q.mcycle[31:0];
+      CSR_MINSTRET: rdata_o = state_q.minstret[31:0];
+      CSR_MCYCLEH: rdata_o = state_q.mcycle[63:32];
+      CSR_MINSTRETH: rdata_o = state_q.minstret[63:32];
       CSR_MVENDORID, CSR_MARCHID, CSR_MIMPID, CSR_MHARTID: read_only = 1'b1;
       default: known = 1'b0;
     endcase
@@ -96,86 +92,65 @@ module cor_csr
 
   // Apply trap entry, return and software writes
   always_comb begin
-    mie_d = mie_q;
-    mpie_d = mpie_q;
-    mtvec_d = mtvec_q;
-    mscratch_d = mscratch_q;
-    mepc_d = mepc_q;
-    mcause_d = mcause_q;
-    mtval_d = mtval_q;
+    state_d = state_q;
 
     if (trap_i) begin
-      mepc_d = epc_i & MEPC_MASK;
-      mcause_d = cause_i;
-      mtval_d = tval_i;
-      mpie_d = mie_q;
-      mie_d = 1'b0;
+      state_d.mepc = epc_i & MEPC_MASK;
+      state_d.mcause = cause_i;
+      state_d.mtval = tval_i;
+      state_d.mpie = state_q.mie;
+      state_d.mie = 1'b0;
     end else if (mret_i) begin
-      mie_d  = mpie_q;
-      mpie_d = 1'b1;
+      state_d.mie  = state_q.mpie;
+      state_d.mpie = 1'b1;
     end else if (we_i) begin
       unique case (waddr_i)
         CSR_MSTATUS: begin
-          mie_d  = wdata_i[MSTATUS_MIE];
-          mpie_d = wdata_i[MSTATUS_MPIE];
+          state_d.mie  = wdata_i[MSTATUS_MIE];
+          state_d.mpie = wdata_i[MSTATUS_MPIE];
         end
-        CSR_MTVEC: mtvec_d = wdata_i & MTVEC_MASK;
-        CSR_MSCRATCH: mscratch_d = wdata_i;
-        CSR_MEPC: mepc_d = wdata_i & MEPC_MASK;
-        CSR_MCAUSE: mcause_d = wdata_i;
-        CSR_MTVAL: mtval_d = wdata_i;
+        CSR_MTVEC: state_d.mtvec = wdata_i & MTVEC_MASK;
+        CSR_MSCRATCH: state_d.mscratch = wdata_i;
+        CSR_MEPC: state_d.mepc = wdata_i & MEPC_MASK;
+        CSR_MCAUSE: state_d.mcause = wdata_i;
+        CSR_MTVAL: state_d.mtval = wdata_i;
         default: ;
       endcase
     end
-  end
 
-  // Count cycles and retired operations, where a write replaces that cycle's increment
-  always_comb begin
-    mcycle_d   = mcycle_q + 64'd1;
-    minstret_d = minstret_q + 64'(instret_inc_i);
+    // Count cycles and retired operations, where a write replaces that cycle's increment
+    state_d.mcycle   = state_q.mcycle + 64'd1;
+    state_d.minstret = state_q.minstret + 64'(instret_inc_i);
     if (we_i && !trap_i && !mret_i) begin
       unique case (waddr_i)
-        CSR_MCYCLE: mcycle_d = {mcycle_q[63:32], wdata_i};
-        CSR_MCYCLEH: mcycle_d = {wdata_i, mcycle_q[31:0]};
-        CSR_MINSTRET: minstret_d = {minstret_q[63:32], wdata_i};
-        CSR_MINSTRETH: minstret_d = {wdata_i, minstret_q[31:0]};
+        CSR_MCYCLE: state_d.mcycle = {state_q.mcycle[63:32], wdata_i};
+        CSR_MCYCLEH: state_d.mcycle = {wdata_i, state_q.mcycle[31:0]};
+        CSR_MINSTRET: state_d.minstret = {state_q.minstret[63:32], wdata_i};
+        CSR_MINSTRETH: state_d.minstret = {wdata_i, state_q.minstret[31:0]};
         default: ;
       endcase
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mie_q <= 1'b0;
-      mpie_q <= 1'b0;
-      mtvec_q <= '0;
-      mscratch_q <= '0;
-      mepc_q <= '0;
-      mcause_q <= '0;
-      mtval_q <= '0;
-      mcycle_q <= '0;
-      minstret_q <= '0;
-    end else begin
-      mie_q <= mie_d;
-      mpie_q <= mpie_d;
-      mtvec_q <= mtvec_d;
-      mscratch_q <= mscratch_d;
-      mepc_q <= mepc_d;
-      mcause_q <= mcause_d;
-      mtval_q <= mtval_d;
-      mcycle_q <= mcycle_d;
-      minstret_q <= minstret_d;
-    end
-  end
+  // Hold the state in three copies
+  cor_tmr_reg #(
+      .WIDTH($bits(csr_state_t))
+  ) u_state (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (state_d),
+      .q_o   (state_q),
+      .err_o (tmr_err_o)
+  );
 
-  assign mtvec_o = mtvec_q;
-  assign mepc_o  = mepc_q;
-  assign mie_o   = mie_q;
+  assign mtvec_o = state_q.mtvec;
+  assign mepc_o  = state_q.mepc;
+  assign mie_o   = state_q.mie;
 
   // Invariants
   `COR_ASSERT(a_one_event, $onehot0({trap_i, mret_i, we_i}))
-  `COR_ASSERT(a_mtvec_aligned, mtvec_q[OFFSET_W-1:0] == '0)
-  `COR_ASSERT(a_mepc_aligned, mepc_q[1:0] == 2'b00)
+  `COR_ASSERT(a_mtvec_aligned, state_q.mtvec[OFFSET_W-1:0] == '0)
+  `COR_ASSERT(a_mepc_aligned, state_q.mepc[1:0] == 2'b00)
   `COR_ASSERT_KNOWN(a_read_known, {rdata_o, illegal_o})
 
 endmodule

@@ -2,6 +2,7 @@
 
 module tb_sys;
   import cor_pkg::*;
+  import cor_sys_pkg::*;
 
   localparam int unsigned NUM_SLOTS = 4;
   localparam int unsigned BUNDLE_BYTES = 4 * NUM_SLOTS;
@@ -28,6 +29,7 @@ module tb_sys;
   logic [3:0] instret_inc;
   word_t mtvec, mepc;
   logic mie;
+  logic tmr_err;
 
   // APB ports
   logic psel, penable, pwrite;
@@ -58,7 +60,8 @@ module tb_sys;
       .instret_inc_i(instret_inc),
       .mtvec_o      (mtvec),
       .mepc_o       (mepc),
-      .mie_o        (mie)
+      .mie_o        (mie),
+      .tmr_err_o    (tmr_err)
   );
 
   cor_cfg #(
@@ -148,6 +151,33 @@ module tb_sys;
     psel = 1'b0;
     penable = 1'b0;
   endtask
+
+  localparam int unsigned STATE_W = $bits(csr_state_t);
+
+  // Flip one bit of one copy of the CSR state until the next clock edge
+  task automatic flip_copy(input int copy, input int unsigned position);
+    logic [STATE_W-1:0] flipped;
+    flipped = u_csr.u_state.copy_q[copy];
+    flipped[position] = !flipped[position];
+    case (copy)
+      0: force u_csr.u_state.copy_q[0] = flipped;
+      1: force u_csr.u_state.copy_q[1] = flipped;
+      default: force u_csr.u_state.copy_q[2] = flipped;
+    endcase
+    @(posedge clk);
+    case (copy)
+      0: release u_csr.u_state.copy_q[0];
+      1: release u_csr.u_state.copy_q[1];
+      default: release u_csr.u_state.copy_q[2];
+    endcase
+  endtask
+
+  // State without the counters, which move every cycle
+  function automatic csr_state_t still_state(csr_state_t state);
+    state.mcycle   = '0;
+    state.minstret = '0;
+    return state;
+  endfunction
 
   word_t value;
   bit bad;
@@ -261,6 +291,38 @@ module tb_sys;
       csr_write(CSR_MCYCLEH, 32'h0000_00aa);
       expect_csr(CSR_MCYCLEH, 32'h0000_00aa, "mcycleh write");
     end
+
+    $display("CSR: a flip in one copy is outvoted and scrubbed");
+    csr_write(CSR_MTVEC, 32'h0000_4440);
+    csr_write(CSR_MSCRATCH, 32'h5a5a_0ff0);
+    csr_write(CSR_MCAUSE, 32'h8000_0013);
+    csr_write(CSR_MTVAL, 32'h0bad_cafe);
+    for (int trial = 0; trial < 200; trial++) begin
+      csr_state_t saved;
+      dword_t cycles_before;
+      int unsigned position;
+      int copy;
+      position = $urandom_range(STATE_W - 1);
+      copy = $urandom_range(2);
+      @(negedge clk);
+      saved = u_csr.state_q;
+      cycles_before = u_csr.state_q.mcycle;
+      fork
+        flip_copy(copy, position);
+      join_none
+      #1;
+      check(tmr_err, $sformatf("copy %0d bit %0d flip not flagged", copy, position));
+      check(still_state(u_csr.state_q) == still_state(saved), $sformatf(
+            "copy %0d bit %0d flip reached the vote", copy, position));
+      @(negedge clk);
+      check(!tmr_err, $sformatf("copy %0d bit %0d flip not scrubbed", copy, position));
+      check(still_state(u_csr.state_q) == still_state(saved), $sformatf(
+            "copy %0d bit %0d flip changed the state", copy, position));
+      check(u_csr.state_q.mcycle == cycles_before + 1, $sformatf(
+            "copy %0d bit %0d flip disturbed mcycle", copy, position));
+    end
+    expect_csr(CSR_MTVAL, 32'h0bad_cafe, "mtval after the flips");
+    check(mtvec == 32'h0000_4440 && !tmr_err, "mtvec after the flips");
 
     $display("APB: reset value, identification and mode register");
     apb(1'b0, 12'h000, '0, 4'h0, data, error);
