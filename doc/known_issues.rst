@@ -16,7 +16,7 @@ Features not yet built
   reached over the APB configuration port only.
 * APB debug port and run control: every transfer answers with an error and has no effect.
 * Interrupt controller: ``irq_i`` is ignored.
-* Machine/user privilege and the MPU: the core always runs in machine mode.
+* MPU: user mode may access every address.
 * Hardware loops: LPSETUP raises an illegal-instruction exception. The fetch and gate interfaces
   for loop state are declared and tied off.
 * I-cache: code runs from the ITCM only.

@@ -462,11 +462,14 @@ group before ``j`` commit and ``j`` and every later slot do not. The core then t
 
 * ``mepc`` receives the address of slot ``j`` (bundle PC + 4j).
 * ``mcause`` receives the cause, ``mtval`` the value from the table below.
-* ``mstatus.MPIE`` receives ``mstatus.MIE``, ``mstatus.MIE`` is cleared and ``mstatus.MPP``
-  reads 3.
+* ``mstatus.MPIE`` receives ``mstatus.MIE`` and ``mstatus.MIE`` is cleared.
+* ``mstatus.MPP`` receives the privilege level of the trapping code (0 user, 3 machine), and
+  the core enters machine mode.
 * Execution continues at ``mtvec`` with the low bits cleared to the bundle alignment.
 
-MRET continues at ``mepc``, sets ``mstatus.MIE`` from ``mstatus.MPIE`` and sets ``MPIE``.
+MRET continues at ``mepc``, sets ``mstatus.MIE`` from ``mstatus.MPIE``, sets ``MPIE``, enters
+the privilege level held in ``mstatus.MPP`` and then sets ``MPP`` to 0 (user). MRET in user mode
+is an illegal instruction.
 Because ``mepc`` may point inside a bundle, a handler that returns to ``mepc`` re-executes the
 faulting slot and the rest of its bundle, and a handler that returns to ``mepc + 4`` skips it.
 
@@ -489,7 +492,8 @@ Cause Exception                          mtval
 
 An uncorrectable ITCM error is an instruction access fault on that slot, and an uncorrectable
 DTCM error on a load is a load access fault. A machine check also raises the fatal fault
-output. Cause 8 is raised only once user mode is built.
+output. ECALL raises cause 8 in user mode and cause 11 in machine mode. An illegal MRET has
+the MRET word (``0x30200073``) as ``mtval``.
 
 Interrupts
 ~~~~~~~~~~
@@ -541,16 +545,17 @@ with an error response and no effect.
 Privilege and memory protection
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The core has machine and user modes. MRET enters the mode held in ``mstatus.MPP``, and a trap
-always enters machine mode. The MPU has 8 regions, each with a base, a limit and read, write,
+The core has machine and user modes and leaves reset in machine mode. MRET enters the mode held
+in ``mstatus.MPP``, and a trap always enters machine mode (see "Exceptions and traps"). In user
+mode every CSR access is an illegal instruction, and so is MRET. The privilege level is held in
+three copies with a voter, like the CSRs. The MPU has 8 regions, each with a base, a limit and read, write,
 execute, user and lock fields. The lowest-numbered region that holds the address decides. User
 mode may access only addresses of a region with the user field set and the needed permission.
 Machine mode may access every address except where a locked region denies it. A locked region
 cannot be changed until the core reset. Fetches are checked in F1 and data accesses in EX1, and
 a violation is a precise instruction, load or store access fault.
 
-User mode and the MPU are not yet built. The core always runs in machine mode, and
-``mstatus.MPP`` reads 3.
+The MPU is not yet built, and user mode may access every address in this release.
 
 Control and status registers
 ----------------------------
@@ -558,7 +563,7 @@ Control and status registers
 ========== ============ =========================================================== ========
 Address    Name         Contents                                                    Access
 ========== ============ =========================================================== ========
-``0x300``  mstatus      MIE (bit 3), MPIE (bit 7), MPP (bits 12:11, reads 3)        RW
+``0x300``  mstatus      MIE (bit 3), MPIE (bit 7), MPP (bits 12:11)                 RW
 ``0x301``  misa         ``0x40801100`` (RV32, I, M, non-standard extensions)        RO
 ``0x304``  mie          reads 0 until the interrupt controller is present           RW
 ``0x305``  mtvec        trap base, low bits read as zero to the bundle alignment    RW
@@ -578,9 +583,10 @@ Address    Name         Contents                                                
 ========== ============ =========================================================== ========
 
 An access to an address not in the table, or a write to a read-only register, is an illegal
-instruction. Every writable field
-resets to 0. Read-only fields and registers (``misa``, ``mstatus.MPP`` and the identity
-registers) hold their fixed values.
+instruction, and so is every CSR access in user mode. Every writable field resets to 0, except
+``mstatus.MPP``, which resets to 3. ``MPP`` holds only 0 and 3: a write of 3 stores 3 and any
+other value stores 0. Read-only registers (``misa`` and the identity registers) hold their
+fixed values.
 
 A CSRRS or CSRRC whose rs1 is ``x0``, and a CSRRSI or CSRRCI whose immediate is 0, does not
 write, so it is legal on a read-only register. A CSRRW or CSRRWI always writes, so on a

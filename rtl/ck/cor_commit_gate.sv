@@ -32,9 +32,10 @@ module cor_commit_gate
     input logic    [NUM_PAIRS-1:0]      mismatch_i,
     input logic                         ck_fail_i,
 
-    // Trap and return targets
+    // Trap and return targets and the privilege level
     input word_t mtvec_i,
     input word_t mepc_i,
+    input priv_e priv_i,
 
     // Architectural writes
     output gpr_wr_t [ NUM_WR-1:0] gpr_wr_o,
@@ -82,6 +83,7 @@ module cor_commit_gate
   localparam int unsigned OFFSET_W = $clog2(4 * NUM_SLOTS);
   localparam int unsigned SLOT_SEL_W = OFFSET_W - 2;
   localparam int unsigned NUM_COPIES = 3;
+  localparam word_t MRET_WORD = 32'h3020_0073;
 
   function automatic int unsigned mac_lane(int unsigned k);
     return (k < 2) ? k : NUM_PAIRS + k - 2;
@@ -101,7 +103,7 @@ module cor_commit_gate
   logic ecc_err_any, ecc_flag_any, pc_match;
 
   logic [MAX_SLOTS-1:0] slot_exc, slot_fatal, slot_stop, slot_clear, trap_slot;
-  logic [NUM_LANES-1:0] lane_keep, lane_commit, lane_trap;
+  logic [NUM_LANES-1:0] lane_keep, lane_commit, lane_trap, lane_exc, lane_mret_user;
   logic commit, trap, fatal_trap, mret, serialize, branch;
   word_t branch_target, next_pc;
   logic [XLEN-1:0] trap_cause;
@@ -212,12 +214,20 @@ module cor_commit_gate
   assign withhold_fast_o = withhold_o && ck_fail_i;
   assign commit = group_valid && !withhold_o;
 
+  // MRET is illegal in user mode
+  always_comb begin
+    for (int l = 0; l < NUM_LANES; l++) begin
+      lane_mret_user[l] = lane_main[l] && wb_i[l].op == OP_MRET && priv_i == PRIV_U;
+      lane_exc[l] = lane_main[l] && (wb_i[l].exc_valid || lane_mret_user[l]);
+    end
+  end
+
   // Find the lowest slot that raises an exception or a machine check
   always_comb begin
     slot_exc   = '0;
     slot_fatal = '0;
     for (int l = 0; l < NUM_LANES; l++) begin
-      if (lane_main[l] && wb_i[l].exc_valid) begin
+      if (lane_exc[l]) begin
         slot_exc[wb_i[l].slot] = 1'b1;
       end
       if (lane_busy[l] && wb_i[l].ecc_fatal) begin
@@ -254,7 +264,7 @@ module cor_commit_gate
     for (int l = 0; l < NUM_LANES; l++) begin
       lane_keep[l]   = lane_main[l] && slot_clear[wb_i[l].slot];
       lane_commit[l] = commit && lane_keep[l];
-      lane_trap[l]   = lane_main[l] && wb_i[l].exc_valid && trap_slot[wb_i[l].slot];
+      lane_trap[l]   = lane_exc[l] && trap_slot[wb_i[l].slot];
     end
   end
 
@@ -266,7 +276,12 @@ module cor_commit_gate
       trap_cause = XLEN'(EXC_MACHINE_CHECK);
     end else begin
       for (int l = 0; l < NUM_LANES; l++) begin
-        if (lane_trap[l]) begin
+        if (lane_trap[l] && !wb_i[l].exc_valid) begin
+          trap_cause = trap_cause | XLEN'(EXC_ILLEGAL);
+          trap_tval  = trap_tval | MRET_WORD;
+        end else if (lane_trap[l] && wb_i[l].exc_cause == EXC_ECALL_M && priv_i == PRIV_U) begin
+          trap_cause = trap_cause | XLEN'(EXC_ECALL_U);
+        end else if (lane_trap[l]) begin
           trap_cause = trap_cause | XLEN'(wb_i[l].exc_cause);
           trap_tval  = trap_tval | wb_i[l].exc_tval;
         end

@@ -193,6 +193,7 @@ module cor_core
   logic csr_illegal;
   word_t mtvec;
   word_t mepc;
+  priv_e priv;
 
   // Front end
   cor_fetch #(
@@ -501,6 +502,7 @@ module cor_core
       .mtvec_o      (mtvec),
       .mepc_o       (mepc),
       .mie_o        (),
+      .priv_o       (priv),
       .tmr_err_o    ()
   );
 
@@ -541,6 +543,7 @@ module cor_core
       .ck_fail_i       (ck_fail),
       .mtvec_i         (mtvec),
       .mepc_i          (mepc),
+      .priv_i          (priv),
       .gpr_wr_o        (gpr_wr),
       .acc_wr_o        (acc_wr),
       .commit_st_o     (commit_st),
@@ -701,6 +704,7 @@ module cor_core
     trace_o.mismatch = |mismatch && wb_rec[0].valid;
     trace_o.mismatch_pairs[NUM_PAIRS-1:0] = mismatch;
     trace_o.split_issue = split_second;
+    trace_o.priv = priv;
   end
 
   `COR_ASSERT(kill_covers_younger, kill_ex2 |-> kill_ex1 && kill_rr && kill_d)

@@ -40,6 +40,7 @@ module cor_csr
     output word_t mtvec_o,
     output word_t mepc_o,
     output logic  mie_o,
+    output priv_e priv_o,
 
     // Copies of the state disagree
     output logic tmr_err_o
@@ -49,7 +50,8 @@ module cor_csr
   localparam word_t MISA_VALUE = 32'h4080_1100;
   localparam int unsigned MSTATUS_MIE = 3;
   localparam int unsigned MSTATUS_MPIE = 7;
-  localparam word_t MSTATUS_MPP = 32'h0000_1800;
+  localparam int unsigned MSTATUS_MPP_LO = 11;
+  localparam int unsigned MSTATUS_MPP_HI = 12;
   localparam word_t MTVEC_MASK = ~word_t'((1 << OFFSET_W) - 1);
   localparam word_t MEPC_MASK = 32'hffff_fffc;
 
@@ -64,7 +66,7 @@ module cor_csr
     read_only = 1'b0;
     unique case (raddr_i)
       CSR_MSTATUS: begin
-        rdata_o = MSTATUS_MPP;
+        rdata_o[MSTATUS_MPP_HI:MSTATUS_MPP_LO] = {2{state_q.mpp == PRIV_M}};
         rdata_o[MSTATUS_MIE] = state_q.mie;
         rdata_o[MSTATUS_MPIE] = state_q.mpie;
       end
@@ -88,7 +90,8 @@ module cor_csr
     endcase
   end
 
-  assign illegal_o = rd_i && (!known || (will_write_i && read_only));
+  // User mode reaches no CSR
+  assign illegal_o = rd_i && (state_q.priv == PRIV_U || !known || (will_write_i && read_only));
 
   // Apply trap entry, return and software writes
   always_comb begin
@@ -100,14 +103,19 @@ module cor_csr
       state_d.mtval = tval_i;
       state_d.mpie = state_q.mie;
       state_d.mie = 1'b0;
+      state_d.mpp = state_q.priv;
+      state_d.priv = PRIV_M;
     end else if (mret_i) begin
       state_d.mie  = state_q.mpie;
       state_d.mpie = 1'b1;
+      state_d.priv = state_q.mpp;
+      state_d.mpp  = PRIV_U;
     end else if (we_i) begin
       unique case (waddr_i)
         CSR_MSTATUS: begin
           state_d.mie  = wdata_i[MSTATUS_MIE];
           state_d.mpie = wdata_i[MSTATUS_MPIE];
+          state_d.mpp  = (&wdata_i[MSTATUS_MPP_HI:MSTATUS_MPP_LO]) ? PRIV_M : PRIV_U;
         end
         CSR_MTVEC: state_d.mtvec = wdata_i & MTVEC_MASK;
         CSR_MSCRATCH: state_d.mscratch = wdata_i;
@@ -133,8 +141,11 @@ module cor_csr
   end
 
   // Hold the state in three copies
+  localparam csr_state_t STATE_RESET = '{priv: PRIV_M, mpp: PRIV_M, default: '0};
+
   cor_tmr_reg #(
-      .WIDTH($bits(csr_state_t))
+      .WIDTH      ($bits(csr_state_t)),
+      .RESET_VALUE(STATE_RESET)
   ) u_state (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
@@ -146,6 +157,7 @@ module cor_csr
   assign mtvec_o = state_q.mtvec;
   assign mepc_o  = state_q.mepc;
   assign mie_o   = state_q.mie;
+  assign priv_o  = state_q.priv;
 
   // Invariants
   `COR_ASSERT(a_one_event, $onehot0({trap_i, mret_i, we_i}))

@@ -5,6 +5,8 @@ package cor_sys_pkg;
 
   // Machine CSR state, held triplicated
   typedef struct packed {
+    priv_e  priv;
+    priv_e  mpp;
     logic   mie;
     logic   mpie;
     word_t  mtvec;

@@ -138,6 +138,7 @@ module tb_commit_env
       .ck_fail_i       (ck_fail_gate),
       .mtvec_i         (MTVEC),
       .mepc_i          (mepc),
+      .priv_i          (PRIV_M),
       .gpr_wr_o        (gpr_wr),
       .acc_wr_o        (acc_wr),
       .commit_st_o     (commit_st),

@@ -28,8 +28,9 @@ module tb_sys;
   logic mret;
   logic [3:0] instret_inc;
   word_t mtvec, mepc;
-  logic mie;
-  logic tmr_err;
+  logic  mie;
+  priv_e priv;
+  logic  tmr_err;
 
   // APB ports
   logic psel, penable, pwrite;
@@ -61,6 +62,7 @@ module tb_sys;
       .mtvec_o      (mtvec),
       .mepc_o       (mepc),
       .mie_o        (mie),
+      .priv_o       (priv),
       .tmr_err_o    (tmr_err)
   );
 
@@ -257,7 +259,54 @@ module tb_sys;
     mret = 1'b1;
     @(negedge clk);
     mret = 1'b0;
-    expect_csr(CSR_MSTATUS, 32'h0000_1888, "mstatus on return");
+    expect_csr(CSR_MSTATUS, 32'h0000_0088, "mstatus on return clears MPP");
+    check(priv == PRIV_M, "return with MPP machine stays in machine mode");
+
+    $display("CSR: user mode");
+    csr_write(CSR_MSTATUS, 32'h0000_1000);
+    expect_csr(CSR_MSTATUS, 32'h0000_0000, "MPP 2 is stored as user");
+    csr_write(CSR_MSTATUS, 32'h0000_0800);
+    expect_csr(CSR_MSTATUS, 32'h0000_0000, "MPP 1 is stored as user");
+    csr_write(CSR_MSTATUS, 32'h0000_1880);
+    expect_csr(CSR_MSTATUS, 32'h0000_1880, "MPP 3 is stored as machine");
+    csr_write(CSR_MSTATUS, 32'h0000_0080);
+    @(negedge clk);
+    mret = 1'b1;
+    @(negedge clk);
+    mret = 1'b0;
+    check(priv == PRIV_U && mie, "MRET with MPP user enters user mode");
+    for (int i = 0; i < 4; i++) begin
+      logic [CSR_W-1:0] addr;
+      addr = (i == 0) ? CSR_MSCRATCH : (i == 1) ? CSR_MSTATUS : (i == 2) ? CSR_MCYCLE : CSR_MISA;
+      csr_read(addr, 1'b0, value, bad);
+      check(bad, $sformatf("user-mode read of %h must be illegal", addr));
+      csr_read(addr, 1'b1, value, bad);
+      check(bad, $sformatf("user-mode write of %h must be illegal", addr));
+    end
+    @(negedge clk);
+    trap  = 1'b1;
+    cause = 32'd8;
+    epc   = 32'h0000_0344;
+    tval  = '0;
+    @(negedge clk);
+    trap = 1'b0;
+    check(priv == PRIV_M && !mie, "a trap from user mode enters machine mode");
+    expect_csr(CSR_MSTATUS, 32'h0000_0080, "a trap from user mode saves MPP user");
+    csr_read(CSR_MSCRATCH, 1'b0, value, bad);
+    check(!bad, "machine-mode read is legal again");
+    mret = 1'b1;
+    @(negedge clk);
+    mret = 1'b0;
+    check(priv == PRIV_U, "MRET returns to user mode");
+    @(negedge clk);
+    trap = 1'b1;
+    @(negedge clk);
+    trap = 1'b0;
+    csr_write(CSR_MSTATUS, 32'h0000_1800);
+    mret = 1'b1;
+    @(negedge clk);
+    mret = 1'b0;
+    check(priv == PRIV_M, "MRET with MPP machine from a user trap handler");
 
     $display("CSR: counters");
     begin
