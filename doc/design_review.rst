@@ -136,7 +136,7 @@ named here runs in ``make test`` unless the row says otherwise.
      - high
      - Once a device load's request is issued, interrupts and debug halts wait until its
        bundle commits, and the held response survives a replay in between.
-     - not yet covered (device loads and interrupts are not built)
+     - not yet covered (device loads are not built, and the interrupt hold input is tied low)
    * - R18
      - A correctable DTCM word is read by a load, a committed sub-word store to the same word
        drains, and the rollback then writes back the corrected old word. The store is lost.

@@ -159,8 +159,8 @@ Interrupts and faults
 ===================== ===== ====== ==========================================================
 Port                  Dir   Width  Description
 ===================== ===== ====== ==========================================================
-``irq_i``             in    64     Interrupt sources, synchronous to ``clk_i``. Not
-                                   connected in this release.
+``irq_i``             in    64     Interrupt sources, synchronous to ``clk_i`` and sampled
+                                   at every rising edge. Bit ``n`` is source ``n``.
 ``fault_corrected_o`` out   1      One-cycle pulse for every group withheld because of a
                                    correctable ECC error.
 ``fault_fatal_o``     out   1      High from the first machine check (uncorrectable GPR
@@ -188,7 +188,22 @@ Offset    Name         Access Contents
 ``0x004`` CFG_ID       RO     Bits 3:0 ``NUM_SLOTS``, bit 4 scheme (1 dedicated), bits 11:8
                               ``NUM_REGS / 32``, bits 20:16 log2 of ``ITCM_BYTES``, bits
                               28:24 log2 of ``DTCM_BYTES``.
+``0x800`` IRQ_ENABLE0  RW     Enable of sources 31:0, bit ``n`` for source ``n``
+``0x804`` IRQ_ENABLE1  RW     Enable of sources 63:32, bit ``n`` for source ``32 + n``
+``0x808`` IRQ_PENDING0 RW1C   Pending bits of sources 31:0. A level source reads its sampled
+                              input. Writing 1 clears an edge source's bit, and a level
+                              source ignores the write.
+``0x80C`` IRQ_PENDING1 RW1C   Pending bits of sources 63:32, as IRQ_PENDING0
+``0x810`` IRQ_EDGE0    RW     Trigger of sources 31:0, 1 for rising edge, 0 for level
+``0x814`` IRQ_EDGE1    RW     Trigger of sources 63:32
+``0x820`` IRQ_PRIO(k)  RW     ``0x820 + 4k`` for ``k`` from 0 to 7. Priorities of sources
+                              ``8k`` to ``8k + 7``, 4 bits each, source ``8k + i`` in bits
+                              ``4i + 3:4i``. Priority 0 is never taken.
 ========= ============ ====== ================================================================
+
+Every IRQ_* register resets to 0. Offsets from ``0x800`` to ``0xBFF`` that the table does not
+list answer ``PSLVERR``. A write to an IRQ_* register, like a change of ``irq_i``, is seen by
+the interrupt request three cycles after the cycle in which it takes effect.
 
 Reserved registers
 ~~~~~~~~~~~~~~~~~~
@@ -217,23 +232,6 @@ offset of this table answers ``PSLVERR`` with no effect.
      - RW
      - Bit 0 valid (resets to 0), bits 2:1 mode as in CFG_MODE, bit 8 parity error seen
        (read only)
-   * - ``0x800``, ``0x804``
-     - IRQ_ENABLE0, 1
-     - RW
-     - Enable of sources 31:0 and 63:32
-   * - ``0x808``, ``0x80C``
-     - IRQ_PENDING0, 1
-     - RW1C
-     - Pending bits of sources 31:0 and 63:32. Writing 1 clears an edge source's bit.
-   * - ``0x810``, ``0x814``
-     - IRQ_EDGE0, 1
-     - RW
-     - Trigger of sources 31:0 and 63:32, 1 for rising edge, 0 for level
-   * - ``0x820 + 4k``
-     - IRQ_PRIO(k)
-     - RW
-     - Priorities of sources ``8k`` to ``8k + 7`` (``k`` from 0 to 7), 4 bits each, source
-       ``8k + i`` in bits ``4i + 3:4i``
    * - ``0xC00``
      - SAFE_LIMITS
      - RW
@@ -407,3 +405,10 @@ Requests that meet
      - It waits until the second group has committed.
    * - Interrupt or debug halt after a device load's request was issued
      - It waits until the load's bundle has committed.
+   * - Write of 1 to an IRQ_PENDING bit in the cycle of a rising edge of that source
+     - The bit stays set.
+   * - Interrupt entry against a rising edge of the entered source in the same cycle
+     - The bit stays set, and the source is requested again.
+   * - Write to an IRQ_* register, ``mie`` or ``mintlevel`` against a pending request
+     - An entry in the three cycles after the write can still follow the old setting. A CSR
+       write serializes, so the bundles after it see the new setting.

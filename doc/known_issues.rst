@@ -15,7 +15,8 @@ Features not yet built
 * Local register window: core accesses raise access faults. The configuration registers are
   reached over the APB configuration port only.
 * APB debug port and run control: every transfer answers with an error and has no effect.
-* Interrupt controller: ``irq_i`` is ignored.
+* Interrupt hold after a device load: device loads are not built, and the commit gate's hold
+  input is tied low.
 * MPU: user mode may access every address.
 * Hardware loops: LPSETUP raises an illegal-instruction exception. The fetch and gate interfaces
   for loop state are declared and tied off.

@@ -499,31 +499,66 @@ Interrupts
 ~~~~~~~~~~
 
 The interrupt controller has 64 sources (``irq_i``). Each source has an enable, a pending bit,
-a trigger type (level or rising edge) and a 4-bit priority, all in the configuration
-registers. A level source is pending while its input is high. An edge source becomes pending
-on a rising edge of its input and stays pending until its interrupt is taken or software
-clears it.
+a trigger type (level or rising edge) and a 4-bit priority, all in the configuration registers
+IRQ_* of the interface guide. The inputs are sampled at every rising edge of ``clk_i``. A level
+source is pending while its sampled input is high. An edge source becomes pending when its input
+is sampled high after it was sampled low, and it stays pending until its interrupt is entered or
+software writes 1 to its bit of IRQ_PENDING. A rising edge in the cycle of such a clear sets the
+bit again. A level-triggered source holds no edge pending bit, so a source that is switched to
+edge triggering starts not pending.
 
-Among the pending and enabled sources, the one with the highest priority wins, and on a tie
-the lowest source number wins. The winner is taken when its priority is above the current
-interrupt level, ``mstatus.MIE`` is set and ``mie`` bit 11 (MEIE) is set. Priority 0 is
-therefore never taken.
+Among the sources that are enabled and pending and have a priority above 0, the one with the
+highest priority wins, and on a tie the lowest source number wins. The winner is requested when
+its priority is above the current interrupt level (``mintlevel`` bits 3:0), and ``mip.MEIP``
+shows the request. A request is entered when ``mstatus.MIE`` and ``mie.MEIE`` are both set.
+Priority 0 is therefore never taken.
 
-An interrupt is taken only at a bundle boundary, never between the groups of one bundle. When
-it meets a withheld group, the replay commits first. On entry ``mepc`` receives the resume PC,
-``mcause`` receives ``0x8000_0000 + 16 + source``, ``mtval`` receives 0, the ``mstatus`` bits
-change as for an exception, the previous interrupt level is saved and the level is set to the
-source's priority. The vector is the ``mtvec`` base plus the source number times the bundle
-size, so source 0 enters at the exception entry and its handler tells the two apart by
-``mcause`` bit 31. MRET restores the saved level, which allows nesting once the handler sets
-``mstatus.MIE`` again.
+The selection is pipelined in three registered steps: the winner of each group of eight
+sources, the winner of the eight groups, and the compare with the level. A change of an input,
+a register or the level is seen by the request three cycles later. Each entry empties the
+three steps, so no request is made in the three cycles after an entry. The register state is
+held in three copies with a voter, and the selection runs twice on separate flops. A request is
+made only when both selections agree, so a flip in one of them delays the request by a cycle
+instead of entering the wrong source.
+
+An interrupt is entered only at a bundle boundary, that is when the resume PC is the first slot
+of a bundle and the group in WB is that bundle's first group and would commit. That group does
+not commit, and the interrupt is entered in its place. An interrupt is therefore never entered
+between the groups of a split bundle, and after a resume inside a bundle (a branch target, MRET
+target or trap return that is not bundle aligned) it waits until that bundle has ended. After a
+withheld group no interrupt is entered until a group has committed, so the replay commits first.
+
+On entry the core does all of the following:
+
+* ``mepc`` receives the resume PC, which is the bundle PC of the group that did not commit.
+* ``mcause`` receives ``0x8000_0000 + 16 + source`` and ``mtval`` receives 0.
+* ``mstatus`` and the privilege level change as for an exception.
+* The current interrupt level is copied into the saved level (``mintlevel`` bits 7:4) and then
+  set to the source's priority.
+* Execution continues at the ``mtvec`` base plus the source number times the bundle size, so
+  source 0 enters at the exception entry and its handler tells the two apart by ``mcause``
+  bit 31.
+
+An exception entry also copies the current level into the saved level and leaves the current
+level unchanged. MRET copies the saved level into the current level. A handler that sets
+``mstatus.MIE`` again to let a higher priority interrupt nest must first save ``mepc``,
+``mstatus`` and ``mintlevel``, because the nested entry overwrites them, and restore them before
+its MRET.
+
+The interrupt latency is counted from the cycle in which a source's input is first high. When a
+bundle's first group reaches WB at a bundle boundary in every cycle, the entry happens 4 cycles
+later, and the first bundle of the handler commits 8 cycles after the entry, for ITCM code. The
+entry waits for the next bundle boundary while a group is held (a divide, a load behind a
+partial store), while a split bundle completes, while a serializing operation refills the
+pipeline, and while a replay completes. The controller's part of this latency is measured by
+``make test-unit-irq`` and the whole path by ``make test-unit-irqcore``.
 
 Once the request of a device load has been issued on the bus, interrupts and debug halts are
 held off until the load's bundle has committed, and the held response is kept through any
 replay in between. An interrupt cannot therefore make the load's side effect happen twice.
+Device loads are not yet built, and this hold is not yet built.
 
-The interrupt controller is not yet built. ``irq_i`` is ignored, ``mie`` accepts writes and
-reads 0, ``mip`` reads 0 and WFI acts as a NOP.
+WFI acts as a NOP.
 
 Debug
 ~~~~~
@@ -565,13 +600,13 @@ Address    Name         Contents                                                
 ========== ============ =========================================================== ========
 ``0x300``  mstatus      MIE (bit 3), MPIE (bit 7), MPP (bits 12:11)                 RW
 ``0x301``  misa         ``0x40801100`` (RV32, I, M, non-standard extensions)        RO
-``0x304``  mie          reads 0 until the interrupt controller is present           RW
+``0x304``  mie          MEIE (bit 11), external interrupt enable                    RW
 ``0x305``  mtvec        trap base, low bits read as zero to the bundle alignment    RW
 ``0x340``  mscratch     scratch                                                     RW
 ``0x341``  mepc         exception PC, bits 1:0 read as zero                         RW
 ``0x342``  mcause       cause, every bit writable                                   RW
 ``0x343``  mtval        trap value                                                  RW
-``0x344``  mip          reads 0 until the interrupt controller is present           RO
+``0x344``  mip          MEIP (bit 11), an interrupt is requested above the level     RO
 ``0xB00``  mcycle       cycle count, low word                                       RW
 ``0xB02``  minstret     committed operations, low word                              RW
 ``0xB80``  mcycleh      cycle count, high word                                      RW
@@ -974,6 +1009,12 @@ taken with its cause, ``mepc`` and ``mtval``, and the resume PC after the commit
 bundle commits in two records. ``trace.mismatch`` marks the cycle in which a registered
 checker verdict reports a mismatch, and ``trace.withhold`` each cycle in which the commit gate
 withholds a group.
+
+``trace.irq_taken`` marks the cycle in which an interrupt is entered, and ``trace.irq_source``
+gives its source in that cycle. No commit record is given in that cycle, because the group in
+WB does not commit. ``mepc`` then receives the resume PC and the next commit is the first
+bundle of the handler. ``trace.priv`` gives the privilege level in every cycle (1 machine,
+0 user).
 
 The simulation models of the SRAM macros let the testbench read and write every TCM word. Each
 macro model calls the imported DPI function ``cor_ram_register(string tag, int column, int

@@ -7,6 +7,7 @@
 
 module cor_commit_gate
   import cor_pkg::*;
+  import cor_sys_pkg::*;
 #(
     parameter int unsigned NUM_SLOTS = 8,
     parameter scheme_e SCHEME = SCHEME_PAIRED,
@@ -37,6 +38,12 @@ module cor_commit_gate
     input word_t mepc_i,
     input priv_e priv_i,
 
+    // Interrupt request, its enable and the hold after a device load issued
+    input logic    irq_valid_i,
+    input irq_id_t irq_source_i,
+    input logic    irq_enable_i,
+    input logic    irq_hold_i,
+
     // Architectural writes
     output gpr_wr_t [ NUM_WR-1:0] gpr_wr_o,
     output acc_wr_t [NUM_MAC-1:0] acc_wr_o,
@@ -51,6 +58,7 @@ module cor_commit_gate
     output word_t             trap_epc_o,
     output word_t             trap_tval_o,
     output logic              mret_o,
+    output logic              irq_take_o,
     output logic              serialize_o,
     output logic  [INC_W-1:0] instret_inc_o,
     output logic              fatal_o,
@@ -84,6 +92,7 @@ module cor_commit_gate
   localparam int unsigned SLOT_SEL_W = OFFSET_W - 2;
   localparam int unsigned NUM_COPIES = 3;
   localparam word_t MRET_WORD = 32'h3020_0073;
+  localparam int unsigned IRQ_CAUSE_BASE = 16;
 
   function automatic int unsigned mac_lane(int unsigned k);
     return (k < 2) ? k : NUM_PAIRS + k - 2;
@@ -91,8 +100,10 @@ module cor_commit_gate
 
   word_t [NUM_COPIES-1:0] pc_d, pc_q;
   logic [NUM_COPIES-1:0] started_d, started_q;
+  logic [NUM_COPIES-1:0] replay_d, replay_q;
   word_t arch_pc;
   logic  started;
+  logic  replay_pending;
 
   grp_t  grp;
   logic [NUM_LANES-1:0] lane_valid, lane_main, lane_busy;
@@ -105,6 +116,8 @@ module cor_commit_gate
   logic [MAX_SLOTS-1:0] slot_exc, slot_fatal, slot_stop, slot_clear, trap_slot;
   logic [NUM_LANES-1:0] lane_keep, lane_commit, lane_trap, lane_exc, lane_mret_user;
   logic commit, trap, fatal_trap, mret, serialize, branch;
+  logic at_boundary, irq_take;
+  word_t irq_vector;
   word_t branch_target, next_pc;
   logic [XLEN-1:0] trap_cause;
   word_t trap_tval, trap_epc;
@@ -115,6 +128,8 @@ module cor_commit_gate
     arch_pc = (pc_q[0] & pc_q[1]) | (pc_q[0] & pc_q[2]) | (pc_q[1] & pc_q[2]);
     started = (started_q[0] & started_q[1]) | (started_q[0] & started_q[2])
         | (started_q[1] & started_q[2]);
+    replay_pending = (replay_q[0] & replay_q[1]) | (replay_q[0] & replay_q[2])
+        | (replay_q[1] & replay_q[2]);
   end
 
   // Classify lanes
@@ -212,7 +227,15 @@ module cor_commit_gate
   end
 
   assign withhold_fast_o = withhold_o && ck_fail_i;
-  assign commit = group_valid && !withhold_o;
+
+  // Enter an interrupt in place of a first group that starts a bundle. A withheld group's
+  // replay and a bundle whose device load has issued commit first.
+  assign at_boundary = arch_pc[OFFSET_W-1:0] == '0;
+  assign irq_take = group_valid && !withhold_o && at_boundary && irq_valid_i && irq_enable_i
+      && !replay_pending && !irq_hold_i;
+  assign irq_vector = {mtvec_i[XLEN-1:OFFSET_W] + (XLEN - OFFSET_W)'(irq_source_i), OFFSET_W'(0)};
+
+  assign commit = group_valid && !withhold_o && !irq_take;
 
   // MRET is illegal in user mode
   always_comb begin
@@ -315,7 +338,9 @@ module cor_commit_gate
 
   // Pick the next resume PC
   always_comb begin
-    if (trap) begin
+    if (irq_take) begin
+      next_pc = irq_vector;
+    end else if (trap) begin
       next_pc = mtvec_i;
     end else if (mret) begin
       next_pc = mepc_i;
@@ -333,9 +358,10 @@ module cor_commit_gate
         pc_d[c] = boot_addr_i;
         started_d[c] = fetch_enable_i;
       end else begin
-        pc_d[c] = commit ? next_pc : arch_pc;
+        pc_d[c] = (commit || irq_take) ? next_pc : arch_pc;
         started_d[c] = 1'b1;
       end
+      replay_d[c] = withhold_o || (replay_pending && !commit);
     end
   end
 
@@ -343,9 +369,11 @@ module cor_commit_gate
     if (!rst_ni) begin
       pc_q <= '0;
       started_q <= '0;
+      replay_q <= '0;
     end else begin
       pc_q <= pc_d;
       started_q <= started_d;
+      replay_q <= replay_d;
     end
   end
 
@@ -398,11 +426,12 @@ module cor_commit_gate
     end
   end
 
-  assign trap_o = trap;
-  assign trap_cause_o = trap_cause;
-  assign trap_epc_o = trap_epc;
-  assign trap_tval_o = trap_tval;
+  assign trap_o = trap || irq_take;
+  assign trap_cause_o = irq_take ? {1'b1, (XLEN - 1)'(IRQ_CAUSE_BASE + irq_source_i)} : trap_cause;
+  assign trap_epc_o = irq_take ? arch_pc : trap_epc;
+  assign trap_tval_o = irq_take ? '0 : trap_tval;
   assign mret_o = mret;
+  assign irq_take_o = irq_take;
   assign serialize_o = serialize;
   assign fatal_o = fatal_trap;
   assign commit_valid_o = commit;
@@ -485,7 +514,10 @@ module cor_commit_gate
   `COR_ASSERT(a_no_write_when_withheld, withhold_o |-> !any_write)
   `COR_ASSERT(a_write_needs_commit, ((|lane_commit) || any_write) |-> commit && !withhold_o)
   `COR_ASSERT(a_withheld_writes_replay_only, commit && replay_pending_q |-> arch_pc == replay_pc_q)
-  `COR_ASSERT(a_pc_moves_on_commit, $past(started) && !$past(commit) |-> $stable(arch_pc))
+  `COR_ASSERT(a_pc_moves_on_commit, $past(started) && !$past(commit || irq_take) |-> $stable
+                                    (arch_pc))
+  `COR_ASSERT(a_irq_at_boundary, irq_take |-> at_boundary && pc_match && !commit && !withhold_o)
+  `COR_ASSERT(a_irq_after_replay, irq_take |-> !replay_pending)
   `COR_ASSERT(a_checked_pair_compared, commit |-> (pair_formed & ~compared_i) == '0 && !$isunknown
                                        (mismatch_i) && mismatch_i == '0)
   `COR_ASSERT(a_commit_in_order, commit |-> pc_match)

@@ -5,6 +5,7 @@
 module cor_core
   import cor_pkg::*;
   import cor_fe_pkg::*;
+  import cor_sys_pkg::*;
 #(
     parameter int unsigned NUM_SLOTS = 8,
     parameter scheme_e SCHEME = SCHEME_PAIRED,
@@ -19,6 +20,11 @@ module cor_core
     input logic  fetch_enable_i,
     input logic  tcm_init_i,
     input mode_e default_mode_i,
+
+    // Interrupt sources and the IRQ_* registers
+    input  logic     [NUM_IRQS-1:0] irq_i,
+    input  reg_req_t                irq_reg_req_i,
+    output reg_rsp_t                irq_reg_rsp_o,
 
     output logic   fault_corrected_o,
     output logic   fault_fatal_o,
@@ -194,6 +200,16 @@ module cor_core
   word_t mtvec;
   word_t mepc;
   priv_e priv;
+  logic mstatus_mie;
+  logic meie;
+  prio_t irq_level;
+
+  // Interrupts
+  logic irq_valid;
+  irq_id_t irq_source;
+  prio_t irq_prio;
+  logic irq_take;
+  logic irq_hold;
 
   // Front end
   cor_fetch #(
@@ -501,10 +517,34 @@ module cor_core
       .instret_inc_i(instret_inc),
       .mtvec_o      (mtvec),
       .mepc_o       (mepc),
-      .mie_o        (),
+      .irq_take_i   (irq_take),
+      .irq_prio_i   (irq_prio),
+      .meip_i       (irq_valid),
+      .mie_o        (mstatus_mie),
       .priv_o       (priv),
+      .meie_o       (meie),
+      .level_o      (irq_level),
       .tmr_err_o    ()
   );
+
+  // Interrupt controller
+  cor_irq u_irq (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .irq_i        (irq_i),
+      .reg_req_i    (irq_reg_req_i),
+      .reg_rsp_o    (irq_reg_rsp_o),
+      .level_i      (irq_level),
+      .take_i       (irq_take),
+      .take_source_i(irq_source),
+      .req_valid_o  (irq_valid),
+      .req_source_o (irq_source),
+      .req_prio_o   (irq_prio),
+      .err_o        ()
+  );
+
+  // Tied low until the device port reports an issued device load
+  assign irq_hold = 1'b0;
 
   // Checker and commit gate
   cor_checker #(
@@ -544,6 +584,11 @@ module cor_core
       .mtvec_i         (mtvec),
       .mepc_i          (mepc),
       .priv_i          (priv),
+      .irq_valid_i     (irq_valid),
+      .irq_source_i    (irq_source),
+      .irq_enable_i    (mstatus_mie && meie),
+      .irq_hold_i      (irq_hold),
+      .irq_take_o      (irq_take),
       .gpr_wr_o        (gpr_wr),
       .acc_wr_o        (acc_wr),
       .commit_st_o     (commit_st),
@@ -705,6 +750,8 @@ module cor_core
     trace_o.mismatch_pairs[NUM_PAIRS-1:0] = mismatch;
     trace_o.split_issue = split_second;
     trace_o.priv = priv;
+    trace_o.irq_taken = irq_take;
+    trace_o.irq_source = irq_source;
   end
 
   `COR_ASSERT(kill_covers_younger, kill_ex2 |-> kill_ex1 && kill_rr && kill_d)

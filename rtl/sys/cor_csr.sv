@@ -34,6 +34,11 @@ module cor_csr
     input word_t            tval_i,
     input logic             mret_i,
 
+    // Interrupt entry and the pending request
+    input logic  irq_take_i,
+    input prio_t irq_prio_i,
+    input logic  meip_i,
+
     // Retired operations this cycle
     input logic [INC_W-1:0] instret_inc_i,
 
@@ -41,6 +46,8 @@ module cor_csr
     output word_t mepc_o,
     output logic  mie_o,
     output priv_e priv_o,
+    output logic  meie_o,
+    output prio_t level_o,
 
     // Copies of the state disagree
     output logic tmr_err_o
@@ -52,6 +59,8 @@ module cor_csr
   localparam int unsigned MSTATUS_MPIE = 7;
   localparam int unsigned MSTATUS_MPP_LO = 11;
   localparam int unsigned MSTATUS_MPP_HI = 12;
+  localparam int unsigned MEIE_BIT = 11;
+  localparam int unsigned MEIP_BIT = 11;
   localparam word_t MTVEC_MASK = ~word_t'((1 << OFFSET_W) - 1);
   localparam word_t MEPC_MASK = 32'hffff_fffc;
 
@@ -74,13 +83,17 @@ module cor_csr
         rdata_o   = MISA_VALUE;
         read_only = 1'b1;
       end
-      CSR_MIE: rdata_o = '0;
+      CSR_MIE: rdata_o[MEIE_BIT] = state_q.meie;
       CSR_MTVEC: rdata_o = state_q.mtvec;
       CSR_MSCRATCH: rdata_o = state_q.mscratch;
       CSR_MEPC: rdata_o = state_q.mepc;
       CSR_MCAUSE: rdata_o = state_q.mcause;
       CSR_MTVAL: rdata_o = state_q.mtval;
-      CSR_MIP: read_only = 1'b1;
+      CSR_MIP: begin
+        rdata_o[MEIP_BIT] = meip_i;
+        read_only = 1'b1;
+      end
+      CSR_MINTLEVEL: rdata_o = {24'd0, state_q.level_saved, state_q.level};
       CSR_MCYCLE: rdata_o = state_q.mcycle[31:0];
       CSR_MINSTRET: rdata_o = state_q.minstret[31:0];
       CSR_MCYCLEH: rdata_o = state_q.mcycle[63:32];
@@ -105,17 +118,27 @@ module cor_csr
       state_d.mie = 1'b0;
       state_d.mpp = state_q.priv;
       state_d.priv = PRIV_M;
+      state_d.level_saved = state_q.level;
+      if (irq_take_i) begin
+        state_d.level = irq_prio_i;
+      end
     end else if (mret_i) begin
-      state_d.mie  = state_q.mpie;
-      state_d.mpie = 1'b1;
-      state_d.priv = state_q.mpp;
-      state_d.mpp  = PRIV_U;
+      state_d.mie   = state_q.mpie;
+      state_d.mpie  = 1'b1;
+      state_d.priv  = state_q.mpp;
+      state_d.mpp   = PRIV_U;
+      state_d.level = state_q.level_saved;
     end else if (we_i) begin
       unique case (waddr_i)
         CSR_MSTATUS: begin
           state_d.mie  = wdata_i[MSTATUS_MIE];
           state_d.mpie = wdata_i[MSTATUS_MPIE];
           state_d.mpp  = (&wdata_i[MSTATUS_MPP_HI:MSTATUS_MPP_LO]) ? PRIV_M : PRIV_U;
+        end
+        CSR_MIE: state_d.meie = wdata_i[MEIE_BIT];
+        CSR_MINTLEVEL: begin
+          state_d.level = wdata_i[PRIO_W-1:0];
+          state_d.level_saved = wdata_i[PRIO_W+:PRIO_W];
         end
         CSR_MTVEC: state_d.mtvec = wdata_i & MTVEC_MASK;
         CSR_MSCRATCH: state_d.mscratch = wdata_i;
@@ -158,9 +181,12 @@ module cor_csr
   assign mepc_o  = state_q.mepc;
   assign mie_o   = state_q.mie;
   assign priv_o  = state_q.priv;
+  assign meie_o  = state_q.meie;
+  assign level_o = state_q.level;
 
   // Invariants
   `COR_ASSERT(a_one_event, $onehot0({trap_i, mret_i, we_i}))
+  `COR_ASSERT(a_take_is_trap, irq_take_i |-> trap_i)
   `COR_ASSERT(a_mtvec_aligned, state_q.mtvec[OFFSET_W-1:0] == '0)
   `COR_ASSERT(a_mepc_aligned, state_q.mepc[1:0] == 2'b00)
   `COR_ASSERT_KNOWN(a_read_known, {rdata_o, illegal_o})

@@ -188,7 +188,9 @@ module cor_top
   assign reg_req_unused = reg_req;
 
   for (genvar target = 0; target < NUM_REG_TARGETS; target++) begin : g_reg_unbuilt
-    assign reg_rsp[target] = '{rdata: '0, err: 1'b1};
+    if (target != RT_IRQ) begin : g_unbuilt
+      assign reg_rsp[target] = '{rdata: '0, err: 1'b1};
+    end
   end
 
   // Core
@@ -205,6 +207,9 @@ module cor_top
       .fetch_enable_i   (fetch_enable_i),
       .tcm_init_i       (tcm_init_i),
       .default_mode_i   (default_mode),
+      .irq_i            (irq_i),
+      .irq_reg_req_i    (reg_req[RT_IRQ]),
+      .irq_reg_rsp_o    (reg_rsp[RT_IRQ]),
       .fault_corrected_o(core_corrected),
       .fault_fatal_o    (core_fatal),
       .trace_o          (trace)
@@ -269,7 +274,7 @@ module cor_top
                            s_axi_wvalid_i, s_axi_bready_i, s_axi_arid_i, s_axi_araddr_i,
                            s_axi_arlen_i, s_axi_arsize_i, s_axi_arburst_i, s_axi_arvalid_i,
                            s_axi_rready_i, dbg_psel_i, dbg_penable_i, dbg_pwrite_i, dbg_paddr_i,
-                           dbg_pwdata_i, dbg_pstrb_i, irq_i, dbg_rst_n};
+                           dbg_pwdata_i, dbg_pstrb_i, dbg_rst_n};
 
   // Parameter checks
   `COR_STATIC_ASSERT(g_check_slots, NUM_SLOTS == 2 || NUM_SLOTS == 4 || NUM_SLOTS == 8,

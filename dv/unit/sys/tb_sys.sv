@@ -31,6 +31,11 @@ module tb_sys;
   logic  mie;
   priv_e priv;
   logic  tmr_err;
+  logic  irq_take;
+  prio_t irq_prio;
+  logic  meip;
+  logic  meie;
+  prio_t level;
 
   // APB ports
   logic psel, penable, pwrite;
@@ -59,6 +64,11 @@ module tb_sys;
       .tval_i       (tval),
       .mret_i       (mret),
       .instret_inc_i(instret_inc),
+      .irq_take_i   (irq_take),
+      .irq_prio_i   (irq_prio),
+      .meip_i       (meip),
+      .meie_o       (meie),
+      .level_o      (level),
       .mtvec_o      (mtvec),
       .mepc_o       (mepc),
       .mie_o        (mie),
@@ -201,6 +211,9 @@ module tb_sys;
     tval = '0;
     mret = 1'b0;
     instret_inc = '0;
+    irq_take = 1'b0;
+    irq_prio = '0;
+    meip = 1'b0;
     psel = 1'b0;
     penable = 1'b0;
     pwrite = 1'b0;
@@ -226,7 +239,7 @@ module tb_sys;
       csr_read(list[i], 1'b1, value, bad);
       check(bad, $sformatf("write to read-only %h must be illegal", list[i]));
     end
-    csr_read(12'h7c0, 1'b0, value, bad);
+    csr_read(12'h7f0, 1'b0, value, bad);
     check(bad, "unknown CSR must be illegal");
 
     $display("CSR: read and write");
@@ -239,7 +252,16 @@ module tb_sys;
     check(mepc == 32'h0000_2000, "mepc alignment");
     csr_write(CSR_MIE, 32'hffff_ffff);
     csr_read(CSR_MIE, 1'b0, value, bad);
-    check(value == '0 && !bad, "mie reads zero");
+    check(value == 32'h0000_0800 && !bad && meie, "mie holds MEIE only");
+    meip = 1'b1;
+    csr_read(CSR_MIP, 1'b0, value, bad);
+    check(value == 32'h0000_0800 && !bad, "mip shows MEIP");
+    meip = 1'b0;
+    csr_read(CSR_MIP, 1'b0, value, bad);
+    check(value == '0, "mip clear");
+    csr_write(CSR_MINTLEVEL, 32'hffff_ff5a);
+    csr_read(CSR_MINTLEVEL, 1'b0, value, bad);
+    check(value == 32'h0000_005a && !bad && level == 4'ha, "mintlevel fields");
     csr_write(CSR_MSTATUS, 32'hffff_ffff);
     csr_read(CSR_MSTATUS, 1'b0, value, bad);
     check(value == 32'h0000_1888 && mie, "mstatus write");
@@ -261,6 +283,32 @@ module tb_sys;
     mret = 1'b0;
     expect_csr(CSR_MSTATUS, 32'h0000_0088, "mstatus on return clears MPP");
     check(priv == PRIV_M, "return with MPP machine stays in machine mode");
+
+    $display("CSR: interrupt levels on entry, exception and return");
+    csr_write(CSR_MINTLEVEL, 32'h0000_0003);
+    @(negedge clk);
+    trap = 1'b1;
+    irq_take = 1'b1;
+    irq_prio = 4'd9;
+    cause = 32'h8000_0015;
+    epc = 32'h0000_0400;
+    @(negedge clk);
+    trap = 1'b0;
+    irq_take = 1'b0;
+    expect_csr(CSR_MINTLEVEL, 32'h0000_0039, "interrupt entry saves and raises the level");
+    expect_csr(CSR_MCAUSE, 32'h8000_0015, "interrupt cause");
+    trap  = 1'b1;
+    cause = 32'd2;
+    @(negedge clk);
+    trap = 1'b0;
+    expect_csr(CSR_MINTLEVEL, 32'h0000_0099, "exception entry saves the level and keeps it");
+    csr_write(CSR_MINTLEVEL, 32'h0000_0039);
+    csr_write(CSR_MSTATUS, 32'h0000_1800);
+    mret = 1'b1;
+    @(negedge clk);
+    mret = 1'b0;
+    expect_csr(CSR_MINTLEVEL, 32'h0000_0033, "MRET restores the saved level");
+    check(level == 4'd3, "level output");
 
     $display("CSR: user mode");
     csr_write(CSR_MSTATUS, 32'h0000_1000);
