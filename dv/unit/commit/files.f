@@ -1,4 +1,5 @@
 rtl/pkg/cor_pkg.sv
+rtl/sys/cor_sys_pkg.sv
 rtl/common/cor_secded_pkg.sv
 rtl/ck/cor_checker.sv
 rtl/ck/cor_commit_gate.sv
