@@ -6,46 +6,60 @@ SHELL := /bin/bash
 BUILDS := large small p2 p8 d2
 BUILD ?= large
 SEED ?= 1
-JOBS ?= 4
 BUILD_DIR := build
+
+# Parallel jobs across targets, and compile jobs inside each model build
+JOBS ?= $(shell nproc 2> /dev/null || echo 2)
+BUILD_JOBS ?= 2
 
 VERILATOR ?= verilator
 SLANG ?= slang
 
+# Reuse compiled model objects across builds of the same sources
+OBJCACHE ?= $(shell command -v ccache 2> /dev/null)
+export OBJCACHE
+export CCACHE_DIR ?= $(CURDIR)/$(BUILD_DIR)/ccache
+
 # Unit testbenches, one folder each under dv/unit
 UNIT_TESTS := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/files.f))))
 
-.PHONY: all ci lint lint-verilator lint-slang elab test test-unit test-top model clean help
+.PHONY: all ci ci-checks lint lint-verilator lint-slang elab test test-unit test-top model clean help
 
 all: lint test
 
 help:
 	@echo "make lint        Verilator -Wall and slang on every build"
-	@echo "make test        unit testbenches and top-level programs"
+	@echo "make test        unit testbenches, top-level programs and the smoke injection campaign"
 	@echo "make elab        synthesis lint of every build"
+	@echo "make mutants     deliberate one-line RTL faults against their tests"
 	@echo "make model       protocol models (outside CI)"
-	@echo "make ci          lint, test and elab"
+	@echo "make ci          lint, test, elab and mutants, JOBS targets at a time"
 
-ci: lint test elab mutants
+# Everything CI runs: the checks side by side, then the mutants
+ci:
+	@echo "ci: lint, test and elab, $(JOBS) targets at a time"
+	@$(MAKE) --no-print-directory -j$(JOBS) --output-sync=target ci-checks
+	@echo "ci: mutants, $(JOBS) at a time"
+	@$(MAKE) --no-print-directory mutants MUTANTS_PARALLEL=$(JOBS)
 
-# Lint
+ci-checks: lint test elab
+
+# Lint, one target per build and tool
 lint: lint-verilator lint-slang
+lint-verilator: $(addprefix lint-verilator-,$(BUILDS))
+lint-slang: $(addprefix lint-slang-,$(BUILDS))
 
-lint-verilator:
-	@for build in $(BUILDS); do \
-	  echo "lint: verilator $$build"; \
-	  $(VERILATOR) --lint-only -Wall rtl/lint/cor_lint.vlt --top-module cor_top -f rtl/cor_$$build.f; \
-	done
+lint-verilator-%:
+	@echo "lint: verilator $*"
+	@$(VERILATOR) --lint-only -Wall rtl/lint/cor_lint.vlt --top-module cor_top -f rtl/cor_$*.f
 
-lint-slang:
-	@for build in $(BUILDS); do \
-	  echo "lint: slang $$build"; \
-	  $(SLANG) --quiet --top cor_top -f rtl/cor_$$build.f; \
-	done
+lint-slang-%:
+	@echo "lint: slang $*"
+	@$(SLANG) --quiet --top cor_top -f rtl/cor_$*.f
 
 # Unit testbenches
 UNIT_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
-               -Wno-fatal -Irtl/include --build-jobs $(JOBS) -CFLAGS -O1
+               -Wno-fatal -Irtl/include --build-jobs $(BUILD_JOBS) -CFLAGS -O1
 
 test-unit: $(addprefix test-unit-,$(UNIT_TESTS))
 
@@ -54,11 +68,14 @@ test-unit-%:
 	@mkdir -p $(BUILD_DIR)/unit/$*
 	@$(VERILATOR) $(UNIT_VFLAGS) -f dv/unit/$*/files.f --top-module tb_$* \
 	  -Mdir $(BUILD_DIR)/unit/$* -o sim > $(BUILD_DIR)/unit-$*.log 2>&1 \
-	  || { mkdir -p $(BUILD_DIR); cat $(BUILD_DIR)/unit-$*.log; exit 1; }
+	  || { cat $(BUILD_DIR)/unit-$*.log; exit 1; }
 	@echo "unit: running $*"
-	@$(BUILD_DIR)/unit/$*/sim +verilator+rand+reset+2 +verilator+seed+$(SEED) \
-	  | tee $(BUILD_DIR)/unit/$*/run.log
-	@grep -q "TEST PASSED" $(BUILD_DIR)/unit/$*/run.log
+	@status=0; $(BUILD_DIR)/unit/$*/sim +verilator+rand+reset+2 +verilator+seed+$(SEED) \
+	  > $(BUILD_DIR)/unit/$*/run.log 2>&1 || status=$$?; \
+	tail -5 $(BUILD_DIR)/unit/$*/run.log; \
+	if [ $$status != 0 ] || ! grep -q "TEST PASSED" $(BUILD_DIR)/unit/$*/run.log; then \
+	  echo "unit: $* FAILED with exit code $$status, see $(BUILD_DIR)/unit/$*/run.log"; exit 1; \
+	fi
 
 $(BUILD_DIR):
 	@mkdir -p $@

@@ -2,7 +2,7 @@
 
 FI_OUT ?= build/fi
 FI_SEED ?= 20261
-FI_JOBS ?= 4
+FI_JOBS ?= $(JOBS)
 FI_PYTHON ?= python3
 
 # Programs per campaign, chosen for sub-word store traffic
@@ -16,15 +16,18 @@ FI_FULL_PROGRAMS ?= $(call tests_for_build,large) $(foreach seed,$(TESTS_SEEDS),
 # Injection harness of one build, with public access to every clocked variable only
 define fi_build_rules
 $(FI_OUT)/$(1)/flops.vlt: $(filter %.sv %.svh %.v,$(shell cat rtl/cor_$(1).f $(filter %.f,$(shell cat rtl/cor_$(1).f 2>/dev/null)) 2>/dev/null)) dv/fi/fi_flops.py
+	@echo "fi: listing the flops of the $(1) build"
 	@mkdir -p $(FI_OUT)/$(1)/json
-	$(VERILATOR) --json-only --top-module cor_top +define+COR_RAM_HOOKS -Wno-fatal rtl/lint/cor_lint.vlt \
+	@$(VERILATOR) --json-only --top-module cor_top +define+COR_RAM_HOOKS -Wno-fatal rtl/lint/cor_lint.vlt \
 		-f rtl/cor_$(1).f --Mdir $(FI_OUT)/$(1)/json
-	$(FI_PYTHON) dv/fi/fi_flops.py $(FI_OUT)/$(1)/json/Vcor_top.tree.json --exclude-module fakeram7 \
+	@$(FI_PYTHON) dv/fi/fi_flops.py $(FI_OUT)/$(1)/json/Vcor_top.tree.json --exclude-module fakeram7 \
 		--vlt $$@ --list $(FI_OUT)/$(1)/flop_vars.txt
 
 $(FI_OUT)/$(1)/flops.txt: $(FI_OUT)/$(1)/flops.vlt $(TB_SOURCES) $(TB_CXX_SOURCES) $(TB_HEADERS)
-	$$(MAKE) --no-print-directory BUILD=$(1) TB_OUT=$(FI_OUT)/tb_$(1) TB_EXTRA=$(FI_OUT)/$(1)/flops.vlt tb-build
-	$(FI_OUT)/tb_$(1)/Vtb_top +elf=none +fi_flops=$$@
+	@echo "fi: building the $(1) injection harness"
+	@$$(MAKE) --no-print-directory BUILD=$(1) TB_OUT=$(FI_OUT)/tb_$(1) TB_EXTRA=$(FI_OUT)/$(1)/flops.vlt tb-build \
+	  > $(FI_OUT)/tb_$(1).log 2>&1 || { cat $(FI_OUT)/tb_$(1).log; exit 1; }
+	@$(FI_OUT)/tb_$(1)/Vtb_top +elf=none +fi_flops=$$@
 
 fi-build-$(1): $(FI_OUT)/$(1)/flops.txt
 endef

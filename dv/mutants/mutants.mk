@@ -10,11 +10,11 @@ MUTANTS_UNITS ?= commit decoder fetch lane lsu regfile secded sys top
 
 # Every row of the listed units, which must be killed or waived
 mutants:
-	$(MUTANTS_PYTHON) dv/mutants/run.py --check --parallel $(MUTANTS_PARALLEL) --jobs $(JOBS) \
+	$(MUTANTS_PYTHON) dv/mutants/run.py --check --parallel $(MUTANTS_PARALLEL) --jobs $(BUILD_JOBS) \
 	  $(addprefix --unit ,$(MUTANTS_UNITS))
 
 # Unchanged copies of each named test, to show that they pass before any fault
 mutants-baseline:
-	$(MUTANTS_PYTHON) dv/mutants/run.py --check --parallel $(MUTANTS_PARALLEL) --jobs $(JOBS) \
+	$(MUTANTS_PYTHON) dv/mutants/run.py --check --parallel $(MUTANTS_PARALLEL) --jobs $(BUILD_JOBS) \
 	  $(addprefix --baseline ,$(sort $(shell awk -F'\t' '/^m[0-9]/ { print $$9 }' dv/mutants/mutants.tsv))) \
 	  --unit none

@@ -28,7 +28,7 @@ def log(message):
 
 
 def make_variable(name, jobs):
-    result = subprocess.run(["make", "-s", "--no-print-directory", "JOBS=%d" % jobs,
+    result = subprocess.run(["make", "-s", "--no-print-directory", "BUILD_JOBS=%d" % jobs,
                              "--eval", "print-%: ; @echo $($*)", "print-" + name],
                             cwd=ROOT, capture_output=True, text=True, check=True)
     return result.stdout.split()
@@ -135,7 +135,7 @@ def run_one(row, args, unit_flags):
         _, build, program, mode = test
         elf = args.elfs[(program, build)]
         command = ["make", "-s", "--no-print-directory", "tb-build", "BUILD=" + build,
-                   "TB_OUT=obj", "JOBS=%d" % args.jobs]
+                   "TB_OUT=obj", "BUILD_JOBS=%d" % args.jobs]
         run = ["obj/Vtb_top", "+elf=%s" % elf, "+mode=" + mode, "+seed=%d" % args.seed]
     else:
         return finish("not-run", "unknown test " + row["test"])

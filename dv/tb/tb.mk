@@ -5,7 +5,6 @@ TB_BUILDS := large small p2 p8 d2
 TB_FILELIST ?= rtl/cor_$(BUILD).f
 TB_OUT ?= build/tb/$(BUILD)
 TB_SEED ?= 1
-JOBS ?= 4
 TB_MODE ?= mand
 TB_MAX_CYCLES ?= 200000
 TB_EXTRA ?=
@@ -28,7 +27,7 @@ tb-build: $(TB_OUT)/Vtb_top
 
 $(TB_OUT)/Vtb_top: $(TB_FILELIST) $(TB_SOURCES) $(TB_CXX_SOURCES) $(TB_HEADERS) $(filter %.sv %.svh %.v,$(shell cat $(TB_FILELIST) rtl/cor_rtl.f 2>/dev/null))
 	@mkdir -p $(TB_OUT)
-	verilator $(TB_VERILATOR_ARGS) --Mdir $(TB_OUT)/obj -o ../Vtb_top --build -j $(JOBS) \
+	verilator $(TB_VERILATOR_ARGS) --Mdir $(TB_OUT)/obj -o ../Vtb_top --build -j $(BUILD_JOBS) \
 		-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1"
 
 # Run one ELF in one mode
@@ -39,17 +38,33 @@ tb-run: $(TB_OUT)/Vtb_top
 
 # Run every ELF in the three modes and check the cycle targets
 tb-modes: $(TB_OUT)/Vtb_top
-	dv/tb/run_modes.sh $(TB_OUT)/Vtb_top $(ELFS)
+	dv/tb/run_modes.sh --jobs $(JOBS) $(TB_OUT)/Vtb_top $(ELFS)
 
-# Every listed program of every build in the three modes
+# Every listed program of every build in the three modes. The large and small builds run on
+# the injection harness, whose flops are public, so that the programs and the campaigns share
+# one model of each build.
 TB_ROOT_OUT ?= build/tb
 TB_MODES_FLAGS ?=
+TB_FI_BUILDS := large small
+
+tb_harness = $(if $(filter $(1),$(TB_FI_BUILDS)),$(FI_OUT)/tb_$(1)/Vtb_top,$(TB_ROOT_OUT)/$(1)/Vtb_top)
 
 define tb_build_rules
-.PHONY: tb-test-$(1)
-tb-test-$(1): $$(call tests_elfs,$(1))
-	$$(MAKE) --no-print-directory BUILD=$(1) TB_OUT=$(TB_ROOT_OUT)/$(1) tb-build
-	SEED=$(TB_SEED) dv/tb/run_modes.sh $(TB_MODES_FLAGS) $(TB_ROOT_OUT)/$(1)/Vtb_top $$(call tests_elfs,$(1))
+.PHONY: tb-test-$(1) tb-harness-$(1)
+ifneq ($(filter $(1),$(TB_FI_BUILDS)),)
+tb-harness-$(1): fi-build-$(1)
+else
+tb-harness-$(1):
+	@echo "tb: building the $(1) harness"
+	@mkdir -p $(TB_ROOT_OUT)
+	@$$(MAKE) --no-print-directory BUILD=$(1) TB_OUT=$(TB_ROOT_OUT)/$(1) JOBS=$(BUILD_JOBS) tb-build \
+	  > $(TB_ROOT_OUT)/$(1).log 2>&1 || { cat $(TB_ROOT_OUT)/$(1).log; exit 1; }
+endif
+
+tb-test-$(1): tb-harness-$(1) $$(call tests_elfs,$(1))
+	@echo "tb: running every $(1) program in three modes"
+	@SEED=$(TB_SEED) dv/tb/run_modes.sh --jobs $(JOBS) $(TB_MODES_FLAGS) $$(call tb_harness,$(1)) \
+	  $$(call tests_elfs,$(1))
 endef
 
 $(foreach build,$(TB_BUILDS),$(eval $(call tb_build_rules,$(build))))
