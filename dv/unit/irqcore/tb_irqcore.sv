@@ -1,0 +1,417 @@
+// Interrupt entry through the whole core
+
+module tb_irqcore;
+  import cor_pkg::*;
+  import cor_sys_pkg::*;
+
+  localparam int unsigned NUM_SLOTS = cor_cfg_pkg::NUM_SLOTS;
+  localparam int unsigned BUNDLE_BYTES = 4 * NUM_SLOTS;
+  localparam int unsigned MACRO_WORDS = 2048;
+  localparam int unsigned FILL_BUNDLES = 128;
+  localparam int unsigned NUM_TRIALS = 60;
+  localparam int unsigned SOURCE = 5;
+  localparam int unsigned HIGH_SOURCE = 12;
+  localparam word_t VECTOR_BASE = 32'h400;
+  localparam word_t LOOP_PC = 32'h080;
+  localparam int unsigned EXPECTED_ENTRY = 4;
+  localparam int unsigned EXPECTED_HANDLER = 8;
+
+  import "DPI-C" context function int tb_ram_write(
+    input string tag,
+    input int column,
+    input int row,
+    input int index,
+    input longint unsigned codeword
+  );
+
+  logic clk = 1'b0;
+  logic rst_n;
+  logic tcm_init;
+  always #5 clk = !clk;
+
+  int unsigned errors = 0;
+  int unsigned cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  logic fetch_enable;
+  logic cfg_psel, cfg_penable, cfg_pwrite, cfg_pready, cfg_pslverr;
+  logic [11:0] cfg_paddr;
+  word_t cfg_pwdata, cfg_prdata;
+  logic [NUM_IRQS-1:0] irq;
+
+  // Only the configuration port, the interrupts and the trace are used here
+  /* verilator lint_off PINCONNECTEMPTY */
+  cor_top u_dut (
+      .clk_i            (clk),
+      .bus_rst_ni       (rst_n),
+      .rst_ni           (rst_n),
+      .dbg_rst_ni       (rst_n),
+      .boot_addr_i      (32'h0),
+      .fetch_enable_i   (fetch_enable),
+      .tcm_init_i       (tcm_init),
+      .m_axi_awid_o     (),
+      .m_axi_awaddr_o   (),
+      .m_axi_awlen_o    (),
+      .m_axi_awsize_o   (),
+      .m_axi_awburst_o  (),
+      .m_axi_awlock_o   (),
+      .m_axi_awcache_o  (),
+      .m_axi_awprot_o   (),
+      .m_axi_awvalid_o  (),
+      .m_axi_awready_i  (1'b0),
+      .m_axi_wdata_o    (),
+      .m_axi_wstrb_o    (),
+      .m_axi_wlast_o    (),
+      .m_axi_wvalid_o   (),
+      .m_axi_wready_i   (1'b0),
+      .m_axi_bid_i      ('0),
+      .m_axi_bresp_i    ('0),
+      .m_axi_bvalid_i   (1'b0),
+      .m_axi_bready_o   (),
+      .m_axi_arid_o     (),
+      .m_axi_araddr_o   (),
+      .m_axi_arlen_o    (),
+      .m_axi_arsize_o   (),
+      .m_axi_arburst_o  (),
+      .m_axi_arlock_o   (),
+      .m_axi_arcache_o  (),
+      .m_axi_arprot_o   (),
+      .m_axi_arvalid_o  (),
+      .m_axi_arready_i  (1'b0),
+      .m_axi_rid_i      ('0),
+      .m_axi_rdata_i    ('0),
+      .m_axi_rresp_i    ('0),
+      .m_axi_rlast_i    (1'b0),
+      .m_axi_rvalid_i   (1'b0),
+      .m_axi_rready_o   (),
+      .s_axi_awid_i     ('0),
+      .s_axi_awaddr_i   ('0),
+      .s_axi_awlen_i    ('0),
+      .s_axi_awsize_i   ('0),
+      .s_axi_awburst_i  ('0),
+      .s_axi_awvalid_i  (1'b0),
+      .s_axi_awready_o  (),
+      .s_axi_wdata_i    ('0),
+      .s_axi_wstrb_i    ('0),
+      .s_axi_wlast_i    (1'b0),
+      .s_axi_wvalid_i   (1'b0),
+      .s_axi_wready_o   (),
+      .s_axi_bid_o      (),
+      .s_axi_bresp_o    (),
+      .s_axi_bvalid_o   (),
+      .s_axi_bready_i   (1'b0),
+      .s_axi_arid_i     ('0),
+      .s_axi_araddr_i   ('0),
+      .s_axi_arlen_i    ('0),
+      .s_axi_arsize_i   ('0),
+      .s_axi_arburst_i  ('0),
+      .s_axi_arvalid_i  (1'b0),
+      .s_axi_arready_o  (),
+      .s_axi_rid_o      (),
+      .s_axi_rdata_o    (),
+      .s_axi_rresp_o    (),
+      .s_axi_rlast_o    (),
+      .s_axi_rvalid_o   (),
+      .s_axi_rready_i   (1'b0),
+      .cfg_psel_i       (cfg_psel),
+      .cfg_penable_i    (cfg_penable),
+      .cfg_pwrite_i     (cfg_pwrite),
+      .cfg_paddr_i      (cfg_paddr),
+      .cfg_pwdata_i     (cfg_pwdata),
+      .cfg_pstrb_i      (4'hf),
+      .cfg_prdata_o     (cfg_prdata),
+      .cfg_pready_o     (cfg_pready),
+      .cfg_pslverr_o    (cfg_pslverr),
+      .dbg_psel_i       (1'b0),
+      .dbg_penable_i    (1'b0),
+      .dbg_pwrite_i     (1'b0),
+      .dbg_paddr_i      ('0),
+      .dbg_pwdata_i     ('0),
+      .dbg_pstrb_i      ('0),
+      .dbg_prdata_o     (),
+      .dbg_pready_o     (),
+      .dbg_pslverr_o    (),
+      .irq_i            (irq),
+      .fault_corrected_o(),
+      .fault_fatal_o    (),
+      .fault_pairs_o    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  trace_t trace;
+  assign trace = u_dut.trace;
+
+  task automatic check(input bit ok, input string what);
+    if (!ok) begin
+      errors++;
+      $display("ERROR at cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  // Encode the few operations the program needs
+  function automatic word_t op_i(input int rd, input int rs1, input int funct3, input int imm,
+                                 input logic [6:0] opcode);
+    return {12'(imm), 5'(rs1), 3'(funct3), 5'(rd), opcode};
+  endfunction
+
+  function automatic word_t addi(input int rd, input int rs1, input int imm);
+    return op_i(rd, rs1, 0, imm, OPC_OP_IMM);
+  endfunction
+
+  function automatic word_t slli(input int rd, input int rs1, input int shamt);
+    return op_i(rd, rs1, 1, shamt, OPC_OP_IMM);
+  endfunction
+
+  function automatic word_t csr_op(input int rd, input int funct3, input int rs1,
+                                   input logic [11:0] csr);
+    return {csr, 5'(rs1), 3'(funct3), 5'(rd), OPC_SYSTEM};
+  endfunction
+
+  function automatic word_t jal(input int rd, input int offset);
+    logic [20:0] imm;
+    imm = 21'(offset);
+    return {imm[20], imm[10:1], imm[11], imm[19:12], 5'(rd), OPC_JAL};
+  endfunction
+
+  localparam word_t MRET = 32'h3020_0073;
+
+  // Place one word as a codeword in its ITCM column
+  task automatic put(input word_t addr, input word_t word);
+    int unsigned bundle;
+    bundle = addr / BUNDLE_BYTES;
+    if (tb_ram_write(
+            "itcm",
+            int'((addr / 4) % NUM_SLOTS),
+            int'(bundle / MACRO_WORDS),
+            int'(bundle % MACRO_WORDS),
+            64'(cor_secded_pkg::secded39_encode(
+                word))
+        ) == 0) begin
+      $fatal(1, "no ITCM macro holds %h", addr);
+    end
+  endtask
+
+  // Slot address of a bundle
+  function automatic word_t at(input word_t bundle_pc, input int slot);
+    return bundle_pc + word_t'(4 * slot);
+  endfunction
+
+  task automatic load_program();
+    for (int b = 0; b < FILL_BUNDLES; b++) begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        put(at(word_t'(b * BUNDLE_BYTES), s), NOP_WORD);
+      end
+    end
+
+    // Set the vector base and enable external interrupts
+    put(at(32'h000, 0), addi(5, 0, int'(VECTOR_BASE)));
+    put(at(32'h000, 1), addi(6, 0, 1));
+    put(at(32'h020, 0), slli(6, 6, 11));
+    put(at(32'h020, NUM_SLOTS - 1), csr_op(0, 1, 5, CSR_MTVEC));
+    put(at(32'h040, NUM_SLOTS - 1), csr_op(0, 2, 6, CSR_MIE));
+    put(at(32'h060, NUM_SLOTS - 1), csr_op(0, 6, 8, CSR_MSTATUS));
+
+    // Main loop, whose first bundle splits in mandatory mode
+    put(at(LOOP_PC, 0), addi(10, 10, 1));
+    put(at(LOOP_PC, NUM_SLOTS / 2), addi(11, 11, 1));
+    put(at(LOOP_PC + 32'h20, 0), addi(12, 12, 1));
+    put(at(LOOP_PC + 32'h20, 1), addi(13, 13, 1));
+    put(at(LOOP_PC + 32'h40, 0), addi(14, 14, 1));
+    put(at(LOOP_PC + 32'h40, NUM_SLOTS - 1), jal(
+        0, int'(LOOP_PC) - int'(at(LOOP_PC + 32'h40, NUM_SLOTS - 1))));
+
+    // Exception entry: stop in a loop
+    put(at(VECTOR_BASE, NUM_SLOTS - 1), jal(0, 0));
+
+    // Handler of the low source: count, read the cause and return
+    put(at(VECTOR_BASE + SOURCE * BUNDLE_BYTES, 0), addi(20, 20, 1));
+    put(at(VECTOR_BASE + SOURCE * BUNDLE_BYTES, NUM_SLOTS - 1), csr_op(21, 2, 0, CSR_MCAUSE));
+    put(at(VECTOR_BASE + SOURCE * BUNDLE_BYTES + 32'h20, NUM_SLOTS - 1), MRET);
+
+    // Handler of the high source
+    put(at(VECTOR_BASE + HIGH_SOURCE * BUNDLE_BYTES, 0), addi(22, 22, 1));
+    put(at(VECTOR_BASE + HIGH_SOURCE * BUNDLE_BYTES, NUM_SLOTS - 1), MRET);
+  endtask
+
+  // Run one APB transfer on the configuration port
+  task automatic apb_write(input logic [11:0] addr, input word_t data);
+    @(negedge clk);
+    cfg_psel = 1'b1;
+    cfg_penable = 1'b0;
+    cfg_pwrite = 1'b1;
+    cfg_paddr = addr;
+    cfg_pwdata = data;
+    @(negedge clk);
+    cfg_penable = 1'b1;
+    #1;
+    check(!cfg_pslverr, $sformatf("configuration write to %h failed", addr));
+    @(negedge clk);
+    cfg_psel = 1'b0;
+    cfg_penable = 1'b0;
+  endtask
+
+  task automatic apb_read(input logic [11:0] addr, output word_t data);
+    @(negedge clk);
+    cfg_psel = 1'b1;
+    cfg_penable = 1'b0;
+    cfg_pwrite = 1'b0;
+    cfg_paddr = addr;
+    @(negedge clk);
+    cfg_penable = 1'b1;
+    #1;
+    check(!cfg_pslverr, $sformatf("configuration read of %h failed", addr));
+    data = cfg_prdata;
+    @(negedge clk);
+    cfg_psel = 1'b0;
+    cfg_penable = 1'b0;
+  endtask
+
+  // Watch every entry and every commit
+  int unsigned entries = 0;
+  int unsigned entry_cycle = 0;
+  int unsigned handler_cycle = 0;
+  word_t entry_epc = '0;
+  int unsigned last_source = 0;
+  logic returned = 1'b0;
+
+  always @(negedge clk) begin
+    if (rst_n && trace.irq_taken) begin
+      entries++;
+      entry_cycle = cycle;
+      entry_epc = u_dut.u_core.u_gate.arch_pc;
+      last_source = trace.irq_source;
+      returned = 1'b0;
+      check(entry_epc[$clog2(BUNDLE_BYTES)-1:0] == '0, $sformatf(
+            "entry inside a bundle at %h", entry_epc));
+      check(u_dut.u_core.trap_cause == {1'b1, 31'(16 + trace.irq_source)}, $sformatf(
+            "entry cause %h", u_dut.u_core.trap_cause));
+    end
+    if (rst_n && trace.commit.valid) begin
+      check(!trace.commit.trap, $sformatf(
+            "unexpected exception %0d at %h", trace.commit.cause, trace.commit.bundle_pc));
+      if (trace.commit.bundle_pc == VECTOR_BASE + last_source * BUNDLE_BYTES
+          && handler_cycle < entry_cycle) begin
+        handler_cycle = cycle;
+      end
+      if (!returned && handler_cycle >= entry_cycle && trace.commit.bundle_pc == entry_epc) begin
+        returned = 1'b1;
+      end
+    end
+  end
+
+  int unsigned entry_min = 1000, entry_max = 0, handler_min = 1000, handler_max = 0;
+  word_t data;
+
+  initial begin
+    fetch_enable = 1'b0;
+    cfg_psel = 1'b0;
+    cfg_penable = 1'b0;
+    cfg_pwrite = 1'b0;
+    cfg_paddr = '0;
+    cfg_pwdata = '0;
+    irq = '0;
+    tcm_init = 1'b1;
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    repeat (2) @(posedge clk);
+    #1 rst_n = 1'b1;
+
+    // Zero both TCMs, then place the program
+    repeat (4) @(posedge clk);
+    wait (!u_dut.u_core.dtcm_init_busy && !u_dut.u_core.u_fetch.u_itcm.init_busy_o);
+    load_program();
+    repeat (4) @(posedge clk);
+
+    $display("IRQCORE: configure an edge source and a level source");
+    apb_write(12'h800, (32'h1 << SOURCE) | (32'h1 << HIGH_SOURCE));
+    apb_write(12'h810, 32'h1 << SOURCE);
+    apb_write(12'h820, 32'h3 << (4 * SOURCE));
+    apb_write(12'h824, 32'h7 << (4 * (HIGH_SOURCE - 8)));
+    apb_read(12'h800, data);
+    check(data == ((32'h1 << SOURCE) | (32'h1 << HIGH_SOURCE)), "IRQ_ENABLE0 reads back");
+    fetch_enable = 1'b1;
+    repeat (200) @(negedge clk);
+    check(u_dut.u_core.u_csr.state_q.meie && u_dut.u_core.u_csr.state_q.mie,
+          "program enabled interrupts");
+
+    $display("IRQCORE: edge pulses at random points of the loop");
+    for (int trial = 0; trial < NUM_TRIALS; trial++) begin
+      int unsigned raise_cycle;
+      int unsigned entries_before;
+      entries_before = entries;
+      repeat ($urandom_range(1, 13)) @(negedge clk);
+      irq[SOURCE] = 1'b1;
+      raise_cycle = cycle;
+      @(negedge clk);
+      irq[SOURCE] = 1'b0;
+      for (
+          int wait_cycles = 0;
+          wait_cycles < 100 && !(entries > entries_before && returned);
+          wait_cycles++
+      ) begin
+        @(negedge clk);
+      end
+      check(entries == entries_before + 1, $sformatf(
+            "trial %0d: %0d entries for one pulse", trial, entries - entries_before));
+      check(returned, $sformatf("trial %0d: MRET did not resume at %h", trial, entry_epc));
+      check(last_source == SOURCE, "source of the entry");
+      entry_min = (entry_cycle - raise_cycle < entry_min) ? entry_cycle - raise_cycle : entry_min;
+      entry_max = (entry_cycle - raise_cycle > entry_max) ? entry_cycle - raise_cycle : entry_max;
+      handler_min = (handler_cycle - entry_cycle < handler_min) ? handler_cycle - entry_cycle
+                                                                : handler_min;
+      handler_max = (handler_cycle - entry_cycle > handler_max) ? handler_cycle - entry_cycle
+                                                                : handler_max;
+    end
+    $display("IRQCORE: input to entry %0d to %0d cycles, entry to handler commit %0d to %0d",
+             entry_min, entry_max, handler_min, handler_max);
+    check(entry_min == EXPECTED_ENTRY, $sformatf(
+          "shortest entry latency %0d expected %0d", entry_min, EXPECTED_ENTRY));
+    check(
+        handler_min == EXPECTED_HANDLER && handler_max == EXPECTED_HANDLER, $sformatf(
+        "handler commit latency %0d to %0d expected %0d", handler_min, handler_max, EXPECTED_HANDLER
+        ));
+    check(u_dut.u_core.u_csr.state_q.level == 0, "level restored after the handlers");
+
+    $display("IRQCORE: a level source at a higher priority enters until it drops");
+    begin
+      int unsigned entries_before;
+      entries_before   = entries;
+      irq[HIGH_SOURCE] = 1'b1;
+      repeat (60) @(negedge clk);
+      irq[HIGH_SOURCE] = 1'b0;
+      repeat (60) @(negedge clk);
+      check(entries > entries_before + 1, "a held level source enters again after MRET");
+      check(last_source == HIGH_SOURCE, "source of the level entries");
+      check(returned, "the level handler returned");
+    end
+
+    $display("IRQCORE: no entry while interrupts are disabled in mie");
+    begin
+      int unsigned entries_before;
+      force u_dut.u_core.meie = 1'b0;
+      entries_before = entries;
+      irq[SOURCE] = 1'b1;
+      repeat (40) @(negedge clk);
+      irq[SOURCE] = 1'b0;
+      check(entries == entries_before, "entry with MEIE clear");
+      release u_dut.u_core.meie;
+      repeat (40) @(negedge clk);
+      check(entries == entries_before + 1, "the kept edge enters once MEIE is set again");
+    end
+
+    if (errors != 0) begin
+      $display("TEST FAILED: %0d errors", errors);
+      $fatal(1, "core interrupt test failed");
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  // Stop a run that hangs
+  initial begin
+    #2ms;
+    $display("TEST FAILED: timeout");
+    $fatal(1, "core interrupt test timed out");
+  end
+
+endmodule
