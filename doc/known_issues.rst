@@ -17,7 +17,6 @@ Features not yet built
 * APB debug port and run control: every transfer answers with an error and has no effect.
 * Interrupt hold after a device load: device loads are not built, and the commit gate's hold
   input is tied low.
-* MPU: user mode may access every address.
 * Hardware loops: LPSETUP raises an illegal-instruction exception. The fetch and gate interfaces
   for loop state are declared and tied off.
 * I-cache: code runs from the ITCM only.
@@ -64,6 +63,17 @@ Missed targets and open results
   to be redundant but not proved so).
 * Coverage and formal proofs do not run yet.
 
+Failing tests
+-------------
+
+These top-level programs fail against the reference model in every build and mode, and are
+listed in ``dv/tests/known_fail.txt``. In both the design follows the specification and the
+model does not yet.
+
+* ``csr_access``: the model reads ``mie`` as 0 and takes CSR ``0x7C0`` as illegal. ``mie`` now
+  holds MEIE, and ``0x7C0`` is ``mintlevel``. The program also expects ``0x7C0`` to be illegal.
+* ``ecall_ebreak``: the model keeps ``mstatus.MPP`` at 3. MRET now sets it to 0 (user).
+
 Weaknesses
 ----------
 
@@ -76,5 +86,13 @@ Weaknesses
   seen by both lanes alike.
 * ``minstreth`` read in a bundle does not see a carry out of the earlier slots of its own
   bundle.
-* The triplicated state of fetch, the store buffer and the commit gate must be kept apart by
+* The triplicated state of fetch, the store buffer, the commit gate, the CSRs, the interrupt
+  controller and the MPU, and the two copies of the interrupt select, must be kept apart by
   synthesis, which has not been checked.
+* The MPU checks a fetch at the address of the first slot that issues, so a region boundary
+  inside a bundle is not checked for the later slots of that bundle.
+* The MPU data check sits in EX1 between the address add and the bank request, one of the long
+  paths of the design, and has not been timed.
+* User mode, interrupts and the MPU are covered by unit testbenches and by the core-level
+  interrupt testbench (``make test-unit-irqcore``), not yet by top-level programs against the
+  reference model. The top-level harness ties ``irq_i`` low.

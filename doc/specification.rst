@@ -551,7 +551,10 @@ later, and the first bundle of the handler commits 8 cycles after the entry, for
 entry waits for the next bundle boundary while a group is held (a divide, a load behind a
 partial store), while a split bundle completes, while a serializing operation refills the
 pipeline, and while a replay completes. The controller's part of this latency is measured by
-``make test-unit-irq`` and the whole path by ``make test-unit-irqcore``.
+``make test-unit-irq`` (4 cycles to the request) and the whole path by
+``make test-unit-irqcore``, which raises an edge source 60 times at random points of a loop of
+split and single-group bundles in mandatory mode and measured 4 to 5 cycles to the entry and 8
+cycles from the entry to the commit of the handler's first bundle.
 
 Once the request of a device load has been issued on the bus, interrupts and debug halts are
 held off until the load's bundle has committed, and the held response is kept through any
@@ -583,14 +586,32 @@ Privilege and memory protection
 The core has machine and user modes and leaves reset in machine mode. MRET enters the mode held
 in ``mstatus.MPP``, and a trap always enters machine mode (see "Exceptions and traps"). In user
 mode every CSR access is an illegal instruction, and so is MRET. The privilege level is held in
-three copies with a voter, like the CSRs. The MPU has 8 regions, each with a base, a limit and read, write,
-execute, user and lock fields. The lowest-numbered region that holds the address decides. User
-mode may access only addresses of a region with the user field set and the needed permission.
-Machine mode may access every address except where a locked region denies it. A locked region
-cannot be changed until the core reset. Fetches are checked in F1 and data accesses in EX1, and
-a violation is a precise instruction, load or store access fault.
+three copies with a voter, like the CSRs.
 
-The MPU is not yet built, and user mode may access every address in this release.
+The MPU has 8 regions, each with a base, an inclusive limit and read, write, execute, user and
+lock fields (CSRs ``mpubase``, ``mpulimit`` and ``mpucfg``). Addresses are compared as word
+addresses (bits 31:2), and a region holds every word from its base to its limit. A region whose
+limit is below its base holds nothing. The lowest-numbered region that holds the address
+decides:
+
+* In user mode an access is allowed only when a region holds the address, its user field is
+  set and it grants the access (execute for a fetch, read for a load, write for a store).
+* In machine mode an access is allowed unless the deciding region is locked and does not grant
+  the access.
+
+Once its lock bit is set, a region ignores every write to its base, limit and fields, the lock
+bit included, until the core reset. The other regions of the same ``mpucfg`` word can still be
+written. After
+reset every field is 0, so machine mode may access every address and user mode none.
+
+A fetch is checked in F1 at the fetch address, which is the address of the first slot that
+issues from the bundle, so a region that holds code should start and end on bundle
+boundaries. A denied fetch is an instruction access fault on that slot (``mtval`` is the slot
+address), and fetch stops until it is redirected, as for a fetch outside the ITCM. A load or
+store is checked in EX1 at its address in the main and in the shadow lane, each with its own
+check, and a denied access is a load or store access fault on that slot with the address in
+``mtval``. The regions are held in three copies with a voter, like the CSRs. A write to the
+MPU CSRs serializes, so the bundles after it are fetched and checked with the new regions.
 
 Control and status registers
 ----------------------------
@@ -641,21 +662,25 @@ bitwise majority of the copies, and every copy is loaded with the next value com
 majority in every cycle. A flip in one copy is therefore never seen by software or by the trap
 logic, and it is overwritten at the next clock edge.
 
-The CSRs below are planned with the units that use them. They are not yet built, and an access
-to them is an illegal instruction in this release.
+The CSRs below belong to the interrupt controller, the MPU and the hardware loops. The
+hardware-loop CSRs are not yet built, and an access to them is an illegal instruction in this
+release.
 
 ================ =============== ==============================================================
 Address          Name            Contents
 ================ =============== ==============================================================
-``0x7C0``        mintlevel       current interrupt level (bits 3:0), saved level (bits 7:4)
+``0x7C0``        mintlevel       current interrupt level (bits 3:0), saved level (bits 7:4),
+                                 see "Interrupts"
 ``0x7C4``        lpstart0, 1     hardware-loop start (``0x7C4`` and ``0x7C5``)
 ``0x7C6``        lpend0, 1       hardware-loop end (``0x7C6`` and ``0x7C7``)
 ``0x7C8``        lpcount0, 1     hardware-loop count (``0x7C8`` and ``0x7C9``)
-``0x7D0``        mpubase0 to 7   MPU region base (``0x7D0`` to ``0x7D7``)
-``0x7D8``        mpulimit0 to 7  MPU region limit, inclusive (``0x7D8`` to ``0x7DF``)
+``0x7D0``        mpubase0 to 7   MPU region base (``0x7D0`` to ``0x7D7``), bits 1:0 read 0
+``0x7D8``        mpulimit0 to 7  MPU region limit, inclusive (``0x7D8`` to ``0x7DF``), bits 1:0
+                                 read 0
 ``0x7E0``        mpucfg0, 1      MPU fields, 8 bits per region, regions 0 to 3 in
                                  ``mpucfg0``: read (bit 0), write (1), execute (2),
-                                 user (3), lock (7)
+                                 user (3), lock (7). Regions 4 to 7 are in ``mpucfg1``
+                                 (``0x7E1``). Bits 6:4 of each byte read 0.
 ================ =============== ==============================================================
 
 Memory system

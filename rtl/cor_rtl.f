@@ -42,6 +42,7 @@ rtl/ck/cor_rollback.sv
 rtl/sys/cor_tmr_reg.sv
 rtl/sys/cor_csr.sv
 rtl/sys/cor_irq.sv
+rtl/sys/cor_mpu.sv
 rtl/sys/cor_cfg.sv
 rtl/core/cor_core.sv
 rtl/top/cor_top.sv

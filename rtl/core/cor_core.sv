@@ -204,6 +204,17 @@ module cor_core
   logic meie;
   prio_t irq_level;
 
+  // Memory protection
+  localparam int unsigned NUM_MPU_PORTS = 2 * NUM_MEM;
+
+  logic mpu_hit;
+  word_t mpu_rdata;
+  word_t mpu_fetch_addr;
+  logic mpu_fetch_deny;
+  word_t [NUM_MPU_PORTS-1:0] mpu_data_addr;
+  logic [NUM_MPU_PORTS-1:0] mpu_data_store;
+  logic [NUM_MPU_PORTS-1:0] mpu_data_deny;
+
   // Interrupts
   logic irq_valid;
   irq_id_t irq_source;
@@ -238,6 +249,8 @@ module cor_core
       .loop_end_i      ('0),
       .loop_count_i    ('0),
       .loop_taken_o    (),
+      .mpu_addr_o      (mpu_fetch_addr),
+      .mpu_deny_i      (mpu_fetch_deny),
       .dma_req_i       (1'b0),
       .dma_we_i        (1'b0),
       .dma_addr_i      ('0),
@@ -337,11 +350,23 @@ module cor_core
     localparam int unsigned Port = ShadowSide ? lane - NUM_PAIRS : lane;
 
     mem_rsp_t lane_rsp;
+    logic lane_mpu_deny;
 
     if (MEM_LANES[lane]) begin : g_rsp
       assign lane_rsp = mem_rsp[Port];
     end else begin : g_no_rsp
       assign lane_rsp = '0;
+    end
+
+    // Each memory lane has its own MPU port, so the pair compares the two verdicts
+    if (MEM_LANES[lane]) begin : g_mpu
+      localparam int unsigned MpuPort = ShadowSide ? NUM_MEM + Port : Port;
+
+      assign mpu_data_addr[MpuPort] = lane_mem_req[lane].addr;
+      assign mpu_data_store[MpuPort] = lane_mem_req[lane].store;
+      assign lane_mpu_deny = mpu_data_deny[MpuPort];
+    end else begin : g_no_mpu
+      assign lane_mpu_deny = 1'b0;
     end
 
     cor_lane #(
@@ -379,6 +404,7 @@ module cor_core
         .ex2_acc_o       (ex2_acc_index[lane]),
         .csr_rdata_i     (csr_rdata),
         .csr_illegal_i   (csr_illegal),
+        .mpu_deny_i      (lane_mpu_deny),
         .div_reuse_ok_i  (div_reuse_ok),
         .div_flush_i     (div_flush[lane]),
         .mem_rsp_i       (lane_rsp),
@@ -506,6 +532,8 @@ module cor_core
       .will_write_i (csr_will_write),
       .rdata_o      (csr_rdata_raw),
       .illegal_o    (csr_illegal),
+      .mpu_hit_i    (mpu_hit),
+      .mpu_rdata_i  (mpu_rdata),
       .we_i         (csr_we),
       .waddr_i      (csr_waddr),
       .wdata_i      (csr_wdata),
@@ -525,6 +553,27 @@ module cor_core
       .meie_o       (meie),
       .level_o      (irq_level),
       .tmr_err_o    ()
+  );
+
+  // Memory protection unit
+  cor_mpu #(
+      .NUM_PORTS(NUM_MPU_PORTS)
+  ) u_mpu (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .raddr_i     (csr_raddr),
+      .hit_o       (mpu_hit),
+      .rdata_o     (mpu_rdata),
+      .we_i        (csr_we),
+      .waddr_i     (csr_waddr),
+      .wdata_i     (csr_wdata),
+      .priv_i      (priv),
+      .fetch_addr_i(mpu_fetch_addr),
+      .fetch_deny_o(mpu_fetch_deny),
+      .data_addr_i (mpu_data_addr),
+      .data_store_i(mpu_data_store),
+      .data_deny_o (mpu_data_deny),
+      .err_o       ()
   );
 
   // Interrupt controller

@@ -54,6 +54,9 @@ module cor_lane
     input  word_t             csr_rdata_i,
     input  logic              csr_illegal_i,
 
+    // Memory protection of the data address
+    input logic mpu_deny_i,
+
     // Divider reuse
     input logic div_reuse_ok_i,
     input logic div_flush_i,
@@ -298,7 +301,7 @@ module cor_lane
     end else if ((is_load || is_store) && mem_misaligned) begin
       ex1_exc_cause = is_load ? EXC_LOAD_MISALIGNED : EXC_STORE_MISALIGNED;
       ex1_exc_tval  = mem_addr;
-    end else if ((is_load || is_store) && !mem_in_dtcm) begin
+    end else if ((is_load || is_store) && (!mem_in_dtcm || mpu_deny_i)) begin
       ex1_exc_cause = is_load ? EXC_LOAD_ACCESS : EXC_STORE_ACCESS;
       ex1_exc_tval  = mem_addr;
     end else begin

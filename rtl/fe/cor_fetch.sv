@@ -48,6 +48,10 @@ module cor_fetch
     output logic        loop_taken_o,
 
     // DMA into the ITCM
+    // Memory protection of the fetch address
+    output word_t mpu_addr_o,
+    input  logic  mpu_deny_i,
+
     input  logic  dma_req_i,
     input  logic  dma_we_i,
     input  word_t dma_addr_i,
@@ -133,7 +137,8 @@ module cor_fetch
   // Pick the F1 PC, a redirect first
   assign f1_pc = redirect_valid_i ? redirect_pc_i : pc_vote;
   assign f1_stopped = stopped_vote && !redirect_valid_i;
-  assign f1_fault = f1_pc[XLEN-1:ITCM_ADDR_W] != ITCM_BASE[XLEN-1:ITCM_ADDR_W];
+  assign f1_fault = f1_pc[XLEN-1:ITCM_ADDR_W] != ITCM_BASE[XLEN-1:ITCM_ADDR_W] || mpu_deny_i;
+  assign mpu_addr_o = f1_pc;
 
   // Issue only when the skid buffer can take the bundle whatever decode does next cycle.
   // This keeps de_ready_i out of the ITCM address path.

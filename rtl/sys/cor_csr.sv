@@ -22,6 +22,10 @@ module cor_csr
     output word_t             rdata_o,
     output logic              illegal_o,
 
+    // Registers of the MPU, read in the same port
+    input logic  mpu_hit_i,
+    input word_t mpu_rdata_i,
+
     // Write port at commit
     input logic              we_i,
     input logic  [CSR_W-1:0] waddr_i,
@@ -99,7 +103,10 @@ module cor_csr
       CSR_MCYCLEH: rdata_o = state_q.mcycle[63:32];
       CSR_MINSTRETH: rdata_o = state_q.minstret[63:32];
       CSR_MVENDORID, CSR_MARCHID, CSR_MIMPID, CSR_MHARTID: read_only = 1'b1;
-      default: known = 1'b0;
+      default: begin
+        known   = mpu_hit_i;
+        rdata_o = mpu_rdata_i;
+      end
     endcase
   end
 

@@ -85,6 +85,8 @@ module tb_fetch;
       .loop_end_i      ('0),
       .loop_count_i    ('0),
       .loop_taken_o    (loop_taken),
+      .mpu_addr_o      (),
+      .mpu_deny_i      (1'b0),
       .dma_req_i       (1'b0),
       .dma_we_i        (1'b0),
       .dma_addr_i      ('0),

@@ -55,6 +55,8 @@ module tb_sys;
       .will_write_i (will_write),
       .rdata_o      (rdata),
       .illegal_o    (illegal),
+      .mpu_hit_i    (1'b0),
+      .mpu_rdata_i  ('0),
       .we_i         (we),
       .waddr_i      (waddr),
       .wdata_i      (wdata),
