@@ -25,6 +25,8 @@ Features not yet built
   faulty, and ``fault_pairs_o`` reads zero.
 * Safety manager and the periodic checker self-test, so the 95 % stuck-at coverage target of
   the self-test is not measured.
+  The copy-disagreement flags of the triplicated CSRs, interrupt registers and MPU regions are
+  left unconnected until the safety manager can count them.
 * Synchronized assertion of each reset and the blocking of TCM enables ahead of a reset: each
   reset is still asserted asynchronously. A reset that falls just before a clock edge can
   therefore catch a TCM write or a boundary flop in its setup window, which RTL simulation does
@@ -93,6 +95,6 @@ Weaknesses
   inside a bundle is not checked for the later slots of that bundle.
 * The MPU data check sits in EX1 between the address add and the bank request, one of the long
   paths of the design, and has not been timed.
-* User mode, interrupts and the MPU are covered by unit testbenches and by the core-level
-  interrupt testbench (``make test-unit-irqcore``), not yet by top-level programs against the
-  reference model. The top-level harness ties ``irq_i`` low.
+* User mode, interrupts and the MPU are covered by unit testbenches and by two core-level
+  testbenches (``make test-unit-irqcore`` and ``make test-unit-privcore``), not yet by
+  top-level programs against the reference model. The top-level harness ties ``irq_i`` low.
