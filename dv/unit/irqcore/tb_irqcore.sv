@@ -273,6 +273,24 @@ module tb_irqcore;
   word_t entry_epc = '0;
   int unsigned last_source = 0;
   logic returned = 1'b0;
+  logic replay_open = 1'b0;
+  int unsigned replays_first = 0;
+
+  // An entry must wait for the commit of a withheld group's replay
+  always @(negedge clk) begin
+    if (rst_n && trace.withhold) begin
+      replay_open = 1'b1;
+    end
+    if (rst_n && trace.irq_taken) begin
+      check(!replay_open, "entry before the replay of a withheld group committed");
+    end
+    if (rst_n && trace.commit.valid) begin
+      if (replay_open) begin
+        replays_first++;
+      end
+      replay_open = 1'b0;
+    end
+  end
 
   always @(negedge clk) begin
     if (rst_n && trace.irq_taken) begin
@@ -384,6 +402,40 @@ module tb_irqcore;
       check(last_source == HIGH_SOURCE, "source of the level entries");
       check(returned, "the level handler returned");
     end
+
+    $display("IRQCORE: an entry that meets a withheld group waits for the replay");
+    for (int trial = 0; trial < 20; trial++) begin
+      int unsigned entries_before;
+      entries_before = entries;
+      repeat ($urandom_range(1, 13)) @(negedge clk);
+      irq[SOURCE] = 1'b1;
+      @(negedge clk);
+      irq[SOURCE] = 1'b0;
+      for (
+          int wait_cycles = 0; wait_cycles < 20 && !u_dut.u_core.u_gate.irq_take; wait_cycles++
+      ) begin
+        @(negedge clk);
+      end
+      check(u_dut.u_core.u_gate.irq_take, "no entry to meet with a mismatch");
+      // Plant a registered result mismatch of pair 0 for the group in WB
+      force u_dut.u_core.u_checker.mask_q = 'h8;
+      force u_dut.u_core.u_checker.ck_fail_q = 1'b1;
+      #1;
+      check(!u_dut.u_core.u_gate.irq_take && trace.withhold, "the mismatch did not withhold");
+      @(posedge clk);
+      release u_dut.u_core.u_checker.mask_q;
+      release u_dut.u_core.u_checker.ck_fail_q;
+      for (
+          int wait_cycles = 0;
+          wait_cycles < 100 && !(entries > entries_before && returned);
+          wait_cycles++
+      ) begin
+        @(negedge clk);
+      end
+      check(entries == entries_before + 1, "one entry after the replay");
+    end
+    $display("IRQCORE: %0d replays committed ahead of an entry", replays_first);
+    check(replays_first >= 20, "too few replays ahead of an entry");
 
     $display("IRQCORE: no entry while interrupts are disabled in mie");
     begin
