@@ -5,6 +5,11 @@ import argparse
 import random
 import sys
 
+# Phase-table entries of the paired builds
+PHASE_ENTRIES = {"large": 64, "p8": 64, "p2": 8}
+PH_BASE = 0x400
+PH_STRIDE = 16
+
 # slots, memory slots, multiply slots, registers
 BUILDS = {
     "large": (8, (0, 1), (0, 1, 4, 5), 64),
@@ -553,6 +558,58 @@ class Generator:
         return "\n".join(out) + "\n"
 
 
+def text_bundles(lines):
+    """Rough bundle count of the program, start-up and handler included."""
+    count = 40
+    for line in lines:
+        word = line.split()[0] if line.split() else ""
+        if word in ("bundle", "op1", "opl"):
+            count += 1
+        elif word == "la32":
+            count += 2
+    return count
+
+
+def phase_table(build, seed, bundles):
+    """Random phase entries over the program text, as configuration writes."""
+    rng = random.Random(f"{build}-{seed}-phase")
+    entries = PHASE_ENTRIES[build]
+    bundle_bytes = 4 * BUILDS[build][0]
+    span = bundles + bundles // 4
+    indices = rng.sample(range(entries), rng.randint(1, min(entries, 6)))
+    if rng.random() < 0.3 and entries - 1 not in indices:
+        indices[-1] = entries - 1
+    lines = [f"# Random phase table, {build} build, seed {seed}"]
+    ranges = []
+    for index in sorted(indices):
+        kind = rng.random()
+        if ranges and kind < 0.25:
+            low, high = rng.choice(ranges)
+            start = max(0, low + rng.randint(-4, 4))
+            end = max(start + 1, high + rng.randint(-4, 4))
+            note = "overlapping range"
+        elif kind < 0.35:
+            start, end = 0, span
+            note = "whole program"
+        elif kind < 0.45:
+            start = rng.randrange(span)
+            end = rng.randint(0, start)
+            note = "empty range"
+        else:
+            start = rng.randrange(span)
+            end = min(span, start + rng.randint(1, max(1, span // 3)))
+            note = "range"
+        ranges.append((start, end))
+        mode = rng.choice([0, 0, 1, 1, 2, 2, 3])
+        valid = rng.random() < 0.85
+        base = PH_BASE + PH_STRIDE * index
+        lines.append(f"# entry {index}: {note}, mode {mode}{'' if valid else ', not valid'}")
+        lines.append(f"0x{base:03x} 0x{start * bundle_bytes:08x}")
+        lines.append(f"0x{base + 4:03x} 0x{end * bundle_bytes:08x}")
+        lines.append(f"0x{base + 8:03x} 0x{(mode << 1) | int(valid):08x}")
+    return "\n".join(lines) + "\n"
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", required=True, choices=sorted(BUILDS))
@@ -562,6 +619,7 @@ def main():
     parser.add_argument("--bundles", type=int, default=160)
     parser.add_argument("--no-exceptions", action="store_true")
     parser.add_argument("-o", "--output", required=True)
+    parser.add_argument("--cfg", help="also write a random phase table here (paired builds)")
     parser.add_argument("--stats", action="store_true", help="print the operation counts")
     args = parser.parse_args()
 
@@ -571,6 +629,13 @@ def main():
         handle.write(text)
     print(f"gen_random: {args.output}: {args.build} seed {args.seed}, "
           f"{generator.index} bundles{' (simulator variant)' if args.iss else ''}")
+    if args.cfg:
+        if args.build not in PHASE_ENTRIES:
+            print(f"gen_random: the {args.build} build has no phase table")
+            return 1
+        with open(args.cfg, "w") as handle:
+            handle.write(phase_table(args.build, args.seed, text_bundles(generator.lines)))
+        print(f"gen_random: {args.cfg}: phase table")
     if args.stats:
         for key in sorted(generator.stats):
             print(f"  {key}: {generator.stats[key]}")

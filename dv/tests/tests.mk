@@ -56,15 +56,23 @@ endef
 
 $(foreach slots,2 4 8,$(eval $(call tests_slot_rules,$(slots))))
 
+# Random phase tables beside the random programs of the paired builds. They stay off until
+# the phase table is built, because its registers answer with an error before that.
+TESTS_PHASE_CFG ?= 0
+TESTS_PHASE_BUILDS := large p2 p8
+tests_phase_opt = $(if $(and $(filter 1,$(TESTS_PHASE_CFG)),$(filter $(1),$(TESTS_PHASE_BUILDS))),--cfg $(2))
+
 # Random program sources, fixed seeds
 define tests_gen_rules
 $(TESTS_BUILD)/gen/rand_$(1)_%.S: $(TESTS_GEN)
 	@mkdir -p $$(@D)
-	$(TESTS_PYTHON) $(TESTS_GEN) --build $(1) --seed $$* -o $$@
+	rm -f $$(basename $$@).cfg
+	$(TESTS_PYTHON) $(TESTS_GEN) --build $(1) --seed $$* -o $$@ $$(call tests_phase_opt,$(1),$$(basename $$@).cfg)
 
 $(TESTS_BUILD)/gen/randiss_$(1)_%.S: $(TESTS_GEN)
 	@mkdir -p $$(@D)
-	$(TESTS_PYTHON) $(TESTS_GEN) --build $(1) --seed $$* --iss -o $$@
+	rm -f $$(basename $$@).cfg
+	$(TESTS_PYTHON) $(TESTS_GEN) --build $(1) --seed $$* --iss -o $$@ $$(call tests_phase_opt,$(1),$$(basename $$@).cfg)
 endef
 
 $(foreach build,$(TESTS_BUILDS),$(eval $(call tests_gen_rules,$(build))))
