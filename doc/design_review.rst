@@ -31,7 +31,7 @@ named here runs in ``make test`` unless the row says otherwise.
      - high
      - The gate commits the slots before a device load, drains and acknowledges the store,
        then issues the load. Stores are never forwarded to device loads.
-     - ``store_device`` checks the access fault that device loads raise until the AXI master exists. The fix itself is not built yet.
+     - ``store_device`` checks the access fault that device loads raise until the AXI master exists. ``device_fifo`` (store then device load in one bundle, to the device RAM and the FIFO) and the harness's device checks (a device load's read only after every older device store's response) cover the fix once the master is built. It is not in the test list until then.
    * - R3
      - A correctable flip in a device load's base register gives both lanes the same wrong
        address, the read goes out with its side effect, and the replay commits the held
@@ -39,7 +39,7 @@ named here runs in ``make test`` unless the row says otherwise.
      - high
      - A device load issues only when no operand of its group has an ECC flag and no older
        slot raises an exception. The held response is tagged with PC, slot and address.
-     - not yet covered (device loads are not built)
+     - ``device_fifo`` covers a faulting slot 0 with a FIFO load in slot 1 and checks the pop count, and the harness checks that every committed device load took exactly one bus read. It runs once the AXI master is built. The register-file injection case is not yet covered.
    * - R4
      - A hardware loop of count 4 has a mispredicted branch in its body. The EX1 redirect
        restores the count from the committed copy while the loop-end bundle is in flight,

@@ -30,6 +30,19 @@ Features not yet built
   therefore catch a TCM write or a boundary flop in its setup window, which RTL simulation does
   not show.
 
+* Random phase tables: the random program generator writes a phase-table sidecar for the
+  paired builds (``gen_random.py --cfg``), but ``make test`` leaves it off
+  (``TESTS_PHASE_CFG=0``) until the phase table is built, because writes to ``PH_START``,
+  ``PH_END`` and ``PH_CTRL`` answer with an error before that.
+* Device accesses in the testbench: the device model and its checks run on every program, but
+  the reference model predicts access faults (``+device_bus=0``) until the AXI master is
+  built. The directed program ``device_fifo`` is not in the test list until then. The model does
+  not predict the bus-error interrupt of a device store that meets an error response.
+* DMA in the testbench: the DMA model (``+dma=N``, ``+dma_mailbox=1``) is off by default
+  until the AXI slave is built, because every transfer waits forever on a slave that holds its
+  ready outputs low. The directed program ``dma_mailbox`` needs it and is not in the test list
+  until then.
+
 Missed targets and open results
 -------------------------------
 

@@ -975,6 +975,91 @@ cor_ram_read(int index)`` in that scope. ``index`` runs from 0 to 2047.
 * DTCM, tag ``dtcm``: the word at byte offset ``o`` is held in column (bank) ``(o / 4) % 8``,
   row ``((o / 4) / 8) / 2048``, index ``((o / 4) / 8) % 2048``.
 
+Testbench device
+~~~~~~~~~~~~~~~~
+
+The testbench answers the AXI master with a device model. Its address map is fixed so that
+programs and the reference model can predict every device load.
+
+======================== ==================== ================================================
+Region                   Address              Behaviour
+======================== ==================== ================================================
+device RAM               ``0x8000_0000`` to   64 KiB, read and write. After reset the word at
+                         ``0x8000_FFFF``      address ``a`` holds ``a XOR 0x5A5A_5A5A``.
+receive FIFO data        ``0x8001_0000``      Every read pops one word, whatever its size, and
+                                              returns the bytes that its address selects.
+                                              Word ``n`` of the sequence is
+                                              ``0x1234_5678 + n * 0x9E37_79B9`` (modulo
+                                              ``2^32``). Writes have no effect.
+receive FIFO count       ``0x8001_0004``      Reads the number of words popped so far. Writes
+                                              have no effect.
+error region             ``0x8002_0000`` to   Every read and write answers ``SLVERR``.
+                         ``0x8002_FFFF``
+every other address      any other            Every read and write answers ``DECERR``.
+======================== ==================== ================================================
+
+The device serves a read at its AR handshake, so the FIFO pops in bus order. Its ready
+outputs are high on a random share of cycles (``+bus_ready``, 70 percent by default) and each
+response follows its request after a random delay of 0 to ``+bus_delay`` cycles (6 by
+default), both drawn from the run's seed. The I-cache refill ID is served from the same map.
+
+The harness checks the following on every run:
+
+* Every committed device load, and every load access fault that an error response caused,
+  took exactly one read on the bus since the previous one, of the load's address and size.
+* Every committed device store reaches the bus exactly once, in commit order, with the
+  store's address, size, strobes and data. No write reaches the bus without a committed store.
+* A device load's read goes out only after every older device store has its write response.
+* The request fields of each ID are those of the interface guide, at most one device load, one
+  device store and one refill are outstanding, each request holds its payload until its
+  handshake, and no master valid is high while the bus reset is asserted.
+* At the end of the run the device RAM and the FIFO count equal the reference model's.
+
+``+device_bus=1`` tells the reference model that device accesses reach the bus. It stays 0
+until the AXI master is built. With 0 the model predicts access faults for device accesses, as
+this release raises them, and the device must see no transfer at all. A device store that
+meets an error response is an imprecise bus error, which the model does not predict, so the
+test programs store only to the device RAM.
+
+Testbench DMA master
+~~~~~~~~~~~~~~~~~~~~
+
+The testbench can drive the AXI slave with a DMA model, which is off by default. With
+``+dma=N`` it runs ``N`` random transfers beside the program, at most one write burst and one
+read burst at a time: INCR, WRAP and FIXED bursts of 1 to 16 bytes a beat, random strobes on a
+third of the write beats, random IDs, and one transfer in 16 to an address outside both TCMs,
+which must answer ``DECERR``. The transfers stay in space that no test program uses: the DTCM
+from offset 16 KiB up (at most 32 KiB of it) and the top 8 KiB of the ITCM when the program
+leaves them free. Before the run the testbench flips one bit in four DTCM words of that space,
+and every read must return the corrected data with ``OKAY``. Every read byte is compared with
+the last value written to it. Each write is given to the reference model at its write
+response, so the final DTCM comparison covers it.
+
+With ``+dma_mailbox=1`` the DMA model writes a mailbox 200 to 1,000 cycles after fetch starts
+(the delay comes from the seed). It first writes sixteen payload words at ``0x0010_2010`` (word
+``i`` is ``0x5EED_0000 + i * 0x0101_0101``) in one INCR burst, and only after that burst's write
+response it writes 1 to the flag word at ``0x0010_2000``. Because the slave answers a write only
+after the bank write, a program that has seen the flag reads the whole payload. The reference
+model accepts either the old or the new value for each load of the flag word, as the ordering
+rule for a DMA write against a core load allows, and takes the payload as DMA left it. Runs
+with DMA are not held to the cycle-count rule, because DMA takes TCM ports.
+
+Phase tables of test programs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A test program may have a sidecar of configuration writes (``NAME.cfg``, one ``ADDR DATA``
+pair of hexadecimal numbers a line, ``#`` starting a comment). The testbench applies them over
+the configuration port after writing ``CFG_MODE`` and before fetch starts, and gives them to the
+reference model, which takes each bundle's mode from its own copy of the phase table. The
+random program generator writes such a sidecar for the paired builds with ``--cfg``: up to six
+entries at random indices, with random ranges over the program text, overlapping and empty
+ranges among them, random modes (3 included) and a few entries left not valid.
+
+Bundles that a table entry holds split in all three runs of a program, so the split count
+that the testbench reports (``splits=`` on its summary line) counts only the split bundles
+that take ``CFG_MODE``. The cycle rule then reads as before: the mandatory run takes the
+off-mode cycles plus that count, and the opportunistic run takes the off-mode cycles.
+
 Known deviations and limits
 ---------------------------
 

@@ -2,6 +2,8 @@
 
 #include "cor_model.h"
 
+#include "cor_device.h"
+
 #include <algorithm>
 #include <cstdio>
 #include <limits>
@@ -111,12 +113,14 @@ bool configForBuild(const std::string& build, Config& config) {
     config.numRegs = 32;
     config.itcmBytes = 32 * 1024;
     config.dtcmBytes = 64 * 1024;
+    config.phaseEntries = 0;
   } else if (build == "p2") {
     config.numSlots = 2;
     config.paired = true;
     config.numRegs = 32;
     config.itcmBytes = 16 * 1024;
     config.dtcmBytes = 16 * 1024;
+    config.phaseEntries = 8;
   } else if (build == "p8") {
     config.numSlots = 8;
     config.paired = true;
@@ -129,6 +133,7 @@ bool configForBuild(const std::string& build, Config& config) {
     config.numRegs = 32;
     config.itcmBytes = 16 * 1024;
     config.dtcmBytes = 16 * 1024;
+    config.phaseEntries = 0;
   } else {
     return false;
   }
@@ -167,6 +172,13 @@ void Model::reset(uint32_t bootAddress) {
   minstretHighKnown_ = true;
   splits_ = 0;
   bundles_ = 0;
+
+  // Configuration registers take their reset values
+  configRegs_.clear();
+  configRegs_[CFG_MODE] = MODE_MANDATORY;
+  deviceRam_.clear();
+  fifoPops_ = 0;
+  volatile_.clear();
 }
 
 bool Model::loadBytes(uint32_t address, const std::vector<uint8_t>& bytes, std::string& error) {
@@ -531,6 +543,46 @@ void Model::store(uint32_t address, unsigned size, uint32_t data) {
   for (unsigned byte = 0; byte < size; ++byte) dtcm_[offset + byte] = (data >> (8 * byte)) & 0xff;
 }
 
+uint32_t Model::deviceRamWord(uint32_t address) const {
+  auto found = deviceRam_.find(address & ~3u);
+  return found == deviceRam_.end() ? deviceRamReset(address) : found->second;
+}
+
+// Loads that reach the device, which pop the receive FIFO
+uint32_t Model::deviceLoad(uint32_t address, unsigned size) {
+  uint32_t word = 0;
+  switch (deviceRegion(address)) {
+    case DEVICE_RAM: word = deviceRamWord(address); break;
+    case DEVICE_FIFO: word = deviceFifoWord(fifoPops_++); break;
+    case DEVICE_COUNT: word = fifoPops_; break;
+    default: break;
+  }
+  word >>= 8 * (address & 3);
+  return size == 4 ? word : word & ((1u << (8 * size)) - 1);
+}
+
+// Only the device RAM keeps store data; elsewhere a store has no effect
+void Model::deviceStore(uint32_t address, unsigned size, uint32_t data) {
+  if (deviceRegion(address) != DEVICE_RAM) return;
+  uint32_t word = deviceRamWord(address);
+  for (unsigned byte = 0; byte < size; ++byte) {
+    unsigned shift = 8 * ((address & 3) + byte);
+    word = (word & ~(0xffu << shift)) | (((data >> (8 * byte)) & 0xffu) << shift);
+  }
+  deviceRam_[address & ~3u] = word;
+}
+
+void Model::dmaWrite(uint32_t address, uint8_t byte) {
+  auto polled = volatile_.find(address & ~3u);
+  if (polled != volatile_.end()) polled->second = load(address & ~3u, 4);
+  if (address - ITCM_BASE < config_.itcmBytes) itcm_[address - ITCM_BASE] = byte;
+  if (address - DTCM_BASE < config_.dtcmBytes) dtcm_[address - DTCM_BASE] = byte;
+}
+
+void Model::setVolatile(uint32_t address) {
+  if (dtcmAccess(address & ~3u, 4)) volatile_[address & ~3u] = load(address & ~3u, 4);
+}
+
 void Model::enterTrap(BundleResult& result, uint32_t cause, uint32_t epc, uint32_t tval) {
   result.trap = true;
   result.cause = cause;
@@ -549,6 +601,26 @@ void Model::enterTrap(BundleResult& result, uint32_t cause, uint32_t epc, uint32
   mstatusUnknown_ = mieUnknown ? (1u << 7) : 0;
   result.nextPc = mtvec_;
   result.nextPcUnknown = !mtvecKnown_;
+}
+
+unsigned Model::bundleMode(uint32_t bundlePc, bool* fromTable) const {
+  auto decodeMode = [](uint32_t field) { return field == 3 ? MODE_MANDATORY : field; };
+
+  // Lowest-numbered valid entry whose range holds the bundle wins
+  const uint32_t alignMask = ~(config_.bundleBytes() - 1);
+  for (unsigned entry = 0; entry < config_.phaseEntries; ++entry) {
+    uint32_t base = PH_BASE + PH_STRIDE * entry;
+    uint32_t control = configReg(base + 8);
+    if (!(control & 1u)) continue;
+    uint32_t start = configReg(base) & alignMask;
+    uint32_t end = configReg(base + 4) & alignMask;
+    if (bundlePc >= start && bundlePc < end) {
+      if (fromTable) *fromTable = true;
+      return decodeMode((control >> 1) & 3u);
+    }
+  }
+  if (fromTable) *fromTable = false;
+  return decodeMode(configReg(CFG_MODE) & 3u);
 }
 
 BundleResult Model::step() {
@@ -577,8 +649,9 @@ BundleResult Model::step() {
     if (slot >= firstSlot && !nop[slot]) decoded[slot] = decode(words[slot]);
   }
 
-  // Count the split that mandatory mode would make
-  if (config_.paired && firstSlot < config_.halfSlots()) {
+  // Only a mandatory bundle of the paired scheme splits
+  result.mode = config_.paired ? bundleMode(bundlePc, &result.modeFromTable) : MODE_MANDATORY;
+  if (config_.paired && result.mode == MODE_MANDATORY && firstSlot < config_.halfSlots()) {
     for (unsigned slot = config_.halfSlots(); slot < slots; ++slot) {
       if (!nop[slot]) result.split = true;
     }
@@ -640,6 +713,13 @@ BundleResult Model::step() {
                   address);
         return false;
       }
+      // A device load with an error response faults, a device store error is imprecise
+      if (config_.deviceBus && deviceAddress(address)) {
+        if (isStore || deviceResponse(address) == AXI_OKAY) return true;
+        enterTrap(result, CAUSE_LOAD_ACCESS, slotPc, address);
+        result.busFault = true;
+        return false;
+      }
       if (!dtcmAccess(address, size)) {
         enterTrap(result, isStore ? CAUSE_STORE_ACCESS : CAUSE_LOAD_ACCESS, slotPc, address);
         return false;
@@ -681,9 +761,17 @@ BundleResult Model::step() {
           trapped = true;
           break;
         }
-        value = load(address, size);
+        effect.device = config_.deviceBus && deviceAddress(address);
+        value = effect.device ? deviceLoad(address, size) : load(address, size);
         if (d.op == OP_LB) value = static_cast<uint32_t>(static_cast<int8_t>(value));
         if (d.op == OP_LH) value = static_cast<uint32_t>(static_cast<int16_t>(value));
+
+        // A polled word may still hold its value from before the DMA write
+        auto polled = volatile_.find(address & ~3u);
+        if (polled != volatile_.end() && size == 4) {
+          effect.rdUnknown = true;
+          effect.rdAlternate = polled->second;
+        }
         effect.load = true;
         effect.address = address;
         effect.size = size;
@@ -698,7 +786,9 @@ BundleResult Model::step() {
         }
         uint32_t mask = size == 4 ? 0xffffffffu : ((1u << (8 * size)) - 1);
         unsigned lane = address & 3;
-        store(address, size, b & mask);
+        effect.device = config_.deviceBus && deviceAddress(address);
+        if (effect.device) deviceStore(address, size, b & mask);
+        else store(address, size, b & mask);
         effect.store = true;
         effect.address = address;
         effect.size = size;

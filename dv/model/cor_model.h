@@ -16,6 +16,10 @@ struct Config {
   unsigned numRegs = 64;
   uint32_t itcmBytes = 128 * 1024;
   uint32_t dtcmBytes = 256 * 1024;
+  unsigned phaseEntries = 64;
+
+  // Device accesses go to the AXI master, otherwise they fault
+  bool deviceBus = false;
 
   unsigned bundleBytes() const { return 4 * numSlots; }
   unsigned halfSlots() const { return numSlots / 2; }
@@ -30,6 +34,14 @@ constexpr uint32_t ITCM_BASE = 0x00000000u;
 constexpr uint32_t DTCM_BASE = 0x00100000u;
 constexpr uint32_t APERTURE_BYTES = 0x00100000u;
 constexpr uint32_t NOP_WORD = 0x00000013u;
+
+// Checking modes, as CFG_MODE and PH_CTRL encode them
+enum Mode : unsigned { MODE_OFF = 0, MODE_OPPORTUNISTIC = 1, MODE_MANDATORY = 2 };
+
+// Configuration register offsets
+constexpr uint32_t CFG_MODE = 0x000u;
+constexpr uint32_t PH_BASE = 0x400u;
+constexpr uint32_t PH_STRIDE = 16u;
 
 enum Cause : uint32_t {
   CAUSE_INSTR_MISALIGNED = 0,
@@ -73,6 +85,7 @@ struct SlotEffect {
   unsigned rd = 0;
   uint32_t rdData = 0;
   bool rdUnknown = false;
+  uint32_t rdAlternate = 0;
   bool accWrite = false;
   unsigned acc = 0;
   uint64_t accData = 0;
@@ -82,6 +95,7 @@ struct SlotEffect {
   unsigned size = 0;
   uint32_t storeData = 0;
   uint8_t storeStrobe = 0;
+  bool device = false;
 
   // CSR access, kept so an unknown old value can be replaced later
   bool csrAccess = false;
@@ -103,6 +117,9 @@ struct BundleResult {
   uint32_t tval = 0;
   uint32_t nextPc = 0;
   bool nextPcUnknown = false;
+  bool busFault = false;
+  unsigned mode = MODE_MANDATORY;
+  bool modeFromTable = false;
   bool split = false;
 };
 
@@ -123,6 +140,15 @@ class Model {
     return found == configRegs_.end() ? 0 : found->second;
   }
 
+  // Checking mode of a bundle, from the phase table or CFG_MODE
+  unsigned bundleMode(uint32_t bundlePc, bool* fromTable = nullptr) const;
+
+  // DMA write of one byte, taken at its write response
+  void dmaWrite(uint32_t address, uint8_t byte);
+
+  // A word that DMA writes while the program polls it, so a load may see it before or after
+  void setVolatile(uint32_t address);
+
   // Execute the bundle at the resume PC
   BundleResult step();
 
@@ -134,6 +160,8 @@ class Model {
   uint64_t acc(unsigned index) const { return accs_[index & 3]; }
   uint32_t dtcmWord(uint32_t wordOffset) const;
   uint32_t itcmWord(uint32_t wordOffset) const;
+  uint32_t deviceRamWord(uint32_t address) const;
+  uint32_t fifoPops() const { return fifoPops_; }
   uint64_t splitCount() const { return splits_; }
   uint64_t bundleCount() const { return bundles_; }
 
@@ -152,6 +180,8 @@ class Model {
   bool dtcmAccess(uint32_t address, unsigned size) const;
   uint32_t load(uint32_t address, unsigned size) const;
   void store(uint32_t address, unsigned size, uint32_t data);
+  uint32_t deviceLoad(uint32_t address, unsigned size);
+  void deviceStore(uint32_t address, unsigned size, uint32_t data);
   void enterTrap(BundleResult& result, uint32_t cause, uint32_t epc, uint32_t tval);
 
   Config config_;
@@ -181,6 +211,13 @@ class Model {
   bool minstretHighKnown_ = false;
 
   std::map<uint32_t, uint32_t> configRegs_;
+
+  // Device RAM words written so far, and receive FIFO words read
+  std::map<uint32_t, uint32_t> deviceRam_;
+  uint32_t fifoPops_ = 0;
+
+  // Polled words with their value before the latest DMA write
+  std::map<uint32_t, uint32_t> volatile_;
 
   uint64_t splits_ = 0;
   uint64_t bundles_ = 0;

@@ -4,6 +4,8 @@
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <fstream>
+#include <sstream>
 #include <string>
 
 #include "cor_elf.h"
@@ -14,8 +16,8 @@ namespace {
 
 void usage() {
   std::fprintf(stderr,
-               "usage: run_model [--build=large|small|p2|p8|d2] [--trace[=FILE]] "
-               "[--max-bundles=N] [--verbose] PROGRAM.elf\n");
+               "usage: run_model [--build=large|small|p2|p8|d2] [--mode=off|opp|mand] [--cfg=FILE] [--device-bus] "
+               "[--trace[=FILE]] [--max-bundles=N] [--verbose] PROGRAM.elf\n");
 }
 
 }  // namespace
@@ -24,6 +26,9 @@ int main(int argc, char** argv) {
   std::string build = "large";
   std::string elfPath;
   std::string tracePath;
+  std::string modeName = "mand";
+  std::string cfgPath;
+  bool deviceBus = false;
   uint64_t maxBundles = 2000000;
   bool verbose = false;
 
@@ -33,11 +38,14 @@ int main(int argc, char** argv) {
     std::string argument = argv[index];
     if (argument.rfind("--build=", 0) == 0) build = argument.substr(8);
     else if (argument == "--build" && index + 1 < argc) build = argv[++index];
+    else if (argument.rfind("--mode=", 0) == 0) modeName = argument.substr(7);
+    else if (argument.rfind("--cfg=", 0) == 0) cfgPath = argument.substr(6);
     else if (argument.rfind("--trace=", 0) == 0) tracePath = argument.substr(8);
     else if (argument == "--trace") traceToOutput = true;
     else if (argument.rfind("--max-bundles=", 0) == 0) maxBundles = std::strtoull(argument.c_str() + 14, nullptr, 0);
     else if (argument.rfind("--elf=", 0) == 0) elfPath = argument.substr(6);
     else if (argument == "--verbose") verbose = true;
+    else if (argument == "--device-bus") deviceBus = true;
     else if (!argument.empty() && argument[0] != '-') elfPath = argument;
     else {
       usage();
@@ -45,7 +53,10 @@ int main(int argc, char** argv) {
     }
   }
   cor::Config config;
-  if (elfPath.empty() || !cor::configForBuild(build, config)) {
+  bool known = cor::configForBuild(build, config);
+  config.deviceBus = deviceBus;
+  unsigned mode = modeName == "off" ? 0 : modeName == "opp" ? 1 : modeName == "mand" ? 2 : 99;
+  if (elfPath.empty() || !known || mode > 2) {
     usage();
     return 2;
   }
@@ -66,6 +77,29 @@ int main(int argc, char** argv) {
     }
   }
   model.reset(0);
+
+  // Default mode, then the program's own configuration writes
+  model.configWrite(0x000, mode);
+  if (!cfgPath.empty()) {
+    std::ifstream cfgFile(cfgPath);
+    if (!cfgFile) {
+      std::printf("FAIL: cannot read %s\n", cfgPath.c_str());
+      return 1;
+    }
+    std::string line;
+    while (std::getline(cfgFile, line)) {
+      line = line.substr(0, line.find('#'));
+      std::istringstream fields(line);
+      std::string addrText, dataText;
+      if (!(fields >> addrText)) continue;
+      if (!(fields >> dataText)) {
+        std::printf("FAIL: %s: line without data: %s\n", cfgPath.c_str(), line.c_str());
+        return 1;
+      }
+      model.configWrite(static_cast<uint32_t>(std::strtoul(addrText.c_str(), nullptr, 0)),
+                        static_cast<uint32_t>(std::strtoul(dataText.c_str(), nullptr, 0)));
+    }
+  }
   FILE* trace = traceToOutput ? stdout : nullptr;
   if (!tracePath.empty()) {
     trace = std::fopen(tracePath.c_str(), "w");
@@ -107,7 +141,7 @@ int main(int argc, char** argv) {
   if (trace && trace != stdout) std::fclose(trace);
 
   // Report
-  std::printf("model: %" PRIu64 " bundles, %" PRIu64 " split in mandatory mode, %" PRIu64 " traps\n",
+  std::printf("model: %" PRIu64 " bundles, %" PRIu64 " split, %" PRIu64 " traps\n",
               model.bundleCount(), model.splitCount(), traps);
   if (exitCode < 0) {
     std::printf("FAIL: no exit call within %" PRIu64 " bundles\n", maxBundles);

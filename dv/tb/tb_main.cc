@@ -4,11 +4,13 @@
 #include <unistd.h>
 
 #include <algorithm>
+#include <array>
 #include <cinttypes>
 #include <csignal>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <deque>
 #include <fstream>
 #include <functional>
 #include <map>
@@ -21,12 +23,15 @@
 
 #include "Vtb_top.h"
 #include "Vtb_top__Dpi.h"
+#include "cor_device.h"
 #include "cor_ecc.h"
 #include "cor_elf.h"
 #include "cor_model.h"
 #include "cor_trace.h"
 #include "fi_support.h"
 #include "svdpi.h"
+#include "tb_axi_device.h"
+#include "tb_dma.h"
 #include "verilated.h"
 
 #ifndef COR_BUILD
@@ -87,11 +92,12 @@ class Harness {
   uint64_t bundles() const { return exited_ ? exitBundles_ : bundles_; }
   uint64_t mismatches() const { return mismatches_; }
   uint64_t withholds() const { return withholds_; }
+  uint64_t pairMismatches(unsigned pair) const { return pairMismatches_[pair & 3]; }
   uint64_t splitIssues() const { return splitIssues_; }
-  uint64_t busRequests() const { return busRequests_; }
   void setCycle(uint64_t cycle) { cycle_ = cycle; }
   void setTrace(FILE* trace) { trace_ = trace; }
   void setQuiet(bool quiet) { quiet_ = quiet; }
+  void setDevice(tb::AxiDevice* device) { device_ = device; }
   const std::string& message() const { return message_; }
 
   void fail(const std::string& message) {
@@ -110,7 +116,8 @@ class Harness {
       pending_ = model_.step();
       next_ = 0;
       active_ = true;
-      if (pending_.split) ++splits_;
+      // Table regions split in every run, so only the splits that CFG_MODE adds count
+      if (pending_.split && !pending_.modeFromTable) ++splits_;
       ++bundles_;
     }
     const cor::BundleResult& expected = pending_;
@@ -157,6 +164,7 @@ class Harness {
              std::to_string(dut.cause) + " epc " + hex(dut.epc) + " tval " + hex(dut.tval));
         return;
       }
+      if (expected.busFault) deviceRead(where + " trap", expected.tval, 0, true);
       finishBundle(where, dut);
       return;
     }
@@ -174,11 +182,13 @@ class Harness {
     }
   }
 
-  void events(bool mismatch, bool withhold, bool splitIssue, bool busRequest) {
+  void events(bool mismatch, bool withhold, bool splitIssue, unsigned mismatchPairs) {
     if (mismatch) ++mismatches_;
+    for (unsigned pair = 0; mismatch && pair < pairMismatches_.size(); ++pair) {
+      if ((mismatchPairs >> pair) & 1u) ++pairMismatches_[pair];
+    }
     if (withhold) ++withholds_;
     if (splitIssue) ++splitIssues_;
-    if (busRequest) ++busRequests_;
   }
 
   // Compare the GPRs rebuilt from the commit stream
@@ -195,6 +205,73 @@ class Harness {
   }
 
   bool bundleOpen() const { return active_; }
+
+  // Match the device writes whose responses returned with the committed device stores
+  void deviceWrites() {
+    if (!device_ || failed_) return;
+    std::deque<tb::DeviceWrite>& writes = device_->writes();
+    while (!writes.empty() && !failed_) {
+      tb::DeviceWrite write = writes.front();
+      writes.pop_front();
+      std::string seen = "device write [" + hex(write.request.address) + "] strobe " + hex(write.strobe, 4);
+      if (expectedStores_.empty()) {
+        fail(seen + " with no committed store");
+        return;
+      }
+      const cor::SlotEffect& store = expectedStores_.front().second;
+      uint32_t lane = (store.address & ~3u) % tb::AXI_BYTES;
+      uint16_t strobe = static_cast<uint16_t>(store.storeStrobe << lane);
+      bool same = write.request.id == tb::ID_DEVICE && write.request.address == store.address &&
+                  (1u << write.request.size) == store.size && write.strobe == strobe;
+      for (unsigned byte = 0; byte < 4 && same; ++byte) {
+        if ((store.storeStrobe >> byte) & 1u) same = write.data[lane + byte] == ((store.storeData >> (8 * byte)) & 0xffu);
+      }
+      if (!same) {
+        fail(expectedStores_.front().first + ": expected device write [" + hex(store.address) + "]=" +
+             hex(store.storeData) + " strobe " + hex(strobe, 4) + ", seen " + seen);
+        return;
+      }
+      lastStoreAck_ = write.cycle;
+      expectedStores_.pop_front();
+    }
+  }
+
+  // Device state and traffic left over at the end of a run
+  bool deviceFinal() {
+    if (!device_) return true;
+    deviceWrites();
+    if (failed_) return false;
+    bool same = true;
+    if (!device_->error().empty()) {
+      std::printf("harness: device: %s\n", device_->error().c_str());
+      same = false;
+    }
+    if (!expectedStores_.empty()) {
+      std::printf("harness: %s: committed device store never reached the bus\n", expectedStores_.front().first.c_str());
+      same = false;
+    }
+    for (const tb::DeviceRead& read : device_->reads()) {
+      if (read.request.id != tb::ID_DEVICE) continue;
+      std::printf("harness: device read [%08x] at cycle %" PRIu64 " that no committed load explains\n",
+                  read.request.address, read.cycle);
+      same = false;
+      break;
+    }
+    if (device_->fifoPops() != model_.fifoPops()) {
+      std::printf("harness: device FIFO popped %u times, expected %u\n", device_->fifoPops(), model_.fifoPops());
+      same = false;
+    }
+    for (uint32_t offset = 0; offset < cor::DEVICE_RAM_BYTES; offset += 4) {
+      uint32_t address = cor::DEVICE_RAM_BASE + offset;
+      if (device_->ramWord(address) != model_.deviceRamWord(address)) {
+        std::printf("harness: device RAM %08x expected %08x, seen %08x\n", address, model_.deviceRamWord(address),
+                    device_->ramWord(address));
+        same = false;
+        break;
+      }
+    }
+    return same;
+  }
 
  private:
   static bool hasEffect(const DutSlot& seen) {
@@ -222,7 +299,14 @@ class Harness {
            ", seen " + (seenRd ? "x" + std::to_string(seen.rd) + " write" : "no GPR write"));
       return;
     }
-    if (seenRd && !expected.rdUnknown && seen.rdData != expected.rdData) {
+    if (seenRd && expected.load && expected.rdUnknown) {
+      if (seen.rdData != expected.rdData && seen.rdData != expected.rdAlternate) {
+        fail(at + ": expected x" + std::to_string(expected.rd) + "=" + hex(expected.rdData) + " or " +
+             hex(expected.rdAlternate) + ", seen " + hex(seen.rdData));
+        return;
+      }
+      model_.setGpr(expected.rd, seen.rdData);
+    } else if (seenRd && !expected.rdUnknown && seen.rdData != expected.rdData) {
       fail(at + ": expected x" + std::to_string(expected.rd) + "=" + hex(expected.rdData) + ", seen " +
            hex(seen.rdData));
       return;
@@ -241,6 +325,8 @@ class Harness {
            ", seen " + (seen.load ? "load from " + hex(seen.address) : std::string("no load")));
       return;
     }
+    if (expected.load && expected.device) deviceRead(at, expected.address, expected.size, false);
+    if (expected.store && expected.device) expectedStores_.push_back({at, expected});
     uint32_t byteMask = 0;
     for (int byte = 0; byte < 4; ++byte) {
       if ((seen.strobe >> byte) & 1u) byteMask |= 0xffu << (8 * byte);
@@ -256,6 +342,38 @@ class Harness {
            ", seen " +
            (seen.store ? "store [" + hex(seen.address) + "]=" + hex(seen.storeData) + " strobe " + hex(seen.strobe, 1)
                        : std::string("no store")));
+    }
+  }
+
+  // A committed device load, or its bus fault, took exactly one read since the last one
+  void deviceRead(const std::string& at, uint32_t address, unsigned size, bool fault) {
+    if (!device_) return;
+    std::deque<tb::DeviceRead>& reads = device_->reads();
+    while (!reads.empty() && reads.front().request.id != tb::ID_DEVICE) reads.pop_front();
+    if (reads.empty()) {
+      fail(at + ": device load of " + hex(address) + " never reached the bus");
+      return;
+    }
+    tb::DeviceRead read = reads.front();
+    reads.pop_front();
+    for (const tb::DeviceRead& later : reads) {
+      if (later.request.id == tb::ID_DEVICE) {
+        fail(at + ": device load of " + hex(address) + " reached the bus more than once");
+        return;
+      }
+    }
+    if (read.request.address != address || (!fault && (1u << read.request.size) != size) ||
+        (read.resp != cor::AXI_OKAY) != fault) {
+      fail(at + ": expected device read of " + hex(address) + (fault ? " with an error" : "") + ", seen " +
+           hex(read.request.address) + " size " + std::to_string(1u << read.request.size) + " response " +
+           std::to_string(read.resp));
+      return;
+    }
+
+    // Older device stores must have their responses before the read goes out
+    deviceWrites();
+    if (!expectedStores_.empty() || (lastStoreAck_ && lastStoreAck_ >= read.cycle)) {
+      fail(at + ": device load of " + hex(address) + " went out before an older device store was acknowledged");
     }
   }
 
@@ -296,10 +414,13 @@ class Harness {
   uint64_t bundles_ = 0;
   uint64_t mismatches_ = 0;
   uint64_t withholds_ = 0;
+  std::array<uint64_t, 4> pairMismatches_{};
   uint64_t splitIssues_ = 0;
-  uint64_t busRequests_ = 0;
   std::vector<uint32_t> dutGprs_;
   DutCommit record_;
+  tb::AxiDevice* device_ = nullptr;
+  std::deque<std::pair<std::string, cor::SlotEffect>> expectedStores_;
+  uint64_t lastStoreAck_ = 0;
   FILE* trace_ = nullptr;
 };
 
@@ -781,9 +902,9 @@ extern "C" void cor_tb_commit(int bundlePc, svBit trap, int cause, int epc, int 
   }
 }
 
-extern "C" void cor_tb_events(svBit mismatch, svBit withhold, int withholdCause, svBit splitIssue, int,
-                              svBit busRequest) {
-  if (harness) harness->events(mismatch, withhold, splitIssue, busRequest);
+extern "C" void cor_tb_events(svBit mismatch, svBit withhold, int withholdCause, svBit splitIssue,
+                              int mismatchPairs, svBit) {
+  if (harness) harness->events(mismatch, withhold, splitIssue, static_cast<unsigned>(mismatchPairs));
   if (fiTracker) {
     bool divide = (mismatch || withhold) && !fiTracker->episodeOpen && divideBundle(fiTracker->pendingPc());
     fiTracker->events(mismatch, withhold, static_cast<unsigned>(withholdCause), fiNow, fiCommitted, divide);
@@ -800,6 +921,12 @@ int main(int argc, char** argv) {
   uint32_t seed = static_cast<uint32_t>(std::strtoul(plusarg(argc, argv, "seed", "1").c_str(), nullptr, 0));
   uint64_t maxCycles = std::strtoull(plusarg(argc, argv, "max_cycles", "200000").c_str(), nullptr, 0);
   bool allowMismatch = plusarg(argc, argv, "allow_mismatch", "0") != "0";
+  bool deviceBus = plusarg(argc, argv, "device_bus", "0") != "0";
+  unsigned busReady = static_cast<unsigned>(std::strtoul(plusarg(argc, argv, "bus_ready", "70").c_str(), nullptr, 0));
+  unsigned busDelay = static_cast<unsigned>(std::strtoul(plusarg(argc, argv, "bus_delay", "6").c_str(), nullptr, 0));
+  unsigned dmaTransfers = static_cast<unsigned>(std::strtoul(plusarg(argc, argv, "dma", "0").c_str(), nullptr, 0));
+  bool dmaMailbox = plusarg(argc, argv, "dma_mailbox", "0") != "0";
+  bool safety = plusarg(argc, argv, "safety", "0") != "0";
   std::string flopListPath = plusarg(argc, argv, "fi_flops", "");
   std::string goldenOutPath = plusarg(argc, argv, "fi_golden_out", "");
   std::string goldenPath = plusarg(argc, argv, "fi_golden", "");
@@ -809,8 +936,12 @@ int main(int argc, char** argv) {
     return 1;
   }
   cor::Config config;
-  if (!cor::configForBuild(build, config) || elfPath.empty() || mode > 2) {
-    std::printf("FAIL: usage: +elf=FILE [+mode=off|opp|mand] [+seed=N] [+max_cycles=N] [+trace=FILE]\n");
+  bool known = cor::configForBuild(build, config);
+  config.deviceBus = deviceBus;
+  if (!known || elfPath.empty() || mode > 2) {
+    std::printf("FAIL: usage: +elf=FILE [+mode=off|opp|mand] [+seed=N] [+max_cycles=N] [+trace=FILE] "
+                "[+cfg_file=FILE] [+device_bus=1] [+bus_ready=PERCENT] [+bus_delay=N] [+dma=N] [+dma_mailbox=1] "
+                "[+safety=1]\n");
     return 1;
   }
   std::printf("harness: build %s, mode %s, seed %u, %s\n", build.c_str(), modeName.c_str(), seed,
@@ -825,6 +956,9 @@ int main(int argc, char** argv) {
   auto top = std::make_unique<Vtb_top>(context.get(), "tb");
   Harness checker(config);
   harness = &checker;
+  tb::AxiDevice device(seed, busReady, busDelay);
+  checker.setDevice(&device);
+  std::unique_ptr<tb::DmaMaster> dma;
   fiSlots = config.numSlots;
 
   // List the public flops of an injection build and stop
@@ -846,8 +980,15 @@ int main(int argc, char** argv) {
   top->dbg_rst_ni = 1;
   top->fetch_enable_i = 0;
   top->cfg_req_i = 0;
+  top->cfg_write_i = 1;
   top->cfg_addr_i = 0;
   top->cfg_wdata_i = 0;
+  device.drive(*top);
+  top->s_axi_awvalid_i = 0;
+  top->s_axi_wvalid_i = 0;
+  top->s_axi_bready_i = 0;
+  top->s_axi_arvalid_i = 0;
+  top->s_axi_rready_i = 0;
   top->eval();
 
   // Assert every reset with a falling edge, so asynchronous resets act before the first clock
@@ -858,18 +999,44 @@ int main(int argc, char** argv) {
   uint64_t cycle = 0;
   auto tick = [&](const std::function<void()>& upset = nullptr) {
     fiNow = cycle + 1 - fiStart;
+    device.sample(*top, cycle);
+    if (dma) dma->sample(*top, cycle);
     top->clk_i = 1;
     top->eval();
     if (upset) {
       upset();
       top->eval();
     }
+    device.drive(*top);
+    if (dma) dma->drive(*top);
+    checker.deviceWrites();
     context->timeInc(1);
     top->clk_i = 0;
     top->eval();
     context->timeInc(1);
     ++cycle;
     checker.setCycle(cycle);
+  };
+
+  // One configuration-port transfer, false when it got no response
+  auto cfgTransfer = [&](bool write, uint32_t address, uint32_t data, uint32_t& readData, bool& error) {
+    top->cfg_write_i = write;
+    top->cfg_addr_i = address;
+    top->cfg_wdata_i = data;
+    top->cfg_req_i = 1;
+    unsigned waited = 0;
+    while (!top->cfg_done_o && waited < 100) {
+      tick();
+      ++waited;
+    }
+    bool done = top->cfg_done_o;
+    error = top->cfg_error_o;
+    readData = top->cfg_rdata_o;
+    top->cfg_req_i = 0;
+    top->cfg_write_i = 1;
+    tick();
+    tick();
+    return done;
   };
 
   // Check that every TCM macro registered
@@ -931,6 +1098,51 @@ int main(int argc, char** argv) {
   }
   std::printf("harness: loaded %zu segments\n", segments.size());
 
+  // DMA into TCM space that the program leaves alone: the DTCM above the 16 KiB that programs
+  // link into, and the top 8 KiB of the ITCM
+  std::set<uint32_t> flippedWords;
+  if (dmaTransfers || dmaMailbox) {
+    uint32_t textEnd = 0;
+    for (const cor::ElfSegment& segment : segments) {
+      if (segment.address < config.itcmBytes) {
+        textEnd = std::max<uint32_t>(textEnd, segment.address + static_cast<uint32_t>(segment.bytes.size()));
+      }
+    }
+    std::vector<tb::DmaArea> areas;
+    constexpr uint32_t programDtcm = 16 * 1024;
+    if (config.dtcmBytes > programDtcm) {
+      areas.push_back({cor::DTCM_BASE + programDtcm, std::min<uint32_t>(config.dtcmBytes - programDtcm, 32 * 1024)});
+    }
+    if (textEnd + 8192 <= config.itcmBytes) areas.push_back({config.itcmBytes - 8192, 8192});
+    dma = std::make_unique<tb::DmaMaster>(seed, areas, dmaTransfers, dmaMailbox, 200 + seed % 800);
+    for (const tb::DmaArea& area : areas) {
+      for (uint32_t address = area.base; address < area.base + area.bytes; address += 4) {
+        uint32_t word = address >= cor::DTCM_BASE ? checker.model().dtcmWord((address - cor::DTCM_BASE) / 4)
+                                                  : checker.model().itcmWord(address / 4);
+        for (unsigned byte = 0; byte < 4; ++byte) dma->preload(address + byte, static_cast<uint8_t>(word >> (8 * byte)));
+      }
+    }
+    dma->onWrite = [&](uint32_t address, uint8_t byte) { checker.model().dmaWrite(address, byte); };
+    if (dmaMailbox) checker.model().setVolatile(tb::MAILBOX_FLAG);
+
+    // Flip one bit in a few DTCM words of the area, which DMA reads must return corrected
+    if (!areas.empty() && areas[0].base >= cor::DTCM_BASE) {
+      for (unsigned count = 0; count < 4; ++count) {
+        uint32_t word = (areas[0].base - cor::DTCM_BASE) / 4 + (seed * 977u + count * 313u) % (areas[0].bytes / 4);
+        uint64_t codeword = 0;
+        unsigned bank = word % DTCM_BANKS;
+        unsigned row = word / DTCM_BANKS / MACRO_WORDS;
+        unsigned index = word / DTCM_BANKS % MACRO_WORDS;
+        if (ramRead("dtcm", bank, row, index, codeword)) {
+          ramWrite("dtcm", bank, row, index, codeword ^ (uint64_t{1} << ((seed + count * 11u) % 39)));
+          flippedWords.insert(word);
+        }
+      }
+    }
+    std::printf("harness: DMA over %zu areas, %u transfers%s\n", areas.size(), dmaTransfers,
+                dmaMailbox ? ", mailbox" : "");
+  }
+
   // Hold every reset, then release the bus side first
   unsigned resetCycles = 4 + seed % 8;
   for (unsigned count = 0; count < resetCycles; ++count) tick();
@@ -957,6 +1169,7 @@ int main(int argc, char** argv) {
     std::printf("FAIL: configuration write of CFG_MODE answered with an error\n");
     return 1;
   }
+  checker.model().configWrite(0x000, mode);
   top->cfg_req_i = 0;
   tick();
   tick();
@@ -1019,6 +1232,7 @@ int main(int argc, char** argv) {
   fi::Tracker goldenTracker(nullptr);
   if (!goldenOutPath.empty()) fiTracker = &goldenTracker;
   top->fetch_enable_i = 1;
+  if (dma) dma->start();
   uint64_t startCycle = cycle;
   fiStart = startCycle;
   std::printf("harness: fetch enabled at cycle %" PRIu64 "\n", startCycle);
@@ -1045,7 +1259,8 @@ int main(int argc, char** argv) {
          cycle < drainEnd + 1000) {
     tick();
   }
-  top->final();
+  uint64_t dmaEnd = cycle + 50000;
+  while (dma && !stopped() && !dma->done() && dma->error().empty() && cycle < dmaEnd) tick();
   if (trace) std::fclose(trace);
 
   // Verdict
@@ -1063,8 +1278,54 @@ int main(int argc, char** argv) {
     std::printf("harness: checker reported mismatches in a fault-free run\n");
     pass = false;
   }
-  if (pass && checker.busRequests() != 0) {
-    std::printf("harness: the AXI master raised a valid on %" PRIu64 " cycles\n", checker.busRequests());
+  if (pass && !checker.deviceFinal()) pass = false;
+
+  // Read the safety manager back and compare it with the events seen
+  if (pass && safety) {
+    std::vector<std::pair<uint32_t, uint64_t>> expected = {
+        {0xc04, 0}, {0xc50, checker.withholds()}, {0xc54, 0}, {0xc58, 0}, {0xc5c, 0}, {0xc60, 0},
+        {0xc64, 0}, {0xc68, 0}, {0xc6c, 0},       {0xc70, 0},          {0xc74, 0}, {0xc78, 0}, {0xc7c, 0}};
+    for (unsigned pair = 0; pair < 4; ++pair) expected.push_back({0xc40 + 4 * pair, checker.pairMismatches(pair)});
+    uint32_t limits = checker.model().configReg(0xc00);
+    expected.push_back({0xc00, limits ? limits : 0x0803u});
+    bool fresh = checker.withholds() == 0 && checker.mismatches() == 0;
+    for (auto& [address, value] : expected) {
+      // Corrections and faulty pairs follow from injected upsets, which the events do not fully tell
+      if (!fresh && address != 0xc50 && (address < 0xc40 || address > 0xc4c)) continue;
+      uint32_t seen = 0;
+      bool error = false;
+      if (!cfgTransfer(false, address, 0, seen, error) || error) {
+        std::printf("harness: safety register %03x %s\n", address, error ? "answered with an error" : "gave no response");
+        pass = false;
+      } else if (seen != std::min<uint64_t>(value, 0xffffffffu)) {
+        std::printf("harness: safety register %03x expected %08" PRIx64 ", seen %08x\n", address, value, seen);
+        pass = false;
+      }
+    }
+    for (uint32_t address : {0xc10u, 0xc18u}) {
+      uint32_t seen = 0;
+      bool error = false;
+      if (!cfgTransfer(false, address, 0, seen, error) || error) {
+        std::printf("harness: safety register %03x %s\n", address, error ? "answered with an error" : "gave no response");
+        pass = false;
+      } else if (((seen >> 31) != 0) != !fresh) {
+        std::printf("harness: safety syndrome %03x is %s after %s\n", address, seen >> 31 ? "valid" : "empty",
+                    fresh ? "a run with no withhold" : "withheld groups");
+        pass = false;
+      }
+    }
+    if (fresh && top->fault_fatal_o) {
+      std::printf("harness: fault_fatal_o is high after a run with no withhold\n");
+      pass = false;
+    }
+  }
+  if (pass && dma && !dma->error().empty()) {
+    std::printf("harness: %s\n", dma->error().c_str());
+    pass = false;
+  }
+  if (pass && dma && !dma->done()) {
+    std::printf("harness: DMA finished %u of %u transfers%s\n", dma->completed(), dmaTransfers,
+                dma->mailboxDone() ? "" : ", mailbox not written");
     pass = false;
   }
   if (pass && !checker.compareGprs()) pass = false;
@@ -1075,7 +1336,8 @@ int main(int argc, char** argv) {
       uint64_t expected = cor::encode32(checker.model().dtcmWord(word), true, word);
       ramRead("dtcm", word % DTCM_BANKS, word / DTCM_BANKS / MACRO_WORDS, word / DTCM_BANKS % MACRO_WORDS,
               codeword);
-      if (codeword != expected) {
+      bool planted = flippedWords.count(word) && __builtin_popcountll(codeword ^ expected) == 1;
+      if (codeword != expected && !planted) {
         if (differences < 8) {
           std::printf("harness: DTCM %08x expected %s, seen %s\n", cor::DTCM_BASE + 4 * word,
                       hex(expected, 10).c_str(), hex(codeword, 10).c_str());
@@ -1105,6 +1367,7 @@ int main(int argc, char** argv) {
       std::printf("harness: golden run written to %s\n", goldenOutPath.c_str());
     }
   }
+  top->final();
   std::printf("%s\n", pass ? "PASS" : "FAIL");
   return pass ? 0 : 1;
 }

@@ -9,12 +9,82 @@ module tb_top
     input  logic        dbg_rst_ni,
     input  logic        fetch_enable_i,
     input  logic        cfg_req_i,
+    input  logic        cfg_write_i,
     input  logic [11:0] cfg_addr_i,
     input  logic [31:0] cfg_wdata_i,
     output logic        cfg_done_o,
     output logic        cfg_error_o,
+    output logic [31:0] cfg_rdata_o,
     output logic        fault_corrected_o,
-    output logic        fault_fatal_o
+    output logic        fault_fatal_o,
+
+    // AXI master, answered by the device model of the harness
+    output logic [  3:0] m_axi_awid_o,
+    output logic [ 31:0] m_axi_awaddr_o,
+    output logic [  7:0] m_axi_awlen_o,
+    output logic [  2:0] m_axi_awsize_o,
+    output logic [  1:0] m_axi_awburst_o,
+    output logic         m_axi_awlock_o,
+    output logic [  3:0] m_axi_awcache_o,
+    output logic [  2:0] m_axi_awprot_o,
+    output logic         m_axi_awvalid_o,
+    input  logic         m_axi_awready_i,
+    output logic [127:0] m_axi_wdata_o,
+    output logic [ 15:0] m_axi_wstrb_o,
+    output logic         m_axi_wlast_o,
+    output logic         m_axi_wvalid_o,
+    input  logic         m_axi_wready_i,
+    input  logic [  3:0] m_axi_bid_i,
+    input  logic [  1:0] m_axi_bresp_i,
+    input  logic         m_axi_bvalid_i,
+    output logic         m_axi_bready_o,
+    output logic [  3:0] m_axi_arid_o,
+    output logic [ 31:0] m_axi_araddr_o,
+    output logic [  7:0] m_axi_arlen_o,
+    output logic [  2:0] m_axi_arsize_o,
+    output logic [  1:0] m_axi_arburst_o,
+    output logic         m_axi_arlock_o,
+    output logic [  3:0] m_axi_arcache_o,
+    output logic [  2:0] m_axi_arprot_o,
+    output logic         m_axi_arvalid_o,
+    input  logic         m_axi_arready_i,
+    input  logic [  3:0] m_axi_rid_i,
+    input  logic [127:0] m_axi_rdata_i,
+    input  logic [  1:0] m_axi_rresp_i,
+    input  logic         m_axi_rlast_i,
+    input  logic         m_axi_rvalid_i,
+    output logic         m_axi_rready_o,
+
+    // AXI slave, driven by the DMA model of the harness
+    input  logic [  3:0] s_axi_awid_i,
+    input  logic [ 31:0] s_axi_awaddr_i,
+    input  logic [  7:0] s_axi_awlen_i,
+    input  logic [  2:0] s_axi_awsize_i,
+    input  logic [  1:0] s_axi_awburst_i,
+    input  logic         s_axi_awvalid_i,
+    output logic         s_axi_awready_o,
+    input  logic [127:0] s_axi_wdata_i,
+    input  logic [ 15:0] s_axi_wstrb_i,
+    input  logic         s_axi_wlast_i,
+    input  logic         s_axi_wvalid_i,
+    output logic         s_axi_wready_o,
+    output logic [  3:0] s_axi_bid_o,
+    output logic [  1:0] s_axi_bresp_o,
+    output logic         s_axi_bvalid_o,
+    input  logic         s_axi_bready_i,
+    input  logic [  3:0] s_axi_arid_i,
+    input  logic [ 31:0] s_axi_araddr_i,
+    input  logic [  7:0] s_axi_arlen_i,
+    input  logic [  2:0] s_axi_arsize_i,
+    input  logic [  1:0] s_axi_arburst_i,
+    input  logic         s_axi_arvalid_i,
+    output logic         s_axi_arready_o,
+    output logic [  3:0] s_axi_rid_o,
+    output logic [127:0] s_axi_rdata_o,
+    output logic [  1:0] s_axi_rresp_o,
+    output logic         s_axi_rlast_o,
+    output logic         s_axi_rvalid_o,
+    input  logic         s_axi_rready_i
 );
 
   // Harness callbacks
@@ -63,12 +133,9 @@ module tb_top
   logic [31:0] cfg_prdata;
   logic cfg_pready;
   logic cfg_pslverr;
-  logic m_axi_awvalid;
-  logic m_axi_arvalid;
-  logic m_axi_wvalid;
   trace_t trace;
 
-  // Core under test, with its bus ports idle
+  // Core under test, with both AXI ports on the harness
   // Outputs that the testbench does not observe are left open.
   /* verilator lint_off PINCONNECTEMPTY */
   cor_top dut (
@@ -79,73 +146,73 @@ module tb_top
       .boot_addr_i      (32'h0),
       .fetch_enable_i   (fetch_enable_i),
       .tcm_init_i       (1'b0),
-      .m_axi_awid_o     (),
-      .m_axi_awaddr_o   (),
-      .m_axi_awlen_o    (),
-      .m_axi_awsize_o   (),
-      .m_axi_awburst_o  (),
-      .m_axi_awlock_o   (),
-      .m_axi_awcache_o  (),
-      .m_axi_awprot_o   (),
-      .m_axi_awvalid_o  (m_axi_awvalid),
-      .m_axi_awready_i  (1'b0),
-      .m_axi_wdata_o    (),
-      .m_axi_wstrb_o    (),
-      .m_axi_wlast_o    (),
-      .m_axi_wvalid_o   (m_axi_wvalid),
-      .m_axi_wready_i   (1'b0),
-      .m_axi_bid_i      ('0),
-      .m_axi_bresp_i    ('0),
-      .m_axi_bvalid_i   (1'b0),
-      .m_axi_bready_o   (),
-      .m_axi_arid_o     (),
-      .m_axi_araddr_o   (),
-      .m_axi_arlen_o    (),
-      .m_axi_arsize_o   (),
-      .m_axi_arburst_o  (),
-      .m_axi_arlock_o   (),
-      .m_axi_arcache_o  (),
-      .m_axi_arprot_o   (),
-      .m_axi_arvalid_o  (m_axi_arvalid),
-      .m_axi_arready_i  (1'b0),
-      .m_axi_rid_i      ('0),
-      .m_axi_rdata_i    ('0),
-      .m_axi_rresp_i    ('0),
-      .m_axi_rlast_i    (1'b0),
-      .m_axi_rvalid_i   (1'b0),
-      .m_axi_rready_o   (),
-      .s_axi_awid_i     ('0),
-      .s_axi_awaddr_i   ('0),
-      .s_axi_awlen_i    ('0),
-      .s_axi_awsize_i   ('0),
-      .s_axi_awburst_i  ('0),
-      .s_axi_awvalid_i  (1'b0),
-      .s_axi_awready_o  (),
-      .s_axi_wdata_i    ('0),
-      .s_axi_wstrb_i    ('0),
-      .s_axi_wlast_i    (1'b0),
-      .s_axi_wvalid_i   (1'b0),
-      .s_axi_wready_o   (),
-      .s_axi_bid_o      (),
-      .s_axi_bresp_o    (),
-      .s_axi_bvalid_o   (),
-      .s_axi_bready_i   (1'b0),
-      .s_axi_arid_i     ('0),
-      .s_axi_araddr_i   ('0),
-      .s_axi_arlen_i    ('0),
-      .s_axi_arsize_i   ('0),
-      .s_axi_arburst_i  ('0),
-      .s_axi_arvalid_i  (1'b0),
-      .s_axi_arready_o  (),
-      .s_axi_rid_o      (),
-      .s_axi_rdata_o    (),
-      .s_axi_rresp_o    (),
-      .s_axi_rlast_o    (),
-      .s_axi_rvalid_o   (),
-      .s_axi_rready_i   (1'b0),
+      .m_axi_awid_o     (m_axi_awid_o),
+      .m_axi_awaddr_o   (m_axi_awaddr_o),
+      .m_axi_awlen_o    (m_axi_awlen_o),
+      .m_axi_awsize_o   (m_axi_awsize_o),
+      .m_axi_awburst_o  (m_axi_awburst_o),
+      .m_axi_awlock_o   (m_axi_awlock_o),
+      .m_axi_awcache_o  (m_axi_awcache_o),
+      .m_axi_awprot_o   (m_axi_awprot_o),
+      .m_axi_awvalid_o  (m_axi_awvalid_o),
+      .m_axi_awready_i  (m_axi_awready_i),
+      .m_axi_wdata_o    (m_axi_wdata_o),
+      .m_axi_wstrb_o    (m_axi_wstrb_o),
+      .m_axi_wlast_o    (m_axi_wlast_o),
+      .m_axi_wvalid_o   (m_axi_wvalid_o),
+      .m_axi_wready_i   (m_axi_wready_i),
+      .m_axi_bid_i      (m_axi_bid_i),
+      .m_axi_bresp_i    (m_axi_bresp_i),
+      .m_axi_bvalid_i   (m_axi_bvalid_i),
+      .m_axi_bready_o   (m_axi_bready_o),
+      .m_axi_arid_o     (m_axi_arid_o),
+      .m_axi_araddr_o   (m_axi_araddr_o),
+      .m_axi_arlen_o    (m_axi_arlen_o),
+      .m_axi_arsize_o   (m_axi_arsize_o),
+      .m_axi_arburst_o  (m_axi_arburst_o),
+      .m_axi_arlock_o   (m_axi_arlock_o),
+      .m_axi_arcache_o  (m_axi_arcache_o),
+      .m_axi_arprot_o   (m_axi_arprot_o),
+      .m_axi_arvalid_o  (m_axi_arvalid_o),
+      .m_axi_arready_i  (m_axi_arready_i),
+      .m_axi_rid_i      (m_axi_rid_i),
+      .m_axi_rdata_i    (m_axi_rdata_i),
+      .m_axi_rresp_i    (m_axi_rresp_i),
+      .m_axi_rlast_i    (m_axi_rlast_i),
+      .m_axi_rvalid_i   (m_axi_rvalid_i),
+      .m_axi_rready_o   (m_axi_rready_o),
+      .s_axi_awid_i     (s_axi_awid_i),
+      .s_axi_awaddr_i   (s_axi_awaddr_i),
+      .s_axi_awlen_i    (s_axi_awlen_i),
+      .s_axi_awsize_i   (s_axi_awsize_i),
+      .s_axi_awburst_i  (s_axi_awburst_i),
+      .s_axi_awvalid_i  (s_axi_awvalid_i),
+      .s_axi_awready_o  (s_axi_awready_o),
+      .s_axi_wdata_i    (s_axi_wdata_i),
+      .s_axi_wstrb_i    (s_axi_wstrb_i),
+      .s_axi_wlast_i    (s_axi_wlast_i),
+      .s_axi_wvalid_i   (s_axi_wvalid_i),
+      .s_axi_wready_o   (s_axi_wready_o),
+      .s_axi_bid_o      (s_axi_bid_o),
+      .s_axi_bresp_o    (s_axi_bresp_o),
+      .s_axi_bvalid_o   (s_axi_bvalid_o),
+      .s_axi_bready_i   (s_axi_bready_i),
+      .s_axi_arid_i     (s_axi_arid_i),
+      .s_axi_araddr_i   (s_axi_araddr_i),
+      .s_axi_arlen_i    (s_axi_arlen_i),
+      .s_axi_arsize_i   (s_axi_arsize_i),
+      .s_axi_arburst_i  (s_axi_arburst_i),
+      .s_axi_arvalid_i  (s_axi_arvalid_i),
+      .s_axi_arready_o  (s_axi_arready_o),
+      .s_axi_rid_o      (s_axi_rid_o),
+      .s_axi_rdata_o    (s_axi_rdata_o),
+      .s_axi_rresp_o    (s_axi_rresp_o),
+      .s_axi_rlast_o    (s_axi_rlast_o),
+      .s_axi_rvalid_o   (s_axi_rvalid_o),
+      .s_axi_rready_i   (s_axi_rready_i),
       .cfg_psel_i       (cfg_psel),
       .cfg_penable_i    (cfg_penable),
-      .cfg_pwrite_i     (1'b1),
+      .cfg_pwrite_i     (cfg_write_i),
       .cfg_paddr_i      (cfg_addr_i),
       .cfg_pwdata_i     (cfg_wdata_i),
       .cfg_pstrb_i      (4'hf),
@@ -171,11 +238,12 @@ module tb_top
   // Observe the commit record
   assign trace = dut.trace;
 
-  // Run one APB write per request, holding done until the request drops
+  // Run one APB transfer per request, holding done until the request drops
   always_ff @(posedge clk_i or negedge bus_rst_ni) begin
     if (!bus_rst_ni) begin
       apb_state_q <= APB_IDLE;
       cfg_error_o <= 1'b0;
+      cfg_rdata_o <= '0;
     end else begin
       unique case (apb_state_q)
         APB_IDLE:  if (cfg_req_i) apb_state_q <= APB_SETUP;
@@ -184,6 +252,7 @@ module tb_top
         if (cfg_pready) begin
           apb_state_q <= APB_DONE;
           cfg_error_o <= cfg_pslverr;
+          cfg_rdata_o <= cfg_prdata;
         end
         APB_DONE:  if (!cfg_req_i) apb_state_q <= APB_IDLE;
         default:   apb_state_q <= APB_IDLE;
@@ -212,12 +281,8 @@ module tb_top
                       trace.commit.epc, trace.commit.tval, trace.commit.next_pc);
       end
       cor_tb_events(trace.mismatch, trace.withhold, 32'(trace.withhold_cause), trace.split_issue,
-                    32'(trace.mismatch_pairs), m_axi_awvalid || m_axi_arvalid || m_axi_wvalid);
+                    32'(trace.mismatch_pairs), m_axi_awvalid_o || m_axi_arvalid_o || m_axi_wvalid_o);
     end
   end
-
-  // Unused read data
-  logic unused_prdata;
-  assign unused_prdata = ^cfg_prdata;
 
 endmodule

@@ -1,0 +1,358 @@
+// Device model on the AXI master
+#pragma once
+
+#include <cstdint>
+#include <cstdio>
+#include <deque>
+#include <map>
+#include <random>
+#include <string>
+
+#include "Vtb_top.h"
+#include "cor_device.h"
+
+namespace tb {
+
+constexpr unsigned AXI_BYTES = 16;
+constexpr unsigned ID_REFILL = 0;
+constexpr unsigned ID_DEVICE = 1;
+
+// One address-channel request as it crossed the bus
+struct AxiRequest {
+  unsigned id = 0;
+  uint32_t address = 0;
+  unsigned len = 0;
+  unsigned size = 0;
+  unsigned burst = 0;
+  unsigned cache = 0;
+  unsigned prot = 0;
+  bool lock = false;
+
+  bool operator!=(const AxiRequest& other) const {
+    return id != other.id || address != other.address || len != other.len || size != other.size ||
+           burst != other.burst || cache != other.cache || prot != other.prot || lock != other.lock;
+  }
+};
+
+// A read as the device served it
+struct DeviceRead {
+  AxiRequest request;
+  uint64_t cycle = 0;
+  unsigned resp = cor::AXI_OKAY;
+};
+
+// A write once its response was taken
+struct DeviceWrite {
+  AxiRequest request;
+  uint16_t strobe = 0;
+  uint8_t data[AXI_BYTES] = {};
+  uint64_t cycle = 0;
+  unsigned resp = cor::AXI_OKAY;
+};
+
+class AxiDevice {
+ public:
+  AxiDevice(uint32_t seed, unsigned readyPercent, unsigned maxDelay)
+      : random_(seed * 2654435761u + 17u), readyPercent_(readyPercent), maxDelay_(maxDelay) {}
+
+  const std::string& error() const { return error_; }
+  std::deque<DeviceRead>& reads() { return reads_; }
+  std::deque<DeviceWrite>& writes() { return writes_; }
+  uint32_t fifoPops() const { return fifoPops_; }
+  uint64_t transfers() const { return transfers_; }
+
+  uint32_t ramWord(uint32_t address) const {
+    auto found = ram_.find(address & ~3u);
+    return found == ram_.end() ? cor::deviceRamReset(address) : found->second;
+  }
+
+  // Take the handshakes of the coming clock edge
+  void sample(const Vtb_top& top, uint64_t cycle) {
+    cycle_ = cycle;
+    if (!top.bus_rst_ni) {
+      if (top.m_axi_awvalid_o || top.m_axi_wvalid_o || top.m_axi_arvalid_o) {
+        fail("a master valid is high while the bus reset is asserted");
+      }
+      reset();
+      return;
+    }
+
+    // Requests hold their payload until taken
+    AxiRequest aw = writeRequest(top);
+    AxiRequest ar = readRequest(top);
+    Beat w = writeBeat(top);
+    checkHeld("AW", awHeld_, top.m_axi_awvalid_o, aw);
+    checkHeld("AR", arHeld_, top.m_axi_arvalid_o, ar);
+    if (wHeld_.valid && (!top.m_axi_wvalid_o || w != wHeld_.beat)) fail("W changed before its handshake");
+
+    // Address and data handshakes
+    if (top.m_axi_awvalid_o && top.m_axi_awready_i) acceptWrite(aw);
+    if (top.m_axi_wvalid_o && top.m_axi_wready_i) acceptBeat(w);
+    if (top.m_axi_arvalid_o && top.m_axi_arready_i) acceptRead(ar);
+    awHeld_.valid = top.m_axi_awvalid_o && !top.m_axi_awready_i;
+    awHeld_.request = aw;
+    arHeld_.valid = top.m_axi_arvalid_o && !top.m_axi_arready_i;
+    arHeld_.request = ar;
+    wHeld_.valid = top.m_axi_wvalid_o && !top.m_axi_wready_i;
+    wHeld_.beat = w;
+    completeWrites();
+
+    // Response handshakes
+    if (bActive_ && top.m_axi_bready_o) {
+      writes_.push_back(responses_.front());
+      writes_.back().cycle = cycle;
+      responses_.pop_front();
+      bActive_ = false;
+    }
+    if (rActive_ && top.m_axi_rready_o) {
+      Pending& read = pendingReads_.front();
+      if (++read.beat > read.served.request.len) {
+        pendingReads_.pop_front();
+      }
+      rActive_ = false;
+    }
+  }
+
+  // Drive the device outputs for the next cycle
+  void drive(Vtb_top& top) {
+    top.m_axi_awready_i = ready();
+    top.m_axi_wready_i = ready();
+    top.m_axi_arready_i = ready();
+
+    // Write response once its delay has passed
+    if (!bActive_ && !responses_.empty() && cycle_ >= responses_.front().cycle) bActive_ = true;
+    top.m_axi_bvalid_i = bActive_;
+    top.m_axi_bid_i = bActive_ ? responses_.front().request.id : 0;
+    top.m_axi_bresp_i = bActive_ ? responses_.front().resp : 0;
+
+    // Read beats once the delay has passed
+    if (!rActive_ && !pendingReads_.empty() && cycle_ >= pendingReads_.front().due) rActive_ = true;
+    top.m_axi_rvalid_i = rActive_;
+    for (unsigned word = 0; word < AXI_BYTES / 4; ++word) top.m_axi_rdata_i[word] = 0;
+    top.m_axi_rid_i = 0;
+    top.m_axi_rresp_i = 0;
+    top.m_axi_rlast_i = 0;
+    if (rActive_) {
+      const Pending& read = pendingReads_.front();
+      for (unsigned word = 0; word < AXI_BYTES / 4; ++word) top.m_axi_rdata_i[word] = read.data[read.beat][word];
+      top.m_axi_rid_i = read.served.request.id;
+      top.m_axi_rresp_i = read.served.resp;
+      top.m_axi_rlast_i = read.beat == read.served.request.len;
+    }
+  }
+
+ private:
+  struct Beat {
+    uint32_t data[AXI_BYTES / 4] = {};
+    uint16_t strobe = 0;
+    bool last = false;
+
+    bool operator!=(const Beat& other) const {
+      for (unsigned word = 0; word < AXI_BYTES / 4; ++word) {
+        if (data[word] != other.data[word]) return true;
+      }
+      return strobe != other.strobe || last != other.last;
+    }
+  };
+
+  struct HeldRequest {
+    bool valid = false;
+    AxiRequest request;
+  };
+
+  struct HeldBeat {
+    bool valid = false;
+    Beat beat;
+  };
+
+  struct Pending {
+    DeviceRead served;
+    uint32_t data[256][AXI_BYTES / 4] = {};
+    unsigned beat = 0;
+    uint64_t due = 0;
+  };
+
+  void fail(const std::string& message) {
+    if (error_.empty()) error_ = message;
+  }
+
+  bool ready() { return random_() % 100 < readyPercent_; }
+  uint64_t delay() { return maxDelay_ ? random_() % (maxDelay_ + 1) : 0; }
+
+  void reset() {
+    awHeld_ = HeldRequest();
+    arHeld_ = HeldRequest();
+    wHeld_ = HeldBeat();
+    writeRequests_.clear();
+    writeBeats_.clear();
+    responses_.clear();
+    pendingReads_.clear();
+    bActive_ = false;
+    rActive_ = false;
+  }
+
+  static AxiRequest writeRequest(const Vtb_top& top) {
+    AxiRequest request;
+    request.id = top.m_axi_awid_o;
+    request.address = top.m_axi_awaddr_o;
+    request.len = top.m_axi_awlen_o;
+    request.size = top.m_axi_awsize_o;
+    request.burst = top.m_axi_awburst_o;
+    request.cache = top.m_axi_awcache_o;
+    request.prot = top.m_axi_awprot_o;
+    request.lock = top.m_axi_awlock_o;
+    return request;
+  }
+
+  static AxiRequest readRequest(const Vtb_top& top) {
+    AxiRequest request;
+    request.id = top.m_axi_arid_o;
+    request.address = top.m_axi_araddr_o;
+    request.len = top.m_axi_arlen_o;
+    request.size = top.m_axi_arsize_o;
+    request.burst = top.m_axi_arburst_o;
+    request.cache = top.m_axi_arcache_o;
+    request.prot = top.m_axi_arprot_o;
+    request.lock = top.m_axi_arlock_o;
+    return request;
+  }
+
+  static Beat writeBeat(const Vtb_top& top) {
+    Beat beat;
+    for (unsigned word = 0; word < AXI_BYTES / 4; ++word) beat.data[word] = top.m_axi_wdata_o[word];
+    beat.strobe = top.m_axi_wstrb_o;
+    beat.last = top.m_axi_wlast_o;
+    return beat;
+  }
+
+  void checkHeld(const char* channel, const HeldRequest& held, bool valid, const AxiRequest& request) {
+    if (held.valid && (!valid || request != held.request)) {
+      fail(std::string(channel) + " changed before its handshake");
+    }
+  }
+
+  // Request fields that the interface guide fixes for each ID
+  void checkRequest(const char* channel, const AxiRequest& request, bool write) {
+    std::string at = std::string(channel) + " " + hex(request.address) + ": ";
+    if (request.lock) fail(at + "lock set");
+    if (request.id == ID_DEVICE) {
+      unsigned bytes = 1u << request.size;
+      if (request.len != 0 || request.size > 2) fail(at + "device access is not one beat of at most a word");
+      if (request.address & (bytes - 1)) fail(at + "device access not aligned to its size");
+      if (request.cache != 0) fail(at + "device access with a cache type other than 0");
+      if (request.prot & 4) fail(at + "device access marked as an instruction fetch");
+    } else if (request.id == ID_REFILL && !write) {
+      if (request.len != 3 || request.size != 4 || request.burst != 1) fail(at + "refill is not 4 beats of 16 bytes");
+      if (request.address & 63) fail(at + "refill not aligned to its line");
+      if (request.cache != 2 || !(request.prot & 4)) fail(at + "refill cache or protection type wrong");
+    } else {
+      fail(at + "unexpected ID " + std::to_string(request.id));
+    }
+  }
+
+  void acceptWrite(const AxiRequest& request) {
+    ++transfers_;
+    checkRequest("AW", request, true);
+    if (writeRequests_.size() + responses_.size() >= 1) fail("a second device store was issued before the first returned");
+    writeRequests_.push_back(request);
+  }
+
+  void acceptBeat(const Beat& beat) {
+    ++transfers_;
+    writeBeats_.push_back(beat);
+  }
+
+  // Pair the data beats with their address and write them
+  void completeWrites() {
+    while (!writeRequests_.empty() && writeBeats_.size() > writeRequests_.front().len) {
+      AxiRequest request = writeRequests_.front();
+      writeRequests_.pop_front();
+      DeviceWrite write;
+      write.request = request;
+      for (unsigned beat = 0; beat <= request.len; ++beat) {
+        Beat data = writeBeats_.front();
+        writeBeats_.pop_front();
+        if (data.last != (beat == request.len)) fail("W last does not mark the final beat");
+        uint32_t lane = request.address % AXI_BYTES;
+        uint16_t expected = static_cast<uint16_t>(((1u << (1u << request.size)) - 1) << lane);
+        if (data.strobe != expected) {
+          fail("AW " + hex(request.address) + ": strobe " + hex(data.strobe) + ", expected " + hex(expected));
+        }
+        write.strobe = data.strobe;
+        for (unsigned byte = 0; byte < AXI_BYTES; ++byte) {
+          write.data[byte] = static_cast<uint8_t>(data.data[byte / 4] >> (8 * (byte % 4)));
+        }
+        storeBytes(request.address & ~(AXI_BYTES - 1), write);
+      }
+      write.resp = cor::deviceResponse(request.address);
+      write.cycle = cycle_ + 1 + delay();
+      responses_.push_back(write);
+    }
+  }
+
+  void storeBytes(uint32_t base, const DeviceWrite& write) {
+    for (unsigned byte = 0; byte < AXI_BYTES; ++byte) {
+      uint32_t address = base + byte;
+      if (!((write.strobe >> byte) & 1u) || cor::deviceRegion(address) != cor::DEVICE_RAM) continue;
+      uint32_t word = ramWord(address);
+      unsigned shift = 8 * (address & 3);
+      ram_[address & ~3u] = (word & ~(0xffu << shift)) | (static_cast<uint32_t>(write.data[byte]) << shift);
+    }
+  }
+
+  // Serve a read at its handshake, so the FIFO pops in bus order
+  void acceptRead(const AxiRequest& request) {
+    ++transfers_;
+    checkRequest("AR", request, false);
+    unsigned sameId = 0;
+    for (const Pending& pending : pendingReads_) sameId += pending.served.request.id == request.id;
+    if (sameId) fail("AR " + hex(request.address) + ": a second read of ID " + std::to_string(request.id) + " is outstanding");
+    Pending read;
+    read.served.request = request;
+    read.served.cycle = cycle_;
+    read.served.resp = cor::deviceResponse(request.address);
+    for (unsigned beat = 0; beat <= request.len && beat < 256; ++beat) {
+      uint32_t base = (request.address & ~(AXI_BYTES - 1)) + beat * AXI_BYTES;
+      for (unsigned word = 0; word < AXI_BYTES / 4; ++word) {
+        uint32_t address = base + 4 * word;
+        cor::DeviceRegion region = cor::deviceRegion(address);
+        if (region == cor::DEVICE_RAM) read.data[beat][word] = ramWord(address);
+        if (region == cor::DEVICE_COUNT) read.data[beat][word] = fifoPops_;
+      }
+      if (cor::deviceRegion(request.address) == cor::DEVICE_FIFO) {
+        read.data[beat][(request.address / 4) % (AXI_BYTES / 4)] = cor::deviceFifoWord(fifoPops_++);
+      }
+    }
+    read.due = cycle_ + 1 + delay();
+    reads_.push_back(read.served);
+    pendingReads_.push_back(read);
+  }
+
+  static std::string hex(uint32_t value) {
+    char text[16];
+    std::snprintf(text, sizeof text, "%08x", value);
+    return text;
+  }
+
+  std::mt19937 random_;
+  unsigned readyPercent_;
+  unsigned maxDelay_;
+  uint64_t cycle_ = 0;
+  uint64_t transfers_ = 0;
+  std::string error_;
+  HeldRequest awHeld_;
+  HeldRequest arHeld_;
+  HeldBeat wHeld_;
+  std::deque<AxiRequest> writeRequests_;
+  std::deque<Beat> writeBeats_;
+  std::deque<DeviceWrite> responses_;
+  std::deque<Pending> pendingReads_;
+  bool bActive_ = false;
+  bool rActive_ = false;
+  std::deque<DeviceRead> reads_;
+  std::deque<DeviceWrite> writes_;
+  std::map<uint32_t, uint32_t> ram_;
+  uint32_t fifoPops_ = 0;
+};
+
+}  // namespace tb

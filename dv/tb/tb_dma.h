@@ -1,0 +1,310 @@
+// DMA master on the AXI slave
+#pragma once
+
+#include <cstdint>
+#include <cstdio>
+#include <functional>
+#include <map>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vtb_top.h"
+#include "cor_device.h"
+
+namespace tb {
+
+// Mailbox that a program polls, at fixed DTCM addresses
+constexpr uint32_t MAILBOX_FLAG = 0x00102000u;
+constexpr uint32_t MAILBOX_DATA = 0x00102010u;
+constexpr unsigned MAILBOX_WORDS = 16;
+constexpr uint32_t DMA_UNMAPPED = 0x00300000u;
+
+inline uint32_t mailboxWord(unsigned index) { return 0x5eed0000u + index * 0x01010101u; }
+
+struct DmaArea {
+  uint32_t base;
+  uint32_t bytes;
+};
+
+class DmaMaster {
+ public:
+  static constexpr unsigned BYTES = 16;
+  static constexpr unsigned BURST_FIXED = 0;
+  static constexpr unsigned BURST_INCR = 1;
+  static constexpr unsigned BURST_WRAP = 2;
+
+  DmaMaster(uint32_t seed, std::vector<DmaArea> areas, unsigned transfers, bool mailbox, uint64_t mailboxDelay)
+      : random_(seed * 40503u + 5u),
+        areas_(std::move(areas)),
+        transfers_(transfers),
+        mailbox_(mailbox),
+        mailboxDelay_(mailboxDelay) {}
+
+  // Traffic starts with fetch, the mailbox after its delay
+  void start() {
+    started_ = true;
+    mailboxCycle_ = cycle_ + mailboxDelay_;
+  }
+
+  // Byte of a DMA area as it stands before the run
+  void preload(uint32_t address, uint8_t byte) { shadow_[address] = byte; }
+
+  // Called at each write response with every byte written
+  std::function<void(uint32_t, uint8_t)> onWrite;
+
+  const std::string& error() const { return error_; }
+  unsigned completed() const { return completed_; }
+  bool mailboxDone() const { return !mailbox_ || mailboxStep_ >= 2; }
+  bool done() const { return completed_ >= transfers_ && !write_.open && !read_.open && mailboxDone(); }
+
+  // Take the handshakes of the coming clock edge
+  void sample(const Vtb_top& top, uint64_t cycle) {
+    cycle_ = cycle;
+    if (!top.bus_rst_ni || !top.rst_ni) {
+      if (write_.open || read_.open) fail("a DMA transfer was open across a reset");
+      return;
+    }
+
+    // Write address and data
+    if (write_.open) {
+      if (!write_.addressDone && top.s_axi_awvalid_i && top.s_axi_awready_o) write_.addressDone = true;
+      if (write_.beat <= write_.len && top.s_axi_wvalid_i && top.s_axi_wready_o) ++write_.beat;
+      if (write_.addressDone && write_.beat > write_.len && top.s_axi_bvalid_o && top.s_axi_bready_i) {
+        finishWrite(top.s_axi_bid_o, top.s_axi_bresp_o);
+      }
+    } else if (top.s_axi_bvalid_o) {
+      fail("write response with no write open");
+    }
+
+    // Read address and data
+    if (read_.open) {
+      if (!read_.addressDone && top.s_axi_arvalid_i && top.s_axi_arready_o) read_.addressDone = true;
+      if (read_.addressDone && top.s_axi_rvalid_o && top.s_axi_rready_i) readBeat(top);
+    } else if (top.s_axi_rvalid_o) {
+      fail("read data with no read open");
+    }
+  }
+
+  // Drive the DMA inputs of the slave for the next cycle
+  void drive(Vtb_top& top) {
+    if (started_ && !write_.open) startWrite();
+    if (started_ && !read_.open) startRead();
+
+    top.s_axi_awvalid_i = write_.open && !write_.addressDone;
+    top.s_axi_awid_i = write_.id;
+    top.s_axi_awaddr_i = write_.address;
+    top.s_axi_awlen_i = write_.len;
+    top.s_axi_awsize_i = write_.size;
+    top.s_axi_awburst_i = write_.burst;
+    bool beat = write_.open && write_.beat <= write_.len;
+    top.s_axi_wvalid_i = beat;
+    top.s_axi_wlast_i = beat && write_.beat == write_.len;
+    top.s_axi_wstrb_i = beat ? write_.strobes[write_.beat] : 0;
+    for (unsigned word = 0; word < BYTES / 4; ++word) {
+      top.s_axi_wdata_i[word] = beat ? write_.data[write_.beat][word] : 0;
+    }
+    top.s_axi_bready_i = random_() % 4 != 0;
+
+    top.s_axi_arvalid_i = read_.open && !read_.addressDone;
+    top.s_axi_arid_i = read_.id;
+    top.s_axi_araddr_i = read_.address;
+    top.s_axi_arlen_i = read_.len;
+    top.s_axi_arsize_i = read_.size;
+    top.s_axi_arburst_i = read_.burst;
+    top.s_axi_rready_i = random_() % 4 != 0;
+  }
+
+ private:
+  struct Transfer {
+    bool open = false;
+    bool addressDone = false;
+    unsigned id = 0;
+    uint32_t address = 0;
+    unsigned len = 0;
+    unsigned size = 0;
+    unsigned burst = 0;
+    unsigned beat = 0;
+    unsigned expectResp = cor::AXI_OKAY;
+    bool mailbox = false;
+    std::vector<uint16_t> strobes;
+    std::vector<std::vector<uint32_t>> data;
+  };
+
+  void fail(const std::string& message) {
+    if (error_.empty()) error_ = message;
+  }
+
+  static std::string hex(uint32_t value) {
+    char text[16];
+    std::snprintf(text, sizeof text, "%08x", value);
+    return text;
+  }
+
+  // Byte address of beat n under the AXI burst rules
+  static uint32_t beatAddress(const Transfer& transfer, unsigned beat) {
+    uint32_t bytes = 1u << transfer.size;
+    if (transfer.burst == BURST_FIXED) return transfer.address;
+    uint32_t address = transfer.address + beat * bytes;
+    if (transfer.burst == BURST_WRAP) {
+      uint32_t span = bytes * (transfer.len + 1);
+      uint32_t low = transfer.address & ~(span - 1);
+      address = low + ((transfer.address - low + beat * bytes) % span);
+    }
+    return address;
+  }
+
+  // Random burst that stays inside one area and one 4 KiB page
+  bool pick(Transfer& transfer) {
+    if (areas_.empty()) return false;
+    const DmaArea& area = areas_[random_() % areas_.size()];
+    unsigned kind = random_() % 10;
+    transfer.burst = kind < 6 ? BURST_INCR : kind < 8 ? BURST_WRAP : BURST_FIXED;
+    transfer.size = random_() % 5;
+    if (transfer.burst == BURST_WRAP) {
+      static const unsigned lengths[] = {1, 3, 7, 15};
+      transfer.len = lengths[random_() % 4];
+    } else {
+      transfer.len = random_() % (transfer.burst == BURST_INCR ? 8 : 4);
+    }
+    uint32_t span = (transfer.len + 1) << transfer.size;
+    uint32_t page = area.base + (random_() % (area.bytes / 4096)) * 4096;
+    uint32_t offset = transfer.burst == BURST_INCR ? random_() % (4096 - span + 1) : random_() % 4096;
+    transfer.address = (page + offset) & ~((1u << transfer.size) - 1);
+    transfer.id = random_() % 16;
+    transfer.beat = 0;
+    transfer.addressDone = false;
+    transfer.expectResp = cor::AXI_OKAY;
+    transfer.mailbox = false;
+
+    // Now and then a transfer outside both TCMs
+    if (random_() % 16 == 0) {
+      transfer.address = DMA_UNMAPPED + (transfer.address & 0xfff);
+      transfer.expectResp = cor::AXI_DECERR;
+    }
+    return true;
+  }
+
+  void fillData(Transfer& transfer, bool randomStrobes) {
+    transfer.strobes.assign(transfer.len + 1, 0);
+    transfer.data.assign(transfer.len + 1, std::vector<uint32_t>(BYTES / 4, 0));
+    for (unsigned beat = 0; beat <= transfer.len; ++beat) {
+      uint32_t lane = beatAddress(transfer, beat) % BYTES;
+      uint16_t lanes = static_cast<uint16_t>(((1u << (1u << transfer.size)) - 1) << lane);
+      transfer.strobes[beat] = randomStrobes && random_() % 3 == 0 ? lanes & random_() : lanes;
+      for (unsigned word = 0; word < BYTES / 4; ++word) transfer.data[beat][word] = random_();
+    }
+  }
+
+  void startWrite() {
+    if (mailbox_ && mailboxStep_ < 2 && cycle_ >= mailboxCycle_) {
+      startMailbox();
+      return;
+    }
+    if (completed_ + (read_.open ? 1 : 0) >= transfers_ || !pick(write_)) return;
+    fillData(write_, true);
+    write_.open = true;
+  }
+
+  // Payload first, then the flag once the payload's response is back
+  void startMailbox() {
+    write_ = Transfer();
+    write_.mailbox = true;
+    write_.burst = BURST_INCR;
+    write_.size = 4;
+    write_.id = 15;
+    if (mailboxStep_ == 0) {
+      write_.address = MAILBOX_DATA;
+      write_.len = MAILBOX_WORDS / 4 - 1;
+    } else {
+      write_.address = MAILBOX_FLAG;
+      write_.len = 0;
+      write_.size = 2;
+    }
+    fillData(write_, false);
+    for (unsigned beat = 0; beat <= write_.len; ++beat) {
+      for (unsigned word = 0; word < BYTES / 4; ++word) {
+        write_.data[beat][word] = mailboxStep_ == 0 ? mailboxWord(beat * 4 + word) : 1;
+      }
+    }
+    write_.open = true;
+  }
+
+  void finishWrite(unsigned id, unsigned resp) {
+    std::string at = "DMA write " + hex(write_.address);
+    if (id != write_.id) fail(at + ": response ID " + std::to_string(id) + ", expected " + std::to_string(write_.id));
+    if (resp != write_.expectResp) {
+      fail(at + ": response " + std::to_string(resp) + ", expected " + std::to_string(write_.expectResp));
+    }
+    if (resp == cor::AXI_OKAY) {
+      for (unsigned beat = 0; beat <= write_.len; ++beat) {
+        uint32_t base = beatAddress(write_, beat) & ~(BYTES - 1);
+        for (unsigned byte = 0; byte < BYTES; ++byte) {
+          if (!((write_.strobes[beat] >> byte) & 1u)) continue;
+          uint8_t value = static_cast<uint8_t>(write_.data[beat][byte / 4] >> (8 * (byte % 4)));
+          shadow_[base + byte] = value;
+          if (onWrite) onWrite(base + byte, value);
+        }
+      }
+    }
+    if (write_.mailbox) ++mailboxStep_;
+    else ++completed_;
+    write_.open = false;
+  }
+
+  void startRead() {
+    if (completed_ + (write_.open && !write_.mailbox ? 1 : 0) >= transfers_ || !pick(read_)) return;
+    read_.open = true;
+  }
+
+  // Compare the beat with the bytes known, skipping those an open write may change
+  void readBeat(const Vtb_top& top) {
+    std::string at = "DMA read " + hex(read_.address) + " beat " + std::to_string(read_.beat);
+    if (top.s_axi_rid_o != read_.id) fail(at + ": ID " + std::to_string(top.s_axi_rid_o));
+    if (top.s_axi_rresp_o != read_.expectResp) {
+      fail(at + ": response " + std::to_string(top.s_axi_rresp_o) + ", expected " + std::to_string(read_.expectResp));
+    }
+    if (static_cast<bool>(top.s_axi_rlast_o) != (read_.beat == read_.len)) fail(at + ": last flag wrong");
+    uint32_t address = beatAddress(read_, read_.beat);
+    uint32_t base = address & ~(BYTES - 1);
+    unsigned lane = address % BYTES;
+    for (unsigned byte = lane; byte < lane + (1u << read_.size) && read_.expectResp == cor::AXI_OKAY; ++byte) {
+      auto known = shadow_.find(base + byte);
+      if (known == shadow_.end() || writeMayTouch(base + byte)) continue;
+      uint8_t seen = static_cast<uint8_t>(top.s_axi_rdata_o[byte / 4] >> (8 * (byte % 4)));
+      if (seen != known->second) {
+        fail(at + ": byte " + hex(base + byte) + " expected " + hex(known->second) + ", seen " + hex(seen));
+        break;
+      }
+    }
+    if (++read_.beat > read_.len) {
+      read_.open = false;
+      ++completed_;
+    }
+  }
+
+  bool writeMayTouch(uint32_t address) const {
+    if (!write_.open) return false;
+    for (unsigned beat = 0; beat <= write_.len; ++beat) {
+      if ((beatAddress(write_, beat) & ~(BYTES - 1)) == (address & ~(BYTES - 1))) return true;
+    }
+    return false;
+  }
+
+  std::mt19937 random_;
+  std::vector<DmaArea> areas_;
+  unsigned transfers_;
+  bool mailbox_;
+  uint64_t mailboxDelay_;
+  uint64_t mailboxCycle_ = 0;
+  bool started_ = false;
+  unsigned mailboxStep_ = 0;
+  uint64_t cycle_ = 0;
+  unsigned completed_ = 0;
+  std::string error_;
+  Transfer write_;
+  Transfer read_;
+  std::map<uint32_t, uint8_t> shadow_;
+};
+
+}  // namespace tb
