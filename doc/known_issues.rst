@@ -33,7 +33,9 @@ Features not yet built
 * Random phase tables: the random program generator writes a phase-table sidecar for the
   paired builds (``gen_random.py --cfg``), but ``make test`` leaves it off
   (``TESTS_PHASE_CFG=0``) until the phase table is built, because writes to ``PH_START``,
-  ``PH_END`` and ``PH_CTRL`` answer with an error before that.
+  ``PH_END`` and ``PH_CTRL`` answer with an error before that. For the same reason the directed
+  program ``phase_regions`` (code regions in each mode, overlapping, empty and invalid entries,
+  mode 3, a region entered inside a bundle) is not in the test list yet.
 * Device accesses in the testbench: the device model and its checks run on every program, but
   the reference model predicts access faults (``+device_bus=0``) until the AXI master is
   built. The directed program ``device_fifo`` is not in the test list until then. The model does
