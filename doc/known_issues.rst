@@ -35,7 +35,9 @@ Features not yet built
   (``TESTS_PHASE_CFG=0``) until the phase table is built, because writes to ``PH_START``,
   ``PH_END`` and ``PH_CTRL`` answer with an error before that. For the same reason the directed
   program ``phase_regions`` (code regions in each mode, overlapping, empty and invalid entries,
-  mode 3, a region entered inside a bundle) is not in the test list yet.
+  mode 3, a region entered inside a bundle) is not in the test list yet, and neither is
+  ``phase_window`` (table writes through the local register window ordered by FENCE), which
+  also needs the window and ``+local_window=1``.
 * Device accesses in the testbench: the device model and its checks run on every program, but
   the reference model predicts access faults (``+device_bus=0``) until the AXI master is
   built. The directed program ``device_fifo`` is not in the test list until then. The model does

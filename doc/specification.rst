@@ -1055,6 +1055,14 @@ random program generator writes such a sidecar for the paired builds with ``--cf
 entries at random indices, with random ranges over the program text, overlapping and empty
 ranges among them, random modes (3 included) and a few entries left not valid.
 
+With ``+local_window=1`` the reference model also takes aligned word loads and stores to
+offsets ``0x000`` to ``0xFFF`` of the local register window as configuration-register
+accesses. It stays 0 until the window is built. A window store changes the model's phase table
+when the next serializing bundle after the store's bundle commits, which is the exact case of
+the phase-table rules, and a window load sees every older window store. Registers whose value
+the model does not hold (interrupt, safety and self-test registers) are taken as the core
+read them.
+
 Bundles that a table entry holds split in all three runs of a program, so the split count
 that the testbench reports (``splits=`` on its summary line) counts only the split bundles
 that take ``CFG_MODE``. The cycle rule then reads as before: the mandatory run takes the

@@ -179,6 +179,7 @@ void Model::reset(uint32_t bootAddress) {
   deviceRam_.clear();
   fifoPops_ = 0;
   volatile_.clear();
+  windowWrites_.clear();
 }
 
 bool Model::loadBytes(uint32_t address, const std::vector<uint8_t>& bytes, std::string& error) {
@@ -583,6 +584,29 @@ void Model::setVolatile(uint32_t address) {
   if (dtcmAccess(address & ~3u, 4)) volatile_[address & ~3u] = load(address & ~3u, 4);
 }
 
+// Registers whose value the model knows, as a window load reads them
+bool Model::configKnown(uint32_t offset) const {
+  if (offset == CFG_MODE || offset == CFG_ID) return true;
+  uint32_t entry = (offset - PH_BASE) / PH_STRIDE;
+  return config_.paired && offset >= PH_BASE && entry < config_.phaseEntries && (offset & 0xc) != 0xc;
+}
+
+uint32_t Model::configRead(uint32_t offset) const {
+  // A window load waits for older stores, so it sees writes the table has not taken yet
+  uint32_t stored = configReg(offset);
+  for (const WindowWrite& write : windowWrites_) {
+    if (write.offset == offset) stored = write.data;
+  }
+  if (offset == CFG_MODE) return stored & 3u;
+  if (offset == CFG_ID) {
+    auto log2 = [](uint32_t value) { return static_cast<uint32_t>(__builtin_ctz(value)); };
+    return config_.numSlots | (config_.paired ? 0u : 0x10u) | ((config_.numRegs / 32) << 8) |
+           (log2(config_.itcmBytes) << 16) | (log2(config_.dtcmBytes) << 24);
+  }
+  if ((offset & 0xc) == 8) return stored & 7u;
+  return stored & ~(config_.bundleBytes() - 1);
+}
+
 void Model::enterTrap(BundleResult& result, uint32_t cause, uint32_t epc, uint32_t tval) {
   result.trap = true;
   result.cause = cause;
@@ -713,6 +737,9 @@ BundleResult Model::step() {
                   address);
         return false;
       }
+      // Aligned word accesses reach the configuration registers through the window
+      if (config_.localWindow && address - LRW_BASE < LRW_REGISTERS && size == 4) return true;
+
       // A device load with an error response faults, a device store error is imprecise
       if (config_.deviceBus && deviceAddress(address)) {
         if (isStore || deviceResponse(address) == AXI_OKAY) return true;
@@ -762,7 +789,13 @@ BundleResult Model::step() {
           break;
         }
         effect.device = config_.deviceBus && deviceAddress(address);
-        value = effect.device ? deviceLoad(address, size) : load(address, size);
+        bool window = config_.localWindow && address - LRW_BASE < LRW_REGISTERS;
+        if (window) {
+          value = configRead(address - LRW_BASE);
+          effect.rdUnknown = !configKnown(address - LRW_BASE);
+        } else {
+          value = effect.device ? deviceLoad(address, size) : load(address, size);
+        }
         if (d.op == OP_LB) value = static_cast<uint32_t>(static_cast<int8_t>(value));
         if (d.op == OP_LH) value = static_cast<uint32_t>(static_cast<int16_t>(value));
 
@@ -771,6 +804,7 @@ BundleResult Model::step() {
         if (polled != volatile_.end() && size == 4) {
           effect.rdUnknown = true;
           effect.rdAlternate = polled->second;
+          effect.rdAlternateValid = true;
         }
         effect.load = true;
         effect.address = address;
@@ -787,7 +821,8 @@ BundleResult Model::step() {
         uint32_t mask = size == 4 ? 0xffffffffu : ((1u << (8 * size)) - 1);
         unsigned lane = address & 3;
         effect.device = config_.deviceBus && deviceAddress(address);
-        if (effect.device) deviceStore(address, size, b & mask);
+        if (config_.localWindow && address - LRW_BASE < LRW_REGISTERS) windowWrites_.push_back({bundles_, address - LRW_BASE, b});
+        else if (effect.device) deviceStore(address, size, b & mask);
         else store(address, size, b & mask);
         effect.store = true;
         effect.address = address;
@@ -969,6 +1004,20 @@ BundleResult Model::step() {
   }
 
   if (!result.trap) result.nextPc = nextPc;
+
+  // A committed serializing operation orders the window stores of the bundles before it
+  bool serialized = false;
+  for (const SlotEffect& effect : result.slots) {
+    Op op = decoded[effect.slot].op;
+    serialized |= op == OP_FENCE || op == OP_FENCE_I || op == OP_CSR;
+  }
+  if (serialized) {
+    auto older = [&](const WindowWrite& write) { return write.bundle < bundles_; };
+    for (const WindowWrite& write : windowWrites_) {
+      if (older(write)) configWrite(write.offset, write.data);
+    }
+    windowWrites_.erase(std::remove_if(windowWrites_.begin(), windowWrites_.end(), older), windowWrites_.end());
+  }
   pc_ = result.nextPc;
 
   // A trap in the first group flushes the second, so the split costs no cycle

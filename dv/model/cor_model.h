@@ -21,6 +21,9 @@ struct Config {
   // Device accesses go to the AXI master, otherwise they fault
   bool deviceBus = false;
 
+  // Word accesses to the local register window reach the configuration registers
+  bool localWindow = false;
+
   unsigned bundleBytes() const { return 4 * numSlots; }
   unsigned halfSlots() const { return numSlots / 2; }
   bool memorySlot(unsigned slot) const;
@@ -42,6 +45,9 @@ enum Mode : unsigned { MODE_OFF = 0, MODE_OPPORTUNISTIC = 1, MODE_MANDATORY = 2 
 constexpr uint32_t CFG_MODE = 0x000u;
 constexpr uint32_t PH_BASE = 0x400u;
 constexpr uint32_t PH_STRIDE = 16u;
+constexpr uint32_t CFG_ID = 0x004u;
+constexpr uint32_t LRW_BASE = 0x00200000u;
+constexpr uint32_t LRW_REGISTERS = 0x1000u;
 
 enum Cause : uint32_t {
   CAUSE_INSTR_MISALIGNED = 0,
@@ -86,6 +92,7 @@ struct SlotEffect {
   uint32_t rdData = 0;
   bool rdUnknown = false;
   uint32_t rdAlternate = 0;
+  bool rdAlternateValid = false;
   bool accWrite = false;
   unsigned acc = 0;
   uint64_t accData = 0;
@@ -181,6 +188,8 @@ class Model {
   uint32_t load(uint32_t address, unsigned size) const;
   void store(uint32_t address, unsigned size, uint32_t data);
   uint32_t deviceLoad(uint32_t address, unsigned size);
+  bool configKnown(uint32_t offset) const;
+  uint32_t configRead(uint32_t offset) const;
   void deviceStore(uint32_t address, unsigned size, uint32_t data);
   void enterTrap(BundleResult& result, uint32_t cause, uint32_t epc, uint32_t tval);
 
@@ -211,6 +220,14 @@ class Model {
   bool minstretHighKnown_ = false;
 
   std::map<uint32_t, uint32_t> configRegs_;
+
+  // Window stores that take effect at the next serializing bundle
+  struct WindowWrite {
+    uint64_t bundle;
+    uint32_t offset;
+    uint32_t data;
+  };
+  std::vector<WindowWrite> windowWrites_;
 
   // Device RAM words written so far, and receive FIFO words read
   std::map<uint32_t, uint32_t> deviceRam_;

@@ -16,7 +16,7 @@ namespace {
 
 void usage() {
   std::fprintf(stderr,
-               "usage: run_model [--build=large|small|p2|p8|d2] [--mode=off|opp|mand] [--cfg=FILE] [--device-bus] "
+               "usage: run_model [--build=large|small|p2|p8|d2] [--mode=off|opp|mand] [--cfg=FILE] [--device-bus] [--local-window] "
                "[--trace[=FILE]] [--max-bundles=N] [--verbose] PROGRAM.elf\n");
 }
 
@@ -29,6 +29,7 @@ int main(int argc, char** argv) {
   std::string modeName = "mand";
   std::string cfgPath;
   bool deviceBus = false;
+  bool localWindow = false;
   uint64_t maxBundles = 2000000;
   bool verbose = false;
 
@@ -46,6 +47,7 @@ int main(int argc, char** argv) {
     else if (argument.rfind("--elf=", 0) == 0) elfPath = argument.substr(6);
     else if (argument == "--verbose") verbose = true;
     else if (argument == "--device-bus") deviceBus = true;
+    else if (argument == "--local-window") localWindow = true;
     else if (!argument.empty() && argument[0] != '-') elfPath = argument;
     else {
       usage();
@@ -55,6 +57,7 @@ int main(int argc, char** argv) {
   cor::Config config;
   bool known = cor::configForBuild(build, config);
   config.deviceBus = deviceBus;
+  config.localWindow = localWindow;
   unsigned mode = modeName == "off" ? 0 : modeName == "opp" ? 1 : modeName == "mand" ? 2 : 99;
   if (elfPath.empty() || !known || mode > 2) {
     usage();

@@ -300,7 +300,7 @@ class Harness {
       return;
     }
     if (seenRd && expected.load && expected.rdUnknown) {
-      if (seen.rdData != expected.rdData && seen.rdData != expected.rdAlternate) {
+      if (expected.rdAlternateValid && seen.rdData != expected.rdData && seen.rdData != expected.rdAlternate) {
         fail(at + ": expected x" + std::to_string(expected.rd) + "=" + hex(expected.rdData) + " or " +
              hex(expected.rdAlternate) + ", seen " + hex(seen.rdData));
         return;
@@ -922,6 +922,7 @@ int main(int argc, char** argv) {
   uint64_t maxCycles = std::strtoull(plusarg(argc, argv, "max_cycles", "200000").c_str(), nullptr, 0);
   bool allowMismatch = plusarg(argc, argv, "allow_mismatch", "0") != "0";
   bool deviceBus = plusarg(argc, argv, "device_bus", "0") != "0";
+  bool localWindow = plusarg(argc, argv, "local_window", "0") != "0";
   unsigned busReady = static_cast<unsigned>(std::strtoul(plusarg(argc, argv, "bus_ready", "70").c_str(), nullptr, 0));
   unsigned busDelay = static_cast<unsigned>(std::strtoul(plusarg(argc, argv, "bus_delay", "6").c_str(), nullptr, 0));
   unsigned dmaTransfers = static_cast<unsigned>(std::strtoul(plusarg(argc, argv, "dma", "0").c_str(), nullptr, 0));
@@ -938,9 +939,10 @@ int main(int argc, char** argv) {
   cor::Config config;
   bool known = cor::configForBuild(build, config);
   config.deviceBus = deviceBus;
+  config.localWindow = localWindow;
   if (!known || elfPath.empty() || mode > 2) {
     std::printf("FAIL: usage: +elf=FILE [+mode=off|opp|mand] [+seed=N] [+max_cycles=N] [+trace=FILE] "
-                "[+cfg_file=FILE] [+device_bus=1] [+bus_ready=PERCENT] [+bus_delay=N] [+dma=N] [+dma_mailbox=1] "
+                "[+cfg_file=FILE] [+device_bus=1] [+local_window=1] [+bus_ready=PERCENT] [+bus_delay=N] [+dma=N] [+dma_mailbox=1] "
                 "[+safety=1]\n");
     return 1;
   }
