@@ -1015,6 +1015,10 @@ The harness checks the following on every run:
   handshake, and no master valid is high while the bus reset is asserted.
 * At the end of the run the device RAM and the FIFO count equal the reference model's.
 
+The random program generator adds device loads and stores with ``--device`` (programs
+``randdev_BUILD_SEED``): loads and stores of the device RAM and loads of both FIFO registers,
+through a base register that points 1 KiB below the FIFO.
+
 ``+device_bus=1`` tells the reference model that device accesses reach the bus. It stays 0
 until the AXI master is built. With 0 the model predicts access faults for device accesses, as
 this release raises them, and the device must see no transfer at all. A device store that

@@ -27,6 +27,12 @@ POINTER = "x27"
 POOL_LOW = [1, 3, 4, 5, 6, 7] + list(range(10, 27)) + [28, 29]
 
 WINDOW_BYTES = 256
+
+# Device accesses through x26, which points 1 KiB below the receive FIFO of the testbench
+# device, so the device RAM lies below it and the FIFO registers above it.
+DEVICE = "x26"
+DEVICE_POINTER = 0x8000FC00
+FIFO_OFFSETS = [0x400, 0x404]
 ACCS = ["acc0", "acc1", "acc2", "acc3"]
 
 ALU_RR = ["add", "sub", "sll", "slt", "sltu", "xor", "srl", "sra", "or", "and"]
@@ -72,7 +78,7 @@ class Bundle:
 
 
 class Generator:
-    def __init__(self, build, seed, iss, bundles, exceptions):
+    def __init__(self, build, seed, iss, bundles, exceptions, device=False):
         self.slots, self.mem_slots, self.mul_slots, self.num_regs = BUILDS[build]
         self.build = build
         self.rng = random.Random(f"{build}-{seed}")
@@ -81,7 +87,8 @@ class Generator:
         self.exceptions = exceptions and not iss
         self.target_bundles = bundles
         self.last = self.slots - 1
-        self.pool = [f"x{n}" for n in POOL_LOW]
+        self.device = device and exceptions and not iss
+        self.pool = [f"x{n}" for n in POOL_LOW if not (self.device and f"x{n}" == DEVICE)]
         self.upper = [f"x{n}" for n in range(32, self.num_regs)] if self.dsp else []
         self.lines = []
         self.label_count = 0
@@ -235,6 +242,14 @@ class Generator:
             return POINTER, self.rng.randrange(0, 64, size)
         return BASE, self.rng.randrange(0, WINDOW_BYTES, size)
 
+    def device_address(self, size, store):
+        """Device RAM, or a FIFO register for a load."""
+        if not store and self.rng.random() < 0.4:
+            self.count("device_fifo")
+            return DEVICE, self.rng.choice(FIFO_OFFSETS) + self.rng.randrange(0, 4, size)
+        self.count("device_ram")
+        return DEVICE, self.rng.randrange(-1024, 1024, size)
+
     def memory(self, bundle, slot, rd=None, store=None, word=None, data=None):
         fault = self.exceptions and self.rng.random() < 0.06
         store = self.rng.random() < 0.45 if store is None else store
@@ -245,6 +260,8 @@ class Generator:
         base, offset = self.address(size, fault)
         if word is not None and not fault:
             base, offset = BASE, word + self.rng.randrange(0, 4, size)
+        elif self.device and not fault and self.rng.random() < 0.2:
+            base, offset = self.device_address(size, store)
         if not bundle.can_read(base):
             base = BASE
         if store:
@@ -484,6 +501,8 @@ class Generator:
     def prologue(self):
         self.emit("  la32 x8, rand_window")
         self.emit(f"  op1 addi {POINTER}, {BASE}, 0")
+        if self.device:
+            self.emit(f"  li32 {DEVICE}, 0x{DEVICE_POINTER:08x}")
         if self.exceptions or self.dsp:
             self.emit("  la32 x31, rand_trap")
             self.emit("  opl csrw mtvec, x31")
@@ -618,12 +637,14 @@ def main():
                         help="no DSP operations, CSRs or traps, for the instruction-set simulator")
     parser.add_argument("--bundles", type=int, default=160)
     parser.add_argument("--no-exceptions", action="store_true")
+    parser.add_argument("--device", action="store_true",
+                        help="also load and store the testbench device (needs exceptions, not --iss)")
     parser.add_argument("-o", "--output", required=True)
     parser.add_argument("--cfg", help="also write a random phase table here (paired builds)")
     parser.add_argument("--stats", action="store_true", help="print the operation counts")
     args = parser.parse_args()
 
-    generator = Generator(args.build, args.seed, args.iss, args.bundles, not args.no_exceptions)
+    generator = Generator(args.build, args.seed, args.iss, args.bundles, not args.no_exceptions, args.device)
     text = generator.text()
     with open(args.output, "w") as handle:
         handle.write(text)

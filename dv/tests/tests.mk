@@ -73,6 +73,10 @@ $(TESTS_BUILD)/gen/randiss_$(1)_%.S: $(TESTS_GEN)
 	@mkdir -p $$(@D)
 	rm -f $$(basename $$@).cfg
 	$(TESTS_PYTHON) $(TESTS_GEN) --build $(1) --seed $$* --iss -o $$@ $$(call tests_phase_opt,$(1),$$(basename $$@).cfg)
+
+$(TESTS_BUILD)/gen/randdev_$(1)_%.S: $(TESTS_GEN)
+	@mkdir -p $$(@D)
+	$(TESTS_PYTHON) $(TESTS_GEN) --build $(1) --seed $$* --device -o $$@
 endef
 
 $(foreach build,$(TESTS_BUILDS),$(eval $(call tests_gen_rules,$(build))))
