@@ -40,8 +40,10 @@ Features not yet built
   also needs the window and ``+local_window=1``.
 * Device accesses in the testbench: the device model and its checks run on every program, but
   the reference model predicts access faults (``+device_bus=0``) until the AXI master is
-  built. The directed program ``device_fifo`` is not in the test list until then. The model does
-  not predict the bus-error interrupt of a device store that meets an error response.
+  built. The directed program ``device_fifo`` is not in the test list until then, and the
+  random programs with device accesses (``randdev_BUILD_SEED``) are not run by ``make test``.
+  The model does not predict the bus-error interrupt of a device store that meets an error
+  response.
 * DMA in the testbench: the DMA model (``+dma=N``, ``+dma_mailbox=1``) is off by default
   until the AXI slave is built, because every transfer waits forever on a slave that holds its
   ready outputs low. The directed program ``dma_mailbox`` needs it and is not in the test list
