@@ -44,7 +44,10 @@ def run(harness, elf, mode, seed, cases, timeout):
     name = Path(elf).stem
     command = [harness, "+elf=" + elf, "+mode=" + mode, "+seed=%d" % seed]
     for suffix, plusarg in ((".cfg", "cfg_file"),):
+        # Generated programs keep their sidecar beside their source
         sidecar = Path(cases) / (name + suffix)
+        if not sidecar.exists():
+            sidecar = Path(elf).parent.parent / "gen" / (name + suffix)
         if sidecar.exists():
             command.append("+%s=%s" % (plusarg, sidecar))
     try:
