@@ -13,7 +13,8 @@
   endb
   .endm
 
-  /* Next region at the 2 KiB boundary that the table names */
+  /* Next region at the 2 KiB boundary that the table names. The alignment also places
+     test_main at 0x0800, so the first region starts at 0x1000. */
   .macro region
   .balignl 2048, NOP_WORD
   .endm
@@ -24,28 +25,28 @@ test_main:
   busy_bundle
   opl j .Lregion_off
 
-  /* 0x0800: off, from entry 1 */
+  /* 0x1000: off, from entry 1 */
   region
 .Lregion_off:
   busy_bundle
   busy_bundle
   opl j .Lregion_opp
 
-  /* 0x1000: opportunistic, entry 0 over entry 1 */
+  /* 0x1800: opportunistic, entry 0 over entry 1 */
   region
 .Lregion_opp:
   busy_bundle
   busy_bundle
   opl j .Lregion_shadowed
 
-  /* 0x1800: off, entry 1 over the mandatory entry 2 */
+  /* 0x2000: off, entry 1 over the mandatory entry 2 */
   region
 .Lregion_shadowed:
   busy_bundle
   busy_bundle
   opl j .Lregion_mand
 
-  /* 0x2000: mode 3, which acts as mandatory, entered at slot 1 */
+  /* 0x2800: mode 3, which acts as mandatory, entered at slot 1 */
   region
   bundle
   addi s2, s2, 1
@@ -57,7 +58,7 @@ test_main:
   busy_bundle
   opl j .Lregion_default
 
-  /* 0x2800: CFG_MODE, the entry here is not valid and the next one is empty */
+  /* 0x3000: CFG_MODE, the entry here is not valid and the next one is empty */
   region
 .Lregion_default:
   busy_bundle
