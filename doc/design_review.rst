@@ -102,7 +102,7 @@ named here runs in ``make test`` unless the row says otherwise.
      - high
      - A slot is a NOP only when its whole codeword equals the NOP codeword, and every word
        of a bundle is checked.
-     - ``near_nop`` in every mode, and the near-NOP codeword cases of the fetch and decoder testbenches (``dv/unit/fetch``, ``dv/unit/decoder``)
+     - ``near_nop`` in every mode, ``ecc_meet`` (an ITCM upset that turns the data bits of ``addi x1, x0, 0`` in slot 0 into the NOP word, in every mode), and the near-NOP codeword cases of the fetch and decoder testbenches (``dv/unit/fetch``, ``dv/unit/decoder``)
    * - R13
      - In off mode a store's read-modify-write collides with a later load. A split between
        them shifts the load against the drain, and the split costs no cycle.

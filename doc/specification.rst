@@ -975,6 +975,16 @@ cor_ram_read(int index)`` in that scope. ``index`` runs from 0 to 2047.
 * DTCM, tag ``dtcm``: the word at byte offset ``o`` is held in column (bank) ``(o / 4) % 8``,
   row ``((o / 4) / 8) / 2048``, index ``((o / 4) / 8) % 2048``.
 
+Planted upsets
+~~~~~~~~~~~~~~
+
+A test program may also have a sidecar ``NAME.flip`` of TCM upsets, one ``ADDR BIT`` pair of
+numbers a line. The testbench inverts bit ``BIT`` (0 to 38) of the codeword that holds the
+word at ``ADDR`` in the ITCM or the DTCM after loading the program and before fetch starts.
+A DTCM word that still holds its single upset at the end of the run passes the final DTCM
+comparison, because its data are correct. Withholds caused by these upsets are allowed, and
+checker mismatches are not.
+
 Testbench device
 ~~~~~~~~~~~~~~~~
 

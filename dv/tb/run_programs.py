@@ -43,7 +43,7 @@ def run(harness, elf, mode, seed, cases, timeout):
     """Run one program in one mode; return (ok, cycles, splits, tail of the log)."""
     name = Path(elf).stem
     command = [harness, "+elf=" + elf, "+mode=" + mode, "+seed=%d" % seed]
-    for suffix, plusarg in ((".cfg", "cfg_file"),):
+    for suffix, plusarg in ((".cfg", "cfg_file"), (".flip", "flip_file")):
         # Generated programs keep their sidecar beside their source
         sidecar = Path(cases) / (name + suffix)
         if not sidecar.exists():

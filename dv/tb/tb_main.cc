@@ -942,7 +942,7 @@ int main(int argc, char** argv) {
   config.localWindow = localWindow;
   if (!known || elfPath.empty() || mode > 2) {
     std::printf("FAIL: usage: +elf=FILE [+mode=off|opp|mand] [+seed=N] [+max_cycles=N] [+trace=FILE] "
-                "[+cfg_file=FILE] [+device_bus=1] [+local_window=1] [+bus_ready=PERCENT] [+bus_delay=N] [+dma=N] [+dma_mailbox=1] "
+                "[+cfg_file=FILE] [+flip_file=FILE] [+device_bus=1] [+local_window=1] [+bus_ready=PERCENT] [+bus_delay=N] [+dma=N] [+dma_mailbox=1] "
                 "[+safety=1]\n");
     return 1;
   }
@@ -1100,9 +1100,44 @@ int main(int argc, char** argv) {
   }
   std::printf("harness: loaded %zu segments\n", segments.size());
 
+  // Plant the program's own TCM upsets, one "ADDR BIT" pair a line
+  std::set<uint32_t> flippedWords;
+  std::string flipPath = plusarg(argc, argv, "flip_file", "");
+  if (!flipPath.empty()) {
+    std::ifstream flipFile(flipPath);
+    if (!flipFile) {
+      std::printf("FAIL: cannot read %s\n", flipPath.c_str());
+      return 1;
+    }
+    std::string line;
+    unsigned flips = 0;
+    while (std::getline(flipFile, line)) {
+      line = line.substr(0, line.find('#'));
+      std::istringstream fields(line);
+      std::string addrText, bitText;
+      if (!(fields >> addrText)) continue;
+      uint32_t address = static_cast<uint32_t>(std::strtoul(addrText.c_str(), nullptr, 0));
+      unsigned bit = (fields >> bitText) ? static_cast<unsigned>(std::strtoul(bitText.c_str(), nullptr, 0)) : 99;
+      bool dtcm = address - cor::DTCM_BASE < config.dtcmBytes;
+      uint32_t word = dtcm ? (address - cor::DTCM_BASE) / 4 : address / 4;
+      unsigned columns = dtcm ? DTCM_BANKS : config.numSlots;
+      uint64_t codeword = 0;
+      if (bit >= 39 || (!dtcm && address >= config.itcmBytes) ||
+          !ramRead(dtcm ? "dtcm" : "itcm", word % columns, word / columns / MACRO_WORDS, word / columns % MACRO_WORDS,
+                   codeword)) {
+        std::printf("FAIL: %s: no such TCM bit: %s\n", flipPath.c_str(), line.c_str());
+        return 1;
+      }
+      ramWrite(dtcm ? "dtcm" : "itcm", word % columns, word / columns / MACRO_WORDS, word / columns % MACRO_WORDS,
+               codeword ^ (uint64_t{1} << bit));
+      if (dtcm) flippedWords.insert(word);
+      ++flips;
+    }
+    std::printf("harness: %u TCM bits flipped from %s\n", flips, flipPath.c_str());
+  }
+
   // DMA into TCM space that the program leaves alone: the DTCM above the 16 KiB that programs
   // link into, and the top 8 KiB of the ITCM
-  std::set<uint32_t> flippedWords;
   if (dmaTransfers || dmaMailbox) {
     uint32_t textEnd = 0;
     for (const cor::ElfSegment& segment : segments) {
