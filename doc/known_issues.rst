@@ -44,6 +44,10 @@ Features not yet built
   random programs with device accesses (``randdev_BUILD_SEED``) are not run by ``make test``.
   The model does not predict the bus-error interrupt of a device store that meets an error
   response.
+* Safety registers in the testbench: the end-of-run comparison of the safety counters and
+  syndromes (``+safety=1``) is off until the safety manager is built. It compares the replay
+  count with the number of withheld groups, which is how the testbench reads "replays", and
+  it compares the correction counters only after runs with no withhold.
 * DMA in the testbench: the DMA model (``+dma=N``, ``+dma_mailbox=1``) is off by default
   until the AXI slave is built, because every transfer waits forever on a slave that holds its
   ready outputs low. The directed program ``dma_mailbox`` needs it and is not in the test list

@@ -1058,6 +1058,29 @@ model accepts either the old or the new value for each load of the flag word, as
 rule for a DMA write against a core load allows, and takes the payload as DMA left it. Runs
 with DMA are not held to the cycle-count rule, because DMA takes TCM ports.
 
+Safety registers at the end of a run
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``+safety=1`` the testbench reads the safety manager over the configuration port after the
+program has ended and compares it with what it saw on the trace. It stays 0 until the safety
+manager is built, because its registers answer ``PSLVERR`` before that.
+
+====================================== ===============================================
+Register                               Expected value
+====================================== ===============================================
+``CNT_MISMATCH(p)``                    cycles in which the trace reported a mismatch
+                                       of pair ``p``
+``CNT_REPLAY``                         withheld groups on the trace
+``SAFE_FIRST``, ``SAFE_LAST`` bit 31   set exactly when a group was withheld or a
+                                       mismatch was reported
+every other counter, ``SAFE_FAULTY``   zero after a run with no withhold and no
+                                       mismatch, not compared otherwise
+``SAFE_LIMITS``                        the reset value ``0x0803`` or the value the
+                                       program's configuration writes gave it
+====================================== ===============================================
+
+``fault_fatal_o`` must also be low after a run with no withhold and no mismatch.
+
 Phase tables of test programs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
