@@ -1328,7 +1328,7 @@ int main(int argc, char** argv) {
     bool fresh = checker.withholds() == 0 && checker.mismatches() == 0;
     for (auto& [address, value] : expected) {
       // Corrections and faulty pairs follow from injected upsets, which the events do not fully tell
-      if (!fresh && address != 0xc50 && (address < 0xc40 || address > 0xc4c)) continue;
+      if (!fresh && address != 0xc00 && address != 0xc50 && (address < 0xc40 || address > 0xc4c)) continue;
       uint32_t seen = 0;
       bool error = false;
       if (!cfgTransfer(false, address, 0, seen, error) || error) {
