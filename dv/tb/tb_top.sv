@@ -281,7 +281,8 @@ module tb_top
                       trace.commit.epc, trace.commit.tval, trace.commit.next_pc);
       end
       cor_tb_events(trace.mismatch, trace.withhold, 32'(trace.withhold_cause), trace.split_issue,
-                    32'(trace.mismatch_pairs), m_axi_awvalid_o || m_axi_arvalid_o || m_axi_wvalid_o);
+                    32'(trace.mismatch_pairs),
+                    m_axi_awvalid_o || m_axi_arvalid_o || m_axi_wvalid_o);
     end
   end
 
