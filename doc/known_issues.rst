@@ -61,15 +61,15 @@ Missed targets and open results
   divides one after the other (a stated limit), and a few store-heavy programs differ by a few
   cycles in either direction, which points at the memory back end's step rule. The harness
   reports these differences and does not fail on them.
-* A faulting slot in the first half of a bundle makes off mode wait for a divide in the second
-  half, which mandatory mode never starts, so mandatory mode runs faster than off mode.
-  ``div_trap_split`` (large build, seed 1): off mode 780 cycles, mandatory mode 675 where the
-  cycle rule gives 840 (off plus 60 split bundles), 33 cycles short per trapping pass. The
-  specification gives the rule without this exception, so the divide of a slot behind a
-  faulting slot of its group should not hold the group (the pipeline's stall logic). The
-  harness reports the difference without failing, as it does for every mandatory-mode
-  difference. The same pattern costs 163 cycles in the random program of seed 20 of the large
-  build.
+* A bundle whose slot 1 faults and whose slot 5 divides runs faster in mandatory mode than in
+  off mode. ``div_trap_split`` (large build, seed 1): off mode 780 cycles, mandatory mode 675
+  where the cycle rule gives 840 (off plus 60 split bundles). Off mode takes 33 cycles more
+  per trapping pass, about one divide, which points at the divide behind the faulting slot
+  holding its group in off mode, while mandatory mode flushes the second group before its
+  divide starts. The specification states the rule without this exception, so this is for the
+  pipeline's stall logic. The harness reports the difference without failing, as it does for
+  every mandatory-mode difference. The same pattern costs 163 cycles in the random program of
+  seed 20 of the large build, which is not in the test list.
 * Timing at 400 MHz is not met by the lanes in a synthesis run of the lane alone: the multiply
   partial products in EX1 behind the operand bypass miss by about 140 ps at the slow corner.
   The full design has not been synthesized or timed (``make synth`` and ``make pnr`` do not
