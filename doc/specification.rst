@@ -978,7 +978,7 @@ cor_ram_read(int index)`` in that scope. ``index`` runs from 0 to 2047.
 Planted upsets
 ~~~~~~~~~~~~~~
 
-A test program may also have a sidecar ``NAME.flip`` of TCM upsets, one ``ADDR BIT`` pair of
+A test program may have a sidecar ``NAME.flip`` of TCM upsets, one ``ADDR BIT`` pair of
 numbers a line. The testbench inverts bit ``BIT`` (0 to 38) of the codeword that holds the
 word at ``ADDR`` in the ITCM or the DTCM after loading the program and before fetch starts.
 A DTCM word that still holds its single upset at the end of the run passes the final DTCM
