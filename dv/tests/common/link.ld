@@ -16,10 +16,11 @@ MEMORY
 
 SECTIONS
 {
+  /* Fill alignment gaps in the code with NOP words (the fill is written big-endian) */
   .text : {
     KEEP(*(.text.start))
     *(.text .text.*)
-  } > ITCM
+  } > ITCM =0x13000000
 
   .data : {
     . = ALIGN(4);
