@@ -190,6 +190,28 @@ Offset    Name         Access Contents
                               28:24 log2 of ``DTCM_BYTES``.
 ========= ============ ====== ================================================================
 
+The phase-table registers below exist in the paired scheme for ``n`` below ``PHASE_ENTRIES``.
+In the dedicated scheme, for ``n`` from ``PHASE_ENTRIES`` on, and at ``0x40C + 16n``, an
+access answers ``PSLVERR`` with no effect. Every field resets to zero.
+
+================ ============ ====== ===========================================================
+Offset           Name         Access Contents
+================ ============ ====== ===========================================================
+``0x400 + 16n``  PH_START(n)  RW     Start of the range of entry ``n``. The bits below the
+                                     bundle size (bits 4:0 in an 8-slot build) read zero and
+                                     ignore writes.
+``0x404 + 16n``  PH_END(n)    RW     End of the range, exclusive, in the same format.
+``0x408 + 16n``  PH_CTRL(n)   RW     Bit 0 valid, bits 2:1 mode (0 off, 1 opportunistic,
+                                     2 mandatory, 3 acts as mandatory), bit 8 parity error
+                                     (read only, 1 while any register of the entry holds a
+                                     parity error).
+================ ============ ====== ===========================================================
+
+A write to a phase-table register takes effect at the clock edge that ends the transfer, for
+every bundle fetched after that edge. The specification's section on table writes gives the
+order between a write and the bundles already in flight, for writes over this port and for
+stores from the core.
+
 Reserved registers
 ~~~~~~~~~~~~~~~~~~
 
@@ -204,19 +226,6 @@ offset of this table answers ``PSLVERR`` with no effect.
      - Name
      - Access
      - Contents
-   * - ``0x400 + 16n``
-     - PH_START(n)
-     - RW
-     - Phase entry ``n`` (``n`` below ``PHASE_ENTRIES``), start of the range, bundle aligned
-   * - ``0x404 + 16n``
-     - PH_END(n)
-     - RW
-     - End of the range, exclusive, bundle aligned
-   * - ``0x408 + 16n``
-     - PH_CTRL(n)
-     - RW
-     - Bit 0 valid (resets to 0), bits 2:1 mode as in CFG_MODE, bit 8 parity error seen
-       (read only)
    * - ``0x800``, ``0x804``
      - IRQ_ENABLE0, 1
      - RW

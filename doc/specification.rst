@@ -27,7 +27,7 @@ lanes                      8                               8 (4 main, 4 shadow)
 ``NUM_REGS``               64                              32
 ``ITCM_BYTES``             128 KiB                         32 KiB
 ``DTCM_BYTES``             256 KiB                         64 KiB
-``PHASE_ENTRIES``          64                              not built
+``PHASE_ENTRIES``          64                              none (dedicated scheme)
 ========================== =============================== =====================================
 
 ``NUM_SLOTS`` is 2, 4 or 8, so a bundle of ``4 * NUM_SLOTS`` bytes is a power of two. The
@@ -298,10 +298,11 @@ In the dedicated scheme lane ``s + NUM_SLOTS`` always shadows slot ``s`` and eve
 checked in one group, whatever the mode. The dedicated scheme has no phase table and does not
 re-pair.
 
-The mode of a bundle comes from the default mode register ``CFG_MODE`` (configuration offset
+In the paired scheme the mode of a bundle comes from the phase table (see "Phase table"). A
+bundle that no entry holds takes the default mode register ``CFG_MODE`` (configuration offset
 ``0x000``, bits 1:0: 0 off, 1 opportunistic, 2 mandatory, 3 reserved and treated as
-mandatory), which resets to mandatory. A write to ``CFG_MODE`` applies to bundles decoded after
-the APB transfer completes.
+mandatory), which resets to mandatory. A write to ``CFG_MODE`` follows the same rules as a
+write to the phase table.
 
 Lane roles and the group record
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -313,20 +314,81 @@ feeding the shadow lanes. Every lane record carries the group record from its ow
 * the bundle PC,
 * the first and last slot of the group,
 * the next resume PC (the address of the slot after the group, or of the next bundle),
-* the mode and whether the group is the first or second of a split bundle.
+* the mode and whether the group is the first or second of a split bundle,
+* the required pairs, one bit per pair, which the mode demands to be checked.
 
 The checker compares the group records of each checked pair, and the commit gate requires
 every lane's copy to agree. A flip in one copy of the steering state therefore withholds the
 group instead of committing part of a bundle or a slot twice.
 
+Each steering copy computes the required pairs from the mode and the issued slots of the
+group alone, apart from the lane roles:
+
+========================= ========================================================================
+Mode                      Required pairs
+========================= ========================================================================
+off                       none
+opportunistic             every pair ``p`` whose slot ``p`` is issued and whose slot ``p + H`` is a
+                          NOP or not issued
+mandatory                 every pair whose slot in the group (``p`` in a first or only group,
+                          ``p + H`` in a second group) is issued
+dedicated scheme          every pair ``p`` whose slot ``p`` is issued
+========================= ========================================================================
+
 Phase table
 ~~~~~~~~~~~
 
-The phase table holds ``PHASE_ENTRIES`` ranges, each with a start, an end and a mode. The mode
-of a bundle is that of the lowest-numbered valid entry whose range ``[start, end)`` holds the
-bundle PC, and a bundle that matches no entry takes ``CFG_MODE``. An entry with a parity error
-is treated as mandatory and reported to the safety manager. The phase table is not yet built,
-and every bundle takes ``CFG_MODE``.
+The phase table of the paired scheme holds ``PHASE_ENTRIES`` entries (8 to 64 by build). Each
+entry has a start address, an end address, a valid bit and a mode, programmed through the
+registers ``PH_START(n)``, ``PH_END(n)`` and ``PH_CTRL(n)`` of the interface guide. Start and
+end are bundle aligned. After reset every entry is invalid, so every bundle takes ``CFG_MODE``.
+
+The mode of a bundle is looked up from its bundle PC, the address of its slot 0, so a bundle
+entered in its middle takes the same mode as one entered at slot 0. The lowest-numbered valid
+entry with ``start <= PC < end`` decides, and an entry whose start is not below its end holds
+no PC. A bundle that no valid entry holds takes ``CFG_MODE``. Mode value 3 acts as mandatory,
+as in ``CFG_MODE``.
+
+The lookup is split over the two fetch stages: every entry's range is compared in F1, and the
+lowest matching entry is selected in F2 together with ``CFG_MODE``. The mode then travels with
+the bundle, covered by a parity bit, into both steering copies in D. A bundle whose mode parity
+is wrong in D runs in mandatory mode. Both groups of a split bundle run in the mode of the
+first group. A bundle that is flushed and fetched again, for a replay or after serialization,
+is looked up again.
+
+Every entry keeps even parity over its start, over its end and over its valid bit and mode. An
+entry with a parity error acts as a valid entry that holds every PC in mandatory mode, so the
+bundles that no lower-numbered entry holds run in mandatory mode. ``PH_CTRL(n)`` bit 8 reads 1
+while the entry holds the error, and the error is reported to the safety manager once, as a
+phase-table parity syndrome, in the cycle after it first appears. Writing the failing register
+clears the error.
+
+Table writes
+~~~~~~~~~~~~
+
+A write to ``PH_START(n)``, ``PH_END(n)``, ``PH_CTRL(n)`` or ``CFG_MODE`` takes effect at the
+clock edge that ends its transfer. Every bundle that enters F1 after that edge is looked up in
+the new table. A bundle fetched before that edge keeps the mode it was looked up with until it
+commits, unless it is flushed and fetched again.
+
+An entry changes one register at a time, so between the writes to its start, end and control
+it can hold a range that you did not intend. To move a valid entry, clear its valid bit first,
+write the range, and write the control register with the valid bit and the mode last.
+
+A store from the core through the local register window drains from the store buffer after its
+bundle commits, so the bundles that follow it are normally fetched before the table changes.
+To make a store apply from a known bundle, place a serializing operation (FENCE, FENCE.I or a
+CSR access) in the bundle directly after the store's bundle. The serializing bundle waits in D
+until the store buffer is empty, and the bundles after it are fetched again once it commits.
+The result is exact:
+
+* the store's bundle and the serializing bundle run in the mode they had before the store,
+* every bundle after the serializing bundle is looked up in the new table.
+
+When other bundles stand between the store's bundle and the serializing bundle, each of them
+takes either the old or the new mode, depending on timing. A serializing operation in the
+store's own bundle does not order the write, because its bundle does not wait for its own
+store.
 
 Re-pairing
 ~~~~~~~~~~
@@ -383,15 +445,17 @@ The commit gate in WB commits a group only when all four conditions hold:
    target, the CSR write, the exception and the group record. The gate also recomputes the
    registered verdict and requires it to agree.
 4. The group's bundle PC and first slot equal the architectural resume PC.
+5. Every required pair of the group was compared, and both steering copies give the same mode
+   and the same required pairs.
 
 The gate also compares the hardware-loop state each group carries with the triplicated
 committed loop state and withholds the group when they differ. Hardware loops are not yet
 built, and this comparison is not yet built.
 
 When a condition fails, the gate withholds every write of the group in that cycle and reports
-the first failing cause in this order: 1 mismatch, 2 ECC, 3 write controls, 4 resume PC. An
-uncorrectable operand error does not withhold the group. It raises a machine check on the
-lowest slot that read the operand.
+the first failing cause in this order: 1 mismatch, 2 ECC, 3 write controls (conditions 3 and
+5), 4 resume PC. An uncorrectable operand error does not withhold the group. It raises a
+machine check on the lowest slot that read the operand.
 
 Commit is slot precise. A group whose slot ``j`` raises an exception commits its slots before
 ``j`` and none from ``j`` on. The architectural resume PC is the address of the next slot to
@@ -846,6 +910,10 @@ Shadows use only lanes that would otherwise be idle and touch no shared resource
 takes exactly the same cycles in opportunistic mode as in off mode. In mandatory mode it takes
 the off-mode cycles plus one cycle per split bundle. A split bundle counts when its second
 group issues and its first group does not trap.
+
+With the phase table programmed, the three runs differ only in ``CFG_MODE`` and use the same
+table. Bundles that an entry holds run in that entry's mode in all three runs, so they add the
+same cycles to each. A split bundle then counts only when it takes ``CFG_MODE``.
 
 Three rules make the split's extra cycle a pure delay:
 
