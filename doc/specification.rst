@@ -349,9 +349,11 @@ entry with ``start <= PC < end`` decides, and an entry whose start is not below 
 no PC. A bundle that no valid entry holds takes ``CFG_MODE``. Mode value 3 acts as mandatory,
 as in ``CFG_MODE``.
 
-The lookup is split over the two fetch stages: every entry's range is compared in F1, and the
-lowest matching entry is selected in F2 together with ``CFG_MODE``. The mode then travels with
-the bundle, covered by a parity bit, into both steering copies in D. A bundle whose mode parity
+The lookup is split over the two fetch stages. F1 compares every entry's range with the bundle
+PC and reduces each group of eight entries to its lowest match, and it samples ``CFG_MODE``. F2
+selects the lowest group with a match, or ``CFG_MODE`` when none matches. The F1 results are
+registered with a parity bit, and a parity error there gives mandatory mode. The mode then
+travels with the bundle, covered by its own parity bit, into both steering copies in D. A bundle whose mode parity
 is wrong in D runs in mandatory mode. Both groups of a split bundle run in the mode of the
 first group. A bundle that is flushed and fetched again, for a replay or after serialization,
 is looked up again.

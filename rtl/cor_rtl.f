@@ -12,6 +12,7 @@ rtl/common/cor_ram_sp.sv
 rtl/common/cor_rst_sync.sv
 rtl/fe/cor_btb.sv
 rtl/fe/cor_itcm.sv
+rtl/fe/cor_phase_table.sv
 rtl/fe/cor_fetch.sv
 rtl/id/cor_decoder.sv
 rtl/id/cor_bundle_check.sv

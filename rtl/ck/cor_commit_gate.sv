@@ -181,7 +181,22 @@ module cor_commit_gate
   // Recompute the fast verdict so that a flip in its flop withholds the group
   assign verdict_differs = ck_fail_i != (group_valid && ((|mismatch_i) || ecc_flag_any));
 
-  assign control_differs = valid_differs || grp_differs || (|pair_differs) || verdict_differs;
+  // Require both steering copies to agree on the mode and required pairs, and every required
+  // pair to have been compared
+  logic [MAX_PAIRS-1:0] req_main;
+  logic [MAX_PAIRS-1:0] req_shadow;
+  logic [MAX_PAIRS-1:0] compared_all;
+  logic                 steer_differs;
+  logic                 pair_unchecked;
+
+  assign req_main = wb_i[0].grp.req_pairs;
+  assign req_shadow = wb_i[NUM_PAIRS].grp.req_pairs;
+  assign compared_all = MAX_PAIRS'(compared_i);
+  assign steer_differs = req_main != req_shadow || wb_i[0].grp.mode != wb_i[NUM_PAIRS].grp.mode;
+  assign pair_unchecked = |((req_main | req_shadow) & ~compared_all);
+
+  assign control_differs = valid_differs || grp_differs || (|pair_differs) || verdict_differs
+      || steer_differs || pair_unchecked;
 
   // Match the first slot against the resume PC
   assign pc_match = grp.bundle_pc[OFFSET_W-1:0] == '0
@@ -474,6 +489,8 @@ module cor_commit_gate
   `COR_ASSERT(a_checked_pair_compared, commit |-> (pair_formed & ~compared_i) == '0 && !$isunknown
                                        (mismatch_i) && mismatch_i == '0)
   `COR_ASSERT(a_commit_in_order, commit |-> pc_match)
+  `COR_ASSERT(a_required_pairs_compared, commit |-> (grp.req_pairs & ~compared_all) == '0)
+  `COR_ASSERT(a_off_requires_none, commit && grp.mode == MODE_OFF |-> grp.req_pairs == '0)
   `COR_ASSERT(a_trap_one_slot, $onehot0(trap_slot))
   `COR_ASSERT(a_pc_aligned, started |-> arch_pc[1:0] == 2'b00)
   `COR_ASSERT_KNOWN(a_decision_known, {withhold_o, commit, trap, arch_pc})

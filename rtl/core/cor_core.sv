@@ -10,7 +10,8 @@ module cor_core
     parameter scheme_e SCHEME = SCHEME_PAIRED,
     parameter int unsigned NUM_REGS = 64,
     parameter int unsigned ITCM_BYTES = 128 * 1024,
-    parameter int unsigned DTCM_BYTES = 256 * 1024
+    parameter int unsigned DTCM_BYTES = 256 * 1024,
+    parameter int unsigned PHASE_ENTRIES = 64
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -19,6 +20,11 @@ module cor_core
     input logic  fetch_enable_i,
     input logic  tcm_init_i,
     input mode_e default_mode_i,
+
+    // Phase-table registers
+    input  reg_req_t phase_req_i,
+    output reg_rsp_t phase_rsp_o,
+    output logic     phase_parity_o,
 
     output logic   fault_corrected_o,
     output logic   fault_fatal_o,
@@ -196,8 +202,10 @@ module cor_core
 
   // Front end
   cor_fetch #(
-      .NUM_SLOTS (NUM_SLOTS),
-      .ITCM_BYTES(ITCM_BYTES)
+      .NUM_SLOTS    (NUM_SLOTS),
+      .SCHEME       (SCHEME),
+      .ITCM_BYTES   (ITCM_BYTES),
+      .PHASE_ENTRIES(PHASE_ENTRIES)
   ) u_fetch (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -205,6 +213,10 @@ module cor_core
       .fetch_enable_i  (fetch_enable_i && !dtcm_init_busy),
       .redirect_valid_i(redirect_valid),
       .redirect_pc_i   (redirect_pc),
+      .default_mode_i  (default_mode_i),
+      .phase_req_i     (phase_req_i),
+      .phase_rsp_o     (phase_rsp_o),
+      .phase_parity_o  (phase_parity_o),
       .fe_valid_o      (fe_valid),
       .fe_bundle_o     (fe_bundle),
       .de_ready_i      (de_ready),
@@ -239,7 +251,6 @@ module cor_core
       .fe_valid_i      (fe_valid),
       .fe_bundle_i     (fe_bundle),
       .de_ready_o      (de_ready),
-      .default_mode_i  (default_mode_i),
       .kill_d_i        (kill_d),
       .hold_rr_i       (hold_rr),
       .kill_rr_i       (kill_rr),

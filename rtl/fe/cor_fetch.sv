@@ -4,8 +4,10 @@ module cor_fetch
   import cor_pkg::*;
   import cor_fe_pkg::*;
 #(
-    parameter int unsigned NUM_SLOTS  = 8,
-    parameter int unsigned ITCM_BYTES = 128 * 1024
+    parameter int unsigned NUM_SLOTS     = 8,
+    parameter scheme_e     SCHEME        = SCHEME_PAIRED,
+    parameter int unsigned ITCM_BYTES    = 128 * 1024,
+    parameter int unsigned PHASE_ENTRIES = 64
 ) (
     input logic clk_i,
     // The assertions' disable iff reads the asynchronous reset as a plain signal.
@@ -20,6 +22,12 @@ module cor_fetch
     // Redirect from the core
     input logic  redirect_valid_i,
     input word_t redirect_pc_i,
+
+    // Checking mode: default, phase-table registers and parity report
+    input  mode_e    default_mode_i,
+    input  reg_req_t phase_req_i,
+    output reg_rsp_t phase_rsp_o,
+    output logic     phase_parity_o,
 
     // Bundle to decode
     output logic       fe_valid_o,
@@ -208,6 +216,41 @@ module cor_fetch
       .fix_addr_i   (itcm_fix_addr_i)
   );
 
+  // Look up the checking mode, ranges in F1 and priority in F2
+  mode_e f2_mode;
+  logic  f2_mode_parity;
+
+  if (SCHEME == SCHEME_PAIRED) begin : g_phase
+    cor_phase_table #(
+        .NUM_SLOTS    (NUM_SLOTS),
+        .PHASE_ENTRIES(PHASE_ENTRIES)
+    ) u_phase (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .reg_req_i     (phase_req_i),
+        .reg_rsp_o     (phase_rsp_o),
+        .lookup_i      (f1_fire),
+        .lookup_pc_i   (f1_pc),
+        .default_mode_i(default_mode_i),
+        .mode_o        (f2_mode),
+        .mode_parity_o (f2_mode_parity),
+        .parity_event_o(phase_parity_o)
+    );
+  end else begin : g_no_phase
+    // The dedicated scheme checks every group, so the mode is not looked up.
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg_req_t unused_phase_req;
+    mode_e    unused_default_mode;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign unused_phase_req = phase_req_i;
+    assign unused_default_mode = default_mode_i;
+    assign phase_rsp_o = '{rdata: '0, err: 1'b1};
+    assign f2_mode = MODE_MANDATORY;
+    assign f2_mode_parity = ^MODE_MANDATORY;
+    assign phase_parity_o = 1'b0;
+  end
+
   // Track the bundle in F2
   always_ff @(posedge clk_i) begin
     if (f1_fire) begin
@@ -225,6 +268,8 @@ module cor_fetch
     f2_bundle.pc          = f2_pc_q;
     f2_bundle.pred        = f2_pred_q;
     f2_bundle.fetch_fault = f2_fault_q;
+    f2_bundle.mode        = f2_mode;
+    f2_bundle.mode_parity = f2_mode_parity;
     for (int unsigned slot = 0; slot < MAX_SLOTS; slot++) begin
       if (slot >= NUM_SLOTS) begin
         f2_bundle.cw[slot] = cor_secded_pkg::NOP_CW;

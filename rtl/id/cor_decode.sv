@@ -19,7 +19,6 @@ module cor_decode
     input  logic                       fe_valid_i,
     input  fe_bundle_t                 fe_bundle_i,
     output logic                       de_ready_o,
-    input  mode_e                      default_mode_i,
     input  logic                       kill_d_i,
     input  logic                       hold_rr_i,
     input  logic                       kill_rr_i,
@@ -88,6 +87,11 @@ module cor_decode
     end
   end
 
+  // Take the bundle's mode, mandatory when its parity fails
+  mode_e bundle_mode;
+
+  assign bundle_mode = (^{d_q.mode, d_q.mode_parity}) ? MODE_MANDATORY : d_q.mode;
+
   // Steering, one copy per side
   role_e [NUM_PAIRS-1:0] role_main;
   role_e [NUM_PAIRS-1:0] role_shadow;
@@ -121,7 +125,7 @@ module cor_decode
       .pc_i         (d_q.pc),
       .cw_i         (d_q.cw),
       .fault_i      (d_q.fetch_fault),
-      .mode_i       (default_mode_i),
+      .mode_i       (bundle_mode),
       .issue_i      (issue),
       .kill_i       (kill_d_i),
       .role_o       (role_main),
@@ -145,7 +149,7 @@ module cor_decode
       .pc_i         (d_q.pc),
       .cw_i         (d_q.cw),
       .fault_i      (d_q.fetch_fault),
-      .mode_i       (default_mode_i),
+      .mode_i       (bundle_mode),
       .issue_i      (issue),
       .kill_i       (kill_d_i),
       .role_o       (role_shadow),

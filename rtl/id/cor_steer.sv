@@ -85,10 +85,7 @@ module cor_steer
   logic upper_busy;
   logic enter_upper;
   logic split;
-  // The dedicated scheme has no upper group.
-  /* verilator lint_off UNUSEDSIGNAL */
   logic upper_group;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   assign upper_busy = |(active[MAX_SLOTS-1:0] >> HALF);
   assign enter_upper = resume >= slot_t'(HALF);
@@ -114,6 +111,20 @@ module cor_steer
     end
   end
 
+  // Fill the required pairs from the mode and the issued slots, apart from the lane roles
+  logic [MAX_PAIRS-1:0] req_pairs;
+
+  always_comb begin
+    req_pairs = '0;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      unique case (mode_now)
+        MODE_OFF: req_pairs[p] = 1'b0;
+        MODE_OPPORTUNISTIC: req_pairs[p] = active[p] && !active[p+NUM_PAIRS];
+        default: req_pairs[p] = upper_group ? active[p+NUM_PAIRS] : active[p];
+      endcase
+    end
+  end
+
   // Fill the group record
   slot_t first_slot;
   slot_t last_slot;
@@ -128,6 +139,7 @@ module cor_steer
     grp_o.last_slot  = last_slot;
     grp_o.next_pc    = bundle_pc + (more_o ? word_t'(4 * HALF) : word_t'(BUNDLE_BYTES));
     grp_o.mode       = mode_now;
+    grp_o.req_pairs  = req_pairs;
     grp_o.split      = split || second_q;
     grp_o.second     = second_q;
     grp_o.bundle_end = !more_o;

@@ -188,16 +188,24 @@ module cor_top
   assign reg_req_unused = reg_req;
 
   for (genvar target = 0; target < NUM_REG_TARGETS; target++) begin : g_reg_unbuilt
-    assign reg_rsp[target] = '{rdata: '0, err: 1'b1};
+    if (target != RT_PHASE) begin : g_tie
+      assign reg_rsp[target] = '{rdata: '0, err: 1'b1};
+    end
   end
+
+  // Phase-table parity report, for the safety manager once it is built
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic phase_parity;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Core
   cor_core #(
-      .NUM_SLOTS (NUM_SLOTS),
-      .SCHEME    (SCHEME),
-      .NUM_REGS  (NUM_REGS),
-      .ITCM_BYTES(ITCM_BYTES),
-      .DTCM_BYTES(DTCM_BYTES)
+      .NUM_SLOTS    (NUM_SLOTS),
+      .SCHEME       (SCHEME),
+      .NUM_REGS     (NUM_REGS),
+      .ITCM_BYTES   (ITCM_BYTES),
+      .DTCM_BYTES   (DTCM_BYTES),
+      .PHASE_ENTRIES(PHASE_ENTRIES)
   ) u_core (
       .clk_i            (clk_i),
       .rst_ni           (core_rst_n),
@@ -205,6 +213,9 @@ module cor_top
       .fetch_enable_i   (fetch_enable_i),
       .tcm_init_i       (tcm_init_i),
       .default_mode_i   (default_mode),
+      .phase_req_i      (reg_req[RT_PHASE]),
+      .phase_rsp_o      (reg_rsp[RT_PHASE]),
+      .phase_parity_o   (phase_parity),
       .fault_corrected_o(core_corrected),
       .fault_fatal_o    (core_fatal),
       .trace_o          (trace)

@@ -49,7 +49,6 @@ module decode_env
       .fe_valid_i      (fe_valid),
       .fe_bundle_i     (fe_bundle),
       .de_ready_o      (de_ready),
-      .default_mode_i  (mode),
       .kill_d_i        (kill_d),
       .hold_rr_i       (hold_rr),
       .kill_rr_i       (kill_rr),
@@ -289,6 +288,11 @@ module decode_env
         end
       end
 
+      // Require every pair that the mode checks
+      for (int p = 0; p < NUM_PAIRS; p++) begin
+        fields.req_pairs[p] = checked[p];
+      end
+
       // Fill each lane record
       grp.check_exc = !ecc;
       grp.label     = $sformatf("bundle %08h group %0d", item.fe.pc, g);
@@ -470,9 +474,11 @@ module decode_env
     taken = 0;
     while (!taken) begin
       @(negedge clk);
-      fe_valid  = 1'b1;
-      fe_bundle = item.fe;
-      taken     = de_ready;
+      fe_valid              = 1'b1;
+      fe_bundle             = item.fe;
+      fe_bundle.mode        = mode_now;
+      fe_bundle.mode_parity = ^mode_now;
+      taken                 = de_ready;
       @(posedge clk);
     end
     @(negedge clk);
@@ -491,9 +497,11 @@ module decode_env
         if (i == 0) begin
           @(negedge clk);
         end
-        fe_valid  = 1'b1;
-        fe_bundle = items[i].fe;
-        taken     = de_ready;
+        fe_valid              = 1'b1;
+        fe_bundle             = items[i].fe;
+        fe_bundle.mode        = mode_now;
+        fe_bundle.mode_parity = ^mode_now;
+        taken                 = de_ready;
         @(negedge clk);
       end
     end

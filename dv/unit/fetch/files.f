@@ -8,6 +8,7 @@ rtl/common/sim/fakeram7_2048x39.sv
 rtl/common/cor_ram_sp.sv
 rtl/fe/cor_btb.sv
 rtl/fe/cor_itcm.sv
+rtl/fe/cor_phase_table.sv
 rtl/fe/cor_fetch.sv
 dv/unit/fetch/tb_fetch.sv
 dv/unit/fetch/tb_fetch_dpi.cpp

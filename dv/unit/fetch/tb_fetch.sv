@@ -56,6 +56,8 @@ module tb_fetch;
   logic loop_taken;
   logic dma_gnt;
   cw32_t dma_rdata;
+  reg_rsp_t phase_rsp;
+  logic phase_parity;
 
   always #5 clk = ~clk;
 
@@ -69,6 +71,10 @@ module tb_fetch;
       .fetch_enable_i  (fetch_enable),
       .redirect_valid_i(redirect_valid),
       .redirect_pc_i   (redirect_pc),
+      .default_mode_i  (MODE_OPPORTUNISTIC),
+      .phase_req_i     ('0),
+      .phase_rsp_o     (phase_rsp),
+      .phase_parity_o  (phase_parity),
       .fe_valid_o      (fe_valid),
       .fe_bundle_o     (fe_bundle),
       .de_ready_i      (de_ready),
@@ -333,6 +339,13 @@ module tb_fetch;
     parity = ^{fe_bundle.is_nop, fe_bundle.uclass, fe_bundle.fetch_fault};
     if (fe_bundle.flag_parity !== parity) begin
       fail($sformatf("flag parity wrong at %08x", expected_pc));
+    end
+
+    // Take the default mode, since the phase table is left empty
+    if (fe_bundle.mode !== MODE_OPPORTUNISTIC || fe_bundle.mode_parity !== ^MODE_OPPORTUNISTIC)
+    begin
+      fail($sformatf("mode %0d parity %0b at %08x", fe_bundle.mode, fe_bundle.mode_parity,
+                     expected_pc));
     end
 
     bundles++;
