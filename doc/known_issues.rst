@@ -20,7 +20,9 @@ Features not yet built
 * Hardware loops: LPSETUP raises an illegal-instruction exception. The fetch and gate interfaces
   for loop state are declared and tied off.
 * I-cache: code runs from the ITCM only.
-* Phase table: every bundle takes the default mode of ``CFG_MODE``.
+* Phase-table parity reports: the pulse for the safety manager is built but goes nowhere until
+  the safety manager exists, so no syndrome or counter records it. ``PH_CTRL`` bit 8 shows the
+  error.
 * Permanent-fault marking and re-pairing: retry counts are kept but no pair is ever marked
   faulty, and ``fault_pairs_o`` reads zero.
 * Safety manager and the periodic checker self-test, so the 95 % stuck-at coverage target of
@@ -61,6 +63,16 @@ Missed targets and open results
   double-error flag that no unit testbench reaches, and ``m18``, a read enable that is argued
   to be redundant but not proved so).
 * Coverage and formal proofs do not run yet.
+* ``phase_core_write`` fails on every paired build in every mode (``dv/tests/known_fail.txt``).
+  It writes the phase table from the core through the local register window, which is not
+  built, so its first store raises a store access fault.
+* The reference model counts every bundle that would split in mandatory mode, whatever its
+  phase-table entry says. On the programs with a configuration file (``phase_modes``,
+  ``phase_loop``, ``phase_branch_mid``, ``phase_table_full``) the harness therefore reports
+  mandatory-mode cycle differences, which it does not fail on. Opportunistic mode equals off
+  mode on all four in the large build. The specification counts only the split bundles that
+  take ``CFG_MODE``, and by a count by hand ``phase_modes`` meets that rule (185 cycles off,
+  198 mandatory, 13 such bundles).
 
 Weaknesses
 ----------
@@ -76,3 +88,9 @@ Weaknesses
   bundle.
 * The triplicated state of fetch, the store buffer and the commit gate must be kept apart by
   synthesis, which has not been checked.
+* The required pairs of a group are computed from the identity slot-to-pair map. Once
+  re-pairing is built they must follow the substitute map, or a re-paired group is withheld.
+* The simulator evaluated ``$past`` of a signal declared inside a generate loop with the value
+  of another iteration (an assertion on phase entry 1 fired after a write to entry 0). The phase
+  table's assertions avoid that form, but assertions elsewhere that use it may check the wrong
+  signal.

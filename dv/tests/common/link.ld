@@ -16,10 +16,11 @@ MEMORY
 
 SECTIONS
 {
+  /* Fill alignment gaps with NOP words, stored big-endian by the linker */
   .text : {
     KEEP(*(.text.start))
     *(.text .text.*)
-  } > ITCM
+  } > ITCM =0x13000000
 
   .data : {
     . = ALIGN(4);
