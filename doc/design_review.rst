@@ -67,7 +67,7 @@ named here runs in ``make test`` unless the row says otherwise.
      - high
      - Steering runs in two copies. Each lane record carries first slot, last slot and next
        resume PC, compared in CK and required equal in WB.
-     - steering-copy agreement assertions and the steering cases of the decoder testbench (``dv/unit/decoder``). The directed force of each steering flop is not yet written.
+     - steering-copy agreement assertions, the steering cases of the decoder testbench (``dv/unit/decoder``), and ``phase_steer_force`` (``make test``), which forces the shadow copy's mode and required pairs and drops a required pair from both copies' lane roles, each withheld and replayed. The directed force of each steering flop is not yet written.
    * - R8
      - A core reset alone during a DMA burst leaves W beats that are taken as data of the
        next burst. A refill in flight at reset fills the I-cache with stale data.

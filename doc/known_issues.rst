@@ -68,9 +68,9 @@ Missed targets and open results
   built, so its first store raises a store access fault.
 * The reference model counts every bundle that would split in mandatory mode, whatever its
   phase-table entry says. On the programs with a configuration file (``phase_modes``,
-  ``phase_loop``, ``phase_branch_mid``, ``phase_table_full``) the harness therefore reports
-  mandatory-mode cycle differences, which it does not fail on. Opportunistic mode equals off
-  mode on all four in the large build. The specification counts only the split bundles that
+  ``phase_loop``, ``phase_branch_mid``, ``phase_table_full``, ``phase_steer_force``) the
+  harness therefore reports mandatory-mode cycle differences, which it does not fail on.
+  Opportunistic mode equals off mode on all five in the large build. The specification counts only the split bundles that
   take ``CFG_MODE``, and by a count by hand ``phase_modes`` meets that rule (185 cycles off,
   198 mandatory, 13 such bundles).
 

@@ -40,7 +40,7 @@ module cor_phase_table
   localparam int unsigned NUM_GROUPS = (PHASE_ENTRIES + GROUP_SIZE - 1) / GROUP_SIZE;
   localparam int unsigned PADDED = NUM_GROUPS * GROUP_SIZE;
   localparam int unsigned INDEX_W = 6;
-  localparam int unsigned CTRL_PARITY_BIT = 8;
+  localparam int unsigned ERROR_BIT = 8;
 
   `COR_STATIC_ASSERT(g_check_entries, PHASE_ENTRIES >= 8 && PHASE_ENTRIES <= 64,
                      "PHASE_ENTRIES must be from 8 to 64")
@@ -119,7 +119,7 @@ module cor_phase_table
         old_word[2:1] = selected.mode;
         for (int n = 0; n < PHASE_ENTRIES; n++) begin
           if (index == INDEX_W'(n)) begin
-            old_word[CTRL_PARITY_BIT] = entry_error[n];
+            old_word[ERROR_BIT] = entry_error[n];
           end
         end
       end
@@ -158,7 +158,6 @@ module cor_phase_table
         endcase
       end
     end
-
   end
 
   // Compare every range against the bundle PC. An entry with a parity error holds every PC in
@@ -186,7 +185,8 @@ module cor_phase_table
     end
   end
 
-  // Reduce each group of eight to its lowest hit, still in F1
+  // Reduce each group of eight to its lowest hit, still in F1. The modes are captured here with
+  // the ranges, so a table write between F1 and F2 cannot pair old ranges with new modes.
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_group
     always_comb begin
       group_hit[g]  = |hit[g*GROUP_SIZE+:GROUP_SIZE];
