@@ -330,8 +330,9 @@ Mode                      Required pairs
 off                       none
 opportunistic             every pair ``p`` whose slot ``p`` is issued and whose slot ``p + H`` is a
                           NOP or not issued
-mandatory                 every pair whose slot in the group (``p`` in a first or only group,
-                          ``p + H`` in a second group) is issued
+mandatory                 every pair whose slot in the group is issued: slot ``p`` in a first
+                          group, slot ``p + H`` in a second group or in a bundle entered at
+                          slot ``H`` or later
 dedicated scheme          every pair ``p`` whose slot ``p`` is issued
 ========================= ========================================================================
 
