@@ -66,6 +66,11 @@ Missed targets and open results
 * ``phase_core_write`` fails on every paired build in every mode (``dv/tests/known_fail.txt``).
   It writes the phase table from the core through the local register window, which is not
   built, so its first store raises a store access fault.
+* ``phase_modes`` and ``phase_loop`` fail on the paired 2-slot build in every mode
+  (``dv/tests/known_fail.txt``). The bundle at ``0x21f0`` takes an illegal-instruction trap
+  that the model does not expect, whatever its contents. A probe program that runs NOP bundles
+  from ``0x2000`` fails the same way in off mode on the design without the phase table, so the
+  cause lies outside it. It is not found yet.
 * The reference model counts every bundle that would split in mandatory mode, whatever its
   phase-table entry says. On the programs with a configuration file (``phase_modes``,
   ``phase_loop``, ``phase_branch_mid``, ``phase_table_full``, ``phase_steer_force``) the

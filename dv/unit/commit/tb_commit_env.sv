@@ -419,6 +419,11 @@ module tb_commit_env
       end
     end
 
+    // Require every pair that runs a shadowed slot
+    for (int s = 0; s < int'(NUM_SLOTS); s++) begin
+      if (lane_of_slot[s] >= 0 && busy[s] && shadowed[s]) g.req_pairs[lane_of_slot[s]] = 1'b1;
+    end
+
     for (int l = 0; l < int'(NUM_LANES); l++) begin
       lanes[l] = '0;
       lanes[l].valid = 1'b1;
@@ -646,6 +651,9 @@ module tb_commit_env
       end
     end
     if (gv_ck_fail != ((|gv_mismatch) || ecc_any)) control_bad = 1'b1;
+    if (((g[0].grp.req_pairs | g[H].grp.req_pairs) & ~MAX_PAIRS'(gv_compared)) != '0) begin
+      control_bad = 1'b1;
+    end
 
     group_pc = g[0].grp.bundle_pc + 4 * g[0].grp.first_slot;
     pc_ok = (g[0].grp.bundle_pc % BUNDLE_BYTES) == 0 && group_pc == ref_pc && ref_started;
