@@ -16,7 +16,7 @@ MEMORY
 
 SECTIONS
 {
-  /* Fill alignment gaps with NOP words, stored big-endian by the linker */
+  /* Fill alignment gaps in the code with NOP words (the fill is written big-endian) */
   .text : {
     KEEP(*(.text.start))
     *(.text .text.*)
