@@ -103,17 +103,6 @@ Missed targets and open results
   that the model does not expect, whatever its contents. A probe program that runs NOP bundles
   from ``0x2000`` fails the same way in off mode on the design without the phase table, so the
   cause lies outside it. It is not found yet.
-* The reference model counts every bundle that would split in mandatory mode, whatever its
-  phase-table entry says. On the programs with a configuration file (``phase_modes``,
-  ``phase_loop``, ``phase_branch_mid``, ``phase_table_full``, ``phase_steer_force``) the
-  harness therefore reports mandatory-mode cycle differences, which it does not fail on.
-  Opportunistic mode equals off mode on all five in the large build. The specification counts only the split bundles that
-  take ``CFG_MODE``, and by a count by hand ``phase_modes`` meets that rule (185 cycles off,
-  198 mandatory, 13 such bundles).
-
-Weaknesses
-----------
-
 * The DTCM address fold uses weight-2 columns, so a wrong-row read that differs in three address
   bits can cancel out and read as clean.
 * CSR registers, the rollback record's cause and the retry counters carry no ECC or triplication.
