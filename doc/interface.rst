@@ -205,6 +205,28 @@ Every IRQ_* register resets to 0. Offsets from ``0x800`` to ``0xBFF`` that the t
 list answer ``PSLVERR``. A write to an IRQ_* register, like a change of ``irq_i``, is seen by
 the interrupt request three cycles after the cycle in which it takes effect.
 
+The phase-table registers below exist in the paired scheme for ``n`` below ``PHASE_ENTRIES``.
+In the dedicated scheme, for ``n`` from ``PHASE_ENTRIES`` on, and at ``0x40C + 16n``, an
+access answers ``PSLVERR`` with no effect. Every field resets to zero.
+
+================ ============ ====== ===========================================================
+Offset           Name         Access Contents
+================ ============ ====== ===========================================================
+``0x400 + 16n``  PH_START(n)  RW     Start of the range of entry ``n``. The bits below the
+                                     bundle size (bits 4:0 in an 8-slot build) read zero and
+                                     ignore writes.
+``0x404 + 16n``  PH_END(n)    RW     End of the range, exclusive, in the same format.
+``0x408 + 16n``  PH_CTRL(n)   RW     Bit 0 valid, bits 2:1 mode (0 off, 1 opportunistic,
+                                     2 mandatory, 3 acts as mandatory), bit 8 parity error
+                                     (read only, 1 while any register of the entry holds a
+                                     parity error).
+================ ============ ====== ===========================================================
+
+A write to a phase-table register takes effect at the clock edge that ends the transfer, for
+every bundle fetched after that edge. The specification's section on table writes gives the
+order between a write and the bundles already in flight, for writes over this port and for
+stores from the core.
+
 Reserved registers
 ~~~~~~~~~~~~~~~~~~
 
@@ -219,19 +241,6 @@ offset of this table answers ``PSLVERR`` with no effect.
      - Name
      - Access
      - Contents
-   * - ``0x400 + 16n``
-     - PH_START(n)
-     - RW
-     - Phase entry ``n`` (``n`` below ``PHASE_ENTRIES``), start of the range, bundle aligned
-   * - ``0x404 + 16n``
-     - PH_END(n)
-     - RW
-     - End of the range, exclusive, bundle aligned
-   * - ``0x408 + 16n``
-     - PH_CTRL(n)
-     - RW
-     - Bit 0 valid (resets to 0), bits 2:1 mode as in CFG_MODE, bit 8 parity error seen
-       (read only)
    * - ``0xC00``
      - SAFE_LIMITS
      - RW

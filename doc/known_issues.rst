@@ -20,7 +20,9 @@ Features not yet built
 * Hardware loops: LPSETUP raises an illegal-instruction exception. The fetch and gate interfaces
   for loop state are declared and tied off.
 * I-cache: code runs from the ITCM only.
-* Phase table: every bundle takes the default mode of ``CFG_MODE``.
+* Phase-table parity reports: the pulse for the safety manager is built but goes nowhere until
+  the safety manager exists, so no syndrome or counter records it. ``PH_CTRL`` bit 8 shows the
+  error.
 * Permanent-fault marking and re-pairing: retry counts are kept but no pair is ever marked
   faulty, and ``fault_pairs_o`` reads zero.
 * Safety manager and the periodic checker self-test, so the 95 % stuck-at coverage target of
@@ -111,6 +113,14 @@ model does not yet.
 Weaknesses
 ----------
 
+* ``phase_core_write`` fails on every paired build in every mode (``dv/tests/known_fail.txt``).
+  It writes the phase table from the core through the local register window, which is not
+  built, so its first store raises a store access fault.
+* ``phase_modes`` and ``phase_loop`` fail on the paired 2-slot build in every mode
+  (``dv/tests/known_fail.txt``). The bundle at ``0x21f0`` takes an illegal-instruction trap
+  that the model does not expect, whatever its contents. A probe program that runs NOP bundles
+  from ``0x2000`` fails the same way in off mode on the design without the phase table, so the
+  cause lies outside it. It is not found yet.
 * The DTCM address fold uses weight-2 columns, so a wrong-row read that differs in three address
   bits can cancel out and read as clean.
 * The rollback record's cause and the retry counters carry no ECC or triplication.
@@ -130,3 +140,9 @@ Weaknesses
 * User mode, interrupts and the MPU are covered by unit testbenches and by two core-level
   testbenches (``make test-unit-irqcore`` and ``make test-unit-privcore``), not yet by
   top-level programs against the reference model. The top-level harness ties ``irq_i`` low.
+* The required pairs of a group are computed from the identity slot-to-pair map. Once
+  re-pairing is built they must follow the substitute map, or a re-paired group is withheld.
+* The simulator evaluated ``$past`` of a signal declared inside a generate loop with the value
+  of another iteration (an assertion on phase entry 1 fired after a write to entry 0). The phase
+  table's assertions avoid that form, but assertions elsewhere that use it may check the wrong
+  signal.
