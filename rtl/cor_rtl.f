@@ -4,6 +4,7 @@ rtl/pkg/cor_pkg.sv
 rtl/common/cor_secded_pkg.sv
 rtl/fe/cor_fe_pkg.sv
 rtl/lsu/cor_lsu_pkg.sv
+rtl/bus/cor_bus_pkg.sv
 rtl/common/cor_secded39_enc.sv
 rtl/common/cor_secded39_dec.sv
 rtl/common/cor_secded72_enc.sv
@@ -12,6 +13,8 @@ rtl/common/cor_ram_sp.sv
 rtl/common/cor_rst_sync.sv
 rtl/fe/cor_btb.sv
 rtl/fe/cor_itcm.sv
+rtl/bus/cor_bus_fifo.sv
+rtl/bus/cor_itcm_dma.sv
 rtl/fe/cor_fetch.sv
 rtl/id/cor_decoder.sv
 rtl/id/cor_bundle_check.sv
@@ -33,6 +36,8 @@ rtl/lsu/cor_bank_arb.sv
 rtl/lsu/cor_lsu_forward.sv
 rtl/lsu/cor_lsu_drain.sv
 rtl/lsu/cor_lsu_scrub.sv
+rtl/lsu/cor_lsu_dma.sv
+rtl/lsu/cor_lsu_window.sv
 rtl/lsu/cor_store_buffer.sv
 rtl/lsu/cor_lsu.sv
 rtl/ck/cor_checker.sv
@@ -40,5 +45,6 @@ rtl/ck/cor_commit_gate.sv
 rtl/ck/cor_rollback.sv
 rtl/sys/cor_csr.sv
 rtl/sys/cor_cfg.sv
+rtl/bus/cor_axi_slave.sv
 rtl/core/cor_core.sv
 rtl/top/cor_top.sv

@@ -22,7 +22,27 @@ module cor_core
 
     output logic   fault_corrected_o,
     output logic   fault_fatal_o,
-    output trace_t trace_o
+    output trace_t trace_o,
+
+    // DMA beats from the AXI slave, ITCM and DTCM
+    input  logic                   [cor_bus_pkg::NUM_DMA_TCMS-1:0] dma_valid_i,
+    input  cor_bus_pkg::dma_beat_t [cor_bus_pkg::NUM_DMA_TCMS-1:0] dma_beat_i,
+    output logic                   [cor_bus_pkg::NUM_DMA_TCMS-1:0] dma_ready_o,
+    output logic                   [cor_bus_pkg::NUM_DMA_TCMS-1:0] dma_done_valid_o,
+    output cor_bus_pkg::dma_done_t [cor_bus_pkg::NUM_DMA_TCMS-1:0] dma_done_o,
+    output logic                   [cor_bus_pkg::NUM_DMA_TCMS-1:0] dma_idle_o,
+    output logic                                                   tcm_busy_o,
+
+    // Local register window
+    output logic                                      lrw_rd_o,
+    output logic  [   REG_ADDR_W-1:0]                 lrw_rd_addr_o,
+    input  logic                                      lrw_rd_gnt_i,
+    input  word_t                                     lrw_rd_data_i,
+    input  logic                                      lrw_rd_err_i,
+    output logic  [NUM_MEM_PORTS-1:0]                 lrw_wr_o,
+    output logic  [NUM_MEM_PORTS-1:0][REG_ADDR_W-1:0] lrw_wr_addr_o,
+    output word_t [NUM_MEM_PORTS-1:0]                 lrw_wr_data_o,
+    input  logic                                      lrw_wr_busy_i
 );
 
   localparam int unsigned NUM_LANES = (SCHEME == SCHEME_PAIRED) ? NUM_SLOTS : 2 * NUM_SLOTS;
@@ -62,6 +82,7 @@ module cor_core
 
   // Pipeline control
   logic dtcm_init_busy;
+  logic itcm_init_busy;
   logic stall_ex1;
   logic stall_ex2;
   logic stall_ck;
@@ -154,6 +175,8 @@ module cor_core
   logic sb_fatal;
   logic sb_flush;
   logic [NUM_MEM-1:0] commit_st;
+  logic [NUM_MEM-1:0] commit_dtcm_st;
+  logic lrw_clear;
   logic replay_window;
 
   // Checker and gate
@@ -215,18 +238,19 @@ module cor_core
       .itcm_fix_valid_i(itcm_fix_valid),
       .itcm_fix_addr_i (itcm_fix_addr),
       .tcm_init_i      (tcm_init_i),
-      .itcm_init_busy_o(),
+      .itcm_init_busy_o(itcm_init_busy),
       .loop_valid_i    ('0),
       .loop_start_i    ('0),
       .loop_end_i      ('0),
       .loop_count_i    ('0),
       .loop_taken_o    (),
-      .dma_req_i       (1'b0),
-      .dma_we_i        (1'b0),
-      .dma_addr_i      ('0),
-      .dma_wdata_i     ('0),
-      .dma_gnt_o       (),
-      .dma_rdata_o     ()
+      .replay_window_i (replay_window),
+      .dma_valid_i     (dma_valid_i[cor_bus_pkg::DMA_ITCM]),
+      .dma_beat_i      (dma_beat_i[cor_bus_pkg::DMA_ITCM]),
+      .dma_ready_o     (dma_ready_o[cor_bus_pkg::DMA_ITCM]),
+      .dma_done_valid_o(dma_done_valid_o[cor_bus_pkg::DMA_ITCM]),
+      .dma_done_o      (dma_done_o[cor_bus_pkg::DMA_ITCM]),
+      .dma_idle_o      (dma_idle_o[cor_bus_pkg::DMA_ITCM])
   );
 
   cor_decode #(
@@ -416,7 +440,7 @@ module cor_core
       .stall_ex1_o     (lsu_stall_ex1),
       .stall_ex2_o     (lsu_stall_ex2),
       .ex2_rsp_o       (mem_rsp),
-      .commit_st_i     (commit_st),
+      .commit_st_i     (commit_dtcm_st),
       .flush_i         (sb_flush),
       .step_i          (step),
       .replay_window_i (replay_window),
@@ -426,16 +450,42 @@ module cor_core
       .sb_fatal_o      (sb_fatal),
       .tcm_init_i      (tcm_init_i),
       .dtcm_init_busy_o(dtcm_init_busy),
-      .dma_req_i       (1'b0),
-      .dma_we_i        (1'b0),
-      .dma_addr_i      ('0),
-      .dma_wdata_i     ('0),
-      .dma_strb_i      ('0),
-      .dma_gnt_o       (),
-      .dma_rvalid_o    (),
-      .dma_rdata_o     (),
-      .dma_err_o       ()
+      .dma_valid_i     (dma_valid_i[cor_bus_pkg::DMA_DTCM]),
+      .dma_beat_i      (dma_beat_i[cor_bus_pkg::DMA_DTCM]),
+      .dma_ready_o     (dma_ready_o[cor_bus_pkg::DMA_DTCM]),
+      .dma_done_valid_o(dma_done_valid_o[cor_bus_pkg::DMA_DTCM]),
+      .dma_done_o      (dma_done_o[cor_bus_pkg::DMA_DTCM]),
+      .dma_idle_o      (dma_idle_o[cor_bus_pkg::DMA_DTCM]),
+      .lrw_clear_i     (lrw_clear),
+      .lrw_rd_o        (lrw_rd_o),
+      .lrw_rd_addr_o   (lrw_rd_addr_o),
+      .lrw_rd_gnt_i    (lrw_rd_gnt_i),
+      .lrw_rd_data_i   (lrw_rd_data_i),
+      .lrw_rd_err_i    (lrw_rd_err_i)
   );
+
+  // Window stores write the configuration registers at commit and never enter the store buffer
+  always_comb begin
+    lrw_wr_o      = '0;
+    lrw_wr_addr_o = '0;
+    lrw_wr_data_o = '0;
+    for (int m = 0; m < NUM_MEM; m++) begin
+      commit_dtcm_st[m] = commit_st[m] && addr_region(wb_rec[m].mem_addr) != REGION_LRW;
+      lrw_wr_o[m]       = commit_st[m] && addr_region(wb_rec[m].mem_addr) == REGION_LRW;
+      lrw_wr_addr_o[m]  = wb_rec[m].mem_addr[REG_ADDR_W-1:0];
+      lrw_wr_data_o[m]  = wb_st_data[m];
+    end
+  end
+
+  // A window access waits in EX2 until every older group has committed
+  always_comb begin
+    lrw_clear = !lrw_wr_busy_i;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      lrw_clear = lrw_clear && !ck_rec[lane].valid && !wb_rec[lane].valid;
+    end
+  end
+
+  assign tcm_busy_o = itcm_init_busy || dtcm_init_busy;
 
   // CSR read port serves the system operation of the EX1 group
   always_comb begin

@@ -147,6 +147,7 @@ module cor_lane
   logic                                                mem_sign_ext;
   logic                                                mem_misaligned;
   logic                                                mem_in_dtcm;
+  logic                                                mem_in_window;
   word_t                                               st_data;
   logic                          [                3:0] st_strb;
 
@@ -251,6 +252,11 @@ module cor_lane
       mem_addr
   ) == REGION_DTCM) && (XLEN'(mem_addr[TCM_APERTURE_BITS-1:0]) < XLEN'(DTCM_BYTES));
 
+  // Only aligned words reach the local register window
+  assign mem_in_window = addr_region(
+      mem_addr
+  ) == REGION_LRW && mem_addr[LRW_APERTURE_BITS-1:REG_ADDR_W] == '0 && mem_size == SIZE_W;
+
   // Place store data on its byte lanes
   always_comb begin
     unique case (mem_size)
@@ -298,7 +304,7 @@ module cor_lane
     end else if ((is_load || is_store) && mem_misaligned) begin
       ex1_exc_cause = is_load ? EXC_LOAD_MISALIGNED : EXC_STORE_MISALIGNED;
       ex1_exc_tval  = mem_addr;
-    end else if ((is_load || is_store) && !mem_in_dtcm) begin
+    end else if ((is_load || is_store) && !mem_in_dtcm && !mem_in_window) begin
       ex1_exc_cause = is_load ? EXC_LOAD_ACCESS : EXC_STORE_ACCESS;
       ex1_exc_tval  = mem_addr;
     end else begin
@@ -617,8 +623,9 @@ module cor_lane
   `COR_ASSERT_KNOWN(a_lane_control_known, {hold_ex1_i, kill_ex1_i, hold_ex2_i, kill_ex2_i,
                                            hold_ck_i, kill_ck_i, ex1_rec_i.valid})
   `COR_ASSERT(a_lane_slot_range, ex1_rec_i.valid |-> (32'(ex1_rec_i.slot) < NUM_SLOTS))
-  `COR_ASSERT(a_lane_no_request_on_fault,
-              mem_req_o.valid |-> !ex1_exc_valid && !mem_misaligned && mem_in_dtcm)
+  `COR_ASSERT(
+      a_lane_no_request_on_fault,
+      mem_req_o.valid |-> !ex1_exc_valid && !mem_misaligned && (mem_in_dtcm || mem_in_window))
   `COR_ASSERT(a_lane_stall_needs_divide, stall_ex1_o |-> div_valid)
   if (HAS_MEM_PATH) begin : gen_load_assert
     logic load_leaves;

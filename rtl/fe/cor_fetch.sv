@@ -47,13 +47,14 @@ module cor_fetch
     input  word_t [1:0] loop_count_i,
     output logic        loop_taken_o,
 
-    // DMA into the ITCM
-    input  logic  dma_req_i,
-    input  logic  dma_we_i,
-    input  word_t dma_addr_i,
-    input  word_t dma_wdata_i,
-    output logic  dma_gnt_o,
-    output cw32_t dma_rdata_o
+    // DMA beats into the ITCM
+    input  logic                   replay_window_i,
+    input  logic                   dma_valid_i,
+    input  cor_bus_pkg::dma_beat_t dma_beat_i,
+    output logic                   dma_ready_o,
+    output logic                   dma_done_valid_o,
+    output cor_bus_pkg::dma_done_t dma_done_o,
+    output logic                   dma_idle_o
 );
 
   `include "cor_assert.svh"
@@ -68,55 +69,59 @@ module cor_fetch
 
   typedef logic [1:0] count_t;
 
-  // Hardware loops and DMA are not built yet, so their inputs are ignored.
+  // Hardware loops are not built yet, so their inputs are ignored.
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_ports;
-  assign unused_ports = ^{loop_valid_i, loop_start_i, loop_end_i, loop_count_i, dma_req_i,
-                          dma_we_i, dma_addr_i, dma_wdata_i};
+  assign unused_ports = ^{loop_valid_i, loop_start_i, loop_end_i, loop_count_i};
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign loop_taken_o = 1'b0;
-  assign dma_gnt_o = 1'b0;
-  assign dma_rdata_o = '0;
 
   // Fetch state, three copies each
-  word_t      [   COPIES-1:0] pc_q;
-  logic       [   COPIES-1:0] started_q;
-  logic       [   COPIES-1:0] stopped_q;
-  logic       [   COPIES-1:0] f2_valid_q;
-  count_t     [   COPIES-1:0] skid_count_q;
-  word_t                      pc_vote;
-  logic                       started_vote;
-  logic                       stopped_vote;
-  logic                       f2_valid;
-  count_t                     skid_count;
-  count_t                     skid_count_d;
-  word_t                      pc_d;
-  logic                       started_d;
-  logic                       stopped_d;
+  word_t      [                  COPIES-1:0] pc_q;
+  logic       [                  COPIES-1:0] started_q;
+  logic       [                  COPIES-1:0] stopped_q;
+  logic       [                  COPIES-1:0] f2_valid_q;
+  count_t     [                  COPIES-1:0] skid_count_q;
+  word_t                                     pc_vote;
+  logic                                      started_vote;
+  logic                                      stopped_vote;
+  logic                                      f2_valid;
+  count_t                                    skid_count;
+  count_t                                    skid_count_d;
+  word_t                                     pc_d;
+  logic                                      started_d;
+  logic                                      stopped_d;
 
-  logic                       itcm_ready;
-  cw32_t      [NUM_SLOTS-1:0] itcm_rdata;
-  logic                       btb_hit;
-  word_t                      btb_target;
+  logic                                      itcm_ready;
+  cw32_t      [               NUM_SLOTS-1:0] itcm_rdata;
+  logic                                      dma_req;
+  logic                                      dma_we;
+  logic                                      dma_lock;
+  logic       [ITCM_ADDR_W-BUNDLE_SHIFT-1:0] dma_row;
+  logic       [               NUM_SLOTS-1:0] dma_columns;
+  cw32_t      [               NUM_SLOTS-1:0] dma_wdata;
+  logic                                      dma_gnt;
+  logic                                      btb_hit;
+  word_t                                     btb_target;
 
-  word_t                      f1_pc;
-  logic                       f1_stopped;
-  logic                       f1_space;
-  logic                       f1_fire;
-  logic                       f1_fault;
-  word_t                      f1_next_pc;
+  word_t                                     f1_pc;
+  logic                                      f1_stopped;
+  logic                                      f1_space;
+  logic                                      f1_fire;
+  logic                                      f1_fault;
+  word_t                                     f1_next_pc;
 
-  word_t                      f2_pc_q;
-  pred_t                      f2_pred_q;
-  logic                       f2_fault_q;
-  logic                       f2_fault_copy_q;
-  fe_bundle_t                 f2_bundle;
+  word_t                                     f2_pc_q;
+  pred_t                                     f2_pred_q;
+  logic                                      f2_fault_q;
+  logic                                      f2_fault_copy_q;
+  fe_bundle_t                                f2_bundle;
 
-  fe_bundle_t                 skid_q          [SKID_DEPTH];
-  logic                       transfer;
-  logic                       skid_pop;
-  logic                       skid_push;
+  fe_bundle_t                                skid_q          [SKID_DEPTH];
+  logic                                      transfer;
+  logic                                      skid_pop;
+  logic                                      skid_push;
 
   // Vote the fetch state
   // The valid and count copies keep one flip from losing a fault bundle, which would hang fetch.
@@ -196,16 +201,47 @@ module cor_fetch
       .NUM_SLOTS (NUM_SLOTS),
       .ITCM_BYTES(ITCM_BYTES)
   ) u_itcm (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .tcm_init_i   (tcm_init_i),
-      .init_busy_o  (itcm_init_busy_o),
-      .fetch_ready_o(itcm_ready),
-      .fetch_req_i  (f1_fire && !f1_fault),
-      .fetch_row_i  (f1_pc[ITCM_ADDR_W-1:BUNDLE_SHIFT]),
-      .rdata_o      (itcm_rdata),
-      .fix_valid_i  (itcm_fix_valid_i),
-      .fix_addr_i   (itcm_fix_addr_i)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .tcm_init_i     (tcm_init_i),
+      .init_busy_o    (itcm_init_busy_o),
+      .fetch_ready_o  (itcm_ready),
+      .fetch_req_i    (f1_fire && !f1_fault),
+      .fetch_row_i    (f1_pc[ITCM_ADDR_W-1:BUNDLE_SHIFT]),
+      .rdata_o        (itcm_rdata),
+      .fix_valid_i    (itcm_fix_valid_i),
+      .fix_addr_i     (itcm_fix_addr_i),
+      .replay_window_i(replay_window_i),
+      .dma_req_i      (dma_req),
+      .dma_we_i       (dma_we),
+      .dma_lock_i     (dma_lock),
+      .dma_row_i      (dma_row),
+      .dma_columns_i  (dma_columns),
+      .dma_wdata_i    (dma_wdata),
+      .dma_gnt_o      (dma_gnt)
+  );
+
+  // DMA beats into ITCM rows
+  cor_itcm_dma #(
+      .NUM_SLOTS (NUM_SLOTS),
+      .ITCM_BYTES(ITCM_BYTES)
+  ) u_itcm_dma (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .beat_valid_i(dma_valid_i),
+      .beat_i      (dma_beat_i),
+      .beat_ready_o(dma_ready_o),
+      .done_valid_o(dma_done_valid_o),
+      .done_o      (dma_done_o),
+      .idle_o      (dma_idle_o),
+      .req_o       (dma_req),
+      .we_o        (dma_we),
+      .lock_o      (dma_lock),
+      .row_o       (dma_row),
+      .columns_o   (dma_columns),
+      .wdata_o     (dma_wdata),
+      .gnt_i       (dma_gnt),
+      .rdata_i     (itcm_rdata)
   );
 
   // Track the bundle in F2

@@ -23,7 +23,17 @@ module cor_itcm
 
     // Correction of one word
     input logic  fix_valid_i,
-    input word_t fix_addr_i
+    input word_t fix_addr_i,
+
+    // DMA access of one row
+    input  logic                  replay_window_i,
+    input  logic                  dma_req_i,
+    input  logic                  dma_we_i,
+    input  logic                  dma_lock_i,
+    input  logic  [    ROW_W-1:0] dma_row_i,
+    input  logic  [NUM_SLOTS-1:0] dma_columns_i,
+    input  cw32_t [NUM_SLOTS-1:0] dma_wdata_i,
+    output logic                  dma_gnt_o
 );
 
   `include "cor_assert.svh"
@@ -31,6 +41,8 @@ module cor_itcm
   localparam int unsigned ITCM_ADDR_W = $clog2(ITCM_BYTES);
   localparam int unsigned COLUMN_W = $clog2(NUM_SLOTS);
   localparam int unsigned BUNDLE_SHIFT = COLUMN_W + 2;
+  localparam int unsigned DMA_AGE_LIMIT = 16;
+  localparam int unsigned AGE_W = $clog2(DMA_AGE_LIMIT + 1);
 
   `COR_STATIC_ASSERT(gen_size_check, (ITCM_BYTES & (ITCM_BYTES - 1)) == 0 && ROWS >= 2,
                      "ITCM_BYTES must be a power of two of at least two bundles")
@@ -67,7 +79,11 @@ module cor_itcm
   logic        [NUM_SLOTS-1:0] ram_req;
   logic                        ram_we;
   row_t                        ram_addr;
-  cw32_t                       ram_wdata;
+  cw32_t       [NUM_SLOTS-1:0] ram_wdata;
+
+  logic        [    AGE_W-1:0] dma_age_q;
+  logic                        dma_ok;
+  logic                        dma_first;
 
   // Sample the strap once, then clear one row per cycle
   // The state is held in three copies because one flip into clearing would wipe the ITCM.
@@ -107,7 +123,7 @@ module cor_itcm
 
   // Hold one correction request while another runs
   assign fix_checking = |fix_check_q;
-  assign fix_start = fix_pending_q && !init_busy_o && !fix_checking;
+  assign fix_start = fix_pending_q && !init_busy_o && !fix_checking && !dma_lock_i;
   assign fix_accept = fix_valid_i && (!fix_pending_q || fix_start)
                       && fix_addr_i[XLEN-1:ITCM_ADDR_W] == ITCM_BASE[XLEN-1:ITCM_ADDR_W];
 
@@ -140,8 +156,25 @@ module cor_itcm
   assign fix_flip = cor_secded_pkg::secded39_flip(cor_secded_pkg::secded39_syndrome(fix_word));
   assign fix_write = &fix_check_q && |fix_flip && fix_parity_q == ^{fix_row_q, fix_column_q};
 
-  // Share one port between zeroing, correction and fetch
-  assign fetch_ready_o = !init_busy_o && !fix_pending_q && !fix_checking;
+  // Let DMA go ahead of fetch once it has waited long enough, never in a replay window. The
+  // second access of a read-modify-write always goes first, so the pair stays atomic.
+  assign dma_ok = dma_req_i && (dma_lock_i || !replay_window_i);
+  assign dma_first = dma_ok && (dma_lock_i || dma_age_q == AGE_W'(DMA_AGE_LIMIT));
+  assign dma_gnt_o = dma_ok && !init_busy_o && !fix_start && !fix_checking
+                     && (dma_first || !fetch_req_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dma_age_q <= '0;
+    end else if (!dma_req_i || dma_gnt_o) begin
+      dma_age_q <= '0;
+    end else if (dma_age_q != AGE_W'(DMA_AGE_LIMIT)) begin
+      dma_age_q <= dma_age_q + 1'b1;
+    end
+  end
+
+  // Share one port between zeroing, correction, DMA and fetch
+  assign fetch_ready_o = !init_busy_o && !fix_pending_q && !fix_checking && !dma_first;
 
   always_comb begin
     ram_req   = '0;
@@ -159,7 +192,12 @@ module cor_itcm
       ram_req[fix_column_q] = fix_write;
       ram_we    = 1'b1;
       ram_addr  = fix_row_q;
-      ram_wdata = fix_word ^ fix_flip;
+      ram_wdata = {NUM_SLOTS{fix_word ^ fix_flip}};
+    end else if (dma_gnt_o) begin
+      ram_req   = dma_columns_i;
+      ram_we    = dma_we_i;
+      ram_addr  = dma_row_i;
+      ram_wdata = dma_wdata_i;
     end else if (fetch_req_i) begin
       ram_req = '1;
     end
@@ -177,7 +215,7 @@ module cor_itcm
         .req_i  (ram_req[column]),
         .we_i   (ram_we),
         .addr_i (ram_addr),
-        .wdata_i(ram_wdata),
+        .wdata_i(ram_wdata[column]),
         .rdata_o(rdata_o[column])
     );
   end
@@ -185,7 +223,9 @@ module cor_itcm
   `COR_ASSERT(fetch_only_when_ready, fetch_req_i |-> fetch_ready_o)
   `COR_ASSERT(init_excludes_fix, init_busy_o |-> !fix_checking)
   `COR_ASSERT(fix_check_follows_start, fix_checking |-> $past(fix_start))
-  `COR_ASSERT(fix_one_column, $onehot0(ram_req) || ram_req == '1)
+  `COR_ASSERT(fix_one_column, fix_checking |-> $onehot0(ram_req))
+  `COR_ASSERT(dma_not_with_fetch, dma_gnt_o |-> !(fetch_req_i && fetch_ready_o))
+  `COR_ASSERT(dma_lock_no_fix, dma_lock_i |-> !fix_checking)
   `COR_ASSERT_KNOWN(init_state_known, init_state)
 
 endmodule

@@ -42,19 +42,21 @@ module cor_lsu
     input  logic tcm_init_i,
     output logic dtcm_init_busy_o,
 
-    // DMA port, not connected yet
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Inputs of the DMA port stay unused until the AXI slave is built.
-    input  logic  dma_req_i,
-    input  logic  dma_we_i,
-    input  word_t dma_addr_i,
-    input  word_t dma_wdata_i,
-    input  strb_t dma_strb_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output logic  dma_gnt_o,
-    output logic  dma_rvalid_o,
-    output word_t dma_rdata_o,
-    output logic  dma_err_o
+    // DMA beats from the AXI slave
+    input  logic                   dma_valid_i,
+    input  cor_bus_pkg::dma_beat_t dma_beat_i,
+    output logic                   dma_ready_o,
+    output logic                   dma_done_valid_o,
+    output cor_bus_pkg::dma_done_t dma_done_o,
+    output logic                   dma_idle_o,
+
+    // Local register window
+    input  logic                   lrw_clear_i,
+    output logic                   lrw_rd_o,
+    output logic  [REG_ADDR_W-1:0] lrw_rd_addr_o,
+    input  logic                   lrw_rd_gnt_i,
+    input  word_t                  lrw_rd_data_i,
+    input  logic                   lrw_rd_err_i
 );
 
   `include "cor_assert.svh"
@@ -84,10 +86,8 @@ module cor_lsu
   logic [NUM_BANKS-1:0][NUM_MEM-1:0] load_gnt;
   logic [NUM_BANKS-1:0] scrub_gnt;
   logic [NUM_BANKS-1:0] drain_gnt;
-  // DMA grants stay unused until the AXI slave is built.
-  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_BANKS-1:0] dma_req;
   logic [NUM_BANKS-1:0] dma_gnt;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Sequencers
   logic [NUM_BANKS-1:0] drain_cont;
@@ -96,12 +96,16 @@ module cor_lsu
   logic [NUM_BANKS-1:0] scrub_reserved;
   bank_op_t drain_op;
   bank_op_t scrub_op;
+  logic [NUM_BANKS-1:0] dma_cont;
+  logic [NUM_BANKS-1:0] dma_reserved;
+  bank_op_t [NUM_BANKS-1:0] dma_op;
   logic drain_pop;
 
   // EX1 ports
   waddr_t [NUM_MEM-1:0] ex1_waddr;
   logic [NUM_MEM-1:0] ex1_load;
   logic [NUM_MEM-1:0] ex1_store;
+  logic [NUM_MEM-1:0] ex1_window;
   logic [NUM_MEM-1:0] ld_req;
   logic [NUM_MEM-1:0] ld_gnt;
   logic [NUM_MEM-1:0] ex1_done_q;
@@ -116,6 +120,12 @@ module cor_lsu
   logic [NUM_MEM-1:0] ex2_valid_q;
   logic [NUM_MEM-1:0] ex2_load_q;
   logic [NUM_MEM-1:0] ex2_store_q;
+  logic [NUM_MEM-1:0] ex2_window_q;
+  logic [NUM_MEM-1:0][REG_ADDR_W-1:0] ex2_reg_addr_q;
+  logic window_stall;
+  word_t [NUM_MEM-1:0] window_rdata;
+  logic [NUM_MEM-1:0] window_err;
+  cw32_t [NUM_MEM-1:0] ex2_word_cw;
   mem_size_e [NUM_MEM-1:0] ex2_size_q;
   logic [NUM_MEM-1:0][1:0] ex2_offset_q;
   waddr_t [NUM_MEM-1:0] ex2_waddr_q;
@@ -192,7 +202,8 @@ module cor_lsu
     assign ex1_waddr[m] = waddr_t'(ex1_req_i[m].addr[2+:WADDR_W]);
     assign ex1_load[m]  = ex1_req_i[m].valid && ex1_req_i[m].load;
     assign ex1_store[m] = ex1_req_i[m].valid && ex1_req_i[m].store;
-    assign ld_req[m]    = ex1_load[m] && !kill_ex1_i && !ex1_done_q[m];
+    assign ex1_window[m] = addr_region(ex1_req_i[m].addr) == REGION_LRW;
+    assign ld_req[m]    = ex1_load[m] && !ex1_window[m] && !kill_ex1_i && !ex1_done_q[m];
 
     for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : gen_bank_req
       assign load_req[bank][m] = ld_req[m] && ex1_waddr[m][BANK_W-1:0] == BANK_W'(bank);
@@ -227,20 +238,22 @@ module cor_lsu
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ex2_valid_q <= '0;
-      ex2_load_q  <= '0;
-      ex2_store_q <= '0;
-      ex2_read_q  <= '0;
-      ex2_steps_q <= '0;
+      ex2_valid_q  <= '0;
+      ex2_load_q   <= '0;
+      ex2_store_q  <= '0;
+      ex2_window_q <= '0;
+      ex2_read_q   <= '0;
+      ex2_steps_q  <= '0;
     end else if (kill_ex2_i) begin
       ex2_valid_q <= '0;
       ex2_read_q  <= '0;
     end else if (!hold_ex2_i) begin
       for (int unsigned m = 0; m < NUM_MEM; m++) begin
-        ex2_valid_q[m] <= ex1_leave && ex1_req_i[m].valid;
-        ex2_load_q[m]  <= ex1_req_i[m].load;
-        ex2_store_q[m] <= ex1_req_i[m].store;
-        ex2_read_q[m]  <= ld_gnt[m];
+        ex2_valid_q[m]  <= ex1_leave && ex1_req_i[m].valid;
+        ex2_load_q[m]   <= ex1_req_i[m].load;
+        ex2_store_q[m]  <= ex1_req_i[m].store;
+        ex2_window_q[m] <= ex1_window[m];
+        ex2_read_q[m]   <= ld_gnt[m];
       end
       ex2_steps_q <= '0;
     end else begin
@@ -257,6 +270,7 @@ module cor_lsu
         ex2_size_q[m] <= ex1_req_i[m].size;
         ex2_offset_q[m] <= ex1_req_i[m].addr[1:0];
         ex2_waddr_q[m] <= ex1_waddr[m];
+        ex2_reg_addr_q[m] <= ex1_req_i[m].addr[REG_ADDR_W-1:0];
         ex2_data_q[m] <= cor_secded_pkg::secded39_encode(ex1_req_i[m].st_data);
         ex2_meta_q[m] <= cor_secded_pkg::secded39_encode(
             meta_word(size_strb(ex1_req_i[m].size, ex1_req_i[m].addr[1:0]), ex1_waddr[m])
@@ -282,16 +296,22 @@ module cor_lsu
     ) : '0;
 
     if (m == 1) begin : gen_same
-      assign same_strb[m] = (ex2_waddr_q[0] == ex2_waddr_q[1]) ? (slot0_strb & ld_strb[1]) : '0;
+      assign same_strb[m] = (ex2_waddr_q[0] == ex2_waddr_q[1] && ex2_window_q[0] == ex2_window_q[1])
+                          ? (slot0_strb & ld_strb[1]) : '0;
     end else begin : gen_first
       assign same_strb[m] = '0;
     end
-    assign sb_strb[m] = ld_strb[m] & ~same_strb[m];
+    assign sb_strb[m] = ex2_window_q[m] ? '0 : ld_strb[m] & ~same_strb[m];
 
     assign ex2_image[m] = ex2_read_q[m] ? bank_rdata[ex2_waddr_q[m][BANK_W-1:0]] : ex2_cap_q[m];
     assign ex2_snooped[m] = snoop(
         ex2_image[m], ex2_waddr_q[m], bank_req, bank_we, bank_waddr, bank_wdata
     );
+
+    // A window load takes its word from the register port, encoded like a bank word
+    assign ex2_word_cw[m] = ex2_window_q[m] ? cor_secded_pkg::dtcm_encode(
+        window_rdata[m], ex2_waddr_q[m]
+    ) : ex2_image[m];
 
     cor_lsu_forward #(
         .ENTRIES(SB_ENTRIES)
@@ -324,7 +344,7 @@ module cor_lsu
     word_t merged;
     assign merged = merge_bytes(
         merge_bytes(
-            ex2_image[m][XLEN-1:0], fwd_cw[m][XLEN-1:0], fwd_hit[m] ? sb_strb[m] : '0
+            ex2_word_cw[m][XLEN-1:0], fwd_cw[m][XLEN-1:0], fwd_hit[m] ? sb_strb[m] : '0
         ),
         slot0_word,
         same_strb[m]
@@ -335,17 +355,39 @@ module cor_lsu
     always_comb begin
       ex2_rsp_o[m]           = '0;
       ex2_rsp_o[m].valid     = ex2_valid_q[m] && ex2_load_q[m];
-      ex2_rsp_o[m].bank_cw   = ex2_image[m];
+      ex2_rsp_o[m].bank_cw   = ex2_word_cw[m];
       ex2_rsp_o[m].word      = merged;
       ex2_rsp_o[m].fwd_err   = fwd_bad[m];
-      ex2_rsp_o[m].exc_valid = fwd_lost[m];
+      ex2_rsp_o[m].exc_valid = fwd_lost[m] || (ex2_window_q[m] && window_err[m]);
       ex2_rsp_o[m].exc_cause = EXC_LOAD_ACCESS;
     end
   end
 
   // A partly covered load waits for the drain of the entries it overlaps
-  assign stall_ex2_o = |ld_wait;
+  assign stall_ex2_o = |ld_wait || window_stall;
   assign await       = |(ex2_valid_q & ex2_load_q & fwd_partial);
+
+  // Local register window, its stores write at commit
+  cor_lsu_window #(
+      .NUM_MEM(NUM_MEM)
+  ) u_window (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .access_i  (ex2_valid_q & ex2_window_q & (ex2_load_q | ex2_store_q)),
+      .load_i    (ex2_load_q),
+      .offset_i  (ex2_reg_addr_q),
+      .hold_ex2_i(hold_ex2_i),
+      .kill_ex2_i(kill_ex2_i),
+      .clear_i   (lrw_clear_i),
+      .stall_o   (window_stall),
+      .rdata_o   (window_rdata),
+      .err_o     (window_err),
+      .rd_o      (lrw_rd_o),
+      .rd_addr_o (lrw_rd_addr_o),
+      .rd_gnt_i  (lrw_rd_gnt_i),
+      .rd_data_i (lrw_rd_data_i),
+      .rd_err_i  (lrw_rd_err_i)
+  );
 
   // Store buffer
 
@@ -356,7 +398,7 @@ module cor_lsu
     end
   end
 
-  assign alloc       = (ex2_leave && !flush_i) ? (ex2_valid_q & ex2_store_q) : '0;
+  assign alloc       = (ex2_leave && !flush_i) ? (ex2_valid_q & ex2_store_q & ~ex2_window_q) : '0;
   assign alloc_steps = (ex2_steps_q == 2'd3) ? 2'd3 : ex2_steps_q + 2'(step_i);
 
   // Correct a forwarded entry in place in the next cycle
@@ -437,7 +479,7 @@ module cor_lsu
 
   always_ff @(posedge clk_i) begin
     report_waddr_q <= ex2_waddr_q;
-    report_cw_q    <= ex2_image;
+    report_cw_q    <= ex2_word_cw;
   end
 
   for (genvar m = 0; m < NUM_MEM; m++) begin : gen_report
@@ -471,10 +513,33 @@ module cor_lsu
       .op_o           (scrub_op)
   );
 
+  // DMA beats
+
+  cor_lsu_dma #(
+      .DTCM_BYTES(DTCM_BYTES)
+  ) u_dma (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .step_i      (back_step),
+      .beat_valid_i(dma_valid_i),
+      .beat_i      (dma_beat_i),
+      .beat_ready_o(dma_ready_o),
+      .done_valid_o(dma_done_valid_o),
+      .done_o      (dma_done_o),
+      .idle_o      (dma_idle_o),
+      .dma_req_o   (dma_req),
+      .cont_req_o  (dma_cont),
+      .reserved_o  (dma_reserved),
+      .start_gnt_i (dma_gnt),
+      .cont_gnt_i  (cont_gnt),
+      .rdata_i     (bank_rdata),
+      .op_o        (dma_op)
+  );
+
   // Banks
 
-  assign cont_req = drain_cont | scrub_cont;
-  assign reserved = drain_reserved | scrub_reserved;
+  assign cont_req = drain_cont | scrub_cont | dma_cont;
+  assign reserved = drain_reserved | scrub_reserved | dma_reserved;
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : gen_bank
     cor_bank_arb #(
@@ -490,7 +555,7 @@ module cor_lsu
         .load_i         (load_req[bank]),
         .scrub_i        (scrub_req[bank]),
         .drain_i        (drain_req[bank]),
-        .dma_i          (1'b0),
+        .dma_i          (dma_req[bank]),
         .cont_gnt_o     (cont_gnt[bank]),
         .await_gnt_o    (await_gnt[bank]),
         .load_gnt_o     (load_gnt[bank]),
@@ -515,6 +580,11 @@ module cor_lsu
         bank_we[bank]    = scrub_op.we;
         bank_waddr[bank] = scrub_op.waddr;
         bank_wdata[bank] = scrub_op.wdata;
+      end else if ((dma_cont[bank] && cont_gnt[bank]) || dma_gnt[bank]) begin
+        bank_req[bank]   = 1'b1;
+        bank_we[bank]    = dma_op[bank].we;
+        bank_waddr[bank] = dma_op[bank].waddr;
+        bank_wdata[bank] = dma_op[bank].wdata;
       end else begin
         for (int unsigned m = 0; m < NUM_MEM; m++) begin
           if (load_gnt[bank][m]) begin
@@ -541,12 +611,6 @@ module cor_lsu
   );
 
   assign dtcm_init_busy_o = init_busy;
-
-  // DMA is not connected yet
-  assign dma_gnt_o    = 1'b0;
-  assign dma_rvalid_o = 1'b0;
-  assign dma_rdata_o  = '0;
-  assign dma_err_o    = 1'b0;
 
   // Checks
 

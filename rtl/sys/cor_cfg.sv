@@ -33,7 +33,18 @@ module cor_cfg
 
     // Register targets of the other units
     output reg_req_t [NUM_REG_TARGETS-1:0] reg_req_o,
-    input  reg_rsp_t [NUM_REG_TARGETS-1:0] reg_rsp_i
+    input  reg_rsp_t [NUM_REG_TARGETS-1:0] reg_rsp_i,
+
+    // Core accesses through the local register window
+    input  logic                                      core_rd_i,
+    input  logic  [   REG_ADDR_W-1:0]                 core_rd_addr_i,
+    output logic                                      core_rd_gnt_o,
+    output word_t                                     core_rd_data_o,
+    output logic                                      core_rd_err_o,
+    input  logic  [NUM_MEM_PORTS-1:0]                 core_wr_i,
+    input  logic  [NUM_MEM_PORTS-1:0][REG_ADDR_W-1:0] core_wr_addr_i,
+    input  word_t [NUM_MEM_PORTS-1:0]                 core_wr_data_i,
+    output logic                                      core_wr_busy_o
 );
 
   localparam logic [11:0] CFG_MODE = 12'h000;
@@ -51,9 +62,20 @@ module cor_cfg
     4'(NUM_SLOTS)
   };
 
+  localparam int unsigned WQ_DEPTH = NUM_MEM_PORTS;
+  localparam int unsigned WQ_CNT_W = $clog2(WQ_DEPTH + 1);
+
   logic [1:0] mode_d, mode_q;
   logic core_ready_q;
   logic setup, access;
+  logic apb_port;
+  logic core_wr_go;
+  logic port_sel;
+  logic port_write;
+  logic port_commit;
+  logic [REG_ADDR_W-1:0] port_addr;
+  word_t port_wdata;
+  logic [3:0] port_strb;
   logic hit_mode, hit_id, hit_own, unmapped, read_only;
   logic [NUM_REG_TARGETS-1:0] hit_target;
   word_t rdata_d, rdata_q;
@@ -69,44 +91,82 @@ module cor_cfg
     end
   end
 
+  // Core writes wait in a short queue for a cycle without an APB transfer
+  typedef struct packed {
+    logic [REG_ADDR_W-1:0] addr;
+    word_t data;
+  } wq_entry_t;
+
+  wq_entry_t [WQ_DEPTH-1:0] wq_q;
+  logic [WQ_CNT_W-1:0] wq_count_q;
+  wq_entry_t [WQ_DEPTH-1:0] wq_d;
+  logic [WQ_CNT_W-1:0] wq_count_d;
+
   // Decode in the setup phase and answer in the access phase
   assign setup = psel_i && !penable_i;
   assign access = psel_i && penable_i;
-  assign hit_own = paddr_i[11:10] == 2'd0;
-  assign hit_mode = paddr_i == CFG_MODE;
-  assign hit_id = paddr_i == CFG_ID;
+
+  // Give the register port to the APB, then to a core read, then to a queued core write
+  assign apb_port = setup || (access && pwrite_i);
+  assign core_rd_gnt_o = core_rd_i && !apb_port;
+  assign core_wr_go = wq_count_q != '0 && !apb_port && !core_rd_i;
+
+  always_comb begin
+    port_sel    = psel_i;
+    port_write  = pwrite_i;
+    port_addr   = paddr_i;
+    port_wdata  = pwdata_i;
+    port_strb   = pstrb_i;
+    port_commit = access && pwrite_i && !error_q && core_ready_q;
+    if (core_rd_gnt_o) begin
+      port_sel    = 1'b1;
+      port_write  = 1'b0;
+      port_addr   = core_rd_addr_i;
+      port_commit = 1'b0;
+    end else if (core_wr_go) begin
+      port_sel    = 1'b1;
+      port_write  = 1'b1;
+      port_addr   = wq_q[0].addr;
+      port_wdata  = wq_q[0].data;
+      port_strb   = '1;
+      port_commit = !error_d;
+    end
+  end
+
+  assign hit_own = port_addr[11:10] == 2'd0;
+  assign hit_mode = port_addr == CFG_MODE;
+  assign hit_id = port_addr == CFG_ID;
   assign unmapped = hit_own && !hit_mode && !hit_id;
-  assign read_only = pwrite_i && hit_id;
+  assign read_only = port_write && hit_id;
 
   // Decode the register targets: phase table, interrupts, safety manager, self-test
-  assign hit_target[RT_PHASE] = paddr_i[11:10] == 2'd1;
-  assign hit_target[RT_IRQ] = paddr_i[11:10] == 2'd2;
-  assign hit_target[RT_SAFETY] = paddr_i[11:9] == 3'b110;
-  assign hit_target[RT_SELFTEST] = paddr_i[11:9] == 3'b111;
+  assign hit_target[RT_PHASE] = port_addr[11:10] == 2'd1;
+  assign hit_target[RT_IRQ] = port_addr[11:10] == 2'd2;
+  assign hit_target[RT_SAFETY] = port_addr[11:9] == 3'b110;
+  assign hit_target[RT_SELFTEST] = port_addr[11:9] == 3'b111;
 
   for (genvar target = 0; target < NUM_REG_TARGETS; target++) begin : g_target
     always_comb begin
-      reg_req_o[target].sel = psel_i && hit_target[target];
-      reg_req_o[target].write = pwrite_i;
-      reg_req_o[target].commit = access && pwrite_i && hit_target[target] && !error_q
-                                 && core_ready_q;
-      reg_req_o[target].addr = paddr_i;
-      reg_req_o[target].wdata = pwdata_i;
-      reg_req_o[target].strb = pstrb_i;
+      reg_req_o[target].sel = port_sel && hit_target[target];
+      reg_req_o[target].write = port_write;
+      reg_req_o[target].commit = port_commit && hit_target[target];
+      reg_req_o[target].addr = port_addr;
+      reg_req_o[target].wdata = port_wdata;
+      reg_req_o[target].strb = port_strb;
     end
   end
 
   always_comb begin
     rdata_d = '0;
     error_d = unmapped || read_only;
-    if (!pwrite_i && hit_mode) begin
+    if (!port_write && hit_mode) begin
       rdata_d = {30'd0, mode_q};
-    end else if (!pwrite_i && hit_id) begin
+    end else if (!port_write && hit_id) begin
       rdata_d = ID_VALUE;
     end
     for (int target = 0; target < NUM_REG_TARGETS; target++) begin
       if (hit_target[target]) begin
-        rdata_d = pwrite_i ? '0 : reg_rsp_i[target].rdata;
+        rdata_d = port_write ? '0 : reg_rsp_i[target].rdata;
         error_d = reg_rsp_i[target].err;
       end
     end
@@ -123,15 +183,51 @@ module cor_cfg
     end
   end
 
-  assign pready_o  = 1'b1;
+  assign pready_o = 1'b1;
   assign pslverr_o = access && (error_q || !core_ready_q);
-  assign prdata_o  = (access && !pslverr_o) ? rdata_q : '0;
+  assign prdata_o = (access && !pslverr_o) ? rdata_q : '0;
+
+  assign core_rd_data_o = rdata_d;
+  assign core_rd_err_o = error_d;
+
+  // Queue core writes from commit, the oldest port first
+  always_comb begin
+    wq_d       = wq_q;
+    wq_count_d = wq_count_q;
+    if (core_wr_go) begin
+      for (int unsigned i = 0; i + 1 < WQ_DEPTH; i++) begin
+        wq_d[i] = wq_q[i+1];
+      end
+      wq_count_d = wq_count_q - 1'b1;
+    end
+    for (int unsigned m = 0; m < NUM_MEM_PORTS; m++) begin
+      if (core_wr_i[m] && 32'(wq_count_d) < WQ_DEPTH) begin
+        wq_d[wq_count_d[$clog2(WQ_DEPTH)-1:0]] = '{addr: core_wr_addr_i[m],
+                                                   data: core_wr_data_i[m]};
+        wq_count_d = wq_count_d + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wq_count_q <= '0;
+    end else begin
+      wq_count_q <= wq_count_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    wq_q <= wq_d;
+  end
+
+  assign core_wr_busy_o = wq_count_q != '0;
 
   // Write the mode register at the end of a good access
   always_comb begin
     mode_d = mode_q;
-    if (access && pwrite_i && hit_mode && !error_q && pstrb_i[0]) begin
-      mode_d = pwdata_i[1:0];
+    if (port_commit && hit_mode && port_strb[0]) begin
+      mode_d = port_wdata[1:0];
     end
   end
 
@@ -152,5 +248,11 @@ module cor_cfg
   `COR_ASSERT(a_setup_holds, setup |=> access && $stable({paddr_i, pwrite_i, pwdata_i}), clk_i,
               bus_rst_ni)
   `COR_ASSERT_KNOWN(a_response_known, {pready_o, pslverr_o}, clk_i, bus_rst_ni)
+
+  // Core port
+  `COR_ASSERT(a_queue_room, 32'(wq_count_q) + 32'($countones(core_wr_i)
+              ) - 32'(core_wr_go) <= WQ_DEPTH)
+  `COR_ASSERT(a_read_after_writes, core_rd_i |-> wq_count_q == '0)
+  `COR_ASSERT_KNOWN(a_core_port_known, {core_rd_gnt_o, core_wr_busy_o})
 
 endmodule

@@ -128,14 +128,30 @@ module cor_top
   /* verilator lint_off UNUSEDSIGNAL */
   trace_t trace;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic   core_rst_n;
-  logic   bus_rst_n;
-  logic   dbg_rst_n;
-  mode_e  default_mode;
-  logic   core_fatal;
-  logic   core_corrected;
+  logic core_rst_n;
+  logic bus_rst_n;
+  logic dbg_rst_n;
+  mode_e default_mode;
+  logic core_fatal;
+  logic core_corrected;
   reg_req_t [NUM_REG_TARGETS-1:0] reg_req;
   reg_rsp_t [NUM_REG_TARGETS-1:0] reg_rsp;
+  logic tcm_busy;
+  logic [cor_bus_pkg::NUM_DMA_TCMS-1:0] dma_valid;
+  cor_bus_pkg::dma_beat_t [cor_bus_pkg::NUM_DMA_TCMS-1:0] dma_beat;
+  logic [cor_bus_pkg::NUM_DMA_TCMS-1:0] dma_ready;
+  logic [cor_bus_pkg::NUM_DMA_TCMS-1:0] dma_done_valid;
+  cor_bus_pkg::dma_done_t [cor_bus_pkg::NUM_DMA_TCMS-1:0] dma_done;
+  logic [cor_bus_pkg::NUM_DMA_TCMS-1:0] dma_idle;
+  logic lrw_rd;
+  logic [REG_ADDR_W-1:0] lrw_rd_addr;
+  logic lrw_rd_gnt;
+  word_t lrw_rd_data;
+  logic lrw_rd_err;
+  logic [NUM_MEM_PORTS-1:0] lrw_wr;
+  logic [NUM_MEM_PORTS-1:0][REG_ADDR_W-1:0] lrw_wr_addr;
+  word_t [NUM_MEM_PORTS-1:0] lrw_wr_data;
+  logic lrw_wr_busy;
 
   // Reset synchronizers
   cor_rst_sync u_core_rst_sync (
@@ -178,7 +194,16 @@ module cor_top
       .pslverr_o     (cfg_pslverr_o),
       .default_mode_o(default_mode),
       .reg_req_o     (reg_req),
-      .reg_rsp_i     (reg_rsp)
+      .reg_rsp_i     (reg_rsp),
+      .core_rd_i     (lrw_rd),
+      .core_rd_addr_i(lrw_rd_addr),
+      .core_rd_gnt_o (lrw_rd_gnt),
+      .core_rd_data_o(lrw_rd_data),
+      .core_rd_err_o (lrw_rd_err),
+      .core_wr_i     (lrw_wr),
+      .core_wr_addr_i(lrw_wr_addr),
+      .core_wr_data_i(lrw_wr_data),
+      .core_wr_busy_o(lrw_wr_busy)
   );
 
   // Register targets not built yet answer with an error
@@ -207,7 +232,23 @@ module cor_top
       .default_mode_i   (default_mode),
       .fault_corrected_o(core_corrected),
       .fault_fatal_o    (core_fatal),
-      .trace_o          (trace)
+      .trace_o          (trace),
+      .dma_valid_i      (dma_valid),
+      .dma_beat_i       (dma_beat),
+      .dma_ready_o      (dma_ready),
+      .dma_done_valid_o (dma_done_valid),
+      .dma_done_o       (dma_done),
+      .dma_idle_o       (dma_idle),
+      .tcm_busy_o       (tcm_busy),
+      .lrw_rd_o         (lrw_rd),
+      .lrw_rd_addr_o    (lrw_rd_addr),
+      .lrw_rd_gnt_i     (lrw_rd_gnt),
+      .lrw_rd_data_i    (lrw_rd_data),
+      .lrw_rd_err_i     (lrw_rd_err),
+      .lrw_wr_o         (lrw_wr),
+      .lrw_wr_addr_o    (lrw_wr_addr),
+      .lrw_wr_data_o    (lrw_wr_data),
+      .lrw_wr_busy_i    (lrw_wr_busy)
   );
 
   // Fault outputs
@@ -241,34 +282,63 @@ module cor_top
   assign m_axi_arvalid_o = 1'b0;
   assign m_axi_rready_o = 1'b0;
 
-  // AXI slave, not built yet: accepts nothing
-  assign s_axi_awready_o = 1'b0;
-  assign s_axi_wready_o = 1'b0;
-  assign s_axi_bid_o = '0;
-  assign s_axi_bresp_o = '0;
-  assign s_axi_bvalid_o = 1'b0;
-  assign s_axi_arready_o = 1'b0;
-  assign s_axi_rid_o = '0;
-  assign s_axi_rdata_o = '0;
-  assign s_axi_rresp_o = '0;
-  assign s_axi_rlast_o = 1'b0;
-  assign s_axi_rvalid_o = 1'b0;
+  // AXI slave, DMA into the TCMs
+  cor_axi_slave #(
+      .ID_W      (S_ID_W),
+      .ITCM_BYTES(ITCM_BYTES),
+      .DTCM_BYTES(DTCM_BYTES)
+  ) u_axi_slave (
+      .clk_i       (clk_i),
+      .rst_ni      (bus_rst_n),
+      .raw_rst_ni  (bus_rst_ni),
+      .core_live_i (core_rst_n && !tcm_busy),
+      .awid_i      (s_axi_awid_i),
+      .awaddr_i    (s_axi_awaddr_i),
+      .awlen_i     (s_axi_awlen_i),
+      .awsize_i    (s_axi_awsize_i),
+      .awburst_i   (s_axi_awburst_i),
+      .awvalid_i   (s_axi_awvalid_i),
+      .awready_o   (s_axi_awready_o),
+      .wdata_i     (s_axi_wdata_i),
+      .wstrb_i     (s_axi_wstrb_i),
+      .wlast_i     (s_axi_wlast_i),
+      .wvalid_i    (s_axi_wvalid_i),
+      .wready_o    (s_axi_wready_o),
+      .bid_o       (s_axi_bid_o),
+      .bresp_o     (s_axi_bresp_o),
+      .bvalid_o    (s_axi_bvalid_o),
+      .bready_i    (s_axi_bready_i),
+      .arid_i      (s_axi_arid_i),
+      .araddr_i    (s_axi_araddr_i),
+      .arlen_i     (s_axi_arlen_i),
+      .arsize_i    (s_axi_arsize_i),
+      .arburst_i   (s_axi_arburst_i),
+      .arvalid_i   (s_axi_arvalid_i),
+      .arready_o   (s_axi_arready_o),
+      .rid_o       (s_axi_rid_o),
+      .rdata_o     (s_axi_rdata_o),
+      .rresp_o     (s_axi_rresp_o),
+      .rlast_o     (s_axi_rlast_o),
+      .rvalid_o    (s_axi_rvalid_o),
+      .rready_i    (s_axi_rready_i),
+      .beat_valid_o(dma_valid),
+      .beat_o      (dma_beat),
+      .beat_ready_i(dma_ready),
+      .done_valid_i(dma_done_valid),
+      .done_i      (dma_done),
+      .idle_i      (dma_idle)
+  );
 
   // Debug port, not built yet: every transfer ends in an error
-  assign dbg_prdata_o = '0;
-  assign dbg_pready_o = 1'b1;
+  assign dbg_prdata_o  = '0;
+  assign dbg_pready_o  = 1'b1;
   assign dbg_pslverr_o = 1'b1;
 
   // Inputs of the bus interfaces, debug port and interrupt controller, which are not built yet
   logic unused_inputs;
   assign unused_inputs = ^{m_axi_awready_i, m_axi_wready_i, m_axi_bid_i, m_axi_bresp_i,
                            m_axi_bvalid_i, m_axi_arready_i, m_axi_rid_i, m_axi_rdata_i,
-                           m_axi_rresp_i, m_axi_rlast_i, m_axi_rvalid_i, s_axi_awid_i,
-                           s_axi_awaddr_i, s_axi_awlen_i, s_axi_awsize_i, s_axi_awburst_i,
-                           s_axi_awvalid_i, s_axi_wdata_i, s_axi_wstrb_i, s_axi_wlast_i,
-                           s_axi_wvalid_i, s_axi_bready_i, s_axi_arid_i, s_axi_araddr_i,
-                           s_axi_arlen_i, s_axi_arsize_i, s_axi_arburst_i, s_axi_arvalid_i,
-                           s_axi_rready_i, dbg_psel_i, dbg_penable_i, dbg_pwrite_i, dbg_paddr_i,
+                           m_axi_rresp_i, m_axi_rlast_i, m_axi_rvalid_i, dbg_psel_i, dbg_penable_i, dbg_pwrite_i, dbg_paddr_i,
                            dbg_pwdata_i, dbg_pstrb_i, irq_i, dbg_rst_n};
 
   // Parameter checks

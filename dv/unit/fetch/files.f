@@ -4,10 +4,13 @@
 rtl/pkg/cor_pkg.sv
 rtl/common/cor_secded_pkg.sv
 rtl/fe/cor_fe_pkg.sv
+rtl/bus/cor_bus_pkg.sv
 rtl/common/sim/fakeram7_2048x39.sv
 rtl/common/cor_ram_sp.sv
 rtl/fe/cor_btb.sv
 rtl/fe/cor_itcm.sv
+rtl/bus/cor_bus_fifo.sv
+rtl/bus/cor_itcm_dma.sv
 rtl/fe/cor_fetch.sv
 dv/unit/fetch/tb_fetch.sv
 dv/unit/fetch/tb_fetch_dpi.cpp

@@ -54,8 +54,10 @@ module tb_fetch;
   logic tcm_init = 1'b0;
   logic itcm_init_busy;
   logic loop_taken;
-  logic dma_gnt;
-  cw32_t dma_rdata;
+  logic dma_ready;
+  logic dma_done_valid;
+  cor_bus_pkg::dma_done_t dma_done;
+  logic dma_idle;
 
   always #5 clk = ~clk;
 
@@ -85,12 +87,13 @@ module tb_fetch;
       .loop_end_i      ('0),
       .loop_count_i    ('0),
       .loop_taken_o    (loop_taken),
-      .dma_req_i       (1'b0),
-      .dma_we_i        (1'b0),
-      .dma_addr_i      ('0),
-      .dma_wdata_i     ('0),
-      .dma_gnt_o       (dma_gnt),
-      .dma_rdata_o     (dma_rdata)
+      .replay_window_i (1'b0),
+      .dma_valid_i     (1'b0),
+      .dma_beat_i      ('0),
+      .dma_ready_o     (dma_ready),
+      .dma_done_valid_o(dma_done_valid),
+      .dma_done_o      (dma_done),
+      .dma_idle_o      (dma_idle)
   );
 
   // Reference code, written from the specification
@@ -363,7 +366,7 @@ module tb_fetch;
       return;
     end
     if (itcm_init_busy && fe_valid) fail("bundle offered while the ITCM is cleared");
-    if (loop_taken !== 1'b0 || dma_gnt !== 1'b0) fail("unbuilt ports are not quiet");
+    if (loop_taken !== 1'b0 || dma_done_valid !== 1'b0) fail("unbuilt ports are not quiet");
 
     if (previous_offer && !previous_ready && !redirect_valid) begin
       if (!fe_valid || fe_bundle !== previous_bundle)

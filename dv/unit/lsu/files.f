@@ -2,6 +2,8 @@
 rtl/pkg/cor_pkg.sv
 rtl/common/cor_secded_pkg.sv
 rtl/lsu/cor_lsu_pkg.sv
+rtl/bus/cor_bus_pkg.sv
+rtl/bus/cor_bus_fifo.sv
 rtl/common/sim/fakeram7_2048x39.sv
 rtl/common/cor_ram_sp.sv
 rtl/lsu/cor_dtcm.sv
@@ -10,6 +12,8 @@ rtl/lsu/cor_store_buffer.sv
 rtl/lsu/cor_lsu_forward.sv
 rtl/lsu/cor_lsu_drain.sv
 rtl/lsu/cor_lsu_scrub.sv
+rtl/lsu/cor_lsu_dma.sv
+rtl/lsu/cor_lsu_window.sv
 rtl/lsu/cor_lsu.sv
 dv/unit/lsu/tb_lsu_dpi.cpp
 dv/unit/lsu/tb_lsu.sv

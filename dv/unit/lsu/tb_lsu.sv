@@ -107,10 +107,12 @@ module tb_lsu;
   logic sb_fatal;
   logic tcm_init;
   logic init_busy;
-  logic dma_gnt;
-  logic dma_rvalid;
-  word_t dma_rdata;
-  logic dma_err;
+  logic dma_ready;
+  logic dma_done_valid;
+  cor_bus_pkg::dma_done_t dma_done;
+  logic dma_idle;
+  logic lrw_rd;
+  logic [REG_ADDR_W-1:0] lrw_rd_addr;
 
   always #5 clk = ~clk;
 
@@ -139,15 +141,18 @@ module tb_lsu;
       .sb_fatal_o      (sb_fatal),
       .tcm_init_i      (tcm_init),
       .dtcm_init_busy_o(init_busy),
-      .dma_req_i       (1'b0),
-      .dma_we_i        (1'b0),
-      .dma_addr_i      ('0),
-      .dma_wdata_i     ('0),
-      .dma_strb_i      ('0),
-      .dma_gnt_o       (dma_gnt),
-      .dma_rvalid_o    (dma_rvalid),
-      .dma_rdata_o     (dma_rdata),
-      .dma_err_o       (dma_err)
+      .dma_valid_i     (1'b0),
+      .dma_beat_i      ('0),
+      .dma_ready_o     (dma_ready),
+      .dma_done_valid_o(dma_done_valid),
+      .dma_done_o      (dma_done),
+      .dma_idle_o      (dma_idle),
+      .lrw_clear_i     (1'b1),
+      .lrw_rd_o        (lrw_rd),
+      .lrw_rd_addr_o   (lrw_rd_addr),
+      .lrw_rd_gnt_i    (1'b1),
+      .lrw_rd_data_i   ('0),
+      .lrw_rd_err_i    (1'b1)
   );
 
   // Pipeline model

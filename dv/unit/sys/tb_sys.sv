@@ -80,7 +80,16 @@ module tb_sys;
       .prdata_o      (prdata),
       .pready_o      (pready),
       .pslverr_o     (pslverr),
-      .default_mode_o(default_mode)
+      .default_mode_o(default_mode),
+      .core_rd_i     (1'b0),
+      .core_rd_addr_i('0),
+      .core_rd_gnt_o (),
+      .core_rd_data_o(),
+      .core_rd_err_o (),
+      .core_wr_i     ('0),
+      .core_wr_addr_i('0),
+      .core_wr_data_i('0),
+      .core_wr_busy_o()
   );
 
   task automatic check(input bit ok, input string what);

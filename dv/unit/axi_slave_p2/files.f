@@ -1,0 +1,24 @@
++define+COR_RAM_HOOKS
+-Irtl/include
+rtl/pkg/cor_pkg.sv
+rtl/common/cor_secded_pkg.sv
+rtl/lsu/cor_lsu_pkg.sv
+rtl/bus/cor_bus_pkg.sv
+rtl/common/sim/fakeram7_2048x39.sv
+rtl/common/cor_ram_sp.sv
+rtl/bus/cor_bus_fifo.sv
+rtl/bus/cor_axi_slave.sv
+rtl/bus/cor_itcm_dma.sv
+rtl/fe/cor_itcm.sv
+rtl/lsu/cor_dtcm.sv
+rtl/lsu/cor_bank_arb.sv
+rtl/lsu/cor_store_buffer.sv
+rtl/lsu/cor_lsu_forward.sv
+rtl/lsu/cor_lsu_drain.sv
+rtl/lsu/cor_lsu_scrub.sv
+rtl/lsu/cor_lsu_dma.sv
+rtl/lsu/cor_lsu_window.sv
+rtl/lsu/cor_lsu.sv
+dv/unit/axi_slave/tb_axi_slave_dpi.cpp
+dv/unit/axi_slave/tb_axi_slave.sv
+dv/unit/axi_slave_p2/tb_axi_slave_p2.sv

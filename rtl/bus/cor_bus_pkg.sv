@@ -1,0 +1,72 @@
+// Bus interface types
+
+// Some codes are named for the reader and never compared against.
+/* verilator lint_off UNUSEDPARAM */
+package cor_bus_pkg;
+
+  import cor_pkg::*;
+
+  // AXI widths and codes
+  localparam int unsigned AXI_DATA_W = 128;
+  localparam int unsigned AXI_STRB_W = AXI_DATA_W / 8;
+  localparam int unsigned AXI_ADDR_W = 32;
+  localparam int unsigned AXI_SIZE_MAX = 4;
+
+  localparam logic [1:0] BURST_FIXED = 2'b00;
+  localparam logic [1:0] BURST_INCR = 2'b01;
+  localparam logic [1:0] BURST_WRAP = 2'b10;
+
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+  localparam logic [1:0] RESP_DECERR = 2'b11;
+
+  // One AXI beat is four TCM words
+  localparam int unsigned BEAT_WORDS = AXI_DATA_W / XLEN;
+  localparam int unsigned BEAT_SHIFT = $clog2(AXI_STRB_W);
+  localparam int unsigned BEAT_ADDR_W = TCM_APERTURE_BITS - BEAT_SHIFT;
+
+  typedef logic [BEAT_ADDR_W-1:0] beat_addr_t;
+
+  // DMA targets
+  localparam int unsigned NUM_DMA_TCMS = 2;
+  localparam int unsigned DMA_ITCM = 0;
+  localparam int unsigned DMA_DTCM = 1;
+
+  // Beat handed to a TCM. Write words travel as (39,32) codewords from the AXI input on.
+  typedef struct packed {
+    logic write;
+    beat_addr_t addr;
+    logic [BEAT_WORDS-1:0] words;
+    cw32_t [BEAT_WORDS-1:0] wdata;
+    logic [BEAT_WORDS-1:0][3:0] wstrb;
+  } dma_beat_t;
+
+  // Completion of a beat, in the order the beats were taken
+  typedef struct packed {
+    logic write;
+    logic err;
+    logic [AXI_DATA_W-1:0] rdata;
+  } dma_done_t;
+
+  // Merge the strobed bytes of a new word over an old one
+  function automatic word_t merge_strobed(word_t old_word, word_t new_word, logic [3:0] strb);
+    word_t merged;
+    for (int unsigned i = 0; i < 4; i++) begin
+      merged[8*i+:8] = strb[i] ? new_word[8*i+:8] : old_word[8*i+:8];
+    end
+    return merged;
+  endfunction
+
+  // Severity order of two AXI responses
+  function automatic logic [1:0] resp_worse(logic [1:0] a, logic [1:0] b);
+    if (a == RESP_DECERR || b == RESP_DECERR) begin
+      return RESP_DECERR;
+    end
+    if (a == RESP_SLVERR || b == RESP_SLVERR) begin
+      return RESP_SLVERR;
+    end
+    return RESP_OKAY;
+  endfunction
+
+endpackage
+/* verilator lint_on UNUSEDPARAM */

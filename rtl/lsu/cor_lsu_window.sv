@@ -1,0 +1,97 @@
+// Local register window loads in EX2
+
+module cor_lsu_window
+  import cor_pkg::*;
+#(
+    parameter int unsigned NUM_MEM = 2
+) (
+    input logic clk_i,
+    // Assertions use the reset in their disable clause, which the linter counts as a synchronous use.
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // EX2 accesses to the window
+    input  logic  [NUM_MEM-1:0]                 access_i,
+    input  logic  [NUM_MEM-1:0]                 load_i,
+    input  logic  [NUM_MEM-1:0][REG_ADDR_W-1:0] offset_i,
+    input  logic                                hold_ex2_i,
+    input  logic                                kill_ex2_i,
+    input  logic                                clear_i,
+    output logic                                stall_o,
+    output word_t [NUM_MEM-1:0]                 rdata_o,
+    output logic  [NUM_MEM-1:0]                 err_o,
+
+    // Register read port
+    output logic                   rd_o,
+    output logic  [REG_ADDR_W-1:0] rd_addr_o,
+    input  logic                   rd_gnt_i,
+    input  word_t                  rd_data_i,
+    input  logic                   rd_err_i
+);
+
+  `include "cor_assert.svh"
+
+  logic  [NUM_MEM-1:0] served_q;
+  logic  [NUM_MEM-1:0] pick;
+  logic  [NUM_MEM-1:0] serve;
+  word_t [NUM_MEM-1:0] rdata_q;
+  logic  [NUM_MEM-1:0] err_q;
+
+  // Read one load per cycle, lowest port first, once every older write has landed
+  always_comb begin
+    pick = '0;
+    for (int unsigned m = 0; m < NUM_MEM; m++) begin
+      if (access_i[m] && load_i[m] && !served_q[m] && clear_i && pick == '0) begin
+        pick[m] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    rd_o      = |pick;
+    rd_addr_o = '0;
+    for (int unsigned m = 0; m < NUM_MEM; m++) begin
+      if (pick[m]) begin
+        rd_addr_o = offset_i[m];
+      end
+    end
+  end
+
+  // The configuration port answers the APB first
+  assign serve = rd_gnt_i ? pick : '0;
+
+  // A store needs only the clear pipe, its write follows at commit
+  always_comb begin
+    stall_o = 1'b0;
+    for (int unsigned m = 0; m < NUM_MEM; m++) begin
+      stall_o |= access_i[m] && (load_i[m] ? !served_q[m] : !clear_i);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      served_q <= '0;
+    end else if (kill_ex2_i || !hold_ex2_i) begin
+      served_q <= '0;
+    end else begin
+      served_q <= served_q | serve;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned m = 0; m < NUM_MEM; m++) begin
+      if (serve[m]) begin
+        rdata_q[m] <= rd_data_i;
+        err_q[m]   <= rd_err_i;
+      end
+    end
+  end
+
+  assign rdata_o = rdata_q;
+  assign err_o   = err_q;
+
+  `COR_ASSERT(serve_when_held, |serve |-> hold_ex2_i || kill_ex2_i)
+  `COR_ASSERT(one_read_per_cycle, $onehot0(serve))
+
+endmodule
