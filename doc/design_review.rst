@@ -74,7 +74,11 @@ named here runs in ``make test`` unless the row says otherwise.
      - high
      - A separate bus reset holds the AXI and APB boundary logic. After a core reset the
        slave absorbs leftover W beats with SLVERR and the master discards old responses.
-     - not yet covered (bus interfaces are not built)
+     - the core-reset and bus-reset cases of the AXI slave testbenches (``make
+       test-unit-axi_slave``, ``make test-unit-axi_slave_p2``): a core reset in the middle of
+       a write and a read burst, an access in the first cycle after the core reset, a bus
+       reset in the middle of a write and a read burst and an access right after it. The master
+       and the I-cache are not built yet, so their half is not covered.
    * - R9
      - The replay budget is used to the last cycle. An ITCM correction write, a backlog of
        sub-word read-modify-writes or a DMA burst pushes the commit past 10 cycles.
@@ -155,6 +159,18 @@ named here runs in ``make test`` unless the row says otherwise.
      - The held response is dropped when its load's slot commits.
      - ``make model`` (``commit_replay`` checks that each device load commits its own
        response). The RTL is not built yet.
+   * - R23
+     - The bus domain alone is reset while a device load or a refill is outstanding. Its
+       response never reaches the core, the load's group is the oldest, interrupts and halts
+       wait for a boundary, and the core hangs. A core reset alone during a one-beat narrow
+       DMA write drops the write of its read-modify-write but answers OKAY.
+     - high
+     - The core completes every request handed to the master with an error on a bus reset. The
+       slave answers B only after the bank write, and a beat that was handed to a TCM but not
+       written when the core reset arrives answers SLVERR.
+     - the core-reset case of the AXI slave testbenches, whose burst writes partial words so
+       that a read-modify-write is cut by the reset, and their narrow-write cases, which read
+       the macro at the moment B arrives. The master half is not covered (not built).
    * - R20
      - A flip in fetch's speculative hardware-loop count ends a loop early. Both steering
        copies agree on the wrong exit and every commit check passes.

@@ -111,14 +111,35 @@ Port                                                Dir   Width  Description
 ``s_axi_rready_i``                                  in    1      Read ready
 =================================================== ===== ====== ==============================
 
-The slave takes INCR, WRAP and FIXED bursts, narrow transfers and strobes, one write burst and
-one read burst at a time. A narrow or partly strobed write to a word is a read-modify-write in
-the bank. A read beat that meets an uncorrectable ECC error answers ``SLVERR``, and a beat
-outside the ITCM and the DTCM answers ``DECERR``. DMA takes the ITCM port ahead of fetch and
-a DTCM bank in the order the specification gives, with an age limit, except in a replay window.
+The slave takes INCR, WRAP and FIXED bursts of 1 to 256 beats, narrow transfers, unaligned
+INCR starts and strobes. Bursts must not cross a 4 KiB boundary, as AXI requires. The write and
+read channels work at the same time. A new write burst is accepted once every W beat of the
+previous one has been taken, and a new read burst once every R beat of the previous one is
+queued, so B responses return in the order of the bursts. The response of a write burst is the
+worst response of its beats, and B is sent only after every beat has been written. Read data
+is returned on the byte lanes of the addressed bytes, with the rest of the 128-bit beat holding
+the neighbouring TCM bytes.
 
-The slave is not yet built. It holds every ready and valid output low, so a master must not
-start a transfer on it.
+================================================ ==========================================
+Case                                             Response
+================================================ ==========================================
+Address outside the ITCM and the DTCM, also the  ``DECERR`` for every beat, no effect
+part of an aperture beyond the TCM size
+Burst type ``0b11`` or a beat wider than 128     ``SLVERR`` for every beat, no effect
+bits
+Read beat with an uncorrectable word             ``SLVERR``, data of that beat undefined
+Narrow or partly strobed write to an             ``SLVERR``, the word is not changed
+uncorrectable word
+Any transfer while the core reset is asserted    ``SLVERR``, no effect
+or the TCMs are being zeroed
+Remaining beats of a burst that was open when    ``SLVERR``, no effect
+the core reset was asserted
+================================================ ==========================================
+
+Beats accepted before the core reset and already written stay written. DMA takes a DTCM bank
+and the ITCM port as the specification's section "DMA through the AXI slave" gives, with an
+age limit, and never in a replay window. Both VALID outputs are low while ``bus_rst_ni`` is
+low.
 
 APB configuration slave
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -172,8 +193,8 @@ Port                  Dir   Width  Description
 Configuration registers
 -----------------------
 
-The configuration registers are reached through the APB configuration slave and, once it is
-built, through the local register window at the same offsets. Every register is 32 bits wide
+The configuration registers are reached through the APB configuration slave and through the
+local register window at the same offsets. Every register is 32 bits wide
 and reset by the core reset. Bits not listed read zero and ignore writes. An offset that is
 not built answers ``PSLVERR``.
 
@@ -358,9 +379,11 @@ They are planned and not yet built.
 CSRs and local register window
 ------------------------------
 
-The CSRs are listed in the specification's section "Control and status registers". The local
-register window at ``0x0020_0000`` is not built in this release, and core accesses to it raise
-access faults.
+The CSRs are listed in the specification's section "Control and status registers". Core loads
+and stores of aligned words at ``0x0020_0000`` plus the offset reach the configuration
+registers, as the specification's section "Local register window" gives. The C header
+``sw/include/cor_regs.h`` lists every configuration register with its offset and its address
+in the window.
 
 Requests that meet
 ------------------
@@ -391,15 +414,22 @@ Requests that meet
        operation, and writes only if the fresh word still shows the error, so it never undoes
        the drain.
    * - DMA write against a core store to one word
-     - The order is free and no byte is lost. DMA is not built in this release.
+     - The order is free and no byte is lost. Both are atomic in the bank, a partial word as
+       a read-modify-write that reserves its bank.
    * - DMA write against a core load of one word
      - The order is free. The load returns the word either wholly before or wholly after the
        DMA write.
    * - APB write against a core read of CFG_MODE
      - The write applies to bundles decoded after the APB transfer completes.
    * - APB write against a core store to one configuration register in one cycle
-     - The order is free, and the register ends holding one of the two values whole. The
-       local register window is not built in this release.
+     - The APB write takes effect first, in its access phase, and the core store, which
+       waits in the window queue while the APB uses the registers, takes effect after it. The
+       register ends holding the core's value.
+   * - APB read against a core store to one configuration register
+     - The APB read returns the value the register held in its setup phase.
+   * - Core window load against an APB write to one register
+     - The order is free. The load returns the register either wholly before or wholly after
+       the write.
    * - Interrupt or debug halt against a mismatch in one cycle
      - The replay commits first, then the interrupt or halt is taken at the next bundle
        boundary.

@@ -9,11 +9,11 @@ Features not yet built
 ----------------------
 
 * AXI4 master: device loads and stores raise access faults, and the port holds its valid outputs
-  low.
-* AXI4 slave (DMA): the port holds its ready outputs low, so the TCMs can be loaded only through
-  the simulation hooks of the macro models. The arbiters' DMA inputs are tied off.
-* Local register window: core accesses raise access faults. The configuration registers are
-  reached over the APB configuration port only.
+  low. The hold-off of interrupts and halts behind an issued device load, the held response and
+  the bus-error record (``bus_write_err``) come with it.
+* Top-level programs that use DMA or the local register window: the harness drives no DMA
+  master, and the reference model still treats window accesses as access faults, so both are
+  covered by the AXI slave unit testbenches only, and the window by no test yet.
 * APB debug port and run control: every transfer answers with an error and has no effect.
 * Interrupt controller: ``irq_i`` is ignored.
 * Machine/user privilege and the MPU: the core always runs in machine mode.
@@ -64,6 +64,22 @@ Missed targets and open results
 
 Weaknesses
 ----------
+
+* The DMA path holds its write data as codewords, but the beat address, the word mask, the
+  strobes and the burst state of the AXI slave and of the TCM beat queues are single copies
+  without parity. A flip there can write a good codeword to the wrong word of a TCM or drop a
+  strobed byte. For the DTCM the address fold is taken from the same register as the bank
+  address, so such a write reads back as clean.
+* A correctable error that a DMA read finds is corrected in the returned data but not in the
+  TCM, and it is not counted.
+* The AXI slave takes the level of the core reset and of the TCM zeroing as data. Until the
+  synchronized assertion of the core reset is built, the reset reaches the slave's decisions
+  without synchronization.
+* A window store to an unmapped or read-only configuration register is dropped without an
+  exception or a record, unlike an APB write, which answers ``PSLVERR``.
+* ``CFG_ID`` holds ``NUM_REGS`` in bits 15:8, where the interface guide gives ``NUM_REGS / 32``
+  in bits 11:8. The CSR and configuration testbench expects the built encoding, so the two
+  must change together. ``sw/include/cor_regs.h`` follows the interface guide.
 
 * The DTCM address fold uses weight-2 columns, so a wrong-row read that differs in three address
   bits can cancel out and read as clean.

@@ -628,16 +628,31 @@ Device             every other address     AXI master
 ================== ======================= ============================================
 
 Instructions are fetched from the ITCM only. A fetch from any other address raises an
-instruction access fault with ``mtval`` holding the PC. Loads and stores reach the DTCM. A load
-or store to the ITCM, to the part of an aperture beyond the TCM size, to the local register
-window or to a device address raises a load or store access fault in this release, because the
-local register port and the AXI master are not built yet.
+instruction access fault with ``mtval`` holding the PC. Loads and stores reach the DTCM and the
+local register window. A load or store to the ITCM, to the part of an aperture beyond the TCM
+size or to a device address raises a load or store access fault in this release, because the
+AXI master is not built yet.
 
-The local register window, once built, maps its offsets ``0x000`` to ``0xFFF`` onto the
-configuration registers at the same offsets. Only aligned word loads and stores reach them. A
-narrower access, or an access to the rest of the window, raises an access fault. A window load
-is issued like a device load, without a bus transfer, and a window store drains through the
-store buffer.
+Local register window
+~~~~~~~~~~~~~~~~~~~~~
+
+The window maps its offsets ``0x000`` to ``0xFFF`` onto the configuration registers at the
+same offsets, with the same effects as an APB access, the registers of the other units
+included. Only aligned word loads and stores reach them. A narrower access, or an access to the
+rest of the 64 KiB window, raises a load or store access fault.
+
+A group with a window access waits in EX2 until every older group has committed and every
+earlier window store has reached its register, so a window load always sees the stores before
+it in program order. A window load then reads its register in EX2. When both memory slots hold
+window loads, slot 0 reads first and slot 1 one cycle later. The word reaches both lanes of the
+pair as a codeword, like DTCM data. A load of an offset that no register decodes raises a load
+access fault.
+
+A window store never enters the store buffer. It writes its register when its slot commits,
+through a two-entry queue that gives way to APB transfers, and a store in slot 1 writes after
+the store in slot 0. A store to an offset that no register decodes, or to a read-only
+register, has no effect and raises no exception. Configuration registers have no read side
+effects, so a window load that is replayed simply reads again.
 
 ITCM
 ~~~~
@@ -737,6 +752,35 @@ is reported as a bus-error interrupt and a safety record.
 
 Device accesses are not yet built. A device load or store raises an access fault.
 
+DMA through the AXI slave
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The AXI slave turns every beat of a burst into one access of up to four words in one TCM. Its
+write data is SECDED encoded as the beat is taken, and the words keep those check bits all the
+way into the macros. For the DTCM the address fold is added to the carried check bits, so a
+flip anywhere on the path shows as an ECC error when the word is read. A word whose strobes are
+all set is written at once. Any other word with a strobe set is a read-modify-write, which
+reserves its bank (or holds the ITCM port) from the read to the write. A word without strobes
+is not touched.
+
+A DTCM beat covers four consecutive words, which sit in four different banks, and each word
+takes its bank in the order of "Bank arbiter" with the age limit of 16 steps. An ITCM beat
+covers one row of the ITCM (two rows in the paired 2-slot build, one after the other). The ITCM
+port serves zeroing, ITCM corrections and fetch ahead of DMA. A DMA request that has waited 16
+cycles goes ahead of fetch. In a replay window no DMA access is granted on either TCM. Only the
+write of a read-modify-write that has already read its word goes on, ahead of fetch, so the
+pair stays atomic and no correction starts between its read and its write.
+
+A read beat returns the corrected words. A beat with an uncorrectable word answers ``SLVERR``.
+A read-modify-write whose old word is uncorrectable leaves that word unchanged and answers
+``SLVERR``. A correctable error found by a DMA read is corrected in the returned data but not
+in the TCM.
+
+A full-width INCR burst into an idle TCM moves one beat per clock cycle in both directions,
+except into the ITCM of the paired 2-slot build, which takes two cycles per beat. A 16-beat
+write burst then takes 20 cycles from the AW handshake to the B response, and a 16-beat read
+burst 19 cycles from the AR handshake to its last R beat (``make test-unit-axi_slave``).
+
 Error-correcting codes
 ----------------------
 
@@ -825,7 +869,12 @@ No port accepts a transfer while the logic behind it is in reset:
 * The debug APB answers ``PSLVERR`` with no effect while the debug reset is asserted.
 * While the core reset is asserted or the TCMs are being zeroed, the AXI slave completes every
   transfer with ``SLVERR`` and no effect. After a core reset alone it takes the remaining W
-  beats of an open burst without writing and answers ``SLVERR``.
+  beats of an open burst without writing and answers ``SLVERR``. Beats it had handed to a TCM
+  and not yet completed when the core reset arrived, a read-modify-write in progress included,
+  answer ``SLVERR``. Beats written before the reset stay written.
+* After a bus reset alone the AXI slave accepts no address until the TCMs have finished the
+  beats that were handed to them before the reset. Those beats still complete, and their
+  responses are dropped.
 * After a core reset alone the AXI master discards the responses to requests made before the
   reset and issues nothing new until they have all returned.
 
@@ -837,7 +886,8 @@ high, every ITCM word is written with the zero codeword and every DTCM word with
 whose check bits carry the word's address. The ITCM takes one row of bundles per cycle
 (``ITCM_BYTES / (4 * NUM_SLOTS)`` cycles) and the DTCM one word per bank per cycle
 (``DTCM_BYTES / 32`` cycles), both at once. Fetch may start only after both TCMs are zeroed.
-When ``tcm_init_i`` is low, the TCM contents are kept.
+When ``tcm_init_i`` is low, the TCM contents are kept. To load a program by DMA after a reset,
+hold ``fetch_enable_i`` low until the AXI slave has answered the last write burst.
 
 Cycle-count rules
 -----------------
