@@ -78,7 +78,9 @@ named here runs in ``make test`` unless the row says otherwise.
        test-unit-axi_slave``, ``make test-unit-axi_slave_p2``): a core reset in the middle of
        a write and a read burst, an access in the first cycle after the core reset, a bus
        reset in the middle of a write and a read burst and an access right after it. The master
-       and the I-cache are not built yet, so their half is not covered.
+       half is covered by its own testbench (``make test-unit-axi_master``: a bus reset and a
+       core reset with a device load outstanding), not yet at the top level. The I-cache is
+       not built.
    * - R9
      - The replay budget is used to the last cycle. An ITCM correction write, a backlog of
        sub-word read-modify-writes or a DMA burst pushes the commit past 10 cycles.
@@ -170,7 +172,9 @@ named here runs in ``make test`` unless the row says otherwise.
        written when the core reset arrives answers SLVERR.
      - the core-reset case of the AXI slave testbenches, whose burst writes partial words so
        that a read-modify-write is cut by the reset, and their narrow-write cases, which read
-       the macro at the moment B arrives. The master half is not covered (not built).
+       the macro at the moment B arrives. The master half is covered by the bus-reset case of
+       its own testbench (``make test-unit-axi_master``), where the outstanding load completes
+       with an error. The pipeline does not issue device loads or refills yet.
    * - R20
      - A flip in fetch's speculative hardware-loop count ends a loop early. Both steering
        copies agree on the wrong exit and every commit check passes.

@@ -76,7 +76,14 @@ response has returned, and an error response is reported as an imprecise bus err
 error response is a load access fault. ``AxCACHE`` is ``0b0000`` for device accesses and
 ``0b0010`` for refills. ``AxPROT`` bit 0 is set in machine mode and bit 2 for refills.
 
-The master is not yet built. It holds every valid and ready output low.
+``RREADY`` and ``BREADY`` are always high. After a bus reset alone, every request that the
+core had handed to the master completes toward the core with an error at once. After a core
+reset alone, the master drops the responses to requests made before the reset and takes no new
+request until all of them have returned. The valid outputs are low while ``bus_rst_ni`` is
+low.
+
+The master's bus side is built, but the pipeline does not hand it requests yet: device loads
+and stores raise access faults and there is no I-cache, so the master raises no valid.
 
 AXI4 slave
 ~~~~~~~~~~

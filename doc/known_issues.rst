@@ -8,12 +8,15 @@ are listed here. None of these is waived.
 Features not yet built
 ----------------------
 
-* AXI4 master: device loads and stores raise access faults, and the port holds its valid outputs
-  low. The hold-off of interrupts and halts behind an issued device load, the held response and
-  the bus-error record (``bus_write_err``) come with it.
+* Device accesses: the AXI master is built and tested on its own (``make
+  test-unit-axi_master``), but the pipeline does not hand it requests, so device loads and
+  stores raise access faults. The issue rules of device loads, the held response, the hold-off
+  of interrupts and halts behind an issued device load and the bus-error record
+  (``bus_write_err``) are not built.
 * Top-level programs that use DMA or the local register window: the harness drives no DMA
-  master, and the reference model still treats window accesses as access faults, so both are
-  covered by the AXI slave unit testbenches only, and the window by no test yet.
+  master, and the reference model still treats window accesses as access faults. DMA is covered
+  by the AXI slave testbenches and the window by its own testbench (``make test-unit-lrw``).
+  ``store_device`` and ``exc_mem`` now use a halfword window access, which still faults.
 * APB debug port and run control: every transfer answers with an error and has no effect.
 * Interrupt controller: ``irq_i`` is ignored.
 * Machine/user privilege and the MPU: the core always runs in machine mode.

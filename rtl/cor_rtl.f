@@ -46,5 +46,6 @@ rtl/ck/cor_rollback.sv
 rtl/sys/cor_csr.sv
 rtl/sys/cor_cfg.sv
 rtl/bus/cor_axi_slave.sv
+rtl/bus/cor_axi_master.sv
 rtl/core/cor_core.sv
 rtl/top/cor_top.sv

@@ -256,31 +256,74 @@ module cor_top
   assign fault_fatal_o = core_fatal;
   assign fault_pairs_o = '0;
 
-  // AXI master, not built yet: idle
-  assign m_axi_awid_o = '0;
-  assign m_axi_awaddr_o = '0;
-  assign m_axi_awlen_o = '0;
-  assign m_axi_awsize_o = '0;
-  assign m_axi_awburst_o = '0;
+  // AXI master, its core side not connected to the pipeline yet
+  cor_axi_master #(
+      .ID_W(M_ID_W)
+  ) u_axi_master (
+      .clk_i         (clk_i),
+      .bus_rst_ni    (bus_rst_n),
+      .raw_bus_rst_ni(bus_rst_ni),
+      .core_rst_ni   (core_rst_n),
+      .ld_valid_i    (1'b0),
+      .ld_addr_i     ('0),
+      .ld_size_i     (SIZE_W),
+      .ld_machine_i  (1'b1),
+      .ld_ready_o    (),
+      .ld_done_o     (),
+      .ld_data_o     (),
+      .ld_err_o      (),
+      .st_valid_i    (1'b0),
+      .st_addr_i     ('0),
+      .st_data_i     ('0),
+      .st_size_i     (SIZE_W),
+      .st_machine_i  (1'b1),
+      .st_ready_o    (),
+      .st_done_o     (),
+      .st_err_o      (),
+      .rf_valid_i    (1'b0),
+      .rf_addr_i     ('0),
+      .rf_ready_o    (),
+      .rf_beat_o     (),
+      .rf_data_o     (),
+      .rf_last_o     (),
+      .rf_err_o      (),
+      .awid_o        (m_axi_awid_o),
+      .awaddr_o      (m_axi_awaddr_o),
+      .awlen_o       (m_axi_awlen_o),
+      .awsize_o      (m_axi_awsize_o),
+      .awburst_o     (m_axi_awburst_o),
+      .awcache_o     (m_axi_awcache_o),
+      .awprot_o      (m_axi_awprot_o),
+      .awvalid_o     (m_axi_awvalid_o),
+      .awready_i     (m_axi_awready_i),
+      .wdata_o       (m_axi_wdata_o),
+      .wstrb_o       (m_axi_wstrb_o),
+      .wlast_o       (m_axi_wlast_o),
+      .wvalid_o      (m_axi_wvalid_o),
+      .wready_i      (m_axi_wready_i),
+      .bid_i         (m_axi_bid_i),
+      .bresp_i       (m_axi_bresp_i),
+      .bvalid_i      (m_axi_bvalid_i),
+      .bready_o      (m_axi_bready_o),
+      .arid_o        (m_axi_arid_o),
+      .araddr_o      (m_axi_araddr_o),
+      .arlen_o       (m_axi_arlen_o),
+      .arsize_o      (m_axi_arsize_o),
+      .arburst_o     (m_axi_arburst_o),
+      .arcache_o     (m_axi_arcache_o),
+      .arprot_o      (m_axi_arprot_o),
+      .arvalid_o     (m_axi_arvalid_o),
+      .arready_i     (m_axi_arready_i),
+      .rid_i         (m_axi_rid_i),
+      .rdata_i       (m_axi_rdata_i),
+      .rresp_i       (m_axi_rresp_i),
+      .rlast_i       (m_axi_rlast_i),
+      .rvalid_i      (m_axi_rvalid_i),
+      .rready_o      (m_axi_rready_o)
+  );
+
   assign m_axi_awlock_o = 1'b0;
-  assign m_axi_awcache_o = '0;
-  assign m_axi_awprot_o = '0;
-  assign m_axi_awvalid_o = 1'b0;
-  assign m_axi_wdata_o = '0;
-  assign m_axi_wstrb_o = '0;
-  assign m_axi_wlast_o = 1'b0;
-  assign m_axi_wvalid_o = 1'b0;
-  assign m_axi_bready_o = 1'b0;
-  assign m_axi_arid_o = '0;
-  assign m_axi_araddr_o = '0;
-  assign m_axi_arlen_o = '0;
-  assign m_axi_arsize_o = '0;
-  assign m_axi_arburst_o = '0;
   assign m_axi_arlock_o = 1'b0;
-  assign m_axi_arcache_o = '0;
-  assign m_axi_arprot_o = '0;
-  assign m_axi_arvalid_o = 1'b0;
-  assign m_axi_rready_o = 1'b0;
 
   // AXI slave, DMA into the TCMs
   cor_axi_slave #(
@@ -336,9 +379,7 @@ module cor_top
 
   // Inputs of the bus interfaces, debug port and interrupt controller, which are not built yet
   logic unused_inputs;
-  assign unused_inputs = ^{m_axi_awready_i, m_axi_wready_i, m_axi_bid_i, m_axi_bresp_i,
-                           m_axi_bvalid_i, m_axi_arready_i, m_axi_rid_i, m_axi_rdata_i,
-                           m_axi_rresp_i, m_axi_rlast_i, m_axi_rvalid_i, dbg_psel_i, dbg_penable_i, dbg_pwrite_i, dbg_paddr_i,
+  assign unused_inputs = ^{dbg_psel_i, dbg_penable_i, dbg_pwrite_i, dbg_paddr_i,
                            dbg_pwdata_i, dbg_pstrb_i, irq_i, dbg_rst_n};
 
   // Parameter checks

@@ -39,11 +39,11 @@ test_main:
   op1 lw a3, 0(s0)
   chk a3, 0xabcd0123
 
-  /* The same with a byte store and the local register window */
+  /* The same with a byte store and a halfword load of the local register window */
   bundle
   sb x0, 3(s0)
 .Lsite2:
-  lw s7, 0(s2)
+  lhu s7, 0(s2)
   endb
   expect 2, CAUSE_LOAD_ACCESS, .Lsite2, LRW_BASE
   op1 lw a3, 0(s0)
