@@ -201,24 +201,24 @@ module cor_fetch
       .NUM_SLOTS (NUM_SLOTS),
       .ITCM_BYTES(ITCM_BYTES)
   ) u_itcm (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .tcm_init_i     (tcm_init_i),
-      .init_busy_o    (itcm_init_busy_o),
-      .fetch_ready_o  (itcm_ready),
-      .fetch_req_i    (f1_fire && !f1_fault),
-      .fetch_row_i    (f1_pc[ITCM_ADDR_W-1:BUNDLE_SHIFT]),
-      .rdata_o        (itcm_rdata),
-      .fix_valid_i    (itcm_fix_valid_i),
-      .fix_addr_i     (itcm_fix_addr_i),
-      .replay_window_i(replay_window_i),
-      .dma_req_i      (dma_req),
-      .dma_we_i       (dma_we),
-      .dma_lock_i     (dma_lock),
-      .dma_row_i      (dma_row),
-      .dma_columns_i  (dma_columns),
-      .dma_wdata_i    (dma_wdata),
-      .dma_gnt_o      (dma_gnt)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .tcm_init_i   (tcm_init_i),
+      .init_busy_o  (itcm_init_busy_o),
+      .fetch_ready_o(itcm_ready),
+      .fetch_req_i  (f1_fire && !f1_fault),
+      .fetch_row_i  (f1_pc[ITCM_ADDR_W-1:BUNDLE_SHIFT]),
+      .rdata_o      (itcm_rdata),
+      .fix_valid_i  (itcm_fix_valid_i),
+      .fix_addr_i   (itcm_fix_addr_i),
+      .dma_hold_i   (replay_window_i),
+      .dma_req_i    (dma_req),
+      .dma_we_i     (dma_we),
+      .dma_lock_i   (dma_lock),
+      .dma_row_i    (dma_row),
+      .dma_columns_i(dma_columns),
+      .dma_wdata_i  (dma_wdata),
+      .dma_gnt_o    (dma_gnt)
   );
 
   // DMA beats into ITCM rows

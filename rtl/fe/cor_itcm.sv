@@ -26,7 +26,7 @@ module cor_itcm
     input word_t fix_addr_i,
 
     // DMA access of one row
-    input  logic                  replay_window_i,
+    input  logic                  dma_hold_i,
     input  logic                  dma_req_i,
     input  logic                  dma_we_i,
     input  logic                  dma_lock_i,
@@ -158,7 +158,7 @@ module cor_itcm
 
   // Let DMA go ahead of fetch once it has waited long enough, never in a replay window. The
   // second access of a read-modify-write always goes first, so the pair stays atomic.
-  assign dma_ok = dma_req_i && (dma_lock_i || !replay_window_i);
+  assign dma_ok = dma_req_i && (dma_lock_i || !dma_hold_i);
   assign dma_first = dma_ok && (dma_lock_i || dma_age_q == AGE_W'(DMA_AGE_LIMIT));
   assign dma_gnt_o = dma_ok && !init_busy_o && !fix_start && !fix_checking
                      && (dma_first || !fetch_req_i);

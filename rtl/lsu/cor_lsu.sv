@@ -123,7 +123,7 @@ module cor_lsu
   logic [NUM_MEM-1:0] ex2_window_q;
   logic [NUM_MEM-1:0][REG_ADDR_W-1:0] ex2_reg_addr_q;
   logic window_stall;
-  word_t [NUM_MEM-1:0] window_rdata;
+  cw32_t [NUM_MEM-1:0] window_rdata;
   logic [NUM_MEM-1:0] window_err;
   cw32_t [NUM_MEM-1:0] ex2_word_cw;
   mem_size_e [NUM_MEM-1:0] ex2_size_q;
@@ -308,10 +308,11 @@ module cor_lsu
         ex2_image[m], ex2_waddr_q[m], bank_req, bank_we, bank_waddr, bank_wdata
     );
 
-    // A window load takes its word from the register port, encoded like a bank word
-    assign ex2_word_cw[m] = ex2_window_q[m] ? cor_secded_pkg::dtcm_encode(
-        window_rdata[m], ex2_waddr_q[m]
-    ) : ex2_image[m];
+    // A window load takes its codeword from the register port, with the address folded in
+    assign ex2_word_cw[m] = ex2_window_q[m] ? {
+      window_rdata[m][CW32_W-1:XLEN] ^ cor_secded_pkg::dtcm_addr_parity(
+        ex2_waddr_q[m]
+    ), window_rdata[m][XLEN-1:0]} : ex2_image[m];
 
     cor_lsu_forward #(
         .ENTRIES(SB_ENTRIES)

@@ -19,7 +19,7 @@ module cor_lsu_window
     input  logic                                kill_ex2_i,
     input  logic                                clear_i,
     output logic                                stall_o,
-    output word_t [NUM_MEM-1:0]                 rdata_o,
+    output cw32_t [NUM_MEM-1:0]                 rdata_o,
     output logic  [NUM_MEM-1:0]                 err_o,
 
     // Register read port
@@ -35,7 +35,7 @@ module cor_lsu_window
   logic  [NUM_MEM-1:0] served_q;
   logic  [NUM_MEM-1:0] pick;
   logic  [NUM_MEM-1:0] serve;
-  word_t [NUM_MEM-1:0] rdata_q;
+  cw32_t [NUM_MEM-1:0] rdata_q;
   logic  [NUM_MEM-1:0] err_q;
 
   // Read one load per cycle, lowest port first, once every older write has landed
@@ -79,10 +79,11 @@ module cor_lsu_window
     end
   end
 
+  // Hold the word as a codeword, so a flip while it waits shows in the lanes' check
   always_ff @(posedge clk_i) begin
     for (int unsigned m = 0; m < NUM_MEM; m++) begin
       if (serve[m]) begin
-        rdata_q[m] <= rd_data_i;
+        rdata_q[m] <= cor_secded_pkg::secded39_encode(rd_data_i);
         err_q[m]   <= rd_err_i;
       end
     end

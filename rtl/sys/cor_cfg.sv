@@ -226,8 +226,10 @@ module cor_cfg
   // Write the mode register at the end of a good access
   always_comb begin
     mode_d = mode_q;
-    if (port_commit && hit_mode && port_strb[0]) begin
-      mode_d = port_wdata[1:0];
+    if (access && pwrite_i && hit_mode && !error_q && pstrb_i[0]) begin
+      mode_d = pwdata_i[1:0];
+    end else if (core_wr_go && hit_mode && !error_d) begin
+      mode_d = wq_q[0].data[1:0];
     end
   end
 

@@ -122,24 +122,24 @@ module tb_axi_slave;
       .NUM_SLOTS (NUM_SLOTS),
       .ITCM_BYTES(ITCM_BYTES)
   ) u_itcm (
-      .clk_i          (clk),
-      .rst_ni         (core_rst_n),
-      .tcm_init_i     (tcm_init),
-      .init_busy_o    (itcm_busy),
-      .fetch_ready_o  (fetch_ready),
-      .fetch_req_i    (fetch_want && fetch_ready),
-      .fetch_row_i    (fetch_row),
-      .rdata_o        (itcm_rdata),
-      .fix_valid_i    (1'b0),
-      .fix_addr_i     ('0),
-      .replay_window_i(replay_window),
-      .dma_req_i      (itcm_dma_req),
-      .dma_we_i       (itcm_dma_we),
-      .dma_lock_i     (itcm_dma_lock),
-      .dma_row_i      (itcm_dma_row),
-      .dma_columns_i  (itcm_dma_columns),
-      .dma_wdata_i    (itcm_dma_wdata),
-      .dma_gnt_o      (itcm_dma_gnt)
+      .clk_i        (clk),
+      .rst_ni       (core_rst_n),
+      .tcm_init_i   (tcm_init),
+      .init_busy_o  (itcm_busy),
+      .fetch_ready_o(fetch_ready),
+      .fetch_req_i  (fetch_want && fetch_ready),
+      .fetch_row_i  (fetch_row),
+      .rdata_o      (itcm_rdata),
+      .fix_valid_i  (1'b0),
+      .fix_addr_i   ('0),
+      .dma_hold_i   (replay_window),
+      .dma_req_i    (itcm_dma_req),
+      .dma_we_i     (itcm_dma_we),
+      .dma_lock_i   (itcm_dma_lock),
+      .dma_row_i    (itcm_dma_row),
+      .dma_columns_i(itcm_dma_columns),
+      .dma_wdata_i  (itcm_dma_wdata),
+      .dma_gnt_o    (itcm_dma_gnt)
   );
 
   cor_itcm_dma #(
