@@ -758,7 +758,7 @@ DMA through the AXI slave
 The AXI slave turns every beat of a burst into one access of up to four words in one TCM. Its
 write data is SECDED encoded as the beat is taken, and the words keep those check bits all the
 way into the macros. For the DTCM the address fold is added to the carried check bits, so a
-flip anywhere on the path shows as an ECC error when the word is read. A word whose strobes are
+flip of a data bit on the way shows as an ECC error when the word is read. A word whose strobes are
 all set is written at once. Any other word with a strobe set is a read-modify-write, which
 reserves its bank (or holds the ITCM port) from the read to the write. A word without strobes
 is not touched.
