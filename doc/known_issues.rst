@@ -13,8 +13,10 @@ Features not yet built
   stores raise access faults. The issue rules of device loads, the held response, the hold-off
   of interrupts and halts behind an issued device load and the bus-error record
   (``bus_write_err``) are not built.
-* Top-level programs that use DMA or the local register window: the harness drives no DMA
-  master, and the reference model still treats window accesses as access faults. DMA is covered
+* Top-level programs that use DMA or the local register window need the harness options
+  ``+dma_mailbox=1`` (or ``+dma=N``) and ``+local_window=1``, which the program runner does not
+  pass yet. ``dma_mailbox`` and ``lrw_access`` pass in all three modes on the large build when
+  run by hand with them, and are not listed in ``dv/tests/testlist.txt``. In CI, DMA is covered
   by the AXI slave testbenches and the window by its own testbench (``make test-unit-lrw``).
   ``store_device`` and ``exc_mem`` now use a halfword window access, which still faults.
 * APB debug port and run control: every transfer answers with an error and has no effect.
