@@ -8,12 +8,17 @@ are listed here. None of these is waived.
 Features not yet built
 ----------------------
 
-* AXI4 master: device loads and stores raise access faults, and the port holds its valid outputs
-  low.
-* AXI4 slave (DMA): the port holds its ready outputs low, so the TCMs can be loaded only through
-  the simulation hooks of the macro models. The arbiters' DMA inputs are tied off.
-* Local register window: core accesses raise access faults. The configuration registers are
-  reached over the APB configuration port only.
+* Device accesses: the AXI master is built and tested on its own (``make
+  test-unit-axi_master``), but the pipeline does not hand it requests, so device loads and
+  stores raise access faults. The issue rules of device loads, the held response, the hold-off
+  of interrupts and halts behind an issued device load and the bus-error record
+  (``bus_write_err``) are not built.
+* Top-level programs that use DMA or the local register window need the harness options
+  ``+dma_mailbox=1`` (or ``+dma=N``) and ``+local_window=1``, which the program runner does not
+  pass yet. ``dma_mailbox`` and ``lrw_access`` pass in all three modes on the large build when
+  run by hand with them, and are not listed in ``dv/tests/testlist.txt``. In CI, DMA is covered
+  by the AXI slave testbenches and the window by its own testbench (``make test-unit-lrw``).
+  ``store_device`` and ``exc_mem`` now use a halfword window access, which still faults.
 * APB debug port and run control: every transfer answers with an error and has no effect.
 * Interrupt hold after a device load: device loads are not built, and the commit gate's hold
   input is tied low.
@@ -121,6 +126,22 @@ Weaknesses
   that the model does not expect, whatever its contents. A probe program that runs NOP bundles
   from ``0x2000`` fails the same way in off mode on the design without the phase table, so the
   cause lies outside it. It is not found yet.
+* The DMA path holds its write data as codewords, but the beat address, the word mask, the
+  strobes and the burst state of the AXI slave and of the TCM beat queues are single copies
+  without parity. A flip there can write a good codeword to the wrong word of a TCM or drop a
+  strobed byte. For the DTCM the address fold is taken from the same register as the bank
+  address, so such a write reads back as clean.
+* A correctable error that a DMA read finds is corrected in the returned data but not in the
+  TCM, and it is not counted.
+* The AXI slave takes the level of the core reset and of the TCM zeroing as data. Until the
+  synchronized assertion of the core reset is built, the reset reaches the slave's decisions
+  without synchronization.
+* A window store to an unmapped or read-only configuration register is dropped without an
+  exception or a record, unlike an APB write, which answers ``PSLVERR``.
+* ``CFG_ID`` holds ``NUM_REGS`` in bits 15:8, where the interface guide gives ``NUM_REGS / 32``
+  in bits 11:8. The CSR and configuration testbench expects the built encoding, so the two
+  must change together. ``sw/include/cor_regs.h`` follows the interface guide.
+
 * The DTCM address fold uses weight-2 columns, so a wrong-row read that differs in three address
   bits can cancel out and read as clean.
 * The rollback record's cause and the retry counters carry no ECC or triplication.
