@@ -39,6 +39,14 @@ def read_known(path, build):
     return known
 
 
+def program_args(cases, name):
+    """Words of a program's .args sidecar: plusargs, and no-cycle-rule."""
+    sidecar = Path(cases) / (name + ".args")
+    if not sidecar.exists():
+        return []
+    return " ".join(line.split("#", 1)[0] for line in sidecar.read_text().splitlines()).split()
+
+
 def run(harness, elf, mode, seed, cases, timeout):
     """Run one program in one mode; return (ok, cycles, splits, tail of the log)."""
     name = Path(elf).stem
@@ -50,6 +58,7 @@ def run(harness, elf, mode, seed, cases, timeout):
             sidecar = Path(elf).parent.parent / "gen" / (name + suffix)
         if sidecar.exists():
             command.append("+%s=%s" % (plusarg, sidecar))
+    command += [word for word in program_args(cases, name) if word.startswith("+")]
     try:
         result = subprocess.run(command, capture_output=True, text=True, timeout=timeout)
     except subprocess.TimeoutExpired:
@@ -105,7 +114,9 @@ def main():
         splits = results[(elf, "mand")][2]
         line = "%s: off %s, opportunistic %s, mandatory %s, splits %s" % (name, off, opp, mand, splits)
         note = "ok"
-        if not problems:
+        if not problems and "no-cycle-rule" in program_args(args.cases, name):
+            note = "ok, no cycle rule (the program's own traffic takes TCM ports)"
+        elif not problems:
             if opp != off:
                 problems.append(("opp", "opportunistic differs from off by %d" % (opp - off)))
             elif mand != off + splits:

@@ -922,7 +922,7 @@ int main(int argc, char** argv) {
   uint64_t maxCycles = std::strtoull(plusarg(argc, argv, "max_cycles", "200000").c_str(), nullptr, 0);
   bool allowMismatch = plusarg(argc, argv, "allow_mismatch", "0") != "0";
   bool deviceBus = plusarg(argc, argv, "device_bus", "0") != "0";
-  bool localWindow = plusarg(argc, argv, "local_window", "0") != "0";
+  bool localWindow = plusarg(argc, argv, "local_window", "1") != "0";
   unsigned busReady = static_cast<unsigned>(std::strtoul(plusarg(argc, argv, "bus_ready", "70").c_str(), nullptr, 0));
   unsigned busDelay = static_cast<unsigned>(std::strtoul(plusarg(argc, argv, "bus_delay", "6").c_str(), nullptr, 0));
   unsigned dmaTransfers = static_cast<unsigned>(std::strtoul(plusarg(argc, argv, "dma", "0").c_str(), nullptr, 0));

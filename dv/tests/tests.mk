@@ -58,7 +58,7 @@ $(foreach slots,2 4 8,$(eval $(call tests_slot_rules,$(slots))))
 
 # Random phase tables beside the random programs of the paired builds. They stay off until
 # the phase table is built, because its registers answer with an error before that.
-TESTS_PHASE_CFG ?= 0
+TESTS_PHASE_CFG ?= 1
 TESTS_PHASE_BUILDS := large p2 p8
 tests_phase_opt = $(if $(and $(filter 1,$(TESTS_PHASE_CFG)),$(filter $(1),$(TESTS_PHASE_BUILDS))),--cfg $(2))
 
