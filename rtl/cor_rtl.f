@@ -4,6 +4,7 @@ rtl/pkg/cor_pkg.sv
 rtl/common/cor_secded_pkg.sv
 rtl/fe/cor_fe_pkg.sv
 rtl/lsu/cor_lsu_pkg.sv
+rtl/ex/cor_ex_pkg.sv
 rtl/common/cor_secded39_enc.sv
 rtl/common/cor_secded39_dec.sv
 rtl/common/cor_secded72_enc.sv
@@ -27,6 +28,8 @@ rtl/ex/cor_dsp_alu.sv
 rtl/ex/cor_branch.sv
 rtl/ex/cor_mac.sv
 rtl/ex/cor_div.sv
+rtl/ex/cor_div_unit.sv
+rtl/ex/cor_lane_ex2.sv
 rtl/ex/cor_lane.sv
 rtl/lsu/cor_dtcm.sv
 rtl/lsu/cor_bank_arb.sv
@@ -40,5 +43,6 @@ rtl/ck/cor_commit_gate.sv
 rtl/ck/cor_rollback.sv
 rtl/sys/cor_csr.sv
 rtl/sys/cor_cfg.sv
+rtl/core/cor_pipe_ctrl.sv
 rtl/core/cor_core.sv
 rtl/top/cor_top.sv

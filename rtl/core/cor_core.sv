@@ -29,7 +29,6 @@ module cor_core
   localparam int unsigned NUM_PAIRS = NUM_LANES / 2;
   localparam int unsigned NUM_MEM = (SCHEME == SCHEME_PAIRED && NUM_SLOTS == 2) ? 1 : 2;
   localparam int unsigned NUM_GPR_WR = (SCHEME == SCHEME_PAIRED) ? NUM_LANES : NUM_SLOTS;
-  localparam int unsigned BUNDLE_BYTES = 4 * NUM_SLOTS;
   localparam int unsigned NUM_MAC = (NUM_PAIRS == 1) ? 2 : 4;
 
   // Lanes of pairs 0 and 1 carry the multiply-accumulate unit and the divider
@@ -62,9 +61,6 @@ module cor_core
 
   // Pipeline control
   logic dtcm_init_busy;
-  logic stall_ex1;
-  logic stall_ex2;
-  logic stall_ck;
   logic hold_rr;
   logic hold_ex1;
   logic hold_ex2;
@@ -77,8 +73,6 @@ module cor_core
   logic kill_all;
   logic redirect_valid;
   word_t redirect_pc;
-  logic mispredict_q;
-  word_t mispredict_pc_q;
   logic step;
   logic pipe_empty;
   logic ex1_leave;
@@ -132,7 +126,6 @@ module cor_core
   // Lane outputs. Only the memory lanes' requests and the multiply lanes' accumulator
   // operands are used, so the other lanes' bits are left unread.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [NUM_LANES-1:0] lane_stall_ex1;
   logic [NUM_LANES-1:0] br_valid;
   logic [NUM_LANES-1:0] br_taken;
   word_t [NUM_LANES-1:0] br_target;
@@ -141,8 +134,14 @@ module cor_core
   logic [NUM_LANES-1:0] lane_csr_rd;
   logic [NUM_LANES-1:0] lane_csr_will_write;
   logic [NUM_LANES-1:0] div_flush;
-  logic div_reuse_ok;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Divider engines of the lanes
+  logic div_block;
+  logic [NUM_LANES-1:0] div_ex2;
+  logic [NUM_LANES-1:0] div_done;
+  logic [NUM_LANES-1:0] div_wait;
+  word_t [NUM_LANES-1:0] div_result;
 
   // Memory
   mem_req_t [NUM_MEM-1:0] mem_req;
@@ -318,6 +317,7 @@ module cor_core
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
     localparam logic ShadowSide = lane >= NUM_PAIRS;
     localparam int unsigned Port = ShadowSide ? lane - NUM_PAIRS : lane;
+    localparam int unsigned Peer = ShadowSide ? lane - NUM_PAIRS : lane + NUM_PAIRS;
 
     mem_rsp_t lane_rsp;
 
@@ -336,41 +336,47 @@ module cor_core
         .ITCM_BYTES  (ITCM_BYTES),
         .DTCM_BYTES  (DTCM_BYTES)
     ) u_lane (
-        .clk_i           (clk_i),
-        .rst_ni          (rst_ni),
-        .ex1_rec_i       (ex1_rec[lane]),
-        .ex1_a_i         (ex1_a[lane]),
-        .ex1_b_i         (ex1_b[lane]),
-        .ex1_acc_i       (ex1_acc[lane]),
-        .ex1_ecc_err_i   (ex1_ecc_err[lane] || ex1_rec[lane].ifetch_ecc),
-        .ex1_ecc_fatal_i (ex1_ecc_fatal[lane]),
-        .hold_ex1_i      (hold_ex1),
-        .kill_ex1_i      (kill_ex1),
-        .hold_ex2_i      (hold_ex2),
-        .kill_ex2_i      (kill_ex2),
-        .hold_ck_i       (hold_ck),
-        .kill_ck_i       (kill_ck),
-        .stall_ex1_o     (lane_stall_ex1[lane]),
-        .br_valid_o      (br_valid[lane]),
-        .br_taken_o      (br_taken[lane]),
-        .br_target_o     (br_target[lane]),
-        .mem_req_o       (lane_mem_req[lane]),
-        .csr_raddr_o     (lane_csr_raddr[lane]),
-        .csr_rd_o        (lane_csr_rd[lane]),
-        .csr_will_write_o(lane_csr_will_write[lane]),
-        .ex2_acc_re_o    (),
-        .ex2_acc_o       (ex2_acc_index[lane]),
-        .csr_rdata_i     (csr_rdata),
-        .csr_illegal_i   (csr_illegal),
-        .div_reuse_ok_i  (div_reuse_ok),
-        .div_flush_i     (div_flush[lane]),
-        .mem_rsp_i       (lane_rsp),
-        .ex2_acc_base_o  (ex2_acc_base[lane]),
-        .ex2_acc_i       (ex2_acc[lane]),
-        .ex2_fwd_o       (ex2_fwd[lane]),
-        .ck_fwd_o        (ck_fwd[lane]),
-        .ck_acc_fwd_o    (ck_acc_fwd[lane]),
-        .ck_rec_o        (ck_rec[lane])
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .ex1_rec_i        (ex1_rec[lane]),
+        .ex1_a_i          (ex1_a[lane]),
+        .ex1_b_i          (ex1_b[lane]),
+        .ex1_acc_i        (ex1_acc[lane]),
+        .ex1_ecc_err_i    (ex1_ecc_err[lane] || ex1_rec[lane].ifetch_ecc),
+        .ex1_ecc_fatal_i  (ex1_ecc_fatal[lane]),
+        .hold_ex1_i       (hold_ex1),
+        .kill_ex1_i       (kill_ex1),
+        .hold_ex2_i       (hold_ex2),
+        .kill_ex2_i       (kill_ex2),
+        .hold_ck_i        (hold_ck),
+        .kill_ck_i        (kill_ck),
+        .br_valid_o       (br_valid[lane]),
+        .br_taken_o       (br_taken[lane]),
+        .br_target_o      (br_target[lane]),
+        .mem_req_o        (lane_mem_req[lane]),
+        .csr_raddr_o      (lane_csr_raddr[lane]),
+        .csr_rd_o         (lane_csr_rd[lane]),
+        .csr_will_write_o (lane_csr_will_write[lane]),
+        .ex2_acc_re_o     (),
+        .ex2_acc_o        (ex2_acc_index[lane]),
+        .csr_rdata_i      (csr_rdata),
+        .csr_illegal_i    (csr_illegal),
+        .div_block_i      (div_block),
+        .withhold_i       (withhold),
+        .div_peer_done_i  (div_done[Peer]),
+        .div_peer_result_i(div_result[Peer]),
+        .div_ex2_o        (div_ex2[lane]),
+        .div_done_o       (div_done[lane]),
+        .div_result_o     (div_result[lane]),
+        .div_wait_o       (div_wait[lane]),
+        .mem_rsp_i        (lane_rsp),
+        .mem_wait_i       (lsu_stall_ex2),
+        .ex2_acc_base_o   (ex2_acc_base[lane]),
+        .ex2_acc_i        (ex2_acc[lane]),
+        .ex2_fwd_o        (ex2_fwd[lane]),
+        .ck_fwd_o         (ck_fwd[lane]),
+        .ck_acc_fwd_o     (ck_acc_fwd[lane]),
+        .ck_rec_o         (ck_rec[lane])
     );
 
     // Bypass the accumulate operand in EX2
@@ -596,87 +602,55 @@ module cor_core
       .replay_count_o  ()
   );
 
-  // Stall requests and holds
-  assign stall_ex1 = |lane_stall_ex1 || lsu_stall_ex1;
-  assign stall_ex2 = lsu_stall_ex2;
-  assign stall_ck = 1'b0;
-  assign hold_rr = stall_ex1 || stall_ex2 || stall_ck;
-  assign hold_ex1 = hold_rr;
-  assign hold_ex2 = stall_ex2 || stall_ck;
-  assign hold_ck = stall_ck;
-
-  // Kills: a withheld or trapping group kills everything younger, a mispredict the stages
-  // behind the branch group
-  assign kill_ck = kill_all;
-  assign kill_ex2 = kill_all;
-  assign kill_ex1 = kill_all || mispredict_q;
-  assign kill_rr = kill_all || mispredict_q;
-  assign kill_d = kill_all || mispredict_q;
-
-  assign ex1_leave = ex1_rec[0].valid && !hold_ex1 && !kill_ex1;
-  assign div_reuse_ok = replay_window;
-
-  // Resolve the next fetch PC of a bundle-end group in EX1
-  logic  ex1_bundle_end;
-  logic  ex1_exception;
-  logic  ex1_taken;
-  word_t ex1_target;
-  word_t ex1_actual_next;
-  word_t ex1_predicted_next;
-  word_t ex1_bundle_base;
+  // Pipeline control
+  logic stage_busy;
 
   always_comb begin
-    ex1_taken = 1'b0;
-    ex1_target = '0;
-    ex1_exception = 1'b0;
-    for (int lane = 0; lane < NUM_PAIRS; lane++) begin
-      if (ex1_rec[lane].valid && ex1_rec[lane].role == ROLE_MAIN) begin
-        ex1_exception = ex1_exception || ex1_rec[lane].exc_valid;
-      end
-    end
-    // A taken branch to a misaligned target traps in WB, so fetch is not sent there
+    stage_busy = 1'b0;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      if (ex1_rec[lane].valid && ex1_rec[lane].role == ROLE_MAIN && br_valid[lane]
-          && br_taken[lane]) begin
-        ex1_taken = 1'b1;
-        ex1_target = br_target[lane];
-        ex1_exception = ex1_exception || br_target[lane][1:0] != 2'b00;
-      end
+      stage_busy = stage_busy || rr_rec[lane].valid || ex1_rec[lane].valid || ck_rec[lane].valid
+                   || wb_rec[lane].valid;
     end
   end
 
-  assign ex1_bundle_end = ex1_rec[0].valid && ex1_rec[0].grp.bundle_end;
-  assign ex1_bundle_base = ex1_rec[0].grp.bundle_pc + BUNDLE_BYTES;
-  assign ex1_actual_next = ex1_taken ? ex1_target : ex1_bundle_base;
-  assign ex1_predicted_next = ex1_rec[0].pred.taken ? ex1_rec[0].pred.target : ex1_bundle_base;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mispredict_q <= 1'b0;
-      mispredict_pc_q <= '0;
-    end else begin
-      mispredict_q <= ex1_bundle_end && !ex1_exception && !hold_ex1 && !kill_ex1
-                      && ex1_actual_next != ex1_predicted_next;
-      mispredict_pc_q <= ex1_actual_next;
-    end
-  end
-
-  // Redirect fetch, the rollback first
-  assign redirect_valid = rollback_redirect_valid || mispredict_q;
-  assign redirect_pc = rollback_redirect_valid ? rollback_redirect_pc : mispredict_pc_q;
-
-  // Steps skip only the first cycle of a split bundle's second group in EX1
-  assign step = !(ex1_rec[0].valid && ex1_rec[0].grp.second && ex1_new);
-
-  // Serializing bundles wait for an empty pipe and store buffer
-  always_comb begin
-    pipe_empty = sb_empty;
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      pipe_empty = pipe_empty && !rr_rec[lane].valid && !ex1_rec[lane].valid
-                   && !ck_rec[lane].valid && !wb_rec[lane].valid;
-    end
-    pipe_empty = pipe_empty && !ex2_fwd[0].valid;
-  end
+  cor_pipe_ctrl #(
+      .NUM_SLOTS(NUM_SLOTS),
+      .NUM_LANES(NUM_LANES),
+      .NUM_PAIRS(NUM_PAIRS)
+  ) u_pipe_ctrl (
+      .clk_i                    (clk_i),
+      .rst_ni                   (rst_ni),
+      .lsu_stall_ex1_i          (lsu_stall_ex1),
+      .lsu_stall_ex2_i          (lsu_stall_ex2),
+      .div_wait_i               (div_wait),
+      .div_ex2_i                (div_ex2),
+      .hold_rr_o                (hold_rr),
+      .hold_ex1_o               (hold_ex1),
+      .hold_ex2_o               (hold_ex2),
+      .hold_ck_o                (hold_ck),
+      .kill_d_o                 (kill_d),
+      .kill_rr_o                (kill_rr),
+      .kill_ex1_o               (kill_ex1),
+      .kill_ex2_o               (kill_ex2),
+      .kill_ck_o                (kill_ck),
+      .div_block_o              (div_block),
+      .ex1_rec_i                (ex1_rec),
+      .ex1_new_i                (ex1_new),
+      .br_valid_i               (br_valid),
+      .br_taken_i               (br_taken),
+      .br_target_i              (br_target),
+      .kill_all_i               (kill_all),
+      .rollback_redirect_valid_i(rollback_redirect_valid),
+      .rollback_redirect_pc_i   (rollback_redirect_pc),
+      .redirect_valid_o         (redirect_valid),
+      .redirect_pc_o            (redirect_pc),
+      .ex1_leave_o              (ex1_leave),
+      .ex2_busy_i               (ex2_fwd[0].valid),
+      .stage_busy_i             (stage_busy),
+      .sb_empty_i               (sb_empty),
+      .step_o                   (step),
+      .pipe_empty_o             (pipe_empty)
+  );
 
   // Faults and trace
   logic fatal_q;
@@ -702,7 +676,7 @@ module cor_core
     trace_o.split_issue = split_second;
   end
 
-  `COR_ASSERT(kill_covers_younger, kill_ex2 |-> kill_ex1 && kill_rr && kill_d)
-  `COR_ASSERT(ex1_group_valid_uniform, ex1_rec[0].valid == ex1_rec[NUM_LANES-1].valid)
+  `COR_ASSERT_KNOWN(core_control_known, {redirect_valid, step, hold_ex2, kill_all})
+  `COR_ASSERT(divide_wait_has_engine, div_wait != '0 |-> div_ex2 != '0)
 
 endmodule

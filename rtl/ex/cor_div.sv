@@ -1,9 +1,10 @@
-// Iterative divider
+// Divider engine
 
 `include "cor_assert.svh"
 
 module cor_div
   import cor_pkg::*;
+  import cor_ex_pkg::*;
 (
     input logic clk_i,
     // Assertions use the reset in their disable clause, which the linter counts as a synchronous use.
@@ -11,97 +12,61 @@ module cor_div
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
-    // Divide in EX1
-    input logic  valid_i,
-    input logic  hold_i,
-    input logic  kill_i,
+    // Start a divide, or take a kept result
+    input logic  start_i,
     input op_e   op_i,
     input word_t a_i,
     input word_t b_i,
-    input word_t pc_i,
-    input slot_t slot_i,
+    input logic  preload_i,
+    input word_t preload_result_i,
 
-    // Saved result control
-    input logic reuse_ok_i,
-    input logic flush_i,
+    // Drop the divide, or hand the result over
+    input logic abort_i,
+    input logic release_i,
 
-    output logic  busy_o,
-    output word_t result_o
+    output div_state_e state_o,
+    output word_t      result_o
 );
 
   localparam int unsigned COUNT_W = $clog2(XLEN);
   localparam logic [COUNT_W-1:0] LAST_STEP = COUNT_W'(XLEN - 1);
 
-  typedef enum logic [1:0] {
-    DIV_IDLE,
-    DIV_BUSY,
-    DIV_DONE
-  } div_state_e;
-
   div_state_e               state_q;
   div_state_e               state_d;
   logic       [COUNT_W-1:0] step_q;
-
-  // Saved divide
-  logic                     saved_valid_q;
-  op_e                      saved_op_q;
-  word_t                    saved_a_q;
-  word_t                    saved_b_q;
-  word_t                    saved_pc_q;
-  slot_t                    saved_slot_q;
-  word_t                    saved_result_q;
 
   // Working registers
   word_t                    remainder_q;
   word_t                    quotient_q;
   word_t                    divisor_q;
+  logic                     quotient_wanted_q;
   logic                     negate_quotient_q;
   logic                     negate_remainder_q;
   logic                     zero_divisor_q;
+  logic                     preloaded_q;
+  word_t                    preload_q;
 
   logic                     signed_op;
-  logic                     match;
-  logic                     hit;
-  logic                     start;
   logic                     last_step;
   logic       [     XLEN:0] shifted;
   logic       [     XLEN:0] trial;
   word_t                    final_result;
 
   assign signed_op = (op_i == OP_DIV) || (op_i == OP_REM);
-
-  // Compare with the saved divide
-  assign match = saved_valid_q && (op_i == saved_op_q) && (a_i == saved_a_q) && (b_i == saved_b_q)
-      && (pc_i == saved_pc_q) && (slot_i == saved_slot_q);
-  assign hit = match && reuse_ok_i;
-
-  assign start = (state_q == DIV_IDLE) && valid_i && !kill_i && !hit;
   assign last_step = step_q == LAST_STEP;
-  assign busy_o = valid_i && !kill_i && (((state_q == DIV_IDLE) && !hit) || (state_q == DIV_BUSY));
 
-  // Next state
+  // Next state, a start wins over a release of the previous result
   always_comb begin
     state_d = state_q;
-    unique case (state_q)
-      DIV_IDLE: begin
-        if (start) begin
-          state_d = DIV_BUSY;
-        end
-      end
-      DIV_BUSY: begin
-        if (kill_i) begin
-          state_d = DIV_IDLE;
-        end else if (last_step) begin
-          state_d = DIV_DONE;
-        end
-      end
-      DIV_DONE: begin
-        if (kill_i || !hold_i) begin
-          state_d = DIV_IDLE;
-        end
-      end
-      default: state_d = DIV_IDLE;
-    endcase
+    if (start_i) begin
+      state_d = DIV_BUSY;
+    end else if (preload_i) begin
+      state_d = DIV_DONE;
+    end else if (abort_i || release_i) begin
+      state_d = DIV_IDLE;
+    end else if (state_q == DIV_BUSY && last_step) begin
+      state_d = DIV_DONE;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -110,7 +75,7 @@ module cor_div
       step_q  <= '0;
     end else begin
       state_q <= state_d;
-      if (start) begin
+      if (start_i) begin
         step_q <= '0;
       end else if (state_q == DIV_BUSY) begin
         step_q <= step_q + 1'b1;
@@ -118,40 +83,16 @@ module cor_div
     end
   end
 
-  // Track whether the saved result may be reused
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      saved_valid_q <= 1'b0;
-    end else if (flush_i || start) begin
-      saved_valid_q <= 1'b0;
-    end else if ((state_q == DIV_BUSY) && last_step && !kill_i) begin
-      saved_valid_q <= 1'b1;
-    end
-  end
-
-  // Latch the operands at the start
+  // Latch the operands as magnitudes with their signs
   always_ff @(posedge clk_i) begin
-    if (start) begin
-      saved_op_q         <= op_i;
-      saved_a_q          <= a_i;
-      saved_b_q          <= b_i;
-      saved_pc_q         <= pc_i;
-      saved_slot_q       <= slot_i;
+    if (start_i) begin
+      remainder_q        <= '0;
+      quotient_q         <= (signed_op && a_i[XLEN-1]) ? -a_i : a_i;
+      divisor_q          <= (signed_op && b_i[XLEN-1]) ? -b_i : b_i;
+      quotient_wanted_q  <= (op_i == OP_DIV) || (op_i == OP_DIVU);
       negate_quotient_q  <= signed_op && (a_i[XLEN-1] ^ b_i[XLEN-1]);
       negate_remainder_q <= signed_op && a_i[XLEN-1];
       zero_divisor_q     <= b_i == '0;
-    end
-  end
-
-  // Do one restoring step per cycle on the magnitudes
-  assign shifted = {remainder_q, quotient_q[XLEN-1]};
-  assign trial   = shifted - {1'b0, divisor_q};
-
-  always_ff @(posedge clk_i) begin
-    if (start) begin
-      remainder_q <= '0;
-      quotient_q  <= (signed_op && a_i[XLEN-1]) ? -a_i : a_i;
-      divisor_q   <= (signed_op && b_i[XLEN-1]) ? -b_i : b_i;
     end else if (state_q == DIV_BUSY) begin
       if (!trial[XLEN]) begin
         remainder_q <= trial[XLEN-1:0];
@@ -163,33 +104,49 @@ module cor_div
     end
   end
 
-  // Fix signs and the divide-by-zero results
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      preloaded_q <= 1'b0;
+    end else if (start_i || preload_i) begin
+      preloaded_q <= preload_i && !start_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (preload_i) begin
+      preload_q <= preload_result_i;
+    end
+  end
+
+  // Do one restoring step per cycle on the magnitudes
+  // With a zero divisor every step subtracts nothing, so the remainder ends as the dividend's
+  // magnitude and the remainder result needs no special case.
+  assign shifted = {remainder_q, quotient_q[XLEN-1]};
+  assign trial   = shifted - {1'b0, divisor_q};
+
+  // Fix the signs
   always_comb begin
-    if (saved_op_q == OP_DIV || saved_op_q == OP_DIVU) begin
+    if (preloaded_q) begin
+      final_result = preload_q;
+    end else if (quotient_wanted_q) begin
       if (zero_divisor_q) begin
         final_result = '1;
       end else begin
         final_result = negate_quotient_q ? -quotient_q : quotient_q;
       end
     end else begin
-      if (zero_divisor_q) begin
-        final_result = saved_a_q;
-      end else begin
-        final_result = negate_remainder_q ? -remainder_q : remainder_q;
-      end
+      final_result = negate_remainder_q ? -remainder_q : remainder_q;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (state_q == DIV_DONE) begin
-      saved_result_q <= final_result;
-    end
-  end
+  assign state_o  = state_q;
+  assign result_o = final_result;
 
-  assign result_o = (state_q == DIV_DONE) ? final_result : saved_result_q;
-
-  `COR_ASSERT(a_div_busy_needs_divide, (state_q != DIV_IDLE) |-> valid_i)
-  `COR_ASSERT(a_div_stall_needs_divide, busy_o |-> valid_i)
-  `COR_ASSERT_KNOWN(a_div_state_known, {state_q, step_q, saved_valid_q})
+  `COR_ASSERT(a_div_start_when_free, start_i |-> state_q != DIV_BUSY)
+  `COR_ASSERT(a_div_release_when_done, release_i && !start_i |-> state_q == DIV_DONE)
+  `COR_ASSERT(
+      a_div_fixed_latency,
+      start_i ##1 (state_q == DIV_BUSY && !start_i && !abort_i) [* DIV_CYCLES - 1] |=> state_q == DIV_DONE)
+  `COR_ASSERT_KNOWN(a_div_state_known, {state_q, step_q})
 
 endmodule

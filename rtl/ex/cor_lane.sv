@@ -4,6 +4,7 @@
 
 module cor_lane
   import cor_pkg::*;
+  import cor_ex_pkg::*;
 #(
     parameter int unsigned LANE = 0,
     parameter bit HAS_MAC = 1'b1,
@@ -41,7 +42,6 @@ module cor_lane
     input logic kill_ck_i,
 
     // EX1 results
-    output logic     stall_ex1_o,
     output logic     br_valid_o,
     output logic     br_taken_o,
     output word_t    br_target_o,
@@ -54,12 +54,19 @@ module cor_lane
     input  word_t             csr_rdata_i,
     input  logic              csr_illegal_i,
 
-    // Divider reuse
-    input logic div_reuse_ok_i,
-    input logic div_flush_i,
+    // Divider
+    input  logic  div_block_i,
+    input  logic  withhold_i,
+    input  logic  div_peer_done_i,
+    input  word_t div_peer_result_i,
+    output logic  div_ex2_o,
+    output logic  div_done_o,
+    output word_t div_result_o,
+    output logic  div_wait_o,
 
     // EX2
     input  mem_rsp_t mem_rsp_i,
+    input  logic     mem_wait_i,
     output dword_t   ex2_acc_base_o,
     output logic     ex2_acc_re_o,
     output acc_t     ex2_acc_o,
@@ -72,40 +79,6 @@ module cor_lane
     output acc_fwd_t ck_acc_fwd_o
 );
 
-  localparam int unsigned DTCM_WORD_W = cor_secded_pkg::DTCM_ADDR_W;
-
-  typedef struct packed {
-    role_e            role;
-    slot_t            slot;
-    logic             checked;
-    grp_t             grp;
-    op_e              op;
-    word_t            result;
-    logic             ready;
-    reg_t             rd;
-    logic             rd_we;
-    acc_t             acc;
-    logic             acc_re;
-    logic             acc_we;
-    logic             ld_en;
-    logic             st_en;
-    logic             sign_ext;
-    word_t            mem_addr;
-    mem_size_e        mem_size;
-    word_t            st_data;
-    logic [3:0]       st_strb;
-    logic             br_taken;
-    word_t            br_target;
-    logic             csr_we;
-    logic [CSR_W-1:0] csr;
-    word_t            csr_wdata;
-    logic             exc_valid;
-    exc_e             exc_cause;
-    word_t            exc_tval;
-    logic             ecc_err;
-    logic             ecc_fatal;
-  } ex2_reg_t;
-
   // Operation classes
   function automatic logic in_range(op_e op, op_e first, op_e last);
     return (op >= first) && (op <= last);
@@ -113,79 +86,63 @@ module cor_lane
 
   // Register numbers other than rs1 and the decode class are not needed here
   /* verilator lint_off UNUSEDSIGNAL */
-  dec_t                                                dec;
+  dec_t            dec;
   /* verilator lint_on UNUSEDSIGNAL */
-  op_e                                                 op;
-  logic                                                work;
-  word_t                                               slot_pc;
-  word_t                                               b_value;
-  logic                                                is_alu;
-  logic                                                is_dsp;
-  logic                                                is_branch;
-  logic                                                is_link;
-  logic                                                is_load;
-  logic                                                is_store;
-  logic                                                is_mac;
-  logic                                                is_div;
-  logic                                                is_csr;
-  logic                                                unit_missing;
+  op_e             op;
+  logic            work;
+  word_t           slot_pc;
+  word_t           b_value;
+  logic            is_alu;
+  logic            is_dsp;
+  logic            is_branch;
+  logic            is_link;
+  logic            is_load;
+  logic            is_store;
+  logic            is_mac;
+  logic            is_div;
+  logic            is_csr;
+  logic            unit_missing;
 
   // EX1 units
-  word_t                                               alu_result;
-  word_t                                               dsp_result;
-  logic                                                branch_taken;
-  word_t                                               branch_target;
-  word_t                                               branch_link;
-  logic                                                branch_misaligned;
-  word_t                                               div_result;
-  logic                                                div_valid;
-  logic                                                div_busy;
+  word_t           alu_result;
+  word_t           dsp_result;
+  logic            branch_taken;
+  word_t           branch_target;
+  word_t           branch_link;
+  logic            branch_misaligned;
+  logic            div_valid;
+  logic            div_leave;
 
   // Address generation
-  word_t                                               mem_addr;
-  mem_size_e                                           mem_size;
-  logic                                                mem_sign_ext;
-  logic                                                mem_misaligned;
-  logic                                                mem_in_dtcm;
-  word_t                                               st_data;
-  logic                          [                3:0] st_strb;
+  word_t           mem_addr;
+  mem_size_e       mem_size;
+  logic            mem_sign_ext;
+  logic            mem_misaligned;
+  logic            mem_in_dtcm;
+  word_t           st_data;
+  logic      [3:0] st_strb;
 
   // CSR update
-  word_t                                               csr_source;
-  logic                                                csr_writes;
-  word_t                                               csr_wdata;
+  word_t           csr_source;
+  logic            csr_writes;
+  word_t           csr_wdata;
 
   // EX1 outcome
-  logic                                                ex1_exc_valid;
-  exc_e                                                ex1_exc_cause;
-  word_t                                               ex1_exc_tval;
-  word_t                                               ex1_result;
-  logic                                                ex1_advance;
-  ex2_reg_t                                            ex2_d;
-  ex2_reg_t                                            ex2_q;
-  logic                                                ex2_valid_q;
-  dword_t                                              ex2_acc_base_q;
+  logic            ex1_exc_valid;
+  exc_e            ex1_exc_cause;
+  word_t           ex1_exc_tval;
+  word_t           ex1_result;
+  logic            ex1_advance;
+  lane_ex2_t       ex2_d;
+  lane_ex2_t       ex2_q;
+  logic            ex2_valid_q;
+  dword_t          ex2_acc_base_q;
 
   // EX2 outcome
-  logic                                                ex2_work;
-  logic                                                ex2_is_mac;
-  word_t                                               mac_result;
-  dword_t                                              mac_acc_result;
-  logic                          [               15:0] load_shifted;
-  word_t                                               load_value;
-  logic                                                load_checked;
-  // Only the flags of the check are used, the data path takes the raw word
-  /* verilator lint_off UNUSEDSIGNAL */
-  cor_secded_pkg::secded32_res_t                       dtcm_result;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                                                ex2_advance;
-  // The valid bit of ck_d is replaced by the register's own
-  /* verilator lint_off UNUSEDSIGNAL */
-  ck_rec_t                                             ck_d;
-  /* verilator lint_on UNUSEDSIGNAL */
-  ck_rec_t                                             ck_q;
-  logic                                                ck_valid_q;
-  logic                          [$bits(ck_rec_t)-2:0] ck_payload_q;
+  logic            ex2_work;
+  logic            ex2_div;
+  word_t           mac_result;
+  dword_t          mac_acc_result;
 
   assign dec = ex1_rec_i.dec;
   assign op = dec.op;
@@ -331,36 +288,51 @@ module cor_lane
   assign br_target_o = branch_target;
 
   // Run the divider
+  // A divide starts in EX1 and its group waits for the quotient in EX2. The second group of a
+  // split bundle takes the second engine, so it can start while the first group waits.
   assign div_valid   = work && is_div && !ex1_rec_i.exc_valid && !ex1_ecc_fatal_i;
+  assign div_leave   = ex1_rec_i.valid && !hold_ex1_i && !kill_ex1_i;
 
   if (HAS_MAC) begin : gen_div
-    cor_div u_div (
-        .clk_i     (clk_i),
-        .rst_ni    (rst_ni),
-        .valid_i   (div_valid),
-        .hold_i    (hold_ex1_i),
-        .kill_i    (kill_ex1_i),
-        .op_i      (op),
-        .a_i       (ex1_a_i),
-        .b_i       (ex1_b_i),
-        .pc_i      (ex1_rec_i.grp.bundle_pc),
-        .slot_i    (ex1_rec_i.slot),
-        .reuse_ok_i(div_reuse_ok_i),
-        .flush_i   (div_flush_i),
-        .busy_o    (div_busy),
-        .result_o  (div_result)
+    cor_div_unit u_div (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .ex1_div_i    (div_valid),
+        .ex1_op_i     (op),
+        .ex1_a_i      (ex1_a_i),
+        .ex1_b_i      (ex1_b_i),
+        .ex1_where_i  (slot_pc),
+        .ex1_second_i (ex1_rec_i.grp.second),
+        .ex1_block_i  (div_block_i && !ex1_rec_i.grp.second),
+        .ex1_leave_i  (div_leave),
+        .kill_ex1_i   (kill_ex1_i),
+        .hold_ex2_i   (hold_ex2_i),
+        .kill_ex2_i   (kill_ex2_i),
+        .ex2_checked_i(ex2_work && ex2_q.checked),
+        .ex2_div_o    (ex2_div),
+        .ex2_done_o   (div_done_o),
+        .ex2_wait_o   (div_wait_o),
+        .ex2_result_o (div_result_o),
+        .peer_done_i  (div_peer_done_i),
+        .peer_result_i(div_peer_result_i),
+        .withhold_i   (withhold_i)
     );
+
+    `COR_ASSERT(a_lane_divide_leaves_with_engine, div_valid && div_leave |=> ex2_div)
   end else begin : gen_no_div
     // Unused without a divider
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_div;
-    assign unused_div = div_valid ^ div_reuse_ok_i ^ div_flush_i;
+    assign unused_div = div_valid ^ div_leave ^ div_block_i ^ withhold_i ^ div_peer_done_i
+                        ^ (^div_peer_result_i) ^ ex2_work;
     /* verilator lint_on UNUSEDSIGNAL */
-    assign div_busy   = 1'b0;
-    assign div_result = '0;
+    assign ex2_div = 1'b0;
+    assign div_done_o = 1'b0;
+    assign div_wait_o = 1'b0;
+    assign div_result_o = '0;
   end
 
-  assign stall_ex1_o = div_busy;
+  assign div_ex2_o = ex2_div;
 
   // Select the EX1 result
   always_comb begin
@@ -372,8 +344,6 @@ module cor_lane
       ex1_result = branch_link;
     end else if (is_csr) begin
       ex1_result = csr_rdata_i;
-    end else if (is_div) begin
-      ex1_result = div_result;
     end else begin
       ex1_result = '0;
     end
@@ -388,7 +358,7 @@ module cor_lane
     ex2_d.grp      = ex1_rec_i.grp;
     ex2_d.op       = op;
     ex2_d.result   = ex1_result;
-    ex2_d.ready    = !(is_load || is_mac);
+    ex2_d.ready    = !(is_load || is_mac || is_div);
     ex2_d.rd       = dec.rd;
     ex2_d.rd_we    = work && dec.rd_we;
     ex2_d.acc      = dec.acc;
@@ -454,9 +424,6 @@ module cor_lane
   assign ex2_acc_o = ex2_q.acc;
 
   // Multiply-accumulate unit
-  assign ex2_work = ex2_valid_q && (ex2_q.role != ROLE_IDLE);
-  assign ex2_is_mac = in_range(ex2_q.op, OP_MUL, OP_ACCCLR);
-
   if (HAS_MAC) begin : gen_mac
     cor_mac u_mac (
         .clk_i           (clk_i),
@@ -481,135 +448,30 @@ module cor_lane
     assign mac_acc_result = '0;
   end
 
-  // Align the load data
-  always_comb begin
-    load_shifted = 16'(mem_rsp_i.word >> {ex2_q.mem_addr[1:0], 3'b000});
-    unique case (ex2_q.mem_size)
-      SIZE_B:
-      load_value = ex2_q.sign_ext ? {{24{load_shifted[7]}}, load_shifted[7:0]} :
-          XLEN'(load_shifted[7:0]);
-      SIZE_H:
-      load_value = ex2_q.sign_ext ? {{16{load_shifted[15]}}, load_shifted} : XLEN'(load_shifted);
-      default: load_value = mem_rsp_i.word;
-    endcase
-  end
-
-  // Check the bank codeword beside the data path
-  assign dtcm_result = cor_secded_pkg::dtcm_check(
-      mem_rsp_i.bank_cw, ex2_q.mem_addr[DTCM_WORD_W+1:2]
+  // EX2 and CK
+  cor_lane_ex2 #(
+      .HAS_MEM_PATH(HAS_MEM_PATH)
+  ) u_ex2 (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .ex2_valid_i     (ex2_valid_q),
+      .ex2_i           (ex2_q),
+      .mem_rsp_i       (mem_rsp_i),
+      .mem_wait_i      (mem_wait_i),
+      .mac_result_i    (mac_result),
+      .mac_acc_result_i(mac_acc_result),
+      .div_i           (ex2_div),
+      .div_result_i    (div_result_o),
+      .work_o          (ex2_work),
+      .hold_ex2_i      (hold_ex2_i),
+      .kill_ex2_i      (kill_ex2_i),
+      .hold_ck_i       (hold_ck_i),
+      .kill_ck_i       (kill_ck_i),
+      .ex2_fwd_o       (ex2_fwd_o),
+      .ck_rec_o        (ck_rec_o),
+      .ck_fwd_o        (ck_fwd_o),
+      .ck_acc_fwd_o    (ck_acc_fwd_o)
   );
-  assign load_checked = HAS_MEM_PATH && ex2_work && ex2_q.ld_en && !ex2_q.exc_valid &&
-      mem_rsp_i.valid;
-
-  // Build the CK register input
-  always_comb begin
-    ck_d           = '0;
-    ck_d.role      = ex2_q.role;
-    ck_d.slot      = ex2_q.slot;
-    ck_d.checked   = ex2_q.checked;
-    ck_d.grp       = ex2_q.grp;
-    ck_d.op        = ex2_q.op;
-    ck_d.rd        = ex2_q.rd;
-    ck_d.rd_we     = ex2_q.rd_we;
-    ck_d.acc       = ex2_q.acc;
-    ck_d.acc_we    = ex2_q.acc_we;
-    ck_d.ld_en     = ex2_q.ld_en;
-    ck_d.st_en     = ex2_q.st_en;
-    ck_d.mem_addr  = ex2_q.mem_addr;
-    ck_d.mem_size  = ex2_q.mem_size;
-    ck_d.st_data   = ex2_q.st_data;
-    ck_d.st_strb   = ex2_q.st_strb;
-    ck_d.br_taken  = ex2_q.br_taken;
-    ck_d.br_target = ex2_q.br_target;
-    ck_d.csr_we    = ex2_q.csr_we;
-    ck_d.csr       = ex2_q.csr;
-    ck_d.csr_wdata = ex2_q.csr_wdata;
-    ck_d.exc_valid = ex2_q.exc_valid;
-    ck_d.exc_cause = ex2_q.exc_cause;
-    ck_d.exc_tval  = ex2_q.exc_tval;
-    ck_d.ecc_err   = ex2_q.ecc_err;
-    ck_d.ecc_fatal = ex2_q.ecc_fatal;
-
-    if (ex2_q.ld_en) begin
-      ck_d.result = load_value;
-    end else if (ex2_is_mac) begin
-      ck_d.result = mac_result;
-    end else begin
-      ck_d.result = ex2_q.result;
-    end
-    if (ex2_q.acc_we) begin
-      ck_d.acc_result = mac_acc_result;
-    end
-
-    // Raise load faults found in EX2
-    if (load_checked) begin
-      ck_d.ecc_err = ex2_q.ecc_err || dtcm_result.err || mem_rsp_i.fwd_err;
-      if (mem_rsp_i.exc_valid) begin
-        ck_d.exc_valid = 1'b1;
-        ck_d.exc_cause = mem_rsp_i.exc_cause;
-        ck_d.exc_tval  = ex2_q.mem_addr;
-      end else if (dtcm_result.fatal) begin
-        ck_d.exc_valid = 1'b1;
-        ck_d.exc_cause = EXC_LOAD_ACCESS;
-        ck_d.exc_tval  = ex2_q.mem_addr;
-      end
-    end
-  end
-
-  // CK register
-  assign ex2_advance = ex2_valid_q && !hold_ex2_i && !kill_ex2_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ck_valid_q <= 1'b0;
-    end else if (kill_ck_i) begin
-      ck_valid_q <= 1'b0;
-    end else if (!hold_ck_i) begin
-      ck_valid_q <= ex2_advance;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!hold_ck_i && ex2_advance) begin
-      ck_payload_q <= ck_d[$bits(ck_rec_t)-2:0];
-    end
-  end
-
-  assign ck_q = {ck_valid_q, ck_payload_q};
-
-  assign ck_rec_o = ck_q;
-
-  // Bypass views
-  always_comb begin
-    ex2_fwd_o            = '0;
-    ex2_fwd_o.valid      = ex2_valid_q;
-    ex2_fwd_o.role       = ex2_q.role;
-    ex2_fwd_o.slot       = ex2_q.slot;
-    ex2_fwd_o.checked    = ex2_q.checked;
-    ex2_fwd_o.rd         = ex2_q.rd;
-    ex2_fwd_o.rd_we      = ex2_q.rd_we;
-    ex2_fwd_o.ready      = ex2_q.ready;
-    ex2_fwd_o.data       = ex2_q.result;
-
-    ck_fwd_o             = '0;
-    ck_fwd_o.valid       = ck_q.valid;
-    ck_fwd_o.role        = ck_q.role;
-    ck_fwd_o.slot        = ck_q.slot;
-    ck_fwd_o.checked     = ck_q.checked;
-    ck_fwd_o.rd          = ck_q.rd;
-    ck_fwd_o.rd_we       = ck_q.rd_we;
-    ck_fwd_o.ready       = 1'b1;
-    ck_fwd_o.data        = ck_q.result;
-
-    ck_acc_fwd_o         = '0;
-    ck_acc_fwd_o.valid   = ck_q.valid;
-    ck_acc_fwd_o.role    = ck_q.role;
-    ck_acc_fwd_o.slot    = ck_q.slot;
-    ck_acc_fwd_o.checked = ck_q.checked;
-    ck_acc_fwd_o.acc     = ck_q.acc;
-    ck_acc_fwd_o.acc_we  = ck_q.acc_we;
-    ck_acc_fwd_o.data    = ck_q.acc_result;
-  end
 
   // Assertions
   `COR_STATIC_ASSERT(gen_lane_check, LANE < 2 * NUM_PAIRS, "cor_lane: LANE out of range")
@@ -619,14 +481,7 @@ module cor_lane
   `COR_ASSERT(a_lane_slot_range, ex1_rec_i.valid |-> (32'(ex1_rec_i.slot) < NUM_SLOTS))
   `COR_ASSERT(a_lane_no_request_on_fault,
               mem_req_o.valid |-> !ex1_exc_valid && !mem_misaligned && mem_in_dtcm)
-  `COR_ASSERT(a_lane_stall_needs_divide, stall_ex1_o |-> div_valid)
-  if (HAS_MEM_PATH) begin : gen_load_assert
-    logic load_leaves;
-    assign load_leaves = ex2_work && ex2_q.ld_en && !ex2_q.exc_valid && !hold_ex2_i && !kill_ex2_i;
-    `COR_ASSERT(a_lane_load_response, load_leaves |-> mem_rsp_i.valid)
-  end
-  `COR_ASSERT(a_lane_ck_known, ck_q.valid |-> !$isunknown(ck_q))
+  `COR_ASSERT(a_lane_wait_needs_divide, div_wait_o |-> ex2_div && ex2_valid_q)
   `COR_ASSERT(a_lane_killed_leaves_ex2, kill_ex2_i || (kill_ex1_i && !hold_ex2_i) |=> !ex2_valid_q)
-  `COR_ASSERT(a_lane_killed_never_ck, kill_ck_i || (kill_ex2_i && !hold_ck_i) |=> !ck_q.valid)
 
 endmodule

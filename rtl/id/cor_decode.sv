@@ -229,7 +229,8 @@ module cor_decode
                           && slot_dec[s].op inside {OP_LB, OP_LH, OP_LW, OP_LBU, OP_LHU,
                                                     OP_MUL, OP_MULH, OP_MULHSU, OP_MULHU,
                                                     OP_MULQ15, OP_MULQ31,
-                                                    OP_ACCRD, OP_ACCRDL, OP_ACCRDH};
+                                                    OP_ACCRD, OP_ACCRDL, OP_ACCRDH,
+                                                    OP_DIV, OP_DIVU, OP_REM, OP_REMU};
     assign slot_reads_late[s] = slot_live[s]
                                 && ((slot_dec[s].rs1_re && late_writes_q[slot_dec[s].rs1])
                                     || (slot_dec[s].rs2_re && late_writes_q[slot_dec[s].rs2]));

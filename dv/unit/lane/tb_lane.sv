@@ -12,7 +12,7 @@ module tb_lane;
   localparam int unsigned ITCM_BYTES = 128 * 1024;
   localparam int unsigned DTCM_BYTES = 256 * 1024;
   localparam int NUM_OPS = 40000;
-  localparam int DIV_STALL_CYCLES = 33;
+  localparam int DIV_CYCLES = cor_ex_pkg::DIV_CYCLES;
   localparam int MAX_ERRORS = 10;
 
   typedef enum int {
@@ -34,6 +34,7 @@ module tb_lane;
     bit valid;
     int index;
     bit held;
+    bit captured;
   } stage_t;
 
   logic      clk;
@@ -53,13 +54,26 @@ module tb_lane;
   logic      kill_ck;
   word_t     csr_rdata;
   logic      csr_illegal;
-  logic      div_reuse_ok;
-  logic      div_flush;
+  logic      div_block;
+  logic      withhold;
+  logic      mem_wait;
   mem_rsp_t  mem_rsp;
   dword_t    ex2_acc;
 
-  // Outputs of the lane with every unit (A) and the plain lane (B)
-  logic stall_a, stall_b;
+  // Outputs of the lane with every unit (A), its partner (C) and the plain lane (B)
+  logic div_ex2_a, div_ex2_b, div_ex2_c;
+  logic div_done_a, div_done_b, div_done_c;
+  word_t div_result_a, div_result_b, div_result_c;
+  logic div_wait_a, div_wait_b, div_wait_c;
+  logic br_valid_c, br_taken_c, csr_rd_c, csr_will_write_c, acc_re_c;
+  word_t br_target_c;
+  mem_req_t mem_req_c;
+  logic [CSR_W-1:0] csr_raddr_c;
+  dword_t acc_base_c;
+  acc_t acc_idx_c;
+  fwd_t ex2_fwd_c, ck_fwd_c;
+  ck_rec_t ck_c;
+  acc_fwd_t ck_acc_fwd_c;
   logic br_valid_a, br_valid_b;
   logic br_taken_a, br_taken_b;
   word_t br_target_a, br_target_b;
@@ -98,7 +112,6 @@ module tb_lane;
       .kill_ex2_i      (kill_ex2),
       .hold_ck_i       (hold_ck),
       .kill_ck_i       (kill_ck),
-      .stall_ex1_o     (stall_a),
       .br_valid_o      (br_valid_a),
       .br_taken_o      (br_taken_a),
       .br_target_o     (br_target_a),
@@ -108,9 +121,16 @@ module tb_lane;
       .csr_will_write_o(csr_will_write_a),
       .csr_rdata_i     (csr_rdata),
       .csr_illegal_i   (csr_illegal),
-      .div_reuse_ok_i  (div_reuse_ok),
-      .div_flush_i     (div_flush),
+      .div_block_i      (div_block),
+      .withhold_i       (withhold),
+      .div_peer_done_i  (div_done_c),
+      .div_peer_result_i(div_result_c),
+      .div_ex2_o        (div_ex2_a),
+      .div_done_o       (div_done_a),
+      .div_result_o     (div_result_a),
+      .div_wait_o       (div_wait_a),
       .mem_rsp_i       (mem_rsp),
+      .mem_wait_i       (mem_wait),
       .ex2_acc_base_o  (acc_base_a),
       .ex2_acc_re_o    (acc_re_a),
       .ex2_acc_o       (acc_idx_a),
@@ -144,7 +164,6 @@ module tb_lane;
       .kill_ex2_i      (kill_ex2),
       .hold_ck_i       (hold_ck),
       .kill_ck_i       (kill_ck),
-      .stall_ex1_o     (stall_b),
       .br_valid_o      (br_valid_b),
       .br_taken_o      (br_taken_b),
       .br_target_o     (br_target_b),
@@ -154,9 +173,16 @@ module tb_lane;
       .csr_will_write_o(csr_will_write_b),
       .csr_rdata_i     (csr_rdata),
       .csr_illegal_i   (csr_illegal),
-      .div_reuse_ok_i  (div_reuse_ok),
-      .div_flush_i     (div_flush),
+      .div_block_i      (div_block),
+      .withhold_i       (withhold),
+      .div_peer_done_i  (1'b0),
+      .div_peer_result_i('0),
+      .div_ex2_o        (div_ex2_b),
+      .div_done_o       (div_done_b),
+      .div_result_o     (div_result_b),
+      .div_wait_o       (div_wait_b),
       .mem_rsp_i       (mem_rsp),
+      .mem_wait_i       (mem_wait),
       .ex2_acc_base_o  (acc_base_b),
       .ex2_acc_re_o    (acc_re_b),
       .ex2_acc_o       (acc_idx_b),
@@ -165,6 +191,57 @@ module tb_lane;
       .ck_rec_o        (ck_b),
       .ck_fwd_o        (ck_fwd_b),
       .ck_acc_fwd_o    (ck_acc_fwd_b)
+  );
+  cor_lane #(
+      .LANE        (NUM_PAIRS),
+      .HAS_MAC     (1'b1),
+      .HAS_MEM_PATH(1'b1),
+      .NUM_SLOTS   (NUM_SLOTS),
+      .NUM_PAIRS   (NUM_PAIRS),
+      .ITCM_BYTES  (ITCM_BYTES),
+      .DTCM_BYTES  (DTCM_BYTES)
+  ) u_lane_c (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .ex1_rec_i        (ex1_rec),
+      .ex1_a_i          (ex1_a),
+      .ex1_b_i          (ex1_b),
+      .ex1_acc_i        (ex1_acc),
+      .ex1_ecc_err_i    (ex1_ecc_err),
+      .ex1_ecc_fatal_i  (ex1_ecc_fatal),
+      .hold_ex1_i       (hold_ex1),
+      .kill_ex1_i       (kill_ex1),
+      .hold_ex2_i       (hold_ex2),
+      .kill_ex2_i       (kill_ex2),
+      .hold_ck_i        (hold_ck),
+      .kill_ck_i        (kill_ck),
+      .br_valid_o       (br_valid_c),
+      .br_taken_o       (br_taken_c),
+      .br_target_o      (br_target_c),
+      .mem_req_o        (mem_req_c),
+      .csr_raddr_o      (csr_raddr_c),
+      .csr_rd_o         (csr_rd_c),
+      .csr_will_write_o (csr_will_write_c),
+      .csr_rdata_i      (csr_rdata),
+      .csr_illegal_i    (csr_illegal),
+      .div_block_i      (div_block),
+      .withhold_i       (withhold),
+      .div_peer_done_i  (div_done_a),
+      .div_peer_result_i(div_result_a),
+      .div_ex2_o        (div_ex2_c),
+      .div_done_o       (div_done_c),
+      .div_result_o     (div_result_c),
+      .div_wait_o       (div_wait_c),
+      .mem_rsp_i        (mem_rsp),
+      .mem_wait_i       (mem_wait),
+      .ex2_acc_base_o   (acc_base_c),
+      .ex2_acc_re_o     (acc_re_c),
+      .ex2_acc_o        (acc_idx_c),
+      .ex2_acc_i        (ex2_acc),
+      .ex2_fwd_o        (ex2_fwd_c),
+      .ck_rec_o         (ck_c),
+      .ck_fwd_o         (ck_fwd_c),
+      .ck_acc_fwd_o     (ck_acc_fwd_c)
   );
 
   // Operation table and scoreboard
@@ -178,19 +255,28 @@ module tb_lane;
   int div_fresh, div_reused, kills, resets;
   int pending_replay[$];
 
-  // Divider timing model
-  typedef enum int {
-    MODEL_IDLE,
-    MODEL_BUSY,
-    MODEL_DONE
-  } div_model_e;
-  div_model_e div_state;
-  int         div_count;
-  int         div_stalls;
-  bit         saved_valid;
-  op_e        saved_op;
-  word_t saved_a, saved_b, saved_pc;
-  slot_t saved_slot;
+  // Divider model, one owner per stage and one kept result per engine
+  typedef struct {
+    bit active;
+    bit engine;
+    bit reused;
+    bit faulted;
+    int done_at;
+  } div_owner_t;
+
+  typedef struct {
+    bit    valid;
+    bit    reusable;
+    op_e   op;
+    word_t a;
+    word_t b;
+    word_t where;
+  } keep_model_t;
+
+  div_owner_t  div_ex1;
+  div_owner_t  div_ex2;
+  keep_model_t keep_model[2];
+  int div_restarts, div_faults, captures, withholds;
 
   // Cycle controls
   bit stall_ex2_r, stall_ck_r, bank_stall_r;
@@ -583,8 +669,9 @@ module tb_lane;
     expect_t ea, eb;
     stim_t s;
 
-    if (ck_a.valid !== st_ck.valid || ck_b.valid !== st_ck.valid) begin
-      fail($sformatf("CK valid got %b %b want %b", ck_a.valid, ck_b.valid, st_ck.valid));
+    if (ck_a.valid !== st_ck.valid || ck_b.valid !== st_ck.valid || ck_c.valid !== st_ck.valid) begin
+      fail($sformatf("CK valid got %b %b %b want %b", ck_a.valid, ck_b.valid, ck_c.valid,
+                     st_ck.valid));
     end
     if (st_ck.valid) begin
       s  = ops[st_ck.index];
@@ -592,6 +679,7 @@ module tb_lane;
       eb = reference(s, 1'b0, 1'b0);
       check_record("lane A", ck_a, ea);
       check_record("lane B", ck_b, eb);
+      check_record("lane C", ck_c, ea);
       checked_records++;
       class_count[class_of(s.rec.dec.op)]++;
       if (ck_fwd_a.valid !== 1'b1 || ck_fwd_a.rd !== ck_a.rd || ck_fwd_a.rd_we !== ck_a.rd_we ||
@@ -627,7 +715,7 @@ module tb_lane;
       if (acc_re_a !== (ea.work && s.rec.dec.acc_re) || (acc_re_a && acc_idx_a !== s.rec.dec.acc)) begin
         fail("EX2 accumulator read differs");
       end
-      if (acc_base_a !== (st_ex2.held ? s.acc_ex2 : s.acc_rr)) begin
+      if (!st_ex2.captured && acc_base_a !== (st_ex2.held ? s.acc_ex2 : s.acc_rr)) begin
         fail($sformatf(
              "carried accumulator differs got %h want %h",
              acc_base_a,
@@ -637,37 +725,60 @@ module tb_lane;
     end
   endtask
 
+  // Slot address and divide test of an operation
+  function automatic word_t where_of(stim_t s);
+    return s.rec.grp.bundle_pc + word_t'({s.rec.slot, 2'b00});
+  endfunction
+
+  function automatic bit fresh_divide(stim_t s);
+    return s.rec.role != ROLE_IDLE && is_in(s.rec.dec.op, OP_DIV, OP_REMU) && !s.rec.exc_valid &&
+        !s.ecc_fatal;
+  endfunction
+
+  function automatic bit keep_hit(stim_t s);
+    for (int e = 0; e < 2; e++) begin
+      if (keep_model[e].valid && keep_model[e].reusable && keep_model[e].op == s.rec.dec.op &&
+          keep_model[e].a == s.a && keep_model[e].b == s.b && keep_model[e].where == where_of(s)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Check the divider wait before the clock edge
+  task automatic check_divider();
+    bit want_wait;
+
+    // A planted flip may or may not change the result, so a restart is taken when seen
+    if (div_ex2.active && div_ex2.faulted && cycle == div_ex2.done_at &&
+        u_lane_a.gen_div.u_div.restart) begin
+      div_ex2.done_at += DIV_CYCLES;
+      div_restarts++;
+    end
+    want_wait = div_ex2.active && cycle < div_ex2.done_at;
+    if (div_ex2_a !== div_ex2.active || div_ex2_c !== div_ex2.active || div_ex2_b !== 1'b0) begin
+      fail($sformatf("EX2 divide owner got %b %b want %b", div_ex2_a, div_ex2_c, div_ex2.active));
+    end
+    if (div_wait_a !== want_wait || div_wait_c !== want_wait || div_wait_b !== 1'b0) begin
+      fail($sformatf(
+           "divide wait got %b %b want %b (ready in cycle %0d)",
+           div_wait_a,
+           div_wait_c,
+           want_wait,
+           div_ex2.done_at
+           ));
+    end
+  endtask
+
   // Check the EX1 outputs before the clock edge
   task automatic check_ex1();
     expect_t ea, eb;
     stim_t s;
-    bit    fresh_divide;
-    bit    hit;
-    bit    want_stall;
 
-    // Expected divider stall
-    want_stall = 1'b0;
+    check_divider();
     if (st_ex1.valid) begin
-      s = ops[st_ex1.index];
+      s  = ops[st_ex1.index];
       ea = reference(s, 1'b1, 1'b1);
-      fresh_divide = ea.work && is_in(s.rec.dec.op, OP_DIV, OP_REMU) && !s.rec.exc_valid &&
-          !s.ecc_fatal;
-      hit = saved_valid && saved_op == s.rec.dec.op && saved_a == s.a && saved_b == s.b &&
-          saved_pc == s.rec.grp.bundle_pc && saved_slot == s.rec.slot && div_reuse_ok;
-      case (div_state)
-        MODEL_IDLE: want_stall = fresh_divide && !kill_ex1 && !hit;
-        MODEL_BUSY: want_stall = !kill_ex1;
-        default: want_stall = 1'b0;
-      endcase
-    end
-    if (stall_a !== want_stall || stall_b !== 1'b0) begin
-      fail($sformatf(
-           "divider stall got %b want %b (state %s count %0d)",
-           stall_a,
-           want_stall,
-           div_state.name(),
-           div_count
-           ));
     end
     if (!st_ex1.valid) begin
       if (mem_req_a.valid !== 1'b0 || br_valid_a !== 1'b0 || csr_rd_a !== 1'b0) begin
@@ -709,56 +820,37 @@ module tb_lane;
   task automatic advance_model();
     stim_t s;
     bit    leave_ex1;
-    bit    fresh_divide;
-    bit    hit;
 
-    // Divider model
-    if (st_ex1.valid) begin
+    // Start or reuse the EX1 group's divide unless an older divide holds its engine
+    if (st_ex1.valid && !div_ex1.active && !kill_ex1) begin
       s = ops[st_ex1.index];
-      fresh_divide = s.rec.role != ROLE_IDLE && is_in(s.rec.dec.op, OP_DIV, OP_REMU) &&
-          !s.rec.exc_valid && !s.ecc_fatal;
-      hit = saved_valid && saved_op == s.rec.dec.op && saved_a == s.a && saved_b == s.b &&
-          saved_pc == s.rec.grp.bundle_pc && saved_slot == s.rec.slot && div_reuse_ok;
-      case (div_state)
-        MODEL_IDLE: begin
-          if (fresh_divide && !kill_ex1 && !hit) begin
-            div_state = MODEL_BUSY;
-            div_count = 0;
-            div_stalls = 1;
-            saved_valid = 1'b0;
-            saved_op = s.rec.dec.op;
-            saved_a = s.a;
-            saved_b = s.b;
-            saved_pc = s.rec.grp.bundle_pc;
-            saved_slot = s.rec.slot;
-          end else if (fresh_divide && hit && !kill_ex1 && !hold_ex1) begin
-            div_reused++;
-          end
-        end
-        MODEL_BUSY: begin
-          if (kill_ex1) begin
-            div_state = MODEL_IDLE;
-          end else begin
-            div_stalls++;
-            if (div_count == 31) begin
-              div_state   = MODEL_DONE;
-              saved_valid = 1'b1;
-              if (div_stalls != DIV_STALL_CYCLES) begin
-                fail($sformatf("divide stalled %0d cycles", div_stalls));
-              end
-            end
-            div_count++;
-          end
-        end
-        default: begin
-          if (kill_ex1 || !hold_ex1) begin
-            div_state = MODEL_IDLE;
-            if (!kill_ex1) div_fresh++;
-          end
-        end
-      endcase
+      if (fresh_divide(s) && !(div_ex2.active && hold_ex2 && !s.rec.grp.second)) begin
+        div_ex1.active = 1'b1;
+        div_ex1.engine = s.rec.grp.second;
+        div_ex1.reused = keep_hit(s);
+        div_ex1.faulted = 1'b0;
+        div_ex1.done_at = cycle + (div_ex1.reused ? 1 : DIV_CYCLES);
+        if (div_ex1.reused) div_reused++;
+        else div_fresh++;
+      end
     end
-    if (div_flush) saved_valid = 1'b0;
+
+    // Keep the result of a divide that leaves EX2, mark kept results on a withhold
+    if (div_ex2.active && !hold_ex2 && !kill_ex2 && !div_ex2.reused) begin
+      s = ops[st_ex2.index];
+      keep_model[div_ex2.engine] = '{1'b1, 1'b0, s.rec.dec.op, s.a, s.b, where_of(s)};
+      if (withhold) keep_model[!div_ex2.engine].reusable = keep_model[!div_ex2.engine].valid;
+    end else if (withhold) begin
+      foreach (keep_model[e]) keep_model[e].reusable = keep_model[e].valid;
+    end
+
+    // Move the owners with their groups
+    if (kill_ex2) div_ex2.active = 1'b0;
+    else if (!hold_ex2) begin
+      div_ex2 = div_ex1;
+      div_ex2.active = div_ex1.active && st_ex1.valid && !hold_ex1 && !kill_ex1;
+    end
+    if (kill_ex1 || (st_ex1.valid && !hold_ex1)) div_ex1.active = 1'b0;
 
     // Stage registers, each obeying its hold and kill
     if (kill_ck) st_ck.valid = 0;
@@ -772,8 +864,13 @@ module tb_lane;
       st_ex2 = st_ex1;
       st_ex2.valid = leave_ex1;
       st_ex2.held = 0;
+      st_ex2.captured = 0;
     end else if (st_ex2.valid) begin
       st_ex2.held = 1;
+      if (!mem_wait && !st_ex2.captured) begin
+        st_ex2.captured = 1;
+        captures++;
+      end
     end
 
     // Replay killed operations now and then
@@ -797,6 +894,8 @@ module tb_lane;
         end else begin
           ops.push_back(make_op());
         end
+        // A second group follows a first group, as steering issues them
+        if (ops.size() > 1 && ops[ops.size()-2].rec.grp.second) ops[$].rec.grp.second = 1'b0;
         st_ex1.index = ops.size() - 1;
         issued++;
       end
@@ -823,8 +922,8 @@ module tb_lane;
       ex1_ecc_fatal = s.ecc_fatal;
       csr_rdata = s.csr_rdata;
       csr_illegal = s.csr_illegal;
-      // Operands may change under a running divide, the divider keeps its own copy
-      if (!(div_state == MODEL_BUSY && coin())) begin
+      // Operands may change once the divide has started, the divider keeps its own copy
+      if (!(div_ex1.active && coin())) begin
         ex1_a = s.a;
         ex1_b = s.b;
       end
@@ -834,7 +933,8 @@ module tb_lane;
     mem_rsp.bank_cw = 39'({$urandom(), $urandom()});
     mem_rsp.word = $urandom();
     ex2_acc = {$urandom(), $urandom()};
-    if (st_ex2.valid) begin
+    // A group that has taken its EX2 results sees other values from then on
+    if (st_ex2.valid && !st_ex2.captured) begin
       s = ops[st_ex2.index];
       ex2_acc = s.acc_ex2;
       if (is_in(s.rec.dec.op, OP_LB, OP_LHU)) begin
@@ -848,11 +948,30 @@ module tb_lane;
     end
   endtask
 
-  // Hold requests follow the divider output within the cycle
+  // Plant a flip in the partner's engine while a checked divide runs
+  task automatic plant_divider_fault();
+    stim_t s;
+    if (!div_ex2.active || div_ex2.reused || div_ex2.faulted || cycle >= div_ex2.done_at - 2) return;
+    s = ops[st_ex2.index];
+    if (!s.rec.checked || s.rec.role == ROLE_IDLE || $urandom_range(0, 3) != 0) return;
+    if (div_ex2.engine) begin
+      u_lane_c.gen_div.u_div.gen_engine[1].u_engine.remainder_q[0] =
+          !u_lane_c.gen_div.u_div.gen_engine[1].u_engine.remainder_q[0];
+    end else begin
+      u_lane_c.gen_div.u_div.gen_engine[0].u_engine.remainder_q[0] =
+          !u_lane_c.gen_div.u_div.gen_engine[0].u_engine.remainder_q[0];
+    end
+    div_ex2.faulted = 1'b1;
+    div_faults++;
+  endtask
+
+  // Holds follow the divide waits within the cycle, as in the core
   always_comb begin
-    hold_ck  = stall_ck_r;
-    hold_ex2 = stall_ex2_r || stall_ck_r;
-    hold_ex1 = stall_a || bank_stall_r || stall_ex2_r || stall_ck_r;
+    hold_ck   = stall_ck_r;
+    hold_ex2  = stall_ex2_r || stall_ck_r || div_wait_a || div_wait_c;
+    hold_ex1  = bank_stall_r || hold_ex2;
+    mem_wait  = stall_ex2_r;
+    div_block = (div_ex2_a || div_ex2_c) && hold_ex2;
   end
 
   initial begin
@@ -868,20 +987,25 @@ module tb_lane;
     st_ex1 = '{default: 0};
     st_ex2 = '{default: 0};
     st_ck = '{default: 0};
-    div_state = MODEL_IDLE;
-    saved_valid = 1'b0;
+    div_ex1 = '{default: 0};
+    div_ex2 = '{default: 0};
+    foreach (keep_model[e]) keep_model[e].valid = 1'b0;
+    div_restarts = 0;
+    div_faults = 0;
+    captures = 0;
+    withholds = 0;
     stall_ex2_r = 0;
     stall_ck_r = 0;
     bank_stall_r = 0;
     kill_ex1 = 0;
     kill_ex2 = 0;
     kill_ck = 0;
-    div_reuse_ok = 0;
-    div_flush = 0;
+    withhold = 0;
     ex1_rec = '0;
     mem_rsp = '0;
 
-    $display("tb_lane: %0d operations on a lane with every unit and a plain lane", NUM_OPS);
+    $display("tb_lane: %0d operations on a checked pair of lanes with every unit and a plain lane",
+             NUM_OPS);
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -897,8 +1021,9 @@ module tb_lane;
         st_ex1.valid = 0;
         st_ex2.valid = 0;
         st_ck.valid = 0;
-        div_state = MODEL_IDLE;
-        saved_valid = 1'b0;
+        div_ex1 = '{default: 0};
+        div_ex2 = '{default: 0};
+        foreach (keep_model[e]) keep_model[e].valid = 1'b0;
         resets++;
         ex1_rec = '0;
         mem_rsp = '0;
@@ -917,9 +1042,10 @@ module tb_lane;
       kill_ex2 = kill_depth >= 2;
       kill_ck = kill_depth >= 3;
       if (kill_depth > 0) kills++;
-      div_reuse_ok = coin();
-      div_flush = $urandom_range(0, 99) < 2;
+      withhold = $urandom_range(0, 99) < 4;
+      if (withhold) withholds++;
       drive_inputs();
+      plant_divider_fault();
 
       #1;
       check_ex1();
@@ -934,7 +1060,10 @@ module tb_lane;
 
     $display("tb_lane: %0d records checked in %0d cycles, %0d kills, %0d resets", checked_records,
              cycle, kills, resets);
-    $display("tb_lane: %0d divides ran, %0d reused a saved result", div_fresh, div_reused);
+    $display("tb_lane: %0d divides ran, %0d reused a kept result, %0d withholds", div_fresh,
+             div_reused, withholds);
+    $display("tb_lane: %0d flips planted in a partner divider, %0d restarts, %0d EX2 captures",
+             div_faults, div_restarts, captures);
     for (int c = 0; c < NUM_CLASSES; c++) begin
       automatic op_class_e class_id = op_class_e'(c);
       $display("tb_lane:   %-12s %0d", class_id.name(), class_count[c]);
@@ -942,8 +1071,8 @@ module tb_lane;
         fail($sformatf("class %s was checked only %0d times", class_id.name(), class_count[c]));
       end
     end
-    if (div_reused == 0 || resets == 0 || kills == 0) begin
-      fail("divide reuse, reset or kill never happened");
+    if (div_reused == 0 || div_restarts == 0 || captures == 0 || resets == 0 || kills == 0) begin
+      fail("divide reuse, divider restart, EX2 capture, reset or kill never happened");
     end
     if (errors != 0) begin
       $fatal(1, "TEST FAILED: %0d errors", errors);

@@ -180,7 +180,7 @@ package tb_lane_ref_pkg;
     e.rec.ld_en = e.work && is_load;
     e.rec.st_en = e.work && is_in(op, OP_SB, OP_SW);
     e.rec.mem_size = SIZE_B;
-    e.ready = !(is_load || is_in(op, OP_MUL, OP_ACCCLR));
+    e.ready = !(is_load || is_in(op, OP_MUL, OP_ACCCLR) || is_in(op, OP_DIV, OP_REMU));
 
     // Results of every class
     case (op)

@@ -1,0 +1,182 @@
+// Pipeline control
+
+`include "cor_assert.svh"
+
+module cor_pipe_ctrl
+  import cor_pkg::*;
+#(
+    parameter int unsigned NUM_SLOTS = 8,
+    parameter int unsigned NUM_LANES = 8,
+    parameter int unsigned NUM_PAIRS = 4
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Stall requests
+    input logic                 lsu_stall_ex1_i,
+    input logic                 lsu_stall_ex2_i,
+    input logic [NUM_LANES-1:0] div_wait_i,
+    input logic [NUM_LANES-1:0] div_ex2_i,
+
+    // Holds, kills and the divide start block
+    output logic hold_rr_o,
+    output logic hold_ex1_o,
+    output logic hold_ex2_o,
+    output logic hold_ck_o,
+    output logic kill_d_o,
+    output logic kill_rr_o,
+    output logic kill_ex1_o,
+    output logic kill_ex2_o,
+    output logic kill_ck_o,
+    output logic div_block_o,
+
+    // EX1 group and its branch outcome
+    // Only the group record, prediction and exception flag of each lane are read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input lane_rec_t [NUM_LANES-1:0] ex1_rec_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                      ex1_new_i,
+    input logic      [NUM_LANES-1:0] br_valid_i,
+    input logic      [NUM_LANES-1:0] br_taken_i,
+    input word_t     [NUM_LANES-1:0] br_target_i,
+
+    // Rollback and fetch redirect
+    input  logic  kill_all_i,
+    input  logic  rollback_redirect_valid_i,
+    input  word_t rollback_redirect_pc_i,
+    output logic  redirect_valid_o,
+    output word_t redirect_pc_o,
+    output logic  ex1_leave_o,
+
+    // Memory steps and serialization
+    input  logic ex2_busy_i,
+    input  logic stage_busy_i,
+    input  logic sb_empty_i,
+    output logic step_o,
+    output logic pipe_empty_o
+);
+
+  localparam int unsigned BUNDLE_BYTES = 4 * NUM_SLOTS;
+
+  logic  stall_ex1;
+  logic  stall_ex2;
+  logic  stall_ck;
+  logic  resolve;
+  logic  mispredict_q;
+  logic  mispredict_left_q;
+  word_t mispredict_pc_q;
+
+  // Stall requests and holds
+  // A divide waits in EX2, so the group behind it sits in EX1 and can resolve its branch.
+  assign stall_ex1 = lsu_stall_ex1_i;
+  assign stall_ex2 = lsu_stall_ex2_i || |div_wait_i;
+  assign stall_ck = 1'b0;
+  assign hold_rr_o = stall_ex1 || stall_ex2 || stall_ck;
+  assign hold_ex1_o = hold_rr_o;
+  assign hold_ex2_o = stall_ex2 || stall_ck;
+  assign hold_ck_o = stall_ck;
+
+  // Block a younger bundle's divides while an older divide holds its engine in EX2
+  assign div_block_o = |div_ex2_i && hold_ex2_o;
+
+  // Kills: a withheld or trapping group kills everything younger, a mispredict the stages
+  // behind the branch group
+  assign kill_ck_o = kill_all_i;
+  assign kill_ex2_o = kill_all_i;
+  assign kill_ex1_o = kill_all_i || (mispredict_q && mispredict_left_q);
+  assign kill_rr_o = kill_all_i || mispredict_q;
+  assign kill_d_o = kill_all_i || mispredict_q;
+
+  assign ex1_leave_o = ex1_rec_i[0].valid && !hold_ex1_o && !kill_ex1_o;
+
+  // Resolve the next fetch PC of a bundle-end group in EX1
+  logic  ex1_bundle_end;
+  logic  ex1_exception;
+  logic  ex1_taken;
+  word_t ex1_target;
+  word_t ex1_actual_next;
+  word_t ex1_predicted_next;
+  word_t ex1_bundle_base;
+
+  always_comb begin
+    ex1_taken = 1'b0;
+    ex1_target = '0;
+    ex1_exception = 1'b0;
+    for (int lane = 0; lane < NUM_PAIRS; lane++) begin
+      if (ex1_rec_i[lane].valid && ex1_rec_i[lane].role == ROLE_MAIN) begin
+        ex1_exception = ex1_exception || ex1_rec_i[lane].exc_valid;
+      end
+    end
+    // A taken branch to a misaligned target traps in WB, so fetch is not sent there
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (ex1_rec_i[lane].valid && ex1_rec_i[lane].role == ROLE_MAIN && br_valid_i[lane]
+          && br_taken_i[lane]) begin
+        ex1_taken = 1'b1;
+        ex1_target = br_target_i[lane];
+        ex1_exception = ex1_exception || br_target_i[lane][1:0] != 2'b00;
+      end
+    end
+  end
+
+  assign ex1_bundle_end = ex1_rec_i[0].valid && ex1_rec_i[0].grp.bundle_end;
+  assign ex1_bundle_base = ex1_rec_i[0].grp.bundle_pc + BUNDLE_BYTES;
+  assign ex1_actual_next = ex1_taken ? ex1_target : ex1_bundle_base;
+  assign ex1_predicted_next = ex1_rec_i[0].pred.taken ? ex1_rec_i[0].pred.target : ex1_bundle_base;
+
+  // Register the mispredict as the branch group leaves EX1
+  // A second group is held in EX1 only behind its own first group, where off mode would already
+  // have moved the whole bundle on. It therefore redirects in its first EX1 cycle and stays in
+  // EX1, and the mispredict then kills only the stages behind it.
+  assign resolve = ex1_bundle_end && !ex1_exception && !kill_ex1_o
+                   && (ex1_rec_i[0].grp.second ? ex1_new_i : ex1_leave_o);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mispredict_q <= 1'b0;
+      mispredict_left_q <= 1'b0;
+      mispredict_pc_q <= '0;
+    end else begin
+      mispredict_q <= resolve && ex1_actual_next != ex1_predicted_next;
+      mispredict_left_q <= ex1_leave_o;
+      mispredict_pc_q <= ex1_actual_next;
+    end
+  end
+
+  // Redirect fetch, the rollback first
+  assign redirect_valid_o = rollback_redirect_valid_i || mispredict_q;
+  assign redirect_pc_o = rollback_redirect_valid_i ? rollback_redirect_pc_i : mispredict_pc_q;
+
+  // Step the memory back end in every cycle but the first of a second group in EX1
+  assign step_o = !(ex1_rec_i[0].valid && ex1_rec_i[0].grp.second && ex1_new_i);
+
+  // Serializing bundles wait for an empty pipe and store buffer
+  assign pipe_empty_o = sb_empty_i && !stage_busy_i && !ex2_busy_i;
+
+`ifndef SYNTHESIS
+  // Bound a divide wait by two runs of the divider, one of them a restart
+  localparam int unsigned WAIT_BOUND = 2 * (XLEN + 2);
+  localparam int unsigned WAIT_W = $clog2(WAIT_BOUND + 1);
+
+  logic [WAIT_W-1:0] div_wait_cycles_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      div_wait_cycles_q <= '0;
+    end else if (!(|div_wait_i) || kill_ex2_o) begin
+      div_wait_cycles_q <= '0;
+    end else if (div_wait_cycles_q != WAIT_W'(WAIT_BOUND)) begin
+      div_wait_cycles_q <= div_wait_cycles_q + 1'b1;
+    end
+  end
+
+  `COR_ASSERT(kill_covers_younger, kill_ex2_o |-> kill_ex1_o && kill_rr_o && kill_d_o)
+  `COR_ASSERT(hold_covers_younger, hold_ex2_o |-> hold_ex1_o && hold_rr_o)
+  `COR_ASSERT(ex1_group_valid_uniform, ex1_rec_i[0].valid == ex1_rec_i[NUM_LANES-1].valid)
+  `COR_ASSERT(mispredict_after_resolve, mispredict_q |-> $past(resolve))
+  `COR_ASSERT(held_branch_group_kept, mispredict_q && !mispredict_left_q |-> ex1_rec_i[0].valid)
+  `COR_ASSERT(one_step_skipped_per_split, !step_o |=> step_o)
+  `COR_ASSERT(divide_waits_in_ex2, |div_wait_i |-> hold_ex2_o && |div_ex2_i)
+  `COR_ASSERT(divide_wait_bounded, div_wait_cycles_q != WAIT_W'(WAIT_BOUND))
+`endif
+
+endmodule
