@@ -54,3 +54,9 @@ fi-ci: fi-build-large $(call fi_elfs,large,$(FI_CI_PROGRAMS))
 fi-full: fi-build-large $(call fi_elfs,large,$(FI_FULL_PROGRAMS))
 	$(call fi_campaign,large) --allowance full --programs "$(FI_FULL_PROGRAMS)" --out-dir $(FI_OUT)/full \
 		--pipeline 20000 --regfile 2000 --tcm 2000 --batch-size 100
+
+# Replay of split divide bundles from either group, with the replay target
+.PHONY: fi-div-replay
+fi-div-replay: fi-build-large $(TESTS_BUILD)/8/div_replay.elf
+	$(FI_PYTHON) dv/fi/div_replay.py --harness $(FI_OUT)/tb_large/Vtb_top --flops $(FI_OUT)/large/flops.txt \
+		--elf $(TESTS_BUILD)/8/div_replay.elf --out-dir $(FI_OUT)/div_replay
