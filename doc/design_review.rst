@@ -119,9 +119,10 @@ named here runs in ``make test`` unless the row says otherwise.
      - A bundle with a divide replays through the divider again and takes far more than 10
        cycles.
      - medium
-     - The divider keeps its last operands and result, and a replay reuses them unless the
-       divide's own result mismatched. That case is a known limit of the replay target.
-     - divider reuse cases of the lane testbench (``dv/unit/lane``). Replay latency with a divide in the replayed bundle is not measured yet.
+     - Each lane keeps the tagged result of its last divide on each of its two engines, and a
+       replay whose divide matches a tag reuses it. A divider upset is caught by the quotient
+       compare in EX2 and never reaches the replay (see R24).
+     - divider reuse cases of the lane testbench (``dv/unit/lane``) and ``make fi-div-replay``
    * - R16
      - Self-test groups carry no operations, so the gate's ECC, resume-PC and slot inputs are
        never driven and its write enables never observed.
@@ -176,3 +177,36 @@ named here runs in ``make test`` unless the row says otherwise.
      - Only the first cycle of a second group in EX1 is not a step.
      - ``store_drain_split`` in every mode (``make test``), the step-rule case of the
        load-store unit testbench, and ``make model`` (``lsu_pipeline``)
+   * - R23
+     - A ``mac acc0`` (P), a divide bundle (Q) and a ``mac acc0`` (R). R reads acc0 while P is
+       in EX2, waits in EX1 while Q waits for its quotient in EX2, and reaches EX2 after P has
+       committed, so it accumulates onto the old value. GPR operands, load data and forwarded
+       store data go stale the same way.
+     - critical
+     - A group held in EX1 or EX2 keeps taking older results from the bypass. A group that waits
+       for a quotient in EX2 takes its load data and accumulate in its first EX2 cycle.
+     - ``div_pqr`` in every mode on every build (accumulator, GPR, load, forwarded-store and
+       drained-store variants), and the EX2 capture cases of the lane testbench
+       (``dv/unit/lane``)
+   * - R24
+     - A replay of a divide in mandatory mode finds its kept operands overwritten by the next
+       bundle's divide and divides again. A split bundle ``{div, rem}`` of the same operands
+       replayed from the ``rem`` slot takes the quotient as the remainder.
+     - high
+     - Each lane keeps the result of its last divide per engine, tagged with slot address,
+       operation and operands in SECDED form, until a later divide on that engine replaces it.
+       The quotients of a checked pair are compared in EX2, and a difference restarts both
+       divides.
+     - ``make fi-div-replay`` (a result flip in CK of the ``rem`` group of ``div_replay``, replayed
+       from that slot, checked against the model and timed), and the restart and reuse cases of
+       the lane testbench (``dv/unit/lane``)
+   * - R25
+     - A divide bundle, then a bundle whose last-slot branch mispredicts. Off mode resolves the
+       branch during the divide wait, while mandatory mode resolves it only when the second
+       group reaches EX1 after the wait.
+     - medium
+     - A mispredict redirects in the cycle its group leaves EX1. A second group, which is held
+       only behind its own first group, redirects in its first EX1 cycle. Only that first
+       cycle is skipped as a memory step.
+     - ``div_mispredict`` and the cycle comparison of the three modes on every program
+       (``make test``)

@@ -33,11 +33,14 @@ Features not yet built
 Missed targets and open results
 -------------------------------
 
-* Mandatory mode takes exactly one cycle more per split bundle than off mode on most programs
-  (``make test``), but not on all of them. A split bundle with a divide in both groups runs the
-  divides one after the other (a stated limit), and a few store-heavy programs differ by a few
-  cycles in either direction, which points at the memory back end's step rule. The harness
-  reports these differences and does not fail on them.
+* Mandatory mode does not yet take exactly one cycle more per split bundle than off mode on
+  every program (``dv/tb/run_modes.sh --strict-mandatory``). Divides now keep to the rule. A
+  split bundle whose first group waits in EX2 for a store-buffer drain costs two cycles instead
+  of one, because the skipped memory step delays the drain that the first group waits for and
+  the second group then trails it. A mispredicted branch in the second group of a split bundle
+  whose first group waits for a quotient costs one cycle less than the rule, because the
+  refetched target waits in D in both modes. The harness reports these differences and does
+  not fail on them.
 * Timing at 400 MHz is not met by the lanes in a synthesis run of the lane alone: the multiply
   partial products in EX1 behind the operand bypass miss by about 140 ps at the slow corner.
   The full design has not been synthesized or timed (``make synth`` and ``make pnr`` do not
@@ -53,7 +56,8 @@ Missed targets and open results
   injections on every large-build program in mandatory mode) misses its allowance. Pipeline
   flops gave 51 data and 21 flow failures (0.36 %, against 0.1 %), register-file flops none,
   and TCM words one flow failure (a hang after an ITCM flip in ``rand_large_2``). The worst
-  replay took 9 cycles, and 41 cycles with a divide in the replayed bundle (the stated limit).
+  replay took 9 cycles, and 41 cycles with a divide in the replayed bundle. That run predates
+  the divider with two engines and kept, tagged results, and has not been repeated since.
   Most pipeline failures come from single-copy state: the CSRs (``mtvec``, ``mepc``,
   ``mscratch``, ``minstret``), the WB result register, the drain and scrub state machines of
   the load-store unit, the read-row registers of the RAM wrappers and the sticky fatal flag.

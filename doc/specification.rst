@@ -216,9 +216,9 @@ D       Per-lane decode and check of every instruction word, bundle-rule check, 
 RR      GPR and accumulator read with the SECDED syndrome computed beside it, bypass from CK
         and WB
 EX1     ALU, branch resolution, address generation and MPU data check, DTCM bank request,
-        multiply stage 1, divider, bypass from EX2 and CK
+        multiply stage 1, divide start, bypass from EX2 and CK
 EX2     Multiply-accumulate stage 2, DTCM data and load alignment, store-buffer forwarding and
-        slot-0 merge, store-buffer allocation
+        slot-0 merge, store-buffer allocation, wait for the quotient
 CK      Checker compares every checked pair, results are SECDED encoded, verdict registered
 WB      Commit gate decides, and every architectural write of the group takes effect
 ======= =========================================================================================
@@ -249,9 +249,25 @@ This holds when the links of the chain sit in different groups of split bundles.
 Interlocks are evaluated per bundle. Every result of a split bundle counts as produced by the
 bundle's last group, so a consumer waits for the same number of cycles in every mode.
 
-The divider is iterative with a fixed latency of ``DIV_CYCLES`` = 34 cycles that does not
-depend on the operands. A divide holds its group in EX1 for that time (33 stall cycles), and
-every younger group waits behind it.
+The divider is iterative with a fixed latency of ``DIV_CYCLES`` = 33 cycles that does not
+depend on the operands. A divide starts in EX1, and its group then waits in EX2 until the
+quotient is ready, 32 cycles after the group entered EX2. The next group enters EX1 meanwhile
+and waits there, so it can resolve its branch. A reader of the quotient in the next bundle
+waits in RR until the divide reaches CK (33 stall cycles), and a bundle that does not read it
+leaves EX1 when the divide leaves EX2 (32 stall cycles).
+
+Each multiply lane has two divider engines. A split bundle's first group, and every bundle
+that is not split, uses the first engine, and the second group uses the second one. The second
+group therefore starts its divides in its first EX1 cycle, one cycle after the first group,
+while the first group waits in EX2. A bundle's divides start only when no divide of an older
+bundle is in flight, which is the case once the older divide's group leaves EX2. This holds in
+every mode, so the engines' timeline in mandatory mode is that of off mode with the split
+cycles inserted.
+
+In a checked pair both lanes divide, and their quotients are compared in EX2 when they are
+ready. A difference restarts both divides from operands held in SECDED form before the group
+leaves EX2, so an upset inside a divider costs ``DIV_CYCLES`` cycles and no replay. A second
+difference after the restart lets the group go on, and the checker then withholds it.
 
 CSR accesses and the other system operations serialize. Their bundle waits in D until every
 older group has committed and the store buffer is empty, and the bundles after it are
@@ -262,7 +278,11 @@ Branches
 
 The BTB predicts taken branches and jumps in F1, so a correctly predicted taken branch costs
 no cycle. Branches resolve in EX1. A mispredicted branch redirects fetch one cycle later
-through a register, so a mispredict costs 4 cycles. The BTB is trained when the last group of
+through a register, so a mispredict costs 4 cycles. The redirect is taken in the cycle the
+branch's group leaves EX1, so a branch held behind a waiting divide redirects when the divide
+is done, in every mode. The second group of a split bundle is held in EX1 only behind its own
+first group, so it redirects in its first EX1 cycle and stays there until it can move on. The
+mispredict then flushes only the stages behind it. The BTB is trained when the last group of
 the branch's bundle commits.
 
 Bypass
@@ -275,6 +295,12 @@ Results reach a consumer over these paths:
 * In RR, from the results in CK and WB, over the value read from the register file.
 * In EX2, the accumulate operand of a multiply-accumulate from the accumulator results in CK
   and WB.
+
+A group held in EX1 or EX2 keeps taking the results of older groups from these paths in every
+cycle it waits, so a producer that commits meanwhile is not lost. This covers GPR and
+accumulator operands. A group in EX2 takes its load data (with forwarded store data and the
+slot-0 merge) and its multiply-accumulate results in its first EX2 cycle without a memory
+wait, and keeps them while it waits for a quotient.
 
 The youngest older writer of a register wins, and inside one group the writer in the higher
 slot wins. A shadow lane takes every bypassed operand from the producer's shadow copy when the
@@ -448,11 +474,16 @@ built. The counts are kept, but neither limit acts.
 Divider reuse
 ~~~~~~~~~~~~~
 
-Each divider keeps its last operands and result. In the replay window a divide with the same
-operands reuses the kept result and takes one cycle in EX1, unless the pair's field mask showed
-a result mismatch, in which case the divider discards its result and divides again. A replay
-of a divide whose own result mismatched therefore cannot meet the replay target (see "Known
-deviations and limits").
+Each multiply lane keeps the result of its last divide on each engine, with a tag made of the
+slot address, the operation and both operands. Tag and result are held in SECDED form. A
+result is kept once its divide leaves EX2 after a clean compare, and only a later divide on
+the same engine replaces it, which cannot happen before the bundle has committed or been
+withheld. A withhold marks every kept result as reusable. A divide whose tag equals a reusable
+kept result on either engine takes that result instead of dividing, and its group leaves EX2
+after one cycle. The tag compare uses codewords, so a flip in a kept tag only causes a
+recomputation, and the kept result is corrected when it is used. Because the tag holds the slot
+and the operation, a bundle ``{div, rem}`` of the same operands replayed from the ``rem`` slot
+divides again instead of taking the quotient.
 
 Exceptions and traps
 --------------------
@@ -854,7 +885,12 @@ Three rules make the split's extra cycle a pure delay:
 3. The memory back end (bank grants, drains, read-modify-writes, scrubs and the full-buffer
    check) advances in steps. A step is every cycle except the first cycle in which a split
    bundle's second group is in EX1. A second group that waits in EX1 for longer therefore
-   still lets drains proceed in its later cycles. Drain eligibility is counted in steps.
+   still lets drains proceed in its later cycles. A committed store becomes eligible to drain
+   on the fourth step after its bundle left EX1.
+
+The divider engines follow the same timeline because a bundle's divides start only after every
+older divide has left EX2 (see "Latencies"), and branches redirect as described under
+"Branches".
 
 These figures hold with the self-test off and the bus idle. A split cycle that falls inside a
 wait for an AXI response is absorbed by the wait (see "Known deviations and limits").
@@ -981,8 +1017,6 @@ Known deviations and limits
 * A split cycle that falls inside a wait for an AXI response is absorbed by the wait, so in
   mandatory mode code that waits on the bus may take up to one cycle less per such split than
   off mode plus one cycle per split bundle.
-* A split bundle with a divide in each of its groups runs the two divides one after the other,
-  because both groups use the divide lanes of pairs 0 and 1. In mandatory mode such a bundle
-  takes ``DIV_CYCLES - 1`` cycles more than off mode plus its one split cycle.
-* A replayed divide whose own result mismatched divides again and takes ``DIV_CYCLES`` more
-  cycles, so it cannot meet the 10-cycle replay target.
+* A divide whose two engines' quotients still differ after one restart is passed to the
+  checker, which withholds it, and its replay divides again. Two upsets in one divide are
+  needed for this.
