@@ -278,6 +278,12 @@ module tb_lane;
   keep_model_t keep_model[2];
   int div_restarts, div_faults, captures, withholds;
 
+  // Split bundle {div, rem} of the same operands, replayed from the rem slot
+  stim_t split_div[$];
+  int    split_rem_index;
+  bit    split_withhold;
+  int    split_replays, split_reuses;
+
   // Cycle controls
   bit stall_ex2_r, stall_ck_r, bank_stall_r;
   int kill_depth;
@@ -551,6 +557,27 @@ module tb_lane;
     return s;
   endfunction
 
+  // Queue a divide and the remainder of the same operands as the two groups of a bundle
+  task automatic queue_split_divide();
+    stim_t first, second;
+    first = make_op();
+    while (class_of(first.rec.dec.op) != CLASS_DIV) first = make_op();
+    first.rec.dec.op = coin() ? OP_DIV : OP_DIVU;
+    first.rec.role = ROLE_MAIN;
+    first.rec.checked = 1'b1;
+    first.rec.exc_valid = 1'b0;
+    first.ecc_err = 1'b0;
+    first.ecc_fatal = 1'b0;
+    first.rec.slot = '0;
+    first.rec.grp.second = 1'b0;
+    second = first;
+    second.rec.dec.op = (first.rec.dec.op == OP_DIV) ? OP_REM : OP_REMU;
+    second.rec.slot = slot_t'(NUM_PAIRS);
+    second.rec.grp.second = 1'b1;
+    split_div.push_back(first);
+    split_div.push_back(second);
+  endtask
+
   // Codeword that the bank returns for a load
   function automatic cw32_t bank_codeword(stim_t s);
     word_t addr = s.a + s.rec.dec.imm;
@@ -680,6 +707,13 @@ module tb_lane;
       check_record("lane A", ck_a, ea);
       check_record("lane B", ck_b, eb);
       check_record("lane C", ck_c, ea);
+      if (st_ck.index == split_rem_index) begin
+        stim_t replay = s;
+        replay.rec.grp.second = 1'b0;
+        split_withhold = 1'b1;
+        split_rem_index = -1;
+        split_div.push_back(replay);
+      end
       checked_records++;
       class_count[class_of(s.rec.dec.op)]++;
       if (ck_fwd_a.valid !== 1'b1 || ck_fwd_a.rd !== ck_a.rd || ck_fwd_a.rd_we !== ck_a.rd_we ||
@@ -883,7 +917,15 @@ module tb_lane;
       st_ex1.valid = 0;
       if (issued < NUM_OPS && $urandom_range(0, 9) != 0) begin
         st_ex1.valid = 1;
-        if (pending_replay.size() > 0 && coin()) begin
+        if (split_div.size() == 0 && $urandom_range(0, 49) == 0) queue_split_divide();
+        if (split_div.size() > 0) begin
+          ops.push_back(split_div.pop_front());
+          if (ops[$].rec.grp.second) split_rem_index = ops.size() - 1;
+          if (!ops[$].rec.grp.second && ops[$].rec.slot != 0) begin
+            split_replays++;
+            if (keep_hit(ops[$])) split_reuses++;
+          end
+        end else if (pending_replay.size() > 0 && coin()) begin
           ops.push_back(ops[pending_replay.pop_front()]);
         end else if (ops.size() > 0 && class_of(
                 ops[$].rec.dec.op
@@ -895,7 +937,8 @@ module tb_lane;
           ops.push_back(make_op());
         end
         // A second group follows a first group, as steering issues them
-        if (ops.size() > 1 && ops[ops.size()-2].rec.grp.second) ops[$].rec.grp.second = 1'b0;
+        if (ops.size() > 1 && ops[ops.size()-2].rec.grp.second && ops.size() - 1 != split_rem_index)
+          ops[$].rec.grp.second = 1'b0;
         st_ex1.index = ops.size() - 1;
         issued++;
       end
@@ -992,6 +1035,10 @@ module tb_lane;
     foreach (keep_model[e]) keep_model[e].valid = 1'b0;
     div_restarts = 0;
     div_faults = 0;
+    split_rem_index = -1;
+    split_withhold = 1'b0;
+    split_replays = 0;
+    split_reuses = 0;
     captures = 0;
     withholds = 0;
     stall_ex2_r = 0;
@@ -1042,7 +1089,8 @@ module tb_lane;
       kill_ex2 = kill_depth >= 2;
       kill_ck = kill_depth >= 3;
       if (kill_depth > 0) kills++;
-      withhold = $urandom_range(0, 99) < 4;
+      withhold = $urandom_range(0, 99) < 4 || split_withhold;
+      split_withhold = 1'b0;
       if (withhold) withholds++;
       drive_inputs();
       plant_divider_fault();
@@ -1071,7 +1119,9 @@ module tb_lane;
         fail($sformatf("class %s was checked only %0d times", class_id.name(), class_count[c]));
       end
     end
-    if (div_reused == 0 || div_restarts == 0 || captures == 0 || resets == 0 || kills == 0) begin
+    $display("tb_lane: %0d split divide bundles replayed from the rem slot, %0d reused the remainder",
+             split_replays, split_reuses);
+    if (split_reuses == 0 || div_reused == 0 || div_restarts == 0 || captures == 0 || resets == 0 || kills == 0) begin
       fail("divide reuse, divider restart, EX2 capture, reset or kill never happened");
     end
     if (errors != 0) begin
