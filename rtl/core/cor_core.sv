@@ -141,6 +141,8 @@ module cor_core
   logic [NUM_LANES-1:0] div_ex2;
   logic [NUM_LANES-1:0] div_done;
   logic [NUM_LANES-1:0] div_wait;
+  logic [NUM_LANES-1:0] div_exc;
+  logic [NUM_LANES-1:0] div_skip;
   word_t [NUM_LANES-1:0] div_result;
 
   // Memory
@@ -369,6 +371,8 @@ module cor_core
         .div_done_o       (div_done[lane]),
         .div_result_o     (div_result[lane]),
         .div_wait_o       (div_wait[lane]),
+        .div_exc_o        (div_exc[lane]),
+        .div_skip_i       (div_skip[lane]),
         .mem_rsp_i        (lane_rsp),
         .mem_wait_i       (lsu_stall_ex2),
         .ex2_acc_base_o   (ex2_acc_base[lane]),
@@ -602,6 +606,18 @@ module cor_core
       .replay_count_o  ()
   );
 
+  // Skip the divides of an EX2 group behind an older slot's exception
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      div_skip[lane] = 1'b0;
+      for (int other = 0; other < NUM_LANES; other++) begin
+        if (div_exc[other] && ex2_fwd[other].slot < ex2_fwd[lane].slot) begin
+          div_skip[lane] = 1'b1;
+        end
+      end
+    end
+  end
+
   // Pipeline control
   logic stage_busy;
 
@@ -636,6 +652,8 @@ module cor_core
       .div_block_o              (div_block),
       .ex1_rec_i                (ex1_rec),
       .ex1_new_i                (ex1_new),
+      .rr_valid_i               (rr_rec[0].valid),
+      .ex2_exc_i                (|div_exc),
       .br_valid_i               (br_valid),
       .br_taken_i               (br_taken),
       .br_target_i              (br_target),

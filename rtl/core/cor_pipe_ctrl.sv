@@ -36,6 +36,8 @@ module cor_pipe_ctrl
     input lane_rec_t [NUM_LANES-1:0] ex1_rec_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                      ex1_new_i,
+    input logic                      rr_valid_i,
+    input logic                      ex2_exc_i,
     input logic      [NUM_LANES-1:0] br_valid_i,
     input logic      [NUM_LANES-1:0] br_taken_i,
     input word_t     [NUM_LANES-1:0] br_target_i,
@@ -62,6 +64,9 @@ module cor_pipe_ctrl
   logic  stall_ex2;
   logic  stall_ck;
   logic  resolve;
+  logic  second_leave;
+  logic  redirect_held_q;
+  logic  refetch_freeze;
   logic  mispredict_q;
   logic  mispredict_left_q;
   word_t mispredict_pc_q;
@@ -71,8 +76,8 @@ module cor_pipe_ctrl
   assign stall_ex1 = lsu_stall_ex1_i;
   assign stall_ex2 = lsu_stall_ex2_i || |div_wait_i;
   assign stall_ck = 1'b0;
-  assign hold_rr_o = stall_ex1 || stall_ex2 || stall_ck;
-  assign hold_ex1_o = hold_rr_o;
+  assign hold_ex1_o = stall_ex1 || stall_ex2 || stall_ck;
+  assign hold_rr_o = hold_ex1_o || refetch_freeze;
   assign hold_ex2_o = stall_ex2 || stall_ck;
   assign hold_ck_o = stall_ck;
 
@@ -84,7 +89,7 @@ module cor_pipe_ctrl
   assign kill_ck_o = kill_all_i;
   assign kill_ex2_o = kill_all_i;
   assign kill_ex1_o = kill_all_i || (mispredict_q && mispredict_left_q);
-  assign kill_rr_o = kill_all_i || mispredict_q;
+  assign kill_rr_o = kill_all_i || mispredict_q || refetch_freeze;
   assign kill_d_o = kill_all_i || mispredict_q;
 
   assign ex1_leave_o = ex1_rec_i[0].valid && !hold_ex1_o && !kill_ex1_o;
@@ -146,11 +151,33 @@ module cor_pipe_ctrl
   assign redirect_valid_o = rollback_redirect_valid_i || mispredict_q;
   assign redirect_pc_o = rollback_redirect_valid_i ? rollback_redirect_pc_i : mispredict_pc_q;
 
-  // Step the memory back end in every cycle but the first of a second group in EX1
-  assign step_o = !(ex1_rec_i[0].valid && ex1_rec_i[0].grp.second && ex1_new_i);
+  // Skip one memory step per split bundle, in the cycle its second group leaves EX1
+  // That is the second group's first EX1 cycle unless the first group waits in EX2. A first
+  // group that waits for a drain then sees the drain at the off-mode time, and its second
+  // group trails it by the one cycle. A first group that will trap takes the second group with
+  // it, and the split then costs nothing. The condition leaves out the EX1 memory stall, which a
+  // second group never raises, so the step does not depend on the bank grants.
+  assign second_leave = ex1_rec_i[0].valid && ex1_rec_i[0].grp.second && !hold_ex2_o
+                        && !kill_ex1_o && !ex2_exc_i;
+  assign step_o = !second_leave;
+
+  // Freeze D and RR for one cycle when a second group that redirected fetch while held leaves
+  // EX1. The refetched bundle has waited in D meanwhile, and would otherwise make up the split
+  // cycle that off mode spends with the whole bundle in EX2.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      redirect_held_q <= 1'b0;
+    end else if (kill_ex1_o || ex1_leave_o) begin
+      redirect_held_q <= 1'b0;
+    end else if (mispredict_q && !mispredict_left_q) begin
+      redirect_held_q <= 1'b1;
+    end
+  end
+
+  assign refetch_freeze = redirect_held_q && ex1_leave_o;
 
   // Serializing bundles wait for an empty pipe and store buffer
-  assign pipe_empty_o = sb_empty_i && !stage_busy_i && !ex2_busy_i;
+  assign pipe_empty_o   = sb_empty_i && !stage_busy_i && !ex2_busy_i;
 
 `ifndef SYNTHESIS
   // Bound a divide wait by two runs of the divider, one of them a restart
@@ -175,6 +202,7 @@ module cor_pipe_ctrl
   `COR_ASSERT(mispredict_after_resolve, mispredict_q |-> $past(resolve))
   `COR_ASSERT(held_branch_group_kept, mispredict_q && !mispredict_left_q |-> ex1_rec_i[0].valid)
   `COR_ASSERT(one_step_skipped_per_split, !step_o |=> step_o)
+  `COR_ASSERT(freeze_over_empty_rr, refetch_freeze |-> !rr_valid_i)
   `COR_ASSERT(divide_waits_in_ex2, |div_wait_i |-> hold_ex2_o && |div_ex2_i)
   `COR_ASSERT(divide_wait_bounded, div_wait_cycles_q != WAIT_W'(WAIT_BOUND))
 `endif

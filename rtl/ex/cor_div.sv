@@ -143,7 +143,7 @@ module cor_div
   assign result_o = final_result;
 
   `COR_ASSERT(a_div_start_when_free, start_i |-> state_q != DIV_BUSY)
-  `COR_ASSERT(a_div_release_when_done, release_i && !start_i |-> state_q == DIV_DONE)
+  `COR_ASSERT(a_div_release_when_running, release_i && !start_i |-> state_q != DIV_IDLE)
   `COR_ASSERT(
       a_div_fixed_latency,
       start_i ##1 (state_q == DIV_BUSY && !start_i && !abort_i) [* DIV_CYCLES - 1] |=> state_q == DIV_DONE)

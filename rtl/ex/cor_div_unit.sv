@@ -30,6 +30,7 @@ module cor_div_unit
     input  logic  hold_ex2_i,
     input  logic  kill_ex2_i,
     input  logic  ex2_checked_i,
+    input  logic  ex2_skip_i,
     output logic  ex2_div_o,
     output logic  ex2_done_o,
     output logic  ex2_wait_o,
@@ -132,7 +133,7 @@ module cor_div_unit
   assign lost = ex2_own_q && ex2_state == DIV_IDLE;
   assign compare_fail = ex2_done && ex2_checked_i && peer_done_i
                         && result[ex2_engine_q] != peer_result_i;
-  assign restart = lost || (compare_fail && !restarted_q && !kill_ex2_i);
+  assign restart = !ex2_skip_i && (lost || (compare_fail && !restarted_q && !kill_ex2_i));
 
   // Drive the engines
   for (genvar e = 0; e < DIV_ENGINES; e++) begin : gen_engine
@@ -208,7 +209,7 @@ module cor_div_unit
   end
 
   // Keep a fresh result that passed the compare until an older one is needed no more
-  assign write_keep = release_engine[ex2_engine_q] && ex2_own_q && !ex2_reused_q && !compare_fail;
+  assign write_keep = release_engine[ex2_engine_q] && ex2_done && !ex2_reused_q && !compare_fail;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -239,7 +240,8 @@ module cor_div_unit
   // A partner that restarts holds the group through its own wait, because the hold is shared.
   assign ex2_div_o    = ex2_own_q;
   assign ex2_done_o   = ex2_done;
-  assign ex2_wait_o   = ex2_own_q && (!ex2_done || restart);
+  // A divide behind an older slot's exception will not commit, so its group does not wait.
+  assign ex2_wait_o   = ex2_own_q && !ex2_skip_i && (!ex2_done || restart);
   assign ex2_result_o = result[ex2_engine_q];
 
   `COR_ASSERT(a_div_unit_leave_started, ex1_div_i && ex1_leave_i |-> ex1_takes)

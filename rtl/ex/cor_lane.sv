@@ -63,6 +63,8 @@ module cor_lane
     output logic  div_done_o,
     output word_t div_result_o,
     output logic  div_wait_o,
+    output logic  div_exc_o,
+    input  logic  div_skip_i,
 
     // EX2
     input  mem_rsp_t mem_rsp_i,
@@ -309,6 +311,7 @@ module cor_lane
         .hold_ex2_i   (hold_ex2_i),
         .kill_ex2_i   (kill_ex2_i),
         .ex2_checked_i(ex2_work && ex2_q.checked),
+        .ex2_skip_i   (div_skip_i),
         .ex2_div_o    (ex2_div),
         .ex2_done_o   (div_done_o),
         .ex2_wait_o   (div_wait_o),
@@ -324,7 +327,7 @@ module cor_lane
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_div;
     assign unused_div = div_valid ^ div_leave ^ div_block_i ^ withhold_i ^ div_peer_done_i
-                        ^ (^div_peer_result_i) ^ ex2_work;
+                        ^ (^div_peer_result_i) ^ ex2_work ^ div_skip_i;
     /* verilator lint_on UNUSEDSIGNAL */
     assign ex2_div = 1'b0;
     assign div_done_o = 1'b0;
@@ -333,6 +336,7 @@ module cor_lane
   end
 
   assign div_ex2_o = ex2_div;
+  assign div_exc_o = ex2_work && ex2_q.exc_valid;
 
   // Select the EX1 result
   always_comb begin
