@@ -174,7 +174,8 @@ named here runs in ``make test`` unless the row says otherwise.
      - In mandatory mode a split bundle's slot-0 load waits for a byte store to drain. Its
        second group is held in EX1, which was not a step, so the drain never runs.
      - high
-     - Only the first cycle of a second group in EX1 is not a step.
+     - Only the cycle in which a second group leaves EX1 is not a step, so drains go on while
+       its first group waits.
      - ``store_drain_split`` in every mode (``make test``), the step-rule case of the
        load-store unit testbench, and ``make model`` (``lsu_pipeline``)
    * - R23
@@ -206,7 +207,8 @@ named here runs in ``make test`` unless the row says otherwise.
        group reaches EX1 after the wait.
      - medium
      - A mispredict redirects in the cycle its group leaves EX1. A second group, which is held
-       only behind its own first group, redirects in its first EX1 cycle. Only that first
-       cycle is skipped as a memory step.
+       only behind its own first group, redirects in its first EX1 cycle, and D and RR are
+       frozen for the cycle in which it then leaves EX1. Only that cycle is skipped as a memory
+       step.
      - ``div_mispredict`` and the cycle comparison of the three modes on every program
        (``make test``)

@@ -264,6 +264,9 @@ bundle is in flight, which is the case once the older divide's group leaves EX2.
 every mode, so the engines' timeline in mandatory mode is that of off mode with the split
 cycles inserted.
 
+A divide in a later slot than an exception of its own group is not waited for, because it
+will not commit. Its engine is released as the group leaves EX2.
+
 In a checked pair both lanes divide, and their quotients are compared in EX2 when they are
 ready. A difference restarts both divides from operands held in SECDED form before the group
 leaves EX2, so an upset inside a divider costs ``DIV_CYCLES`` cycles and no replay. A second
@@ -282,7 +285,9 @@ through a register, so a mispredict costs 4 cycles. The redirect is taken in the
 branch's group leaves EX1, so a branch held behind a waiting divide redirects when the divide
 is done, in every mode. The second group of a split bundle is held in EX1 only behind its own
 first group, so it redirects in its first EX1 cycle and stays there until it can move on. The
-mispredict then flushes only the stages behind it. The BTB is trained when the last group of
+mispredict then flushes only the stages behind it. When such a group leaves EX1 after a wait,
+D and RR are frozen for that cycle, because the refetched bundle has caught up with it in D
+while off mode keeps it one cycle further back. The BTB is trained when the last group of
 the branch's bundle commits.
 
 Bypass
@@ -883,10 +888,13 @@ Three rules make the split's extra cycle a pure delay:
 1. Interlocks are evaluated per bundle (see "Latencies").
 2. The front end, I-cache miss requests included, is frozen while D issues a second group.
 3. The memory back end (bank grants, drains, read-modify-writes, scrubs and the full-buffer
-   check) advances in steps. A step is every cycle except the first cycle in which a split
-   bundle's second group is in EX1. A second group that waits in EX1 for longer therefore
-   still lets drains proceed in its later cycles. A committed store becomes eligible to drain
-   on the fourth step after its bundle left EX1.
+   check) advances in steps. A step is every cycle except the one in which a split bundle's
+   second group leaves EX1. That is the second group's first EX1 cycle, unless the first group
+   waits in EX2. Drains therefore go on while a first group waits for one, at the times off
+   mode has, and the second group then trails the first group by the one cycle. No step is
+   skipped when the first group raises an exception, because its trap also removes the
+   second group and the split then costs nothing. A committed
+   store becomes eligible to drain on the fourth step after its bundle left EX1.
 
 The divider engines follow the same timeline because a bundle's divides start only after every
 older divide has left EX2 (see "Latencies"), and branches redirect as described under
