@@ -34,13 +34,11 @@ Missed targets and open results
 -------------------------------
 
 * Mandatory mode does not yet take exactly one cycle more per split bundle than off mode on
-  every program (``dv/tb/run_modes.sh --strict-mandatory``). Divides now keep to the rule. A
-  split bundle whose first group waits in EX2 for a store-buffer drain costs two cycles instead
-  of one, because the skipped memory step delays the drain that the first group waits for and
-  the second group then trails it. A mispredicted branch in the second group of a split bundle
-  whose first group waits for a quotient costs one cycle less than the rule, because the
-  refetched target waits in D in both modes. The harness reports these differences and does
-  not fail on them.
+  every program (``dv/tb/run_modes.sh --strict-mandatory``). On the large harness 54 of the
+  60 large and paired 8-slot programs meet the rule, and on the paired 2-slot harness 40 of
+  41. The others are random programs that differ by one to three cycles in either
+  direction, and their cause is not found yet. The dedicated builds never split. The harness
+  reports these differences and does not fail on them.
 * Timing at 400 MHz is not met by the lanes in a synthesis run of the lane alone: the multiply
   partial products in EX1 behind the operand bypass miss by about 140 ps at the slow corner.
   The full design has not been synthesized or timed (``make synth`` and ``make pnr`` do not
@@ -65,6 +63,9 @@ Missed targets and open results
   double-error flag that no unit testbench reaches, and ``m18``, a read enable that is argued
   to be redundant but not proved so).
 * Coverage and formal proofs do not run yet.
+* ``make fi-div-replay``, the injection sweep over split divide bundles, has not been run, so
+  the replay latency of divide bundles is not measured at the top level yet. It is not part of
+  ``make test``.
 
 Weaknesses
 ----------
