@@ -34,7 +34,7 @@ Missed targets and open results
 -------------------------------
 
 * Mandatory mode does not yet take exactly one cycle more per split bundle than off mode on
-  every program (``dv/tb/run_modes.sh --strict-mandatory``). On the large harness 54 of the
+  every program (``dv/tb/run_modes.sh --strict-mandatory``). On the large harness 55 of the
   60 large and paired 8-slot programs meet the rule, and on the paired 2-slot harness 40 of
   41. The others are random programs that differ by one to three cycles in either
   direction, and their cause is not found yet. The dedicated builds never split. The harness

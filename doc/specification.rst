@@ -892,8 +892,8 @@ Three rules make the split's extra cycle a pure delay:
    second group leaves EX1. That is the second group's first EX1 cycle, unless the first group
    waits in EX2. Drains therefore go on while a first group waits for one, at the times off
    mode has, and the second group then trails the first group by the one cycle. No step is
-   skipped when the first group raises an exception, because its trap also removes the
-   second group and the split then costs nothing. A committed
+   skipped when a trap or a serializing operation in EX2, CK or WB will flush the second
+   group, because the split then costs nothing. A committed
    store becomes eligible to drain on the fourth step after its bundle left EX1.
 
 The divider engines follow the same timeline because a bundle's divides start only after every

@@ -618,6 +618,20 @@ module cor_core
     end
   end
 
+  // Find an older group that will flush the groups behind it
+  logic flush_ahead;
+
+  always_comb begin
+    flush_ahead = |div_exc;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      flush_ahead = flush_ahead
+                    || (ck_rec[lane].valid && ck_rec[lane].role != ROLE_IDLE
+                        && (ck_rec[lane].exc_valid || ck_rec[lane].op >= OP_CSRRW))
+                    || (wb_rec[lane].valid && wb_rec[lane].role != ROLE_IDLE
+                        && (wb_rec[lane].exc_valid || wb_rec[lane].op >= OP_CSRRW));
+    end
+  end
+
   // Pipeline control
   logic stage_busy;
 
@@ -653,7 +667,7 @@ module cor_core
       .ex1_rec_i                (ex1_rec),
       .ex1_new_i                (ex1_new),
       .rr_valid_i               (rr_rec[0].valid),
-      .ex2_exc_i                (|div_exc),
+      .flush_ahead_i            (flush_ahead),
       .br_valid_i               (br_valid),
       .br_taken_i               (br_taken),
       .br_target_i              (br_target),

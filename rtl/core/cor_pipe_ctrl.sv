@@ -37,7 +37,7 @@ module cor_pipe_ctrl
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                      ex1_new_i,
     input logic                      rr_valid_i,
-    input logic                      ex2_exc_i,
+    input logic                      flush_ahead_i,
     input logic      [NUM_LANES-1:0] br_valid_i,
     input logic      [NUM_LANES-1:0] br_taken_i,
     input word_t     [NUM_LANES-1:0] br_target_i,
@@ -154,11 +154,11 @@ module cor_pipe_ctrl
   // Skip one memory step per split bundle, in the cycle its second group leaves EX1
   // That is the second group's first EX1 cycle unless the first group waits in EX2. A first
   // group that waits for a drain then sees the drain at the off-mode time, and its second
-  // group trails it by the one cycle. A first group that will trap takes the second group with
-  // it, and the split then costs nothing. The condition leaves out the EX1 memory stall, which a
+  // group trails it by the one cycle. An older trap or serializing bundle in EX2, CK or WB will
+  // flush the second group, and the split then costs nothing. The condition leaves out the EX1 memory stall, which a
   // second group never raises, so the step does not depend on the bank grants.
   assign second_leave = ex1_rec_i[0].valid && ex1_rec_i[0].grp.second && !hold_ex2_o
-                        && !kill_ex1_o && !ex2_exc_i;
+                        && !kill_ex1_o && !flush_ahead_i;
   assign step_o = !second_leave;
 
   // Freeze D and RR for one cycle when a second group that redirected fetch while held leaves
