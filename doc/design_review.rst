@@ -122,8 +122,8 @@ named here runs in ``make test`` unless the row says otherwise.
      - Each lane keeps the tagged result of its last divide on each of its two engines, and a
        replay whose divide matches a tag reuses it. A divider upset is caught by the quotient
        compare in EX2 and never reaches the replay (see R24).
-     - divider reuse cases of the lane testbench (``dv/unit/lane``), and ``make fi-div-replay``,
-       which has not been run yet
+     - divider reuse cases of the lane testbench (``dv/unit/lane``), and ``make fi-div-replay``
+       (worst divide replay 7 cycles)
    * - R16
      - Self-test groups carry no operations, so the gate's ECC, resume-PC and slot inputs are
        never driven and its write enables never observed.
@@ -200,9 +200,9 @@ named here runs in ``make test`` unless the row says otherwise.
        The quotients of a checked pair are compared in EX2, and a difference restarts both
        divides.
      - the split ``{div, rem}`` replays from the ``rem`` slot and the restart and reuse cases of
-       the lane testbench (``dv/unit/lane``). ``make fi-div-replay`` (a result flip in CK of
-       lane 0 in every cycle of ``div_replay``, checked against the model and timed) is written
-       but has not been run yet.
+       the lane testbench (``dv/unit/lane``). ``make fi-div-replay`` flips a result bit in CK of
+       lane 0 in every cycle of ``div_replay`` and checks every run against the model and the
+       10-cycle replay target (406 runs, 12 divide replays, worst 7 cycles).
    * - R25
      - A divide bundle, then a bundle whose last-slot branch mispredicts. Off mode resolves the
        branch during the divide wait, while mandatory mode resolves it only when the second

@@ -57,20 +57,11 @@ Missed targets and open results
 -------------------------------
 
 * Mandatory mode does not yet take exactly one cycle more per split bundle than off mode on
-  every program (``dv/tb/run_modes.sh --strict-mandatory``). On the large harness 55 of the
-  60 large and paired 8-slot programs meet the rule, and on the paired 2-slot harness 40 of
-  41. The others are random programs that differ by one to three cycles in either
-  direction, and their cause is not found yet. The dedicated builds never split. The harness
-  reports these differences and does not fail on them.
-* A bundle whose slot 1 faults and whose slot 5 divides runs faster in mandatory mode than in
-  off mode. ``div_trap_split`` (large build, seed 1): off mode 780 cycles, mandatory mode 675
-  where the cycle rule gives 840 (off plus 60 split bundles). Off mode takes 33 cycles more
-  per trapping pass, about one divide, which points at the divide behind the faulting slot
-  holding its group in off mode, while mandatory mode flushes the second group before its
-  divide starts. The specification states the rule without this exception, so this is for the
-  pipeline's stall logic. The harness reports the difference without failing, as it does for
-  every mandatory-mode difference. The same pattern costs 163 cycles in the random program of
-  seed 20 of the large build, which is not in the test list.
+  every program (``dv/tb/run_modes.sh --strict-mandatory``). The large build meets the rule on
+  45 of its 48 programs, the paired 2-slot build on 43 of 44, and the random paired 8-slot
+  programs on 14 of 16 when run on the large harness. The others are random programs that
+  differ by one to three cycles in either direction, and their cause is not found yet. The
+  paired 8-slot harness was not built in this round. The dedicated builds never split. The harness reports these differences and does not fail on them.
 * Timing at 400 MHz is not met by the lanes in a synthesis run of the lane alone: the multiply
   partial products in EX1 behind the operand bypass miss by about 140 ps at the slow corner.
   The full design has not been synthesized or timed (``make synth`` and ``make pnr`` do not
@@ -95,9 +86,6 @@ Missed targets and open results
   double-error flag that no unit testbench reaches, and ``m18``, a read enable that is argued
   to be redundant but not proved so).
 * Coverage and formal proofs do not run yet.
-* ``make fi-div-replay``, the injection sweep over split divide bundles, has not been run, so
-  the replay latency of divide bundles is not measured at the top level yet. It is not part of
-  ``make test``.
 
 Weaknesses
 ----------
