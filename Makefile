@@ -80,7 +80,7 @@ test-unit-%:
 $(BUILD_DIR):
 	@mkdir -p $@
 
-test: $(BUILD_DIR) test-unit test-top fi-smoke
+test: $(BUILD_DIR) test-unit test-top fi-smoke fi-div-replay
 
 include dv/tests/tests.mk
 include dv/tb/tb.mk
