@@ -125,9 +125,11 @@ named here runs in ``make test`` unless the row says otherwise.
      - A bundle with a divide replays through the divider again and takes far more than 10
        cycles.
      - medium
-     - The divider keeps its last operands and result, and a replay reuses them unless the
-       divide's own result mismatched. That case is a known limit of the replay target.
-     - divider reuse cases of the lane testbench (``dv/unit/lane``). Replay latency with a divide in the replayed bundle is not measured yet.
+     - Each lane keeps the tagged result of its last divide on each of its two engines, and a
+       replay whose divide matches a tag reuses it. A divider upset is caught by the quotient
+       compare in EX2 and never reaches the replay (see R24).
+     - divider reuse cases of the lane testbench (``dv/unit/lane``), and ``make fi-div-replay``
+       (worst divide replay 7 cycles)
    * - R16
      - Self-test groups carry no operations, so the gate's ECC, resume-PC and slot inputs are
        never driven and its write enables never observed.
@@ -193,6 +195,42 @@ named here runs in ``make test`` unless the row says otherwise.
      - In mandatory mode a split bundle's slot-0 load waits for a byte store to drain. Its
        second group is held in EX1, which was not a step, so the drain never runs.
      - high
-     - Only the first cycle of a second group in EX1 is not a step.
+     - Only the cycle in which a second group leaves EX1 is not a step, so drains go on while
+       its first group waits.
      - ``store_drain_split`` in every mode (``make test``), the step-rule case of the
        load-store unit testbench, and ``make model`` (``lsu_pipeline``)
+   * - R23
+     - A ``mac acc0`` (P), a divide bundle (Q) and a ``mac acc0`` (R). R reads acc0 while P is
+       in EX2, waits in EX1 while Q waits for its quotient in EX2, and reaches EX2 after P has
+       committed, so it accumulates onto the old value. GPR operands, load data and forwarded
+       store data go stale the same way.
+     - critical
+     - A group held in EX1 or EX2 keeps taking older results from the bypass. A group that waits
+       for a quotient in EX2 takes its load data and accumulate in its first EX2 cycle.
+     - ``div_pqr`` in every mode on every build (accumulator, GPR, load, forwarded-store and
+       drained-store variants), and the EX2 capture cases of the lane testbench
+       (``dv/unit/lane``)
+   * - R24
+     - A replay of a divide in mandatory mode finds its kept operands overwritten by the next
+       bundle's divide and divides again. A split bundle ``{div, rem}`` of the same operands
+       replayed from the ``rem`` slot takes the quotient as the remainder.
+     - high
+     - Each lane keeps the result of its last divide per engine, tagged with slot address,
+       operation and operands in SECDED form, until a later divide on that engine replaces it.
+       The quotients of a checked pair are compared in EX2, and a difference restarts both
+       divides.
+     - the split ``{div, rem}`` replays from the ``rem`` slot and the restart and reuse cases of
+       the lane testbench (``dv/unit/lane``). ``make fi-div-replay`` flips a result bit in CK of
+       lane 0 in every cycle of ``div_replay`` and checks every run against the model and the
+       10-cycle replay target (406 runs, 12 divide replays, worst 7 cycles).
+   * - R25
+     - A divide bundle, then a bundle whose last-slot branch mispredicts. Off mode resolves the
+       branch during the divide wait, while mandatory mode resolves it only when the second
+       group reaches EX1 after the wait.
+     - medium
+     - A mispredict redirects in the cycle its group leaves EX1. A second group, which is held
+       only behind its own first group, redirects in its first EX1 cycle, and D and RR are
+       frozen for the cycle in which it then leaves EX1. Only that cycle is skipped as a memory
+       step.
+     - ``div_mispredict`` and the cycle comparison of the three modes on every program
+       (``make test``)

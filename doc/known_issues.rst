@@ -65,20 +65,12 @@ Features not yet built
 Missed targets and open results
 -------------------------------
 
-* Mandatory mode takes exactly one cycle more per split bundle than off mode on most programs
-  (``make test``), but not on all of them. A split bundle with a divide in both groups runs the
-  divides one after the other (a stated limit), and a few store-heavy programs differ by a few
-  cycles in either direction, which points at the memory back end's step rule. The harness
-  reports these differences and does not fail on them.
-* A bundle whose slot 1 faults and whose slot 5 divides runs faster in mandatory mode than in
-  off mode. ``div_trap_split`` (large build, seed 1): off mode 780 cycles, mandatory mode 675
-  where the cycle rule gives 840 (off plus 60 split bundles). Off mode takes 33 cycles more
-  per trapping pass, about one divide, which points at the divide behind the faulting slot
-  holding its group in off mode, while mandatory mode flushes the second group before its
-  divide starts. The specification states the rule without this exception, so this is for the
-  pipeline's stall logic. The harness reports the difference without failing, as it does for
-  every mandatory-mode difference. The same pattern costs 163 cycles in the random program of
-  seed 20 of the large build, which is not in the test list.
+* Mandatory mode does not yet take exactly one cycle more per split bundle than off mode on
+  every program (``dv/tb/run_modes.sh --strict-mandatory``). The large build meets the rule on
+  45 of its 48 programs, the paired 2-slot build on 43 of 44, and the random paired 8-slot
+  programs on 14 of 16 when run on the large harness. The others are random programs that
+  differ by one to three cycles in either direction, and their cause is not found yet. The
+  paired 8-slot harness was not built in this round. The dedicated builds never split. The harness reports these differences and does not fail on them.
 * Timing at 400 MHz is not met by the lanes in a synthesis run of the lane alone: the multiply
   partial products in EX1 behind the operand bypass miss by about 140 ps at the slow corner.
   The full design has not been synthesized or timed (``make synth`` and ``make pnr`` do not
@@ -94,7 +86,8 @@ Missed targets and open results
   injections on every large-build program in mandatory mode) misses its allowance. Pipeline
   flops gave 51 data and 21 flow failures (0.36 %, against 0.1 %), register-file flops none,
   and TCM words one flow failure (a hang after an ITCM flip in ``rand_large_2``). The worst
-  replay took 9 cycles, and 41 cycles with a divide in the replayed bundle (the stated limit).
+  replay took 9 cycles, and 41 cycles with a divide in the replayed bundle. That run predates
+  the divider with two engines and kept, tagged results, and has not been repeated since.
   Most pipeline failures come from single-copy state: the CSRs (``mtvec``, ``mepc``,
   ``mscratch``, ``minstret``, triplicated since that run, which has not been repeated), the WB
   result register, the drain and scrub state machines of

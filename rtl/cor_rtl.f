@@ -6,6 +6,7 @@ rtl/fe/cor_fe_pkg.sv
 rtl/lsu/cor_lsu_pkg.sv
 rtl/sys/cor_sys_pkg.sv
 rtl/bus/cor_bus_pkg.sv
+rtl/ex/cor_ex_pkg.sv
 rtl/common/cor_secded39_enc.sv
 rtl/common/cor_secded39_dec.sv
 rtl/common/cor_secded72_enc.sv
@@ -32,6 +33,8 @@ rtl/ex/cor_dsp_alu.sv
 rtl/ex/cor_branch.sv
 rtl/ex/cor_mac.sv
 rtl/ex/cor_div.sv
+rtl/ex/cor_div_unit.sv
+rtl/ex/cor_lane_ex2.sv
 rtl/ex/cor_lane.sv
 rtl/lsu/cor_dtcm.sv
 rtl/lsu/cor_bank_arb.sv
@@ -52,5 +55,6 @@ rtl/sys/cor_mpu.sv
 rtl/sys/cor_cfg.sv
 rtl/bus/cor_axi_slave.sv
 rtl/bus/cor_axi_master.sv
+rtl/core/cor_pipe_ctrl.sv
 rtl/core/cor_core.sv
 rtl/top/cor_top.sv
