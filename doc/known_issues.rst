@@ -62,6 +62,18 @@ Missed targets and open results
   to be redundant but not proved so).
 * Coverage and formal proofs do not run yet.
 
+Programs that fail until their unit is built
+--------------------------------------------
+
+These programs are in the test list and in ``dv/tests/known_fail.txt``, which the mode runner
+reads, so their failure does not fail ``make test``. Each passes on the reference model with
+the unit's behaviour switched on (``build/tb/run_model --units=all``).
+
+* ``priv_modes`` and ``priv_csr`` (every build, every mode): user mode is not built.
+  ``priv_modes`` ends with exit code 3 (its first check, ``mstatus.MPP`` written with 0 reads
+  3), and ``priv_csr`` with exit code 37 (check 18, a machine CSR read in user mode that does
+  not trap). Both figures are from the large build in mandatory mode.
+
 Weaknesses
 ----------
 

@@ -167,6 +167,7 @@ void Model::reset(uint32_t bootAddress) {
   minstretHighKnown_ = true;
   splits_ = 0;
   bundles_ = 0;
+  sysReset();
 }
 
 bool Model::loadBytes(uint32_t address, const std::vector<uint8_t>& bytes, std::string& error) {
@@ -450,7 +451,7 @@ bool Model::csrExists(uint32_t csr) const {
     case CSR_MARCHID: case CSR_MIMPID: case CSR_MHARTID:
       return true;
     default:
-      return false;
+      return sysCsrExists(csr);
   }
 }
 
@@ -468,8 +469,8 @@ uint32_t Model::csrRead(uint32_t csr, bool& unknown) const {
   unknown = false;
   switch (csr) {
     case CSR_MSTATUS:
-      unknown = mstatusUnknown_ != 0;
-      return (mstatus_ & 0x88u) | (3u << 11);
+      unknown = mstatusUnknown_ != 0 || sys_.mppUnknown;
+      return (mstatus_ & 0x88u) | ((config_.units & UNIT_PRIV ? sys_.mpp : 3u) << 11);
     case CSR_MISA: return 0x40801100u;
     case CSR_MTVEC: unknown = !mtvecKnown_; return mtvec_;
     case CSR_MSCRATCH: unknown = !mscratchKnown_; return mscratch_;
@@ -484,13 +485,17 @@ uint32_t Model::csrRead(uint32_t csr, bool& unknown) const {
     case CSR_MINSTRETH:
       unknown = !minstretHighKnown_;
       return static_cast<uint32_t>(minstret_ >> 32);
-    default: return 0;
+    default: return sysCsrRead(csr, unknown);
   }
 }
 
 void Model::csrWrite(uint32_t csr, uint32_t value) {
   switch (csr) {
-    case CSR_MSTATUS: mstatus_ = value & 0x88u; mstatusUnknown_ = 0; break;
+    case CSR_MSTATUS:
+      mstatus_ = value & 0x88u;
+      mstatusUnknown_ = 0;
+      sysCsrWrite(csr, value);
+      break;
     case CSR_MTVEC: mtvec_ = value & ~(config_.bundleBytes() - 1); mtvecKnown_ = true; break;
     case CSR_MSCRATCH: mscratch_ = value; mscratchKnown_ = true; break;
     case CSR_MEPC: mepc_ = value & ~3u; mepcKnown_ = true; break;
@@ -508,7 +513,7 @@ void Model::csrWrite(uint32_t csr, uint32_t value) {
       minstret_ = (minstret_ & 0xffffffffull) | (static_cast<uint64_t>(value) << 32);
       minstretHighKnown_ = true;
       break;
-    default: break;
+    default: sysCsrWrite(csr, value); break;
   }
 }
 
@@ -547,6 +552,7 @@ void Model::enterTrap(BundleResult& result, uint32_t cause, uint32_t epc, uint32
   bool mieUnknown = (mstatusUnknown_ >> 3) & 1u;
   mstatus_ = (mstatus_ & ~0x88u) | (((mstatus_ >> 3) & 1u) << 7);
   mstatusUnknown_ = mieUnknown ? (1u << 7) : 0;
+  sysTrapEntry();
   result.nextPc = mtvec_;
   result.nextPcUnknown = !mtvecKnown_;
 }
@@ -562,10 +568,11 @@ BundleResult Model::step() {
   ++bundles_;
   ++mcycle_;
 
-  // Fetch only from the ITCM
-  if (!(pc_ >= ITCM_BASE && pc_ < ITCM_BASE + config_.itcmBytes)) {
+  // Fetch only from the ITCM, where the MPU allows it
+  if (!(pc_ >= ITCM_BASE && pc_ < ITCM_BASE + config_.itcmBytes) || !mpuAllows(pc_, MPU_EXECUTE)) {
     enterTrap(result, CAUSE_INSTR_ACCESS, pc_, pc_);
     pc_ = result.nextPc;
+    sysBundleDone();
     return result;
   }
   uint32_t words[8];
@@ -640,7 +647,7 @@ BundleResult Model::step() {
                   address);
         return false;
       }
-      if (!dtcmAccess(address, size)) {
+      if (!dtcmAccess(address, size) || !mpuAllows(address, isStore ? MPU_WRITE : MPU_READ)) {
         enterTrap(result, isStore ? CAUSE_STORE_ACCESS : CAUSE_LOAD_ACCESS, slotPc, address);
         return false;
       }
@@ -742,7 +749,7 @@ BundleResult Model::step() {
       case OP_REMU: value = b == 0 ? a : a % b; break;
       case OP_FENCE: case OP_FENCE_I: case OP_WFI: break;
       case OP_ECALL:
-        enterTrap(result, CAUSE_ECALL_M, slotPc, 0);
+        enterTrap(result, privilege() == PRIV_USER ? CAUSE_ECALL_U : CAUSE_ECALL_M, slotPc, 0);
         trapped = true;
         break;
       case OP_EBREAK:
@@ -750,6 +757,12 @@ BundleResult Model::step() {
         trapped = true;
         break;
       case OP_MRET: {
+        if (privilege() == PRIV_USER) {
+          enterTrap(result, CAUSE_ILLEGAL, slotPc, word);
+          trapped = true;
+          break;
+        }
+        sysReturn();
         uint32_t mpie = (mstatus_ >> 7) & 1u;
         bool mpieUnknown = (mstatusUnknown_ >> 7) & 1u;
         mstatus_ = (mstatus_ & ~0x8u) | (mpie << 3) | 0x80u;
@@ -762,7 +775,7 @@ BundleResult Model::step() {
         uint32_t csr = immediate & 0xfff;
         uint32_t operand = (d.funct3 & 4) ? d.rs1 : a;
         bool writes = (d.funct3 & 3) == 1 || d.rs1 != 0;
-        if (!csrExists(csr) || (writes && csrReadOnly(csr))) {
+        if (!csrExists(csr) || (writes && csrReadOnly(csr)) || !sysCsrAllowed(csr)) {
           enterTrap(result, CAUSE_ILLEGAL, slotPc, word);
           trapped = true;
           break;
@@ -886,6 +899,7 @@ BundleResult Model::step() {
     result.split = false;
   }
   if (result.split) ++splits_;
+  sysBundleDone();
   return result;
 }
 

@@ -7,6 +7,8 @@
 #include <string>
 #include <vector>
 
+#include "cor_model_sys.h"
+
 namespace cor {
 
 struct Config {
@@ -16,6 +18,7 @@ struct Config {
   unsigned numRegs = 64;
   uint32_t itcmBytes = 128 * 1024;
   uint32_t dtcmBytes = 256 * 1024;
+  unsigned units = UNITS_BUILT;
 
   unsigned bundleBytes() const { return 4 * numSlots; }
   unsigned halfSlots() const { return numSlots / 2; }
@@ -117,7 +120,10 @@ class Model {
   bool loadBytes(uint32_t address, const std::vector<uint8_t>& bytes, std::string& error);
 
   // Configuration register write over the configuration port
-  void configWrite(uint32_t address, uint32_t data) { configRegs_[address & 0xfffu] = data; }
+  void configWrite(uint32_t address, uint32_t data) {
+    configRegs_[address & 0xfffu] = data;
+    irqConfigure(address & 0xfffu, data);
+  }
   uint32_t configReg(uint32_t address) const {
     auto found = configRegs_.find(address & 0xfffu);
     return found == configRegs_.end() ? 0 : found->second;
@@ -141,6 +147,14 @@ class Model {
   void adoptCsrRead(const SlotEffect& effect, uint32_t seen);
   void adoptNextPc(const BundleResult& result, uint32_t seen);
 
+  // Privilege, MPU and interrupts (cor_model_sys.cc)
+  unsigned privilege() const { return sys_.priv; }
+  void irqConfigure(uint32_t address, uint32_t data);
+  void irqSample(uint64_t cycle, uint64_t lines);
+  bool irqEntry(unsigned source, uint64_t cycle, uint64_t bound, BundleResult& result,
+                std::string& error);
+  bool irqOverdue(uint64_t cycle, uint64_t bound, unsigned& source) const;
+
  private:
   struct Decoded;
 
@@ -153,6 +167,19 @@ class Model {
   uint32_t load(uint32_t address, unsigned size) const;
   void store(uint32_t address, unsigned size, uint32_t data);
   void enterTrap(BundleResult& result, uint32_t cause, uint32_t epc, uint32_t tval);
+
+  // Privilege, MPU and interrupt hooks (cor_model_sys.cc)
+  void sysReset();
+  bool sysCsrExists(uint32_t csr) const;
+  bool sysCsrAllowed(uint32_t csr) const;
+  uint32_t sysCsrRead(uint32_t csr, bool& unknown) const;
+  void sysCsrWrite(uint32_t csr, uint32_t value);
+  void sysTrapEntry();
+  void sysReturn();
+  void sysBundleDone();
+  bool mpuAllows(uint32_t address, uint8_t permission) const;
+  int irqWinner(uint64_t since) const;
+  bool irqEligible() const;
 
   Config config_;
   uint32_t pc_ = 0;
@@ -181,6 +208,7 @@ class Model {
   bool minstretHighKnown_ = false;
 
   std::map<uint32_t, uint32_t> configRegs_;
+  SystemState sys_;
 
   uint64_t splits_ = 0;
   uint64_t bundles_ = 0;

@@ -15,7 +15,7 @@ namespace {
 void usage() {
   std::fprintf(stderr,
                "usage: run_model [--build=large|small|p2|p8|d2] [--trace[=FILE]] "
-               "[--max-bundles=N] [--verbose] PROGRAM.elf\n");
+               "[--max-bundles=N] [--units=priv,irq,mpu,loop|all] [--verbose] PROGRAM.elf\n");
 }
 
 }  // namespace
@@ -26,6 +26,7 @@ int main(int argc, char** argv) {
   std::string tracePath;
   uint64_t maxBundles = 2000000;
   bool verbose = false;
+  std::string units;
 
   // Parse the options, where a bare --trace writes the trace to standard output
   bool traceToOutput = false;
@@ -38,6 +39,7 @@ int main(int argc, char** argv) {
     else if (argument.rfind("--max-bundles=", 0) == 0) maxBundles = std::strtoull(argument.c_str() + 14, nullptr, 0);
     else if (argument.rfind("--elf=", 0) == 0) elfPath = argument.substr(6);
     else if (argument == "--verbose") verbose = true;
+    else if (argument.rfind("--units=", 0) == 0) units = argument.substr(8);
     else if (!argument.empty() && argument[0] != '-') elfPath = argument;
     else {
       usage();
@@ -45,7 +47,8 @@ int main(int argc, char** argv) {
     }
   }
   cor::Config config;
-  if (elfPath.empty() || !cor::configForBuild(build, config)) {
+  if (elfPath.empty() || !cor::configForBuild(build, config) ||
+      (!units.empty() && !cor::parseUnits(units, config.units))) {
     usage();
     return 2;
   }

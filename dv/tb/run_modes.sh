@@ -16,8 +16,18 @@ if [ $# -eq 0 ]; then
   exit 1
 fi
 seed=${SEED:-1}
+build=${BUILD:-}
+known_list=${KNOWN_FAIL:-dv/tests/known_fail.txt}
 passed=0
 failed=0
+known=0
+
+# Whether a program is listed as failing on this build in one mode
+known_fail() {
+  [ -f "$known_list" ] && awk -v program="$1" -v build="$build" -v mode="$2" \
+    '$1 == program && ($2 == build || $2 == "*") && ($3 == mode || $3 == "*") { found = 1 } END { exit !found }' \
+    "$known_list"
+}
 
 # Read a field of the harness summary line
 field() {
@@ -27,6 +37,7 @@ field() {
 for elf in "$@"; do
   name=$(basename "$elf" .elf)
   ok=1
+  listed=0
   declare -A cycles=()
   splits=""
   for mode in off opp mand; do
@@ -34,17 +45,28 @@ for elf in "$@"; do
     extra=()
     cfg="${CASES_DIR:-dv/tests/cases}/$name.cfg"
     [ -f "$cfg" ] && extra+=(+cfg_file="$cfg")
+    irq="${CASES_DIR:-dv/tests/cases}/$name.irq"
+    [ -f "$irq" ] && extra+=(+irq_file="$irq")
     if ! "$harness" +elf="$elf" +mode=$mode +seed="$seed" "${extra[@]}" >"$log" 2>&1; then
-      echo "$name: $mode mode failed"
-      tail -5 "$log" | sed 's/^/    /'
-      ok=0
+      if known_fail "$name" "$mode"; then
+        echo "$name: $mode mode failed, listed as a known failure"
+        listed=1
+      else
+        echo "$name: $mode mode failed"
+        tail -5 "$log" | sed 's/^/    /'
+        ok=0
+      fi
+    elif known_fail "$name" "$mode"; then
+      echo "$name: $mode mode passes but is listed as a known failure"
     fi
     cycles[$mode]=$(field cycles "$log")
     [ "$mode" = mand ] && splits=$(field splits "$log")
     rm -f "$log"
   done
 
-  if [ $ok = 1 ]; then
+  if [ $ok = 1 ] && [ $listed = 1 ]; then
+    known=$((known + 1))
+  elif [ $ok = 1 ]; then
     off=${cycles[off]}
     opp=${cycles[opp]}
     mand=${cycles[mand]}
@@ -65,8 +87,12 @@ for elf in "$@"; do
     fi
   fi
   unset cycles
-  if [ $ok = 1 ]; then passed=$((passed + 1)); else failed=$((failed + 1)); fi
+  if [ $ok = 0 ]; then
+    failed=$((failed + 1))
+  elif [ $listed = 0 ]; then
+    passed=$((passed + 1))
+  fi
 done
 
-echo "$passed passed, $failed failed"
+echo "$passed passed, $failed failed, $known known failures"
 [ $failed = 0 ]

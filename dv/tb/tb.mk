@@ -12,7 +12,8 @@ TB_EXTRA ?=
 TB_CXXFLAGS := -std=c++17 -O2 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/fi -DCOR_BUILD=\\\"$(BUILD)\\\"
 
 TB_SOURCES := dv/tb/tb_top.sv
-TB_CXX_SOURCES := $(CURDIR)/dv/tb/tb_main.cc $(CURDIR)/dv/model/cor_model.cc $(CURDIR)/dv/model/cor_elf.cc
+TB_CXX_SOURCES := $(CURDIR)/dv/tb/tb_main.cc $(CURDIR)/dv/model/cor_model.cc \
+	$(CURDIR)/dv/model/cor_model_sys.cc $(CURDIR)/dv/model/cor_elf.cc
 TB_HEADERS := $(wildcard dv/model/*.h dv/fi/*.h)
 
 # Options shared by both simulators
@@ -49,7 +50,7 @@ define tb_build_rules
 .PHONY: tb-test-$(1)
 tb-test-$(1): $$(call tests_elfs,$(1))
 	$$(MAKE) --no-print-directory BUILD=$(1) TB_OUT=$(TB_ROOT_OUT)/$(1) tb-build
-	SEED=$(TB_SEED) dv/tb/run_modes.sh $(TB_MODES_FLAGS) $(TB_ROOT_OUT)/$(1)/Vtb_top $$(call tests_elfs,$(1))
+	SEED=$(TB_SEED) BUILD=$(1) dv/tb/run_modes.sh $(TB_MODES_FLAGS) $(TB_ROOT_OUT)/$(1)/Vtb_top $$(call tests_elfs,$(1))
 endef
 
 $(foreach build,$(TB_BUILDS),$(eval $(call tb_build_rules,$(build))))
@@ -61,8 +62,10 @@ MODEL_OUT ?= build/tb
 
 model-build: $(MODEL_OUT)/run_model
 
-$(MODEL_OUT)/run_model: dv/model/run_model.cc dv/model/cor_model.cc dv/model/cor_elf.cc $(TB_HEADERS)
+MODEL_SOURCES := dv/model/run_model.cc dv/model/cor_model.cc dv/model/cor_model_sys.cc dv/model/cor_elf.cc
+
+$(MODEL_OUT)/run_model: $(MODEL_SOURCES) $(TB_HEADERS)
 	@mkdir -p $(MODEL_OUT)
-	$(CXX) -std=c++17 -O2 -Wall -Wextra -o $@ dv/model/run_model.cc dv/model/cor_model.cc dv/model/cor_elf.cc
+	$(CXX) -std=c++17 -O2 -Wall -Wextra -o $@ $(MODEL_SOURCES)
 
 -include tools/sim.mk

@@ -26,6 +26,7 @@
 #include "cor_model.h"
 #include "cor_trace.h"
 #include "fi_support.h"
+#include "cor_stimulus.h"
 #include "svdpi.h"
 #include "verilated.h"
 
@@ -92,6 +93,7 @@ class Harness {
   void setCycle(uint64_t cycle) { cycle_ = cycle; }
   void setTrace(FILE* trace) { trace_ = trace; }
   void setQuiet(bool quiet) { quiet_ = quiet; }
+  void setIrqBound(uint64_t bound) { irqBound_ = bound; }
   const std::string& message() const { return message_; }
 
   void fail(const std::string& message) {
@@ -106,6 +108,16 @@ class Harness {
   // Compare one commit record
   void commit(const DutCommit& dut) {
     if (failed_) return;
+    if (!active_ && dut.trap && (dut.cause >> 31)) {
+      interruptEntry(dut);
+      return;
+    }
+    unsigned overdue = 0;
+    if (!active_ && model_.irqOverdue(cycle_, irqBound_, overdue)) {
+      fail("bundle " + hex(dut.bundlePc) + ": interrupt " + std::to_string(overdue) + " eligible for " +
+           std::to_string(irqBound_) + " cycles and not taken");
+      return;
+    }
     if (!active_) {
       pending_ = model_.step();
       next_ = 0;
@@ -196,6 +208,15 @@ class Harness {
 
   bool bundleOpen() const { return active_; }
 
+  // Interrupt entry reported beside the commit record
+  void sysEvents(bool irqTaken, unsigned source) {
+    if (failed_ || !irqTaken) return;
+    if (active_) fail("interrupt " + std::to_string(source) + " taken between the groups of bundle " + hex(pending_.bundlePc));
+    else if (irqTaken_) fail("interrupt " + std::to_string(irqSource_) + " taken without an entry record");
+    irqTaken_ = true;
+    irqSource_ = source;
+  }
+
  private:
   static bool hasEffect(const DutSlot& seen) {
     return (seen.rdWrite && seen.rd != 0) || seen.accWrite || seen.load || seen.store;
@@ -259,6 +280,39 @@ class Harness {
     }
   }
 
+  // Interrupt entry, legal only where the model allows it
+  void interruptEntry(const DutCommit& dut) {
+    std::string where = "interrupt entry at " + hex(model_.pc());
+    unsigned source = dut.cause - (cor::CAUSE_INTERRUPT + cor::IRQ_CAUSE_BASE);
+    if (!irqTaken_ || source != irqSource_) {
+      fail(where + ": cause " + hex(dut.cause) + " without irq_taken of that source");
+      return;
+    }
+    irqTaken_ = false;
+    for (unsigned index = 0; index < MAX_SLOTS; ++index) {
+      if (dut.slots[index].valid && hasEffect(dut.slots[index])) {
+        fail(where + ": entry record commits slot " + std::to_string(index));
+        return;
+      }
+    }
+    cor::BundleResult entry;
+    std::string error;
+    if (!model_.irqEntry(source, cycle_, irqBound_, entry, error)) {
+      fail(where + ": " + error);
+      return;
+    }
+    if (dut.epc != entry.epc || dut.tval != entry.tval || dut.nextPc != entry.nextPc) {
+      fail(where + ": expected epc " + hex(entry.epc) + " tval " + hex(entry.tval) + " next PC " +
+           hex(entry.nextPc) + ", seen epc " + hex(dut.epc) + " tval " + hex(dut.tval) + " next PC " +
+           hex(dut.nextPc));
+    }
+    ++irqEntries_;
+  }
+
+ public:
+  uint64_t irqEntries() const { return irqEntries_; }
+
+ private:
   void finishBundle(const std::string& where, const DutCommit& dut) {
     active_ = false;
     if (pending_.nextPcUnknown) {
@@ -300,10 +354,16 @@ class Harness {
   uint64_t busRequests_ = 0;
   std::vector<uint32_t> dutGprs_;
   DutCommit record_;
+  bool irqTaken_ = false;
+  unsigned irqSource_ = 0;
+  uint64_t irqBound_ = cor::IRQ_LATENCY_DEFAULT;
+  uint64_t irqEntries_ = 0;
   FILE* trace_ = nullptr;
 };
 
 Harness* harness = nullptr;
+cor::IrqStimulus irqStimulus;
+uint64_t irqOrigin = 0;
 fi::Tracker* fiTracker = nullptr;
 uint64_t fiStart = 0;
 uint64_t fiNow = 0;
@@ -781,6 +841,10 @@ extern "C" void cor_tb_commit(int bundlePc, svBit trap, int cause, int epc, int 
   }
 }
 
+extern "C" void cor_tb_sys(svBit irqTaken, int irqSource, svBit, int) {
+  if (harness) harness->sysEvents(irqTaken, static_cast<unsigned>(irqSource));
+}
+
 extern "C" void cor_tb_events(svBit mismatch, svBit withhold, int withholdCause, svBit splitIssue, int,
                               svBit busRequest) {
   if (harness) harness->events(mismatch, withhold, splitIssue, busRequest);
@@ -809,8 +873,11 @@ int main(int argc, char** argv) {
     return 1;
   }
   cor::Config config;
-  if (!cor::configForBuild(build, config) || elfPath.empty() || mode > 2) {
-    std::printf("FAIL: usage: +elf=FILE [+mode=off|opp|mand] [+seed=N] [+max_cycles=N] [+trace=FILE]\n");
+  std::string units = plusarg(argc, argv, "units", "");
+  if (!cor::configForBuild(build, config) || elfPath.empty() || mode > 2 ||
+      (!units.empty() && !cor::parseUnits(units, config.units))) {
+    std::printf("FAIL: usage: +elf=FILE [+mode=off|opp|mand] [+seed=N] [+max_cycles=N] [+trace=FILE]"
+                " [+units=priv,irq,mpu,loop|all] [+irq_file=FILE] [+irq_random=N] [+irq_bound=N]\n");
     return 1;
   }
   std::printf("harness: build %s, mode %s, seed %u, %s\n", build.c_str(), modeName.c_str(), seed,
@@ -825,6 +892,17 @@ int main(int argc, char** argv) {
   auto top = std::make_unique<Vtb_top>(context.get(), "tb");
   Harness checker(config);
   harness = &checker;
+
+  // Interrupt stimulus from the program's sidecar or at random
+  std::string irqPath = plusarg(argc, argv, "irq_file", "");
+  unsigned irqPulses = static_cast<unsigned>(std::strtoul(plusarg(argc, argv, "irq_random", "0").c_str(), nullptr, 0));
+  checker.setIrqBound(std::strtoull(plusarg(argc, argv, "irq_bound", std::to_string(cor::IRQ_LATENCY_DEFAULT)).c_str(), nullptr, 0));
+  std::string irqError;
+  if (!irqPath.empty() && !irqStimulus.load(irqPath, irqError)) {
+    std::printf("FAIL: %s\n", irqError.c_str());
+    return 1;
+  }
+  if (irqPulses) irqStimulus.randomize(seed, irqPulses, 4000);
   fiSlots = config.numSlots;
 
   // List the public flops of an injection build and stop
@@ -858,6 +936,9 @@ int main(int argc, char** argv) {
   uint64_t cycle = 0;
   auto tick = [&](const std::function<void()>& upset = nullptr) {
     fiNow = cycle + 1 - fiStart;
+    uint64_t lines = top->fetch_enable_i ? irqStimulus.lines(cycle - irqOrigin) : 0;
+    top->irq_i = lines;
+    checker.model().irqSample(cycle, lines);
     top->clk_i = 1;
     top->eval();
     if (upset) {
@@ -1020,6 +1101,7 @@ int main(int argc, char** argv) {
   if (!goldenOutPath.empty()) fiTracker = &goldenTracker;
   top->fetch_enable_i = 1;
   uint64_t startCycle = cycle;
+  irqOrigin = startCycle;
   fiStart = startCycle;
   std::printf("harness: fetch enabled at cycle %" PRIu64 "\n", startCycle);
   if (!goldenPath.empty()) {

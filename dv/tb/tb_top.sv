@@ -9,6 +9,7 @@ module tb_top
     input  logic        dbg_rst_ni,
     input  logic        fetch_enable_i,
     input  logic        cfg_req_i,
+    input  logic [63:0] irq_i,
     input  logic [11:0] cfg_addr_i,
     input  logic [31:0] cfg_wdata_i,
     output logic        cfg_done_o,
@@ -40,6 +41,12 @@ module tb_top
     input int epc,
     input int tval,
     input int next_pc
+  );
+  import "DPI-C" function void cor_tb_sys(
+    input bit irq_taken,
+    input int irq_source,
+    input bit halted,
+    input int priv
   );
   import "DPI-C" function void cor_tb_events(
     input bit mismatch,
@@ -161,7 +168,7 @@ module tb_top
       .dbg_prdata_o     (),
       .dbg_pready_o     (),
       .dbg_pslverr_o    (),
-      .irq_i            ('0),
+      .irq_i            (irq_i),
       .fault_corrected_o(fault_corrected_o),
       .fault_fatal_o    (fault_fatal_o),
       .fault_pairs_o    ()
@@ -199,6 +206,7 @@ module tb_top
   // flops hold random values until the first clock edge of reset.
   always @(posedge clk_i) begin
     if (fetch_enable_i) begin
+      cor_tb_sys(trace.irq_taken, 32'(trace.irq_source), trace.halted, 32'(trace.priv));
       if (trace.commit.valid) begin
         for (int slot = 0; slot < MAX_SLOTS; slot++) begin
           cor_tb_commit_slot(slot, trace.commit.slot[slot].valid, 32'(trace.commit.slot[slot].rd),

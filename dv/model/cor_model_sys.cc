@@ -1,0 +1,287 @@
+// Privilege, MPU and interrupts of the reference model
+
+#include <sstream>
+
+#include "cor_model.h"
+
+namespace cor {
+
+namespace {
+
+constexpr uint32_t MSTATUS_MIE = 1u << 3;
+constexpr uint32_t MIE_MEIE = 1u << 11;
+
+}  // namespace
+
+bool parseUnits(const std::string& text, unsigned& units) {
+  units = 0;
+  std::istringstream list(text);
+  std::string name;
+  while (std::getline(list, name, ',')) {
+    if (name == "all") units |= UNIT_ALL;
+    else if (name == "none" || name.empty()) continue;
+    else if (name == "priv") units |= UNIT_PRIV;
+    else if (name == "irq") units |= UNIT_IRQ;
+    else if (name == "mpu") units |= UNIT_MPU;
+    else if (name == "loop") units |= UNIT_LOOP;
+    else if (name == "debug") units |= UNIT_DEBUG;
+    else return false;
+  }
+  return true;
+}
+
+void Model::sysReset() {
+  SystemState fresh;
+  sys_ = fresh;
+}
+
+bool Model::sysCsrExists(uint32_t csr) const {
+  const unsigned units = config_.units;
+  if (csr == CSR_MINTLEVEL) return units & UNIT_IRQ;
+  if (csr >= CSR_LPSTART0 && csr < CSR_LPCOUNT0 + NUM_HW_LOOPS) return units & UNIT_LOOP;
+  if (csr >= CSR_MPUBASE0 && csr < CSR_MPUCFG0 + MPU_REGIONS / 4) return units & UNIT_MPU;
+  return false;
+}
+
+// Every CSR of the core is a machine-level register, so user mode reaches none
+bool Model::sysCsrAllowed(uint32_t csr) const {
+  if (!(config_.units & UNIT_PRIV) || sys_.priv == PRIV_MACHINE) return true;
+  return ((csr >> 8) & 3u) == 0;
+}
+
+uint32_t Model::sysCsrRead(uint32_t csr, bool& unknown) const {
+  unknown = false;
+  const unsigned units = config_.units;
+  switch (csr) {
+    case CSR_MIE: return (units & UNIT_IRQ) && sys_.meie ? MIE_MEIE : 0;
+    case CSR_MIP:
+      // The pending view depends on the cycle, which the model does not know
+      unknown = (units & UNIT_IRQ) != 0;
+      return 0;
+    case CSR_MINTLEVEL: return sys_.mintlevel;
+    default: break;
+  }
+  if (csr >= CSR_MPUBASE0 && csr < CSR_MPUBASE0 + MPU_REGIONS) return sys_.mpuBase[csr - CSR_MPUBASE0];
+  if (csr >= CSR_MPULIMIT0 && csr < CSR_MPULIMIT0 + MPU_REGIONS) {
+    return sys_.mpuLimit[csr - CSR_MPULIMIT0];
+  }
+  if (csr >= CSR_MPUCFG0 && csr < CSR_MPUCFG0 + MPU_REGIONS / 4) {
+    unsigned first = 4 * (csr - CSR_MPUCFG0);
+    uint32_t value = 0;
+    for (unsigned byte = 0; byte < 4; ++byte) value |= static_cast<uint32_t>(sys_.mpuCfg[first + byte]) << (8 * byte);
+    return value;
+  }
+  if (csr >= CSR_LPSTART0 && csr < CSR_LPSTART0 + NUM_HW_LOOPS) return sys_.loopStart[csr - CSR_LPSTART0];
+  if (csr >= CSR_LPEND0 && csr < CSR_LPEND0 + NUM_HW_LOOPS) return sys_.loopEnd[csr - CSR_LPEND0];
+  if (csr >= CSR_LPCOUNT0 && csr < CSR_LPCOUNT0 + NUM_HW_LOOPS) return sys_.loopCount[csr - CSR_LPCOUNT0];
+  return 0;
+}
+
+void Model::sysCsrWrite(uint32_t csr, uint32_t value) {
+  const unsigned units = config_.units;
+  switch (csr) {
+    case CSR_MSTATUS: {
+      if (!(units & UNIT_PRIV)) return;
+      unsigned mpp = (value >> 11) & 3u;
+
+      // Only user and machine mode exist. The specification leaves the other two codes
+      // open, so the model takes the value the design reads back.
+      sys_.mppUnknown = mpp == 1 || mpp == 2;
+      sys_.mpp = mpp == PRIV_MACHINE ? PRIV_MACHINE : PRIV_USER;
+      return;
+    }
+    case CSR_MIE:
+      if (units & UNIT_IRQ) sys_.meie = (value & MIE_MEIE) != 0;
+      return;
+    case CSR_MINTLEVEL: sys_.mintlevel = value & 0xffu; return;
+    default: break;
+  }
+
+  // Locked regions keep their base, limit and fields until the core reset
+  if (csr >= CSR_MPUBASE0 && csr < CSR_MPUBASE0 + MPU_REGIONS) {
+    unsigned region = csr - CSR_MPUBASE0;
+    if (!(sys_.mpuCfg[region] & MPU_LOCK)) sys_.mpuBase[region] = value;
+    return;
+  }
+  if (csr >= CSR_MPULIMIT0 && csr < CSR_MPULIMIT0 + MPU_REGIONS) {
+    unsigned region = csr - CSR_MPULIMIT0;
+    if (!(sys_.mpuCfg[region] & MPU_LOCK)) sys_.mpuLimit[region] = value;
+    return;
+  }
+  if (csr >= CSR_MPUCFG0 && csr < CSR_MPUCFG0 + MPU_REGIONS / 4) {
+    unsigned first = 4 * (csr - CSR_MPUCFG0);
+    for (unsigned byte = 0; byte < 4; ++byte) {
+      uint8_t& fields = sys_.mpuCfg[first + byte];
+      if (!(fields & MPU_LOCK)) fields = static_cast<uint8_t>((value >> (8 * byte)) & MPU_FIELDS);
+    }
+    return;
+  }
+  if (csr >= CSR_LPSTART0 && csr < CSR_LPSTART0 + NUM_HW_LOOPS) {
+    sys_.loopStart[csr - CSR_LPSTART0] = value & ~3u;
+  } else if (csr >= CSR_LPEND0 && csr < CSR_LPEND0 + NUM_HW_LOOPS) {
+    sys_.loopEnd[csr - CSR_LPEND0] = value & ~3u;
+  } else if (csr >= CSR_LPCOUNT0 && csr < CSR_LPCOUNT0 + NUM_HW_LOOPS) {
+    sys_.loopCount[csr - CSR_LPCOUNT0] = value;
+  }
+}
+
+void Model::sysTrapEntry() {
+  if (!(config_.units & UNIT_PRIV)) return;
+  sys_.mpp = sys_.priv;
+  sys_.mppUnknown = false;
+  sys_.priv = PRIV_MACHINE;
+}
+
+void Model::sysReturn() {
+  if (config_.units & UNIT_IRQ) sys_.mintlevel = (sys_.mintlevel & 0xf0u) | (sys_.mintlevel >> 4);
+  if (!(config_.units & UNIT_PRIV)) return;
+  sys_.priv = sys_.mpp;
+  sys_.mpp = PRIV_USER;
+  sys_.mppUnknown = false;
+}
+
+// Lowest-numbered region that holds the address decides
+bool Model::mpuAllows(uint32_t address, uint8_t permission) const {
+  const unsigned units = config_.units;
+  const bool user = (units & UNIT_PRIV) && sys_.priv == PRIV_USER;
+  if (!(units & UNIT_MPU)) return true;
+  for (unsigned region = 0; region < MPU_REGIONS; ++region) {
+    if (address < sys_.mpuBase[region] || address > sys_.mpuLimit[region]) continue;
+    uint8_t fields = sys_.mpuCfg[region];
+    bool granted = (fields & permission) != 0;
+    if (user) return granted && (fields & MPU_USER);
+    return granted || !(fields & MPU_LOCK);
+  }
+  return !user;
+}
+
+void Model::irqConfigure(uint32_t address, uint32_t data) {
+  for (unsigned half = 0; half < 2; ++half) {
+    for (unsigned bit = 0; bit < 32; ++bit) {
+      IrqSource& source = sys_.irqs[32 * half + bit];
+      bool set = (data >> bit) & 1u;
+      if (address == IRQ_ENABLE0 + 4 * half) source.enabled = set;
+      if (address == IRQ_EDGE0 + 4 * half) source.edge = set;
+      if (address == IRQ_PENDING0 + 4 * half && set && source.edge) source.pending = false;
+    }
+  }
+  if (address >= IRQ_PRIO0 && address < IRQ_PRIO0 + 32 && (address & 3u) == 0) {
+    unsigned first = 8 * ((address - IRQ_PRIO0) / 4);
+    for (unsigned index = 0; index < 8; ++index) sys_.irqs[first + index].priority = (data >> (4 * index)) & 0xfu;
+  }
+}
+
+void Model::irqSample(uint64_t cycle, uint64_t lines) {
+  sys_.cycle = cycle;
+  for (unsigned index = 0; index < NUM_IRQS; ++index) {
+    IrqSource& source = sys_.irqs[index];
+    bool line = (lines >> index) & 1u;
+    bool wasPending = source.pending;
+    if (source.edge) {
+      if (line && !source.line) source.pending = true;
+    } else {
+      source.pending = line;
+    }
+    if (source.pending && !wasPending) source.pendingSince = cycle;
+    if (source.pending) {
+      source.lastPending = cycle;
+      source.everPending = true;
+    }
+    source.line = line;
+  }
+}
+
+bool Model::irqEligible() const {
+  if (!(config_.units & UNIT_IRQ) || !sys_.meie) return false;
+
+  // Machine interrupts are always enabled while the core runs in user mode
+  bool user = (config_.units & UNIT_PRIV) && sys_.priv == PRIV_USER;
+  return user || (mstatus_ & MSTATUS_MIE);
+}
+
+// Highest priority above the level, lowest number on a tie, among sources pending since a cycle
+int Model::irqWinner(uint64_t since) const {
+  int winner = -1;
+  unsigned best = sys_.mintlevel & 0xfu;
+  for (unsigned index = 0; index < NUM_IRQS; ++index) {
+    const IrqSource& source = sys_.irqs[index];
+    if (!source.enabled || !source.pending || source.pendingSince > since) continue;
+    if (source.priority > best) {
+      best = source.priority;
+      winner = static_cast<int>(index);
+    }
+  }
+  return winner;
+}
+
+bool Model::irqEntry(unsigned source, uint64_t cycle, uint64_t bound, BundleResult& result,
+                     std::string& error) {
+  std::ostringstream text;
+  if (!(config_.units & UNIT_IRQ)) {
+    error = "interrupt taken, but the interrupt controller is not part of the specification";
+    return false;
+  }
+  if (source >= NUM_IRQS) {
+    text << "interrupt source " << source << " does not exist";
+    error = text.str();
+    return false;
+  }
+  const IrqSource& taken = sys_.irqs[source];
+  unsigned level = sys_.mintlevel & 0xfu;
+  if (!irqEligible()) {
+    text << "interrupt " << source << " taken with mstatus.MIE or mie.MEIE clear";
+  } else if (!taken.enabled) {
+    text << "interrupt " << source << " taken while disabled";
+  } else if (!taken.pending && !(taken.everPending && cycle - taken.lastPending <= bound)) {
+    text << "interrupt " << source << " taken while not pending";
+  } else if (taken.priority <= level) {
+    text << "interrupt " << source << " of priority " << taken.priority << " taken at level " << level;
+  } else {
+    // A source pending for the whole bound must have been seen, so it must not beat the winner
+    int better = irqWinner(cycle > bound ? cycle - bound : 0);
+    if (better >= 0 && better != static_cast<int>(source)) {
+      const IrqSource& other = sys_.irqs[better];
+      if (other.priority > taken.priority ||
+          (other.priority == taken.priority && better < static_cast<int>(source))) {
+        text << "interrupt " << source << " of priority " << taken.priority << " taken over source " << better
+             << " of priority " << other.priority << ", pending since cycle " << other.pendingSince;
+      }
+    }
+  }
+  if (!text.str().empty()) {
+    error = text.str();
+    return false;
+  }
+
+  // Enter the handler at the resume PC
+  const uint32_t bundleBytes = config_.bundleBytes();
+  result = BundleResult();
+  result.bundlePc = pc_ & ~(bundleBytes - 1);
+  result.firstSlot = (pc_ - result.bundlePc) >> 2;
+  uint32_t resume = pc_;
+  enterTrap(result, CAUSE_INTERRUPT + IRQ_CAUSE_BASE + source, resume, 0);
+  result.nextPc = mtvec_ + source * bundleBytes;
+  pc_ = result.nextPc;
+  sys_.mintlevel = ((level << 4) | taken.priority) & 0xffu;
+  if (taken.edge) sys_.irqs[source].pending = false;
+  sys_.eligibleSince = cycle;
+  sys_.eligibleKey = (irqEligible() ? 0x100u : 0u) | (sys_.mintlevel & 0xfu);
+  return true;
+}
+
+// Restart the latency count whenever the level or the enables change
+void Model::sysBundleDone() {
+  uint32_t key = (irqEligible() ? 0x100u : 0u) | (sys_.mintlevel & 0xfu);
+  if (key != sys_.eligibleKey) sys_.eligibleSince = sys_.cycle;
+  sys_.eligibleKey = key;
+}
+
+bool Model::irqOverdue(uint64_t cycle, uint64_t bound, unsigned& source) const {
+  if (!irqEligible() || cycle < bound || sys_.eligibleSince > cycle - bound) return false;
+  int winner = irqWinner(cycle - bound);
+  if (winner < 0) return false;
+  source = static_cast<unsigned>(winner);
+  return true;
+}
+
+}  // namespace cor
