@@ -73,6 +73,16 @@ the unit's behaviour switched on (``build/tb/run_model --units=all``).
   ``priv_modes`` ends with exit code 3 (its first check, ``mstatus.MPP`` written with 0 reads
   3), and ``priv_csr`` with exit code 37 (check 18, a machine CSR read in user mode that does
   not trap). Both figures are from the large build in mandatory mode.
+* ``irq_basic``, ``irq_nest``, ``irq_split`` and ``irq_divide`` (every build, every mode): the
+  interrupt controller is not built, so the harness stops at the first write of the program's
+  interrupt configuration, which answers with an error.
+
+The harness checks every interrupt entry against the model: the source pending and enabled,
+``mstatus.MIE`` and ``mie.MEIE`` set, its priority above the level, no better source pending
+for longer than the latency bound, and the entry at a bundle boundary. The specification
+states no latency bound yet, so the harness uses 64 cycles (``+irq_bound`` changes it). It
+also assumes that an entry shows as a commit record with the trap and no committed slot,
+which the specification's simulation hooks do not state yet.
 
 Weaknesses
 ----------

@@ -4,10 +4,13 @@
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <fstream>
+#include <sstream>
 #include <string>
 
 #include "cor_elf.h"
 #include "cor_model.h"
+#include "cor_stimulus.h"
 #include "cor_trace.h"
 
 namespace {
@@ -15,7 +18,8 @@ namespace {
 void usage() {
   std::fprintf(stderr,
                "usage: run_model [--build=large|small|p2|p8|d2] [--trace[=FILE]] "
-               "[--max-bundles=N] [--units=priv,irq,mpu,loop|all] [--verbose] PROGRAM.elf\n");
+               "[--max-bundles=N] [--units=priv,irq,mpu,loop|all] [--cfg=FILE] [--irq-file=FILE] "
+               "[--verbose] PROGRAM.elf\n");
 }
 
 }  // namespace
@@ -27,6 +31,8 @@ int main(int argc, char** argv) {
   uint64_t maxBundles = 2000000;
   bool verbose = false;
   std::string units;
+  std::string cfgPath;
+  std::string irqPath;
 
   // Parse the options, where a bare --trace writes the trace to standard output
   bool traceToOutput = false;
@@ -40,6 +46,8 @@ int main(int argc, char** argv) {
     else if (argument.rfind("--elf=", 0) == 0) elfPath = argument.substr(6);
     else if (argument == "--verbose") verbose = true;
     else if (argument.rfind("--units=", 0) == 0) units = argument.substr(8);
+    else if (argument.rfind("--cfg=", 0) == 0) cfgPath = argument.substr(6);
+    else if (argument.rfind("--irq-file=", 0) == 0) irqPath = argument.substr(11);
     else if (!argument.empty() && argument[0] != '-') elfPath = argument;
     else {
       usage();
@@ -69,6 +77,34 @@ int main(int argc, char** argv) {
     }
   }
   model.reset(0);
+
+  // Configuration writes, one "ADDR DATA" pair a line
+  if (!cfgPath.empty()) {
+    std::ifstream cfgFile(cfgPath);
+    if (!cfgFile) {
+      std::printf("FAIL: cannot read %s\n", cfgPath.c_str());
+      return 1;
+    }
+    std::string line;
+    while (std::getline(cfgFile, line)) {
+      std::istringstream fields(line.substr(0, line.find('#')));
+      std::string address, data;
+      if (!(fields >> address)) continue;
+      if (!(fields >> data)) {
+        std::printf("FAIL: %s: line without data: %s\n", cfgPath.c_str(), line.c_str());
+        return 1;
+      }
+      model.configWrite(static_cast<uint32_t>(std::strtoul(address.c_str(), nullptr, 0)),
+                        static_cast<uint32_t>(std::strtoul(data.c_str(), nullptr, 0)));
+    }
+  }
+
+  // Interrupt events, counted in bundles here, taken at the first boundary that allows them
+  cor::IrqStimulus irqStimulus;
+  if (!irqPath.empty() && !irqStimulus.load(irqPath, error)) {
+    std::printf("FAIL: %s\n", error.c_str());
+    return 1;
+  }
   FILE* trace = traceToOutput ? stdout : nullptr;
   if (!tracePath.empty()) {
     trace = std::fopen(tracePath.c_str(), "w");
@@ -82,7 +118,21 @@ int main(int argc, char** argv) {
   // Run to the exit call
   int exitCode = -1;
   uint64_t traps = 0;
+  uint64_t interrupts = 0;
   while (model.bundleCount() < maxBundles) {
+    uint64_t now = model.bundleCount() + interrupts;
+    model.irqSample(now, irqStimulus.lines(now));
+    unsigned source = 0;
+    if (model.irqOverdue(now, 0, source)) {
+      cor::BundleResult entry;
+      if (!model.irqEntry(source, now, 0, entry, error)) {
+        std::printf("FAIL: %s\n", error.c_str());
+        return 1;
+      }
+      ++interrupts;
+      if (verbose) std::printf("  interrupt %u epc %08x\n", source, entry.epc);
+      continue;
+    }
     cor::BundleResult result = model.step();
     for (const cor::SlotEffect& effect : result.slots) {
       if (effect.rdWrite) cor::traceRegister(trace, effect.pc, effect.rd, effect.rdData);
@@ -110,8 +160,9 @@ int main(int argc, char** argv) {
   if (trace && trace != stdout) std::fclose(trace);
 
   // Report
-  std::printf("model: %" PRIu64 " bundles, %" PRIu64 " split in mandatory mode, %" PRIu64 " traps\n",
-              model.bundleCount(), model.splitCount(), traps);
+  std::printf("model: %" PRIu64 " bundles, %" PRIu64 " split in mandatory mode, %" PRIu64 " traps, %" PRIu64
+              " interrupts\n",
+              model.bundleCount(), model.splitCount(), traps, interrupts);
   if (exitCode < 0) {
     std::printf("FAIL: no exit call within %" PRIu64 " bundles\n", maxBundles);
     return 1;
