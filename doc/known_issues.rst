@@ -77,6 +77,10 @@ the unit's behaviour switched on (``build/tb/run_model --units=all``).
   interrupt controller is not built, so the harness stops at the first write of the program's
   interrupt configuration, which answers with an error.
 
+* ``mpu_perm``, ``mpu_lock`` and ``mpu_slot`` (every build they run on, every mode): the MPU
+  is not built, so its CSR writes raise illegal-instruction exceptions, and each program ends
+  with exit code 3 at its first check.
+
 The harness checks every interrupt entry against the model: the source pending and enabled,
 ``mstatus.MIE`` and ``mie.MEIE`` set, its priority above the level, no better source pending
 for longer than the latency bound, and the entry at a bundle boundary. The specification
