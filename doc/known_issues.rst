@@ -81,12 +81,33 @@ the unit's behaviour switched on (``build/tb/run_model --units=all``).
   is not built, so its CSR writes raise illegal-instruction exceptions, and each program ends
   with exit code 3 at its first check.
 
+* ``hwloop``, ``hwloop_irq`` and ``hwloop_mpu`` (every build, every mode): hardware loops are
+  not built, so LPSETUP raises an illegal-instruction exception and the loop CSRs do not exist.
+
 The harness checks every interrupt entry against the model: the source pending and enabled,
 ``mstatus.MIE`` and ``mie.MEIE`` set, its priority above the level, no better source pending
 for longer than the latency bound, and the entry at a bundle boundary. The specification
 states no latency bound yet, so the harness uses 64 cycles (``+irq_bound`` changes it). It
 also assumes that an entry shows as a commit record with the trap and no committed slot,
 which the specification's simulation hooks do not state yet.
+
+Open points of the specification
+--------------------------------
+
+The reference model takes the readings below where the specification is silent. Each is a
+question for the specification, and the model changes with its answer.
+
+* ``mstatus.MPP`` written with 1 or 2 takes a value the model does not predict, so the harness
+  takes the value the design reads back.
+* In user mode, machine interrupts are taken whatever ``mstatus.MIE`` holds, as in the RISC-V
+  privileged architecture.
+* ``lpend`` holds the address of the last bundle of the body. A count of 0 or 1 runs the body
+  once. Where both loops end on one bundle, loop 0 is the inner loop. A taken branch in the
+  last bundle leaves the loop without counting.
+* An MPU region holds an address when ``base <= address <= limit``, compared on the first byte
+  of the access. The fetch check uses the resume PC.
+* The vector of an interrupt is the ``mtvec`` base plus the source number times the bundle
+  size, and MRET after any trap restores the saved interrupt level.
 
 Weaknesses
 ----------

@@ -616,6 +616,7 @@ BundleResult Model::step() {
 
   // Execute the slots in order
   uint32_t nextPc = bundlePc + bundleBytes;
+  bool redirected = false;
   for (unsigned slot = firstSlot; slot < slots; ++slot) {
     if (nop[slot]) {
       result.nopMask |= 1u << slot;
@@ -623,7 +624,7 @@ BundleResult Model::step() {
     }
     const uint32_t slotPc = bundlePc + 4 * slot;
     const uint32_t word = words[slot];
-    if (illegal[slot] || decoded[slot].op == OP_LPSETUP) {
+    if (illegal[slot] || (decoded[slot].op == OP_LPSETUP && !(config_.units & UNIT_LOOP))) {
       enterTrap(result, CAUSE_ILLEGAL, slotPc, word);
       break;
     }
@@ -661,6 +662,7 @@ BundleResult Model::step() {
         return false;
       }
       nextPc = target;
+      redirected = true;
       return true;
     };
 
@@ -748,6 +750,7 @@ BundleResult Model::step() {
         break;
       case OP_REMU: value = b == 0 ? a : a % b; break;
       case OP_FENCE: case OP_FENCE_I: case OP_WFI: break;
+      case OP_LPSETUP: sysLoopSetup(d.rd & 1u, a, static_cast<uint32_t>(d.imm), bundlePc); break;
       case OP_ECALL:
         enterTrap(result, privilege() == PRIV_USER ? CAUSE_ECALL_U : CAUSE_ECALL_M, slotPc, 0);
         trapped = true;
@@ -768,6 +771,7 @@ BundleResult Model::step() {
         mstatus_ = (mstatus_ & ~0x8u) | (mpie << 3) | 0x80u;
         mstatusUnknown_ = mpieUnknown ? (1u << 3) : 0;
         nextPc = mepc_;
+        redirected = true;
         result.nextPcUnknown = !mepcKnown_;
         break;
       }
@@ -891,7 +895,7 @@ BundleResult Model::step() {
     result.slots.push_back(effect);
   }
 
-  if (!result.trap) result.nextPc = nextPc;
+  if (!result.trap) result.nextPc = redirected ? nextPc : sysLoopEnd(bundlePc, nextPc);
   pc_ = result.nextPc;
 
   // A trap in the first group flushes the second, so the split costs no cycle

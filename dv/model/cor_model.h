@@ -177,6 +177,8 @@ class Model {
   void sysTrapEntry();
   void sysReturn();
   void sysBundleDone();
+  void sysLoopSetup(unsigned loop, uint32_t count, uint32_t lastOffset, uint32_t bundlePc);
+  uint32_t sysLoopEnd(uint32_t bundlePc, uint32_t nextPc);
   bool mpuAllows(uint32_t address, uint8_t permission) const;
   int irqWinner(uint64_t since) const;
   bool irqEligible() const;

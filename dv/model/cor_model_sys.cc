@@ -269,6 +269,27 @@ bool Model::irqEntry(unsigned source, uint64_t cycle, uint64_t bound, BundleResu
   return true;
 }
 
+// Body from the next bundle to imm6 bundles beyond it, the end held as its last bundle
+void Model::sysLoopSetup(unsigned loop, uint32_t count, uint32_t lastOffset, uint32_t bundlePc) {
+  const uint32_t bundleBytes = config_.bundleBytes();
+  sys_.loopStart[loop] = bundlePc + bundleBytes;
+  sys_.loopEnd[loop] = sys_.loopStart[loop] + lastOffset * bundleBytes;
+  sys_.loopCount[loop] = count;
+}
+
+// Loop 0 is checked first, so it is the inner loop where both end on one bundle. A count of
+// 0 or 1 runs the body once.
+uint32_t Model::sysLoopEnd(uint32_t bundlePc, uint32_t nextPc) {
+  if (!(config_.units & UNIT_LOOP)) return nextPc;
+  for (unsigned loop = 0; loop < NUM_HW_LOOPS; ++loop) {
+    uint32_t& count = sys_.loopCount[loop];
+    if (bundlePc != sys_.loopEnd[loop] || count == 0) continue;
+    --count;
+    if (count != 0) return sys_.loopStart[loop];
+  }
+  return nextPc;
+}
+
 // Restart the latency count whenever the level or the enables change
 void Model::sysBundleDone() {
   uint32_t key = (irqEligible() ? 0x100u : 0u) | (sys_.mintlevel & 0xfu);

@@ -128,7 +128,9 @@ def decode_dsp(word, opcode, num_regs, op):
             op.fault = "rs1 or rs2 field not zero"
     elif funct7 == 0x10:
         op.kind = "system"
-        op.fault = "LPSETUP is not built"
+        op.reads = gpr(rs1)
+        if rd > 1:
+            op.fault = "LPSETUP loop field above 1"
     else:
         op.fault = "unlisted custom-1 funct7"
 
