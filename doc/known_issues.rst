@@ -84,12 +84,20 @@ the unit's behaviour switched on (``build/tb/run_model --units=all``).
 * ``hwloop``, ``hwloop_irq`` and ``hwloop_mpu`` (every build, every mode): hardware loops are
   not built, so LPSETUP raises an illegal-instruction exception and the loop CSRs do not exist.
 
+* ``dbg_run``, ``dbg_break`` and ``dbg_loop`` (every build, every mode): the debug port is not
+  built, so the first debug transfer of the program's command list answers with an error.
+
 The harness checks every interrupt entry against the model: the source pending and enabled,
 ``mstatus.MIE`` and ``mie.MEIE`` set, its priority above the level, no better source pending
 for longer than the latency bound, and the entry at a bundle boundary. The specification
 states no latency bound yet, so the harness uses 64 cycles (``+irq_bound`` changes it). It
 also assumes that an entry shows as a commit record with the trap and no committed slot,
 which the specification's simulation hooks do not state yet.
+
+The harness runs a program's debug commands (``NAME.dbg``) over the debug port and checks a
+halt between bundles only, no commit while halted, exactly one bundle per single step, a halt
+at every enabled breakpoint and every register read against the model. The EBREAK entry into
+debug mode and halt-on-reset have no program yet.
 
 Open points of the specification
 --------------------------------
@@ -106,6 +114,8 @@ question for the specification, and the model changes with its answer.
   last bundle leaves the loop without counting.
 * An MPU region holds an address when ``base <= address <= limit``, compared on the first byte
   of the access. The fetch check uses the resume PC.
+* Resuming from a breakpoint commits the bundle at the breakpoint before the breakpoint can
+  halt again.
 * The vector of an interrupt is the ``mtvec`` base plus the source number times the bundle
   size, and MRET after any trap restores the saved interrupt level.
 

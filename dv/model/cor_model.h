@@ -155,6 +155,10 @@ class Model {
                 std::string& error);
   bool irqOverdue(uint64_t cycle, uint64_t bound, unsigned& source) const;
 
+  // Register commands of the debug port: space 0 GPR, 1 accumulator, 2 CSR, 3 PC
+  bool debugRead(unsigned space, uint32_t index, uint64_t& value) const;
+  void debugWrite(unsigned space, uint32_t index, uint64_t value);
+
  private:
   struct Decoded;
 

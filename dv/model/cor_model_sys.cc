@@ -305,4 +305,29 @@ bool Model::irqOverdue(uint64_t cycle, uint64_t bound, unsigned& source) const {
   return true;
 }
 
+// Register commands see the state between bundles; false where the model cannot know it
+bool Model::debugRead(unsigned space, uint32_t index, uint64_t& value) const {
+  bool unknown = false;
+  switch (space) {
+    case 0: value = gpr(index); return true;
+    case 1: value = accs_[index & 3u]; return true;
+    case 2:
+      if (!csrExists(index)) return false;
+      value = csrRead(index, unknown);
+      return !unknown;
+    case 3: value = pc_; return true;
+    default: return false;
+  }
+}
+
+void Model::debugWrite(unsigned space, uint32_t index, uint64_t value) {
+  switch (space) {
+    case 0: setGpr(index, static_cast<uint32_t>(value)); break;
+    case 1: accs_[index & 3u] = value; break;
+    case 2: csrWrite(index, static_cast<uint32_t>(value)); break;
+    case 3: pc_ = static_cast<uint32_t>(value); break;
+    default: break;
+  }
+}
+
 }  // namespace cor

@@ -47,6 +47,8 @@ for elf in "$@"; do
     [ -f "$cfg" ] && extra+=(+cfg_file="$cfg")
     irq="${CASES_DIR:-dv/tests/cases}/$name.irq"
     [ -f "$irq" ] && extra+=(+irq_file="$irq")
+    dbg="${CASES_DIR:-dv/tests/cases}/$name.dbg"
+    [ -f "$dbg" ] && extra+=(+dbg_file="$dbg")
     case $name in rand_*) extra+=(+irq_random="${IRQ_RANDOM:-16}") ;; esac
     if ! "$harness" +elf="$elf" +mode=$mode +seed="$seed" "${extra[@]}" >"$log" 2>&1; then
       if known_fail "$name" "$mode"; then

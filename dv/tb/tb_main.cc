@@ -27,6 +27,7 @@
 #include "cor_trace.h"
 #include "fi_support.h"
 #include "cor_stimulus.h"
+#include "tb_debug.h"
 #include "svdpi.h"
 #include "verilated.h"
 
@@ -108,6 +109,11 @@ class Harness {
   // Compare one commit record
   void commit(const DutCommit& dut) {
     if (failed_) return;
+    if (halted_) {
+      fail("bundle " + hex(dut.bundlePc) + " committed while the core reports halted");
+      return;
+    }
+    if (!active_ && breakpointMissed()) return;
     if (!active_ && dut.trap && (dut.cause >> 31)) {
       interruptEntry(dut);
       return;
@@ -208,9 +214,12 @@ class Harness {
 
   bool bundleOpen() const { return active_; }
 
-  // Interrupt entry reported beside the commit record
-  void sysEvents(bool irqTaken, unsigned source) {
-    if (failed_ || !irqTaken) return;
+  // Halt and interrupt entry reported beside the commit record
+  void sysEvents(bool irqTaken, unsigned source, bool halted) {
+    if (failed_) return;
+    if (halted && !halted_) haltEntry();
+    halted_ = halted;
+    if (!irqTaken) return;
     if (active_) fail("interrupt " + std::to_string(source) + " taken between the groups of bundle " + hex(pending_.bundlePc));
     else if (irqTaken_) fail("interrupt " + std::to_string(irqSource_) + " taken without an entry record");
     irqTaken_ = true;
@@ -280,6 +289,43 @@ class Harness {
     }
   }
 
+ public:
+  // Debug breakpoints and steps as the debug driver sets them
+  void debugBreakpoint(unsigned slot, uint32_t address, bool enable) {
+    breakpoints_[slot & 3] = enable ? (address | 1u) : 0;
+  }
+
+  void debugStep() {
+    stepping_ = true;
+    stepBundles_ = 0;
+  }
+
+ private:
+  // A halt lands between bundles, and a step runs exactly one
+  void haltEntry() {
+    if (active_) fail("halt between the groups of bundle " + hex(pending_.bundlePc));
+    if (stepping_ && stepBundles_ != 1) {
+      fail("single step ran " + std::to_string(stepBundles_) + " bundles before halting at " + hex(model_.pc()));
+    }
+    stepping_ = false;
+    haltPc_ = model_.pc();
+    haltValid_ = true;
+  }
+
+  // A bundle at an enabled breakpoint must be preceded by a halt there
+  bool breakpointMissed() {
+    uint32_t bundlePc = model_.pc() & ~(config_.bundleBytes() - 1);
+    bool resumed = haltValid_ && haltPc_ == model_.pc();
+    haltValid_ = false;
+    for (uint32_t breakpoint : breakpoints_) {
+      if ((breakpoint & 1u) && (breakpoint & ~3u) == bundlePc && !resumed) {
+        fail("bundle " + hex(bundlePc) + " committed at an enabled breakpoint without a halt");
+        return true;
+      }
+    }
+    return false;
+  }
+
   // Interrupt entry, legal only where the model allows it
   void interruptEntry(const DutCommit& dut) {
     std::string where = "interrupt entry at " + hex(model_.pc());
@@ -307,6 +353,7 @@ class Harness {
            hex(dut.nextPc));
     }
     ++irqEntries_;
+    ++stepBundles_;
   }
 
  public:
@@ -315,6 +362,7 @@ class Harness {
  private:
   void finishBundle(const std::string& where, const DutCommit& dut) {
     active_ = false;
+    ++stepBundles_;
     if (pending_.nextPcUnknown) {
       model_.adoptNextPc(pending_, dut.nextPc);
     } else if (dut.nextPc != pending_.nextPc) {
@@ -358,6 +406,12 @@ class Harness {
   unsigned irqSource_ = 0;
   uint64_t irqBound_ = cor::IRQ_LATENCY_DEFAULT;
   uint64_t irqEntries_ = 0;
+  bool halted_ = false;
+  bool stepping_ = false;
+  unsigned stepBundles_ = 0;
+  uint32_t haltPc_ = 0;
+  bool haltValid_ = false;
+  uint32_t breakpoints_[4] = {};
   FILE* trace_ = nullptr;
 };
 
@@ -841,8 +895,8 @@ extern "C" void cor_tb_commit(int bundlePc, svBit trap, int cause, int epc, int 
   }
 }
 
-extern "C" void cor_tb_sys(svBit irqTaken, int irqSource, svBit, int) {
-  if (harness) harness->sysEvents(irqTaken, static_cast<unsigned>(irqSource));
+extern "C" void cor_tb_sys(svBit irqTaken, int irqSource, svBit halted, int) {
+  if (harness) harness->sysEvents(irqTaken, static_cast<unsigned>(irqSource), halted);
 }
 
 extern "C" void cor_tb_events(svBit mismatch, svBit withhold, int withholdCause, svBit splitIssue, int,
@@ -903,6 +957,32 @@ int main(int argc, char** argv) {
     return 1;
   }
   if (irqPulses) irqStimulus.randomize(seed, irqPulses, 4000);
+
+  // Timed debug commands from the program's sidecar
+  cor::DebugDriver::Hooks debugHooks;
+  debugHooks.fail = [&checker](const std::string& message) { checker.fail(message); };
+  debugHooks.modelRead = [&checker](unsigned space, uint32_t index, uint64_t& value) {
+    return checker.model().debugRead(space, index, value);
+  };
+  debugHooks.modelWrite = [&checker](unsigned space, uint32_t index, uint64_t value) {
+    checker.model().debugWrite(space, index, value);
+  };
+  debugHooks.breakpoint = [&checker](unsigned slot, uint32_t address, bool enable) {
+    checker.debugBreakpoint(slot, address, enable);
+  };
+  debugHooks.stepStarted = [&checker]() { checker.debugStep(); };
+  cor::DebugDriver debugDriver(debugHooks);
+  std::string debugPath = plusarg(argc, argv, "dbg_file", "");
+  std::map<std::string, uint32_t> symbols;
+  if (!debugPath.empty() && (!cor::elfSymbols(elfPath, symbols) || !debugDriver.load(debugPath, symbols, irqError))) {
+    if (irqError.empty()) irqError = "cannot read the symbols of " + elfPath;
+    std::printf("FAIL: %s\n", irqError.c_str());
+    return 1;
+  }
+  bool debugRequest = false;
+  bool debugWrite = false;
+  uint32_t debugAddress = 0;
+  uint32_t debugData = 0;
   fiSlots = config.numSlots;
 
   // List the public flops of an injection build and stop
@@ -926,6 +1006,8 @@ int main(int argc, char** argv) {
   top->cfg_req_i = 0;
   top->cfg_addr_i = 0;
   top->cfg_wdata_i = 0;
+  top->dbg_req_i = 0;
+  top->irq_i = 0;
   top->eval();
 
   // Assert every reset with a falling edge, so asynchronous resets act before the first clock
@@ -939,6 +1021,14 @@ int main(int argc, char** argv) {
     uint64_t lines = top->fetch_enable_i ? irqStimulus.lines(cycle - irqOrigin) : 0;
     top->irq_i = lines;
     checker.model().irqSample(cycle, lines);
+    if (top->fetch_enable_i) {
+      debugDriver.cycle(cycle - irqOrigin, top->dbg_done_o, top->dbg_error_o, top->dbg_rdata_o, debugRequest,
+                        debugWrite, debugAddress, debugData);
+    }
+    top->dbg_req_i = debugRequest;
+    top->dbg_write_i = debugWrite;
+    top->dbg_addr_i = debugAddress;
+    top->dbg_wdata_i = debugData;
     top->clk_i = 1;
     top->eval();
     if (upset) {
@@ -1169,6 +1259,10 @@ int main(int argc, char** argv) {
       std::printf("harness: %u DTCM words differ\n", differences);
       pass = false;
     }
+  }
+  if (pass && !debugDriver.finished()) {
+    std::printf("harness: debug commands left when the program ended\n");
+    pass = false;
   }
   if (pass && checker.exitCode() != 0) {
     std::printf("harness: program exit code %d\n", checker.exitCode());

@@ -10,6 +10,13 @@ module tb_top
     input  logic        fetch_enable_i,
     input  logic        cfg_req_i,
     input  logic [63:0] irq_i,
+    input  logic        dbg_req_i,
+    input  logic        dbg_write_i,
+    input  logic [11:0] dbg_addr_i,
+    input  logic [31:0] dbg_wdata_i,
+    output logic        dbg_done_o,
+    output logic        dbg_error_o,
+    output logic [31:0] dbg_rdata_o,
     input  logic [11:0] cfg_addr_i,
     input  logic [31:0] cfg_wdata_i,
     output logic        cfg_done_o,
@@ -65,6 +72,12 @@ module tb_top
   } apb_state_e;
 
   apb_state_e apb_state_q;
+  apb_state_e dbg_state_q;
+  logic dbg_psel;
+  logic dbg_penable;
+  logic [31:0] dbg_prdata;
+  logic dbg_pready;
+  logic dbg_pslverr;
   logic cfg_psel;
   logic cfg_penable;
   logic [31:0] cfg_prdata;
@@ -159,15 +172,15 @@ module tb_top
       .cfg_prdata_o     (cfg_prdata),
       .cfg_pready_o     (cfg_pready),
       .cfg_pslverr_o    (cfg_pslverr),
-      .dbg_psel_i       (1'b0),
-      .dbg_penable_i    (1'b0),
-      .dbg_pwrite_i     (1'b0),
-      .dbg_paddr_i      ('0),
-      .dbg_pwdata_i     ('0),
-      .dbg_pstrb_i      ('0),
-      .dbg_prdata_o     (),
-      .dbg_pready_o     (),
-      .dbg_pslverr_o    (),
+      .dbg_psel_i       (dbg_psel),
+      .dbg_penable_i    (dbg_penable),
+      .dbg_pwrite_i     (dbg_write_i),
+      .dbg_paddr_i      (dbg_addr_i),
+      .dbg_pwdata_i     (dbg_wdata_i),
+      .dbg_pstrb_i      (4'hf),
+      .dbg_prdata_o     (dbg_prdata),
+      .dbg_pready_o     (dbg_pready),
+      .dbg_pslverr_o    (dbg_pslverr),
       .irq_i            (irq_i),
       .fault_corrected_o(fault_corrected_o),
       .fault_fatal_o    (fault_fatal_o),
@@ -197,6 +210,32 @@ module tb_top
       endcase
     end
   end
+
+  // Run one debug-port transfer per request, keeping the read data
+  always_ff @(posedge clk_i or negedge dbg_rst_ni) begin
+    if (!dbg_rst_ni) begin
+      dbg_state_q <= APB_IDLE;
+      dbg_error_o <= 1'b0;
+      dbg_rdata_o <= '0;
+    end else begin
+      unique case (dbg_state_q)
+        APB_IDLE:  if (dbg_req_i) dbg_state_q <= APB_SETUP;
+        APB_SETUP: dbg_state_q <= APB_ACCESS;
+        APB_ACCESS:
+        if (dbg_pready) begin
+          dbg_state_q <= APB_DONE;
+          dbg_error_o <= dbg_pslverr;
+          dbg_rdata_o <= dbg_prdata;
+        end
+        APB_DONE:  if (!dbg_req_i) dbg_state_q <= APB_IDLE;
+        default:   dbg_state_q <= APB_IDLE;
+      endcase
+    end
+  end
+
+  assign dbg_psel = dbg_state_q == APB_SETUP || dbg_state_q == APB_ACCESS;
+  assign dbg_penable = dbg_state_q == APB_ACCESS;
+  assign dbg_done_o = dbg_state_q == APB_DONE;
 
   assign cfg_psel = apb_state_q == APB_SETUP || apb_state_q == APB_ACCESS;
   assign cfg_penable = apb_state_q == APB_ACCESS;
