@@ -47,7 +47,8 @@ named here runs in ``make test`` unless the row says otherwise.
      - high
      - Each group carries its speculative loop state. EX1 redirects restore from the branch
        group's copy and WB redirects from the committed copy.
-     - not yet covered (hardware loops are not built)
+     - ``hwloop`` (a data-dependent branch in a body of count 9, nested loops) and
+       ``hwloop_irq``, both listed as known failures until hardware loops are built
    * - R5
      - A slot-0 ``sb`` and a slot-1 ``lw`` of the same word stall forever, or a load waiting
        on an older partial store starves that store's drain or returns the old byte.
