@@ -105,8 +105,6 @@ Open points of the specification
 The reference model takes the readings below where the specification is silent. Each is a
 question for the specification, and the model changes with its answer.
 
-* ``mstatus.MPP`` written with 1 or 2 takes a value the model does not predict, so the harness
-  takes the value the design reads back.
 * In user mode, machine interrupts are taken whatever ``mstatus.MIE`` holds, as in the RISC-V
   privileged architecture.
 * ``lpend`` holds the address of the last bundle of the body. A count of 0 or 1 runs the body

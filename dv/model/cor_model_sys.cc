@@ -83,10 +83,7 @@ void Model::sysCsrWrite(uint32_t csr, uint32_t value) {
     case CSR_MSTATUS: {
       if (!(units & UNIT_PRIV)) return;
       unsigned mpp = (value >> 11) & 3u;
-
-      // Only user and machine mode exist. The specification leaves the other two codes
-      // open, so the model takes the value the design reads back.
-      sys_.mppUnknown = mpp == 1 || mpp == 2;
+      sys_.mppUnknown = false;
       sys_.mpp = mpp == PRIV_MACHINE ? PRIV_MACHINE : PRIV_USER;
       return;
     }

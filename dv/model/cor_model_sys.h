@@ -82,7 +82,7 @@ struct IrqSource {
 
 struct SystemState {
   unsigned priv = PRIV_MACHINE;
-  unsigned mpp = PRIV_USER;
+  unsigned mpp = PRIV_MACHINE;
   bool mppUnknown = false;
 
   // Interrupt level and controller

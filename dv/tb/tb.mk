@@ -14,7 +14,7 @@ TB_CXXFLAGS := -std=c++17 -O2 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/fi -DCOR_BUILD
 TB_SOURCES := dv/tb/tb_top.sv
 TB_CXX_SOURCES := $(CURDIR)/dv/tb/tb_main.cc $(CURDIR)/dv/model/cor_model.cc \
 	$(CURDIR)/dv/model/cor_model_sys.cc $(CURDIR)/dv/model/cor_elf.cc
-TB_HEADERS := $(wildcard dv/model/*.h dv/fi/*.h)
+TB_HEADERS := $(wildcard dv/model/*.h dv/fi/*.h dv/tb/*.h)
 
 # Options shared by both simulators
 TB_VERILATOR_ARGS := --cc --exe --top-module tb_top --assert +define+COR_RAM_HOOKS rtl/lint/cor_lint.vlt \

@@ -35,23 +35,27 @@ test_main:
   chk gp, 0
   chk s6, 2
 
-  /* MIE moves to MPIE on the trap and back on MRET, MPP reads 3 */
+  /*
+   * MIE moves to MPIE on the trap and back on MRET, and a trap from machine
+   * mode leaves MPP at 3. MPP after MRET is checked by priv_modes.
+   */
+  li32 s4, 0x0088
   opl csrsi mstatus, 8
   opl ecall
   chk s11, 3
   op1 and a3, s8, s3
   chk a3, 0x1880
   opl csrr a4, mstatus
-  op1 and a3, a4, s3
-  chk a3, 0x1888
+  op1 and a3, a4, s4
+  chk a3, 0x0088
   opl csrci mstatus, 8
   opl ebreak
   chk s11, 4
   op1 and a3, s8, s3
   chk a3, 0x1800
   opl csrr a4, mstatus
-  op1 and a3, a4, s3
-  chk a3, 0x1880
+  op1 and a3, a4, s4
+  chk a3, 0x0080
 
   /* Back-to-back traps */
   opl ecall

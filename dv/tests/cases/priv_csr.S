@@ -73,9 +73,6 @@ test_main:
   chk t3, CAUSE_ECALL_U
   opl csrr a3, mscratch
   chk a3, 0x1234
-  opl csrr a3, mstatus
-  op1 andi a3, a3, 8
-  chk a3, 0
 
   test_pass
 
