@@ -99,6 +99,9 @@ halt between bundles only, no commit while halted, exactly one bundle per single
 at every enabled breakpoint and every register read against the model. The EBREAK entry into
 debug mode and halt-on-reset have no program yet.
 
+An interrupt in the same cycle as a mismatch, and a replay inside a hardware-loop body, need
+an injected fault and have no directed program yet.
+
 Open points of the specification
 --------------------------------
 
