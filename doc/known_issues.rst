@@ -66,8 +66,11 @@ Programs that fail until their unit is built
 --------------------------------------------
 
 These programs are in the test list and in ``dv/tests/known_fail.txt``, which the mode runner
-reads, so their failure does not fail ``make test``. Each passes on the reference model with
-the unit's behaviour switched on (``build/tb/run_model --units=all``).
+reads, so their failure does not fail ``make test``. Each passes on the reference model alone
+with every unit switched on (``build/tb/run_model --units=all``, given the program's ``.cfg``
+and ``.irq`` files with ``--cfg`` and ``--irq-file``), except ``dbg_run``, whose checks need its
+debug commands. The model follows only the units that the specification describes as built
+(``UNITS_BUILT`` in ``dv/model/cor_model_sys.h``), and ``+units=`` on the harness overrides it.
 
 * ``priv_modes`` and ``priv_csr`` (every build, every mode): user mode is not built.
   ``priv_modes`` ends with exit code 3 (its first check, ``mstatus.MPP`` written with 0 reads
