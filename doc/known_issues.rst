@@ -92,10 +92,10 @@ debug commands. The model follows only the units that the specification describe
 
 The harness checks every interrupt entry against the model: the source pending and enabled,
 ``mstatus.MIE`` and ``mie.MEIE`` set, its priority above the level, no better source pending
-for longer than the latency bound, and the entry at a bundle boundary. The specification
-states no latency bound yet, so the harness uses 64 cycles (``+irq_bound`` changes it). It
-also assumes that an entry shows as a commit record with the trap and no committed slot,
-which the specification's simulation hooks do not state yet.
+for longer than the latency bound, the resume PC on a bundle boundary and no withheld group
+waiting. It also fails a bundle that starts on a boundary while an eligible source has been
+pending for longer than the bound. The bound is the specification's entry latency of 4 cycles,
+to which the harness adds the cycle in which it sees the trace (``+irq_bound`` changes it).
 
 The harness runs a program's debug commands (``NAME.dbg``) over the debug port and checks a
 halt between bundles only, no commit while halted, exactly one bundle per single step, a halt
@@ -120,8 +120,6 @@ question for the specification, and the model changes with its answer.
   of the access. The fetch check uses the resume PC.
 * Resuming from a breakpoint commits the bundle at the breakpoint before the breakpoint can
   halt again.
-* The vector of an interrupt is the ``mtvec`` base plus the source number times the bundle
-  size, and MRET after any trap restores the saved interrupt level.
 
 Weaknesses
 ----------

@@ -123,6 +123,7 @@ void Model::sysCsrWrite(uint32_t csr, uint32_t value) {
 }
 
 void Model::sysTrapEntry() {
+  if (config_.units & UNIT_IRQ) sys_.mintlevel = ((sys_.mintlevel & 0xfu) << 4) | (sys_.mintlevel & 0xfu);
   if (!(config_.units & UNIT_PRIV)) return;
   sys_.mpp = sys_.priv;
   sys_.mppUnknown = false;
@@ -158,7 +159,11 @@ void Model::irqConfigure(uint32_t address, uint32_t data) {
       IrqSource& source = sys_.irqs[32 * half + bit];
       bool set = (data >> bit) & 1u;
       if (address == IRQ_ENABLE0 + 4 * half) source.enabled = set;
-      if (address == IRQ_EDGE0 + 4 * half) source.edge = set;
+      // A source switched to edge triggering starts not pending
+      if (address == IRQ_EDGE0 + 4 * half && set != source.edge) {
+        source.edge = set;
+        source.pending = set ? false : source.line;
+      }
       if (address == IRQ_PENDING0 + 4 * half && set && source.edge) source.pending = false;
     }
   }

@@ -114,12 +114,12 @@ class Harness {
       return;
     }
     if (!active_ && breakpointMissed()) return;
-    if (!active_ && dut.trap && (dut.cause >> 31)) {
-      interruptEntry(dut);
-      return;
-    }
+
+    // A bundle that starts at its first slot, and is not a replay, is where a request enters
+    bool boundary = !active_ && !afterWithhold_ && (model_.pc() & (config_.bundleBytes() - 1)) == 0;
+    afterWithhold_ = false;
     unsigned overdue = 0;
-    if (!active_ && model_.irqOverdue(cycle_, irqBound_, overdue)) {
+    if (boundary && model_.irqOverdue(cycle_, irqBound_, overdue)) {
       fail("bundle " + hex(dut.bundlePc) + ": interrupt " + std::to_string(overdue) + " eligible for " +
            std::to_string(irqBound_) + " cycles and not taken");
       return;
@@ -194,7 +194,10 @@ class Harness {
 
   void events(bool mismatch, bool withhold, bool splitIssue, bool busRequest) {
     if (mismatch) ++mismatches_;
-    if (withhold) ++withholds_;
+    if (withhold) {
+      ++withholds_;
+      afterWithhold_ = true;
+    }
     if (splitIssue) ++splitIssues_;
     if (busRequest) ++busRequests_;
   }
@@ -220,10 +223,11 @@ class Harness {
     if (halted && !halted_) haltEntry();
     halted_ = halted;
     if (!irqTaken) return;
-    if (active_) fail("interrupt " + std::to_string(source) + " taken between the groups of bundle " + hex(pending_.bundlePc));
-    else if (irqTaken_) fail("interrupt " + std::to_string(irqSource_) + " taken without an entry record");
-    irqTaken_ = true;
-    irqSource_ = source;
+    if (active_) {
+      fail("interrupt " + std::to_string(source) + " entered between the groups of bundle " + hex(pending_.bundlePc));
+      return;
+    }
+    interruptEntry(source);
   }
 
  private:
@@ -326,31 +330,22 @@ class Harness {
     return false;
   }
 
-  // Interrupt entry, legal only where the model allows it
-  void interruptEntry(const DutCommit& dut) {
-    std::string where = "interrupt entry at " + hex(model_.pc());
-    unsigned source = dut.cause - (cor::CAUSE_INTERRUPT + cor::IRQ_CAUSE_BASE);
-    if (!irqTaken_ || source != irqSource_) {
-      fail(where + ": cause " + hex(dut.cause) + " without irq_taken of that source");
+  // Interrupt entry, which commits nothing, legal only where the model allows it
+  void interruptEntry(unsigned source) {
+    std::string where = "interrupt " + std::to_string(source) + " entered at " + hex(model_.pc());
+    if (model_.pc() & (config_.bundleBytes() - 1)) {
+      fail(where + ": the resume PC is inside a bundle");
       return;
     }
-    irqTaken_ = false;
-    for (unsigned index = 0; index < MAX_SLOTS; ++index) {
-      if (dut.slots[index].valid && hasEffect(dut.slots[index])) {
-        fail(where + ": entry record commits slot " + std::to_string(index));
-        return;
-      }
+    if (afterWithhold_) {
+      fail(where + ": a withheld group has not committed yet");
+      return;
     }
     cor::BundleResult entry;
     std::string error;
     if (!model_.irqEntry(source, cycle_, irqBound_, entry, error)) {
       fail(where + ": " + error);
       return;
-    }
-    if (dut.epc != entry.epc || dut.tval != entry.tval || dut.nextPc != entry.nextPc) {
-      fail(where + ": expected epc " + hex(entry.epc) + " tval " + hex(entry.tval) + " next PC " +
-           hex(entry.nextPc) + ", seen epc " + hex(dut.epc) + " tval " + hex(dut.tval) + " next PC " +
-           hex(dut.nextPc));
     }
     ++irqEntries_;
     ++stepBundles_;
@@ -402,8 +397,7 @@ class Harness {
   uint64_t busRequests_ = 0;
   std::vector<uint32_t> dutGprs_;
   DutCommit record_;
-  bool irqTaken_ = false;
-  unsigned irqSource_ = 0;
+  bool afterWithhold_ = false;
   uint64_t irqBound_ = cor::IRQ_LATENCY_DEFAULT;
   uint64_t irqEntries_ = 0;
   bool halted_ = false;
