@@ -94,8 +94,8 @@ The harness checks every interrupt entry against the model: the source pending a
 ``mstatus.MIE`` and ``mie.MEIE`` set, its priority above the level, no better source pending
 for longer than the latency bound, the resume PC on a bundle boundary and no withheld group
 waiting. It also fails a bundle that starts on a boundary while an eligible source has been
-pending for longer than the bound. The bound is the specification's entry latency of 4 cycles,
-to which the harness adds the cycle in which it sees the trace (``+irq_bound`` changes it).
+pending for longer than the bound. The bound is the specification's entry latency of 4 cycles
+(``+irq_bound`` changes it).
 
 The harness runs a program's debug commands (``NAME.dbg``) over the debug port and checks a
 halt between bundles only, no commit while halted, exactly one bundle per single step, a halt

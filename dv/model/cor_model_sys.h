@@ -33,9 +33,9 @@ constexpr unsigned NUM_IRQS = 64;
 constexpr unsigned MPU_REGIONS = 8;
 constexpr unsigned NUM_HW_LOOPS = 2;
 
-// Cycles from a source being pending and eligible to its entry, used until the
-// specification states its own bound
-constexpr uint64_t IRQ_LATENCY_DEFAULT = 64;
+// Cycles from a source being pending and eligible to its entry where every bundle boundary
+// is free, as the specification gives them
+constexpr uint64_t IRQ_ENTRY_CYCLES = 4;
 
 // CSRs of the units
 enum SystemCsr : uint32_t {

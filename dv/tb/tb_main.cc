@@ -398,7 +398,7 @@ class Harness {
   std::vector<uint32_t> dutGprs_;
   DutCommit record_;
   bool afterWithhold_ = false;
-  uint64_t irqBound_ = cor::IRQ_LATENCY_DEFAULT;
+  uint64_t irqBound_ = cor::IRQ_ENTRY_CYCLES;
   uint64_t irqEntries_ = 0;
   bool halted_ = false;
   bool stepping_ = false;
@@ -944,7 +944,7 @@ int main(int argc, char** argv) {
   // Interrupt stimulus from the program's sidecar or at random
   std::string irqPath = plusarg(argc, argv, "irq_file", "");
   unsigned irqPulses = static_cast<unsigned>(std::strtoul(plusarg(argc, argv, "irq_random", "0").c_str(), nullptr, 0));
-  checker.setIrqBound(std::strtoull(plusarg(argc, argv, "irq_bound", std::to_string(cor::IRQ_LATENCY_DEFAULT)).c_str(), nullptr, 0));
+  checker.setIrqBound(std::strtoull(plusarg(argc, argv, "irq_bound", std::to_string(cor::IRQ_ENTRY_CYCLES)).c_str(), nullptr, 0));
   std::string irqError;
   if (!irqPath.empty() && !irqStimulus.load(irqPath, irqError)) {
     std::printf("FAIL: %s\n", irqError.c_str());

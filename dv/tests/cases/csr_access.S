@@ -3,7 +3,7 @@
 #include "bundle.h"
 
 #define W_CSRW_MISA 0x30101073
-#define W_CSRR_7C0 0x7c002bf3
+#define W_CSRR_7C1 0x7c102bf3
 #define W_CSRW_MVENDORID 0xf1141073
 #define W_CSRW_MIP 0x34441073
 #define W_CSRRWI_MHARTID 0xf140d073
@@ -93,13 +93,17 @@ test_main:
   opl csrr a3, mhartid
   chk a3, 0
 
-  /* Interrupt registers read zero without the interrupt controller */
+  /* Interrupt registers hold nothing beyond MEIE and MEIP, bit 11 */
   li32 a1, -1
+  li32 a2, -2049
   opl csrw mie, a1
   opl csrr a3, mie
+  op1 and a3, a3, a2
   chk a3, 0
   opl csrr a3, mip
+  op1 and a3, a3, a2
   chk a3, 0
+  opl csrw mie, x0
 
   /* mstatus, MPP reads 3 and MIE holds a write */
   opl csrr a3, mstatus
@@ -178,7 +182,7 @@ test_main:
 
   /* Writes to read-only registers and an absent register */
   illegal_csr 1, W_CSRW_MISA
-  illegal_csr 2, W_CSRR_7C0
+  illegal_csr 2, W_CSRR_7C1
   illegal_csr 3, W_CSRW_MVENDORID
   illegal_csr 4, W_CSRW_MIP
   illegal_csr 5, W_CSRRWI_MHARTID
