@@ -116,8 +116,6 @@ question for the specification, and the model changes with its answer.
 * ``lpend`` holds the address of the last bundle of the body. A count of 0 or 1 runs the body
   once. Where both loops end on one bundle, loop 0 is the inner loop. A taken branch in the
   last bundle leaves the loop without counting.
-* An MPU region holds an address when ``base <= address <= limit``, compared on the first byte
-  of the access. The fetch check uses the resume PC.
 * Resuming from a breakpoint commits the bundle at the breakpoint before the breakpoint can
   halt again.
 

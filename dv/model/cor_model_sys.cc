@@ -97,12 +97,12 @@ void Model::sysCsrWrite(uint32_t csr, uint32_t value) {
   // Locked regions keep their base, limit and fields until the core reset
   if (csr >= CSR_MPUBASE0 && csr < CSR_MPUBASE0 + MPU_REGIONS) {
     unsigned region = csr - CSR_MPUBASE0;
-    if (!(sys_.mpuCfg[region] & MPU_LOCK)) sys_.mpuBase[region] = value;
+    if (!(sys_.mpuCfg[region] & MPU_LOCK)) sys_.mpuBase[region] = value & ~3u;
     return;
   }
   if (csr >= CSR_MPULIMIT0 && csr < CSR_MPULIMIT0 + MPU_REGIONS) {
     unsigned region = csr - CSR_MPULIMIT0;
-    if (!(sys_.mpuCfg[region] & MPU_LOCK)) sys_.mpuLimit[region] = value;
+    if (!(sys_.mpuCfg[region] & MPU_LOCK)) sys_.mpuLimit[region] = value & ~3u;
     return;
   }
   if (csr >= CSR_MPUCFG0 && csr < CSR_MPUCFG0 + MPU_REGIONS / 4) {
@@ -138,13 +138,14 @@ void Model::sysReturn() {
   sys_.mppUnknown = false;
 }
 
-// Lowest-numbered region that holds the address decides
+// Lowest-numbered region that holds the word decides
 bool Model::mpuAllows(uint32_t address, uint8_t permission) const {
   const unsigned units = config_.units;
   const bool user = (units & UNIT_PRIV) && sys_.priv == PRIV_USER;
   if (!(units & UNIT_MPU)) return true;
   for (unsigned region = 0; region < MPU_REGIONS; ++region) {
-    if (address < sys_.mpuBase[region] || address > sys_.mpuLimit[region]) continue;
+    uint32_t word = address >> 2;
+    if (word < (sys_.mpuBase[region] >> 2) || word > (sys_.mpuLimit[region] >> 2)) continue;
     uint8_t fields = sys_.mpuCfg[region];
     bool granted = (fields & permission) != 0;
     if (user) return granted && (fields & MPU_USER);
