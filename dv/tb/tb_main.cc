@@ -114,6 +114,11 @@ class Harness {
       return;
     }
     if (!active_ && breakpointMissed()) return;
+    if (!active_ && (config_.units & cor::UNIT_PRIV) && machine_ != (model_.privilege() == cor::PRIV_MACHINE)) {
+      fail("bundle " + hex(dut.bundlePc) + ": trace shows " + (machine_ ? "machine" : "user") + " mode, expected " +
+           (machine_ ? "user" : "machine"));
+      return;
+    }
 
     // A bundle that starts at its first slot, and is not a replay, is where a request enters
     bool boundary = !active_ && !afterWithhold_ && (model_.pc() & (config_.bundleBytes() - 1)) == 0;
@@ -218,8 +223,9 @@ class Harness {
   bool bundleOpen() const { return active_; }
 
   // Halt and interrupt entry reported beside the commit record
-  void sysEvents(bool irqTaken, unsigned source, bool halted) {
+  void sysEvents(bool irqTaken, unsigned source, bool halted, bool machine) {
     if (failed_) return;
+    machine_ = machine;
     if (halted && !halted_) haltEntry();
     halted_ = halted;
     if (!irqTaken) return;
@@ -398,6 +404,7 @@ class Harness {
   std::vector<uint32_t> dutGprs_;
   DutCommit record_;
   bool afterWithhold_ = false;
+  bool machine_ = true;
   uint64_t irqBound_ = cor::IRQ_ENTRY_CYCLES;
   uint64_t irqEntries_ = 0;
   bool halted_ = false;
@@ -889,8 +896,8 @@ extern "C" void cor_tb_commit(int bundlePc, svBit trap, int cause, int epc, int 
   }
 }
 
-extern "C" void cor_tb_sys(svBit irqTaken, int irqSource, svBit halted, int) {
-  if (harness) harness->sysEvents(irqTaken, static_cast<unsigned>(irqSource), halted);
+extern "C" void cor_tb_sys(svBit irqTaken, int irqSource, svBit halted, int priv) {
+  if (harness) harness->sysEvents(irqTaken, static_cast<unsigned>(irqSource), halted, priv != 0);
 }
 
 extern "C" void cor_tb_events(svBit mismatch, svBit withhold, int withholdCause, svBit splitIssue, int,
