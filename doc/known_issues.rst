@@ -79,14 +79,11 @@ debug commands. The model follows only the units that the specification describe
 * ``irq_basic``, ``irq_nest``, ``irq_split`` and ``irq_divide`` (every build, every mode): the
   interrupt controller is not built, so the harness stops at the first write of the program's
   interrupt configuration, which answers with an error.
-
 * ``mpu_perm``, ``mpu_lock`` and ``mpu_slot`` (every build they run on, every mode): the MPU
   is not built, so its CSR writes raise illegal-instruction exceptions, and each program ends
   with exit code 3 at its first check.
-
 * ``hwloop``, ``hwloop_irq`` and ``hwloop_mpu`` (every build, every mode): hardware loops are
   not built, so LPSETUP raises an illegal-instruction exception and the loop CSRs do not exist.
-
 * ``dbg_run``, ``dbg_break`` and ``dbg_loop`` (every build, every mode): the debug port is not
   built, so the first debug transfer of the program's command list answers with an error.
 
@@ -111,8 +108,6 @@ Open points of the specification
 The reference model takes the readings below where the specification is silent. Each is a
 question for the specification, and the model changes with its answer.
 
-* In user mode, machine interrupts are taken whatever ``mstatus.MIE`` holds, as in the RISC-V
-  privileged architecture.
 * ``lpend`` holds the address of the last bundle of the body. A count of 0 or 1 runs the body
   once. Where both loops end on one bundle, loop 0 is the inner loop. A taken branch in the
   last bundle leaves the loop without counting.

@@ -194,12 +194,9 @@ void Model::irqSample(uint64_t cycle, uint64_t lines) {
   }
 }
 
+// Entry needs mstatus.MIE in user mode too
 bool Model::irqEligible() const {
-  if (!(config_.units & UNIT_IRQ) || !sys_.meie) return false;
-
-  // Machine interrupts are always enabled while the core runs in user mode
-  bool user = (config_.units & UNIT_PRIV) && sys_.priv == PRIV_USER;
-  return user || (mstatus_ & MSTATUS_MIE);
+  return (config_.units & UNIT_IRQ) && sys_.meie && (mstatus_ & MSTATUS_MIE);
 }
 
 // Highest priority above the level, lowest number on a tie, among sources pending since a cycle
