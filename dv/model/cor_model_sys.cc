@@ -1,4 +1,4 @@
-// Privilege, MPU and interrupts of the reference model
+// Privilege, interrupts, MPU, hardware loops and debug access of the reference model
 
 #include <sstream>
 
@@ -43,10 +43,9 @@ bool Model::sysCsrExists(uint32_t csr) const {
   return false;
 }
 
-// Every CSR of the core is a machine-level register, so user mode reaches none
-bool Model::sysCsrAllowed(uint32_t csr) const {
-  if (!(config_.units & UNIT_PRIV) || sys_.priv == PRIV_MACHINE) return true;
-  return ((csr >> 8) & 3u) == 0;
+// User mode reaches no CSR
+bool Model::sysCsrAllowed(uint32_t) const {
+  return !(config_.units & UNIT_PRIV) || sys_.priv == PRIV_MACHINE;
 }
 
 uint32_t Model::sysCsrRead(uint32_t csr, bool& unknown) const {
