@@ -30,6 +30,29 @@ Features not yet built
   therefore catch a TCM write or a boundary flop in its setup window, which RTL simulation does
   not show.
 
+* Random phase tables: the random program generator writes a phase-table sidecar for the
+  paired builds (``gen_random.py --cfg``), but ``make test`` leaves it off
+  (``TESTS_PHASE_CFG=0``) until the phase table is built, because writes to ``PH_START``,
+  ``PH_END`` and ``PH_CTRL`` answer with an error before that. For the same reason the directed
+  program ``phase_regions`` (code regions in each mode, overlapping, empty and invalid entries,
+  mode 3, a region entered inside a bundle) is not in the test list yet, and neither is
+  ``phase_window`` (table writes through the local register window ordered by FENCE), which
+  also needs the window and ``+local_window=1``.
+* Device accesses in the testbench: the device model and its checks run on every program, but
+  the reference model predicts access faults (``+device_bus=0``) until the AXI master is
+  built. The directed program ``device_fifo`` is not in the test list until then, and the
+  random programs with device accesses (``randdev_BUILD_SEED``) are not run by ``make test``.
+  The model does not predict the bus-error interrupt of a device store that meets an error
+  response.
+* Safety registers in the testbench: the end-of-run comparison of the safety counters and
+  syndromes (``+safety=1``) is off until the safety manager is built. It compares the replay
+  count with the number of withheld groups, which is how the testbench reads "replays", and
+  it compares the correction counters only after runs with no withhold.
+* DMA in the testbench: the DMA model (``+dma=N``, ``+dma_mailbox=1``) is off by default
+  until the AXI slave is built, because every transfer waits forever on a slave that holds its
+  ready outputs low. The directed program ``dma_mailbox`` needs it and is not in the test list
+  until then.
+
 Missed targets and open results
 -------------------------------
 
@@ -38,6 +61,15 @@ Missed targets and open results
   divides one after the other (a stated limit), and a few store-heavy programs differ by a few
   cycles in either direction, which points at the memory back end's step rule. The harness
   reports these differences and does not fail on them.
+* A bundle whose slot 1 faults and whose slot 5 divides runs faster in mandatory mode than in
+  off mode. ``div_trap_split`` (large build, seed 1): off mode 780 cycles, mandatory mode 675
+  where the cycle rule gives 840 (off plus 60 split bundles). Off mode takes 33 cycles more
+  per trapping pass, about one divide, which points at the divide behind the faulting slot
+  holding its group in off mode, while mandatory mode flushes the second group before its
+  divide starts. The specification states the rule without this exception, so this is for the
+  pipeline's stall logic. The harness reports the difference without failing, as it does for
+  every mandatory-mode difference. The same pattern costs 163 cycles in the random program of
+  seed 20 of the large build, which is not in the test list.
 * Timing at 400 MHz is not met by the lanes in a synthesis run of the lane alone: the multiply
   partial products in EX1 behind the operand bypass miss by about 140 ps at the slow corner.
   The full design has not been synthesized or timed (``make synth`` and ``make pnr`` do not

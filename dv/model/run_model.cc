@@ -17,8 +17,8 @@ namespace {
 
 void usage() {
   std::fprintf(stderr,
-               "usage: run_model [--build=large|small|p2|p8|d2] [--trace[=FILE]] "
-               "[--max-bundles=N] [--units=priv,irq,mpu,loop|all] [--cfg=FILE] [--irq-file=FILE] "
+               "usage: run_model [--build=large|small|p2|p8|d2] [--mode=off|opp|mand] [--cfg=FILE] [--device-bus] [--local-window] "
+               "[--trace[=FILE]] [--max-bundles=N] [--units=priv,irq,mpu,loop|all] [--irq-file=FILE] "
                "[--verbose] PROGRAM.elf\n");
 }
 
@@ -28,10 +28,13 @@ int main(int argc, char** argv) {
   std::string build = "large";
   std::string elfPath;
   std::string tracePath;
+  std::string modeName = "mand";
+  std::string cfgPath;
+  bool deviceBus = false;
+  bool localWindow = false;
   uint64_t maxBundles = 2000000;
   bool verbose = false;
   std::string units;
-  std::string cfgPath;
   std::string irqPath;
 
   // Parse the options, where a bare --trace writes the trace to standard output
@@ -40,13 +43,16 @@ int main(int argc, char** argv) {
     std::string argument = argv[index];
     if (argument.rfind("--build=", 0) == 0) build = argument.substr(8);
     else if (argument == "--build" && index + 1 < argc) build = argv[++index];
+    else if (argument.rfind("--mode=", 0) == 0) modeName = argument.substr(7);
+    else if (argument.rfind("--cfg=", 0) == 0) cfgPath = argument.substr(6);
     else if (argument.rfind("--trace=", 0) == 0) tracePath = argument.substr(8);
     else if (argument == "--trace") traceToOutput = true;
     else if (argument.rfind("--max-bundles=", 0) == 0) maxBundles = std::strtoull(argument.c_str() + 14, nullptr, 0);
     else if (argument.rfind("--elf=", 0) == 0) elfPath = argument.substr(6);
     else if (argument == "--verbose") verbose = true;
+    else if (argument == "--device-bus") deviceBus = true;
+    else if (argument == "--local-window") localWindow = true;
     else if (argument.rfind("--units=", 0) == 0) units = argument.substr(8);
-    else if (argument.rfind("--cfg=", 0) == 0) cfgPath = argument.substr(6);
     else if (argument.rfind("--irq-file=", 0) == 0) irqPath = argument.substr(11);
     else if (!argument.empty() && argument[0] != '-') elfPath = argument;
     else {
@@ -55,8 +61,11 @@ int main(int argc, char** argv) {
     }
   }
   cor::Config config;
-  if (elfPath.empty() || !cor::configForBuild(build, config) ||
-      (!units.empty() && !cor::parseUnits(units, config.units))) {
+  bool known = cor::configForBuild(build, config);
+  config.deviceBus = deviceBus;
+  config.localWindow = localWindow;
+  unsigned mode = modeName == "off" ? 0 : modeName == "opp" ? 1 : modeName == "mand" ? 2 : 99;
+  if (elfPath.empty() || !known || mode > 2 || (!units.empty() && !cor::parseUnits(units, config.units))) {
     usage();
     return 2;
   }
@@ -78,7 +87,8 @@ int main(int argc, char** argv) {
   }
   model.reset(0);
 
-  // Configuration writes, one "ADDR DATA" pair a line
+  // Default mode, then the program's own configuration writes
+  model.configWrite(0x000, mode);
   if (!cfgPath.empty()) {
     std::ifstream cfgFile(cfgPath);
     if (!cfgFile) {
@@ -87,23 +97,17 @@ int main(int argc, char** argv) {
     }
     std::string line;
     while (std::getline(cfgFile, line)) {
-      std::istringstream fields(line.substr(0, line.find('#')));
-      std::string address, data;
-      if (!(fields >> address)) continue;
-      if (!(fields >> data)) {
+      line = line.substr(0, line.find('#'));
+      std::istringstream fields(line);
+      std::string addrText, dataText;
+      if (!(fields >> addrText)) continue;
+      if (!(fields >> dataText)) {
         std::printf("FAIL: %s: line without data: %s\n", cfgPath.c_str(), line.c_str());
         return 1;
       }
-      model.configWrite(static_cast<uint32_t>(std::strtoul(address.c_str(), nullptr, 0)),
-                        static_cast<uint32_t>(std::strtoul(data.c_str(), nullptr, 0)));
+      model.configWrite(static_cast<uint32_t>(std::strtoul(addrText.c_str(), nullptr, 0)),
+                        static_cast<uint32_t>(std::strtoul(dataText.c_str(), nullptr, 0)));
     }
-  }
-
-  // Interrupt events, counted in bundles here, taken at the first boundary that allows them
-  cor::IrqStimulus irqStimulus;
-  if (!irqPath.empty() && !irqStimulus.load(irqPath, error)) {
-    std::printf("FAIL: %s\n", error.c_str());
-    return 1;
   }
   FILE* trace = traceToOutput ? stdout : nullptr;
   if (!tracePath.empty()) {
@@ -118,6 +122,12 @@ int main(int argc, char** argv) {
   // Run to the exit call
   int exitCode = -1;
   uint64_t traps = 0;
+  // Interrupt events, counted in bundles here, taken at the first boundary that allows them
+  cor::IrqStimulus irqStimulus;
+  if (!irqPath.empty() && !irqStimulus.load(irqPath, error)) {
+    std::printf("FAIL: %s\n", error.c_str());
+    return 1;
+  }
   uint64_t interrupts = 0;
   while (model.bundleCount() < maxBundles) {
     uint64_t now = model.bundleCount() + interrupts;
@@ -160,8 +170,7 @@ int main(int argc, char** argv) {
   if (trace && trace != stdout) std::fclose(trace);
 
   // Report
-  std::printf("model: %" PRIu64 " bundles, %" PRIu64 " split in mandatory mode, %" PRIu64 " traps, %" PRIu64
-              " interrupts\n",
+  std::printf("model: %" PRIu64 " bundles, %" PRIu64 " split, %" PRIu64 " traps, %" PRIu64 " interrupts\n",
               model.bundleCount(), model.splitCount(), traps, interrupts);
   if (exitCode < 0) {
     std::printf("FAIL: no exit call within %" PRIu64 " bundles\n", maxBundles);
