@@ -107,6 +107,57 @@ model does not yet.
 * ``csr_access``: the model reads ``mie`` as 0 and takes CSR ``0x7C0`` as illegal. ``mie`` now
   holds MEIE, and ``0x7C0`` is ``mintlevel``. The program also expects ``0x7C0`` to be illegal.
 * ``ecall_ebreak``: the model keeps ``mstatus.MPP`` at 3. MRET now sets it to 0 (user).
+Programs that fail until their unit is built
+--------------------------------------------
+
+These programs are in the test list and in ``dv/tests/known_fail.txt``, which the mode runner
+reads, so their failure does not fail ``make test``. Each passes on the reference model alone
+with every unit switched on (``build/tb/run_model --units=all``, given the program's ``.cfg``
+and ``.irq`` files with ``--cfg`` and ``--irq-file``), except ``dbg_run``, whose checks need its
+debug commands. The model follows only the units that the specification describes as built
+(``UNITS_BUILT`` in ``dv/model/cor_model_sys.h``), and ``+units=`` on the harness overrides it.
+
+* ``priv_modes`` and ``priv_csr`` (every build, every mode): user mode is not built.
+  ``priv_modes`` ends with exit code 3 (its first check, ``mstatus.MPP`` written with 0 reads
+  3), and ``priv_csr`` with exit code 37 (check 18, a machine CSR read in user mode that does
+  not trap). Both figures are from the large build in mandatory mode.
+* ``irq_basic``, ``irq_nest``, ``irq_split`` and ``irq_divide`` (every build, every mode): the
+  interrupt controller is not built, so the harness stops at the first write of the program's
+  interrupt configuration, which answers with an error.
+* ``mpu_perm``, ``mpu_lock`` and ``mpu_slot`` (every build they run on, every mode): the MPU
+  is not built, so its CSR writes raise illegal-instruction exceptions, and each program ends
+  with exit code 3 at its first check.
+* ``hwloop``, ``hwloop_irq`` and ``hwloop_mpu`` (every build, every mode): hardware loops are
+  not built, so LPSETUP raises an illegal-instruction exception and the loop CSRs do not exist.
+* ``dbg_run``, ``dbg_break`` and ``dbg_loop`` (every build, every mode): the debug port is not
+  built, so the first debug transfer of the program's command list answers with an error.
+
+The harness checks every interrupt entry against the model: the source pending and enabled,
+``mstatus.MIE`` and ``mie.MEIE`` set, its priority above the level, no better source pending
+for longer than the latency bound, the resume PC on a bundle boundary and no withheld group
+waiting. It also fails a bundle that starts on a boundary while an eligible source has been
+pending for longer than the bound. The bound is the specification's entry latency of 4 cycles
+(``+irq_bound`` changes it).
+
+The harness runs a program's debug commands (``NAME.dbg``) over the debug port and checks a
+halt between bundles only, no commit while halted, exactly one bundle per single step, a halt
+at every enabled breakpoint and every register read against the model. The EBREAK entry into
+debug mode and halt-on-reset have no program yet.
+
+An interrupt in the same cycle as a mismatch, and a replay inside a hardware-loop body, need
+an injected fault and have no directed program yet.
+
+Open points of the specification
+--------------------------------
+
+The reference model takes the readings below where the specification is silent. Each is a
+question for the specification, and the model changes with its answer.
+
+* ``lpend`` holds the address of the last bundle of the body. A count of 0 or 1 runs the body
+  once. Where both loops end on one bundle, loop 0 is the inner loop. A taken branch in the
+  last bundle leaves the loop without counting.
+* Resuming from a breakpoint commits the bundle at the breakpoint before the breakpoint can
+  halt again.
 
 Weaknesses
 ----------

@@ -180,6 +180,7 @@ void Model::reset(uint32_t bootAddress) {
   fifoPops_ = 0;
   volatile_.clear();
   windowWrites_.clear();
+  sysReset();
 }
 
 bool Model::loadBytes(uint32_t address, const std::vector<uint8_t>& bytes, std::string& error) {
@@ -463,7 +464,7 @@ bool Model::csrExists(uint32_t csr) const {
     case CSR_MARCHID: case CSR_MIMPID: case CSR_MHARTID:
       return true;
     default:
-      return false;
+      return sysCsrExists(csr);
   }
 }
 
@@ -481,8 +482,8 @@ uint32_t Model::csrRead(uint32_t csr, bool& unknown) const {
   unknown = false;
   switch (csr) {
     case CSR_MSTATUS:
-      unknown = mstatusUnknown_ != 0;
-      return (mstatus_ & 0x88u) | (3u << 11);
+      unknown = mstatusUnknown_ != 0 || sys_.mppUnknown;
+      return (mstatus_ & 0x88u) | ((config_.units & UNIT_PRIV ? sys_.mpp : 3u) << 11);
     case CSR_MISA: return 0x40801100u;
     case CSR_MTVEC: unknown = !mtvecKnown_; return mtvec_;
     case CSR_MSCRATCH: unknown = !mscratchKnown_; return mscratch_;
@@ -497,13 +498,17 @@ uint32_t Model::csrRead(uint32_t csr, bool& unknown) const {
     case CSR_MINSTRETH:
       unknown = !minstretHighKnown_;
       return static_cast<uint32_t>(minstret_ >> 32);
-    default: return 0;
+    default: return sysCsrRead(csr, unknown);
   }
 }
 
 void Model::csrWrite(uint32_t csr, uint32_t value) {
   switch (csr) {
-    case CSR_MSTATUS: mstatus_ = value & 0x88u; mstatusUnknown_ = 0; break;
+    case CSR_MSTATUS:
+      mstatus_ = value & 0x88u;
+      mstatusUnknown_ = 0;
+      sysCsrWrite(csr, value);
+      break;
     case CSR_MTVEC: mtvec_ = value & ~(config_.bundleBytes() - 1); mtvecKnown_ = true; break;
     case CSR_MSCRATCH: mscratch_ = value; mscratchKnown_ = true; break;
     case CSR_MEPC: mepc_ = value & ~3u; mepcKnown_ = true; break;
@@ -521,7 +526,7 @@ void Model::csrWrite(uint32_t csr, uint32_t value) {
       minstret_ = (minstret_ & 0xffffffffull) | (static_cast<uint64_t>(value) << 32);
       minstretHighKnown_ = true;
       break;
-    default: break;
+    default: sysCsrWrite(csr, value); break;
   }
 }
 
@@ -623,6 +628,7 @@ void Model::enterTrap(BundleResult& result, uint32_t cause, uint32_t epc, uint32
   bool mieUnknown = (mstatusUnknown_ >> 3) & 1u;
   mstatus_ = (mstatus_ & ~0x88u) | (((mstatus_ >> 3) & 1u) << 7);
   mstatusUnknown_ = mieUnknown ? (1u << 7) : 0;
+  sysTrapEntry();
   result.nextPc = mtvec_;
   result.nextPcUnknown = !mtvecKnown_;
 }
@@ -658,10 +664,11 @@ BundleResult Model::step() {
   ++bundles_;
   ++mcycle_;
 
-  // Fetch only from the ITCM
-  if (!(pc_ >= ITCM_BASE && pc_ < ITCM_BASE + config_.itcmBytes)) {
+  // Fetch only from the ITCM, where the MPU allows it
+  if (!(pc_ >= ITCM_BASE && pc_ < ITCM_BASE + config_.itcmBytes) || !mpuAllows(pc_, MPU_EXECUTE)) {
     enterTrap(result, CAUSE_INSTR_ACCESS, pc_, pc_);
     pc_ = result.nextPc;
+    sysBundleDone();
     return result;
   }
   uint32_t words[8];
@@ -706,6 +713,7 @@ BundleResult Model::step() {
 
   // Execute the slots in order
   uint32_t nextPc = bundlePc + bundleBytes;
+  bool redirected = false;
   for (unsigned slot = firstSlot; slot < slots; ++slot) {
     if (nop[slot]) {
       result.nopMask |= 1u << slot;
@@ -713,7 +721,7 @@ BundleResult Model::step() {
     }
     const uint32_t slotPc = bundlePc + 4 * slot;
     const uint32_t word = words[slot];
-    if (illegal[slot] || decoded[slot].op == OP_LPSETUP) {
+    if (illegal[slot] || (decoded[slot].op == OP_LPSETUP && !(config_.units & UNIT_LOOP))) {
       enterTrap(result, CAUSE_ILLEGAL, slotPc, word);
       break;
     }
@@ -737,6 +745,11 @@ BundleResult Model::step() {
                   address);
         return false;
       }
+      if (!mpuAllows(address, isStore ? MPU_WRITE : MPU_READ)) {
+        enterTrap(result, isStore ? CAUSE_STORE_ACCESS : CAUSE_LOAD_ACCESS, slotPc, address);
+        return false;
+      }
+
       // Aligned word accesses reach the configuration registers through the window
       if (config_.localWindow && address - LRW_BASE < LRW_REGISTERS && size == 4) return true;
 
@@ -761,6 +774,7 @@ BundleResult Model::step() {
         return false;
       }
       nextPc = target;
+      redirected = true;
       return true;
     };
 
@@ -866,8 +880,9 @@ BundleResult Model::step() {
         break;
       case OP_REMU: value = b == 0 ? a : a % b; break;
       case OP_FENCE: case OP_FENCE_I: case OP_WFI: break;
+      case OP_LPSETUP: sysLoopSetup(d.rd & 1u, a, static_cast<uint32_t>(d.imm), bundlePc); break;
       case OP_ECALL:
-        enterTrap(result, CAUSE_ECALL_M, slotPc, 0);
+        enterTrap(result, privilege() == PRIV_USER ? CAUSE_ECALL_U : CAUSE_ECALL_M, slotPc, 0);
         trapped = true;
         break;
       case OP_EBREAK:
@@ -875,11 +890,18 @@ BundleResult Model::step() {
         trapped = true;
         break;
       case OP_MRET: {
+        if (privilege() == PRIV_USER) {
+          enterTrap(result, CAUSE_ILLEGAL, slotPc, word);
+          trapped = true;
+          break;
+        }
+        sysReturn();
         uint32_t mpie = (mstatus_ >> 7) & 1u;
         bool mpieUnknown = (mstatusUnknown_ >> 7) & 1u;
         mstatus_ = (mstatus_ & ~0x8u) | (mpie << 3) | 0x80u;
         mstatusUnknown_ = mpieUnknown ? (1u << 3) : 0;
         nextPc = mepc_;
+        redirected = true;
         result.nextPcUnknown = !mepcKnown_;
         break;
       }
@@ -887,7 +909,7 @@ BundleResult Model::step() {
         uint32_t csr = immediate & 0xfff;
         uint32_t operand = (d.funct3 & 4) ? d.rs1 : a;
         bool writes = (d.funct3 & 3) == 1 || d.rs1 != 0;
-        if (!csrExists(csr) || (writes && csrReadOnly(csr))) {
+        if (!csrExists(csr) || (writes && csrReadOnly(csr)) || !sysCsrAllowed(csr)) {
           enterTrap(result, CAUSE_ILLEGAL, slotPc, word);
           trapped = true;
           break;
@@ -1003,7 +1025,7 @@ BundleResult Model::step() {
     result.slots.push_back(effect);
   }
 
-  if (!result.trap) result.nextPc = nextPc;
+  if (!result.trap) result.nextPc = redirected ? nextPc : sysLoopEnd(bundlePc, nextPc);
 
   // A committed serializing operation orders the window stores of the bundles before it
   bool serialized = false;
@@ -1025,6 +1047,7 @@ BundleResult Model::step() {
     result.split = false;
   }
   if (result.split) ++splits_;
+  sysBundleDone();
   return result;
 }
 

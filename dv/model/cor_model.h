@@ -7,6 +7,8 @@
 #include <string>
 #include <vector>
 
+#include "cor_model_sys.h"
+
 namespace cor {
 
 struct Config {
@@ -16,6 +18,7 @@ struct Config {
   unsigned numRegs = 64;
   uint32_t itcmBytes = 128 * 1024;
   uint32_t dtcmBytes = 256 * 1024;
+  unsigned units = UNITS_BUILT;
   unsigned phaseEntries = 64;
 
   // Device accesses go to the AXI master, otherwise they fault
@@ -141,7 +144,10 @@ class Model {
   bool loadBytes(uint32_t address, const std::vector<uint8_t>& bytes, std::string& error);
 
   // Configuration register write over the configuration port
-  void configWrite(uint32_t address, uint32_t data) { configRegs_[address & 0xfffu] = data; }
+  void configWrite(uint32_t address, uint32_t data) {
+    configRegs_[address & 0xfffu] = data;
+    irqConfigure(address & 0xfffu, data);
+  }
   uint32_t configReg(uint32_t address) const {
     auto found = configRegs_.find(address & 0xfffu);
     return found == configRegs_.end() ? 0 : found->second;
@@ -176,6 +182,18 @@ class Model {
   void adoptCsrRead(const SlotEffect& effect, uint32_t seen);
   void adoptNextPc(const BundleResult& result, uint32_t seen);
 
+  // Privilege, MPU and interrupts (cor_model_sys.cc)
+  unsigned privilege() const { return sys_.priv; }
+  void irqConfigure(uint32_t address, uint32_t data);
+  void irqSample(uint64_t cycle, uint64_t lines);
+  bool irqEntry(unsigned source, uint64_t cycle, uint64_t bound, BundleResult& result,
+                std::string& error);
+  bool irqOverdue(uint64_t cycle, uint64_t bound, unsigned& source) const;
+
+  // Register commands of the debug port: space 0 GPR, 1 accumulator, 2 CSR, 3 PC
+  bool debugRead(unsigned space, uint32_t index, uint64_t& value) const;
+  void debugWrite(unsigned space, uint32_t index, uint64_t value);
+
  private:
   struct Decoded;
 
@@ -192,6 +210,21 @@ class Model {
   uint32_t configRead(uint32_t offset) const;
   void deviceStore(uint32_t address, unsigned size, uint32_t data);
   void enterTrap(BundleResult& result, uint32_t cause, uint32_t epc, uint32_t tval);
+
+  // Privilege, MPU and interrupt hooks (cor_model_sys.cc)
+  void sysReset();
+  bool sysCsrExists(uint32_t csr) const;
+  bool sysCsrAllowed(uint32_t csr) const;
+  uint32_t sysCsrRead(uint32_t csr, bool& unknown) const;
+  void sysCsrWrite(uint32_t csr, uint32_t value);
+  void sysTrapEntry();
+  void sysReturn();
+  void sysBundleDone();
+  void sysLoopSetup(unsigned loop, uint32_t count, uint32_t lastOffset, uint32_t bundlePc);
+  uint32_t sysLoopEnd(uint32_t bundlePc, uint32_t nextPc);
+  bool mpuAllows(uint32_t address, uint8_t permission) const;
+  int irqWinner(uint64_t since) const;
+  bool irqEligible() const;
 
   Config config_;
   uint32_t pc_ = 0;
@@ -220,6 +253,7 @@ class Model {
   bool minstretHighKnown_ = false;
 
   std::map<uint32_t, uint32_t> configRegs_;
+  SystemState sys_;
 
   // Window stores that take effect at the next serializing bundle
   struct WindowWrite {

@@ -10,6 +10,7 @@
 
 #include "cor_elf.h"
 #include "cor_model.h"
+#include "cor_stimulus.h"
 #include "cor_trace.h"
 
 namespace {
@@ -17,7 +18,8 @@ namespace {
 void usage() {
   std::fprintf(stderr,
                "usage: run_model [--build=large|small|p2|p8|d2] [--mode=off|opp|mand] [--cfg=FILE] [--device-bus] [--local-window] "
-               "[--trace[=FILE]] [--max-bundles=N] [--verbose] PROGRAM.elf\n");
+               "[--trace[=FILE]] [--max-bundles=N] [--units=priv,irq,mpu,loop|all] [--irq-file=FILE] "
+               "[--verbose] PROGRAM.elf\n");
 }
 
 }  // namespace
@@ -32,6 +34,8 @@ int main(int argc, char** argv) {
   bool localWindow = false;
   uint64_t maxBundles = 2000000;
   bool verbose = false;
+  std::string units;
+  std::string irqPath;
 
   // Parse the options, where a bare --trace writes the trace to standard output
   bool traceToOutput = false;
@@ -48,6 +52,8 @@ int main(int argc, char** argv) {
     else if (argument == "--verbose") verbose = true;
     else if (argument == "--device-bus") deviceBus = true;
     else if (argument == "--local-window") localWindow = true;
+    else if (argument.rfind("--units=", 0) == 0) units = argument.substr(8);
+    else if (argument.rfind("--irq-file=", 0) == 0) irqPath = argument.substr(11);
     else if (!argument.empty() && argument[0] != '-') elfPath = argument;
     else {
       usage();
@@ -59,7 +65,7 @@ int main(int argc, char** argv) {
   config.deviceBus = deviceBus;
   config.localWindow = localWindow;
   unsigned mode = modeName == "off" ? 0 : modeName == "opp" ? 1 : modeName == "mand" ? 2 : 99;
-  if (elfPath.empty() || !known || mode > 2) {
+  if (elfPath.empty() || !known || mode > 2 || (!units.empty() && !cor::parseUnits(units, config.units))) {
     usage();
     return 2;
   }
@@ -116,7 +122,27 @@ int main(int argc, char** argv) {
   // Run to the exit call
   int exitCode = -1;
   uint64_t traps = 0;
+  // Interrupt events, counted in bundles here, taken at the first boundary that allows them
+  cor::IrqStimulus irqStimulus;
+  if (!irqPath.empty() && !irqStimulus.load(irqPath, error)) {
+    std::printf("FAIL: %s\n", error.c_str());
+    return 1;
+  }
+  uint64_t interrupts = 0;
   while (model.bundleCount() < maxBundles) {
+    uint64_t now = model.bundleCount() + interrupts;
+    model.irqSample(now, irqStimulus.lines(now));
+    unsigned source = 0;
+    if (model.irqOverdue(now, 0, source)) {
+      cor::BundleResult entry;
+      if (!model.irqEntry(source, now, 0, entry, error)) {
+        std::printf("FAIL: %s\n", error.c_str());
+        return 1;
+      }
+      ++interrupts;
+      if (verbose) std::printf("  interrupt %u epc %08x\n", source, entry.epc);
+      continue;
+    }
     cor::BundleResult result = model.step();
     for (const cor::SlotEffect& effect : result.slots) {
       if (effect.rdWrite) cor::traceRegister(trace, effect.pc, effect.rd, effect.rdData);
@@ -144,8 +170,8 @@ int main(int argc, char** argv) {
   if (trace && trace != stdout) std::fclose(trace);
 
   // Report
-  std::printf("model: %" PRIu64 " bundles, %" PRIu64 " split, %" PRIu64 " traps\n",
-              model.bundleCount(), model.splitCount(), traps);
+  std::printf("model: %" PRIu64 " bundles, %" PRIu64 " split, %" PRIu64 " traps, %" PRIu64 " interrupts\n",
+              model.bundleCount(), model.splitCount(), traps, interrupts);
   if (exitCode < 0) {
     std::printf("FAIL: no exit call within %" PRIu64 " bundles\n", maxBundles);
     return 1;

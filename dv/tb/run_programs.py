@@ -51,7 +51,8 @@ def run(harness, elf, mode, seed, cases, timeout):
     """Run one program in one mode; return (ok, cycles, splits, tail of the log)."""
     name = Path(elf).stem
     command = [harness, "+elf=" + elf, "+mode=" + mode, "+seed=%d" % seed]
-    for suffix, plusarg in ((".cfg", "cfg_file"), (".flip", "flip_file")):
+    for suffix, plusarg in ((".cfg", "cfg_file"), (".flip", "flip_file"), (".irq", "irq_file"),
+                            (".dbg", "dbg_file")):
         # Generated programs keep their sidecar beside their source
         sidecar = Path(cases) / (name + suffix)
         if not sidecar.exists():
@@ -59,6 +60,8 @@ def run(harness, elf, mode, seed, cases, timeout):
         if sidecar.exists():
             command.append("+%s=%s" % (plusarg, sidecar))
     command += [word for word in program_args(cases, name) if word.startswith("+")]
+    if name.startswith("rand_"):
+        command.append("+irq_random=%s" % os.environ.get("IRQ_RANDOM", "16"))
     try:
         result = subprocess.run(command, capture_output=True, text=True, timeout=timeout)
     except subprocess.TimeoutExpired:

@@ -11,7 +11,8 @@ TB_EXTRA ?=
 TB_CXXFLAGS := -std=c++17 -O2 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/fi -DCOR_BUILD=\\\"$(BUILD)\\\"
 
 TB_SOURCES := dv/tb/tb_top.sv dv/tb/tb_steer_force.sv
-TB_CXX_SOURCES := $(CURDIR)/dv/tb/tb_main.cc $(CURDIR)/dv/model/cor_model.cc $(CURDIR)/dv/model/cor_elf.cc
+TB_CXX_SOURCES := $(CURDIR)/dv/tb/tb_main.cc $(CURDIR)/dv/model/cor_model.cc \
+	$(CURDIR)/dv/model/cor_model_sys.cc $(CURDIR)/dv/model/cor_elf.cc
 TB_HEADERS := $(wildcard dv/model/*.h dv/fi/*.h dv/tb/*.h)
 
 # Options shared by both simulators
@@ -76,8 +77,10 @@ MODEL_OUT ?= build/tb
 
 model-build: $(MODEL_OUT)/run_model
 
-$(MODEL_OUT)/run_model: dv/model/run_model.cc dv/model/cor_model.cc dv/model/cor_elf.cc $(TB_HEADERS)
+MODEL_SOURCES := dv/model/run_model.cc dv/model/cor_model.cc dv/model/cor_model_sys.cc dv/model/cor_elf.cc
+
+$(MODEL_OUT)/run_model: $(MODEL_SOURCES) $(TB_HEADERS)
 	@mkdir -p $(MODEL_OUT)
-	$(CXX) -std=c++17 -O2 -Wall -Wextra -o $@ dv/model/run_model.cc dv/model/cor_model.cc dv/model/cor_elf.cc
+	$(CXX) -std=c++17 -O2 -Wall -Wextra -o $@ $(MODEL_SOURCES)
 
 -include tools/sim.mk

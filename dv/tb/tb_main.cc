@@ -29,6 +29,8 @@
 #include "cor_model.h"
 #include "cor_trace.h"
 #include "fi_support.h"
+#include "cor_stimulus.h"
+#include "tb_debug.h"
 #include "svdpi.h"
 #include "tb_axi_device.h"
 #include "tb_dma.h"
@@ -97,6 +99,7 @@ class Harness {
   void setCycle(uint64_t cycle) { cycle_ = cycle; }
   void setTrace(FILE* trace) { trace_ = trace; }
   void setQuiet(bool quiet) { quiet_ = quiet; }
+  void setIrqBound(uint64_t bound) { irqBound_ = bound; }
   void setDevice(tb::AxiDevice* device) { device_ = device; }
   const std::string& message() const { return message_; }
 
@@ -112,6 +115,26 @@ class Harness {
   // Compare one commit record
   void commit(const DutCommit& dut) {
     if (failed_) return;
+    if (halted_) {
+      fail("bundle " + hex(dut.bundlePc) + " committed while the core reports halted");
+      return;
+    }
+    if (!active_ && breakpointMissed()) return;
+    if (!active_ && (config_.units & cor::UNIT_PRIV) && machine_ != (model_.privilege() == cor::PRIV_MACHINE)) {
+      fail("bundle " + hex(dut.bundlePc) + ": trace shows " + (machine_ ? "machine" : "user") + " mode, expected " +
+           (machine_ ? "user" : "machine"));
+      return;
+    }
+
+    // A bundle that starts at its first slot, and is not a replay, is where a request enters
+    bool boundary = !active_ && !afterWithhold_ && (model_.pc() & (config_.bundleBytes() - 1)) == 0;
+    afterWithhold_ = false;
+    unsigned overdue = 0;
+    if (boundary && model_.irqOverdue(cycle_, irqBound_, overdue)) {
+      fail("bundle " + hex(dut.bundlePc) + ": interrupt " + std::to_string(overdue) + " eligible for " +
+           std::to_string(irqBound_) + " cycles and not taken");
+      return;
+    }
     if (!active_) {
       pending_ = model_.step();
       next_ = 0;
@@ -187,7 +210,10 @@ class Harness {
     for (unsigned pair = 0; mismatch && pair < pairMismatches_.size(); ++pair) {
       if ((mismatchPairs >> pair) & 1u) ++pairMismatches_[pair];
     }
-    if (withhold) ++withholds_;
+    if (withhold) {
+      ++withholds_;
+      afterWithhold_ = true;
+    }
     if (splitIssue) ++splitIssues_;
   }
 
@@ -205,6 +231,20 @@ class Harness {
   }
 
   bool bundleOpen() const { return active_; }
+
+  // Halt and interrupt entry reported beside the commit record
+  void sysEvents(bool irqTaken, unsigned source, bool halted, bool machine) {
+    if (failed_) return;
+    machine_ = machine;
+    if (halted && !halted_) haltEntry();
+    halted_ = halted;
+    if (!irqTaken) return;
+    if (active_) {
+      fail("interrupt " + std::to_string(source) + " entered between the groups of bundle " + hex(pending_.bundlePc));
+      return;
+    }
+    interruptEntry(source);
+  }
 
   // Match the device writes whose responses returned with the committed device stores
   void deviceWrites() {
@@ -345,6 +385,68 @@ class Harness {
     }
   }
 
+ public:
+  // Debug breakpoints and steps as the debug driver sets them
+  void debugBreakpoint(unsigned slot, uint32_t address, bool enable) {
+    breakpoints_[slot & 3] = enable ? (address | 1u) : 0;
+  }
+
+  void debugStep() {
+    stepping_ = true;
+    stepBundles_ = 0;
+  }
+
+ private:
+  // A halt lands between bundles, and a step runs exactly one
+  void haltEntry() {
+    if (active_) fail("halt between the groups of bundle " + hex(pending_.bundlePc));
+    if (stepping_ && stepBundles_ != 1) {
+      fail("single step ran " + std::to_string(stepBundles_) + " bundles before halting at " + hex(model_.pc()));
+    }
+    stepping_ = false;
+    haltPc_ = model_.pc();
+    haltValid_ = true;
+  }
+
+  // A bundle at an enabled breakpoint must be preceded by a halt there
+  bool breakpointMissed() {
+    uint32_t bundlePc = model_.pc() & ~(config_.bundleBytes() - 1);
+    bool resumed = haltValid_ && haltPc_ == model_.pc();
+    haltValid_ = false;
+    for (uint32_t breakpoint : breakpoints_) {
+      if ((breakpoint & 1u) && (breakpoint & ~3u) == bundlePc && !resumed) {
+        fail("bundle " + hex(bundlePc) + " committed at an enabled breakpoint without a halt");
+        return true;
+      }
+    }
+    return false;
+  }
+
+  // Interrupt entry, which commits nothing, legal only where the model allows it
+  void interruptEntry(unsigned source) {
+    std::string where = "interrupt " + std::to_string(source) + " entered at " + hex(model_.pc());
+    if (model_.pc() & (config_.bundleBytes() - 1)) {
+      fail(where + ": the resume PC is inside a bundle");
+      return;
+    }
+    if (afterWithhold_) {
+      fail(where + ": a withheld group has not committed yet");
+      return;
+    }
+    cor::BundleResult entry;
+    std::string error;
+    if (!model_.irqEntry(source, cycle_, irqBound_, entry, error)) {
+      fail(where + ": " + error);
+      return;
+    }
+    ++irqEntries_;
+    ++stepBundles_;
+  }
+
+ public:
+  uint64_t irqEntries() const { return irqEntries_; }
+
+ private:
   // A committed device load, or its bus fault, took exactly one read since the last one
   void deviceRead(const std::string& at, uint32_t address, unsigned size, bool fault) {
     if (!device_) return;
@@ -379,6 +481,7 @@ class Harness {
 
   void finishBundle(const std::string& where, const DutCommit& dut) {
     active_ = false;
+    ++stepBundles_;
     if (pending_.nextPcUnknown) {
       model_.adoptNextPc(pending_, dut.nextPc);
     } else if (dut.nextPc != pending_.nextPc) {
@@ -418,6 +521,16 @@ class Harness {
   uint64_t splitIssues_ = 0;
   std::vector<uint32_t> dutGprs_;
   DutCommit record_;
+  bool afterWithhold_ = false;
+  bool machine_ = true;
+  uint64_t irqBound_ = cor::IRQ_ENTRY_CYCLES;
+  uint64_t irqEntries_ = 0;
+  bool halted_ = false;
+  bool stepping_ = false;
+  unsigned stepBundles_ = 0;
+  uint32_t haltPc_ = 0;
+  bool haltValid_ = false;
+  uint32_t breakpoints_[4] = {};
   tb::AxiDevice* device_ = nullptr;
   std::deque<std::pair<std::string, cor::SlotEffect>> expectedStores_;
   uint64_t lastStoreAck_ = 0;
@@ -425,6 +538,8 @@ class Harness {
 };
 
 Harness* harness = nullptr;
+cor::IrqStimulus irqStimulus;
+uint64_t irqOrigin = 0;
 fi::Tracker* fiTracker = nullptr;
 uint64_t fiStart = 0;
 uint64_t fiNow = 0;
@@ -902,6 +1017,10 @@ extern "C" void cor_tb_commit(int bundlePc, svBit trap, int cause, int epc, int 
   }
 }
 
+extern "C" void cor_tb_sys(svBit irqTaken, int irqSource, svBit halted, int priv) {
+  if (harness) harness->sysEvents(irqTaken, static_cast<unsigned>(irqSource), halted, priv != 0);
+}
+
 extern "C" void cor_tb_events(svBit mismatch, svBit withhold, int withholdCause, svBit splitIssue,
                               int mismatchPairs, svBit) {
   if (harness) harness->events(mismatch, withhold, splitIssue, static_cast<unsigned>(mismatchPairs));
@@ -940,10 +1059,12 @@ int main(int argc, char** argv) {
   bool known = cor::configForBuild(build, config);
   config.deviceBus = deviceBus;
   config.localWindow = localWindow;
-  if (!known || elfPath.empty() || mode > 2) {
+  std::string units = plusarg(argc, argv, "units", "");
+  if (!known || elfPath.empty() || mode > 2 || (!units.empty() && !cor::parseUnits(units, config.units))) {
     std::printf("FAIL: usage: +elf=FILE [+mode=off|opp|mand] [+seed=N] [+max_cycles=N] [+trace=FILE] "
                 "[+cfg_file=FILE] [+flip_file=FILE] [+device_bus=1] [+local_window=1] [+bus_ready=PERCENT] [+bus_delay=N] [+dma=N] [+dma_mailbox=1] "
-                "[+safety=1]\n");
+                "[+safety=1] [+units=priv,irq,mpu,loop|all] [+irq_file=FILE] [+irq_random=N] [+irq_bound=N] "
+                "[+dbg_file=FILE]\n");
     return 1;
   }
   std::printf("harness: build %s, mode %s, seed %u, %s\n", build.c_str(), modeName.c_str(), seed,
@@ -958,6 +1079,43 @@ int main(int argc, char** argv) {
   auto top = std::make_unique<Vtb_top>(context.get(), "tb");
   Harness checker(config);
   harness = &checker;
+
+  // Interrupt stimulus from the program's sidecar or at random
+  std::string irqPath = plusarg(argc, argv, "irq_file", "");
+  unsigned irqPulses = static_cast<unsigned>(std::strtoul(plusarg(argc, argv, "irq_random", "0").c_str(), nullptr, 0));
+  checker.setIrqBound(std::strtoull(plusarg(argc, argv, "irq_bound", std::to_string(cor::IRQ_ENTRY_CYCLES)).c_str(), nullptr, 0));
+  std::string irqError;
+  if (!irqPath.empty() && !irqStimulus.load(irqPath, irqError)) {
+    std::printf("FAIL: %s\n", irqError.c_str());
+    return 1;
+  }
+  if (irqPulses) irqStimulus.randomize(seed, irqPulses, 4000);
+
+  // Timed debug commands from the program's sidecar
+  cor::DebugDriver::Hooks debugHooks;
+  debugHooks.fail = [&checker](const std::string& message) { checker.fail(message); };
+  debugHooks.modelRead = [&checker](unsigned space, uint32_t index, uint64_t& value) {
+    return checker.model().debugRead(space, index, value);
+  };
+  debugHooks.modelWrite = [&checker](unsigned space, uint32_t index, uint64_t value) {
+    checker.model().debugWrite(space, index, value);
+  };
+  debugHooks.breakpoint = [&checker](unsigned slot, uint32_t address, bool enable) {
+    checker.debugBreakpoint(slot, address, enable);
+  };
+  debugHooks.stepStarted = [&checker]() { checker.debugStep(); };
+  cor::DebugDriver debugDriver(debugHooks);
+  std::string debugPath = plusarg(argc, argv, "dbg_file", "");
+  std::map<std::string, uint32_t> symbols;
+  if (!debugPath.empty() && (!cor::elfSymbols(elfPath, symbols) || !debugDriver.load(debugPath, symbols, irqError))) {
+    if (irqError.empty()) irqError = "cannot read the symbols of " + elfPath;
+    std::printf("FAIL: %s\n", irqError.c_str());
+    return 1;
+  }
+  bool debugRequest = false;
+  bool debugWrite = false;
+  uint32_t debugAddress = 0;
+  uint32_t debugData = 0;
   tb::AxiDevice device(seed, busReady, busDelay);
   checker.setDevice(&device);
   std::unique_ptr<tb::DmaMaster> dma;
@@ -985,6 +1143,8 @@ int main(int argc, char** argv) {
   top->cfg_write_i = 1;
   top->cfg_addr_i = 0;
   top->cfg_wdata_i = 0;
+  top->dbg_req_i = 0;
+  top->irq_i = 0;
   device.drive(*top);
   top->s_axi_awvalid_i = 0;
   top->s_axi_wvalid_i = 0;
@@ -1001,6 +1161,17 @@ int main(int argc, char** argv) {
   uint64_t cycle = 0;
   auto tick = [&](const std::function<void()>& upset = nullptr) {
     fiNow = cycle + 1 - fiStart;
+    uint64_t lines = top->fetch_enable_i ? irqStimulus.lines(cycle - irqOrigin) : 0;
+    top->irq_i = lines;
+    checker.model().irqSample(cycle, lines);
+    if (top->fetch_enable_i) {
+      debugDriver.cycle(cycle - irqOrigin, top->dbg_done_o, top->dbg_error_o, top->dbg_rdata_o, debugRequest,
+                        debugWrite, debugAddress, debugData);
+    }
+    top->dbg_req_i = debugRequest;
+    top->dbg_write_i = debugWrite;
+    top->dbg_addr_i = debugAddress;
+    top->dbg_wdata_i = debugData;
     device.sample(*top, cycle);
     if (dma) dma->sample(*top, cycle);
     top->clk_i = 1;
@@ -1271,6 +1442,7 @@ int main(int argc, char** argv) {
   top->fetch_enable_i = 1;
   if (dma) dma->start();
   uint64_t startCycle = cycle;
+  irqOrigin = startCycle;
   fiStart = startCycle;
   std::printf("harness: fetch enabled at cycle %" PRIu64 "\n", startCycle);
   if (!goldenPath.empty()) {
@@ -1386,6 +1558,10 @@ int main(int argc, char** argv) {
       std::printf("harness: %u DTCM words differ\n", differences);
       pass = false;
     }
+  }
+  if (pass && !debugDriver.finished()) {
+    std::printf("harness: debug commands left when the program ended\n");
+    pass = false;
   }
   if (pass && checker.exitCode() != 0) {
     std::printf("harness: program exit code %d\n", checker.exitCode());
