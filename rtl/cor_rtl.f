@@ -15,6 +15,7 @@ rtl/fe/cor_itcm.sv
 rtl/fe/cor_fetch.sv
 rtl/id/cor_decoder.sv
 rtl/id/cor_bundle_check.sv
+rtl/id/cor_repair_map.sv
 rtl/id/cor_steer.sv
 rtl/id/cor_decode.sv
 rtl/rf/cor_regfile.sv

@@ -36,6 +36,13 @@ module cor_rollback
     // Replayed group left EX1
     input logic ex1_leave_i,
 
+    // Retry limits, zero turns a limit off
+    input logic [RETRY_W-1:0] pair_fail_limit_i,
+    input logic [RETRY_W-1:0] replay_limit_i,
+
+    // Other fatal events: machine check, store-buffer double error
+    input logic fatal_event_i,
+
     // Fetch redirect and flushes
     output logic                  redirect_valid_o,
     output word_t                 redirect_pc_o,
@@ -48,21 +55,42 @@ module cor_rollback
     output cw32_t                                  record_pc_o,
     output withhold_e                              record_cause_o,
     output logic      [NUM_PAIRS-1:0][RETRY_W-1:0] retry_counts_o,
-    output logic      [  RETRY_W-1:0]              replay_count_o
+    output logic      [  RETRY_W-1:0]              replay_count_o,
+
+    // Permanent faults
+    output logic [NUM_PAIRS-1:0] faulty_pairs_o,
+    output logic                 pair_marked_o,
+    output logic                 fatal_o,
+    output logic                 halt_o
 );
 
   // Derived sizes must match the build
   localparam int unsigned BUILD_LANES = (SCHEME == SCHEME_PAIRED) ? NUM_SLOTS : 2 * NUM_SLOTS;
+  localparam int unsigned NUM_COPIES = 3;
+  localparam int unsigned MAC_PAIRS = (NUM_PAIRS < 2) ? NUM_PAIRS : 2;
 
   `COR_STATIC_ASSERT(g_check_lanes, NUM_LANES == BUILD_LANES && NUM_PAIRS == NUM_LANES / 2,
                      "lane and pair counts do not match NUM_SLOTS and SCHEME")
 
+  // Voted state, one value of each triplicated register
+  typedef struct packed {
+    withhold_e                         cause;
+    logic [NUM_PAIRS-1:0][RETRY_W-1:0] retry;
+    logic [RETRY_W-1:0]                replay;
+    logic [NUM_PAIRS-1:0]              faulty;
+    logic                              fatal;
+  } vote_t;
+
   logic slow_d, slow_q;
   logic window_d, window_q;
   cw32_t record_pc_d, record_pc_q;
-  withhold_e record_cause_d, record_cause_q;
-  logic [NUM_PAIRS-1:0][RETRY_W-1:0] retry_d, retry_q;
-  logic [RETRY_W-1:0] replay_d, replay_q;
+  vote_t [NUM_COPIES-1:0] state_q;
+  vote_t state;
+  vote_t state_d;
+
+  // Vote the triplicated record, counters and fault flags
+  assign state = vote_t'((state_q[0] & state_q[1]) | (state_q[0] & state_q[2])
+                         | (state_q[1] & state_q[2]));
 
   // Take the slow path one cycle after any event that the fast verdict did not cover
   assign slow_d = (withhold_i && !withhold_fast_i) || trap_i || mret_i || serialize_i;
@@ -97,52 +125,88 @@ module cor_rollback
 
   assign replay_window_o = window_q || withhold_i;
 
-  // Record the resume PC and cause of the latest withhold
+  // Record the resume PC of the latest withhold
   assign record_pc_d = withhold_i ? secded39_encode(arch_pc_i) : record_pc_q;
-  assign record_cause_d = withhold_i ? withhold_cause_i : record_cause_q;
 
   // Count failures since the last commit, which are replays of one bundle because the resume
   // PC moves only on a commit
+  logic [NUM_PAIRS-1:0][RETRY_W-1:0] retry_next;
+  logic [RETRY_W-1:0] replay_next;
+  logic [NUM_PAIRS-1:0] limit_hit;
+  logic replay_hit;
+  logic [NUM_PAIRS-1:0] faulty_next;
+  logic unrunnable;
+
   always_comb begin
-    retry_d  = retry_q;
-    replay_d = replay_q;
-    if (withhold_i) begin
-      replay_d = saturate_inc(replay_q);
-      for (int p = 0; p < NUM_PAIRS; p++) begin
-        retry_d[p] = mismatch_i[p] ? saturate_inc(retry_q[p]) : '0;
-      end
-    end else if (commit_i) begin
-      replay_d = '0;
-      retry_d  = '0;
+    replay_next = saturate_inc(state.replay);
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      retry_next[p] = saturate_inc(state.retry[p]);
+      limit_hit[p] = withhold_i && mismatch_i[p] && pair_fail_limit_i != '0
+          && retry_next[p] >= pair_fail_limit_i;
     end
+    replay_hit = withhold_i && replay_limit_i != '0 && replay_next >= replay_limit_i;
   end
 
   function automatic logic [RETRY_W-1:0] saturate_inc(logic [RETRY_W-1:0] count);
     return (&count) ? count : count + RETRY_W'(1);
   endfunction
 
+  // Mark pairs faulty. An operation class is left without a healthy pair when every multiply
+  // and memory pair is faulty, or in the dedicated scheme, which does not re-pair, on any pair.
+  function automatic logic no_pair_left(logic [NUM_PAIRS-1:0] faulty);
+    if (SCHEME == SCHEME_DEDICATED) begin
+      return |faulty;
+    end
+    return &faulty[MAC_PAIRS-1:0];
+  endfunction
+
+  assign faulty_next = state.faulty | limit_hit;
+  assign unrunnable  = no_pair_left(faulty_next);
+
+  always_comb begin
+    state_d = state;
+    state_d.faulty = faulty_next;
+    state_d.fatal = state.fatal || unrunnable || replay_hit || fatal_event_i;
+    if (withhold_i) begin
+      state_d.cause  = withhold_cause_i;
+      state_d.replay = replay_next;
+      for (int p = 0; p < NUM_PAIRS; p++) begin
+        state_d.retry[p] = mismatch_i[p] ? retry_next[p] : '0;
+      end
+    end else if (commit_i) begin
+      state_d.replay = '0;
+      state_d.retry  = '0;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slow_q <= 1'b0;
       window_q <= 1'b0;
       record_pc_q <= '0;
-      record_cause_q <= WH_NONE;
-      retry_q <= '0;
-      replay_q <= '0;
+      for (int c = 0; c < NUM_COPIES; c++) begin
+        state_q[c] <= '{cause: WH_NONE, default: '0};
+      end
     end else begin
       slow_q <= slow_d;
       window_q <= window_d;
       record_pc_q <= record_pc_d;
-      record_cause_q <= record_cause_d;
-      retry_q <= retry_d;
-      replay_q <= replay_d;
+      for (int c = 0; c < NUM_COPIES; c++) begin
+        state_q[c] <= state_d;
+      end
     end
   end
 
   assign record_pc_o = record_pc_q;
-  assign record_cause_o = record_cause_q;
-  assign retry_counts_o = retry_q;
-  assign replay_count_o = replay_q;
+  assign record_cause_o = state.cause;
+  assign retry_counts_o = state.retry;
+  assign replay_count_o = state.replay;
+  assign faulty_pairs_o = state.faulty;
+  assign pair_marked_o = |(limit_hit & ~state.faulty);
+  assign fatal_o = state.fatal;
+
+  // Halt issue once an operation class has no healthy pair left
+  assign halt_o = no_pair_left(state.faulty);
 
   // Invariants
   `COR_ASSERT(a_withhold_kills, withhold_i |-> kill_all_o && sb_flush_o && replay_window_o)
@@ -151,6 +215,11 @@ module cor_rollback
   `COR_ASSERT(a_fast_and_slow_apart, !(ck_fail_i && slow_q))
   `COR_ASSERT(a_commit_or_withhold, !(commit_i && withhold_i))
   `COR_ASSERT(a_mismatch_withholds, |mismatch_i |-> withhold_i)
+  `COR_ASSERT(a_faulty_sticky, (faulty_pairs_o & ~$past(faulty_pairs_o)) == '0 || $past(withhold_i))
+  `COR_ASSERT(a_faulty_kept, ($past(faulty_pairs_o) & ~faulty_pairs_o) == '0)
+  `COR_ASSERT(a_fatal_kept, $past(fatal_o) |-> fatal_o)
+  `COR_ASSERT(a_halt_is_fatal, halt_o |-> fatal_o)
   `COR_ASSERT_KNOWN(a_redirect_known, {redirect_valid_o, kill_all_o, sb_flush_o})
+  `COR_ASSERT_KNOWN(a_fault_known, {faulty_pairs_o, fatal_o, halt_o})
 
 endmodule

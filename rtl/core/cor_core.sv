@@ -10,7 +10,8 @@ module cor_core
     parameter scheme_e SCHEME = SCHEME_PAIRED,
     parameter int unsigned NUM_REGS = 64,
     parameter int unsigned ITCM_BYTES = 128 * 1024,
-    parameter int unsigned DTCM_BYTES = 256 * 1024
+    parameter int unsigned DTCM_BYTES = 256 * 1024,
+    parameter int unsigned RETRY_W = 4
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -20,9 +21,14 @@ module cor_core
     input logic  tcm_init_i,
     input mode_e default_mode_i,
 
-    output logic   fault_corrected_o,
-    output logic   fault_fatal_o,
-    output trace_t trace_o
+    // Retry limits from the safety manager
+    input logic [RETRY_W-1:0] pair_fail_limit_i,
+    input logic [RETRY_W-1:0] replay_limit_i,
+
+    output logic                   fault_corrected_o,
+    output logic                   fault_fatal_o,
+    output logic   [MAX_PAIRS-1:0] fault_pairs_o,
+    output trace_t                 trace_o
 );
 
   localparam int unsigned NUM_LANES = (SCHEME == SCHEME_PAIRED) ? NUM_SLOTS : 2 * NUM_SLOTS;
@@ -84,6 +90,9 @@ module cor_core
   logic ex1_leave;
   logic rollback_redirect_valid;
   word_t rollback_redirect_pc;
+  logic [NUM_PAIRS-1:0] faulty_pairs;
+  logic fatal;
+  logic halt;
 
   // Fetch to decode
   logic fe_valid;
@@ -246,6 +255,9 @@ module cor_core
       .rr_o            (rr_rec),
       .pipe_empty_i    (pipe_empty),
       .sb_stall_i      (sb_stall),
+      .faulty_i        (faulty_pairs),
+      .refresh_i       (withhold),
+      .halt_i          (halt),
       .itcm_fix_valid_o(itcm_fix_valid),
       .itcm_fix_addr_o (itcm_fix_addr),
       .split_second_o  (split_second)
@@ -568,32 +580,40 @@ module cor_core
 
   cor_rollback #(
       .NUM_SLOTS(NUM_SLOTS),
-      .SCHEME   (SCHEME)
+      .SCHEME   (SCHEME),
+      .RETRY_W  (RETRY_W)
   ) u_rollback (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .ck_fail_i       (ck_fail),
-      .commit_i        (commit_valid),
-      .withhold_i      (withhold),
-      .withhold_cause_i(withhold_cause),
-      .withhold_fast_i (withhold_fast),
-      .mismatch_i      (mismatch),
-      .mismatch_mask_i (mismatch_mask),
-      .trap_i          (trap_valid),
-      .mret_i          (mret),
-      .serialize_i     (serialize),
-      .arch_pc_i       (arch_pc),
-      .ex1_leave_i     (ex1_leave),
-      .redirect_valid_o(rollback_redirect_valid),
-      .redirect_pc_o   (rollback_redirect_pc),
-      .kill_all_o      (kill_all),
-      .sb_flush_o      (sb_flush),
-      .div_flush_o     (div_flush),
-      .replay_window_o (replay_window),
-      .record_pc_o     (),
-      .record_cause_o  (),
-      .retry_counts_o  (),
-      .replay_count_o  ()
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .ck_fail_i        (ck_fail),
+      .commit_i         (commit_valid),
+      .withhold_i       (withhold),
+      .withhold_cause_i (withhold_cause),
+      .withhold_fast_i  (withhold_fast),
+      .mismatch_i       (mismatch),
+      .mismatch_mask_i  (mismatch_mask),
+      .trap_i           (trap_valid),
+      .mret_i           (mret),
+      .serialize_i      (serialize),
+      .arch_pc_i        (arch_pc),
+      .ex1_leave_i      (ex1_leave),
+      .pair_fail_limit_i(pair_fail_limit_i),
+      .replay_limit_i   (replay_limit_i),
+      .fatal_event_i    (gate_fatal || sb_fatal),
+      .redirect_valid_o (rollback_redirect_valid),
+      .redirect_pc_o    (rollback_redirect_pc),
+      .kill_all_o       (kill_all),
+      .sb_flush_o       (sb_flush),
+      .div_flush_o      (div_flush),
+      .replay_window_o  (replay_window),
+      .record_pc_o      (),
+      .record_cause_o   (),
+      .retry_counts_o   (),
+      .replay_count_o   (),
+      .faulty_pairs_o   (faulty_pairs),
+      .pair_marked_o    (),
+      .fatal_o          (fatal),
+      .halt_o           (halt)
   );
 
   // Stall requests and holds
@@ -679,18 +699,9 @@ module cor_core
   end
 
   // Faults and trace
-  logic fatal_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fatal_q <= 1'b0;
-    end else if (gate_fatal || sb_fatal) begin
-      fatal_q <= 1'b1;
-    end
-  end
-
   assign fault_corrected_o = withhold && withhold_cause == WH_ECC;
-  assign fault_fatal_o = fatal_q;
+  assign fault_fatal_o = fatal;
+  assign fault_pairs_o = MAX_PAIRS'(faulty_pairs);
 
   always_comb begin
     trace_o = '0;
@@ -700,6 +711,8 @@ module cor_core
     trace_o.mismatch = |mismatch && wb_rec[0].valid;
     trace_o.mismatch_pairs[NUM_PAIRS-1:0] = mismatch;
     trace_o.split_issue = split_second;
+    trace_o.faulty_pairs = MAX_PAIRS'(faulty_pairs);
+    trace_o.fatal = fatal;
   end
 
   `COR_ASSERT(kill_covers_younger, kill_ex2 |-> kill_ex1 && kill_rr && kill_d)

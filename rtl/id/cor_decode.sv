@@ -9,7 +9,8 @@ module cor_decode
     parameter int unsigned NUM_SLOTS = 8,
     parameter scheme_e     SCHEME    = SCHEME_PAIRED,
     parameter int unsigned NUM_REGS  = 64,
-    parameter int unsigned NUM_LANES = (SCHEME == SCHEME_PAIRED) ? NUM_SLOTS : 2 * NUM_SLOTS
+    parameter int unsigned NUM_LANES = (SCHEME == SCHEME_PAIRED) ? NUM_SLOTS : 2 * NUM_SLOTS,
+    parameter int unsigned NUM_PAIRS = NUM_LANES / 2
 ) (
     input  logic                       clk_i,
     // The assertions' disable iff reads the asynchronous reset as a plain signal.
@@ -26,12 +27,14 @@ module cor_decode
     output lane_rec_t  [NUM_LANES-1:0] rr_o,
     input  logic                       pipe_empty_i,
     input  logic                       sb_stall_i,
+    input  logic       [NUM_PAIRS-1:0] faulty_i,
+    input  logic                       refresh_i,
+    input  logic                       halt_i,
     output logic                       itcm_fix_valid_o,
     output word_t                      itcm_fix_addr_o,
     output logic                       split_second_o
 );
 
-  localparam int unsigned NUM_PAIRS = NUM_LANES / 2;
   localparam int unsigned REG_SPACE = 2 ** REG_W;
 
   `COR_STATIC_ASSERT(gen_lanes_check,
@@ -101,6 +104,8 @@ module cor_decode
   logic [MAX_SLOTS-1:0] group_slots;
   logic second;
   logic more;
+  logic map_busy_main;
+  logic map_busy_shadow;
 
   // The shadow copy's bundle-level outputs only feed its own lane records.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -124,6 +129,8 @@ module cor_decode
       .mode_i       (default_mode_i),
       .issue_i      (issue),
       .kill_i       (kill_d_i),
+      .faulty_i     (faulty_i),
+      .refresh_i    (refresh_i),
       .role_o       (role_main),
       .slot_o       (slot_main),
       .checked_o    (checked_main),
@@ -131,7 +138,8 @@ module cor_decode
       .active_o     (active),
       .group_slots_o(group_slots),
       .second_o     (second),
-      .more_o       (more)
+      .more_o       (more),
+      .busy_o       (map_busy_main)
   );
 
   cor_steer #(
@@ -148,6 +156,8 @@ module cor_decode
       .mode_i       (default_mode_i),
       .issue_i      (issue),
       .kill_i       (kill_d_i),
+      .faulty_i     (faulty_i),
+      .refresh_i    (refresh_i),
       .role_o       (role_shadow),
       .slot_o       (slot_shadow),
       .checked_o    (checked_shadow),
@@ -155,7 +165,8 @@ module cor_decode
       .active_o     (active_shadow),
       .group_slots_o(group_slots_shadow),
       .second_o     (second_shadow),
-      .more_o       (more_shadow)
+      .more_o       (more_shadow),
+      .busy_o       (map_busy_shadow)
   );
 
   // Check and decode every slot for the bundle-level decisions
@@ -261,8 +272,9 @@ module cor_decode
   assign stall_store = group_store && sb_stall_i;
   assign stall_late = late_valid_q && |slot_reads_late;
 
+  // Hold issue while either copy reloads its slot maps, and for good once halted
   assign issue = d_valid_q && !kill_d_i && !hold_rr_i && !stall_serial && !stall_store
-                 && !stall_late;
+                 && !stall_late && !map_busy_main && !map_busy_shadow && !halt_i;
   assign bundle_done = issue && !more;
 
   // Remember the late results of the bundle now entering RR. It follows the RR register,

@@ -128,12 +128,17 @@ module cor_top
   /* verilator lint_off UNUSEDSIGNAL */
   trace_t trace;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic   core_rst_n;
-  logic   bus_rst_n;
-  logic   dbg_rst_n;
-  mode_e  default_mode;
-  logic   core_fatal;
-  logic   core_corrected;
+  logic core_rst_n;
+  logic bus_rst_n;
+  logic dbg_rst_n;
+  mode_e default_mode;
+  logic core_fatal;
+  logic core_corrected;
+  logic [MAX_PAIRS-1:0] core_pairs;
+
+  // Retry limits at their reset values until the safety manager's SAFE_LIMITS drives them
+  localparam logic [3:0] PAIR_FAIL_LIMIT_RESET = 4'd3;
+  localparam logic [3:0] REPLAY_LIMIT_RESET = 4'd8;
   reg_req_t [NUM_REG_TARGETS-1:0] reg_req;
   reg_rsp_t [NUM_REG_TARGETS-1:0] reg_rsp;
 
@@ -205,15 +210,18 @@ module cor_top
       .fetch_enable_i   (fetch_enable_i),
       .tcm_init_i       (tcm_init_i),
       .default_mode_i   (default_mode),
+      .pair_fail_limit_i(PAIR_FAIL_LIMIT_RESET),
+      .replay_limit_i   (REPLAY_LIMIT_RESET),
       .fault_corrected_o(core_corrected),
       .fault_fatal_o    (core_fatal),
+      .fault_pairs_o    (core_pairs),
       .trace_o          (trace)
   );
 
   // Fault outputs
   assign fault_corrected_o = core_corrected;
   assign fault_fatal_o = core_fatal;
-  assign fault_pairs_o = '0;
+  assign fault_pairs_o = core_pairs;
 
   // AXI master, not built yet: idle
   assign m_axi_awid_o = '0;

@@ -101,6 +101,9 @@ module tb_commit_env
   withhold_e record_cause;
   logic [NUM_PAIRS-1:0][RETRY_W-1:0] pair_retry;
   logic [RETRY_W-1:0] replay_count;
+  logic [RETRY_W-1:0] pair_limit, replay_limit;
+  logic [NUM_PAIRS-1:0] faulty;
+  logic pair_marked, rb_fatal, rb_halt;
 
   cor_checker #(
       .NUM_SLOTS(NUM_SLOTS),
@@ -169,30 +172,37 @@ module tb_commit_env
       .SCHEME   (SCHEME),
       .RETRY_W  (RETRY_W)
   ) u_rollback (
-      .clk_i           (clk),
-      .rst_ni          (rst_n),
-      .ck_fail_i       (ck_fail_gate),
-      .mismatch_i      (mismatch_gate),
-      .mismatch_mask_i (mask),
-      .commit_i        (commit_valid),
-      .withhold_i      (withhold),
-      .withhold_cause_i(withhold_cause),
-      .withhold_fast_i (withhold_fast),
-      .trap_i          (trap),
-      .mret_i          (mret),
-      .serialize_i     (serialize),
-      .arch_pc_i       (arch_pc),
-      .ex1_leave_i     (ex1_leave),
-      .redirect_valid_o(redirect_valid),
-      .redirect_pc_o   (redirect_pc),
-      .kill_all_o      (kill_all),
-      .sb_flush_o      (sb_flush),
-      .div_flush_o     (div_flush),
-      .replay_window_o (replay_window),
-      .record_pc_o     (record_pc),
-      .record_cause_o  (record_cause),
-      .retry_counts_o  (pair_retry),
-      .replay_count_o  (replay_count)
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .ck_fail_i        (ck_fail_gate),
+      .mismatch_i       (mismatch_gate),
+      .mismatch_mask_i  (mask),
+      .commit_i         (commit_valid),
+      .withhold_i       (withhold),
+      .withhold_cause_i (withhold_cause),
+      .withhold_fast_i  (withhold_fast),
+      .trap_i           (trap),
+      .mret_i           (mret),
+      .serialize_i      (serialize),
+      .arch_pc_i        (arch_pc),
+      .ex1_leave_i      (ex1_leave),
+      .pair_fail_limit_i(pair_limit),
+      .replay_limit_i   (replay_limit),
+      .fatal_event_i    (fatal),
+      .redirect_valid_o (redirect_valid),
+      .redirect_pc_o    (redirect_pc),
+      .kill_all_o       (kill_all),
+      .sb_flush_o       (sb_flush),
+      .div_flush_o      (div_flush),
+      .replay_window_o  (replay_window),
+      .record_pc_o      (record_pc),
+      .record_cause_o   (record_cause),
+      .retry_counts_o   (pair_retry),
+      .replay_count_o   (replay_count),
+      .faulty_pairs_o   (faulty),
+      .pair_marked_o    (pair_marked),
+      .fatal_o          (rb_fatal),
+      .halt_o           (rb_halt)
   );
 
   // Reference helpers
@@ -535,6 +545,8 @@ module tb_commit_env
   logic [RETRY_W-1:0] ref_replay;
   cw32_t ref_record_pc;
   withhold_e ref_record_cause;
+  logic [NUM_PAIRS-1:0] ref_faulty;
+  bit ref_fatal;
 
   // Gate inputs as the reference sees them
   wb_rec_t [NUM_LANES-1:0] gv_wb;
@@ -564,6 +576,7 @@ module tb_commit_env
   int unsigned cov_field[NUM_FIELDS];
   int unsigned cov_trap_slot[MAX_SLOTS];
   int unsigned cov_partial, cov_split, cov_unchecked_flip, cov_wb_data_flip, cov_retry;
+  int unsigned cov_marked, cov_replay_limit, cov_halt;
 
   function automatic int lane_pair(int l);
     return (l < int'(H)) ? l : l - int'(H);
@@ -816,6 +829,11 @@ module tb_commit_env
     if (replay_window != (ref_window || exp_withhold)) fail("replay window");
     if (record_pc != ref_record_pc || record_cause != ref_record_cause) fail("rollback record");
     if (pair_retry != ref_retry || replay_count != ref_replay) fail("retry counters");
+    if (faulty != ref_faulty) fail("faulty-pair vector");
+    if (rb_fatal != ref_fatal) fail("sticky fatal flag");
+    if (rb_halt != ref_no_pair_left(ref_faulty)) fail("halt");
+    if (pair_marked != ((ref_limit_pairs() & ~ref_faulty) != '0)) fail("pair marked pulse");
+    if (rb_halt) cov_halt++;
 
     // No write of a failing group may leave the gate
     if (exp_withhold) begin
@@ -826,8 +844,40 @@ module tb_commit_env
     end
   endtask
 
+  // Pairs that reach the failure limit in this cycle, and the replay limit
+  function automatic logic [NUM_PAIRS-1:0] ref_limit_pairs();
+    logic [NUM_PAIRS-1:0] hit;
+    hit = '0;
+    for (int p = 0; p < int'(H); p++) begin
+      int next;
+      next   = (ref_retry[p] == 15) ? 15 : int'(ref_retry[p]) + 1;
+      hit[p] = exp_withhold && gv_mismatch[p] && pair_limit != 0 && next >= int'(pair_limit);
+    end
+    return hit;
+  endfunction
+
+  function automatic bit ref_replay_hit();
+    int next;
+    next = (ref_replay == 15) ? 15 : int'(ref_replay) + 1;
+    return exp_withhold && replay_limit != 0 && next >= int'(replay_limit);
+  endfunction
+
+  // Multiply and memory slots run only on pairs 0 and 1, and the dedicated scheme has no spare
+  function automatic bit ref_no_pair_left(logic [NUM_PAIRS-1:0] marked);
+    if (SCHEME == SCHEME_DEDICATED) return marked != '0;
+    if (H == 1) return marked[0];
+    return marked[0] && marked[1];
+  endfunction
+
   // Advance the rollback reference
   task automatic step_rollback();
+    logic [NUM_PAIRS-1:0] marks;
+    marks = ref_limit_pairs();
+    if ((marks & ~ref_faulty) != '0) cov_marked++;
+    if (ref_replay_hit()) cov_replay_limit++;
+    ref_fatal = ref_fatal || ref_no_pair_left(ref_faulty | marks) || ref_replay_hit() ||
+        (exp_trap && exp_fatal);
+    ref_faulty = ref_faulty | marks;
     if (exp_withhold) begin
       ref_record_pc = enc39(ref_pc);
       ref_record_cause = exp_cause;
@@ -881,6 +931,8 @@ module tb_commit_env
     ref_replay = '0;
     ref_record_pc = '0;
     ref_record_cause = WH_NONE;
+    ref_faulty = '0;
+    ref_fatal = 1'b0;
     ref_wb = '0;
     ref_wb_ck = '0;
     ref_compared = '0;
@@ -1073,6 +1125,11 @@ module tb_commit_env
     cov_unchecked_flip = 0;
     cov_wb_data_flip = 0;
     cov_retry = 0;
+    cov_marked = 0;
+    cov_replay_limit = 0;
+    cov_halt = 0;
+    pair_limit = 4'd3;
+    replay_limit = 4'd8;
     foreach (cov_cause[i]) cov_cause[i] = 0;
     foreach (cov_field[i]) cov_field[i] = 0;
     foreach (cov_trap_slot[i]) cov_trap_slot[i] = 0;
@@ -1089,6 +1146,18 @@ module tb_commit_env
 
     for (int unsigned cycle = 0; cycle < NUM_CYCLES; cycle++) begin
       bit kill_now, hold_now;
+
+      // Vary the limits: reset values first, then tight ones, then both off
+      if (cycle == NUM_CYCLES / 4) begin
+        pair_limit   = 4'd2;
+        replay_limit = 4'd3;
+      end else if (cycle == NUM_CYCLES / 2) begin
+        pair_limit   = 4'd3;
+        replay_limit = 4'd8;
+      end else if (cycle == 3 * NUM_CYCLES / 4) begin
+        pair_limit   = 4'd0;
+        replay_limit = 4'd0;
+      end
 
       // Reset in the middle of traffic
       if (cycle == NUM_CYCLES / 2) begin
@@ -1213,6 +1282,11 @@ module tb_commit_env
       fail("a basic case was never reached");
     if (SCHEME == SCHEME_PAIRED && NUM_SLOTS > 2 && cov_split == 0) fail("no split group");
     if (cov_retry == 0) fail("no second failure of one bundle");
+    $display("[%s] pairs marked faulty %0d, replay limits reached %0d, halted cycles %0d", NAME,
+             cov_marked, cov_replay_limit, cov_halt);
+    if (cov_marked == 0) fail("no pair reached the failure limit");
+    if (cov_replay_limit == 0) fail("no bundle reached the replay limit");
+    if (cov_halt == 0) fail("no halt for a missing operation class");
 
     errors_o = errors;
     done_o   = 1'b1;

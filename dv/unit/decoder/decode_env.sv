@@ -35,6 +35,8 @@ module decode_env
   logic                       fix_valid;
   word_t                      fix_addr;
   logic                       split_second;
+  logic       [NUM_PAIRS-1:0] faulty;
+  logic                       halt;
 
   initial clk = 1'b0;
   always #5 clk = !clk;
@@ -56,6 +58,9 @@ module decode_env
       .rr_o            (rr),
       .pipe_empty_i    (pipe_empty),
       .sb_stall_i      (sb_stall),
+      .faulty_i        (faulty),
+      .refresh_i       (kill_d),
+      .halt_i          (halt),
       .itcm_fix_valid_o(fix_valid),
       .itcm_fix_addr_o (fix_addr),
       .split_second_o  (split_second)
@@ -108,6 +113,7 @@ module decode_env
   int     seen_split;
   int     seen_resume;
   int     seen_system;
+  int     seen_long;
   int     model_violation;
   bit     random_waits;
   int     hold_percent;
@@ -125,6 +131,40 @@ module decode_env
     return s < 2 || s == NUM_PAIRS || s == NUM_PAIRS + 1;
   endfunction
 
+  // Substitute pair and lane of a slot of a faulty pair: a healthy one with every unit the slot
+  // may need, the highest for a lower-half slot and the lowest for an upper-half slot
+  function automatic int ref_pair(int s);
+    int home;
+    int best;
+    home = s % NUM_PAIRS;
+    if (!faulty[home]) return home;
+    best = -1;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      bit capable;
+      capable = !(is_multiply_slot(s) || is_memory_slot(s)) || p < 2;
+      if (capable && !faulty[p] && (best < 0 || s < HALF)) best = p;
+    end
+    return best < 0 ? home : best;
+  endfunction
+
+  function automatic int ref_lane(int s);
+    int best;
+    if (!faulty[s%NUM_PAIRS]) return s;
+    best = -1;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      bit capable;
+      if (is_memory_slot(s)) begin
+        capable = l < 2 && is_memory_slot(l);
+      end else if (is_multiply_slot(s)) begin
+        capable = l % NUM_PAIRS < 2;
+      end else begin
+        capable = 1;
+      end
+      if (capable && !faulty[l%NUM_PAIRS] && (best < 0 || s < HALF)) best = l;
+    end
+    return best < 0 ? s : best;
+  endfunction
+
   // Reference model of one bundle, written from the bundle rules and checking modes
   function automatic void model(item_t item, mode_e mode_in);
     word_t bundle_pc;
@@ -139,6 +179,8 @@ module decode_env
     int    first_violation;
     mode_e m;
     int    groups;
+    int    group_first[MAX_SLOTS];
+    int    group_last [MAX_SLOTS];
     bit    split;
     bit    upper_busy;
     int    fix_slot;
@@ -194,20 +236,49 @@ module decode_env
       end
     end
 
-    // Pick the mode and the groups
+    // Pick the mode and cut the bundle into groups, one slot at a time
     m = (SCHEME == SCHEME_DEDICATED || mode_in == mode_e'(2'd3)) ? MODE_MANDATORY : mode_in;
-    upper_busy = 0;
-    for (int s = HALF; s < NUM_SLOTS; s++) begin
-      upper_busy |= live[s];
+    groups = 0;
+    begin
+      int start;
+      start = resume;
+      while (start < NUM_SLOTS) begin
+        bit used[NUM_LANES];
+        int last;
+        foreach (used[k]) used[k] = 0;
+        upper_busy = 0;
+        for (int s = HALF; s < NUM_SLOTS; s++) begin
+          upper_busy |= live[s] && s >= start;
+        end
+        last = NUM_SLOTS - 1;
+        for (int s = start; s < NUM_SLOTS && SCHEME == SCHEME_PAIRED; s++) begin
+          int key;
+          if (m == MODE_MANDATORY && s == HALF && start < HALF && upper_busy) begin
+            last = s - 1;
+            break;
+          end
+          if (!live[s]) continue;
+          key = (m == MODE_MANDATORY) ? ref_pair(s) : ref_lane(s);
+          if (used[key]) begin
+            last = s - 1;
+            break;
+          end
+          used[key] = 1;
+        end
+        group_first[groups] = start;
+        group_last[groups]  = last;
+        groups++;
+        start = last + 1;
+      end
     end
-    split = SCHEME == SCHEME_PAIRED && m == MODE_MANDATORY && resume < HALF && upper_busy;
-    groups = split ? 2 : 1;
+    split = groups > 1;
 
     model_violation = first_violation;
     seen_rule += first_violation >= 0 && !ecc;
     seen_ecc += ecc;
     seen_fault += fault;
     seen_split += split;
+    seen_long += groups > 2;
     seen_resume += resume != 0;
     seen_system += system;
     for (int s = 0; s < NUM_SLOTS; s++) begin
@@ -220,17 +291,20 @@ module decode_env
       role_e  role   [NUM_LANES];
       int     slot   [NUM_LANES];
       bit     checked[NUM_LANES];
-      bit     upper;
+      bit     in_group[MAX_SLOTS];
 
       fields            = '0;
       fields.bundle_pc  = bundle_pc;
-      fields.first_slot = slot_t'(g == 1 ? HALF : resume);
-      fields.last_slot  = slot_t'(split && g == 0 ? HALF - 1 : NUM_SLOTS - 1);
-      fields.next_pc    = bundle_pc + word_t'(split && g == 0 ? 4 * HALF : BUNDLE_BYTES);
+      fields.first_slot = slot_t'(group_first[g]);
+      fields.last_slot  = slot_t'(group_last[g]);
+      fields.next_pc    = bundle_pc + word_t'(4 * (group_last[g] + 1));
       fields.mode       = m;
       fields.split      = split;
-      fields.second     = g == 1;
+      fields.second     = g > 0;
       fields.bundle_end = g == groups - 1;
+      for (int s = 0; s < MAX_SLOTS; s++) begin
+        in_group[s] = s < NUM_SLOTS && live[s] && s >= group_first[g] && s <= group_last[g];
+      end
 
       for (int l = 0; l < NUM_LANES; l++) begin
         role[l]    = ROLE_IDLE;
@@ -249,42 +323,34 @@ module decode_env
             checked[s+NUM_SLOTS] = 1;
           end
         end
-      end else if (m == MODE_OFF) begin
+      end else if (m == MODE_MANDATORY) begin
         for (int s = 0; s < NUM_SLOTS; s++) begin
-          if (live[s]) begin
-            role[s] = ROLE_MAIN;
-            slot[s] = s;
-          end
-        end
-      end else if (m == MODE_OPPORTUNISTIC) begin
-        for (int p = 0; p < NUM_PAIRS; p++) begin
-          if (live[p+NUM_PAIRS]) begin
-            role[p+NUM_PAIRS] = ROLE_MAIN;
-            slot[p+NUM_PAIRS] = p + NUM_PAIRS;
-          end
-          if (live[p]) begin
-            role[p] = ROLE_MAIN;
-            slot[p] = p;
-            if (!live[p+NUM_PAIRS]) begin
-              role[p+NUM_PAIRS]    = ROLE_SHADOW;
-              slot[p+NUM_PAIRS]    = p;
-              checked[p]           = 1;
-              checked[p+NUM_PAIRS] = 1;
-            end
-          end
-        end
-      end else begin
-        upper = g == 1 || resume >= HALF;
-        for (int p = 0; p < NUM_PAIRS; p++) begin
-          int s;
-          s = upper ? p + NUM_PAIRS : p;
-          if (live[s]) begin
+          if (in_group[s]) begin
+            int p;
+            p                    = ref_pair(s);
             role[p]              = ROLE_MAIN;
             role[p+NUM_PAIRS]    = ROLE_SHADOW;
             slot[p]              = s;
             slot[p+NUM_PAIRS]    = s;
             checked[p]           = 1;
             checked[p+NUM_PAIRS] = 1;
+          end
+        end
+      end else begin
+        for (int s = 0; s < NUM_SLOTS; s++) begin
+          if (in_group[s]) begin
+            role[ref_lane(s)] = ROLE_MAIN;
+            slot[ref_lane(s)] = s;
+          end
+        end
+        if (m == MODE_OPPORTUNISTIC) begin
+          for (int p = 0; p < NUM_PAIRS; p++) begin
+            if (role[p] == ROLE_MAIN && role[p+NUM_PAIRS] == ROLE_IDLE) begin
+              role[p+NUM_PAIRS]    = ROLE_SHADOW;
+              slot[p+NUM_PAIRS]    = slot[p];
+              checked[p]           = 1;
+              checked[p+NUM_PAIRS] = 1;
+            end
           end
         end
       end
@@ -1023,6 +1089,98 @@ module decode_env
     $display("[%s] correction and NOP codeword cases done", NAME);
   endtask
 
+  // Random bundles with faulty pairs in every mode, against the reference maps and scan
+  task automatic run_repair();
+    mode_e modes[3] = '{MODE_OFF, MODE_OPPORTUNISTIC, MODE_MANDATORY};
+    int    patterns;
+    int    long_bundles;
+    if (SCHEME != SCHEME_PAIRED || NUM_PAIRS < 2) begin
+      return;
+    end
+    patterns     = 0;
+    long_bundles = 0;
+    seen_long    = 0;
+    for (int pattern = 1; pattern < 2 ** NUM_PAIRS; pattern++) begin
+      // Without pair 0 or pair 1 the core halts, so D never steers such a bundle
+      if (pattern[0] && pattern[1]) begin
+        continue;
+      end
+      quiet();
+      faulty = NUM_PAIRS'(pattern);
+      repeat (3) @(negedge clk);
+      foreach (modes[k]) begin
+        item_t items[$];
+        int    start_count;
+        start_count = compared;
+        mode = modes[k];
+        for (int n = 0; n < 60; n++) begin
+          items.push_back(random_item($urandom_range(10, 60), 1));
+        end
+        random_waits = 1;
+        hold_percent = 20;
+        send_stream(items, mode);
+        drain();
+        quiet();
+        check_fixes();
+      end
+      patterns++;
+    end
+    faulty = '0;
+    repeat (3) @(negedge clk);
+    long_bundles = seen_long;
+    $display("[%s] re-pairing: %0d faulty-pair vectors in three modes, %0d bundles in three or more groups",
+             NAME, patterns, long_bundles);
+    if (patterns == 0 || long_bundles == 0) begin
+      fail("re-pairing cases missed");
+    end
+  endtask
+
+  // Map reload holds issue for two cycles, after a change of the vector and after a withhold
+  task automatic run_map_reload();
+    ins_t ops[MAX_SLOTS];
+    bit   busy_seen[3];
+    if (SCHEME != SCHEME_PAIRED) begin
+      return;
+    end
+    quiet();
+    for (int round = 0; round < 2; round++) begin
+      @(negedge clk);
+      if (round == 0) begin
+        faulty = NUM_PAIRS'(1) << (NUM_PAIRS - 1);
+      end else begin
+        kill_d = 1;
+      end
+      for (int c = 0; c < 3; c++) begin
+        #1;
+        busy_seen[c] = u_dut.map_busy_main || u_dut.map_busy_shadow;
+        @(negedge clk);
+        kill_d = 0;
+      end
+      if (busy_seen[0] != 1 || busy_seen[1] != 1 || busy_seen[2] != 0) begin
+        fail($sformatf("map reload %s: busy %0d%0d%0d, expected 110",
+                       round == 0 ? "after a change" : "after a withhold", busy_seen[0],
+                       busy_seen[1], busy_seen[2]));
+      end
+    end
+
+    // Issue nothing while halted
+    halt = 1;
+    mode = MODE_OFF;
+    group_cycle.delete();
+    all_nops(ops);
+    ops[0] = ins_r("add", FU_ALU, OP_ADD, 0, 0, 3, 4, 5);
+    send(make_item(32'h1100, ops), MODE_OFF);
+    repeat (6) @(negedge clk);
+    if (group_cycle.size() != 0) begin
+      fail("a group issued while halted");
+    end
+    halt = 0;
+    drain(2);
+    faulty = '0;
+    repeat (3) @(negedge clk);
+    $display("[%s] map reload and halt cases done", NAME);
+  endtask
+
   initial begin
     done_o       = 1'b0;
     errors       = 0;
@@ -1030,6 +1188,8 @@ module decode_env
     compared     = 0;
     fe_valid     = 1'b0;
     fe_bundle    = '0;
+    faulty       = '0;
+    halt         = 1'b0;
     mode         = MODE_MANDATORY;
     hold_percent = 0;
     quiet();
@@ -1053,6 +1213,8 @@ module decode_env
     run_rules();
     run_fix_once();
     run_random();
+    run_map_reload();
+    run_repair();
     $display("[%s] done, %0d errors", NAME, errors);
     done_o = 1'b1;
   end
