@@ -11,7 +11,7 @@ TB_MAX_CYCLES ?= 200000
 TB_EXTRA ?=
 TB_CXXFLAGS := -std=c++17 -O2 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/fi -DCOR_BUILD=\\\"$(BUILD)\\\"
 
-TB_SOURCES := dv/tb/tb_top.sv
+TB_SOURCES := dv/tb/tb_faults.sv dv/tb/tb_top.sv
 TB_CXX_SOURCES := $(CURDIR)/dv/tb/tb_main.cc $(CURDIR)/dv/model/cor_model.cc $(CURDIR)/dv/model/cor_elf.cc
 TB_HEADERS := $(wildcard dv/model/*.h dv/fi/*.h)
 

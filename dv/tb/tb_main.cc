@@ -800,6 +800,7 @@ int main(int argc, char** argv) {
   uint32_t seed = static_cast<uint32_t>(std::strtoul(plusarg(argc, argv, "seed", "1").c_str(), nullptr, 0));
   uint64_t maxCycles = std::strtoull(plusarg(argc, argv, "max_cycles", "200000").c_str(), nullptr, 0);
   bool allowMismatch = plusarg(argc, argv, "allow_mismatch", "0") != "0";
+  bool expectFatal = plusarg(argc, argv, "expect_fatal", "0") != "0";
   std::string flopListPath = plusarg(argc, argv, "fi_flops", "");
   std::string goldenOutPath = plusarg(argc, argv, "fi_golden_out", "");
   std::string goldenPath = plusarg(argc, argv, "fi_golden", "");
@@ -1031,7 +1032,14 @@ int main(int argc, char** argv) {
     if (context->gotFinish()) checker.fail("the design called $finish");
     return checker.failed();
   };
+  bool fatalSeen = false;
   while (!stopped() && !checker.exited() && cycle - startCycle < maxCycles) {
+    if (expectFatal && top->fault_fatal_o) {
+      fatalSeen = true;
+      std::printf("harness: fault_fatal_o rose at cycle %" PRIu64 " after %" PRIu64 " bundles\n",
+                  cycle - startCycle, checker.bundles());
+      break;
+    }
     tick();
     if ((cycle - startCycle) % 20000 == 0) {
       std::printf("harness: cycle %" PRIu64 ", %" PRIu64 " bundles\n", cycle - startCycle, checker.bundles());
@@ -1047,6 +1055,14 @@ int main(int argc, char** argv) {
   }
   top->final();
   if (trace) std::fclose(trace);
+
+  // A run that expects the fatal fault ends there, with every commit before it checked
+  if (expectFatal) {
+    bool pass = !checker.failed() && fatalSeen;
+    if (!fatalSeen) std::printf("harness: fault_fatal_o never rose\n");
+    std::printf("%s\n", pass ? "PASS" : "FAIL");
+    return pass ? 0 : 1;
+  }
 
   // Verdict
   bool pass = !checker.failed();

@@ -67,6 +67,7 @@ module tb_top
   logic m_axi_arvalid;
   logic m_axi_wvalid;
   trace_t trace;
+  logic [MAX_PAIRS-1:0] fault_pairs;
 
   // Core under test, with its bus ports idle
   // Outputs that the testbench does not observe are left open.
@@ -164,7 +165,7 @@ module tb_top
       .irq_i            ('0),
       .fault_corrected_o(fault_corrected_o),
       .fault_fatal_o    (fault_fatal_o),
-      .fault_pairs_o    ()
+      .fault_pairs_o    (fault_pairs)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -215,6 +216,16 @@ module tb_top
                     32'(trace.mismatch_pairs), m_axi_awvalid || m_axi_arvalid || m_axi_wvalid);
     end
   end
+
+  // Stuck-at lane faults asked for on the command line
+  tb_faults #(
+      .NUM_LANES((cor_cfg_pkg::SCHEME == SCHEME_PAIRED) ? cor_cfg_pkg::NUM_SLOTS
+                                                        : 2 * cor_cfg_pkg::NUM_SLOTS)
+  ) u_faults (
+      .clk_i        (clk_i),
+      .running_i    (fetch_enable_i),
+      .fault_pairs_i(fault_pairs)
+  );
 
   // Unused read data
   logic unused_prdata;
