@@ -67,7 +67,7 @@ named here runs in ``make test`` unless the row says otherwise.
      - high
      - Steering runs in two copies. Each lane record carries first slot, last slot and next
        resume PC, compared in CK and required equal in WB.
-     - steering-copy agreement assertions and the steering cases of the decoder testbench (``dv/unit/decoder``). The directed force of each steering flop is not yet written.
+     - steering-copy agreement assertions and the steering cases of the decoder testbench (``dv/unit/decoder``), including every faulty-pair vector of the re-pairing maps. The directed force of each steering flop is not yet written.
    * - R8
      - A core reset alone during a DMA burst leaves W beats that are taken as data of the
        next burst. A refill in flight at reset fills the I-cache with stale data.
@@ -86,9 +86,13 @@ named here runs in ``make test`` unless the row says otherwise.
      - A greedy re-pairing scan over 8 slots takes about 5 ns, and the EX2 load path with
        SECDED correction in series about 2.5 ns.
      - high
-     - Static substitute maps and a precomputed collision matrix. NOP and class predecoded
-       in F2. DTCM ECC checked beside the load path and replayed on error.
-     - not yet covered (synthesis at the slow corner not yet run)
+     - Static substitute maps and a precomputed collision matrix, reloaded over two cycles
+       with issue held. NOP and class predecoded in F2. DTCM ECC checked beside the load path
+       and replayed on error.
+     - the maps and the group scan against a reference written from the specification in the
+       decoder testbench (``dv/unit/decoder``), and a stuck result bit on every lane of the
+       large build in every mode (``make test-faults``). Timing is not yet covered, because
+       synthesis at the slow corner has not been run.
    * - R11
      - A flip in lane 0's base operand of a TCM load reads a valid word from the wrong row
        for both lanes. The load address is not compared.

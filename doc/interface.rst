@@ -163,10 +163,13 @@ Port                  Dir   Width  Description
                                    connected in this release.
 ``fault_corrected_o`` out   1      One-cycle pulse for every group withheld because of a
                                    correctable ECC error.
-``fault_fatal_o``     out   1      High from the first machine check (uncorrectable GPR
-                                   or accumulator error) until the core reset.
-``fault_pairs_o``     out   4      Faulty-pair vector, bit ``p`` for pair ``p``. Reads zero in
-                                   this release.
+``fault_fatal_o``     out   1      High from the first fatal event until the core reset: a
+                                   machine check, an uncorrectable store-buffer entry, a
+                                   bundle that reaches ``REPLAY_LIMIT`` or an operation
+                                   class left without a healthy pair.
+``fault_pairs_o``     out   4      Faulty-pair vector, bit ``p`` for pair ``p``, set when
+                                   the pair reaches ``PAIR_FAIL_LIMIT`` and held until the
+                                   core reset.
 ===================== ===== ====== ==========================================================
 
 Configuration registers

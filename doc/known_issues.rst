@@ -21,8 +21,8 @@ Features not yet built
   for loop state are declared and tied off.
 * I-cache: code runs from the ITCM only.
 * Phase table: every bundle takes the default mode of ``CFG_MODE``.
-* Permanent-fault marking and re-pairing: retry counts are kept but no pair is ever marked
-  faulty, and ``fault_pairs_o`` reads zero.
+* ``SAFE_LIMITS``: the retry limits are tied to their reset values (3 and 8) in ``cor_top``
+  until the safety manager drives them.
 * Safety manager and the periodic checker self-test, so the 95 % stuck-at coverage target of
   the self-test is not measured.
 * Synchronized assertion of each reset and the blocking of TCM enables ahead of a reset: each
@@ -67,7 +67,11 @@ Weaknesses
 
 * The DTCM address fold uses weight-2 columns, so a wrong-row read that differs in three address
   bits can cancel out and read as clean.
-* CSR registers, the rollback record's cause and the retry counters carry no ECC or triplication.
+* CSR registers carry no ECC or triplication.
+* A stuck lane is found only by a checked pair. In off mode, and in opportunistic mode for a
+  slot whose shadow slot is live, its wrong results commit unseen. The stuck-at runs of
+  ``make test-faults`` therefore run mandatory mode until the pair is marked before they test
+  the off and opportunistic maps.
 * The EX2 load-address register of the load-store unit is a single copy without parity, so a
   flip there can make store-buffer forwarding miss an entry.
 * The load merge and forwarding logic is shared by both lanes of a pair, so a fault in it is

@@ -331,14 +331,56 @@ and every bundle takes ``CFG_MODE``.
 Re-pairing
 ~~~~~~~~~~
 
-A pair that is marked permanently faulty executes nothing. In the large build its slots are
-re-paired onto a substitute healthy pair that has the units they need. The slot-to-pair map
-(mandatory mode) and the slot-to-lane map (off and opportunistic modes) are static tables,
-recomputed over several cycles whenever the faulty-pair vector changes, and issue is held
-meanwhile. Groups are then contiguous slot ranges. A group ends before the first slot whose
-mapped pair or lane is already used in it, so slots still commit in order. If no healthy pair
-can run an operation class, the core raises the fatal fault and halts. In the small build a
-faulty pair is a fatal fault. Re-pairing is not yet built, and no pair is ever marked faulty.
+A pair that is marked permanently faulty (see "Retry counting") executes nothing. In the paired
+scheme its slots are re-paired onto substitute healthy pairs that have the units they need. Two
+static tables, the slot-to-pair map for mandatory mode and the slot-to-lane map for off and
+opportunistic modes, give the pair or lane of every slot. With no faulty pair both maps are the
+identity: slot ``s`` runs on pair ``s mod H`` in mandatory mode and on lane ``s`` otherwise.
+
+A slot whose own pair is healthy keeps it. Any other slot takes a substitute as follows:
+
+* The candidates are the healthy pairs, or the lanes of healthy pairs, that have every unit
+  the slot may need. A memory slot needs a main lane with a DTCM port (lanes 0 and 1, lane 0
+  alone in the 2-slot build), a multiply slot needs a multiply-accumulate unit (pairs 0 and 1,
+  pair 0 in the 2-slot build), and any other slot can run anywhere.
+* A slot below ``H`` takes the highest-numbered candidate and a slot from ``H`` on the lowest,
+  so that the substitutes of the two halves fall on lanes the other half leaves free.
+
+Groups are then contiguous slot ranges that start at the resume slot. A group ends before the
+first live slot whose mapped pair (mandatory mode) or lane (off and opportunistic modes) is
+already used by a live slot of the group, and the next group starts at that slot. In mandatory
+mode a group that starts below ``H`` also ends before slot ``H`` when any slot from ``H`` on is
+live, which is the healthy split described above. With the identity maps this scan gives
+exactly the groups of "Checking modes and issue groups", so slots always commit in order and a
+bundle that does not split costs no cycle. In opportunistic mode the shadow lane of every pair
+whose main lane runs a slot and whose shadow lane is free copies that slot, and the pair is
+checked. D finds the end of a group from a collision matrix that is precomputed with the maps,
+so the scan has no serial chain.
+
+Both steering copies hold their own maps and collision matrices and compute every group on
+their own. The tables are reloaded from a constant table indexed by the faulty-pair vector,
+over two cycles, after a reset, whenever the vector changes and on every withhold (which also
+scrubs a flipped table bit). D issues nothing while either copy is reloading. Because a pair
+is only marked in a withhold, which flushes D, no bundle is ever steered with two different
+maps.
+
+The table below gives the number of groups of a bundle whose eight slots are all live, in the
+large build with one faulty pair.
+
+============ ======================== ========================= ======================
+Faulty pair  Slot-to-pair substitutes Slot-to-lane substitutes  Groups (mand, off/opp)
+============ ======================== ========================= ======================
+none         identity                 identity                  2, 1
+0            0 to 1, 4 to 1           0 to 1, 4 to 1            4, 3
+1            1 to 0, 5 to 0           1 to 0, 5 to 0            4, 3
+2            2 to 3, 6 to 0           2 to 7, 6 to 0            4, 2
+3            3 to 2, 7 to 0           3 to 6, 7 to 0            4, 2
+============ ======================== ========================= ======================
+
+When no healthy pair can run an operation class, which is when pairs 0 and 1 are both faulty
+(pair 0 in the 2-slot build), the core raises the fatal fault and halts: D issues nothing more.
+The dedicated scheme does not re-pair, and a faulty pair there raises the fatal fault and halts
+the core at once.
 
 Checker, commit gate and replay
 -------------------------------
@@ -438,12 +480,25 @@ Retry counting
 The rollback record holds the resume PC in SECDED form, the cause, a count of consecutive
 replays of the same resume PC and a count per pair of consecutive mismatches there. A commit
 clears the counts, and a withhold in which a pair does not mismatch clears that pair's count.
-The counts saturate at 15.
+The counts saturate at 15. The cause, the counts, the faulty-pair vector and the fatal flag are
+held in three copies with a voter.
 
-A pair whose count reaches ``PAIR_FAIL_LIMIT`` (programmable, 3 after reset) is marked
-permanently faulty, re-paired and reported. A bundle whose replay count reaches
-``REPLAY_LIMIT`` (programmable, 8 after reset) raises the fatal fault. Both limits are not yet
-built. The counts are kept, but neither limit acts.
+Two limits act on the counts. Both are four bits wide, and a limit of zero turns its rule off.
+
+=================== ===== ==============================================================
+Limit               Reset Rule
+=================== ===== ==============================================================
+``PAIR_FAIL_LIMIT`` 3     A pair whose count reaches the limit in a withhold is marked
+                          permanently faulty in that cycle, and re-paired.
+``REPLAY_LIMIT``    8     A withhold that brings the replay count to the limit raises
+                          the fatal fault.
+=================== ===== ==============================================================
+
+A marked pair stays faulty until the core reset and is reported on ``fault_pairs_o``. The
+fatal fault is also raised by a machine check, an uncorrectable store-buffer entry and an
+operation class left without a healthy pair, and it holds until the core reset. Only the last
+of these halts the core. The limits come from ``SAFE_LIMITS`` of the safety manager, which is
+not yet built, and they stay at their reset values in this release.
 
 Divider reuse
 ~~~~~~~~~~~~~
@@ -788,8 +843,9 @@ Output                  Behaviour in this release
 ======================= ===================================================================
 ``fault_corrected_o``   One-cycle pulse for every group withheld because of a correctable
                         ECC error
-``fault_fatal_o``       High from the first machine check until the core reset
-``fault_pairs_o``       Zero
+``fault_fatal_o``       High from the first fatal event (see "Retry counting") until
+                        the core reset
+``fault_pairs_o``       Faulty-pair vector, bit ``p`` for pair ``p``
 ======================= ===================================================================
 
 Resets
