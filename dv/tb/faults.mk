@@ -5,10 +5,11 @@ FAULT_PROGRAM_SMALL ?= alu_rv32i
 
 .PHONY: test-faults
 
-test-faults: $(TESTS_BUILD)/8/$(FAULT_PROGRAM_LARGE).elf $(TESTS_BUILD)/4/$(FAULT_PROGRAM_SMALL).elf
-	$(MAKE) --no-print-directory BUILD=large TB_OUT=$(TB_ROOT_OUT)/large tb-build
-	$(MAKE) --no-print-directory BUILD=small TB_OUT=$(TB_ROOT_OUT)/small tb-build
-	SEED=$(TB_SEED) dv/tb/run_faults.sh repair $(TB_ROOT_OUT)/large/Vtb_top \
+test-faults: tb-harness-large tb-harness-small $(TESTS_BUILD)/8/$(FAULT_PROGRAM_LARGE).elf \
+		$(TESTS_BUILD)/4/$(FAULT_PROGRAM_SMALL).elf
+	@echo "faults: stuck result bits on every lane of the large build"
+	@SEED=$(TB_SEED) dv/tb/run_faults.sh repair $(call tb_harness,large) \
 		$(TESTS_BUILD)/8/$(FAULT_PROGRAM_LARGE).elf
-	SEED=$(TB_SEED) dv/tb/run_faults.sh fatal $(TB_ROOT_OUT)/small/Vtb_top \
+	@echo "faults: stuck result bits on the small build"
+	@SEED=$(TB_SEED) dv/tb/run_faults.sh fatal $(call tb_harness,small) \
 		$(TESTS_BUILD)/4/$(FAULT_PROGRAM_SMALL).elf
