@@ -489,7 +489,7 @@ Two limits act on the counts. Both are four bits wide, and a limit of zero turns
 Limit               Reset Rule
 =================== ===== ==============================================================
 ``PAIR_FAIL_LIMIT`` 3     A pair whose count reaches the limit in a withhold is marked
-                          permanently faulty in that cycle, and re-paired.
+                          permanently faulty by that withhold, and re-paired.
 ``REPLAY_LIMIT``    8     A withhold that brings the replay count to the limit raises
                           the fatal fault.
 =================== ===== ==============================================================
