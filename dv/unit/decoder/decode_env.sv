@@ -1174,10 +1174,11 @@ module decode_env
     if (group_cycle.size() != 0) begin
       fail("a group issued while halted");
     end
-    halt = 0;
-    drain(2);
+    // Restore the pairs before the halt ends, as the core never leaves a halt
     faulty = '0;
     repeat (3) @(negedge clk);
+    halt = 0;
+    drain(2);
     $display("[%s] map reload and halt cases done", NAME);
   endtask
 
