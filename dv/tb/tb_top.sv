@@ -154,6 +154,7 @@ module tb_top
   logic cfg_pready;
   logic cfg_pslverr;
   trace_t trace;
+  logic [MAX_PAIRS-1:0] fault_pairs;
 
   // Core under test, with both AXI ports on the harness
   // Outputs that the testbench does not observe are left open.
@@ -251,7 +252,7 @@ module tb_top
       .irq_i            (irq_i),
       .fault_corrected_o(fault_corrected_o),
       .fault_fatal_o    (fault_fatal_o),
-      .fault_pairs_o    ()
+      .fault_pairs_o    (fault_pairs)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -332,5 +333,15 @@ module tb_top
                     m_axi_awvalid_o || m_axi_arvalid_o || m_axi_wvalid_o);
     end
   end
+
+  // Stuck-at lane faults asked for on the command line
+  tb_faults #(
+      .NUM_LANES((cor_cfg_pkg::SCHEME == SCHEME_PAIRED) ? cor_cfg_pkg::NUM_SLOTS
+                                                        : 2 * cor_cfg_pkg::NUM_SLOTS)
+  ) u_faults (
+      .clk_i        (clk_i),
+      .running_i    (fetch_enable_i),
+      .fault_pairs_i(fault_pairs)
+  );
 
 endmodule

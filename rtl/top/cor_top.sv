@@ -134,6 +134,11 @@ module cor_top
   mode_e default_mode;
   logic core_fatal;
   logic core_corrected;
+  logic [MAX_PAIRS-1:0] core_pairs;
+
+  // Retry limits at their reset values until the safety manager's SAFE_LIMITS drives them
+  localparam logic [3:0] PAIR_FAIL_LIMIT_RESET = 4'd3;
+  localparam logic [3:0] REPLAY_LIMIT_RESET = 4'd8;
   reg_req_t [NUM_REG_TARGETS-1:0] reg_req;
   reg_rsp_t [NUM_REG_TARGETS-1:0] reg_rsp;
   logic tcm_busy;
@@ -244,8 +249,11 @@ module cor_top
       .phase_req_i      (reg_req[RT_PHASE]),
       .phase_rsp_o      (reg_rsp[RT_PHASE]),
       .phase_parity_o   (phase_parity),
+      .pair_fail_limit_i(PAIR_FAIL_LIMIT_RESET),
+      .replay_limit_i   (REPLAY_LIMIT_RESET),
       .fault_corrected_o(core_corrected),
       .fault_fatal_o    (core_fatal),
+      .fault_pairs_o    (core_pairs),
       .trace_o          (trace),
       .dma_valid_i      (dma_valid),
       .dma_beat_i       (dma_beat),
@@ -268,7 +276,7 @@ module cor_top
   // Fault outputs
   assign fault_corrected_o = core_corrected;
   assign fault_fatal_o = core_fatal;
-  assign fault_pairs_o = '0;
+  assign fault_pairs_o = core_pairs;
 
   // AXI master, its core side not connected to the pipeline yet
   cor_axi_master #(

@@ -1,0 +1,15 @@
+# Stuck-at lane faults: re-pairing on the large build, the fatal fault on the small build
+
+FAULT_PROGRAM_LARGE ?= repair_mix
+FAULT_PROGRAM_SMALL ?= alu_rv32i
+
+.PHONY: test-faults
+
+test-faults: tb-harness-large tb-harness-small $(TESTS_BUILD)/8/$(FAULT_PROGRAM_LARGE).elf \
+		$(TESTS_BUILD)/4/$(FAULT_PROGRAM_SMALL).elf
+	@echo "faults: stuck result bits on every lane of the large build"
+	@SEED=$(TB_SEED) dv/tb/run_faults.sh repair $(call tb_harness,large) \
+		$(TESTS_BUILD)/8/$(FAULT_PROGRAM_LARGE).elf
+	@echo "faults: stuck result bits on the small build"
+	@SEED=$(TB_SEED) dv/tb/run_faults.sh fatal $(call tb_harness,small) \
+		$(TESTS_BUILD)/4/$(FAULT_PROGRAM_SMALL).elf
