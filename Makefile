@@ -80,10 +80,11 @@ test-unit-%:
 $(BUILD_DIR):
 	@mkdir -p $@
 
-test: $(BUILD_DIR) test-unit test-top fi-smoke fi-div-replay
+test: $(BUILD_DIR) test-unit test-top test-faults fi-smoke fi-div-replay
 
 include dv/tests/tests.mk
 include dv/tb/tb.mk
+include dv/tb/faults.mk
 include dv/fi/fi.mk
 include dv/mutants/mutants.mk
 include tools/tools.mk
