@@ -462,11 +462,14 @@ group before ``j`` commit and ``j`` and every later slot do not. The core then t
 
 * ``mepc`` receives the address of slot ``j`` (bundle PC + 4j).
 * ``mcause`` receives the cause, ``mtval`` the value from the table below.
-* ``mstatus.MPIE`` receives ``mstatus.MIE``, ``mstatus.MIE`` is cleared and ``mstatus.MPP``
-  reads 3.
+* ``mstatus.MPIE`` receives ``mstatus.MIE`` and ``mstatus.MIE`` is cleared.
+* ``mstatus.MPP`` receives the privilege level of the trapping code (0 user, 3 machine), and
+  the core enters machine mode.
 * Execution continues at ``mtvec`` with the low bits cleared to the bundle alignment.
 
-MRET continues at ``mepc``, sets ``mstatus.MIE`` from ``mstatus.MPIE`` and sets ``MPIE``.
+MRET continues at ``mepc``, sets ``mstatus.MIE`` from ``mstatus.MPIE``, sets ``MPIE``, enters
+the privilege level held in ``mstatus.MPP`` and then sets ``MPP`` to 0 (user). MRET in user mode
+is an illegal instruction.
 Because ``mepc`` may point inside a bundle, a handler that returns to ``mepc`` re-executes the
 faulting slot and the rest of its bundle, and a handler that returns to ``mepc + 4`` skips it.
 
@@ -489,37 +492,73 @@ Cause Exception                          mtval
 
 An uncorrectable ITCM error is an instruction access fault on that slot, and an uncorrectable
 DTCM error on a load is a load access fault. A machine check also raises the fatal fault
-output. Cause 8 is raised only once user mode is built.
+output. ECALL raises cause 8 in user mode and cause 11 in machine mode. An illegal MRET has
+the MRET word (``0x30200073``) as ``mtval``.
 
 Interrupts
 ~~~~~~~~~~
 
 The interrupt controller has 64 sources (``irq_i``). Each source has an enable, a pending bit,
-a trigger type (level or rising edge) and a 4-bit priority, all in the configuration
-registers. A level source is pending while its input is high. An edge source becomes pending
-on a rising edge of its input and stays pending until its interrupt is taken or software
-clears it.
+a trigger type (level or rising edge) and a 4-bit priority, all in the configuration registers
+IRQ_* of the interface guide. The inputs are sampled at every rising edge of ``clk_i``. A level
+source is pending while its sampled input is high. An edge source becomes pending when its input
+is sampled high after it was sampled low, and it stays pending until its interrupt is entered or
+software writes 1 to its bit of IRQ_PENDING. A rising edge in the cycle of such a clear sets the
+bit again. A level-triggered source holds no edge pending bit, so a source that is switched to
+edge triggering starts not pending.
 
-Among the pending and enabled sources, the one with the highest priority wins, and on a tie
-the lowest source number wins. The winner is taken when its priority is above the current
-interrupt level, ``mstatus.MIE`` is set and ``mie`` bit 11 (MEIE) is set. Priority 0 is
-therefore never taken.
+Among the sources that are enabled and pending and have a priority above 0, the one with the
+highest priority wins, and on a tie the lowest source number wins. The winner is requested when
+its priority is above the current interrupt level (``mintlevel`` bits 3:0), and ``mip.MEIP``
+shows the request. A request is entered when ``mstatus.MIE`` and ``mie.MEIE`` are both set.
+Priority 0 is therefore never taken.
 
-An interrupt is taken only at a bundle boundary, never between the groups of one bundle. When
-it meets a withheld group, the replay commits first. On entry ``mepc`` receives the resume PC,
-``mcause`` receives ``0x8000_0000 + 16 + source``, ``mtval`` receives 0, the ``mstatus`` bits
-change as for an exception, the previous interrupt level is saved and the level is set to the
-source's priority. The vector is the ``mtvec`` base plus the source number times the bundle
-size, so source 0 enters at the exception entry and its handler tells the two apart by
-``mcause`` bit 31. MRET restores the saved level, which allows nesting once the handler sets
-``mstatus.MIE`` again.
+The selection is pipelined in three registered steps: the winner of each group of eight
+sources, the winner of the eight groups, and the compare with the level. A change of an input,
+a register or the level is seen by the request three cycles later. Each entry empties the
+three steps, so no request is made in the three cycles after an entry. The register state is
+held in three copies with a voter, and the selection runs twice on separate flops. A request is
+made only when both selections agree, so a flip in one of them delays the request by a cycle
+instead of entering the wrong source.
+
+An interrupt is entered only at a bundle boundary, that is when the resume PC is the first slot
+of a bundle and the group in WB is that bundle's first group and would commit. That group does
+not commit, and the interrupt is entered in its place. An interrupt is therefore never entered
+between the groups of a split bundle, and after a resume inside a bundle (a branch target, MRET
+target or trap return that is not bundle aligned) it waits until that bundle has ended. After a
+withheld group no interrupt is entered until a group has committed, so the replay commits first.
+
+On entry the core does all of the following:
+
+* ``mepc`` receives the resume PC, which is the bundle PC of the group that did not commit.
+* ``mcause`` receives ``0x8000_0000 + 16 + source`` and ``mtval`` receives 0.
+* ``mstatus`` and the privilege level change as for an exception.
+* The current interrupt level is copied into the saved level (``mintlevel`` bits 7:4) and then
+  set to the source's priority.
+* Execution continues at the ``mtvec`` base plus the source number times the bundle size, so
+  source 0 enters at the exception entry and its handler tells the two apart by ``mcause``
+  bit 31.
+
+An exception entry also copies the current level into the saved level and leaves the current
+level unchanged. MRET copies the saved level into the current level. A handler that sets
+``mstatus.MIE`` again to let a higher priority interrupt nest must first save ``mepc``,
+``mstatus`` and ``mintlevel``, because the nested entry overwrites them, and restore them before
+its MRET.
+
+The interrupt latency is counted from the cycle in which a source's input is first high. When a
+bundle's first group reaches WB at a bundle boundary in every cycle, the entry happens 4 cycles
+later, and the first bundle of the handler commits 8 cycles after the entry, for ITCM code. The
+entry waits for the next bundle boundary while a group is held (a divide, a load behind a
+partial store), while a split bundle completes, while a serializing operation refills the
+pipeline, and while a replay completes. The controller's part of this latency is measured by
+``make test-unit-irq`` and the whole path by ``make test-unit-irqcore``.
 
 Once the request of a device load has been issued on the bus, interrupts and debug halts are
 held off until the load's bundle has committed, and the held response is kept through any
 replay in between. An interrupt cannot therefore make the load's side effect happen twice.
+Device loads are not yet built, and this hold is not yet built.
 
-The interrupt controller is not yet built. ``irq_i`` is ignored, ``mie`` accepts writes and
-reads 0, ``mip`` reads 0 and WFI acts as a NOP.
+WFI acts as a NOP.
 
 Debug
 ~~~~~
@@ -541,16 +580,17 @@ with an error response and no effect.
 Privilege and memory protection
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The core has machine and user modes. MRET enters the mode held in ``mstatus.MPP``, and a trap
-always enters machine mode. The MPU has 8 regions, each with a base, a limit and read, write,
+The core has machine and user modes and leaves reset in machine mode. MRET enters the mode held
+in ``mstatus.MPP``, and a trap always enters machine mode (see "Exceptions and traps"). In user
+mode every CSR access is an illegal instruction, and so is MRET. The privilege level is held in
+three copies with a voter, like the CSRs. The MPU has 8 regions, each with a base, a limit and read, write,
 execute, user and lock fields. The lowest-numbered region that holds the address decides. User
 mode may access only addresses of a region with the user field set and the needed permission.
 Machine mode may access every address except where a locked region denies it. A locked region
 cannot be changed until the core reset. Fetches are checked in F1 and data accesses in EX1, and
 a violation is a precise instruction, load or store access fault.
 
-User mode and the MPU are not yet built. The core always runs in machine mode, and
-``mstatus.MPP`` reads 3.
+The MPU is not yet built, and user mode may access every address in this release.
 
 Control and status registers
 ----------------------------
@@ -558,15 +598,15 @@ Control and status registers
 ========== ============ =========================================================== ========
 Address    Name         Contents                                                    Access
 ========== ============ =========================================================== ========
-``0x300``  mstatus      MIE (bit 3), MPIE (bit 7), MPP (bits 12:11, reads 3)        RW
+``0x300``  mstatus      MIE (bit 3), MPIE (bit 7), MPP (bits 12:11)                 RW
 ``0x301``  misa         ``0x40801100`` (RV32, I, M, non-standard extensions)        RO
-``0x304``  mie          reads 0 until the interrupt controller is present           RW
+``0x304``  mie          MEIE (bit 11), external interrupt enable                    RW
 ``0x305``  mtvec        trap base, low bits read as zero to the bundle alignment    RW
 ``0x340``  mscratch     scratch                                                     RW
 ``0x341``  mepc         exception PC, bits 1:0 read as zero                         RW
 ``0x342``  mcause       cause, every bit writable                                   RW
 ``0x343``  mtval        trap value                                                  RW
-``0x344``  mip          reads 0 until the interrupt controller is present           RO
+``0x344``  mip          MEIP (bit 11), an interrupt is requested above the level     RO
 ``0xB00``  mcycle       cycle count, low word                                       RW
 ``0xB02``  minstret     committed operations, low word                              RW
 ``0xB80``  mcycleh      cycle count, high word                                      RW
@@ -578,9 +618,10 @@ Address    Name         Contents                                                
 ========== ============ =========================================================== ========
 
 An access to an address not in the table, or a write to a read-only register, is an illegal
-instruction. Every writable field
-resets to 0. Read-only fields and registers (``misa``, ``mstatus.MPP`` and the identity
-registers) hold their fixed values.
+instruction, and so is every CSR access in user mode. Every writable field resets to 0, except
+``mstatus.MPP``, which resets to 3. ``MPP`` holds only 0 and 3: a write of 3 stores 3 and any
+other value stores 0. Read-only registers (``misa`` and the identity registers) hold their
+fixed values.
 
 A CSRRS or CSRRC whose rs1 is ``x0``, and a CSRRSI or CSRRCI whose immediate is 0, does not
 write, so it is legal on a read-only register. A CSRRW or CSRRWI always writes, so on a
@@ -594,6 +635,11 @@ earlier slots. A write to ``minstret`` or ``minstreth``
 replaces that word of the count when the bundle commits, and the writing bundle's own
 operations are not added. ``mcycle`` counts every clock cycle after the core reset, and a write
 to one of its words sets that word when the bundle commits.
+
+Every writable CSR field, the counters included, is held in three copies. A read returns the
+bitwise majority of the copies, and every copy is loaded with the next value computed from the
+majority in every cycle. A flip in one copy is therefore never seen by software or by the trap
+logic, and it is overwritten at the next clock edge.
 
 The CSRs below are planned with the units that use them. They are not yet built, and an access
 to them is an illegal instruction in this release.
@@ -963,6 +1009,12 @@ taken with its cause, ``mepc`` and ``mtval``, and the resume PC after the commit
 bundle commits in two records. ``trace.mismatch`` marks the cycle in which a registered
 checker verdict reports a mismatch, and ``trace.withhold`` each cycle in which the commit gate
 withholds a group.
+
+``trace.irq_taken`` marks the cycle in which an interrupt is entered, and ``trace.irq_source``
+gives its source in that cycle. No commit record is given in that cycle, because the group in
+WB does not commit. ``mepc`` then receives the resume PC and the next commit is the first
+bundle of the handler. ``trace.priv`` gives the privilege level in every cycle (1 machine,
+0 user).
 
 The simulation models of the SRAM macros let the testbench read and write every TCM word. Each
 macro model calls the imported DPI function ``cor_ram_register(string tag, int column, int

@@ -2,6 +2,7 @@
 
 module tb_sys;
   import cor_pkg::*;
+  import cor_sys_pkg::*;
 
   localparam int unsigned NUM_SLOTS = 4;
   localparam int unsigned BUNDLE_BYTES = 4 * NUM_SLOTS;
@@ -27,7 +28,14 @@ module tb_sys;
   logic mret;
   logic [3:0] instret_inc;
   word_t mtvec, mepc;
-  logic mie;
+  logic  mie;
+  priv_e priv;
+  logic  tmr_err;
+  logic  irq_take;
+  prio_t irq_prio;
+  logic  meip;
+  logic  meie;
+  prio_t level;
 
   // APB ports
   logic psel, penable, pwrite;
@@ -56,9 +64,16 @@ module tb_sys;
       .tval_i       (tval),
       .mret_i       (mret),
       .instret_inc_i(instret_inc),
+      .irq_take_i   (irq_take),
+      .irq_prio_i   (irq_prio),
+      .meip_i       (meip),
+      .meie_o       (meie),
+      .level_o      (level),
       .mtvec_o      (mtvec),
       .mepc_o       (mepc),
-      .mie_o        (mie)
+      .mie_o        (mie),
+      .priv_o       (priv),
+      .tmr_err_o    (tmr_err)
   );
 
   cor_cfg #(
@@ -149,6 +164,33 @@ module tb_sys;
     penable = 1'b0;
   endtask
 
+  localparam int unsigned STATE_W = $bits(csr_state_t);
+
+  // Flip one bit of one copy of the CSR state until the next clock edge
+  task automatic flip_copy(input int copy, input int unsigned position);
+    logic [STATE_W-1:0] flipped;
+    flipped = u_csr.u_state.copy_q[copy];
+    flipped[position] = !flipped[position];
+    case (copy)
+      0: force u_csr.u_state.copy_q[0] = flipped;
+      1: force u_csr.u_state.copy_q[1] = flipped;
+      default: force u_csr.u_state.copy_q[2] = flipped;
+    endcase
+    @(posedge clk);
+    case (copy)
+      0: release u_csr.u_state.copy_q[0];
+      1: release u_csr.u_state.copy_q[1];
+      default: release u_csr.u_state.copy_q[2];
+    endcase
+  endtask
+
+  // State without the counters, which move every cycle
+  function automatic csr_state_t still_state(csr_state_t state);
+    state.mcycle   = '0;
+    state.minstret = '0;
+    return state;
+  endfunction
+
   word_t value;
   bit bad;
   word_t data;
@@ -169,6 +211,9 @@ module tb_sys;
     tval = '0;
     mret = 1'b0;
     instret_inc = '0;
+    irq_take = 1'b0;
+    irq_prio = '0;
+    meip = 1'b0;
     psel = 1'b0;
     penable = 1'b0;
     pwrite = 1'b0;
@@ -194,7 +239,7 @@ module tb_sys;
       csr_read(list[i], 1'b1, value, bad);
       check(bad, $sformatf("write to read-only %h must be illegal", list[i]));
     end
-    csr_read(12'h7c0, 1'b0, value, bad);
+    csr_read(12'h7f0, 1'b0, value, bad);
     check(bad, "unknown CSR must be illegal");
 
     $display("CSR: read and write");
@@ -207,7 +252,16 @@ module tb_sys;
     check(mepc == 32'h0000_2000, "mepc alignment");
     csr_write(CSR_MIE, 32'hffff_ffff);
     csr_read(CSR_MIE, 1'b0, value, bad);
-    check(value == '0 && !bad, "mie reads zero");
+    check(value == 32'h0000_0800 && !bad && meie, "mie holds MEIE only");
+    meip = 1'b1;
+    csr_read(CSR_MIP, 1'b0, value, bad);
+    check(value == 32'h0000_0800 && !bad, "mip shows MEIP");
+    meip = 1'b0;
+    csr_read(CSR_MIP, 1'b0, value, bad);
+    check(value == '0, "mip clear");
+    csr_write(CSR_MINTLEVEL, 32'hffff_ff5a);
+    csr_read(CSR_MINTLEVEL, 1'b0, value, bad);
+    check(value == 32'h0000_005a && !bad && level == 4'ha, "mintlevel fields");
     csr_write(CSR_MSTATUS, 32'hffff_ffff);
     csr_read(CSR_MSTATUS, 1'b0, value, bad);
     check(value == 32'h0000_1888 && mie, "mstatus write");
@@ -227,7 +281,80 @@ module tb_sys;
     mret = 1'b1;
     @(negedge clk);
     mret = 1'b0;
-    expect_csr(CSR_MSTATUS, 32'h0000_1888, "mstatus on return");
+    expect_csr(CSR_MSTATUS, 32'h0000_0088, "mstatus on return clears MPP");
+    check(priv == PRIV_M, "return with MPP machine stays in machine mode");
+
+    $display("CSR: interrupt levels on entry, exception and return");
+    csr_write(CSR_MINTLEVEL, 32'h0000_0003);
+    @(negedge clk);
+    trap = 1'b1;
+    irq_take = 1'b1;
+    irq_prio = 4'd9;
+    cause = 32'h8000_0015;
+    epc = 32'h0000_0400;
+    @(negedge clk);
+    trap = 1'b0;
+    irq_take = 1'b0;
+    expect_csr(CSR_MINTLEVEL, 32'h0000_0039, "interrupt entry saves and raises the level");
+    expect_csr(CSR_MCAUSE, 32'h8000_0015, "interrupt cause");
+    trap  = 1'b1;
+    cause = 32'd2;
+    @(negedge clk);
+    trap = 1'b0;
+    expect_csr(CSR_MINTLEVEL, 32'h0000_0099, "exception entry saves the level and keeps it");
+    csr_write(CSR_MINTLEVEL, 32'h0000_0039);
+    csr_write(CSR_MSTATUS, 32'h0000_1800);
+    mret = 1'b1;
+    @(negedge clk);
+    mret = 1'b0;
+    expect_csr(CSR_MINTLEVEL, 32'h0000_0033, "MRET restores the saved level");
+    check(level == 4'd3, "level output");
+
+    $display("CSR: user mode");
+    csr_write(CSR_MSTATUS, 32'h0000_1000);
+    expect_csr(CSR_MSTATUS, 32'h0000_0000, "MPP 2 is stored as user");
+    csr_write(CSR_MSTATUS, 32'h0000_0800);
+    expect_csr(CSR_MSTATUS, 32'h0000_0000, "MPP 1 is stored as user");
+    csr_write(CSR_MSTATUS, 32'h0000_1880);
+    expect_csr(CSR_MSTATUS, 32'h0000_1880, "MPP 3 is stored as machine");
+    csr_write(CSR_MSTATUS, 32'h0000_0080);
+    @(negedge clk);
+    mret = 1'b1;
+    @(negedge clk);
+    mret = 1'b0;
+    check(priv == PRIV_U && mie, "MRET with MPP user enters user mode");
+    for (int i = 0; i < 4; i++) begin
+      logic [CSR_W-1:0] addr;
+      addr = (i == 0) ? CSR_MSCRATCH : (i == 1) ? CSR_MSTATUS : (i == 2) ? CSR_MCYCLE : CSR_MISA;
+      csr_read(addr, 1'b0, value, bad);
+      check(bad, $sformatf("user-mode read of %h must be illegal", addr));
+      csr_read(addr, 1'b1, value, bad);
+      check(bad, $sformatf("user-mode write of %h must be illegal", addr));
+    end
+    @(negedge clk);
+    trap  = 1'b1;
+    cause = 32'd8;
+    epc   = 32'h0000_0344;
+    tval  = '0;
+    @(negedge clk);
+    trap = 1'b0;
+    check(priv == PRIV_M && !mie, "a trap from user mode enters machine mode");
+    expect_csr(CSR_MSTATUS, 32'h0000_0080, "a trap from user mode saves MPP user");
+    csr_read(CSR_MSCRATCH, 1'b0, value, bad);
+    check(!bad, "machine-mode read is legal again");
+    mret = 1'b1;
+    @(negedge clk);
+    mret = 1'b0;
+    check(priv == PRIV_U, "MRET returns to user mode");
+    @(negedge clk);
+    trap = 1'b1;
+    @(negedge clk);
+    trap = 1'b0;
+    csr_write(CSR_MSTATUS, 32'h0000_1800);
+    mret = 1'b1;
+    @(negedge clk);
+    mret = 1'b0;
+    check(priv == PRIV_M, "MRET with MPP machine from a user trap handler");
 
     $display("CSR: counters");
     begin
@@ -261,6 +388,38 @@ module tb_sys;
       csr_write(CSR_MCYCLEH, 32'h0000_00aa);
       expect_csr(CSR_MCYCLEH, 32'h0000_00aa, "mcycleh write");
     end
+
+    $display("CSR: a flip in one copy is outvoted and scrubbed");
+    csr_write(CSR_MTVEC, 32'h0000_4440);
+    csr_write(CSR_MSCRATCH, 32'h5a5a_0ff0);
+    csr_write(CSR_MCAUSE, 32'h8000_0013);
+    csr_write(CSR_MTVAL, 32'h0bad_cafe);
+    for (int trial = 0; trial < 200; trial++) begin
+      csr_state_t saved;
+      dword_t cycles_before;
+      int unsigned position;
+      int copy;
+      position = $urandom_range(STATE_W - 1);
+      copy = $urandom_range(2);
+      @(negedge clk);
+      saved = u_csr.state_q;
+      cycles_before = u_csr.state_q.mcycle;
+      fork
+        flip_copy(copy, position);
+      join_none
+      #1;
+      check(tmr_err, $sformatf("copy %0d bit %0d flip not flagged", copy, position));
+      check(still_state(u_csr.state_q) == still_state(saved), $sformatf(
+            "copy %0d bit %0d flip reached the vote", copy, position));
+      @(negedge clk);
+      check(!tmr_err, $sformatf("copy %0d bit %0d flip not scrubbed", copy, position));
+      check(still_state(u_csr.state_q) == still_state(saved), $sformatf(
+            "copy %0d bit %0d flip changed the state", copy, position));
+      check(u_csr.state_q.mcycle == cycles_before + 1, $sformatf(
+            "copy %0d bit %0d flip disturbed mcycle", copy, position));
+    end
+    expect_csr(CSR_MTVAL, 32'h0bad_cafe, "mtval after the flips");
+    check(mtvec == 32'h0000_4440 && !tmr_err, "mtvec after the flips");
 
     $display("APB: reset value, identification and mode register");
     apb(1'b0, 12'h000, '0, 4'h0, data, error);
