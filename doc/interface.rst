@@ -189,10 +189,10 @@ Port                  Dir   Width  Description
 ===================== ===== ====== ==========================================================
 ``irq_i``             in    64     Interrupt sources, synchronous to ``clk_i`` and sampled
                                    at every rising edge. Bit ``n`` is source ``n``.
-``fault_corrected_o`` out   1      One-cycle pulse for every group withheld because of a
-                                   correctable ECC error.
-``fault_fatal_o``     out   1      High from the first machine check (uncorrectable GPR
-                                   or accumulator error) until the core reset.
+``fault_corrected_o`` out   1      One-cycle pulse in the cycle after every withheld group,
+                                   whatever its cause.
+``fault_fatal_o``     out   1      High from the first fatal fault (machine check or lost
+                                   store-buffer entry) until the core reset.
 ``fault_pairs_o``     out   4      Faulty-pair vector, bit ``p`` for pair ``p``. Reads zero in
                                    this release.
 ===================== ===== ====== ==========================================================
@@ -255,11 +255,11 @@ every bundle fetched after that edge. The specification's section on table write
 order between a write and the bundles already in flight, for writes over this port and for
 stores from the core.
 
-Reserved registers
-~~~~~~~~~~~~~~~~~~
-
-The registers below are reserved for units that are not yet built. In this release every
-offset of this table answers ``PSLVERR`` with no effect.
+The safety registers below are at ``0xC00`` to ``0xC7F``. Every counter is 32 bits wide,
+saturates and is cleared by the core reset and by SAFE_CLEAR. A write to a read-only register
+and an access to an offset that the table does not list answer ``PSLVERR`` with no effect. The
+specification's section "Safety manager and fault outputs" gives what each counter counts and
+when a syndrome is recorded.
 
 .. list-table::
    :header-rows: 1
@@ -276,11 +276,11 @@ offset of this table answers ``PSLVERR`` with no effect.
    * - ``0xC04``
      - SAFE_FAULTY
      - RO
-     - Faulty-pair vector, as on ``fault_pairs_o``
+     - Faulty-pair vector, as on ``fault_pairs_o``. Writes answer ``PSLVERR``.
    * - ``0xC08``
      - SAFE_CLEAR
      - W
-     - Writing bit 0 clears both syndromes, writing bit 1 clears every counter
+     - Writing bit 0 clears both syndromes, writing bit 1 clears every counter. Reads zero.
    * - ``0xC10``, ``0xC18``
      - SAFE_FIRST, SAFE_LAST
      - RO
@@ -327,6 +327,21 @@ offset of this table answers ``PSLVERR`` with no effect.
      - CNT_SELFTEST_FAIL
      - RO
      - Self-test failures
+
+Reserved registers
+~~~~~~~~~~~~~~~~~~
+
+The self-test registers below are reserved, because the self-test is not yet built. Every
+offset of this table answers ``PSLVERR`` with no effect.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 20 8 54
+
+   * - Offset
+     - Name
+     - Access
+     - Contents
    * - ``0xE00``
      - ST_CTRL
      - RW
@@ -343,8 +358,6 @@ offset of this table answers ``PSLVERR`` with no effect.
      - ST_CAPTURE
      - RO
      - Commit-gate write enables captured in the last test group
-
-Every counter is 32 bits wide, saturates and is cleared by the core reset and by SAFE_CLEAR.
 
 Debug registers
 ~~~~~~~~~~~~~~~

@@ -25,15 +25,15 @@ Features not yet built
 * Hardware loops: LPSETUP raises an illegal-instruction exception. The fetch and gate interfaces
   for loop state are declared and tied off.
 * I-cache: code runs from the ITCM only.
-* Phase-table parity reports: the pulse for the safety manager is built but goes nowhere until
-  the safety manager exists, so no syndrome or counter records it. ``PH_CTRL`` bit 8 shows the
-  error.
 * Permanent-fault marking and re-pairing: retry counts are kept but no pair is ever marked
-  faulty, and ``fault_pairs_o`` reads zero.
-* Safety manager and the periodic checker self-test, so the 95 % stuck-at coverage target of
-  the self-test is not measured.
-  The copy-disagreement flags of the triplicated CSRs, interrupt registers and MPU regions are
-  left unconnected until the safety manager can count them.
+  faulty, and ``fault_pairs_o``, ``SAFE_FAULTY`` and ``CNT_FAULTY_PAIRS`` read zero. The
+  limits in ``SAFE_LIMITS`` are not connected to the rollback controller, so neither limit
+  acts.
+* Periodic checker self-test, so the 95 % stuck-at coverage target of the self-test is not
+  measured. ``CNT_SELFTEST_FAIL`` reads zero, the syndrome cause 7 never occurs and the ST_*
+  registers answer ``PSLVERR``.
+* The copy-disagreement flags of the triplicated CSRs, interrupt registers, MPU regions and
+  safety registers are left unconnected, because the safety manager has no counter for them.
 * Synchronized assertion of each reset and the blocking of TCM enables ahead of a reset: each
   reset is still asserted asynchronously. A reset that falls just before a clock edge can
   therefore catch a TCM write or a boundary flop in its setup window, which RTL simulation does
@@ -53,14 +53,34 @@ Features not yet built
   random programs with device accesses (``randdev_BUILD_SEED``) are not run by ``make test``.
   The model does not predict the bus-error interrupt of a device store that meets an error
   response.
-* Safety registers in the testbench: the end-of-run comparison of the safety counters and
-  syndromes (``+safety=1``) is off until the safety manager is built. It compares the replay
-  count with the number of withheld groups, which is how the testbench reads "replays", and
-  it compares the correction counters only after runs with no withhold.
+* Safety registers in the testbench: the end-of-run comparison compares the correction and
+  uncorrectable-error counters only after runs with no withhold, where they must be zero. No
+  test plants an uncorrectable error, a phase-table parity error or a second error of one kind
+  in one cycle, and no test clears the registers or writes ``SAFE_LIMITS`` over the core's
+  window, so these cases are covered by the safety manager's own testbench only
+  (``make test-unit-safety``).
 * DMA in the testbench: the DMA model (``+dma=N``, ``+dma_mailbox=1``) is off by default
   until the AXI slave is built, because every transfer waits forever on a slave that holds its
   ready outputs low. The directed program ``dma_mailbox`` needs it and is not in the test list
   until then.
+
+Safety counting
+---------------
+
+These events are not counted, or not counted where the register name says:
+
+* ``CNT_ACC_UNCORR`` never counts. The lanes carry one flag for an uncorrectable operand, so
+  every machine check counts in ``CNT_GPR_UNCORR``, accumulator errors included.
+* ``CNT_ICACHE_PARITY`` never counts, because the I-cache is not built.
+* ``CNT_ITCM_UNCORR`` counts every instruction access fault taken for an ITCM address, so a
+  fetch that the memory protection unit denies in the ITCM counts as well.
+* ``CNT_DTCM_CORR`` and ``CNT_DTCM_UNCORR`` count loads as they leave EX2, including loads of
+  groups that are flushed later. Errors that DMA reads correct, and store-buffer entries that
+  the drain finds uncorrectable, are not counted (the latter raise ``fault_fatal_o``).
+* Phase-table parity errors have no counter. They record a syndrome (cause 8), except in a
+  cycle that already records a withhold or a machine check. ``PH_CTRL`` bit 8 still shows the
+  error.
+* The bus write error syndrome (cause 6) has no source until device stores are built.
 
 Missed targets and open results
 -------------------------------

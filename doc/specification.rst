@@ -509,8 +509,8 @@ The counts saturate at 15.
 
 A pair whose count reaches ``PAIR_FAIL_LIMIT`` (programmable, 3 after reset) is marked
 permanently faulty, re-paired and reported. A bundle whose replay count reaches
-``REPLAY_LIMIT`` (programmable, 8 after reset) raises the fatal fault. Both limits are not yet
-built. The counts are kept, but neither limit acts.
+``REPLAY_LIMIT`` (programmable, 8 after reset) raises the fatal fault. Both limits are held in
+``SAFE_LIMITS``, but the rollback controller does not take them yet, so neither limit acts.
 
 Divider reuse
 ~~~~~~~~~~~~~
@@ -949,10 +949,107 @@ The all-zero word is a valid (39,32) codeword, so GPRs reset to all-zero codewor
 Safety manager and fault outputs
 --------------------------------
 
-The safety manager keeps the first and the latest error syndrome (cause, pair, field mask and
-bundle PC) and saturating counters of mismatches per pair, replays, corrected and uncorrected
-errors of the GPRs, the accumulators, the ITCM and the DTCM, I-cache parity errors, faulty
-pairs and self-test failures. Its outputs are the fault outputs below.
+The safety manager sits beside the core on the configuration port, at offsets ``0xC00`` to
+``0xC7F`` (see the interface guide). It takes one record of events from the core in every
+cycle and keeps the limits of the rollback controller, sixteen event counters, the first and
+the latest error syndrome and the three fault outputs. All of this state is triplicated with a
+voter and is reset by the core reset.
+
+Counters
+~~~~~~~~
+
+Every counter is 32 bits wide and saturates at ``0xFFFF_FFFF``. Each adds at most one per
+cycle, so two events of one kind in one cycle count once.
+
+===================== ==========================================================================
+Counter               Adds one in every cycle in which
+===================== ==========================================================================
+CNT_MISMATCH(p)       a valid group is in WB and the checker's registered verdict flags pair
+                      ``p``
+CNT_REPLAY            the commit gate withholds a group, whatever the cause
+CNT_GPR_CORR          the GPR file writes a corrected word back (its self-scrub after a read
+                      that found a correctable error)
+CNT_GPR_UNCORR        the commit gate raises a machine check, which is an uncorrectable GPR
+                      or accumulator operand error
+CNT_ACC_CORR          the accumulator file writes a corrected word back
+CNT_ACC_UNCORR        never (see below)
+CNT_ITCM_CORR         D sends a correction of an ITCM word to the fetch unit
+CNT_ITCM_UNCORR       a trap is taken for an instruction access fault whose address lies in
+                      the ITCM
+CNT_DTCM_CORR         a load leaving EX2 read a DTCM word with a correctable error
+CNT_DTCM_UNCORR       a load leaving EX2 read a DTCM word with an uncorrectable error
+CNT_ICACHE_PARITY     never, until the I-cache is built
+CNT_FAULTY_PAIRS      never, until re-pairing is built
+CNT_SELFTEST_FAIL     never, until the self-test is built
+===================== ==========================================================================
+
+The lanes carry one flag for an uncorrectable operand error and do not tell the GPR file from
+the accumulator file, so every machine check counts in CNT_GPR_UNCORR and CNT_ACC_UNCORR stays
+zero. An instruction access fault raised by the memory protection unit for an ITCM address
+also counts in CNT_ITCM_UNCORR. The DTCM counters count loads as they leave EX2, so a load of a
+group that is later flushed still counts. Corrections made by DMA reads are not counted.
+
+Syndromes
+~~~~~~~~~
+
+A syndrome holds a cause, a pair, a field mask and a bundle PC. The core reports at most one
+syndrome per cycle, in this order of precedence:
+
+=============================== ========================== ===========================================
+Event                           Cause                      Pair, mask and PC
+=============================== ========================== ===========================================
+Withheld group                  the gate's withhold cause: the lowest mismatching pair and its field
+                                1 mismatch, 2 correctable  mask (pair 0 and mask 0 when no pair
+                                ECC, 3 write controls,     mismatched), and the group's bundle PC
+                                4 resume PC
+Machine check                   5 uncorrectable ECC        pair 0, mask 0, the group's bundle PC
+Phase-table parity error        8 phase-table parity       pair 0, mask 0, PC 0
+=============================== ========================== ===========================================
+
+A phase-table parity error in the cycle of a withhold or a machine check leaves no syndrome.
+Causes 6 (bus write error) and 7 (self-test failure) have no source yet.
+
+SAFE_FIRST and SAFE_FIRST_PC take the first syndrome after reset or after a clear, and keep it.
+SAFE_LAST and SAFE_LAST_PC take every syndrome. Bit 31 of SAFE_FIRST and SAFE_LAST is set once
+they hold a syndrome.
+
+Clear
+~~~~~
+
+Writing SAFE_CLEAR with bit 0 set empties both syndromes, and with bit 1 set zeroes every
+counter. An event in the cycle of the clear is recorded after it, so a counter then reads 1 and
+the event's syndrome becomes the first.
+
+Limits
+~~~~~~
+
+SAFE_LIMITS holds ``PAIR_FAIL_LIMIT`` (bits 3:0, 3 after reset) and ``REPLAY_LIMIT`` (bits 11:8,
+8 after reset). The rollback controller does not take them yet (see "Retry counting").
+
+Fault outputs
+~~~~~~~~~~~~~
+
+======================= ======================================================================
+Output                  Behaviour
+======================= ======================================================================
+``fault_corrected_o``   One-cycle pulse in the cycle after every withheld group, whatever its
+                        cause, and after every I-cache parity error
+``fault_fatal_o``       High from two cycles after the core's first fatal fault until the
+                        core reset
+``fault_pairs_o``       Faulty-pair vector, each bit held until the core reset. It stays zero
+                        until re-pairing is built
+======================= ======================================================================
+
+The core's fatal faults are a machine check (an uncorrectable GPR or accumulator operand) and a
+committed store-buffer entry that the drain finds uncorrectable. The core does not stop on its
+own. After a machine check it enters the trap handler at ``mtvec`` with ``mcause`` 24, and after
+a lost store-buffer entry it runs on without that store. ``fault_fatal_o`` tells the system
+controller that the core's state can no longer be trusted. You must then hold or reset the core,
+because only the core reset clears the output, and the safety registers are lost with it, so
+read them over the configuration port first.
+
+Self-test
+~~~~~~~~~
 
 The periodic checker self-test is off after reset and runs with a programmable period. It asks
 D for test groups that carry no operations. During a test group it drives every input of the
@@ -960,19 +1057,8 @@ checker and the commit gate, ECC flags, resume PC and slot inputs included, and 
 gate's write enables back through a capture register. It checks that every forced mismatch is
 flagged and withheld and that every unforced pair passes. The test group's own marker keeps
 the enables from reaching any storage. The patterns must reach 95 % stuck-at coverage of the
-synthesized checker and commit-gate netlist, and a self-test failure is a fatal fault.
-
-The safety manager and the self-test are not yet built. The fault outputs behave as follows in
-this release.
-
-======================= ===================================================================
-Output                  Behaviour in this release
-======================= ===================================================================
-``fault_corrected_o``   One-cycle pulse for every group withheld because of a correctable
-                        ECC error
-``fault_fatal_o``       High from the first machine check until the core reset
-``fault_pairs_o``       Zero
-======================= ===================================================================
+synthesized checker and commit-gate netlist, and a self-test failure is a fatal fault. The
+self-test is not yet built, and its registers answer ``PSLVERR``.
 
 Resets
 ------
@@ -1259,9 +1345,8 @@ with DMA are not held to the cycle-count rule, because DMA takes TCM ports.
 Safety registers at the end of a run
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-With ``+safety=1`` the testbench reads the safety manager over the configuration port after the
-program has ended and compares it with what it saw on the trace. It stays 0 until the safety
-manager is built, because its registers answer ``PSLVERR`` before that.
+The testbench reads the safety manager over the configuration port after the program has ended
+and compares it with what it saw on the trace. ``+safety=0`` turns the comparison off.
 
 ====================================== ===============================================
 Register                               Expected value
@@ -1270,7 +1355,9 @@ Register                               Expected value
                                        of pair ``p``
 ``CNT_REPLAY``                         withheld groups on the trace
 ``SAFE_FIRST``, ``SAFE_LAST`` bit 31   set exactly when a group was withheld or a
-                                       mismatch was reported
+                                       mismatch was reported, because test programs
+                                       raise no machine check and no phase-table
+                                       parity error
 every other counter, ``SAFE_FAULTY``   zero after a run with no withhold and no
                                        mismatch, not compared otherwise
 ``SAFE_LIMITS``                        the reset value ``0x0803`` or the value the

@@ -50,6 +50,7 @@ rtl/sys/cor_csr.sv
 rtl/sys/cor_irq.sv
 rtl/sys/cor_mpu.sv
 rtl/sys/cor_cfg.sv
+rtl/sys/cor_safety.sv
 rtl/bus/cor_axi_slave.sv
 rtl/bus/cor_axi_master.sv
 rtl/core/cor_core.sv

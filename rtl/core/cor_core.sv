@@ -31,9 +31,10 @@ module cor_core
     output reg_rsp_t phase_rsp_o,
     output logic     phase_parity_o,
 
-    output logic   fault_corrected_o,
-    output logic   fault_fatal_o,
-    output trace_t trace_o,
+    output logic       fault_corrected_o,
+    output logic       fault_fatal_o,
+    output safety_ev_t safety_ev_o,
+    output trace_t     trace_o,
 
     // DMA beats from the AXI slave, ITCM and DTCM
     input  logic                   [cor_bus_pkg::NUM_DMA_TCMS-1:0] dma_valid_i,
@@ -160,6 +161,8 @@ module cor_core
   logic [NUM_LANES-1:0] acc_rerr;
   logic [NUM_LANES-1:0] acc_rfatal;
   acc_wr_t [NUM_MAC-1:0] acc_wr;
+  logic gpr_fix;
+  logic acc_fix;
 
   // Lane outputs. Only the memory lanes' requests and the multiply lanes' accumulator
   // operands are used, so the other lanes' bits are left unread.
@@ -184,6 +187,8 @@ module cor_core
   logic sb_stall;
   logic sb_empty;
   logic sb_fatal;
+  logic load_corr;
+  logic load_uncorr;
   logic sb_flush;
   logic [NUM_MEM-1:0] commit_st;
   logic [NUM_MEM-1:0] commit_dtcm_st;
@@ -328,7 +333,8 @@ module cor_core
       .rerr_o      (gpr_rerr),
       .rfatal_o    (gpr_rfatal),
       .wr_i        (gpr_wr),
-      .scrub_busy_o()
+      .scrub_busy_o(),
+      .fix_o       (gpr_fix)
   );
 
   cor_accfile #(
@@ -342,7 +348,8 @@ module cor_core
       .rerr_o      (acc_rerr),
       .rfatal_o    (acc_rfatal),
       .wr_i        (acc_wr),
-      .scrub_busy_o()
+      .scrub_busy_o(),
+      .fix_o       (acc_fix)
   );
 
   cor_rr_stage #(
@@ -501,6 +508,8 @@ module cor_core
       .sb_empty_o      (sb_empty),
       .sb_uncommitted_o(),
       .sb_fatal_o      (sb_fatal),
+      .load_corr_o     (load_corr),
+      .load_uncorr_o   (load_uncorr),
       .tcm_init_i      (tcm_init_i),
       .dtcm_init_busy_o(dtcm_init_busy),
       .dma_valid_i     (dma_valid_i[cor_bus_pkg::DMA_DTCM]),
@@ -849,6 +858,63 @@ module cor_core
 
   assign fault_corrected_o = withhold && withhold_cause == WH_ECC;
   assign fault_fatal_o = fatal_q;
+
+  // Report safety events
+  logic machine_check;
+  logic [PAIR_W-1:0] first_pair;
+  logic any_mismatch;
+
+  assign machine_check = trap_valid && trap_cause == XLEN'(EXC_MACHINE_CHECK);
+
+  always_comb begin
+    first_pair = '0;
+    any_mismatch = 1'b0;
+    for (int pair = NUM_PAIRS - 1; pair >= 0; pair--) begin
+      if (mismatch[pair]) begin
+        first_pair = PAIR_W'(pair);
+        any_mismatch = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    safety_ev_o = '0;
+
+    // Record a syndrome, a withhold ahead of a machine check ahead of a phase-table parity error
+    if (withhold) begin
+      safety_ev_o.syndrome.valid = 1'b1;
+      safety_ev_o.syndrome.pair = first_pair;
+      safety_ev_o.syndrome.mask = any_mismatch ? mismatch_mask[first_pair] : '0;
+      safety_ev_o.syndrome.pc = wb_rec[0].grp.bundle_pc;
+      unique case (withhold_cause)
+        WH_MISMATCH: safety_ev_o.syndrome.cause = SYN_MISMATCH;
+        WH_ECC: safety_ev_o.syndrome.cause = SYN_ECC_CORR;
+        WH_CONTROL: safety_ev_o.syndrome.cause = SYN_CONTROL;
+        WH_RESUME_PC: safety_ev_o.syndrome.cause = SYN_RESUME_PC;
+        default: safety_ev_o.syndrome.cause = SYN_NONE;
+      endcase
+    end else if (machine_check) begin
+      safety_ev_o.syndrome.valid = 1'b1;
+      safety_ev_o.syndrome.cause = SYN_ECC_UNCORR;
+      safety_ev_o.syndrome.pc = wb_rec[0].grp.bundle_pc;
+    end else if (phase_parity_o) begin
+      safety_ev_o.syndrome.valid = 1'b1;
+      safety_ev_o.syndrome.cause = SYN_PHASE_PARITY;
+    end
+
+    // Count the events
+    safety_ev_o.mismatch[NUM_PAIRS-1:0] = wb_rec[0].valid ? mismatch : '0;
+    safety_ev_o.replay = withhold;
+    safety_ev_o.gpr_corr = gpr_fix;
+    safety_ev_o.gpr_uncorr = machine_check;
+    safety_ev_o.acc_corr = acc_fix;
+    safety_ev_o.itcm_corr = itcm_fix_valid;
+    safety_ev_o.itcm_uncorr = trap_valid && trap_cause == XLEN'(EXC_INSTR_ACCESS)
+                              && addr_region(trap_tval) == REGION_ITCM;
+    safety_ev_o.dtcm_corr = load_corr;
+    safety_ev_o.dtcm_uncorr = load_uncorr;
+    safety_ev_o.phase_parity = phase_parity_o;
+  end
 
   always_comb begin
     trace_o = '0;

@@ -38,6 +38,10 @@ module cor_lsu
     output logic sb_uncommitted_o,
     output logic sb_fatal_o,
 
+    // Loads that read a DTCM word with an error
+    output logic load_corr_o,
+    output logic load_uncorr_o,
+
     // TCM zeroing
     input  logic tcm_init_i,
     output logic dtcm_init_busy_o,
@@ -175,6 +179,7 @@ module cor_lsu
   waddr_t [NUM_MEM-1:0] report_waddr_q;
   cw32_t [NUM_MEM-1:0] report_cw_q;
   logic [NUM_MEM-1:0] report;
+  logic [NUM_MEM-1:0] load_lost;
 
   logic await;
 
@@ -494,7 +499,11 @@ module cor_lsu
     assign res_err   = res.err;
     assign res_fatal = res.fatal;
     assign report[m] = report_q[m] && res_err && !res_fatal;
+    assign load_lost[m] = report_q[m] && res_fatal;
   end
+
+  assign load_corr_o = |report;
+  assign load_uncorr_o = |load_lost;
 
   cor_lsu_scrub #(
       .NUM_MEM(NUM_MEM)

@@ -17,7 +17,8 @@ module cor_accfile
     output logic    [NUM_RD-1:0] rerr_o,
     output logic    [NUM_RD-1:0] rfatal_o,
     input  acc_wr_t [NUM_WR-1:0] wr_i,
-    output logic                 scrub_busy_o
+    output logic                 scrub_busy_o,
+    output logic                 fix_o
 );
 
   `include "cor_assert.svh"
@@ -135,6 +136,7 @@ module cor_accfile
   /* verilator lint_on MULTIDRIVEN */
 
   assign scrub_busy_o = |pending_q;
+  assign fix_o = |scrub_we;
 
   // Check port rules
   `COR_ASSERT_KNOWN(scrub_busy_known, scrub_busy_o)

@@ -18,7 +18,8 @@ module cor_regfile
     output logic    [NUM_RD-1:0] rerr_o,
     output logic    [NUM_RD-1:0] rfatal_o,
     input  gpr_wr_t [NUM_WR-1:0] wr_i,
-    output logic                 scrub_busy_o
+    output logic                 scrub_busy_o,
+    output logic                 fix_o
 );
 
   `include "cor_assert.svh"
@@ -158,6 +159,7 @@ module cor_regfile
   /* verilator lint_on MULTIDRIVEN */
 
   assign scrub_busy_o = |pending_q;
+  assign fix_o = |scrub_we;
 
   // Check port rules
   `COR_ASSERT_KNOWN(scrub_busy_known, scrub_busy_o)

@@ -133,7 +133,10 @@ module cor_top
   logic dbg_rst_n;
   mode_e default_mode;
   logic core_fatal;
+  /* verilator lint_off UNUSEDSIGNAL */
   logic core_corrected;
+  /* verilator lint_on UNUSEDSIGNAL */
+  safety_ev_t safety_events;
   reg_req_t [NUM_REG_TARGETS-1:0] reg_req;
   reg_rsp_t [NUM_REG_TARGETS-1:0] reg_rsp;
   logic tcm_busy;
@@ -213,12 +216,12 @@ module cor_top
   assign reg_req_unused = reg_req;
 
   for (genvar target = 0; target < NUM_REG_TARGETS; target++) begin : g_reg_unbuilt
-    if (target != RT_IRQ && target != RT_PHASE) begin : g_unbuilt
+    if (target != RT_IRQ && target != RT_PHASE && target != RT_SAFETY) begin : g_unbuilt
       assign reg_rsp[target] = '{rdata: '0, err: 1'b1};
     end
   end
 
-  // Phase-table parity report, for the safety manager once it is built
+  // Phase-table parity report, which reaches the safety manager inside the core's events
   /* verilator lint_off UNUSEDSIGNAL */
   logic phase_parity;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -246,6 +249,7 @@ module cor_top
       .phase_parity_o   (phase_parity),
       .fault_corrected_o(core_corrected),
       .fault_fatal_o    (core_fatal),
+      .safety_ev_o      (safety_events),
       .trace_o          (trace),
       .dma_valid_i      (dma_valid),
       .dma_beat_i       (dma_beat),
@@ -265,10 +269,24 @@ module cor_top
       .lrw_wr_busy_i    (lrw_wr_busy)
   );
 
-  // Fault outputs
-  assign fault_corrected_o = core_corrected;
-  assign fault_fatal_o = core_fatal;
-  assign fault_pairs_o = '0;
+  // Safety manager. The limits go to the rollback controller once it takes them, and the
+  // faulty-pair vector is zero until re-pairing is built.
+  cor_safety #(
+      .NUM_PAIRS(SCHEME == SCHEME_PAIRED ? NUM_SLOTS / 2 : NUM_SLOTS)
+  ) u_safety (
+      .clk_i            (clk_i),
+      .rst_ni           (core_rst_n),
+      .reg_req_i        (reg_req[RT_SAFETY]),
+      .reg_rsp_o        (reg_rsp[RT_SAFETY]),
+      .events_i         (safety_events),
+      .fatal_i          (core_fatal),
+      .faulty_pairs_i   ('0),
+      .pair_fail_limit_o(),
+      .replay_limit_o   (),
+      .fault_corrected_o(fault_corrected_o),
+      .fault_fatal_o    (fault_fatal_o),
+      .fault_pairs_o    (fault_pairs_o)
+  );
 
   // AXI master, its core side not connected to the pipeline yet
   cor_axi_master #(

@@ -49,9 +49,11 @@ configuration package.
   folded into the DTCM check bits), atomic TCM corrections.
 - Load-store unit with eight DTCM banks, a 16-entry store buffer, forwarding, same-bundle merge
   and partial-overlap waits.
+- Safety manager with triplicated error counters, first and latest syndromes, rollback limits
+  and the fault outputs.
 
 Not built yet: the AXI master and slave, the debug port, interrupts, privilege and MPU,
-hardware loops, the I-cache, the phase table, re-pairing and the safety manager. Their ports
+hardware loops, the I-cache, the phase table, re-pairing and the checker self-test. Their ports
 exist and are held idle. See `doc/known_issues.rst`.
 
 ## Documents
