@@ -72,10 +72,9 @@ These events are not counted, or not counted where the register name says:
 * ``CNT_ACC_UNCORR`` never counts. The lanes carry one flag for an uncorrectable operand, so
   every machine check counts in ``CNT_GPR_UNCORR``, accumulator errors included.
 * ``CNT_ICACHE_PARITY`` never counts, because the I-cache is not built.
-* ``CNT_ITCM_UNCORR`` counts every instruction access fault taken for an ITCM address, so a
-  fetch that the memory protection unit denies in the ITCM counts as well.
-* ``CNT_DTCM_CORR`` and ``CNT_DTCM_UNCORR`` count loads as they leave EX2, including loads of
-  groups that are flushed later. Errors that DMA reads correct, and store-buffer entries that
+* ``CNT_ITCM_CORR`` and ``CNT_ITCM_UNCORR`` count bundles in D, and ``CNT_DTCM_CORR`` and
+  ``CNT_DTCM_UNCORR`` count loads as they leave EX2, including bundles and loads that are
+  flushed later, for example behind a mispredicted branch. Errors that DMA reads correct, and store-buffer entries that
   the drain finds uncorrectable, are not counted (the latter raise ``fault_fatal_o``).
 * Phase-table parity errors have no counter. They record a syndrome (cause 8), except in a
   cycle that already records a withhold or a machine check. ``PH_CTRL`` bit 8 still shows the
@@ -127,13 +126,17 @@ Missed targets and open results
 Failing tests
 -------------
 
-These top-level programs fail against the reference model in every build and mode, and are
-listed in ``dv/tests/known_fail.txt``. In both the design follows the specification and the
+These top-level programs fail against the reference model in every mode, and are listed in
+``dv/tests/known_fail.txt``. In the first two the design follows the specification and the
 model does not yet.
 
 * ``csr_access``: the model reads ``mie`` as 0 and takes CSR ``0x7C0`` as illegal. ``mie`` now
   holds MEIE, and ``0x7C0`` is ``mintlevel``. The program also expects ``0x7C0`` to be illegal.
 * ``ecall_ebreak``: the model keeps ``mstatus.MPP`` at 3. MRET now sets it to 0 (user).
+* ``phase_window`` (large, paired 2-slot and paired 8-slot builds): the program reads
+  ``CFG_ID`` through the local register window, and the design returns ``NUM_REGS`` in bits
+  15:8 where the model follows the interface guide (see "Weaknesses"). Here the design is at
+  fault.
 
 Weaknesses
 ----------

@@ -974,8 +974,8 @@ CNT_GPR_UNCORR        the commit gate raises a machine check, which is an uncorr
 CNT_ACC_CORR          the accumulator file writes a corrected word back
 CNT_ACC_UNCORR        never (see below)
 CNT_ITCM_CORR         D sends a correction of an ITCM word to the fetch unit
-CNT_ITCM_UNCORR       a trap is taken for an instruction access fault whose address lies in
-                      the ITCM
+CNT_ITCM_UNCORR       a bundle in D first shows an ITCM word with an uncorrectable error
+                      (its slots raise instruction access faults)
 CNT_DTCM_CORR         a load leaving EX2 read a DTCM word with a correctable error
 CNT_DTCM_UNCORR       a load leaving EX2 read a DTCM word with an uncorrectable error
 CNT_ICACHE_PARITY     never, until the I-cache is built
@@ -985,9 +985,9 @@ CNT_SELFTEST_FAIL     never, until the self-test is built
 
 The lanes carry one flag for an uncorrectable operand error and do not tell the GPR file from
 the accumulator file, so every machine check counts in CNT_GPR_UNCORR and CNT_ACC_UNCORR stays
-zero. An instruction access fault raised by the memory protection unit for an ITCM address
-also counts in CNT_ITCM_UNCORR. The DTCM counters count loads as they leave EX2, so a load of a
-group that is later flushed still counts. Corrections made by DMA reads are not counted.
+zero. The ITCM counters count once per visit of a bundle to D, and the DTCM counters count
+loads as they leave EX2, so a bundle or a load that is later flushed still counts. Corrections
+made by DMA reads are not counted.
 
 Syndromes
 ~~~~~~~~~

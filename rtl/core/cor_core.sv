@@ -124,6 +124,7 @@ module cor_core
   logic de_ready;
   logic itcm_fix_valid;
   word_t itcm_fix_addr;
+  logic itcm_lost;
   logic split_second;
 
   // Stage records
@@ -317,6 +318,7 @@ module cor_core
       .sb_stall_i      (sb_stall),
       .itcm_fix_valid_o(itcm_fix_valid),
       .itcm_fix_addr_o (itcm_fix_addr),
+      .itcm_lost_o     (itcm_lost),
       .split_second_o  (split_second)
   );
 
@@ -909,8 +911,7 @@ module cor_core
     safety_ev_o.gpr_uncorr = machine_check;
     safety_ev_o.acc_corr = acc_fix;
     safety_ev_o.itcm_corr = itcm_fix_valid;
-    safety_ev_o.itcm_uncorr = trap_valid && trap_cause == XLEN'(EXC_INSTR_ACCESS)
-                              && addr_region(trap_tval) == REGION_ITCM;
+    safety_ev_o.itcm_uncorr = itcm_lost;
     safety_ev_o.dtcm_corr = load_corr;
     safety_ev_o.dtcm_uncorr = load_uncorr;
     safety_ev_o.phase_parity = phase_parity_o;

@@ -27,6 +27,7 @@ module cor_decode
     input  logic                       sb_stall_i,
     output logic                       itcm_fix_valid_o,
     output word_t                      itcm_fix_addr_o,
+    output logic                       itcm_lost_o,
     output logic                       split_second_o
 );
 
@@ -341,6 +342,23 @@ module cor_decode
 
   assign itcm_fix_valid_o = fix_valid_q;
   assign itcm_fix_addr_o  = fix_addr_q;
+
+  // Report one uncorrectable ITCM word per bundle
+  logic [MAX_SLOTS-1:0] lost_slots;
+  logic                 lost_sent_q;
+
+  assign lost_slots = slot_fatal & {MAX_SLOTS{d_valid_q && !d_q.fetch_fault}};
+  assign itcm_lost_o = |lost_slots && !lost_sent_q && !kill_d_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lost_sent_q <= 1'b0;
+    end else if (kill_d_i || d_free) begin
+      lost_sent_q <= 1'b0;
+    end else if (|lost_slots) begin
+      lost_sent_q <= 1'b1;
+    end
+  end
 
   // Build the lane records
   lane_rec_t [NUM_LANES-1:0] rec;
