@@ -137,6 +137,10 @@ model does not yet.
   ``CFG_ID`` through the local register window, and the design returns ``NUM_REGS`` in bits
   15:8 where the model follows the interface guide (see "Weaknesses"). Here the design is at
   fault.
+* ``dma_mailbox`` (small build): the load of the mailbox flag returns 0 where the model
+  expects 1. The cause is not found. For the 2-slot builds the program does not assemble
+  (``.org`` moves backwards), so ``make tb-test-p2`` and ``make tb-test-d2`` stop before they
+  run any program.
 
 Weaknesses
 ----------

@@ -133,9 +133,6 @@ module cor_top
   logic dbg_rst_n;
   mode_e default_mode;
   logic core_fatal;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic core_corrected;
-  /* verilator lint_on UNUSEDSIGNAL */
   safety_ev_t safety_events;
   reg_req_t [NUM_REG_TARGETS-1:0] reg_req;
   reg_rsp_t [NUM_REG_TARGETS-1:0] reg_rsp;
@@ -247,7 +244,7 @@ module cor_top
       .phase_req_i      (reg_req[RT_PHASE]),
       .phase_rsp_o      (reg_rsp[RT_PHASE]),
       .phase_parity_o   (phase_parity),
-      .fault_corrected_o(core_corrected),
+      .fault_corrected_o(),
       .fault_fatal_o    (core_fatal),
       .safety_ev_o      (safety_events),
       .trace_o          (trace),
