@@ -927,7 +927,7 @@ int main(int argc, char** argv) {
   unsigned busDelay = static_cast<unsigned>(std::strtoul(plusarg(argc, argv, "bus_delay", "6").c_str(), nullptr, 0));
   unsigned dmaTransfers = static_cast<unsigned>(std::strtoul(plusarg(argc, argv, "dma", "0").c_str(), nullptr, 0));
   bool dmaMailbox = plusarg(argc, argv, "dma_mailbox", "0") != "0";
-  bool safety = plusarg(argc, argv, "safety", "0") != "0";
+  bool safety = plusarg(argc, argv, "safety", "1") != "0";
   std::string flopListPath = plusarg(argc, argv, "fi_flops", "");
   std::string goldenOutPath = plusarg(argc, argv, "fi_golden_out", "");
   std::string goldenPath = plusarg(argc, argv, "fi_golden", "");
@@ -943,7 +943,7 @@ int main(int argc, char** argv) {
   if (!known || elfPath.empty() || mode > 2) {
     std::printf("FAIL: usage: +elf=FILE [+mode=off|opp|mand] [+seed=N] [+max_cycles=N] [+trace=FILE] "
                 "[+cfg_file=FILE] [+flip_file=FILE] [+device_bus=1] [+local_window=1] [+bus_ready=PERCENT] [+bus_delay=N] [+dma=N] [+dma_mailbox=1] "
-                "[+safety=1]\n");
+                "[+safety=0]\n");
     return 1;
   }
   std::printf("harness: build %s, mode %s, seed %u, %s\n", build.c_str(), modeName.c_str(), seed,
