@@ -141,6 +141,8 @@ model does not yet.
   expects 1. The cause is not found. For the 2-slot builds the program does not assemble
   (``.org`` moves backwards), so ``make tb-test-p2`` and ``make tb-test-d2`` stop before they
   run any program.
+* ``lrw_access`` (paired 2-slot build): the program's own window checks fail (exit code 517).
+  The cause is not found.
 
 Weaknesses
 ----------
