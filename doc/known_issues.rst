@@ -25,9 +25,6 @@ Features not yet built
 * Hardware loops: LPSETUP raises an illegal-instruction exception. The fetch and gate interfaces
   for loop state are declared and tied off.
 * I-cache: code runs from the ITCM only.
-* Phase-table parity reports: the pulse for the safety manager is built but goes nowhere until
-  the safety manager exists, so no syndrome or counter records it. ``PH_CTRL`` bit 8 shows the
-  error.
 * Permanent-fault marking and re-pairing: retry counts are kept but no pair is ever marked
   faulty, and ``fault_pairs_o`` reads zero.
 * Phase table: every bundle takes the default mode of ``CFG_MODE``.
@@ -37,6 +34,14 @@ Features not yet built
   the self-test is not measured.
   The copy-disagreement flags of the triplicated CSRs, interrupt registers and MPU regions are
   left unconnected until the safety manager can count them.
+  faulty, and ``fault_pairs_o``, ``SAFE_FAULTY`` and ``CNT_FAULTY_PAIRS`` read zero. The
+  limits in ``SAFE_LIMITS`` are not connected to the rollback controller, so neither limit
+  acts.
+* Periodic checker self-test, so the 95 % stuck-at coverage target of the self-test is not
+  measured. ``CNT_SELFTEST_FAIL`` reads zero, the syndrome cause 7 never occurs and the ST_*
+  registers answer ``PSLVERR``.
+* The copy-disagreement flags of the triplicated CSRs, interrupt registers, MPU regions and
+  safety registers are left unconnected, because the safety manager has no counter for them.
 * Synchronized assertion of each reset and the blocking of TCM enables ahead of a reset: each
   reset is still asserted asynchronously. A reset that falls just before a clock edge can
   therefore catch a TCM write or a boundary flop in its setup window, which RTL simulation does
@@ -56,14 +61,33 @@ Features not yet built
   random programs with device accesses (``randdev_BUILD_SEED``) are not run by ``make test``.
   The model does not predict the bus-error interrupt of a device store that meets an error
   response.
-* Safety registers in the testbench: the end-of-run comparison of the safety counters and
-  syndromes (``+safety=1``) is off until the safety manager is built. It compares the replay
-  count with the number of withheld groups, which is how the testbench reads "replays", and
-  it compares the correction counters only after runs with no withhold.
+* Safety registers in the testbench: the end-of-run comparison compares the correction and
+  uncorrectable-error counters only after runs with no withhold, where they must be zero. No
+  test plants an uncorrectable error, a phase-table parity error or a second error of one kind
+  in one cycle, and no test clears the registers or writes ``SAFE_LIMITS`` over the core's
+  window, so these cases are covered by the safety manager's own testbench only
+  (``make test-unit-safety``).
 * DMA in the testbench: the DMA model (``+dma=N``, ``+dma_mailbox=1``) is off by default
   until the AXI slave is built, because every transfer waits forever on a slave that holds its
   ready outputs low. The directed program ``dma_mailbox`` needs it and is not in the test list
   until then.
+
+Safety counting
+---------------
+
+These events are not counted, or not counted where the register name says:
+
+* ``CNT_ACC_UNCORR`` never counts. The lanes carry one flag for an uncorrectable operand, so
+  every machine check counts in ``CNT_GPR_UNCORR``, accumulator errors included.
+* ``CNT_ICACHE_PARITY`` never counts, because the I-cache is not built.
+* ``CNT_ITCM_CORR`` and ``CNT_ITCM_UNCORR`` count bundles in D, and ``CNT_DTCM_CORR`` and
+  ``CNT_DTCM_UNCORR`` count loads as they leave EX2, including bundles and loads that are
+  flushed later, for example behind a mispredicted branch. Errors that DMA reads correct, and store-buffer entries that
+  the drain finds uncorrectable, are not counted (the latter raise ``fault_fatal_o``).
+* Phase-table parity errors have no counter. They record a syndrome (cause 8), except in a
+  cycle that already records a withhold or a machine check. ``PH_CTRL`` bit 8 still shows the
+  error.
+* The bus write error syndrome (cause 6) has no source until device stores are built.
 
 Missed targets and open results
 -------------------------------
@@ -103,8 +127,8 @@ Missed targets and open results
 Failing tests
 -------------
 
-These top-level programs fail against the reference model in every build and mode, and are
-listed in ``dv/tests/known_fail.txt``. In both the design follows the specification and the
+These top-level programs fail against the reference model in every mode, and are listed in
+``dv/tests/known_fail.txt``. In the first two the design follows the specification and the
 model does not yet.
 
 * ``csr_access``: the model reads ``mie`` as 0 and takes CSR ``0x7C0`` as illegal. ``mie`` now
@@ -161,6 +185,16 @@ question for the specification, and the model changes with its answer.
   last bundle leaves the loop without counting.
 * Resuming from a breakpoint commits the bundle at the breakpoint before the breakpoint can
   halt again.
+* ``phase_window`` (large, paired 2-slot and paired 8-slot builds): the program reads
+  ``CFG_ID`` through the local register window, and the design returns ``NUM_REGS`` in bits
+  15:8 where the model follows the interface guide (see "Weaknesses"). Here the design is at
+  fault.
+* ``dma_mailbox`` (small build): the load of the mailbox flag returns 0 where the model
+  expects 1. The cause is not found. For the 2-slot builds the program does not assemble
+  (``.org`` moves backwards), so ``make tb-test-p2`` and ``make tb-test-d2`` stop before they
+  run any program.
+* ``lrw_access`` (paired 2-slot build): the program's own window checks fail (exit code 517).
+  The cause is not found.
 
 Weaknesses
 ----------

@@ -133,12 +133,10 @@ module cor_top
   logic dbg_rst_n;
   mode_e default_mode;
   logic core_fatal;
-  logic core_corrected;
   logic [MAX_PAIRS-1:0] core_pairs;
-
-  // Retry limits at their reset values until the safety manager's SAFE_LIMITS drives them
-  localparam logic [3:0] PAIR_FAIL_LIMIT_RESET = 4'd3;
-  localparam logic [3:0] REPLAY_LIMIT_RESET = 4'd8;
+  logic [3:0] pair_fail_limit;
+  logic [3:0] replay_limit;
+  safety_ev_t safety_events;
   reg_req_t [NUM_REG_TARGETS-1:0] reg_req;
   reg_rsp_t [NUM_REG_TARGETS-1:0] reg_rsp;
   logic tcm_busy;
@@ -218,12 +216,12 @@ module cor_top
   assign reg_req_unused = reg_req;
 
   for (genvar target = 0; target < NUM_REG_TARGETS; target++) begin : g_reg_unbuilt
-    if (target != RT_IRQ && target != RT_PHASE) begin : g_unbuilt
+    if (target != RT_IRQ && target != RT_PHASE && target != RT_SAFETY) begin : g_unbuilt
       assign reg_rsp[target] = '{rdata: '0, err: 1'b1};
     end
   end
 
-  // Phase-table parity report, for the safety manager once it is built
+  // Phase-table parity report, which reaches the safety manager inside the core's events
   /* verilator lint_off UNUSEDSIGNAL */
   logic phase_parity;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -249,11 +247,12 @@ module cor_top
       .phase_req_i      (reg_req[RT_PHASE]),
       .phase_rsp_o      (reg_rsp[RT_PHASE]),
       .phase_parity_o   (phase_parity),
-      .pair_fail_limit_i(PAIR_FAIL_LIMIT_RESET),
-      .replay_limit_i   (REPLAY_LIMIT_RESET),
-      .fault_corrected_o(core_corrected),
+      .pair_fail_limit_i(pair_fail_limit),
+      .replay_limit_i   (replay_limit),
+      .fault_corrected_o(),
       .fault_fatal_o    (core_fatal),
       .fault_pairs_o    (core_pairs),
+      .safety_ev_o      (safety_events),
       .trace_o          (trace),
       .dma_valid_i      (dma_valid),
       .dma_beat_i       (dma_beat),
@@ -273,10 +272,23 @@ module cor_top
       .lrw_wr_busy_i    (lrw_wr_busy)
   );
 
-  // Fault outputs
-  assign fault_corrected_o = core_corrected;
-  assign fault_fatal_o = core_fatal;
-  assign fault_pairs_o = core_pairs;
+  // Safety manager, which holds the retry limits and drives the fault outputs
+  cor_safety #(
+      .NUM_PAIRS(SCHEME == SCHEME_PAIRED ? NUM_SLOTS / 2 : NUM_SLOTS)
+  ) u_safety (
+      .clk_i            (clk_i),
+      .rst_ni           (core_rst_n),
+      .reg_req_i        (reg_req[RT_SAFETY]),
+      .reg_rsp_o        (reg_rsp[RT_SAFETY]),
+      .events_i         (safety_events),
+      .fatal_i          (core_fatal),
+      .faulty_pairs_i   (core_pairs),
+      .pair_fail_limit_o(pair_fail_limit),
+      .replay_limit_o   (replay_limit),
+      .fault_corrected_o(fault_corrected_o),
+      .fault_fatal_o    (fault_fatal_o),
+      .fault_pairs_o    (fault_pairs_o)
+  );
 
   // AXI master, its core side not connected to the pipeline yet
   cor_axi_master #(
