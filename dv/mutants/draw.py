@@ -485,6 +485,8 @@ def main():
     parser.add_argument("--add", action="store_true",
                         help="add rows to an existing table (use a new seed)")
     parser.add_argument("--list", action="store_true", help="print the candidate pool only")
+    parser.add_argument("--unit", action="append",
+                        help="draw only from these units, for units that join the table later")
     args = parser.parse_args()
 
     existing = read_table()
@@ -497,6 +499,8 @@ def main():
     pool = {"control": [], "datapath": []}
     for rel in rtl_files():
         unit = owners.get(rel, "top")
+        if args.unit and unit not in args.unit:
+            continue
         for number, text, lhs, function in candidate_lines(rel):
             kind = classify(text, lhs)
             picked = mutate(text, kind, args.seed, "%s:%d" % (rel, number))
