@@ -20,6 +20,10 @@ HEADER = """\
 # sources, to show that the named test catches it.
 # Rows are only ever added. A row is removed only when it does not build or
 # its line is gone from the RTL. The waiver column holds a reason or is empty.
+# Removed because the line is gone: m10 (the configuration block now decodes
+# its registers for both the APB port and the register window), m19 and m28
+# (the CSRs moved into one triplicated state register). m33 to m35 replace
+# them in the same unit.
 """
 
 SEED = 20261220
@@ -28,10 +32,12 @@ PER_KIND = 15
 # Files that are simulation models or pure declarations
 SKIP_DIRS = ("rtl/common/sim/", "rtl/cfg/", "rtl/lint/")
 
-# Package functions are charged to the unit that tests their callers
+# Package functions are charged to the unit that tests their callers, and the
+# register window to its own testbench, not to the larger load-store unit one
 UNIT_OVERRIDE = {
     "rtl/pkg/cor_pkg.sv": "lsu",
     "rtl/common/cor_secded_pkg.sv": "secded",
+    "rtl/lsu/cor_lsu_window.sv": "lrw",
 }
 
 # Top-level program that exercises each file without a unit testbench

@@ -4,7 +4,7 @@ MUTANTS_PYTHON ?= python3
 MUTANTS_PARALLEL ?= 2
 
 # Units whose rows run, each added once its own tests pass
-MUTANTS_UNITS ?= commit decoder fetch lane lsu regfile secded sys top
+MUTANTS_UNITS ?= axi_master axi_slave commit decoder fetch irq lane lrw lsu mpu phase regfile safety secded sys top
 
 .PHONY: mutants mutants-baseline
 
