@@ -154,8 +154,14 @@ module tb_axi_master;
       if (arvalid && arready) begin
         reads.push_back('{id: arid, addr: araddr, beats: int'(arlen) + 1});
         check(arlen == ((arid == 0) ? 8'd3 : 8'd0) && arburst == BURST_INCR, "bad AR burst");
+        check(arsize == ((arid == 0) ? 3'd4 : 3'd2), $sformatf(
+              "AR size %0d for ID %0d", arsize, arid));
       end
-      if (awvalid && awready) aw_seen <= aw_seen + 1;
+      if (awvalid && awready) begin
+        aw_seen <= aw_seen + 1;
+        check(awlen == 8'd0 && awburst == BURST_INCR, "bad AW burst");
+        check(awsize == 3'd2, $sformatf("AW size %0d for a word store", awsize));
+      end
       if (wvalid && wready) begin
         w_seen <= w_seen + 1;
         check(wlast, "device write without WLAST");

@@ -206,6 +206,10 @@ module tb_safety;
       end else if (pick == 17) begin
         access (1'b0, BASE + 12'h020, '0, rdata, err);
         check("unmapped offset answers an error", {31'd0, err}, 1);
+      end else if (pick == 18) begin
+        access (1'b0, BASE + 12'h004, '0, rdata, err);
+        check("SAFE_FAULTY", rdata, {28'd0, ref_pairs});
+        check("SAFE_FAULTY read error", {31'd0, err}, 0);
       end
       ref_events(events, clear_syn, clear_cnt);
       ref_fatal = ref_fatal || fatal;

@@ -45,6 +45,14 @@ module tb_sys;
   logic pready, pslverr;
   mode_e default_mode;
 
+  // Register targets and the window read port
+  reg_req_t [NUM_REG_TARGETS-1:0] reg_req;
+  reg_rsp_t [NUM_REG_TARGETS-1:0] reg_rsp;
+  logic core_rd = 1'b0;
+  logic [REG_ADDR_W-1:0] core_rd_addr = '0;
+  logic core_rd_gnt, core_rd_err;
+  word_t core_rd_data;
+
   cor_csr #(
       .NUM_SLOTS(NUM_SLOTS)
   ) u_csr (
@@ -98,11 +106,13 @@ module tb_sys;
       .pready_o      (pready),
       .pslverr_o     (pslverr),
       .default_mode_o(default_mode),
-      .core_rd_i     (1'b0),
-      .core_rd_addr_i('0),
-      .core_rd_gnt_o (),
-      .core_rd_data_o(),
-      .core_rd_err_o (),
+      .reg_req_o     (reg_req),
+      .reg_rsp_i     (reg_rsp),
+      .core_rd_i     (core_rd),
+      .core_rd_addr_i(core_rd_addr),
+      .core_rd_gnt_o (core_rd_gnt),
+      .core_rd_data_o(core_rd_data),
+      .core_rd_err_o (core_rd_err),
       .core_wr_i     ('0),
       .core_wr_addr_i('0),
       .core_wr_data_i('0),
@@ -175,6 +185,43 @@ module tb_sys;
     penable = 1'b0;
   endtask
 
+  // Read one register through the window port while the APB is idle
+  task automatic core_read(input logic [11:0] addr, output word_t read_data, output bit error);
+    @(negedge clk);
+    core_rd = 1'b1;
+    core_rd_addr = addr;
+    #1;
+    check(core_rd_gnt, $sformatf("window read of %h not granted with the APB idle", addr));
+    read_data = core_rd_data;
+    error = core_rd_err;
+    @(posedge clk);
+    #1;
+    core_rd = 1'b0;
+  endtask
+
+  // Answer every target read with the target number and the offset
+  function automatic word_t target_word(int unsigned target, logic [11:0] addr);
+    return {4'(target), 16'd0, addr};
+  endfunction
+
+  for (genvar target = 0; target < NUM_REG_TARGETS; target++) begin : g_target
+    assign reg_rsp[target].rdata = target_word(target, reg_req[target].addr);
+    assign reg_rsp[target].err   = 1'b0;
+  end
+
+  // Count target writes, which may only land in the access phase of an APB write
+  int unsigned target_commits[NUM_REG_TARGETS];
+
+  always @(posedge clk) begin
+    for (int target = 0; target < NUM_REG_TARGETS; target++) begin
+      if (reg_req[target].commit === 1'b1) begin
+        target_commits[target]++;
+        check(reg_req[target].sel && reg_req[target].write && psel && penable && pwrite, $sformatf(
+              "target %0d written outside the access phase of its APB write", target));
+      end
+    end
+  end
+
   localparam int unsigned STATE_W = $bits(csr_state_t);
 
   // Flip one bit of one copy of the CSR state until the next clock edge
@@ -207,6 +254,7 @@ module tb_sys;
   word_t data;
   bit error;
   word_t id_expected;
+  logic [11:0] target_addr[NUM_REG_TARGETS] = '{12'h410, 12'h804, 12'hc10, 12'he00};
   logic [CSR_W-1:0] list[5] = '{CSR_MVENDORID, CSR_MARCHID, CSR_MIMPID, CSR_MHARTID, CSR_MIP};
 
   initial begin
@@ -497,6 +545,39 @@ module tb_sys;
     check(default_mode == MODE_OPPORTUNISTIC, "bus reset keeps the core's mode");
     apb(1'b0, 12'h000, '0, 4'h0, data, error);
     check(!error && data == 32'd1, "read in the first cycle after bus reset");
+
+    $display("APB: register targets");
+    foreach (target_addr[target]) begin
+      int unsigned expected_commits[NUM_REG_TARGETS];
+      expected_commits = target_commits;
+      apb(1'b0, target_addr[target], '0, 4'h0, data, error);
+      check(!error && data == target_word(target, target_addr[target]), $sformatf(
+            "target %0d read %h", target, data));
+      check(target_commits == expected_commits, $sformatf(
+            "read of target %0d wrote a target", target));
+      apb(1'b1, target_addr[target], 32'h1234_5678, 4'hf, data, error);
+      check(!error, $sformatf("write to target %0d failed", target));
+      expected_commits[target]++;
+      check(target_commits == expected_commits, $sformatf(
+            "write to target %0d did not land exactly once", target));
+    end
+
+    $display("Window: core reads");
+    core_read(12'h004, data, error);
+    check(!error && data == id_expected, $sformatf("window read of CFG_ID %h", data));
+    core_read(12'h000, data, error);
+    check(!error && data == 32'd1, $sformatf("window read of CFG_MODE %h", data));
+    core_read(12'h008, data, error);
+    check(error, "window read of an unmapped offset must fail");
+    foreach (target_addr[target]) begin
+      int unsigned expected_commits[NUM_REG_TARGETS];
+      expected_commits = target_commits;
+      core_read(target_addr[target], data, error);
+      check(!error && data == target_word(target, target_addr[target]), $sformatf(
+            "window read of target %0d %h", target, data));
+      check(target_commits == expected_commits, $sformatf(
+            "window read of target %0d wrote a target", target));
+    end
 
     if (errors != 0) begin
       $display("TEST FAILED: %0d errors", errors);
