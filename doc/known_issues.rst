@@ -99,7 +99,7 @@ Missed targets and open results
   ``mscratch``, ``minstret``, triplicated since that run, which has not been repeated), the WB
   result register, the drain and scrub state machines of
   the load-store unit, the read-row registers of the RAM wrappers and the sticky fatal flag.
-* Two of the 30 mutant rows survive and are waived in the table with their reasons (``m09``, a
+* Two of the 44 mutant rows survive and are waived in the table with their reasons (``m09``, a
   double-error flag that no unit testbench reaches, and ``m18``, a read enable that is argued
   to be redundant but not proved so).
 * Coverage and formal proofs do not run yet.

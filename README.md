@@ -69,7 +69,7 @@ exist and are held idle. See `doc/known_issues.rst`.
 | `make test` | unit testbenches, every top-level program on every build in every mode, and the smoke injection campaign |
 | `make elab` | synthesis lint of every build |
 | `make model` | the two protocol models (outside CI, needs the rumur package) |
-| `make mutants` | the 30 deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each run against its test |
+| `make mutants` | the deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each run against its test |
 | `make ci` | lint, test, elab and mutants, as CI runs them (`.ci/run`) |
 
 The top-level test needs Debian's `gcc-riscv64-unknown-elf` and `qemu-user`. Spike is not
