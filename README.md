@@ -94,4 +94,4 @@ Results are listed with the make target that measured them.
 | smoke injection campaign, small build | 100 injections: 81 masked, 19 corrected, no failure | `make fi-smoke` |
 | 1,000-injection subset, large build | 827 masked, 171 corrected, 2 data failures, worst replay 14 cycles (target missed, see known issues) | `make fi-ci` |
 | protocol models | no error: 6,664 and 9,784,289 states | `make model` |
-| deliberate RTL faults (mutants) | 44 rows: 32 killed, 2 proved equivalent, 2 waived with reasons, 8 not finished in the last run (m01, m03, m21, m24, m29 to m32) | `make mutants` |
+| deliberate RTL faults (mutants) | 44 rows: 34 killed, 2 proved equivalent, 2 waived with reasons, 6 not finished in the last run (m01, m03, m21, m30 to m32, the decoder builds timed out under load) | `make mutants` |
