@@ -20,6 +20,10 @@ HEADER = """\
 # sources, to show that the named test catches it.
 # Rows are only ever added. A row is removed only when it does not build or
 # its line is gone from the RTL. The waiver column holds a reason or is empty.
+# Removed because the line is gone: m10 (the configuration block now decodes
+# its registers for both the APB port and the register window), m19 and m28
+# (the CSRs moved into one triplicated state register). m33 to m35 replace
+# them in the same unit.
 """
 
 SEED = 20261220
@@ -28,10 +32,12 @@ PER_KIND = 15
 # Files that are simulation models or pure declarations
 SKIP_DIRS = ("rtl/common/sim/", "rtl/cfg/", "rtl/lint/")
 
-# Package functions are charged to the unit that tests their callers
+# Package functions are charged to the unit that tests their callers, and the
+# register window to its own testbench, not to the larger load-store unit one
 UNIT_OVERRIDE = {
     "rtl/pkg/cor_pkg.sv": "lsu",
     "rtl/common/cor_secded_pkg.sv": "secded",
+    "rtl/lsu/cor_lsu_window.sv": "lrw",
 }
 
 # Top-level program that exercises each file without a unit testbench
@@ -485,6 +491,8 @@ def main():
     parser.add_argument("--add", action="store_true",
                         help="add rows to an existing table (use a new seed)")
     parser.add_argument("--list", action="store_true", help="print the candidate pool only")
+    parser.add_argument("--unit", action="append",
+                        help="draw only from these units, for units that join the table later")
     args = parser.parse_args()
 
     existing = read_table()
@@ -497,6 +505,8 @@ def main():
     pool = {"control": [], "datapath": []}
     for rel in rtl_files():
         unit = owners.get(rel, "top")
+        if args.unit and unit not in args.unit:
+            continue
         for number, text, lhs, function in candidate_lines(rel):
             kind = classify(text, lhs)
             picked = mutate(text, kind, args.seed, "%s:%d" % (rel, number))

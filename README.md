@@ -71,7 +71,7 @@ exist and are held idle. See `doc/known_issues.rst`.
 | `make test` | unit testbenches, every top-level program on every build in every mode, and the smoke injection campaign |
 | `make elab` | synthesis lint of every build |
 | `make model` | the two protocol models (outside CI, needs the rumur package) |
-| `make mutants` | the 30 deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each run against its test |
+| `make mutants` | the deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each run against its test |
 | `make ci` | lint, test, elab and mutants, as CI runs them (`.ci/run`) |
 
 The top-level test needs Debian's `gcc-riscv64-unknown-elf` and `qemu-user`. Spike is not
@@ -96,4 +96,4 @@ Results are listed with the make target that measured them.
 | smoke injection campaign, small build | 100 injections: 81 masked, 19 corrected, no failure | `make fi-smoke` |
 | 1,000-injection subset, large build | 827 masked, 171 corrected, 2 data failures, worst replay 14 cycles (target missed, see known issues) | `make fi-ci` |
 | protocol models | no error: 6,664 and 9,784,289 states | `make model` |
-| deliberate RTL faults (mutants) | 30 rows: 27 killed, 1 proved equivalent, 2 waived with reasons | `make mutants` |
+| deliberate RTL faults (mutants) | 44 rows: 34 killed, 2 proved equivalent, 2 waived with reasons, 6 not finished in the last run (m01, m03, m21, m30 to m32, the decoder builds timed out under load) | `make mutants` |
