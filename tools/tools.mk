@@ -15,3 +15,4 @@ elab-%:
 	  -f rtl/cor_$*_syn.f > $(BUILD_DIR)/elab/$*.log 2>&1 \
 	  || { cat $(BUILD_DIR)/elab/$*.log; echo "elab: $* FAILED"; exit 1; }
 	@echo "elab: $* clean"
+include tools/synth.mk
