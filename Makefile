@@ -31,6 +31,7 @@ help:
 	@echo "make lint        Verilator -Wall and slang on every build"
 	@echo "make test        unit testbenches, top-level programs and the smoke injection campaign"
 	@echo "make elab        synthesis lint of every build"
+	@echo "make synth       synthesis and timing of the large build (synth-small for the small one)"
 	@echo "make mutants     deliberate one-line RTL faults against their tests"
 	@echo "make model       protocol models (outside CI)"
 	@echo "make ci          lint, test, elab and mutants, JOBS targets at a time"

@@ -38,10 +38,13 @@ Missed targets and open results
   divides one after the other (a stated limit), and a few store-heavy programs differ by a few
   cycles in either direction, which points at the memory back end's step rule. The harness
   reports these differences and does not fail on them.
-* Timing at 400 MHz is not met by the lanes in a synthesis run of the lane alone: the multiply
-  partial products in EX1 behind the operand bypass miss by about 140 ps at the slow corner.
-  The full design has not been synthesized or timed (``make synth`` and ``make pnr`` do not
-  exist yet).
+* Timing at 400 MHz is not met at the ASAP7 slow corner (``make synth``). The large build's
+  worst setup slack is -475 ps, with 1,719 failing endpoints in six units. The load-store unit
+  misses by 475 ps (a lane's CK payload into the scrub stack), the lanes by 397 ps (the
+  multiply partial products behind the operand bypass), the core pipeline by 165 ps (the EX1
+  branch compare into the mispredict register), register read by 75 ps, decode by 43 ps and the
+  CSRs by 32 ps. The small build misses by 453 ps (``make synth-small``). ``doc/timing.rst``
+  lists the paths. Place and route has not been run, because ``make pnr`` does not exist yet.
 * The 1,000-injection subset (``make fi-ci``) misses its allowance, so it is not part of CI. It
   found two data failures in 1,000 pipeline, register-file and TCM injections. A flip of a
   result bit in the WB register of the main copy reaches the register file as a correctable
@@ -74,5 +77,7 @@ Weaknesses
   seen by both lanes alike.
 * ``minstreth`` read in a bundle does not see a carry out of the earlier slots of its own
   bundle.
-* The triplicated state of fetch, the store buffer and the commit gate must be kept apart by
-  synthesis, which has not been checked.
+* Synthesis joins registers that are equal from reset on. It merged the F2 fault flag of fetch
+  with the copy that its parity is taken from, so the synthesis script holds that pair apart by
+  name. ``make synth`` checks that pair and every triplicated register, but a deliberate copy
+  added later is not held apart until the script or the RTL names it.

@@ -1,0 +1,136 @@
+Synthesis and timing
+====================
+
+The core must run at 400 MHz (2.5 ns) at the ASAP7 slow corner. ``make synth`` synthesizes the
+whole large build (``rtl/cor_large_syn.f``, top ``cor_top``) to ASAP7 standard cells and the
+``fakeram7_2048x39`` TCM macros, times the netlist against ``syn/cor_top.sdc`` and prints a
+summary. The synthesis tool and its script are described in ``tools/README.rst``.
+
+Running synthesis
+-----------------
+
+You need the ASAP7 platform of OpenROAD-flow-scripts. The script finds it through
+``$PLATFORM_DIR``, or else through ``$FLOW_HOME/platforms/asap7``, and stops if neither is set.
+The run uses at most four threads (``GATESYN_THREADS``).
+
+======================== ===================================================================
+Command                  What it does
+======================== ===================================================================
+``make synth``           synthesizes and times the large build
+``make synth-small``     the same for the small build (``synth-p2``, ``synth-p8`` and
+                         ``synth-d2`` select the corner builds)
+======================== ===================================================================
+
+Each run writes to ``build/synth/<build>/``. It exits non-zero if synthesis fails, if a
+constraint is not applied, if a report is missing or cannot be read, or if the register check
+below finds a merged copy. A negative slack does not fail the run. It is printed and listed as a
+known issue.
+
+=========================== ================================================================
+File                        Contents
+=========================== ================================================================
+``summary.txt``             cells, registers, area, worst and total negative slack, the worst
+                            path of each unit, run time and the synthesis layout estimate
+``results.rpt``             totals of the netlist
+``cells.rpt``               cell usage
+``worst_path.rpt``          the worst path, cell by cell
+``unit_paths.rpt``          the worst path of each unit, cell by cell
+``endpoints.rpt``           every failing endpoint with its startpoint
+``endpoint_slack.tsv``      unit, name and setup slack of every timed endpoint
+``estimate.rpt``            the paths behind the layout estimate
+``registers.tsv``           the fate of every register bit of the RTL
+``tmr.txt``                 the flop count of the triplicated registers
+``cor_top.v``               the netlist
+=========================== ================================================================
+
+Constraints
+-----------
+
+The libraries are the RVT cells of the slow corner (SS, 0.63 V, 100 C, NLDM) and the Liberty
+model of ``fakeram7_2048x39``. The cells that the ASAP7 platform bars are barred here too. ASAP7
+works in picoseconds and femtofarads, so every figure below is in those units.
+
+================================ ================================================================
+Constraint                       Value
+================================ ================================================================
+clock ``clk`` on ``clk_i``        period 2500 ps
+input delay                      500 ps maximum, 50 ps minimum, on every input but the resets
+output delay                     500 ps maximum, 50 ps minimum, on every output
+input drive                      ``BUFx2_ASAP7_75t_R``
+output load                      4 fF
+``rst_ni``, ``bus_rst_ni``,       not timed, because they are asynchronous to ``clk_i`` and pass
+``dbg_rst_ni``                   a synchronizer
+asynchronous set and clear pins  not timed, because reset trees are only buffered after placement
+================================ ================================================================
+
+The design is flattened. Register and macro names keep their instance path, so every timed
+endpoint (register data pin, macro input pin, output port) is charged to its unit by that path:
+``g_lane[*]`` to the lanes, ``u_lsu`` to the load-store unit, ``u_decode``, ``u_checker``,
+``u_gate`` (commit gate), ``u_regfile``, ``u_accfile``, ``u_rr_stage`` (register read),
+``u_fetch``, ``u_csr``, ``u_rollback``, and the rest of ``u_core`` to the core pipeline. Keeping
+the units as modules of their own cost 2 to 9 % in cells and area in trial builds.
+
+Two slack figures are given. The worst setup slack is measured on the netlist as written, with
+an ideal clock and wire loads by fan-out, before layout buffers the high fan-out nets. It is the
+figure of record, and every negative slack is a miss. The layout estimate is the synthesis
+tool's own forecast of the same netlist after placement, clock tree and buffering. It is shown
+for comparison only. Note that a small change of the RTL can move both figures by some tens of
+picoseconds either way.
+
+Results
+-------
+
+The figures below were measured by ``make synth`` (large build) and ``make synth-small`` (small
+build).
+
+=========================== ========================== ==========================
+Figure                      Large (``make synth``)     Small (``make synth-small``)
+=========================== ========================== ==========================
+cells                       207,784                    159,738
+registers                   21,804                     19,312
+area                        189,259 um2                62,214 um2
+worst setup slack           -475 ps                    -453 ps
+total negative slack        -179,160 ps                -54,933 ps
+failing endpoints           1,719                      643
+layout estimate             met, 59 ps to spare        met, 22 ps to spare
+run time, 4 threads         132 s                      113 s
+=========================== ========================== ==========================
+
+Paths that miss
+---------------
+
+Every unit not listed meets the clock. Slack is the worst setup slack of the unit's endpoints in
+the large build (``make synth``).
+
+================ ========= ========= ===================================================================
+Unit             Slack     Failing   Worst path
+                 (ps)      endpoints
+================ ========= ========= ===================================================================
+load-store unit  -475      229       CK payload of a lane into the scrub stack's write address
+                                     (``ck_payload_q`` to ``u_scrub.stack_waddr_q``)
+lanes            -397      1,416     EX1 record through the operand bypass into the multiply partial
+                                     products (``ex1_rec_q`` to ``u_mac.pp_high_high_q``)
+core pipeline    -165      4         EX1 branch compare into ``mispredict_q``
+register read    -75       36        CK payload through the accumulator bypass into ``acc_q``
+decode           -43       32        CK payload into decode's RR register ``rr_q``
+CSRs             -32       2         WB record into the 64-bit ``mcycle_q`` count
+================ ========= ========= ===================================================================
+
+Triplicated registers
+---------------------
+
+The fault-tolerance design rule holds the fetch PC and state, the store-buffer pointers and
+valid bits, the commit gate's resume PC and the CSRs in three copies behind a voter. Synthesis
+joins registers that it finds equal from reset on, which would leave one flop behind the voter.
+Each ``make synth`` therefore reads the register record of the run and counts, for every
+triplicated register, the flops of each copy against the RTL's bits. Bits that synthesis
+removes from all three copies alike (unused or constant) are counted apart. The run fails if two
+copies share a flop or if one copy of a bit is removed and another is not.
+
+In the large and small builds every copy of the 12 triplicated registers of fetch, the store
+buffer and the commit gate has flops of its own (``make synth``, ``make synth-small``).
+Synthesis had merged one deliberate copy, the F2 fault flag of fetch and the copy that its
+parity is taken from (``f2_fault_q`` and ``f2_fault_copy_q``). The synthesis script now holds
+that pair apart, and the check counts two flops for it. The CSRs of this branch are not yet
+triplicated. Instances of the triplicated register module (``cor_tmr_reg``) are found by name
+and checked in the same way once they are built.
