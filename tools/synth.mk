@@ -22,4 +22,4 @@ synth-%:
 	@grep -h "\[FLOW-040\]" $(SYNTH_DIR)/$*/synth.log | sed 's/^Note: \[FLOW-040\] /layout estimate: /' \
 	  >> $(SYNTH_DIR)/$*/summary.txt || { echo "synth: no layout estimate in the log"; exit 1; }
 	@sed -n '/^build/,$$p' $(SYNTH_DIR)/$*/summary.txt
-	@python3 tools/tmr_check.py $(SYNTH_DIR)/$*/registers.tsv | tee $(SYNTH_DIR)/$*/tmr.txt
+	@python3 tools/tmr_check.py $(SYNTH_DIR)/$*/registers.tsv $(SYNTH_DIR)/$*/cor_top.v | tee $(SYNTH_DIR)/$*/tmr.txt

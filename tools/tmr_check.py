@@ -47,7 +47,18 @@ def read_record(path):
     return bits, singles
 
 
-def check_register(name, bits):
+def read_flops(path):
+    flops = set()
+    cell = re.compile(r"^\s*(\S*DFF\S*)\s+\\?(\S+)\s*\(")
+    with open(path) as netlist:
+        for line in netlist:
+            match = cell.match(line)
+            if match:
+                flops.add(match.group(2))
+    return flops
+
+
+def check_register(name, bits, netlist_flops):
     # Split the bits into three copies, by the first index or by the width of one copy
     if all(len(index) == 2 for index in bits):
         by_copy = {(index[0], index[1]): value for index, value in bits.items()}
@@ -65,6 +76,10 @@ def check_register(name, bits):
         fail(f"{name} does not hold {COPIES} copies")
 
     rtl_bits = len(by_copy)
+    missing = [instance for fate, instance, _ in by_copy.values()
+               if fate == "kept" and instance not in netlist_flops]
+    if missing:
+        fail(f"{name}: {len(missing)} flops of the record are not in the netlist, such as {missing[0]}")
     flops = set()
     merged = []
     removed_alike = 0
@@ -75,9 +90,8 @@ def check_register(name, bits):
         flops.update(instances)
         if len(set(instances)) != len(instances):
             merged.append(position)
-        for copy, (fate, _, detail) in enumerate(fates):
-            if fate == "merged":
-                merged.append(position)
+        if any(fate == "merged" for fate, _, _ in fates):
+            merged.append(position)
         kinds = {fate for fate, _, _ in fates}
         if kinds == {"removed"}:
             removed_alike += COPIES
@@ -87,11 +101,15 @@ def check_register(name, bits):
 
 
 def main():
-    if len(sys.argv) != 2:
-        print("usage: tmr_check.py REGISTER_RECORD")
+    if len(sys.argv) != 3:
+        print("usage: tmr_check.py REGISTER_RECORD NETLIST")
         sys.exit(2)
     print(f"tmr: reading {sys.argv[1]}")
     bits, singles = read_record(sys.argv[1])
+    print(f"tmr: reading {sys.argv[2]}")
+    netlist_flops = read_flops(sys.argv[2])
+    if not netlist_flops:
+        fail(f"no flip-flop in {sys.argv[2]}")
     for pattern in TRIPLICATED[:-1]:
         for name in re.findall(r"\(([^)]*)\)", pattern)[0].split("|"):
             if not any(re.search(rf"[./]{name}$", found) for found in bits):
@@ -100,7 +118,7 @@ def main():
     print(f"{'register':64} {'RTL bits':>8} {'flops':>6} {'unused':>6} {'merged':>6}")
     apart = True
     for name in sorted(bits):
-        rtl_bits, flops, merged, removed_alike, removed_apart = check_register(name, bits[name])
+        rtl_bits, flops, merged, removed_alike, removed_apart = check_register(name, bits[name], netlist_flops)
         print(f"{name:64} {rtl_bits:8} {flops:6} {removed_alike:6} {len(merged):6}")
         if merged or removed_apart or flops + removed_alike != rtl_bits:
             apart = False
@@ -110,7 +128,8 @@ def main():
             fail(f"no register {first} or {second} in the record")
         fates = [singles[first], singles[second]]
         print(f"{first} and {second}: {fates[0][0]} and {fates[1][0]}")
-        if [fate for fate, _ in fates] != ["kept", "kept"] or fates[0][1] == fates[1][1]:
+        if ([fate for fate, _ in fates] != ["kept", "kept"] or fates[0][1] == fates[1][1]
+                or not all(instance in netlist_flops for _, instance in fates)):
             apart = False
             print(f"tmr: {first} and {second} share a flop")
     if not apart:
