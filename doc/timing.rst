@@ -48,7 +48,7 @@ Constraints
 
 The libraries are the RVT cells of the slow corner (SS, 0.63 V, 100 C, NLDM) and the Liberty
 model of ``fakeram7_2048x39``. The cells that the ASAP7 platform bars are barred here too. ASAP7
-works in picoseconds and femtofarads, so every figure below is in those units.
+works in picoseconds and femtofarads, so every time and load below is in those units.
 
 ================================ ================================================================
 Constraint                       Value
