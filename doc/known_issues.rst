@@ -72,7 +72,7 @@ Missed targets and open results
   seed 20 of the large build, which is not in the test list.
 * Timing at 400 MHz is not met at the ASAP7 slow corner (``make synth``). The large build's
   worst setup slack is -475 ps, with 1,719 failing endpoints in six units. The load-store unit
-  misses by 475 ps (a lane's CK payload into the scrub stack), the lanes by 397 ps (the
+  misses by 475 ps (a correctable-error report from CK into the scrub stack), the lanes by 397 ps (the
   multiply partial products behind the operand bypass), the core pipeline by 165 ps (the EX1
   branch compare into the mispredict register), register read by 75 ps, decode by 43 ps and the
   CSRs by 32 ps. The small build misses by 453 ps (``make synth-small``). ``doc/timing.rst``

@@ -74,7 +74,7 @@ Two slack figures are given. The worst setup slack is measured on the netlist as
 an ideal clock and wire loads by fan-out, before layout buffers the high fan-out nets. It is the
 figure of record, and every negative slack is a miss. The layout estimate is the synthesis
 tool's own forecast of the same netlist after placement, clock tree and buffering. It is shown
-for comparison only. Note that a small change of the RTL can move both figures by some tens of
+for comparison only. Run times depend on the load of the machine. Note that a small change of the RTL can move both figures by some tens of
 picoseconds either way.
 
 Results
@@ -93,7 +93,7 @@ worst setup slack           -475 ps                    -453 ps
 total negative slack        -179,160 ps                -54,933 ps
 failing endpoints           1,719                      643
 layout estimate             met, 59 ps to spare        met, 22 ps to spare
-run time, 4 threads         132 s                      113 s
+run time, 4 threads         132 s to 242 s             113 s to 116 s
 =========================== ========================== ==========================
 
 Paths that miss
@@ -106,8 +106,9 @@ the large build (``make synth``).
 Unit             Slack     Failing   Worst path
                  (ps)      endpoints
 ================ ========= ========= ===================================================================
-load-store unit  -475      229       CK payload of a lane into the scrub stack's write address
-                                     (``ck_payload_q`` to ``u_scrub.stack_waddr_q``)
+load-store unit  -475      229       correctable-error report from CK through the scrub stack's
+                                     duplicate search into its top entry (``ck_payload_q`` to
+                                     ``u_scrub.stack_waddr_q``)
 lanes            -397      1,416     EX1 record through the operand bypass into the multiply partial
                                      products (``ex1_rec_q`` to ``u_mac.pp_high_high_q``)
 core pipeline    -165      4         EX1 branch compare into ``mispredict_q``
@@ -131,6 +132,6 @@ In the large and small builds every copy of the 12 triplicated registers of fetc
 buffer and the commit gate has flops of its own (``make synth``, ``make synth-small``).
 Synthesis had merged one deliberate copy, the F2 fault flag of fetch and the copy that its
 parity is taken from (``f2_fault_q`` and ``f2_fault_copy_q``). The synthesis script now holds
-that pair apart, and the check counts two flops for it. The CSRs of this branch are not yet
+that pair apart, and the check counts two flops for it. The CSRs of this design are not yet
 triplicated. Instances of the triplicated register module (``cor_tmr_reg``) are found by name
 and checked in the same way once they are built.
