@@ -102,6 +102,27 @@ Missed targets and open results
   partial products in EX1 behind the operand bypass miss by about 140 ps at the slow corner.
   The full design has not been synthesized or timed (``make synth`` and ``make pnr`` do not
   exist yet).
+* Mandatory mode takes exactly one cycle more per split bundle than off mode on most programs
+  (``make test``), but not on all of them. A split bundle with a divide in both groups runs the
+  divides one after the other (a stated limit), and a few store-heavy programs differ by a few
+  cycles in either direction, which points at the memory back end's step rule. The harness
+  reports these differences and does not fail on them.
+* A bundle whose slot 1 faults and whose slot 5 divides runs faster in mandatory mode than in
+  off mode. ``div_trap_split`` (large build, seed 1): off mode 780 cycles, mandatory mode 675
+  where the cycle rule gives 840 (off plus 60 split bundles). Off mode takes 33 cycles more
+  per trapping pass, about one divide, which points at the divide behind the faulting slot
+  holding its group in off mode, while mandatory mode flushes the second group before its
+  divide starts. The specification states the rule without this exception, so this is for the
+  pipeline's stall logic. The harness reports the difference without failing, as it does for
+  every mandatory-mode difference. The same pattern costs 163 cycles in the random program of
+  seed 20 of the large build, which is not in the test list.
+* Timing at 400 MHz is not met at the ASAP7 slow corner (``make synth``). The large build's
+  worst setup slack is -475 ps, with 1,719 failing endpoints in six units. The load-store unit
+  misses by 475 ps (a correctable-error report from CK into the scrub stack), the lanes by 397 ps (the
+  multiply partial products behind the operand bypass), the core pipeline by 165 ps (the EX1
+  branch compare into the mispredict register), register read by 75 ps, decode by 43 ps and the
+  CSRs by 32 ps. The small build misses by 453 ps (``make synth-small``). ``doc/timing.rst``
+  lists the paths. Place and route has not been run, because ``make pnr`` does not exist yet.
 * The 1,000-injection subset (``make fi-ci``) misses its allowance, so it is not part of CI. It
   found two data failures in 1,000 pipeline, register-file and TCM injections. A flip of a
   result bit in the WB register of the main copy reaches the register file as a correctable
@@ -253,3 +274,7 @@ Weaknesses
   of another iteration (an assertion on phase entry 1 fired after a write to entry 0). The phase
   table's assertions avoid that form, but assertions elsewhere that use it may check the wrong
   signal.
+* Synthesis joins registers that are equal from reset on. It merged the F2 fault flag of fetch
+  with the copy that its parity is taken from, so the synthesis script holds that pair apart by
+  name. ``make synth`` checks that pair and every triplicated register, but a deliberate copy
+  added later is not held apart until the script or the RTL names it.
