@@ -45,7 +45,7 @@ tb-modes: $(TB_OUT)/Vtb_top
 # the injection harness, whose flops are public, so that the programs and the campaigns share
 # one model of each build.
 TB_ROOT_OUT ?= build/tb
-TB_MODES_FLAGS ?=
+TB_MODES_FLAGS ?= --strict-mandatory
 TB_FI_BUILDS := large small
 
 tb_harness = $(if $(filter $(1),$(TB_FI_BUILDS)),$(FI_OUT)/tb_$(1)/Vtb_top,$(TB_ROOT_OUT)/$(1)/Vtb_top)
