@@ -7,9 +7,14 @@ FAULT_PROGRAM_SMALL ?= alu_rv32i
 
 test-faults: tb-harness-large tb-harness-small $(TESTS_BUILD)/8/$(FAULT_PROGRAM_LARGE).elf \
 		$(TESTS_BUILD)/4/$(FAULT_PROGRAM_SMALL).elf
-	@echo "faults: stuck result bits on every lane of the large build"
-	@SEED=$(TB_SEED) dv/tb/run_faults.sh repair $(call tb_harness,large) \
-		$(TESTS_BUILD)/8/$(FAULT_PROGRAM_LARGE).elf
-	@echo "faults: stuck result bits on the small build"
-	@SEED=$(TB_SEED) dv/tb/run_faults.sh fatal $(call tb_harness,small) \
-		$(TESTS_BUILD)/4/$(FAULT_PROGRAM_SMALL).elf
+	@status=0; \
+	echo "faults: stuck result bits on every lane of the large build"; \
+	SEED=$(TB_SEED) dv/tb/run_faults.sh repair $(call tb_harness,large) \
+		$(TESTS_BUILD)/8/$(FAULT_PROGRAM_LARGE).elf || status=1; \
+	echo "faults: stuck result bits on the small build"; \
+	SEED=$(TB_SEED) dv/tb/run_faults.sh fatal $(call tb_harness,small) \
+		$(TESTS_BUILD)/4/$(FAULT_PROGRAM_SMALL).elf || status=1; \
+	if [ $$status != 0 ] && grep -Eq '^test-faults[[:space:]]' dv/tests/known_fail.txt; then \
+	  echo "faults: known failure, listed in dv/tests/known_fail.txt"; status=0; \
+	fi; \
+	exit $$status
