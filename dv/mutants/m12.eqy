@@ -8,7 +8,7 @@
 [options]
 
 [gold]
-read_slang -DSYNTHESIS -I rtl/include --top cor_decode rtl/pkg/cor_pkg.sv rtl/common/cor_secded_pkg.sv rtl/fe/cor_fe_pkg.sv rtl/common/cor_secded39_dec.sv rtl/id/cor_decoder.sv rtl/id/cor_bundle_check.sv rtl/id/cor_steer.sv rtl/id/cor_decode.sv
+read_slang -DSYNTHESIS -I rtl/include --top cor_decode rtl/pkg/cor_pkg.sv rtl/common/cor_secded_pkg.sv rtl/fe/cor_fe_pkg.sv rtl/common/cor_secded39_dec.sv rtl/id/cor_decoder.sv rtl/id/cor_bundle_check.sv rtl/id/cor_repair_map.sv rtl/id/cor_steer.sv rtl/id/cor_decode.sv
 hierarchy -top cor_decode
 proc
 flatten
@@ -18,7 +18,7 @@ delete -output o:* w:rr_copies_agree %d
 prep -top cor_decode
 
 [gate]
-read_slang -DSYNTHESIS -I build/mutants/m12/rtl/include --top cor_decode build/mutants/m12/rtl/pkg/cor_pkg.sv build/mutants/m12/rtl/common/cor_secded_pkg.sv build/mutants/m12/rtl/fe/cor_fe_pkg.sv build/mutants/m12/rtl/common/cor_secded39_dec.sv build/mutants/m12/rtl/id/cor_decoder.sv build/mutants/m12/rtl/id/cor_bundle_check.sv build/mutants/m12/rtl/id/cor_steer.sv build/mutants/m12/rtl/id/cor_decode.sv
+read_slang -DSYNTHESIS -I build/mutants/m12/rtl/include --top cor_decode build/mutants/m12/rtl/pkg/cor_pkg.sv build/mutants/m12/rtl/common/cor_secded_pkg.sv build/mutants/m12/rtl/fe/cor_fe_pkg.sv build/mutants/m12/rtl/common/cor_secded39_dec.sv build/mutants/m12/rtl/id/cor_decoder.sv build/mutants/m12/rtl/id/cor_bundle_check.sv build/mutants/m12/rtl/id/cor_repair_map.sv build/mutants/m12/rtl/id/cor_steer.sv build/mutants/m12/rtl/id/cor_decode.sv
 hierarchy -top cor_decode
 proc
 flatten

@@ -318,7 +318,8 @@ module cor_steer
     end
   end
 
-  // Group and map invariants
+  // Group and map invariants, for the assertions only
+`ifndef SYNTHESIS
   logic [NUM_LANES-1:0] lane_one;
   logic [NUM_PAIRS-1:0] pair_one;
   logic [NUM_PAIRS-1:0] faulty_busy;
@@ -332,6 +333,7 @@ module cor_steer
       faulty_busy[p] = faulty_i[p] && role_o[p] != ROLE_IDLE;
     end
   end
+`endif
 
   `COR_ASSERT(second_only_after_first, more_q |-> $past(valid_i && issue_i && !kill_i) || $past
                                        (more_q))
