@@ -3,8 +3,9 @@ Design review
 
 The architecture was reviewed before design work by reviewers who had no part in it. They
 worked concrete cases through the plan and reported only faults they could show. A second
-review of the plan added the cases from R17 on, and the protocol models added the rules listed
-in the specification's chapter on them. Each row gives the failing case, its severity,
+review of the plan added R17 to R22, the review of the divider, reset and write-port changes
+added R23 to R27, and the protocol models added the rules listed in the specification's
+chapter on them. Each row gives the failing case, its severity,
 the fix now in the design (or the reason for none) and the test or run that covers it. A test
 named here runs in ``make test`` unless the row says otherwise.
 
@@ -169,20 +170,6 @@ named here runs in ``make test`` unless the row says otherwise.
      - The held response is dropped when its load's slot commits.
      - ``make model`` (``commit_replay`` checks that each device load commits its own
        response). The RTL is not built yet.
-   * - R23
-     - The bus domain alone is reset while a device load or a refill is outstanding. Its
-       response never reaches the core, the load's group is the oldest, interrupts and halts
-       wait for a boundary, and the core hangs. A core reset alone during a one-beat narrow
-       DMA write drops the write of its read-modify-write but answers OKAY.
-     - high
-     - The core completes every request handed to the master with an error on a bus reset. The
-       slave answers B only after the bank write, and a beat that was handed to a TCM but not
-       written when the core reset arrives answers SLVERR.
-     - the core-reset case of the AXI slave testbenches, whose burst writes partial words so
-       that a read-modify-write is cut by the reset, and their narrow-write cases, which read
-       the macro at the moment B arrives. The master half is covered by the bus-reset case of
-       its own testbench (``make test-unit-axi_master``), where the outstanding load completes
-       with an error. The pipeline does not issue device loads or refills yet.
    * - R20
      - A flip in fetch's speculative hardware-loop count ends a loop early. Both steering
        copies agree on the wrong exit and every commit check passes.
@@ -240,3 +227,25 @@ named here runs in ``make test`` unless the row says otherwise.
        step.
      - ``div_mispredict`` and the cycle comparison of the three modes on every program
        (``make test``)
+   * - R26
+     - The bus domain alone is reset while a device load or a refill is outstanding. Its
+       response never reaches the core, the load's group is the oldest, interrupts and halts
+       wait for a boundary, and the core hangs. A core reset alone during a one-beat narrow
+       DMA write drops the write of its read-modify-write but answers OKAY.
+     - high
+     - The core completes every request handed to the master with an error on a bus reset. The
+       slave answers B only after the bank write, and a beat that was handed to a TCM but not
+       written when the core reset arrives answers SLVERR.
+     - the core-reset case of the AXI slave testbenches, whose burst writes partial words so
+       that a read-modify-write is cut by the reset, and their narrow-write cases, which read
+       the macro at the moment B arrives. The master half is covered by the bus-reset case of
+       its own testbench (``make test-unit-axi_master``), where the outstanding load completes
+       with an error. The pipeline does not issue device loads or refills yet.
+   * - R27
+     - With the assertion of each reset synchronized, the AXI VALID outputs stay high for two
+       or three edges after the reset pin falls, and are unknown for those edges at power-on,
+       against the AXI rule that they are low throughout reset.
+     - medium
+     - The VALID outputs of both AXI ports are forced low straight from the raw reset pin.
+     - open: the synchronized assertion and the forced VALIDs are not in this release (see
+       the known issues)

@@ -80,41 +80,44 @@ picoseconds either way.
 Results
 -------
 
-The figures below were measured by ``make synth`` (large build) and ``make synth-small`` (small
-build).
+The large build's figures were measured by ``make synth`` on this release. The small build's
+were measured by ``make synth-small`` on the earlier design, before the phase table,
+interrupts, MPU, re-pairing, bus interfaces and safety manager were added, and have not been
+measured again.
 
 =========================== ========================== ==========================
 Figure                      Large (``make synth``)     Small (``make synth-small``)
 =========================== ========================== ==========================
-cells                       207,784                    159,738
-registers                   21,804                     19,312
-area                        189,259 um2                62,214 um2
-worst setup slack           -475 ps                    -453 ps
-total negative slack        -179,160 ps                -54,933 ps
-failing endpoints           1,719                      643
-layout estimate             met, 59 ps to spare        met, 22 ps to spare
-run time, 4 threads         132 s to 242 s             113 s to 116 s
+cells                       304,655                    159,738 (earlier design)
+registers                   37,901                     19,312 (earlier design)
+area                        203,289 um2                62,214 um2 (earlier design)
+worst setup slack           -726 ps                    -453 ps (earlier design)
+total negative slack        -2,241,321 ps              -54,933 ps (earlier design)
+layout estimate             met, 21 ps to spare        met, 22 ps to spare
+run time, 4 threads         733 s on a loaded machine  113 s to 116 s
 =========================== ========================== ==========================
 
 Paths that miss
 ---------------
 
 Every unit not listed meets the clock. Slack is the worst setup slack of the unit's endpoints in
-the large build (``make synth``).
+the large build (``make synth``). No path has been fixed in the RTL yet.
 
 ================ ========= ========= ===================================================================
 Unit             Slack     Failing   Worst path
                  (ps)      endpoints
 ================ ========= ========= ===================================================================
-load-store unit  -475      229       correctable-error report from CK through the scrub stack's
-                                     duplicate search into its top entry (``ck_payload_q`` to
-                                     ``u_scrub.stack_waddr_q``)
-lanes            -397      1,416     EX1 record through the operand bypass into the multiply partial
-                                     products (``ex1_rec_q`` to ``u_mac.pp_high_high_q``)
-core pipeline    -165      4         EX1 branch compare into ``mispredict_q``
-register read    -75       36        CK payload through the accumulator bypass into ``acc_q``
-decode           -43       32        CK payload into decode's RR register ``rr_q``
-CSRs             -32       2         WB record into the 64-bit ``mcycle_q`` count
+fetch            -726      328       registered CK verdict into the read-row register of an ITCM
+                                     column (``ck_fail_q`` to ``u_itcm`` ``rd_row_q``)
+lanes            -682      4,527     CK payload of a shadow lane through the bypass into the EX2
+                                     record of lane 0 (``ck_payload_q`` to ``ex2_q``)
+load-store unit  -545      1,960     CK payload into the held load word (``ex2_cap_q``)
+decode           -456      2,366     CK payload into decode's RR register ``rr_q``
+core pipeline    -389      553       CK payload into ``mispredict_q`` of the pipeline control
+rollback         -348      1         CK payload into the replay-window register
+other            -217      201       APB select into the safety manager's counters
+CSRs             -79       12        between the triplicated CSR copies
+accumulator file -31       33        pending correction into the accumulator words
 ================ ========= ========= ===================================================================
 
 Triplicated registers
@@ -128,10 +131,10 @@ triplicated register, the flops of each copy against the RTL's bits. Bits that s
 removes from all three copies alike (unused or constant) are counted apart. The run fails if two
 copies share a flop or if one copy of a bit is removed and another is not.
 
-In the large and small builds every copy of the 12 triplicated registers of fetch, the store
-buffer and the commit gate has flops of its own (``make synth``, ``make synth-small``).
-Synthesis had merged one deliberate copy, the F2 fault flag of fetch and the copy that its
-parity is taken from (``f2_fault_q`` and ``f2_fault_copy_q``). The synthesis script now holds
-that pair apart, and the check counts two flops for it. The CSRs of this design are not yet
-triplicated. Instances of the triplicated register module (``cor_tmr_reg``) are found by name
-and checked in the same way once they are built.
+In the large build of this release every copy of the 36 triplicated registers (fetch, the
+store buffer, the commit gate, and the ``cor_tmr_reg`` instances of the CSRs, the interrupt
+controller, the MPU and the safety manager) has flops of its own (``make synth``). The small
+build was checked on the earlier design only (``make synth-small``). Synthesis had merged one
+deliberate copy, the F2 fault flag of fetch and the copy that its parity is taken from
+(``f2_fault_q`` and ``f2_fault_copy_q``). The synthesis script now holds that pair apart, and
+the check counts two flops for it.
