@@ -125,5 +125,5 @@ unless the row says otherwise.
 | synthesis of the large build at 400 MHz, ASAP7 slow corner | 304,655 cells, 203,289 um2, worst setup slack -726 ps (missed, see `doc/timing.rst`) | `make synth` |
 | triplicated registers after synthesis | every copy of 36 triplicated registers and one deliberate pair keeps flops of its own | `make synth` |
 | protocol models | no error: 6,664 and 9,784,289 states (not run again on this release) | `make model` |
-| deliberate RTL faults (mutants) | 44 rows: in the last complete runs of each row 38 killed, 2 proved equivalent (m12, m38), 2 waived with reasons (m09, m18); rows m03, m21 and m30 to m32 have not finished a run on this release | `make mutants` | `make mutants` |
+| deliberate RTL faults (mutants) | 44 rows: in the last complete run of each row 35 killed, 2 proved equivalent (m12, m38), 2 waived with reasons (m09, m18); rows m03, m21 and m30 to m32 have not finished a run on this release | `make mutants` | `make mutants` |
 | CI run time on 8 cores | not measured in one clean run on this release; lint, test and elab took 23 minutes with the models reused from an interrupted run, and the mutants come on top | `.ci/run` | `.ci/run` |
