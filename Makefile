@@ -40,8 +40,8 @@ help:
 ci:
 	@echo "ci: lint, test and elab, $(JOBS) targets at a time"
 	@$(MAKE) --no-print-directory -j$(JOBS) --output-sync=target ci-checks
-	@echo "ci: mutants, $(JOBS) at a time"
-	@$(MAKE) --no-print-directory mutants MUTANTS_PARALLEL=$(JOBS)
+	@echo "ci: mutants, 4 at a time, because each decoder testbench build takes about 3 GB"
+	@$(MAKE) --no-print-directory mutants MUTANTS_PARALLEL=4
 
 ci-checks: lint test elab
 
