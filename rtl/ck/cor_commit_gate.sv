@@ -418,11 +418,13 @@ module cor_commit_gate
           commit_o.slot[wb_i[l].slot].st_en  = wb_i[l].st_en;
           if (wb_i[l].rd_we) begin
             commit_o.slot[wb_i[l].slot].rd = wb_i[l].rd;
-            commit_o.slot[wb_i[l].slot].rd_data = wb_i[l].result_cw[XLEN-1:0];
+            commit_o.slot[wb_i[l].slot].rd_data =
+                cor_secded_pkg::secded39_check(wb_i[l].result_cw).data;
           end
           if (wb_i[l].acc_we) begin
             commit_o.slot[wb_i[l].slot].acc = wb_i[l].acc;
-            commit_o.slot[wb_i[l].slot].acc_data = wb_i[l].acc_cw[63:0];
+            commit_o.slot[wb_i[l].slot].acc_data =
+                cor_secded_pkg::secded72_check(wb_i[l].acc_cw).data;
           end
           if (wb_i[l].ld_en || wb_i[l].st_en) begin
             commit_o.slot[wb_i[l].slot].mem_addr = wb_i[l].mem_addr;

@@ -35,6 +35,7 @@ module cor_accfile
   cw64_t                              scrub_cw;
   cw64_t                              scrub_flip;
   logic                               scrub_fix;
+  cw64_t [  NUM_WR-1:0]               port_wdata;
 
   // Read raw data and flag errors in parallel
   for (genvar port = 0; port < NUM_RD; port++) begin : gen_read
@@ -65,6 +66,11 @@ module cor_accfile
     end
   end
 
+  // Correct each write codeword, so a flip in the WB register reaches storage clean
+  for (genvar port = 0; port < NUM_WR; port++) begin : gen_write_fix
+    assign port_wdata[port] = wr_i[port].data ^ secded72_flip(secded72_syndrome(wr_i[port].data));
+  end
+
   // Merge commit writes, the higher port wins
   always_comb begin
     commit_we    = '0;
@@ -72,7 +78,7 @@ module cor_accfile
     for (int unsigned port = 0; port < NUM_WR; port++) begin
       if (wr_i[port].en) begin
         commit_we[wr_i[port].addr]    = 1'b1;
-        commit_wdata[wr_i[port].addr] = wr_i[port].data;
+        commit_wdata[wr_i[port].addr] = port_wdata[port];
       end
     end
   end
@@ -163,7 +169,7 @@ module cor_accfile
       end
     end
 
-    `COR_ASSERT(commit_lands, wins |-> (accs_d[wr_i[port].addr] == wr_i[port].data))
+    `COR_ASSERT(commit_lands, wins |-> (accs_d[wr_i[port].addr] == port_wdata[port]))
   end
 `endif
 

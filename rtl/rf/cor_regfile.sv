@@ -44,6 +44,7 @@ module cor_regfile
   cw32_t                              scrub_cw;
   cw32_t                              scrub_flip;
   logic                               scrub_fix;
+  cw32_t [  NUM_WR-1:0]               port_wdata;
 
   // Hold x0 as a constant zero codeword
   assign entries = {regs_q, cw32_t'(0)};
@@ -86,6 +87,11 @@ module cor_regfile
     end
   end
 
+  // Correct each write codeword, so a flip in the WB register reaches storage clean
+  for (genvar port = 0; port < NUM_WR; port++) begin : gen_write_fix
+    assign port_wdata[port] = wr_i[port].data ^ secded39_flip(secded39_syndrome(wr_i[port].data));
+  end
+
   // Merge commit writes, the higher port wins
   always_comb begin
     commit_we    = '0;
@@ -94,7 +100,7 @@ module cor_regfile
       for (int unsigned entry = 1; entry < NUM_REGS; entry++) begin
         if (wr_i[port].en && (wr_i[port].addr == reg_t'(entry))) begin
           commit_we[entry]    = 1'b1;
-          commit_wdata[entry] = wr_i[port].data;
+          commit_wdata[entry] = port_wdata[port];
         end
       end
     end
@@ -191,7 +197,7 @@ module cor_regfile
       lands = 1'b0;
       for (int unsigned entry = 1; entry < NUM_REGS; entry++) begin
         if (wr_i[port].addr == reg_t'(entry)) begin
-          lands = (regs_d[entry] == wr_i[port].data);
+          lands = (regs_d[entry] == port_wdata[port]);
         end
       end
     end

@@ -128,8 +128,8 @@ module tb_accfile_env
     for (int unsigned port = 0; port < NUM_WR; port++) begin
       if (wr[port].en) begin
         clean_cw[wr[port].addr]  = wr_clean[port];
-        cur_cw[wr[port].addr]    = wr[port].data;
-        nflips[wr[port].addr]    = (wr[port].data == wr_clean[port]) ? 0 : 1;
+        cur_cw[wr[port].addr]    = wr_clean[port];
+        nflips[wr[port].addr]    = 0;
         uncertain[wr[port].addr] = 0;
       end
     end
@@ -305,6 +305,29 @@ module tb_accfile_env
     $display("tb_regfile %s: commit write beats scrub", NAME);
   endtask
 
+  // A write codeword with one flipped bit is stored clean
+  task automatic write_port_corrects_test();
+    for (int unsigned position = 0; position < CW64_W; position++) begin
+      int unsigned port;
+      port = position % NUM_WR;
+      idle_inputs();
+      set_write(port, acc_t'(1), 64'h5a5a_0000_0000 + 64'(position), position);
+      run_cycle();
+      idle_inputs();
+      #2;
+      if (dut.accs_q[1] !== tb_secded_ref::encode72(64'h5a5a_0000_0000 + 64'(position))) begin
+        fail($sformatf(
+             "write with bit %0d flipped on port %0d stored %h",
+             position,
+             port,
+             dut.accs_q[1]
+             ));
+      end
+      @(negedge clk_i);
+    end
+    $display("tb_regfile %s: every single flip on a write port corrected", NAME);
+  endtask
+
   // Same-address writes on every port
   task automatic write_rules_test();
     idle_inputs();
@@ -376,6 +399,7 @@ module tb_accfile_env
     sweep_reads();
     unknown_address_test();
     write_rules_test();
+    write_port_corrects_test();
     write_beats_scrub_test();
     double_error_test();
     fill();

@@ -142,8 +142,8 @@ module tb_regfile_env
       entry = int'(wr[port].addr);
       if (wr[port].en && entry != 0) begin
         clean_cw[entry]  = wr_clean[port];
-        cur_cw[entry]    = wr[port].data;
-        nflips[entry]    = (wr[port].data == wr_clean[port]) ? 0 : 1;
+        cur_cw[entry]    = wr_clean[port];
+        nflips[entry]    = 0;
         uncertain[entry] = 0;
       end
     end
@@ -321,6 +321,29 @@ module tb_regfile_env
     $display("tb_regfile %s: commit write beats scrub", NAME);
   endtask
 
+  // A write codeword with one flipped bit is stored clean
+  task automatic write_port_corrects_test();
+    for (int unsigned position = 0; position < CW32_W; position++) begin
+      int unsigned port;
+      port = position % NUM_WR;
+      idle_inputs();
+      set_write(port, reg_t'(11), 32'h5a5a_0000 + position, position);
+      run_cycle();
+      idle_inputs();
+      #2;
+      if (dut.regs_q[11] !== tb_secded_ref::encode39(32'h5a5a_0000 + position)) begin
+        fail($sformatf(
+             "write with bit %0d flipped on port %0d stored %h",
+             position,
+             port,
+             dut.regs_q[11]
+             ));
+      end
+      @(negedge clk_i);
+    end
+    $display("tb_regfile %s: every single flip on a write port corrected", NAME);
+  endtask
+
   // Same-address writes on every port and writes to x0
   task automatic write_rules_test();
     idle_inputs();
@@ -398,6 +421,7 @@ module tb_regfile_env
     sweep_reads();
     unknown_address_test();
     write_rules_test();
+    write_port_corrects_test();
     write_beats_scrub_test();
     double_error_test();
     fill();
