@@ -9,15 +9,13 @@ namespace cor {
 struct EccColumns {
   uint8_t data32[32];
   uint8_t data64[64];
-  uint8_t address[21];
+  uint8_t address[17] = {0x6a, 0x56, 0x4b, 0x41, 0x55, 0x65, 0x48, 0x5c, 0x66,
+                         0x69, 0x60, 0x50, 0x72, 0x44, 0x42, 0x53, 0x4d};
 
   EccColumns() {
     int count32 = 0;
-    int countAddress = 0;
     for (int value = 0; value < 128; ++value) {
-      int weight = __builtin_popcount(value);
-      if (weight == 3 && count32 < 32) data32[count32++] = static_cast<uint8_t>(value);
-      if (weight == 2 && countAddress < 21) address[countAddress++] = static_cast<uint8_t>(value);
+      if (__builtin_popcount(value) == 3 && count32 < 32) data32[count32++] = static_cast<uint8_t>(value);
     }
     int count64 = 0;
     for (int value = 0; value < 256 && count64 < 56; ++value) {
@@ -42,7 +40,7 @@ inline uint64_t encode32(uint32_t data, bool foldAddress = false, uint32_t wordO
     if ((data >> bit) & 1u) check ^= columns.data32[bit];
   }
   if (foldAddress) {
-    for (int bit = 0; bit < 21; ++bit) {
+    for (int bit = 0; bit < 17; ++bit) {
       if ((wordOffset >> bit) & 1u) check ^= columns.address[bit];
     }
   }

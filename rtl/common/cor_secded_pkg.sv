@@ -32,12 +32,14 @@ package cor_secded_pkg;
   };
   // verilog_format: on
 
-  // List DTCM word-address columns, weight 2 ascending
+  // List DTCM word-address columns
+  // Every column has bit 6 set and odd weight below it, so a wrong-address syndrome is never
+  // correctable. The order keeps every run of adjacent columns from summing to zero.
   // verilog_format: off
   localparam chk32_t DTCM_ADDR_COL[DTCM_ADDR_W] = '{
-      7'h03, 7'h05, 7'h06, 7'h09, 7'h0a, 7'h0c, 7'h11, 7'h12,
-      7'h14, 7'h18, 7'h21, 7'h22, 7'h24, 7'h28, 7'h30, 7'h41,
-      7'h42
+      7'h6a, 7'h56, 7'h4b, 7'h41, 7'h55, 7'h65, 7'h48, 7'h5c,
+      7'h66, 7'h69, 7'h60, 7'h50, 7'h72, 7'h44, 7'h42, 7'h53,
+      7'h4d
   };
   // verilog_format: on
 

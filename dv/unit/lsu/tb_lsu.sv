@@ -41,15 +41,29 @@ module tb_lsu;
 
   function automatic void build_columns();
     int data_count = 0;
-    int addr_count = 0;
+    addr_col = '{
+        7'h6a,
+        7'h56,
+        7'h4b,
+        7'h41,
+        7'h55,
+        7'h65,
+        7'h48,
+        7'h5c,
+        7'h66,
+        7'h69,
+        7'h60,
+        7'h50,
+        7'h72,
+        7'h44,
+        7'h42,
+        7'h53,
+        7'h4d
+    };
     for (int value = 1; value < 128; value++) begin
       if ($countones(value) == 3 && data_count < 32) begin
         data_col[data_count] = 7'(value);
         data_count++;
-      end
-      if ($countones(value) == 2 && addr_count < 17) begin
-        addr_col[addr_count] = 7'(value);
-        addr_count++;
       end
     end
   endfunction

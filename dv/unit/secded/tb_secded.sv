@@ -181,6 +181,41 @@ module tb_secded;
     end
   endtask
 
+  // Return whether the set bits of a form one run
+  function automatic bit one_run(logic [16:0] value);
+    logic [16:0] low;
+    low = value & -value;
+    return ((value + low) & value) == '0;
+  endfunction
+
+  // Read one word at every other address of the fold and check the guarantee
+  task automatic wrong_address_guarantee(word_t data, logic [16:0] addr);
+    cw32_t cw;
+    int unsigned clean;
+    int unsigned promised;
+    cw = tb_secded_ref::encode39(data, addr);
+    clean = 0;
+    promised = 0;
+    for (int unsigned diff = 1; diff < (1 << 17); diff++) begin
+      secded32_res_t res;
+      bit must_detect;
+      res = dtcm_check(cw, addr ^ 17'(diff));
+      must_detect = ($countones(diff) % 2 == 1) || ($countones(diff) == 2) || one_run(17'(diff));
+      checks++;
+      if (res.err || (!res.fatal && must_detect)) begin
+        failures++;
+        if (failures <= 20) begin
+          $display("FAIL: wrong address %h for %h gave err %b fatal %b", addr ^ 17'(diff), addr,
+                   res.err, res.fatal);
+        end
+      end
+      clean += !res.fatal;
+      promised += must_detect;
+    end
+    $display("tb_secded: address %h, %0d other addresses read clean, %0d covered by the guarantee",
+             addr, clean, promised);
+  endtask
+
   initial begin
     word_t  words32[$];
     dword_t words64[$];
@@ -198,7 +233,8 @@ module tb_secded;
     $display("tb_secded: reference columns");
     expect_eq("col39 0", col39(0), 'h07);
     expect_eq("col39 4", col39(4), 'h13);
-    expect_eq("col_addr 3", col_addr(3), 'h09);
+    expect_eq("col_addr 3", col_addr(3), 'h41);
+    expect_eq("col_addr 16", col_addr(16), 'h4d);
     expect_eq("col72 56", col72(56), 'h1f);
     expect_eq("NOP_CW", NOP_CW, tb_secded_ref::encode39(32'h0000_0013));
     expect_eq("zero codeword", secded39_encode('0), '0);
@@ -247,6 +283,11 @@ module tb_secded;
       sweep39(words32[n], addr, 1'b1);
       sweep_wrong_row(words32[n], addr);
     end
+    $display("tb_secded: %0d checks so far, %0d failures", checks, failures);
+
+    $display("tb_secded: wrong-address reads over the whole 17-bit word offset");
+    wrong_address_guarantee(32'h0000_0000, 17'h0_0000);
+    wrong_address_guarantee(32'hdead_beef, 17'h1_2345);
     $display("tb_secded: %0d checks so far, %0d failures", checks, failures);
 
     $display("tb_secded: (72,64) over %0d words", words64.size());

@@ -32,9 +32,28 @@ package tb_secded_ref;
     return nth_of_weight(8, 5, j - 56);
   endfunction
 
-  // Return the column of word-address bit k of a DTCM word
+  // Return the column of word-address bit k of a DTCM word, from the specification's table
   function automatic int unsigned col_addr(int unsigned k);
-    return nth_of_weight(7, 2, k);
+    int unsigned table_addr[17] = '{
+        'h6a,
+        'h56,
+        'h4b,
+        'h41,
+        'h55,
+        'h65,
+        'h48,
+        'h5c,
+        'h66,
+        'h69,
+        'h60,
+        'h50,
+        'h72,
+        'h44,
+        'h42,
+        'h53,
+        'h4d
+    };
+    return table_addr[k];
   endfunction
 
   logic [6:0] tab39[32];
