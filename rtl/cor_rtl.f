@@ -10,6 +10,7 @@ rtl/common/cor_secded72_enc.sv
 rtl/common/cor_secded72_dec.sv
 rtl/common/cor_ram_sp.sv
 rtl/common/cor_rst_sync.sv
+rtl/common/cor_tmr_reg.sv
 rtl/fe/cor_btb.sv
 rtl/fe/cor_itcm.sv
 rtl/fe/cor_fetch.sv
@@ -31,6 +32,7 @@ rtl/ex/cor_lane.sv
 rtl/lsu/cor_dtcm.sv
 rtl/lsu/cor_bank_arb.sv
 rtl/lsu/cor_lsu_forward.sv
+rtl/lsu/cor_lsu_load.sv
 rtl/lsu/cor_lsu_drain.sv
 rtl/lsu/cor_lsu_scrub.sv
 rtl/lsu/cor_store_buffer.sv

@@ -912,6 +912,14 @@ int main(int argc, char** argv) {
       return 1;
     }
   }
+
+  // Hold every reset, then release the bus side first
+  // The core runs from its random start state until the synchronized reset reaches it, three
+  // edges into reset, so the TCMs are loaded and assertions counted only after that.
+  unsigned resetCycles = 4 + seed % 8;
+  for (unsigned count = 0; count < resetCycles; ++count) tick();
+  context->gotError(false);
+  context->gotFinish(false);
   checker.model().reset(0);
   for (const auto& entryScope : ramScopes) {
     const std::string& tag = std::get<0>(entryScope.first);
@@ -930,10 +938,6 @@ int main(int argc, char** argv) {
     }
   }
   std::printf("harness: loaded %zu segments\n", segments.size());
-
-  // Hold every reset, then release the bus side first
-  unsigned resetCycles = 4 + seed % 8;
-  for (unsigned count = 0; count < resetCycles; ++count) tick();
   top->bus_rst_ni = 1;
   tick();
   top->rst_ni = 1;

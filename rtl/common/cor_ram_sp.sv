@@ -73,19 +73,26 @@ module cor_ram_sp #(
   end
 
   // Select the row of the last read
+  // The row of the last read is held three times and voted, because a flip there would return
+  // a valid word of another macro.
   if (ROWS > 1) begin : gen_rdata_mux
-    logic [ROW_W-1:0] rd_row_q;
+    localparam int unsigned COPIES = 3;
 
+    (* keep *) logic [COPIES-1:0][ROW_W-1:0] rd_row_q;
+    logic [ROW_W-1:0] rd_row;
+
+    assign rd_row = (rd_row_q[0] & rd_row_q[1]) | (rd_row_q[1] & rd_row_q[2])
+                 | (rd_row_q[0] & rd_row_q[2]);
+
+    // Reload every copy, from the vote when idle
     always_ff @(posedge clk_i) begin
-      if (req_i && !we_i) begin
-        rd_row_q <= row_sel;
-      end
+      rd_row_q <= {COPIES{(req_i && !we_i) ? row_sel : rd_row}};
     end
 
     always_comb begin
       rdata_o = '0;
       for (int unsigned row = 0; row < ROWS; row++) begin
-        if (rd_row_q == ROW_W'(row)) begin
+        if (rd_row == ROW_W'(row)) begin
           rdata_o = row_rdata[row];
         end
       end

@@ -18,6 +18,7 @@ module cor_core
     input word_t boot_addr_i,
     input logic  fetch_enable_i,
     input logic  tcm_init_i,
+    input logic  tcm_block_i,
     input mode_e default_mode_i,
 
     output logic   fault_corrected_o,
@@ -147,6 +148,8 @@ module cor_core
   // Memory
   mem_req_t [NUM_MEM-1:0] mem_req;
   mem_rsp_t [NUM_MEM-1:0] mem_rsp;
+  mem_req_t [NUM_MEM-1:0] mem_shadow_req;
+  mem_rsp_t [NUM_MEM-1:0] mem_shadow_rsp;
   logic lsu_stall_ex1;
   logic lsu_stall_ex2;
   logic sb_stall;
@@ -215,6 +218,7 @@ module cor_core
       .itcm_fix_valid_i(itcm_fix_valid),
       .itcm_fix_addr_i (itcm_fix_addr),
       .tcm_init_i      (tcm_init_i),
+      .tcm_block_i     (tcm_block_i),
       .itcm_init_busy_o(),
       .loop_valid_i    ('0),
       .loop_start_i    ('0),
@@ -321,7 +325,9 @@ module cor_core
 
     mem_rsp_t lane_rsp;
 
-    if (MEM_LANES[lane]) begin : g_rsp
+    if (MEM_LANES[lane] && ShadowSide) begin : g_shadow_rsp
+      assign lane_rsp = mem_shadow_rsp[Port];
+    end else if (MEM_LANES[lane]) begin : g_rsp
       assign lane_rsp = mem_rsp[Port];
     end else begin : g_no_rsp
       assign lane_rsp = '0;
@@ -400,6 +406,13 @@ module cor_core
       mem_req[port].valid = lane_mem_req[port].valid && ex1_rec[port].valid
                             && ex1_rec[port].role == ROLE_MAIN;
     end
+
+    // Shadow lanes take their own load path
+    always_comb begin
+      mem_shadow_req[port] = lane_mem_req[port+NUM_PAIRS];
+      mem_shadow_req[port].valid = lane_mem_req[port+NUM_PAIRS].valid
+          && ex1_rec[port+NUM_PAIRS].valid && ex1_rec[port+NUM_PAIRS].role == ROLE_SHADOW;
+    end
   end
 
   cor_lsu #(
@@ -409,6 +422,7 @@ module cor_core
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .ex1_req_i       (mem_req),
+      .ex1_shadow_req_i(mem_shadow_req),
       .hold_ex1_i      (hold_ex1),
       .kill_ex1_i      (kill_ex1),
       .hold_ex2_i      (hold_ex2),
@@ -416,6 +430,7 @@ module cor_core
       .stall_ex1_o     (lsu_stall_ex1),
       .stall_ex2_o     (lsu_stall_ex2),
       .ex2_rsp_o       (mem_rsp),
+      .ex2_shadow_rsp_o(mem_shadow_rsp),
       .commit_st_i     (commit_st),
       .flush_i         (sb_flush),
       .step_i          (step),
@@ -425,6 +440,7 @@ module cor_core
       .sb_uncommitted_o(),
       .sb_fatal_o      (sb_fatal),
       .tcm_init_i      (tcm_init_i),
+      .tcm_block_i     (tcm_block_i),
       .dtcm_init_busy_o(dtcm_init_busy),
       .dma_req_i       (1'b0),
       .dma_we_i        (1'b0),
@@ -476,8 +492,19 @@ module cor_core
     end
   end
 
-  assign csr_rdata = (csr_raddr == CSR_MINSTRET) ? csr_rdata_raw + word_t'(csr_earlier_ops)
-                                                 : csr_rdata_raw;
+  // Carry the same sum into a read of minstreth
+  word_t minstret_low;
+  logic [XLEN:0] minstret_sum;
+
+  assign minstret_sum = {1'b0, minstret_low} + (XLEN + 1)'(csr_earlier_ops);
+
+  always_comb begin
+    unique case (csr_raddr)
+      CSR_MINSTRET: csr_rdata = csr_rdata_raw + word_t'(csr_earlier_ops);
+      CSR_MINSTRETH: csr_rdata = csr_rdata_raw + word_t'(minstret_sum[XLEN]);
+      default: csr_rdata = csr_rdata_raw;
+    endcase
+  end
 
   cor_csr #(
       .NUM_SLOTS(NUM_SLOTS)
@@ -500,7 +527,8 @@ module cor_core
       .instret_inc_i(instret_inc),
       .mtvec_o      (mtvec),
       .mepc_o       (mepc),
-      .mie_o        ()
+      .mie_o        (),
+      .instret_low_o(minstret_low)
   );
 
   // Checker and commit gate

@@ -38,6 +38,7 @@ module cor_fetch
 
     // ITCM zeroing
     input  logic tcm_init_i,
+    input  logic tcm_block_i,
     output logic itcm_init_busy_o,
 
     // Hardware loops
@@ -200,6 +201,7 @@ module cor_fetch
       .rst_ni       (rst_ni),
       .tcm_init_i   (tcm_init_i),
       .init_busy_o  (itcm_init_busy_o),
+      .block_i      (tcm_block_i),
       .fetch_ready_o(itcm_ready),
       .fetch_req_i  (f1_fire && !f1_fault),
       .fetch_row_i  (f1_pc[ITCM_ADDR_W-1:BUNDLE_SHIFT]),

@@ -14,6 +14,7 @@ module cor_itcm
     // Zeroing after reset
     input  logic tcm_init_i,
     output logic init_busy_o,
+    input  logic block_i,
 
     // Bundle read for fetch
     output logic                  fetch_ready_o,
@@ -163,6 +164,9 @@ module cor_itcm
     end else if (fetch_req_i) begin
       ram_req = '1;
     end
+    if (block_i) begin
+      ram_req = '0;
+    end
   end
 
   // Word columns
@@ -182,6 +186,7 @@ module cor_itcm
     );
   end
 
+  `COR_ASSERT(no_enable_before_reset, block_i |-> ram_req == '0)
   `COR_ASSERT(fetch_only_when_ready, fetch_req_i |-> fetch_ready_o)
   `COR_ASSERT(init_excludes_fix, init_busy_o |-> !fix_checking)
   `COR_ASSERT(fix_check_follows_start, fix_checking |-> $past(fix_start))

@@ -13,6 +13,7 @@ module cor_dtcm
     /* verilator lint_on SYNCASYNCNET */
     input  logic                   tcm_init_i,
     output logic                   init_busy_o,
+    input  logic                   block_i,
     input  logic   [NUM_BANKS-1:0] req_i,
     input  logic   [NUM_BANKS-1:0] we_i,
     input  waddr_t [NUM_BANKS-1:0] waddr_i,
@@ -80,7 +81,7 @@ module cor_dtcm
     waddr_t init_waddr;
 
     assign init_waddr = waddr_t'({init_row_q, BANK_W'(bank)});
-    assign ram_req    = init_run || req_i[bank];
+    assign ram_req    = (init_run || req_i[bank]) && !block_i;
     assign ram_we     = init_run || we_i[bank];
     assign ram_row    = init_run ? init_row_q : waddr_i[bank][WADDR_W-1:BANK_W];
     assign ram_wdata  = init_run ? cor_secded_pkg::dtcm_encode('0, init_waddr) : wdata_i[bank];
@@ -99,6 +100,7 @@ module cor_dtcm
         .rdata_o(rdata_o[bank])
     );
 
+    `COR_ASSERT(no_enable_before_reset, block_i |-> !ram_req)
     `COR_ASSERT(no_access_in_init, !(init_busy_o && req_i[bank]))
     `COR_ASSERT(bank_matches, req_i[bank] |-> waddr_i[bank][BANK_W-1:0] == BANK_W'(bank))
   end

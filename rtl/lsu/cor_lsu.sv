@@ -14,8 +14,9 @@ module cor_lsu
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
-    // EX1 requests and pipeline control
+    // EX1 requests of the main and shadow lanes, and pipeline control
     input  mem_req_t [NUM_MEM-1:0] ex1_req_i,
+    input  mem_req_t [NUM_MEM-1:0] ex1_shadow_req_i,
     input  logic                   hold_ex1_i,
     input  logic                   kill_ex1_i,
     input  logic                   hold_ex2_i,
@@ -23,8 +24,9 @@ module cor_lsu
     output logic                   stall_ex1_o,
     output logic                   stall_ex2_o,
 
-    // EX2 load data
+    // EX2 load data of each side
     output mem_rsp_t [NUM_MEM-1:0] ex2_rsp_o,
+    output mem_rsp_t [NUM_MEM-1:0] ex2_shadow_rsp_o,
 
     // Commit, flush and cycle steps
     input logic [NUM_MEM-1:0] commit_st_i,
@@ -40,6 +42,7 @@ module cor_lsu
 
     // TCM zeroing
     input  logic tcm_init_i,
+    input  logic tcm_block_i,
     output logic dtcm_init_busy_o,
 
     // DMA port, not connected yet
@@ -99,51 +102,34 @@ module cor_lsu
   logic drain_pop;
 
   // EX1 ports
-  waddr_t [NUM_MEM-1:0] ex1_waddr;
   logic [NUM_MEM-1:0] ex1_load;
+  logic [NUM_MEM-1:0] ex1_shadow_load;
   logic [NUM_MEM-1:0] ex1_store;
+  bank_t [NUM_MEM-1:0] ex1_bank;
   logic [NUM_MEM-1:0] ld_req;
   logic [NUM_MEM-1:0] ld_gnt;
-  logic [NUM_MEM-1:0] ex1_done_q;
-  logic [NUM_MEM-1:0] ex1_read_q;
-  cw32_t [NUM_MEM-1:0] ex1_cap_q;
-  cw32_t [NUM_MEM-1:0] ex1_image;
-  cw32_t [NUM_MEM-1:0] ex1_snooped;
+  logic [NUM_MEM-1:0] main_done;
+  logic [NUM_MEM-1:0] shadow_done;
   logic ex1_leave;
-  logic ex1_stay;
 
-  // EX2 register
+  // EX2 store register
   logic [NUM_MEM-1:0] ex2_valid_q;
-  logic [NUM_MEM-1:0] ex2_load_q;
   logic [NUM_MEM-1:0] ex2_store_q;
-  mem_size_e [NUM_MEM-1:0] ex2_size_q;
-  logic [NUM_MEM-1:0][1:0] ex2_offset_q;
-  waddr_t [NUM_MEM-1:0] ex2_waddr_q;
   cw32_t [NUM_MEM-1:0] ex2_data_q;
   cw32_t [NUM_MEM-1:0] ex2_meta_q;
-  logic [NUM_MEM-1:0] ex2_read_q;
-  cw32_t [NUM_MEM-1:0] ex2_cap_q;
   logic [1:0] ex2_steps_q;
-  cw32_t [NUM_MEM-1:0] ex2_image;
-  cw32_t [NUM_MEM-1:0] ex2_snooped;
   logic ex2_leave;
 
-  // Forwarding and merge
-  strb_t [NUM_MEM-1:0] ld_strb;
-  // Read only with two memory ports, where slot 0's store merges into slot 1's load
-  /* verilator lint_off UNUSEDSIGNAL */
-  strb_t slot0_strb;
-  /* verilator lint_on UNUSEDSIGNAL */
-  strb_t [NUM_MEM-1:0] same_strb;
-  strb_t [NUM_MEM-1:0] sb_strb;
-  word_t slot0_word;
-  logic [NUM_MEM-1:0] fwd_hit;
-  logic [NUM_MEM-1:0] fwd_partial;
-  logic [NUM_MEM-1:0][IDX_W-1:0] fwd_idx;
-  cw32_t [NUM_MEM-1:0] fwd_cw;
+  // Load paths of both sides
+  logic [NUM_MEM-1:0] main_wait;
+  logic [NUM_MEM-1:0] shadow_wait;
+  logic [NUM_MEM-1:0] main_await;
+  logic [NUM_MEM-1:0] shadow_await;
   logic [NUM_MEM-1:0] fwd_bad;
-  logic [NUM_MEM-1:0] fwd_lost;
-  logic [NUM_MEM-1:0] ld_wait;
+  logic [NUM_MEM-1:0][IDX_W-1:0] fwd_idx;
+  logic [NUM_MEM-1:0] ex2_load;
+  waddr_t [NUM_MEM-1:0] ex2_waddr;
+  cw32_t [NUM_MEM-1:0] ex2_image;
 
   // Store buffer
   sb_view_t [SB_ENTRIES-1:0] sb_view;
@@ -168,184 +154,159 @@ module cor_lsu
 
   logic await;
 
+  // Replay window as the sequencers see it
+  localparam int unsigned WINDOW_LIMIT = 8;
+  localparam int unsigned WINDOW_W = $clog2(WINDOW_LIMIT + 1);
+
+  logic [WINDOW_W-1:0] window_cycles_q;
+  logic window_hold;
+
   assign back_step = step_i && !init_busy;
 
-  // Snoop a bank write into a held load word
-  // A load reads its bank once. While its group is held in EX1 or EX2, every later write to
-  // that word is copied into the held word, so the load sees the bank as it stands when the
-  // group moves on without taking the bank again.
-  function automatic cw32_t snoop(cw32_t image, waddr_t waddr, logic [NUM_BANKS-1:0] req,
-                                  logic [NUM_BANKS-1:0] we, waddr_t [NUM_BANKS-1:0] wr_waddr,
-                                  cw32_t [NUM_BANKS-1:0] wdata);
-    bank_t bank;
-    bank = waddr[BANK_W-1:0];
-    if (req[bank] && we[bank] && wr_waddr[bank] == waddr) begin
-      return wdata[bank];
+  // Hold read-modify-writes and scrubs back for at most WINDOW_LIMIT cycles of a replay window
+  // A replayed bundle that serializes, or finds the buffer full, waits in D for the buffer to
+  // drain, so an unbounded hold would lock it out for good.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_cycles_q <= '0;
+    end else if (!replay_window_i) begin
+      window_cycles_q <= '0;
+    end else if (window_cycles_q != WINDOW_W'(WINDOW_LIMIT)) begin
+      window_cycles_q <= window_cycles_q + 1'b1;
     end
-    return image;
-  endfunction
+  end
+
+  assign window_hold = replay_window_i && window_cycles_q != WINDOW_W'(WINDOW_LIMIT);
 
   // EX1
 
-  // Request the bank once per load
+  // Request the bank once per load, again if either side has not taken the word
   for (genvar m = 0; m < NUM_MEM; m++) begin : gen_ex1
-    assign ex1_waddr[m] = waddr_t'(ex1_req_i[m].addr[2+:WADDR_W]);
-    assign ex1_load[m]  = ex1_req_i[m].valid && ex1_req_i[m].load;
+    assign ex1_bank[m] = ex1_req_i[m].addr[2+:BANK_W];
+    assign ex1_load[m] = ex1_req_i[m].valid && ex1_req_i[m].load;
+    assign ex1_shadow_load[m] = ex1_shadow_req_i[m].valid && ex1_shadow_req_i[m].load;
     assign ex1_store[m] = ex1_req_i[m].valid && ex1_req_i[m].store;
-    assign ld_req[m]    = ex1_load[m] && !kill_ex1_i && !ex1_done_q[m];
+    assign ld_req[m] = ex1_load[m] && !kill_ex1_i
+                    && !(main_done[m] && (shadow_done[m] || !ex1_shadow_load[m]));
 
     for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : gen_bank_req
-      assign load_req[bank][m] = ld_req[m] && ex1_waddr[m][BANK_W-1:0] == BANK_W'(bank);
+      assign load_req[bank][m] = ld_req[m] && ex1_bank[m] == BANK_W'(bank);
     end
 
-    assign ld_gnt[m] = ld_req[m] && load_gnt[ex1_waddr[m][BANK_W-1:0]][m];
-    assign ex1_image[m] = ex1_read_q[m] ? bank_rdata[ex1_waddr[m][BANK_W-1:0]] : ex1_cap_q[m];
-    assign ex1_snooped[m] = snoop(
-        ex1_image[m], ex1_waddr[m], bank_req, bank_we, bank_waddr, bank_wdata
-    );
+    assign ld_gnt[m] = ld_req[m] && load_gnt[ex1_bank[m]][m];
   end
 
   assign stall_ex1_o = |(ld_req & ~ld_gnt);
   assign ex1_leave   = !hold_ex1_i && !kill_ex1_i;
-  assign ex1_stay    = hold_ex1_i && !kill_ex1_i;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ex1_done_q <= '0;
-      ex1_read_q <= '0;
-    end else begin
-      ex1_done_q <= ex1_stay ? (ex1_done_q | ld_gnt) : '0;
-      ex1_read_q <= ex1_stay ? ld_gnt : '0;
-    end
-  end
+  // Load paths, one per side, so that a flip in one shows as a mismatch
+  cor_lsu_load #(
+      .NUM_MEM   (NUM_MEM),
+      .DTCM_BYTES(DTCM_BYTES),
+      .SB_ENTRIES(SB_ENTRIES)
+  ) u_main_load (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .ex1_req_i    (ex1_req_i),
+      .ld_gnt_i     (ld_gnt),
+      .hold_ex1_i   (hold_ex1_i),
+      .kill_ex1_i   (kill_ex1_i),
+      .hold_ex2_i   (hold_ex2_i),
+      .kill_ex2_i   (kill_ex2_i),
+      .ex1_done_o   (main_done),
+      .bank_req_i   (bank_req),
+      .bank_we_i    (bank_we),
+      .bank_waddr_i (bank_waddr),
+      .bank_wdata_i (bank_wdata),
+      .bank_rdata_i (bank_rdata),
+      .sb_view_i    (sb_view),
+      .sb_tail_i    (sb_tail),
+      .sb_meta_err_i(sb_meta_err),
+      .ex2_rsp_o    (ex2_rsp_o),
+      .ld_wait_o    (main_wait),
+      .await_o      (main_await),
+      .fwd_bad_o    (fwd_bad),
+      .fwd_idx_o    (fwd_idx),
+      .ex2_load_o   (ex2_load),
+      .ex2_waddr_o  (ex2_waddr),
+      .ex2_image_o  (ex2_image)
+  );
 
-  always_ff @(posedge clk_i) begin
-    ex1_cap_q <= ex1_snooped;
-  end
+  // The shadow side's corrections and reports repeat the main side's, so they are dropped.
+  /* verilator lint_off PINCONNECTEMPTY */
+  cor_lsu_load #(
+      .NUM_MEM   (NUM_MEM),
+      .DTCM_BYTES(DTCM_BYTES),
+      .SB_ENTRIES(SB_ENTRIES)
+  ) u_shadow_load (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .ex1_req_i    (ex1_shadow_req_i),
+      .ld_gnt_i     (ld_gnt),
+      .hold_ex1_i   (hold_ex1_i),
+      .kill_ex1_i   (kill_ex1_i),
+      .hold_ex2_i   (hold_ex2_i),
+      .kill_ex2_i   (kill_ex2_i),
+      .ex1_done_o   (shadow_done),
+      .bank_req_i   (bank_req),
+      .bank_we_i    (bank_we),
+      .bank_waddr_i (bank_waddr),
+      .bank_wdata_i (bank_wdata),
+      .bank_rdata_i (bank_rdata),
+      .sb_view_i    (sb_view),
+      .sb_tail_i    (sb_tail),
+      .sb_meta_err_i(sb_meta_err),
+      .ex2_rsp_o    (ex2_shadow_rsp_o),
+      .ld_wait_o    (shadow_wait),
+      .await_o      (shadow_await),
+      .fwd_bad_o    (),
+      .fwd_idx_o    (),
+      .ex2_load_o   (),
+      .ex2_waddr_o  (),
+      .ex2_image_o  ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
-  // EX2
+  // EX2 store register
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ex2_valid_q <= '0;
-      ex2_load_q  <= '0;
       ex2_store_q <= '0;
-      ex2_read_q  <= '0;
       ex2_steps_q <= '0;
     end else if (kill_ex2_i) begin
       ex2_valid_q <= '0;
-      ex2_read_q  <= '0;
     end else if (!hold_ex2_i) begin
       for (int unsigned m = 0; m < NUM_MEM; m++) begin
         ex2_valid_q[m] <= ex1_leave && ex1_req_i[m].valid;
-        ex2_load_q[m]  <= ex1_req_i[m].load;
         ex2_store_q[m] <= ex1_req_i[m].store;
-        ex2_read_q[m]  <= ld_gnt[m];
       end
       ex2_steps_q <= '0;
-    end else begin
-      ex2_read_q <= '0;
-      if (step_i && ex2_steps_q != 2'd3) begin
-        ex2_steps_q <= ex2_steps_q + 1'b1;
-      end
+    end else if (step_i && ex2_steps_q != 2'd3) begin
+      ex2_steps_q <= ex2_steps_q + 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int unsigned m = 0; m < NUM_MEM; m++) begin
       if (!hold_ex2_i) begin
-        ex2_size_q[m] <= ex1_req_i[m].size;
-        ex2_offset_q[m] <= ex1_req_i[m].addr[1:0];
-        ex2_waddr_q[m] <= ex1_waddr[m];
         ex2_data_q[m] <= cor_secded_pkg::secded39_encode(ex1_req_i[m].st_data);
         ex2_meta_q[m] <= cor_secded_pkg::secded39_encode(
-            meta_word(size_strb(ex1_req_i[m].size, ex1_req_i[m].addr[1:0]), ex1_waddr[m])
+            meta_word(
+                size_strb(
+                    ex1_req_i[m].size, ex1_req_i[m].addr[1:0]
+                ),
+                waddr_t'(ex1_req_i[m].addr[2+:WADDR_W]))
         );
-        ex2_cap_q[m] <= ex1_snooped[m];
-      end else begin
-        ex2_cap_q[m] <= ex2_snooped[m];
       end
     end
   end
 
-  assign ex2_leave = !hold_ex2_i && !kill_ex2_i;
-
-  // Byte strobes, the same bundle's slot-0 store goes over a slot-1 load
-  assign slot0_strb = (ex2_valid_q[0] && ex2_store_q[0]) ? size_strb(
-      ex2_size_q[0], ex2_offset_q[0]
-  ) : '0;
-  assign slot0_word = ex2_data_q[0][XLEN-1:0];
-
-  for (genvar m = 0; m < NUM_MEM; m++) begin : gen_ex2
-    assign ld_strb[m] = (ex2_valid_q[m] && ex2_load_q[m]) ? size_strb(
-        ex2_size_q[m], ex2_offset_q[m]
-    ) : '0;
-
-    if (m == 1) begin : gen_same
-      assign same_strb[m] = (ex2_waddr_q[0] == ex2_waddr_q[1]) ? (slot0_strb & ld_strb[1]) : '0;
-    end else begin : gen_first
-      assign same_strb[m] = '0;
-    end
-    assign sb_strb[m] = ld_strb[m] & ~same_strb[m];
-
-    assign ex2_image[m] = ex2_read_q[m] ? bank_rdata[ex2_waddr_q[m][BANK_W-1:0]] : ex2_cap_q[m];
-    assign ex2_snooped[m] = snoop(
-        ex2_image[m], ex2_waddr_q[m], bank_req, bank_we, bank_waddr, bank_wdata
-    );
-
-    cor_lsu_forward #(
-        .ENTRIES(SB_ENTRIES)
-    ) u_forward (
-        .view_i   (sb_view),
-        .tail_i   (sb_tail),
-        .valid_i  (sb_strb[m] != '0),
-        .waddr_i  (ex2_waddr_q[m]),
-        .strb_i   (sb_strb[m]),
-        .hit_o    (fwd_hit[m]),
-        .partial_o(fwd_partial[m]),
-        .idx_o    (fwd_idx[m]),
-        .data_cw_o(fwd_cw[m])
-    );
-
-    // Check the forwarded entry beside the merge
-    // Only the flags of the check are used here.
-    /* verilator lint_off UNUSEDSIGNAL */
-    cor_secded_pkg::secded32_res_t fwd_res;
-    /* verilator lint_on UNUSEDSIGNAL */
-    logic fwd_err;
-    logic fwd_fatal;
-    assign fwd_res     = cor_secded_pkg::secded39_check(fwd_cw[m]);
-    assign fwd_err     = fwd_res.err;
-    assign fwd_fatal   = fwd_res.fatal;
-    assign fwd_bad[m]  = fwd_hit[m] && !fwd_partial[m] && (fwd_err || fwd_fatal);
-    assign fwd_lost[m] = fwd_hit[m] && !fwd_partial[m] && fwd_fatal;
-
-    // Load word
-    word_t merged;
-    assign merged = merge_bytes(
-        merge_bytes(
-            ex2_image[m][XLEN-1:0], fwd_cw[m][XLEN-1:0], fwd_hit[m] ? sb_strb[m] : '0
-        ),
-        slot0_word,
-        same_strb[m]
-    );
-
-    assign ld_wait[m] = ex2_valid_q[m] && ex2_load_q[m] && (fwd_partial[m] || sb_meta_err);
-
-    always_comb begin
-      ex2_rsp_o[m]           = '0;
-      ex2_rsp_o[m].valid     = ex2_valid_q[m] && ex2_load_q[m];
-      ex2_rsp_o[m].bank_cw   = ex2_image[m];
-      ex2_rsp_o[m].word      = merged;
-      ex2_rsp_o[m].fwd_err   = fwd_bad[m];
-      ex2_rsp_o[m].exc_valid = fwd_lost[m];
-      ex2_rsp_o[m].exc_cause = EXC_LOAD_ACCESS;
-    end
-  end
+  assign ex2_leave   = !hold_ex2_i && !kill_ex2_i;
 
   // A partly covered load waits for the drain of the entries it overlaps
-  assign stall_ex2_o = |ld_wait;
-  assign await       = |(ex2_valid_q & ex2_load_q & fwd_partial);
+  assign stall_ex2_o = |(main_wait | shadow_wait);
+  assign await       = |(main_await | shadow_await);
 
   // Store buffer
 
@@ -408,7 +369,7 @@ module cor_lsu
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .step_i         (back_step),
-      .replay_window_i(replay_window_i),
+      .replay_window_i(window_hold),
       .await_i        (await),
       .head_ready_i   (head_ready),
       .head_lost_i    (head_lost),
@@ -431,12 +392,12 @@ module cor_lsu
     if (!rst_ni) begin
       report_q <= '0;
     end else begin
-      report_q <= ex2_leave ? (ex2_valid_q & ex2_load_q) : '0;
+      report_q <= ex2_leave ? ex2_load : '0;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    report_waddr_q <= ex2_waddr_q;
+    report_waddr_q <= ex2_waddr;
     report_cw_q    <= ex2_image;
   end
 
@@ -459,7 +420,7 @@ module cor_lsu
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .step_i         (back_step),
-      .replay_window_i(replay_window_i),
+      .replay_window_i(window_hold),
       .report_i       (report),
       .report_waddr_i (report_waddr_q),
       .scrub_req_o    (scrub_req),
@@ -519,7 +480,7 @@ module cor_lsu
         for (int unsigned m = 0; m < NUM_MEM; m++) begin
           if (load_gnt[bank][m]) begin
             bank_req[bank]   = 1'b1;
-            bank_waddr[bank] = ex1_waddr[m];
+            bank_waddr[bank] = waddr_t'(ex1_req_i[m].addr[2+:WADDR_W]);
           end
         end
       end
@@ -533,6 +494,7 @@ module cor_lsu
       .rst_ni     (rst_ni),
       .tcm_init_i (tcm_init_i),
       .init_busy_o(init_busy),
+      .block_i    (tcm_block_i),
       .req_i      (bank_req),
       .we_i       (bank_we),
       .waddr_i    (bank_waddr),

@@ -109,19 +109,31 @@ module cor_lsu_drain
     endcase
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q <= DRAIN_IDLE;
-      bank_q  <= '0;
-      waddr_q <= '0;
-    end else begin
-      state_q <= state_d;
-      if (started) begin
-        bank_q  <= head_bank;
-        waddr_q <= head_waddr_i;
-      end
-    end
-  end
+  // Hold state, bank and word address three times, because a flip there would write a bank
+  logic [$bits(drain_state_e)-1:0] state_vote;
+
+  cor_tmr_reg #(
+      .WIDTH($bits(drain_state_e)),
+      .RESET(DRAIN_IDLE)
+  ) u_state (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (state_d),
+      .q_o   (state_vote)
+  );
+
+  assign state_q = drain_state_e'(state_vote);
+
+  cor_tmr_reg #(
+      .WIDTH(BANK_W + MAX_WADDR_W)
+  ) u_target (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (started),
+      .d_i   ({head_bank, head_waddr_i}),
+      .q_o   ({bank_q, waddr_q})
+  );
 
   always_ff @(posedge clk_i) begin
     if (state_q == DRAIN_MERGE && step_i) begin

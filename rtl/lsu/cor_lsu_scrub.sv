@@ -126,21 +126,39 @@ module cor_lsu_scrub
     endcase
   end
 
+  // Hold state, bank and word address three times, because a flip there would write a bank
+  logic [$bits(scrub_state_e)-1:0] state_vote;
+
+  cor_tmr_reg #(
+      .WIDTH($bits(scrub_state_e)),
+      .RESET(SCRUB_IDLE)
+  ) u_state (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (state_d),
+      .q_o   (state_vote)
+  );
+
+  assign state_q = scrub_state_e'(state_vote);
+
+  cor_tmr_reg #(
+      .WIDTH(BANK_W + MAX_WADDR_W)
+  ) u_target (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (started),
+      .d_i   ({top_bank, stack_waddr_q[0]}),
+      .q_o   ({bank_q, waddr_q})
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q       <= SCRUB_IDLE;
-      bank_q        <= '0;
-      waddr_q       <= '0;
       stack_valid_q <= '0;
       fresh_q       <= 1'b0;
     end else begin
-      state_q       <= state_d;
       stack_valid_q <= stack_valid_d;
       fresh_q       <= fresh_d;
-      if (started) begin
-        bank_q  <= top_bank;
-        waddr_q <= stack_waddr_q[0];
-      end
     end
   end
 

@@ -38,7 +38,8 @@ module cor_csr
 
     output word_t mtvec_o,
     output word_t mepc_o,
-    output logic  mie_o
+    output logic  mie_o,
+    output word_t instret_low_o
 );
 
   localparam int unsigned OFFSET_W = $clog2(4 * NUM_SLOTS);
@@ -177,5 +178,7 @@ module cor_csr
   `COR_ASSERT(a_mtvec_aligned, mtvec_q[OFFSET_W-1:0] == '0)
   `COR_ASSERT(a_mepc_aligned, mepc_q[1:0] == 2'b00)
   `COR_ASSERT_KNOWN(a_read_known, {rdata_o, illegal_o})
+
+  assign instret_low_o = minstret_q[31:0];
 
 endmodule

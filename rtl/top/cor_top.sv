@@ -128,32 +128,46 @@ module cor_top
   /* verilator lint_off UNUSEDSIGNAL */
   trace_t trace;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic   core_rst_n;
-  logic   bus_rst_n;
-  logic   dbg_rst_n;
-  mode_e  default_mode;
-  logic   core_fatal;
-  logic   core_corrected;
+  logic core_rst_n;
+  logic bus_rst_n;
+  logic dbg_rst_n;
+  logic core_block;
+  // The bus and debug blocks are for the AXI, APB and debug units, which are not built yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic bus_block;
+  logic dbg_block;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic master_awvalid;
+  logic master_wvalid;
+  logic master_arvalid;
+  logic slave_bvalid;
+  logic slave_rvalid;
+  mode_e default_mode;
+  logic core_fatal;
+  logic core_corrected;
   reg_req_t [NUM_REG_TARGETS-1:0] reg_req;
   reg_rsp_t [NUM_REG_TARGETS-1:0] reg_rsp;
 
   // Reset synchronizers
   cor_rst_sync u_core_rst_sync (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .rst_no(core_rst_n)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .rst_no (core_rst_n),
+      .block_o(core_block)
   );
 
   cor_rst_sync u_bus_rst_sync (
-      .clk_i (clk_i),
-      .rst_ni(bus_rst_ni),
-      .rst_no(bus_rst_n)
+      .clk_i  (clk_i),
+      .rst_ni (bus_rst_ni),
+      .rst_no (bus_rst_n),
+      .block_o(bus_block)
   );
 
   cor_rst_sync u_dbg_rst_sync (
-      .clk_i (clk_i),
-      .rst_ni(dbg_rst_ni),
-      .rst_no(dbg_rst_n)
+      .clk_i  (clk_i),
+      .rst_ni (dbg_rst_ni),
+      .rst_no (dbg_rst_n),
+      .block_o(dbg_block)
   );
 
   // Configuration registers
@@ -204,6 +218,7 @@ module cor_top
       .boot_addr_i      (boot_addr_i),
       .fetch_enable_i   (fetch_enable_i),
       .tcm_init_i       (tcm_init_i),
+      .tcm_block_i      (core_block),
       .default_mode_i   (default_mode),
       .fault_corrected_o(core_corrected),
       .fault_fatal_o    (core_fatal),
@@ -224,11 +239,11 @@ module cor_top
   assign m_axi_awlock_o = 1'b0;
   assign m_axi_awcache_o = '0;
   assign m_axi_awprot_o = '0;
-  assign m_axi_awvalid_o = 1'b0;
+  assign master_awvalid = 1'b0;
   assign m_axi_wdata_o = '0;
   assign m_axi_wstrb_o = '0;
   assign m_axi_wlast_o = 1'b0;
-  assign m_axi_wvalid_o = 1'b0;
+  assign master_wvalid = 1'b0;
   assign m_axi_bready_o = 1'b0;
   assign m_axi_arid_o = '0;
   assign m_axi_araddr_o = '0;
@@ -238,7 +253,7 @@ module cor_top
   assign m_axi_arlock_o = 1'b0;
   assign m_axi_arcache_o = '0;
   assign m_axi_arprot_o = '0;
-  assign m_axi_arvalid_o = 1'b0;
+  assign master_arvalid = 1'b0;
   assign m_axi_rready_o = 1'b0;
 
   // AXI slave, not built yet: accepts nothing
@@ -246,13 +261,22 @@ module cor_top
   assign s_axi_wready_o = 1'b0;
   assign s_axi_bid_o = '0;
   assign s_axi_bresp_o = '0;
-  assign s_axi_bvalid_o = 1'b0;
+  assign slave_bvalid = 1'b0;
   assign s_axi_arready_o = 1'b0;
   assign s_axi_rid_o = '0;
   assign s_axi_rdata_o = '0;
   assign s_axi_rresp_o = '0;
   assign s_axi_rlast_o = 1'b0;
-  assign s_axi_rvalid_o = 1'b0;
+  assign slave_rvalid = 1'b0;
+
+  // Force every AXI VALID low straight from the reset pin
+  // The synchronized reset reaches the boundary flops two or three edges late, and AXI wants
+  // VALID low for the whole reset, power-on included.
+  assign m_axi_awvalid_o = master_awvalid && bus_rst_ni;
+  assign m_axi_wvalid_o = master_wvalid && bus_rst_ni;
+  assign m_axi_arvalid_o = master_arvalid && bus_rst_ni;
+  assign s_axi_bvalid_o = slave_bvalid && bus_rst_ni;
+  assign s_axi_rvalid_o = slave_rvalid && bus_rst_ni;
 
   // Debug port, not built yet: every transfer ends in an error
   assign dbg_prdata_o = '0;
@@ -288,6 +312,11 @@ module cor_top
   `COR_STATIC_ASSERT(g_check_phase, PHASE_ENTRIES >= 8 && PHASE_ENTRIES <= 64,
                      "PHASE_ENTRIES must be from 8 to 64")
 
+  // Check the VALID outputs against the pin
+  `COR_ASSERT(
+      axi_valid_low_in_reset,
+      !bus_rst_ni |-> !(m_axi_awvalid_o || m_axi_wvalid_o || m_axi_arvalid_o || s_axi_bvalid_o || s_axi_rvalid_o),
+      clk_i, 1'b1)
   // Fault outputs are known out of reset
   `COR_ASSERT_KNOWN(fault_outputs_known, {fault_corrected_o, fault_fatal_o}, clk_i, core_rst_n)
 

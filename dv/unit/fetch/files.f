@@ -5,6 +5,7 @@ rtl/pkg/cor_pkg.sv
 rtl/common/cor_secded_pkg.sv
 rtl/fe/cor_fe_pkg.sv
 rtl/common/sim/fakeram7_2048x39.sv
+rtl/common/cor_tmr_reg.sv
 rtl/common/cor_ram_sp.sv
 rtl/fe/cor_btb.sv
 rtl/fe/cor_itcm.sv

@@ -111,6 +111,10 @@ module tb_lsu;
   logic stall_ex1;
   logic stall_ex2;
   mem_rsp_t [NUM_MEM-1:0] ex2_rsp;
+  mem_req_t [NUM_MEM-1:0] ex1_shadow_req;
+  mem_rsp_t [NUM_MEM-1:0] ex2_shadow_rsp;
+  int shadow_differences = 0;
+  bit shadow_fault = 0;
   logic [NUM_MEM-1:0] commit_st;
   logic flush;
   logic step;
@@ -136,6 +140,7 @@ module tb_lsu;
       .clk_i           (clk),
       .rst_ni          (rst_n),
       .ex1_req_i       (ex1_req),
+      .ex1_shadow_req_i(ex1_shadow_req),
       .hold_ex1_i      (hold_ex1),
       .kill_ex1_i      (kill_ex1),
       .hold_ex2_i      (hold_ex2),
@@ -143,6 +148,7 @@ module tb_lsu;
       .stall_ex1_o     (stall_ex1),
       .stall_ex2_o     (stall_ex2),
       .ex2_rsp_o       (ex2_rsp),
+      .ex2_shadow_rsp_o(ex2_shadow_rsp),
       .commit_st_i     (commit_st),
       .flush_i         (flush),
       .step_i          (step),
@@ -152,6 +158,7 @@ module tb_lsu;
       .sb_uncommitted_o(sb_uncommitted),
       .sb_fatal_o      (sb_fatal),
       .tcm_init_i      (tcm_init),
+      .tcm_block_i     (1'b0),
       .dtcm_init_busy_o(init_busy),
       .dma_req_i       (1'b0),
       .dma_we_i        (1'b0),
@@ -203,6 +210,7 @@ module tb_lsu;
   bit div_stall_q;
   bit stall_ck_q;
   bit window_q;
+  bit hold_window = 0;
   int window_cycles;
 
   word_t arch_mem[WORDS];
@@ -407,7 +415,7 @@ module tb_lsu;
   assign kill_ex1      = flush || mispredict_q;
   assign kill_ex2      = flush;
   assign step          = !(ex1.valid && ex1.grp.second && ex1_new);
-  assign replay_window = window_q;
+  assign replay_window = window_q || hold_window;
 
   always_comb begin
     for (int m = 0; m < NUM_MEM; m++) begin
@@ -419,6 +427,22 @@ module tb_lsu;
       ex1_req[m].addr    = ex1.grp.addr[m];
       ex1_req[m].st_data = ex1.grp.data[m];
       ex1_req[m].slot    = slot_t'(m);
+    end
+    ex1_shadow_req = ex1_req;
+  end
+
+  // Compare the two sides of every load, which only a forced fault may break
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int m = 0; m < NUM_MEM; m++) begin
+        if (ex2_rsp[m].valid && ex2_shadow_rsp[m] != ex2_rsp[m]) begin
+          shadow_differences++;
+          if (!shadow_fault) begin
+            $display("ERROR: shadow load response differs on port %0d at cycle %0d", m, cycle);
+            errors++;
+          end
+        end
+      end
     end
   end
 
@@ -741,6 +765,32 @@ module tb_lsu;
     check_memory("sub-word stores");
   endtask
 
+  // A replay window that stays open holds a read-modify-write back for a bounded time only
+  task automatic case_window_bounded();
+    group_t g;
+    int waited;
+    $display("case: byte store drains under a replay window held open");
+    settle();
+    hold_window = 1;
+    g = empty_group();
+    set_op(g, 0, 1, SIZE_B, 40, 1, 32'h0000005a);
+    issue_q.push_back(g);
+    waited = 0;
+    while (!(sb_empty && issue_q.size() == 0 && !wb.valid && !ck.valid) && waited < 200) begin
+      run_cycles(1);
+      waited++;
+      if (dut.u_drain.state_q != dut.u_drain.DRAIN_IDLE && dut.window_cycles_q < 8) begin
+        $display("ERROR: read-modify-write started %0d cycles into the replay window",
+                 dut.window_cycles_q);
+        errors++;
+      end
+    end
+    expect_true(sb_empty, "byte store did not drain under an open replay window");
+    hold_window = 0;
+    settle();
+    check_memory("store under an open replay window");
+  endtask
+
   task automatic case_scrub_race();
     group_t g;
     int replays_before = ecc_replays;
@@ -925,6 +975,36 @@ module tb_lsu;
   endtask
 
   // Core reset in mid-traffic, then an access in the first cycle after it
+  // Flip a bank bit of the shadow side's EX2 address of a load and expect the sides to differ
+  task automatic case_shadow_address_flip();
+    group_t g;
+    cor_lsu_pkg::waddr_t flipped;
+    int seen;
+    int guard;
+    $display("case: flip of the shadow EX2 load address");
+    settle();
+    seen = shadow_differences;
+    shadow_fault = 1;
+    g = empty_group();
+    set_op(g, 0, 0, SIZE_W, 12, 0, '0);
+    issue_q.push_back(g);
+    guard = 0;
+    while (!ex2_rsp[0].valid && guard < 100) begin
+      run_cycles(1);
+      guard++;
+    end
+    expect_true(ex2_rsp[0].valid, "load did not reach EX2");
+    flipped = dut.u_shadow_load.ex2_waddr_q[0] ^ cor_lsu_pkg::waddr_t'(1);
+    force dut.u_shadow_load.ex2_waddr_q[0] = flipped;
+    #1;
+    expect_true(ex2_shadow_rsp[0] != ex2_rsp[0], "flipped shadow address gave the same response");
+    @(negedge clk);
+    release dut.u_shadow_load.ex2_waddr_q[0];
+    settle();
+    shadow_fault = 0;
+    expect_true(shadow_differences > seen, "flip of the shadow address was not seen");
+  endtask
+
   task automatic case_mid_reset();
     group_t g;
     int bad = 0;
@@ -979,9 +1059,9 @@ module tb_lsu;
       set_op(g, 0, 0, SIZE_W, 6 + round, 0, '0);
       if (NUM_MEM > 1) set_op(g, 1, 1, SIZE_B, 7 + round, 1, 32'h000000e1);
       ex1.valid = 1;
-      ex1.ecc   = 0;
-      ex1.grp   = g;
-      ex1_new   = 1;
+      ex1.ecc = 0;
+      ex1.grp = g;
+      ex1_new = 1;
       last_progress = cycle;
       settle();
     end
@@ -1059,6 +1139,8 @@ module tb_lsu;
     case_bank_conflict();
     case_scrub_corrects();
     case_forward_error();
+    case_shadow_address_flip();
+    case_window_bounded();
     case_mid_reset();
     check_memory("directed cases");
 

@@ -1,0 +1,255 @@
+// Load path of one side of the memory pairs
+
+module cor_lsu_load
+  import cor_pkg::*;
+  import cor_lsu_pkg::*;
+#(
+    parameter  int unsigned NUM_MEM    = 2,
+    parameter  int unsigned DTCM_BYTES = 256 * 1024,
+    parameter  int unsigned SB_ENTRIES = 16,
+    localparam int unsigned IDX_W      = $clog2(SB_ENTRIES)
+) (
+    input logic clk_i,
+    // Assertions use the reset in their disable clause, which the linter counts as a synchronous use.
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // EX1 requests of this side and the shared bank grants
+    input  mem_req_t [NUM_MEM-1:0] ex1_req_i,
+    input  logic     [NUM_MEM-1:0] ld_gnt_i,
+    input  logic                   hold_ex1_i,
+    input  logic                   kill_ex1_i,
+    input  logic                   hold_ex2_i,
+    input  logic                   kill_ex2_i,
+    output logic     [NUM_MEM-1:0] ex1_done_o,
+
+    // Banks as read and written this cycle
+    input logic   [NUM_BANKS-1:0] bank_req_i,
+    input logic   [NUM_BANKS-1:0] bank_we_i,
+    input waddr_t [NUM_BANKS-1:0] bank_waddr_i,
+    input cw32_t  [NUM_BANKS-1:0] bank_wdata_i,
+    input cw32_t  [NUM_BANKS-1:0] bank_rdata_i,
+
+    // Store buffer
+    input sb_view_t [SB_ENTRIES-1:0] sb_view_i,
+    input logic     [     IDX_W-1:0] sb_tail_i,
+    input logic                      sb_meta_err_i,
+
+    // EX2 results
+    output mem_rsp_t [NUM_MEM-1:0]            ex2_rsp_o,
+    output logic     [NUM_MEM-1:0]            ld_wait_o,
+    output logic     [NUM_MEM-1:0]            await_o,
+    output logic     [NUM_MEM-1:0]            fwd_bad_o,
+    output logic     [NUM_MEM-1:0][IDX_W-1:0] fwd_idx_o,
+    output logic     [NUM_MEM-1:0]            ex2_load_o,
+    output waddr_t   [NUM_MEM-1:0]            ex2_waddr_o,
+    output cw32_t    [NUM_MEM-1:0]            ex2_image_o
+);
+
+  `include "cor_assert.svh"
+
+  localparam int unsigned WADDR_W = $clog2(DTCM_BYTES / BYTES);
+
+  // EX1 state
+  waddr_t [NUM_MEM-1:0] ex1_waddr;
+  logic [NUM_MEM-1:0] ex1_done_q;
+  logic [NUM_MEM-1:0] ex1_read_q;
+  cw32_t [NUM_MEM-1:0] ex1_cap_q;
+  cw32_t [NUM_MEM-1:0] ex1_image;
+  cw32_t [NUM_MEM-1:0] ex1_snooped;
+  logic ex1_leave;
+  logic ex1_stay;
+
+  // EX2 register
+  logic [NUM_MEM-1:0] ex2_valid_q;
+  logic [NUM_MEM-1:0] ex2_load_q;
+  logic ex2_slot0_store_q;
+  mem_size_e [NUM_MEM-1:0] ex2_size_q;
+  logic [NUM_MEM-1:0][1:0] ex2_offset_q;
+  waddr_t [NUM_MEM-1:0] ex2_waddr_q;
+  word_t ex2_slot0_data_q;
+  logic [NUM_MEM-1:0] ex2_read_q;
+  cw32_t [NUM_MEM-1:0] ex2_cap_q;
+  cw32_t [NUM_MEM-1:0] ex2_image;
+  cw32_t [NUM_MEM-1:0] ex2_snooped;
+
+  // Forwarding and merge
+  strb_t [NUM_MEM-1:0] ld_strb;
+  // Read only with two memory ports, where slot 0's store merges into slot 1's load
+  /* verilator lint_off UNUSEDSIGNAL */
+  strb_t slot0_strb;
+  /* verilator lint_on UNUSEDSIGNAL */
+  strb_t [NUM_MEM-1:0] same_strb;
+  strb_t [NUM_MEM-1:0] sb_strb;
+  logic [NUM_MEM-1:0] fwd_hit;
+  logic [NUM_MEM-1:0] fwd_partial;
+  cw32_t [NUM_MEM-1:0] fwd_cw;
+  logic [NUM_MEM-1:0] fwd_lost;
+
+  // Snoop a bank write into a held load word
+  // A load reads its bank once. While its group is held in EX1 or EX2, every later write to
+  // that word is copied into the held word, so the load sees the bank as it stands when the
+  // group moves on without taking the bank again.
+  function automatic cw32_t snoop(cw32_t image, waddr_t waddr, logic [NUM_BANKS-1:0] req,
+                                  logic [NUM_BANKS-1:0] we, waddr_t [NUM_BANKS-1:0] wr_waddr,
+                                  cw32_t [NUM_BANKS-1:0] wdata);
+    bank_t bank;
+    bank = waddr[BANK_W-1:0];
+    if (req[bank] && we[bank] && wr_waddr[bank] == waddr) begin
+      return wdata[bank];
+    end
+    return image;
+  endfunction
+
+  // EX1
+
+  // Take the bank word in the cycle of the grant, then hold it
+  for (genvar m = 0; m < NUM_MEM; m++) begin : gen_ex1
+    assign ex1_waddr[m] = waddr_t'(ex1_req_i[m].addr[2+:WADDR_W]);
+    assign ex1_image[m] = ex1_read_q[m] ? bank_rdata_i[ex1_waddr[m][BANK_W-1:0]] : ex1_cap_q[m];
+    assign ex1_snooped[m] = snoop(
+        ex1_image[m], ex1_waddr[m], bank_req_i, bank_we_i, bank_waddr_i, bank_wdata_i
+    );
+  end
+
+  assign ex1_leave  = !hold_ex1_i && !kill_ex1_i;
+  assign ex1_stay   = hold_ex1_i && !kill_ex1_i;
+  assign ex1_done_o = ex1_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ex1_done_q <= '0;
+      ex1_read_q <= '0;
+    end else begin
+      ex1_done_q <= ex1_stay ? (ex1_done_q | ld_gnt_i) : '0;
+      ex1_read_q <= ex1_stay ? ld_gnt_i : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    ex1_cap_q <= ex1_snooped;
+  end
+
+  // EX2
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ex2_valid_q <= '0;
+      ex2_load_q <= '0;
+      ex2_slot0_store_q <= 1'b0;
+      ex2_read_q <= '0;
+    end else if (kill_ex2_i) begin
+      ex2_valid_q <= '0;
+      ex2_read_q  <= '0;
+    end else if (!hold_ex2_i) begin
+      ex2_slot0_store_q <= ex1_req_i[0].store;
+      for (int unsigned m = 0; m < NUM_MEM; m++) begin
+        ex2_valid_q[m] <= ex1_leave && ex1_req_i[m].valid;
+        ex2_load_q[m]  <= ex1_req_i[m].load;
+        ex2_read_q[m]  <= ld_gnt_i[m];
+      end
+    end else begin
+      ex2_read_q <= '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!hold_ex2_i) begin
+      ex2_slot0_data_q <= ex1_req_i[0].st_data;
+    end
+    for (int unsigned m = 0; m < NUM_MEM; m++) begin
+      if (!hold_ex2_i) begin
+        ex2_size_q[m]   <= ex1_req_i[m].size;
+        ex2_offset_q[m] <= ex1_req_i[m].addr[1:0];
+        ex2_waddr_q[m]  <= ex1_waddr[m];
+        ex2_cap_q[m]    <= ex1_snooped[m];
+      end else begin
+        ex2_cap_q[m] <= ex2_snooped[m];
+      end
+    end
+  end
+
+  // Byte strobes, the same bundle's slot-0 store goes over a slot-1 load
+  assign slot0_strb = (ex2_valid_q[0] && ex2_slot0_store_q) ? size_strb(
+      ex2_size_q[0], ex2_offset_q[0]
+  ) : '0;
+
+  for (genvar m = 0; m < NUM_MEM; m++) begin : gen_ex2
+    assign ld_strb[m] = (ex2_valid_q[m] && ex2_load_q[m]) ? size_strb(
+        ex2_size_q[m], ex2_offset_q[m]
+    ) : '0;
+
+    if (m == 1) begin : gen_same
+      assign same_strb[m] = (ex2_waddr_q[0] == ex2_waddr_q[1]) ? (slot0_strb & ld_strb[1]) : '0;
+    end else begin : gen_first
+      assign same_strb[m] = '0;
+    end
+    assign sb_strb[m] = ld_strb[m] & ~same_strb[m];
+
+    assign ex2_image[m] = ex2_read_q[m] ? bank_rdata_i[ex2_waddr_q[m][BANK_W-1:0]] : ex2_cap_q[m];
+    assign ex2_snooped[m] = snoop(
+        ex2_image[m], ex2_waddr_q[m], bank_req_i, bank_we_i, bank_waddr_i, bank_wdata_i
+    );
+
+    cor_lsu_forward #(
+        .ENTRIES(SB_ENTRIES)
+    ) u_forward (
+        .view_i   (sb_view_i),
+        .tail_i   (sb_tail_i),
+        .valid_i  (sb_strb[m] != '0),
+        .waddr_i  (ex2_waddr_q[m]),
+        .strb_i   (sb_strb[m]),
+        .hit_o    (fwd_hit[m]),
+        .partial_o(fwd_partial[m]),
+        .idx_o    (fwd_idx_o[m]),
+        .data_cw_o(fwd_cw[m])
+    );
+
+    // Check the forwarded entry beside the merge
+    // Only the flags of the check are used here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    cor_secded_pkg::secded32_res_t fwd_res;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic fwd_err;
+    logic fwd_fatal;
+    assign fwd_res      = cor_secded_pkg::secded39_check(fwd_cw[m]);
+    assign fwd_err      = fwd_res.err;
+    assign fwd_fatal    = fwd_res.fatal;
+    assign fwd_bad_o[m] = fwd_hit[m] && !fwd_partial[m] && (fwd_err || fwd_fatal);
+    assign fwd_lost[m]  = fwd_hit[m] && !fwd_partial[m] && fwd_fatal;
+
+    // Load word
+    word_t merged;
+    assign merged = merge_bytes(
+        merge_bytes(
+            ex2_image[m][XLEN-1:0], fwd_cw[m][XLEN-1:0], fwd_hit[m] ? sb_strb[m] : '0
+        ),
+        ex2_slot0_data_q,
+        same_strb[m]
+    );
+
+    assign ld_wait_o[m] = ex2_valid_q[m] && ex2_load_q[m] && (fwd_partial[m] || sb_meta_err_i);
+    assign await_o[m] = ex2_valid_q[m] && ex2_load_q[m] && fwd_partial[m];
+
+    // Return zero without a load, so that both lanes of a faulting load see the same word
+    always_comb begin
+      ex2_rsp_o[m]           = '0;
+      ex2_rsp_o[m].exc_cause = EXC_LOAD_ACCESS;
+      if (ex2_valid_q[m] && ex2_load_q[m]) begin
+        ex2_rsp_o[m].valid     = 1'b1;
+        ex2_rsp_o[m].bank_cw   = ex2_image[m];
+        ex2_rsp_o[m].word      = merged;
+        ex2_rsp_o[m].fwd_err   = fwd_bad_o[m];
+        ex2_rsp_o[m].exc_valid = fwd_lost[m];
+      end
+    end
+  end
+
+  assign ex2_load_o  = ex2_valid_q & ex2_load_q;
+  assign ex2_waddr_o = ex2_waddr_q;
+  assign ex2_image_o = ex2_image;
+
+  `COR_ASSERT(no_read_when_killed, kill_ex2_i |=> ex2_valid_q == '0)
+
+endmodule
