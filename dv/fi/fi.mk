@@ -11,7 +11,7 @@ FI_SMOKE_SMALL_PROGRAMS ?= load_store rand_small_1
 FI_CI_PROGRAMS ?= load_store mem_same_bundle store_drain_split mac_chain dsp_acc mul_div rand_large_1 rand_large_2 randiss_large_3
 FI_FULL_PROGRAMS ?= $(call tests_for_build,large) $(foreach seed,$(TESTS_SEEDS),rand_large_$(seed) randiss_large_$(seed))
 
-.PHONY: fi-build fi-smoke fi-ci fi-full
+.PHONY: fi-build fi-smoke fi-directed fi-ci fi-full
 
 # Injection harness of one build, with public access to every clocked variable only
 define fi_build_rules
@@ -38,14 +38,21 @@ fi_campaign = $(FI_PYTHON) dv/fi/campaign.py --harness $(FI_OUT)/tb_$(1)/Vtb_top
 	--elf-dir $(TESTS_BUILD)/$(tests_slots_$(1)) --seed $(FI_SEED) --jobs $(FI_JOBS)
 fi_elfs = $(addprefix $(TESTS_BUILD)/$(tests_slots_$(1))/,$(addsuffix .elf,$(2)))
 
-fi-smoke: fi-build-large fi-build-small $(call fi_elfs,large,$(FI_SMOKE_PROGRAMS)) \
+fi-smoke: fi-build-large fi-build-small $(call fi_elfs,large,$(FI_SMOKE_PROGRAMS) fi_branch_store) \
 		$(call fi_elfs,small,$(FI_SMOKE_SMALL_PROGRAMS))
 	@status=0; \
 	$(call fi_campaign,large) --allowance smoke --programs "$(FI_SMOKE_PROGRAMS)" --out-dir $(FI_OUT)/smoke/large \
 		--pipeline 100 --regfile 20 --tcm 20 --batch-size 20 || status=1; \
 	$(call fi_campaign,small) --allowance smoke --programs "$(FI_SMOKE_SMALL_PROGRAMS)" --out-dir $(FI_OUT)/smoke/small \
 		--pipeline 60 --regfile 20 --tcm 20 --batch-size 20 || status=1; \
+	$(FI_PYTHON) dv/fi/directed.py --harness $(FI_OUT)/tb_large/Vtb_top --elf-dir $(TESTS_BUILD)/8 \
+		--out-dir $(FI_OUT)/directed || status=1; \
 	if [ $$status = 0 ]; then echo "fi-smoke: PASS"; else echo "fi-smoke: FAIL"; fi; exit $$status
+
+# Directed upsets for the mission corner cases, also run by fi-smoke
+fi-directed: fi-build-large $(call fi_elfs,large,fi_branch_store)
+	$(FI_PYTHON) dv/fi/directed.py --harness $(FI_OUT)/tb_large/Vtb_top --elf-dir $(TESTS_BUILD)/8 \
+		--out-dir $(FI_OUT)/directed
 
 fi-ci: fi-build-large $(call fi_elfs,large,$(FI_CI_PROGRAMS))
 	$(call fi_campaign,large) --allowance ci --programs "$(FI_CI_PROGRAMS)" --out-dir $(FI_OUT)/ci \

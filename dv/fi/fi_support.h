@@ -98,16 +98,31 @@ struct Golden {
   }
 };
 
-// One upset: a flop bit, or a bit of a TCM codeword
+// One upset: a flop bit, or a bit of a TCM codeword. A directed run may add a second upset,
+// applied the given number of cycles after the first withhold.
 struct Injection {
   std::string id;
   std::string target;
   unsigned bit = 0;
   uint64_t cycle = 0;
+  std::string secondTarget;
+  unsigned secondBit = 0;
+  unsigned secondDelay = 0;
 
   bool parse(const std::string& line) {
     std::istringstream fields(line);
-    return static_cast<bool>(fields >> id >> target >> bit >> cycle);
+    if (!(fields >> id >> target >> bit >> cycle)) return false;
+    if (fields >> secondTarget) return static_cast<bool>(fields >> secondBit >> secondDelay);
+    secondTarget.clear();
+    return true;
+  }
+
+  Injection second() const {
+    Injection upset;
+    upset.id = id;
+    upset.target = secondTarget;
+    upset.bit = secondBit;
+    return upset;
   }
 };
 

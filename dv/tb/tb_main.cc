@@ -519,6 +519,7 @@ struct FaultRun {
     bool finished = false;
     uint64_t corrected = 0;
     uint64_t assertions = 0;
+    unsigned secondWait = 0;
     while (true) {
       if (top->fault_fatal_o) fatal = true;
       if (top->fault_corrected_o) ++corrected;
@@ -539,6 +540,12 @@ struct FaultRun {
         break;
       }
       if (!tracker.ended && now >= bound) break;
+      if (!injection.secondTarget.empty() && tracker.withholds > 0 && secondWait++ == injection.secondDelay) {
+        bool secondApplied = false;
+        tick([&]() { secondApplied = apply(injection.second(), flops, error); });
+        if (!secondApplied) return row(injection, "error", error);
+        continue;
+      }
       tick(nullptr);
     }
 

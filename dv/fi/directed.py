@@ -1,0 +1,118 @@
+#!/usr/bin/env python3
+"""Directed upsets for the mission corner cases"""
+
+import argparse
+import csv
+import os
+import subprocess
+import sys
+
+# Case name, flop, bit, delays of a second upset after the first withhold (none for one upset),
+# and the fewest withholds that one run of the case must show
+CASES = (
+    # A mismatch in lane 0's CK record (exception value, bit 0) hits every group of the loop,
+    # whose bundles each hold a store in slot 0 and a taken branch in the last slot.
+    ("branch_and_store", "dut.u_core.g_lane[0].u_lane.ck_payload_q", 2, None, 1),
+    # The same mismatch, then again while the bundle replays.
+    ("second_upset_in_replay", "dut.u_core.g_lane[0].u_lane.ck_payload_q", 2, range(0, 9), 2),
+    # The ECC flag of lane 0's read ports in RR, so only one lane of the pair sees an error.
+    ("ecc_on_one_port", "dut.u_core.u_rr_stage.ecc_err_q", 0, None, 1),
+)
+PROGRAM = "fi_branch_store"
+REPLAY_LIMIT = 10
+
+
+def log(message):
+    print(f"fi-directed: {message}", flush=True)
+
+
+def golden(args, path):
+    elf = os.path.join(args.elf_dir, PROGRAM + ".elf")
+    result = subprocess.run([args.harness, f"+elf={elf}", "+mode=mand", f"+fi_golden_out={path}"],
+                            capture_output=True, text=True, timeout=600)
+    if result.returncode != 0:
+        log(f"FAIL: golden run of {PROGRAM} failed")
+        print(result.stdout[-2000:])
+        return None
+    window = {}
+    with open(path) as handle:
+        for line in handle:
+            fields = line.split()
+            if fields and fields[0] in ("first_commit", "last_commit"):
+                window[fields[0]] = int(fields[1])
+    return window["first_commit"], window["last_commit"]
+
+
+def run_case(args, name, flop, bit, delays, gold_path, first, last):
+    base = os.path.join(args.out_dir, name)
+    with open(base + ".list", "w") as handle:
+        number = 0
+        step = 1 if delays is None else 4
+        for cycle in range(max(1, first - 8), last + 1, step):
+            for delay in (delays or [None]):
+                second = "" if delay is None else f" {flop} {bit} {delay}"
+                handle.write(f"{name}{number:05d} {flop} {bit} {cycle}{second}\n")
+                number += 1
+    elf = os.path.join(args.elf_dir, PROGRAM + ".elf")
+    command = [args.harness, f"+elf={elf}", "+mode=mand", f"+fi_golden={gold_path}", f"+fi_list={base}.list",
+               f"+fi_out={base}.csv", "+fi_wall=60"]
+    with open(base + ".log", "w") as handle:
+        status = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT, timeout=3600).returncode
+    rows = []
+    if os.path.exists(base + ".csv"):
+        with open(base + ".csv") as handle:
+            rows = [fields for fields in csv.reader(handle) if len(fields) >= 13]
+    problems = []
+    if status != 0 or not rows or len(rows) != number:
+        problems.append(f"harness status {status}, {len(rows)} of {number} runs classified")
+    outcomes = {}
+    most_withholds = 0
+    worst = 0
+    for fields in rows:
+        outcomes[fields[4]] = outcomes.get(fields[4], 0) + 1
+        if fields[4] not in ("masked", "corrected"):
+            problems.append(f"{fields[0]} cycle {fields[3]}: {fields[4]}: {fields[12]}")
+        most_withholds = max(most_withholds, int(fields[6] or 0))
+        for item in fields[11].split():
+            cycles = item.split(":", 1)[0]
+            if cycles != "open":
+                worst = max(worst, int(cycles))
+    if most_withholds < args.need[name]:
+        problems.append(f"no run showed {args.need[name]} withholds")
+    # An episode runs from the first mismatch to the next clean commit, so a second upset
+    # during the replay is allowed a second replay's budget
+    if worst > REPLAY_LIMIT * args.need[name]:
+        problems.append(f"a replay took {worst} cycles")
+    summary = ", ".join(f"{count} {outcome}" for outcome, count in sorted(outcomes.items()))
+    log(f"{name}: {len(rows)} runs ({summary}), at most {most_withholds} withholds, worst replay {worst} cycles")
+    for problem in problems[:10]:
+        log(f"  {problem}")
+    return not problems
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--harness", required=True)
+    parser.add_argument("--elf-dir", required=True)
+    parser.add_argument("--out-dir", required=True)
+    args = parser.parse_args()
+    args.need = {name: need for name, _, _, _, need in CASES}
+    os.makedirs(args.out_dir, exist_ok=True)
+
+    # Golden run of the program
+    gold_path = os.path.join(args.out_dir, PROGRAM + ".gold")
+    window = golden(args, gold_path)
+    if window is None:
+        return 1
+    log(f"golden {PROGRAM}: commits from cycle {window[0]} to {window[1]}")
+
+    # Sweep every case over the commit window
+    passed = True
+    for name, flop, bit, delays, _ in CASES:
+        passed &= run_case(args, name, flop, bit, delays, gold_path, *window)
+    log("PASS" if passed else "FAIL")
+    return 0 if passed else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
