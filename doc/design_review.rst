@@ -59,8 +59,12 @@ named here runs in ``make test`` unless the row says otherwise.
      - A data bit flips in the producer's CK-to-WB result register. Both consumer lanes take
        the flipped value through the WB bypass and agree.
      - high
-     - Main and shadow copies travel to WB, and shadow lanes bypass from shadow copies.
-     - the injection campaigns, which list every injected flop (``make fi-smoke`` in CI, ``make fi-ci``). The subset found one WB result flip that reaches the register file as a correctable codeword, listed in the known issues.
+     - Main and shadow copies travel to WB, and shadow lanes bypass from shadow copies. The
+       GPR and accumulator write ports correct the codeword they are given, so a WB flip costs
+       one replay.
+     - the injection campaigns, which list every injected flop (``make fi-smoke`` in CI,
+       ``make fi-ci``), and the write-port correction cases of the register-file testbench
+       (``dv/unit/regfile``)
    * - R7
      - A flip in shared group-end state makes the gate commit half a split bundle and skip
        slots, or end a group early and run slots twice.
@@ -95,7 +99,10 @@ named here runs in ``make test`` unless the row says otherwise.
      - high
      - The load address and size are compared in CK, and DTCM check bits cover the word
        address.
-     - the field-by-field mismatch cases, memory address included, of the checker and gate testbench (``dv/unit/commit``)
+     - the field-by-field mismatch cases, memory address included, of the checker and gate
+       testbench (``dv/unit/commit``), the wrong-address guarantee of the code testbench
+       (``dv/unit/secded``), and the shadow-address flip case of the load-store unit testbench
+       (``dv/unit/lsu``), where each lane now has its own EX2 address
    * - R12
      - An ITCM flip turns ``addi x1, x0, 0`` in a shadow slot into the NOP word, so it is
        neither issued nor checked.
@@ -167,8 +174,10 @@ named here runs in ``make test`` unless the row says otherwise.
        still running, and the TCM enables, inside their setup window.
      - high
      - Synchronize the assertion of each reset as well, and block crossings and TCM enables
-       first.
-     - open: not built yet, listed in the known issues
+       one cycle before the domain's flops enter reset.
+     - reset synchronizer assertions (block ahead of reset) and the ITCM and DTCM assertions
+       that no enable is active while blocked, in every top-level run. The mid-traffic reset
+       tests are not written yet (known issues).
    * - R22
      - In mandatory mode a split bundle's slot-0 load waits for a byte store to drain. Its
        second group is held in EX1, which was not a step, so the drain never runs.
@@ -176,3 +185,12 @@ named here runs in ``make test`` unless the row says otherwise.
      - Only the first cycle of a second group in EX1 is not a step.
      - ``store_drain_split`` in every mode (``make test``), the step-rule case of the
        load-store unit testbench, and ``make model`` (``lsu_pipeline``)
+   * - R23
+     - With synchronized assertion the AXI VALID outputs stay high for two or three edges after
+       the reset pin falls, and are unknown for those edges at power-on, against the AXI rule
+       that they are low throughout reset.
+     - medium
+     - The VALID outputs of both AXI ports are forced low straight from the bus reset pin at
+       the top level.
+     - ``axi_valid_low_in_reset`` assertion of the top level in every top-level run, from the
+       random start state. The AXI ports are not built yet, so their VALIDs are idle.

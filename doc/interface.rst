@@ -30,7 +30,8 @@ Port               Dir   Width  Description
 ================== ===== ====== =============================================================
 
 The reset inputs may come from any source. The specification's section "Resets" gives how they
-are synchronized, their minimum length and what each does alone.
+are synchronized, their minimum length and what each does alone. The VALID outputs of both AXI
+ports are low whenever ``bus_rst_ni`` is low, in the same cycle and without a clock edge.
 
 AXI4 master
 ~~~~~~~~~~~

@@ -25,10 +25,12 @@ Features not yet built
   faulty, and ``fault_pairs_o`` reads zero.
 * Safety manager and the periodic checker self-test, so the 95 % stuck-at coverage target of
   the self-test is not measured.
-* Synchronized assertion of each reset and the blocking of TCM enables ahead of a reset: each
-  reset is still asserted asynchronously. A reset that falls just before a clock edge can
-  therefore catch a TCM write or a boundary flop in its setup window, which RTL simulation does
-  not show.
+* Reset blocking of the bus and debug domains: their synchronizers raise a block ahead of the
+  reset, but the AXI, APB and debug units that must honour it are not built, so only the core
+  domain's TCM enables are blocked. The top-level tests of each reset alone in mid-traffic (core
+  reset during a store drain and a read-modify-write, debug reset, bus reset during an APB
+  transfer) and of an access in the first cycle after each reset are not written, and the
+  harness has no option yet to assert a reset at a given cycle.
 
 Missed targets and open results
 -------------------------------
@@ -42,21 +44,22 @@ Missed targets and open results
   partial products in EX1 behind the operand bypass miss by about 140 ps at the slow corner.
   The full design has not been synthesized or timed (``make synth`` and ``make pnr`` do not
   exist yet).
-* The 1,000-injection subset (``make fi-ci``) misses its allowance, so it is not part of CI. It
-  found two data failures in 1,000 pipeline, register-file and TCM injections. A flip of a
-  result bit in the WB register of the main copy reaches the register file as a correctable
-  codeword, and the commit record shows the flipped value. Its replay, after a second withhold
-  for the register-file error, commits 14 cycles after the mismatch, over the 10-cycle target.
-  A flip of the role bit of a main lane's EX1 record in ``mul_div`` lost a ``rem`` result. The
-  cause of the second is not found yet.
+* The 1,000-injection subset (``make fi-ci``) passes its allowance with one data failure in
+  1,000 pipeline, register-file and TCM injections: a flip of bit 2453 of D's RR record in
+  ``mul_div`` dropped a GPR write of a ``lui`` with no mismatch. Its cause is not found yet.
+  Register-file and TCM flips caused none, and the worst replay took 8 cycles. A divide in the
+  replayed bundle still takes up to 40 cycles.
 * The full campaign (``make fi-full``: 20,000 pipeline, 2,000 register-file and 2,000 TCM
-  injections on every large-build program in mandatory mode) misses its allowance. Pipeline
-  flops gave 51 data and 21 flow failures (0.36 %, against 0.1 %), register-file flops none,
-  and TCM words one flow failure (a hang after an ITCM flip in ``rand_large_2``). The worst
-  replay took 9 cycles, and 41 cycles with a divide in the replayed bundle (the stated limit).
-  Most pipeline failures come from single-copy state: the CSRs (``mtvec``, ``mepc``,
-  ``mscratch``, ``minstret``), the WB result register, the drain and scrub state machines of
-  the load-store unit, the read-row registers of the RAM wrappers and the sticky fatal flag.
+  injections on every large-build program in mandatory mode) has not been rerun to its end
+  since the write-port correction, the per-lane load paths and the triplicated sequencer state
+  went in. Its last complete run gave 51 data and 21 flow failures from pipeline flops (0.36 %,
+  against 0.1 %) and one flow failure from a TCM word. That TCM failure was a hang: an ITCM
+  flip withheld the first group of a serializing bundle while a committed sub-word store
+  waited to drain, and the replay window held the read-modify-write back for good. The hold
+  is now bounded, and that run is corrected.
+* A replayed bundle that serializes behind a committed sub-word store must wait for the store's
+  read-modify-write, which the replay window holds back for 8 cycles. Such a replay takes up to
+  16 cycles (the ITCM flip of ``rand_large_2`` at ``0x1c5c``), over the 10-cycle target.
 * Two of the 30 mutant rows survive and are waived in the table with their reasons (``m09``, a
   double-error flag that no unit testbench reaches, and ``m18``, a read enable that is argued
   to be redundant but not proved so).
@@ -65,14 +68,19 @@ Missed targets and open results
 Weaknesses
 ----------
 
-* The DTCM address fold uses weight-2 columns, so a wrong-row read that differs in three address
-  bits can cancel out and read as clean.
+* The DTCM address fold cannot detect every wrong-address read with seven check bits. Reads
+  whose word offset differs in an odd number of bits, in two bits or in one run of adjacent
+  bits always show as uncorrectable, and 1 in 64 of the other differences reads clean (see
+  the specification's chapter on error-correcting codes).
 * CSR registers, the rollback record's cause and the retry counters carry no ECC or triplication.
-* The EX2 load-address register of the load-store unit is a single copy without parity, so a
-  flip there can make store-buffer forwarding miss an entry.
-* The load merge and forwarding logic is shared by both lanes of a pair, so a fault in it is
-  seen by both lanes alike.
-* ``minstreth`` read in a bundle does not see a carry out of the earlier slots of its own
-  bundle.
-* The triplicated state of fetch, the store buffer and the commit gate must be kept apart by
-  synthesis, which has not been checked.
+* The bank request of a load, its grant and the bank word are shared by both lanes of a pair.
+  A flip that drops a load's request before its grant gives both lanes the word held from the
+  previous cycle, and the address fold catches it only when that word came from another
+  address.
+* A DTCM word read with an uncorrectable syndrome raises a load access fault at once, even when
+  the cause was a transient wrong-address read, so such an upset is a flow failure rather than
+  a replay.
+* ``minstreth`` with a carry out of the earlier slots of its own bundle has no directed test.
+* The triplicated state of fetch, the store buffer, the commit gate, the load-store sequencers
+  and the RAM wrappers must be kept apart by synthesis, which has not been checked on a
+  netlist. The copies carry a keep attribute.

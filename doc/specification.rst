@@ -370,6 +370,10 @@ A pair is compared when either lane claims it is checked or when the two lanes f
 main-shadow pair, so a flip of one role or checked bit shows as a mismatch of field 0 instead
 of turning the check off. Results bound for the GPRs, the accumulators and the store buffer
 are SECDED encoded in CK, so a flip between CK and the storage becomes a correctable error.
+The GPR and accumulator write ports correct the codeword they are given before it is stored,
+so a flip in the WB register reaches the register file clean. A consumer that took the flipped
+value through the WB bypass mismatches its shadow and replays once, and the replay reads a
+clean word. The commit record shows the corrected value.
 
 Commit gate
 ~~~~~~~~~~~
@@ -429,8 +433,12 @@ meet the target of at most 10 cycles from mismatch to commit for ITCM code.
 The replay window lasts from the withhold until the replayed group leaves EX1. In the window
 no DMA transfer is granted and no read-modify-write or scrub starts, other than the rollback's
 own corrections, so nothing delays the refetch or the replayed loads. Full-word store-buffer
-drains go on, because they take a bank only when no load asks for it. A second upset during a
-replay replays again.
+drains go on, because they take a bank only when no load asks for it. The load-store unit
+holds read-modify-writes and scrubs back for the first 8 cycles of a window only. A replayed
+bundle that serializes, or whose store finds the buffer full, waits in D until the buffer has
+drained, so an unbounded hold on a committed sub-word store would never let it leave D. A
+replayed group that leaves EX1 on time is in EX1 well inside those 8 cycles. A second upset
+during a replay replays again.
 
 Retry counting
 ~~~~~~~~~~~~~~
@@ -656,8 +664,12 @@ single-port macros. The check bits cover the word address as well as the data (s
 "Error-correcting codes"), so a read of the wrong row shows as an uncorrectable error. The
 macros have no write mask.
 
-Load data reaches both lanes of a pair as a codeword. Each lane checks its copy beside its use,
-as for register reads. A correctable error withholds the group and the rollback corrects the
+The bank word reaches both lanes of a pair as a codeword. Each lane of a memory pair has its
+own load path behind the bank: its own EX1 and EX2 address, size and held-word registers, its
+own store-buffer forwarding lookup and its own merge of the same bundle's slot-0 store, fed by
+its own lane's address and store data. A flip in one of them therefore makes the pair
+mismatch. Each lane checks its copy of the bank word against its own address beside its use,
+as for register reads. The bank is read again if either lane has not yet taken the word. A correctable error withholds the group and the rollback corrects the
 word, so the replay reads it clean. An uncorrectable error is a load access fault.
 
 A load reads its bank once in EX1. While its group is held in EX1, every later write to that
@@ -704,6 +716,11 @@ Each bank serves one request per cycle, in this order:
 Sub-word stores and narrow DMA writes are atomic read-modify-writes in the bank. The bank is
 reserved from the read to the write, the merged word is held as a codeword, and no other write
 to the bank starts in between.
+
+The state, bank and word address of the drain and scrub sequencers, the DTCM zeroing state and
+the row of the last read in each RAM wrapper are each held in three copies with a voter, and
+every copy is rewritten from the vote in each cycle it is not loaded. The merged and corrected
+words they write are codewords with the address folded in.
 
 Memory corrections
 ~~~~~~~~~~~~~~~~~~
@@ -753,10 +770,24 @@ Check bit ``i`` is the XOR of the data bits whose column has bit ``i`` set. The 
   bits 56 to 63 the first eight 8-bit values of weight 5 in ascending order. Check bit ``i``
   takes ``1 << i``.
 * DTCM words also cover their word address. Bit ``k`` of the word's offset from the DTCM base,
-  divided by 4, takes the ``k``-th 7-bit value of weight 2 in ascending order (``0x03``,
-  ``0x05``, ``0x06``, ``0x09``, ...), and its column is XORed into the check bits like a
-  data bit. Every bit of that word offset is folded in, bank bits included (``k`` from 0 to
-  ``log2(DTCM_BYTES) - 3``). A read of the wrong row then shows as an uncorrectable error.
+  divided by 4, takes the column in the table below, and that column is XORed into the check
+  bits like a data bit. Every bit of that word offset is folded in, bank bits included (``k``
+  from 0 to ``log2(DTCM_BYTES) - 3``).
+
+=========== ====== ====== ====== ====== ====== ====== ====== ====== ======
+``k``       0      1      2      3      4      5      6      7      8
+column      0x6A   0x56   0x4B   0x41   0x55   0x65   0x48   0x5C   0x66
+``k``       9      10     11     12     13     14     15     16
+column      0x69   0x60   0x50   0x72   0x44   0x42   0x53   0x4D
+=========== ====== ====== ====== ====== ====== ====== ====== ====== ======
+
+Every address column has bit 6 set and an odd number of set bits below it, so a read at the
+wrong address gives an even syndrome, never a correctable one. Seven check bits cannot tell
+every pair of rows apart, so the fold gives this exact guarantee: a clean word read at another
+word offset shows as an uncorrectable error whenever the two offsets differ in an odd number
+of bits, in exactly two bits, or in one run of adjacent bits (as a carry makes). Any other
+difference reads clean for 1 in 64 of the possible differences. The unit testbench of the codes
+(``dv/unit/secded``) checks the guarantee over every difference of the 17-bit offset.
 
 The syndrome is the XOR of the stored and recomputed check bits. A zero syndrome is clean. A
 syndrome equal to a data column is a correctable error in that bit, and one equal to a check
@@ -796,12 +827,18 @@ Resets
 ------
 
 The core has one clock and three resets. Each reset input is active low and may be asserted
-at any time. Inside the core its release is synchronized to ``clk_i`` by two flops. Its
-assertion is also synchronized to ``clk_i`` before it reaches the flops, and the TCM enables
-and the crossings into logic that is still running are blocked first, at once. A reset must
-stay asserted for at least four ``clk_i`` cycles with the clock running. The synchronized
-assertion and the blocking are not yet built, and each reset is asserted asynchronously in
-this release.
+at any time. Each is synchronized to ``clk_i`` by two flops on assertion as well as on
+release, and a third flop drives the domain's resets, so a reset of one domain is timed like
+data where it meets a domain that keeps running. The synchronizer raises a block one cycle
+before the domain's flops enter reset and drops it with the release. While the block is
+raised, the domain's TCM enables are held low. A reset must stay asserted for at least four
+``clk_i`` cycles with the clock running, and the power-on reset asserts all three with the
+clock running. The domain's flops hold their power-on values for the first three edges of
+reset.
+
+The AXI VALID outputs of both ports (``m_axi_awvalid_o``, ``m_axi_wvalid_o``,
+``m_axi_arvalid_o``, ``s_axi_bvalid_o`` and ``s_axi_rvalid_o``) are forced low straight from
+``bus_rst_ni``, so they are low for the whole reset, power-on included.
 
 =============== ===========================================================================
 Reset           Effect when asserted alone
@@ -893,6 +930,9 @@ simulation failure The simulator or the testbench stopped before the program end
                    bound was reached.
 ================== =========================================================================
 
+The flop list is taken from the design each time the injection harness is built, so every
+clocked variable of the RTL is a candidate, units added later included.
+
 Flops fall into three classes: pipeline and checker flops (every flop outside the register-file
 storage and the TCM macros), register-file flops (the storage of the GPRs and accumulators) and
 TCM words (bits of ITCM and DTCM words that the golden run fetches, loads or stores).
@@ -917,6 +957,28 @@ larger share of flow failures would point at an unprotected control path rather 
 chance. Register-file and TCM flips must cause no data or flow failure in any campaign. The CI
 subset passes with at most one data or flow failure, and the smoke campaign passes when every
 run is classified and none is a data or flow failure.
+
+Directed upsets
+~~~~~~~~~~~~~~~
+
+Three corner cases of the requirements run as directed upsets on the program
+``fi_branch_store``, whose loop bundles each hold a store in slot 0 and a taken branch in the
+last slot. Each case sweeps the upset over every cycle of the program in mandatory mode.
+
+======================== ==================================================================
+Case                     Upset
+======================== ==================================================================
+branch_and_store         Bit 0 of the exception value in lane 0's CK record, so the pair
+                         mismatches in whichever group holds the upset.
+second_upset_in_replay   The same upset, and again 0 to 8 cycles after the first withhold,
+                         so the replay is upset once more.
+ecc_on_one_port          Lane 0's operand ECC flag in RR, so only one read port of the pair
+                         reports an error.
+======================== ==================================================================
+
+A case passes when every run is masked or corrected, at least one run shows a withhold (two for
+the second upset), and no replay takes more than 10 cycles. With a second upset the time from
+the first mismatch to the commit may reach 20 cycles, one replay budget for each upset.
 
 Protocol models
 ---------------
