@@ -834,7 +834,9 @@ before the domain's flops enter reset and drops it with the release. While the b
 raised, the domain's TCM enables are held low. A reset must stay asserted for at least four
 ``clk_i`` cycles with the clock running, and the power-on reset asserts all three with the
 clock running. The domain's flops hold their power-on values for the first three edges of
-reset.
+reset. At power-on the core may therefore access its TCMs in those edges, so TCM contents are
+defined only once they have been written after the reset has reached the core (by zeroing, by
+DMA, or by the testbench's loader three edges into reset).
 
 The AXI VALID outputs of both ports (``m_axi_awvalid_o``, ``m_axi_wvalid_o``,
 ``m_axi_arvalid_o``, ``s_axi_bvalid_o`` and ``s_axi_rvalid_o``) are forced low straight from
