@@ -5,6 +5,11 @@ import argparse
 import random
 import sys
 
+# Phase-table entries of the paired builds
+PHASE_ENTRIES = {"large": 64, "p8": 64, "p2": 8}
+PH_BASE = 0x400
+PH_STRIDE = 16
+
 # slots, memory slots, multiply slots, registers
 BUILDS = {
     "large": (8, (0, 1), (0, 1, 4, 5), 64),
@@ -22,6 +27,12 @@ POINTER = "x27"
 POOL_LOW = [1, 3, 4, 5, 6, 7] + list(range(10, 27)) + [28, 29]
 
 WINDOW_BYTES = 256
+
+# Device accesses through x26, which points 1 KiB below the receive FIFO of the testbench
+# device, so the device RAM lies below it and the FIFO registers above it.
+DEVICE = "x26"
+DEVICE_POINTER = 0x8000FC00
+FIFO_OFFSETS = [0x400, 0x404]
 ACCS = ["acc0", "acc1", "acc2", "acc3"]
 
 ALU_RR = ["add", "sub", "sll", "slt", "sltu", "xor", "srl", "sra", "or", "and"]
@@ -67,7 +78,7 @@ class Bundle:
 
 
 class Generator:
-    def __init__(self, build, seed, iss, bundles, exceptions):
+    def __init__(self, build, seed, iss, bundles, exceptions, device=False):
         self.slots, self.mem_slots, self.mul_slots, self.num_regs = BUILDS[build]
         self.build = build
         self.rng = random.Random(f"{build}-{seed}")
@@ -76,7 +87,8 @@ class Generator:
         self.exceptions = exceptions and not iss
         self.target_bundles = bundles
         self.last = self.slots - 1
-        self.pool = [f"x{n}" for n in POOL_LOW]
+        self.device = device and exceptions and not iss
+        self.pool = [f"x{n}" for n in POOL_LOW if not (self.device and f"x{n}" == DEVICE)]
         self.upper = [f"x{n}" for n in range(32, self.num_regs)] if self.dsp else []
         self.lines = []
         self.label_count = 0
@@ -230,6 +242,14 @@ class Generator:
             return POINTER, self.rng.randrange(0, 64, size)
         return BASE, self.rng.randrange(0, WINDOW_BYTES, size)
 
+    def device_address(self, size, store):
+        """Device RAM, or a FIFO register for a load."""
+        if not store and self.rng.random() < 0.4:
+            self.count("device_fifo")
+            return DEVICE, self.rng.choice(FIFO_OFFSETS) + self.rng.randrange(0, 4, size)
+        self.count("device_ram")
+        return DEVICE, self.rng.randrange(-1024, 1024, size)
+
     def memory(self, bundle, slot, rd=None, store=None, word=None, data=None):
         fault = self.exceptions and self.rng.random() < 0.06
         store = self.rng.random() < 0.45 if store is None else store
@@ -240,6 +260,8 @@ class Generator:
         base, offset = self.address(size, fault)
         if word is not None and not fault:
             base, offset = BASE, word + self.rng.randrange(0, 4, size)
+        elif self.device and not fault and self.rng.random() < 0.2:
+            base, offset = self.device_address(size, store)
         if not bundle.can_read(base):
             base = BASE
         if store:
@@ -479,6 +501,8 @@ class Generator:
     def prologue(self):
         self.emit("  la32 x8, rand_window")
         self.emit(f"  op1 addi {POINTER}, {BASE}, 0")
+        if self.device:
+            self.emit(f"  li32 {DEVICE}, 0x{DEVICE_POINTER:08x}")
         if self.exceptions or self.dsp:
             self.emit("  la32 x31, rand_trap")
             self.emit("  opl csrw mtvec, x31")
@@ -553,6 +577,58 @@ class Generator:
         return "\n".join(out) + "\n"
 
 
+def text_bundles(lines):
+    """Rough bundle count of the program, start-up and handler included."""
+    count = 40
+    for line in lines:
+        word = line.split()[0] if line.split() else ""
+        if word in ("bundle", "op1", "opl"):
+            count += 1
+        elif word == "la32":
+            count += 2
+    return count
+
+
+def phase_table(build, seed, bundles):
+    """Random phase entries over the program text, as configuration writes."""
+    rng = random.Random(f"{build}-{seed}-phase")
+    entries = PHASE_ENTRIES[build]
+    bundle_bytes = 4 * BUILDS[build][0]
+    span = bundles + bundles // 4
+    indices = rng.sample(range(entries), rng.randint(1, min(entries, 6)))
+    if rng.random() < 0.3 and entries - 1 not in indices:
+        indices[-1] = entries - 1
+    lines = [f"# Random phase table, {build} build, seed {seed}"]
+    ranges = []
+    for index in sorted(indices):
+        kind = rng.random()
+        if ranges and kind < 0.25:
+            low, high = rng.choice(ranges)
+            start = max(0, low + rng.randint(-4, 4))
+            end = max(start + 1, high + rng.randint(-4, 4))
+            note = "overlapping range"
+        elif kind < 0.35:
+            start, end = 0, span
+            note = "whole program"
+        elif kind < 0.45:
+            start = rng.randrange(span)
+            end = rng.randint(0, start)
+            note = "empty range"
+        else:
+            start = rng.randrange(span)
+            end = min(span, start + rng.randint(1, max(1, span // 3)))
+            note = "range"
+        ranges.append((start, end))
+        mode = rng.choice([0, 0, 1, 1, 2, 2, 3])
+        valid = rng.random() < 0.85
+        base = PH_BASE + PH_STRIDE * index
+        lines.append(f"# entry {index}: {note}, mode {mode}{'' if valid else ', not valid'}")
+        lines.append(f"0x{base:03x} 0x{start * bundle_bytes:08x}")
+        lines.append(f"0x{base + 4:03x} 0x{end * bundle_bytes:08x}")
+        lines.append(f"0x{base + 8:03x} 0x{(mode << 1) | int(valid):08x}")
+    return "\n".join(lines) + "\n"
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", required=True, choices=sorted(BUILDS))
@@ -561,16 +637,26 @@ def main():
                         help="no DSP operations, CSRs or traps, for the instruction-set simulator")
     parser.add_argument("--bundles", type=int, default=160)
     parser.add_argument("--no-exceptions", action="store_true")
+    parser.add_argument("--device", action="store_true",
+                        help="also load and store the testbench device (needs exceptions, not --iss)")
     parser.add_argument("-o", "--output", required=True)
+    parser.add_argument("--cfg", help="also write a random phase table here (paired builds)")
     parser.add_argument("--stats", action="store_true", help="print the operation counts")
     args = parser.parse_args()
 
-    generator = Generator(args.build, args.seed, args.iss, args.bundles, not args.no_exceptions)
+    generator = Generator(args.build, args.seed, args.iss, args.bundles, not args.no_exceptions, args.device)
     text = generator.text()
     with open(args.output, "w") as handle:
         handle.write(text)
     print(f"gen_random: {args.output}: {args.build} seed {args.seed}, "
           f"{generator.index} bundles{' (simulator variant)' if args.iss else ''}")
+    if args.cfg:
+        if args.build not in PHASE_ENTRIES:
+            print(f"gen_random: the {args.build} build has no phase table")
+            return 1
+        with open(args.cfg, "w") as handle:
+            handle.write(phase_table(args.build, args.seed, text_bundles(generator.lines)))
+        print(f"gen_random: {args.cfg}: phase table")
     if args.stats:
         for key in sorted(generator.stats):
             print(f"  {key}: {generator.stats[key]}")
