@@ -82,13 +82,17 @@ Missed targets and open results
   Register-file and TCM flips caused none, and the worst replay took 8 cycles. A divide in the
   replayed bundle still takes up to 40 cycles.
 * The full campaign (``make fi-full``: 20,000 pipeline, 2,000 register-file and 2,000 TCM
-  injections on every large-build program in mandatory mode) has not been rerun to its end
-  since the write-port correction, the per-lane load paths and the triplicated sequencer state
-  went in. Its last complete run gave 51 data and 21 flow failures from pipeline flops (0.36 %,
-  against 0.1 %) and one flow failure from a TCM word. That TCM failure was a hang: an ITCM
-  flip withheld the first group of a serializing bundle while a committed sub-word store
-  waited to drain, and the replay window held the read-modify-write back for good. The hold
-  is now bounded, and that run is corrected.
+  injections on every large-build program in mandatory mode) misses its allowance. A run after
+  the write-port correction, the per-lane load paths and the triplicated sequencer state was
+  stopped after 20,720 injections. Pipeline flops gave 18 data and 17 flow failures in 17,270
+  runs (0.20 %, against 0.1 %), and register-file and TCM flips none in 1,717 and 1,733 runs.
+  Of the 35, 25 come from single-copy CSRs (``mtvec``, ``mtval``, ``minstret``,
+  ``mscratch``), 2 from the reset synchronizer (triplicated since that run), and one each or
+  two from D's RR record, fetch's F2 fault flag and skid buffer, D's bundle register and a
+  lane's EX2 record. The worst replay without a divide took 12 cycles, after a flip in the
+  checker's WB register that the gate saw as a control-copy disagreement, over the 10-cycle
+  target. The earlier complete run gave 0.36 %, with one TCM hang (``rand_large_2``) that is
+  now corrected.
 * A replayed bundle that serializes behind a committed sub-word store must wait for the store's
   read-modify-write, which the replay window holds back for 8 cycles. Such a replay takes up to
   16 cycles (the ITCM flip of ``rand_large_2`` at ``0x1c5c``), over the 10-cycle target.
