@@ -82,17 +82,17 @@ Missed targets and open results
   Register-file and TCM flips caused none, and the worst replay took 8 cycles. A divide in the
   replayed bundle still takes up to 40 cycles.
 * The full campaign (``make fi-full``: 20,000 pipeline, 2,000 register-file and 2,000 TCM
-  injections on every large-build program in mandatory mode) misses its allowance. A run after
-  the write-port correction, the per-lane load paths and the triplicated sequencer state was
-  stopped after 20,720 injections. Pipeline flops gave 18 data and 17 flow failures in 17,270
-  runs (0.20 %, against 0.1 %), and register-file and TCM flips none in 1,717 and 1,733 runs.
-  Of the 35, 25 come from single-copy CSRs (``mtvec``, ``mtval``, ``minstret``,
-  ``mscratch``), 2 from the reset synchronizer (triplicated since that run), and one each or
-  two from D's RR record, fetch's F2 fault flag and skid buffer, D's bundle register and a
-  lane's EX2 record. The worst replay without a divide took 12 cycles, after a flip in the
-  checker's WB register that the gate saw as a control-copy disagreement, over the 10-cycle
-  target. The earlier complete run gave 0.36 %, with one TCM hang (``rand_large_2``) that is
-  now corrected.
+  injections on every large-build program in mandatory mode) misses its allowance. After the
+  write-port correction, the per-lane load paths and the triplicated sequencer state,
+  pipeline flops gave 21 data and 23 flow failures (0.22 %, against 0.1 %), and
+  register-file and TCM flips none. Of the 44, 30 come from single-copy CSRs (``mtvec``,
+  ``mtval``, ``mscratch``, ``minstret``, ``mcause``), 2 from the reset synchronizer
+  (triplicated since that run), 4 from lane EX2 and CK records, 2 from D's RR record, 4 from
+  fetch's F2 fault flag and skid buffer, one from D's bundle register and one from the sticky
+  fatal flag. The worst replay without a divide took 12 cycles, after a flip in the checker's
+  WB register that the gate saw as a control-copy disagreement, over the 10-cycle target, and
+  41 cycles with a divide. The earlier run gave 0.36 % and one TCM hang (``rand_large_2``),
+  which is now corrected.
 * A replayed bundle that serializes behind a committed sub-word store must wait for the store's
   read-modify-write, which the replay window holds back for 8 cycles. Such a replay takes up to
   16 cycles (the ITCM flip of ``rand_large_2`` at ``0x1c5c``), over the 10-cycle target.
