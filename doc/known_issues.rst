@@ -37,10 +37,12 @@ Features not yet built
   the self-test is not measured.
   The copy-disagreement flags of the triplicated CSRs, interrupt registers and MPU regions are
   left unconnected until the safety manager can count them.
-* Synchronized assertion of each reset and the blocking of TCM enables ahead of a reset: each
-  reset is still asserted asynchronously. A reset that falls just before a clock edge can
-  therefore catch a TCM write or a boundary flop in its setup window, which RTL simulation does
-  not show.
+* Reset blocking of the bus and debug domains: their synchronizers raise a block ahead of the
+  reset, but the AXI, APB and debug units do not take it yet, so only the core domain's TCM
+  enables are blocked. The top-level tests of each reset alone in mid-traffic (core
+  reset during a store drain and a read-modify-write, debug reset, bus reset during an APB
+  transfer) and of an access in the first cycle after each reset are not written, and the
+  harness has no option yet to assert a reset at a given cycle.
 
 * Random phase tables: the random program generator writes a phase-table sidecar for the
   paired builds (``gen_random.py --cfg``), but ``make test`` leaves it off
@@ -78,13 +80,11 @@ Missed targets and open results
   partial products in EX1 behind the operand bypass miss by about 140 ps at the slow corner.
   The full design has not been synthesized or timed (``make synth`` and ``make pnr`` do not
   exist yet).
-* The 1,000-injection subset (``make fi-ci``) misses its allowance, so it is not part of CI. It
-  found two data failures in 1,000 pipeline, register-file and TCM injections. A flip of a
-  result bit in the WB register of the main copy reaches the register file as a correctable
-  codeword, and the commit record shows the flipped value. Its replay, after a second withhold
-  for the register-file error, commits 14 cycles after the mismatch, over the 10-cycle target.
-  A flip of the role bit of a main lane's EX1 record in ``mul_div`` lost a ``rem`` result. The
-  cause of the second is not found yet.
+* The 1,000-injection subset (``make fi-ci``) passes its allowance with one data failure in
+  1,000 pipeline, register-file and TCM injections: a flip of bit 2453 of D's RR record in
+  ``mul_div`` dropped a GPR write of a ``lui`` with no mismatch. Its cause is not found yet.
+  Register-file and TCM flips caused none, and the worst replay took 8 cycles. A divide in the
+  replayed bundle still takes up to 40 cycles.
 * The full campaign (``make fi-full``: 20,000 pipeline, 2,000 register-file and 2,000 TCM
   injections on every large-build program in mandatory mode) misses its allowance. Pipeline
   flops gave 51 data and 21 flow failures (0.36 %, against 0.1 %), register-file flops none,
@@ -95,6 +95,20 @@ Missed targets and open results
   ``mscratch``, ``minstret``, triplicated since that run, which has not been repeated), the WB
   result register, the drain and scrub state machines of
   the load-store unit, the read-row registers of the RAM wrappers and the sticky fatal flag.
+  injections on every large-build program in mandatory mode) misses its allowance. After the
+  write-port correction, the per-lane load paths and the triplicated sequencer state,
+  pipeline flops gave 21 data and 23 flow failures (0.22 %, against 0.1 %), and
+  register-file and TCM flips none. Of the 44, 30 come from single-copy CSRs (``mtvec``,
+  ``mtval``, ``mscratch``, ``minstret``, ``mcause``), 2 from the reset synchronizer
+  (triplicated since that run), 4 from lane EX2 and CK records, 2 from D's RR record, 4 from
+  fetch's F2 fault flag and skid buffer, one from D's bundle register and one from the sticky
+  fatal flag. The worst replay without a divide took 12 cycles, after a flip in the checker's
+  WB register that the gate saw as a control-copy disagreement, over the 10-cycle target, and
+  41 cycles with a divide. The earlier run gave 0.36 % and one TCM hang (``rand_large_2``),
+  which is now corrected.
+* A replayed bundle that serializes behind a committed sub-word store must wait for the store's
+  read-modify-write, which the replay window holds back for 8 cycles. Such a replay takes up to
+  16 cycles (the ITCM flip of ``rand_large_2`` at ``0x1c5c``), over the 10-cycle target.
 * Two of the 30 mutant rows survive and are waived in the table with their reasons (``m09``, a
   double-error flag that no unit testbench reaches, and ``m18``, a read enable that is argued
   to be redundant but not proved so).
@@ -180,32 +194,34 @@ Weaknesses
   address, so such a write reads back as clean.
 * A correctable error that a DMA read finds is corrected in the returned data but not in the
   TCM, and it is not counted.
-* The AXI slave takes the level of the core reset and of the TCM zeroing as data. Until the
-  synchronized assertion of the core reset is built, the reset reaches the slave's decisions
-  without synchronization.
 * A window store to an unmapped or read-only configuration register is dropped without an
   exception or a record, unlike an APB write, which answers ``PSLVERR``.
 * ``CFG_ID`` holds ``NUM_REGS`` in bits 15:8, where the interface guide gives ``NUM_REGS / 32``
   in bits 11:8. The CSR and configuration testbench expects the built encoding, so the two
   must change together. ``sw/include/cor_regs.h`` follows the interface guide.
-
-* The DTCM address fold uses weight-2 columns, so a wrong-row read that differs in three address
-  bits can cancel out and read as clean.
+* The DTCM address fold cannot detect every wrong-address read with seven check bits. Reads
+  whose word offset differs in an odd number of bits, in two bits or in one run of adjacent
+  bits always show as uncorrectable, and 1 in 64 of the other differences reads clean (see
+  the specification's chapter on error-correcting codes).
 * The rollback record's cause and the retry counters carry no ECC or triplication.
-* CSR registers carry no ECC or triplication.
 * A stuck lane is found only by a checked pair. In off mode, and in opportunistic mode for a
   slot whose shadow slot is live, its wrong results commit unseen. The stuck-at runs of
   ``make test-faults`` therefore run mandatory mode until the pair is marked before they test
   the off and opportunistic maps.
-* The EX2 load-address register of the load-store unit is a single copy without parity, so a
-  flip there can make store-buffer forwarding miss an entry.
-* The load merge and forwarding logic is shared by both lanes of a pair, so a fault in it is
-  seen by both lanes alike.
-* ``minstreth`` read in a bundle does not see a carry out of the earlier slots of its own
-  bundle.
-* The triplicated state of fetch, the store buffer, the commit gate, the CSRs, the interrupt
-  controller and the MPU, and the two copies of the interrupt select, must be kept apart by
-  synthesis, which has not been checked.
+* The bank request of a load, its grant and the bank word are shared by both lanes of a pair.
+  A flip that drops a load's request before its grant gives both lanes the word held from the
+  previous cycle, and the address fold catches it only when that word came from another
+  address.
+* A DTCM word read with an uncorrectable syndrome raises a load access fault at once, even when
+  the cause was a transient wrong-address read, so such an upset is a flow failure rather than
+  a replay.
+* A window load is read once through the shared register port and held as a codeword for
+  both lanes of a pair, so a fault in that read before the encoder is seen by both lanes alike.
+* ``minstreth`` with a carry out of the earlier slots of its own bundle has no directed test.
+* The triplicated state of fetch, the store buffer, the commit gate, the load-store
+  sequencers, the RAM wrappers, the CSRs, the interrupt controller and the MPU, and the two
+  copies of the interrupt select, must be kept apart by synthesis, which has not been checked
+  on a netlist. The triplicated registers carry a keep attribute.
 * The MPU checks a fetch at the address of the first slot that issues, so a region boundary
   inside a bundle is not checked for the later slots of that bundle.
 * The MPU data check sits in EX1 between the address add and the bank request, one of the long

@@ -755,6 +755,7 @@ struct FaultRun {
     bool finished = false;
     uint64_t corrected = 0;
     uint64_t assertions = 0;
+    unsigned secondWait = 0;
     while (true) {
       if (top->fault_fatal_o) fatal = true;
       if (top->fault_corrected_o) ++corrected;
@@ -775,6 +776,12 @@ struct FaultRun {
         break;
       }
       if (!tracker.ended && now >= bound) break;
+      if (!injection.secondTarget.empty() && tracker.withholds > 0 && secondWait++ == injection.secondDelay) {
+        bool secondApplied = false;
+        tick([&]() { secondApplied = apply(injection.second(), flops, error); });
+        if (!secondApplied) return row(injection, "error", error);
+        continue;
+      }
       tick(nullptr);
     }
 
@@ -1253,6 +1260,14 @@ int main(int argc, char** argv) {
       return 1;
     }
   }
+
+  // Hold every reset, then release the bus side first
+  // The core runs from its random start state until the synchronized reset reaches it, three
+  // edges into reset, so the TCMs are loaded and assertions counted only after that.
+  unsigned resetCycles = 4 + seed % 8;
+  for (unsigned count = 0; count < resetCycles; ++count) tick();
+  context->gotError(false);
+  context->gotFinish(false);
   checker.model().reset(0);
   for (const auto& entryScope : ramScopes) {
     const std::string& tag = std::get<0>(entryScope.first);
@@ -1351,10 +1366,6 @@ int main(int argc, char** argv) {
     std::printf("harness: DMA over %zu areas, %u transfers%s\n", areas.size(), dmaTransfers,
                 dmaMailbox ? ", mailbox" : "");
   }
-
-  // Hold every reset, then release the bus side first
-  unsigned resetCycles = 4 + seed % 8;
-  for (unsigned count = 0; count < resetCycles; ++count) tick();
   top->bus_rst_ni = 1;
   tick();
   top->rst_ni = 1;

@@ -49,6 +49,7 @@ module cor_csr
     output word_t mtvec_o,
     output word_t mepc_o,
     output logic  mie_o,
+    output word_t instret_low_o,
     output priv_e priv_o,
     output logic  meie_o,
     output prio_t level_o,
@@ -197,5 +198,7 @@ module cor_csr
   `COR_ASSERT(a_mtvec_aligned, state_q.mtvec[OFFSET_W-1:0] == '0)
   `COR_ASSERT(a_mepc_aligned, state_q.mepc[1:0] == 2'b00)
   `COR_ASSERT_KNOWN(a_read_known, {rdata_o, illegal_o})
+
+  assign instret_low_o = state_q.minstret[31:0];
 
 endmodule

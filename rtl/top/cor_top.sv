@@ -131,6 +131,17 @@ module cor_top
   logic core_rst_n;
   logic bus_rst_n;
   logic dbg_rst_n;
+  logic core_block;
+  // The bus and debug blocks are for the debug unit and the bus-side TCM enables, not wired yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic bus_block;
+  logic dbg_block;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic master_awvalid;
+  logic master_wvalid;
+  logic master_arvalid;
+  logic slave_bvalid;
+  logic slave_rvalid;
   mode_e default_mode;
   logic core_fatal;
   logic core_corrected;
@@ -160,21 +171,24 @@ module cor_top
 
   // Reset synchronizers
   cor_rst_sync u_core_rst_sync (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .rst_no(core_rst_n)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .rst_no (core_rst_n),
+      .block_o(core_block)
   );
 
   cor_rst_sync u_bus_rst_sync (
-      .clk_i (clk_i),
-      .rst_ni(bus_rst_ni),
-      .rst_no(bus_rst_n)
+      .clk_i  (clk_i),
+      .rst_ni (bus_rst_ni),
+      .rst_no (bus_rst_n),
+      .block_o(bus_block)
   );
 
   cor_rst_sync u_dbg_rst_sync (
-      .clk_i (clk_i),
-      .rst_ni(dbg_rst_ni),
-      .rst_no(dbg_rst_n)
+      .clk_i  (clk_i),
+      .rst_ni (dbg_rst_ni),
+      .rst_no (dbg_rst_n),
+      .block_o(dbg_block)
   );
 
   // Configuration registers
@@ -242,6 +256,7 @@ module cor_top
       .boot_addr_i      (boot_addr_i),
       .fetch_enable_i   (fetch_enable_i),
       .tcm_init_i       (tcm_init_i),
+      .tcm_block_i      (core_block),
       .default_mode_i   (default_mode),
       .irq_i            (irq_i),
       .irq_reg_req_i    (reg_req[RT_IRQ]),
@@ -316,12 +331,12 @@ module cor_top
       .awburst_o     (m_axi_awburst_o),
       .awcache_o     (m_axi_awcache_o),
       .awprot_o      (m_axi_awprot_o),
-      .awvalid_o     (m_axi_awvalid_o),
+      .awvalid_o     (master_awvalid),
       .awready_i     (m_axi_awready_i),
       .wdata_o       (m_axi_wdata_o),
       .wstrb_o       (m_axi_wstrb_o),
       .wlast_o       (m_axi_wlast_o),
-      .wvalid_o      (m_axi_wvalid_o),
+      .wvalid_o      (master_wvalid),
       .wready_i      (m_axi_wready_i),
       .bid_i         (m_axi_bid_i),
       .bresp_i       (m_axi_bresp_i),
@@ -334,7 +349,7 @@ module cor_top
       .arburst_o     (m_axi_arburst_o),
       .arcache_o     (m_axi_arcache_o),
       .arprot_o      (m_axi_arprot_o),
-      .arvalid_o     (m_axi_arvalid_o),
+      .arvalid_o     (master_arvalid),
       .arready_i     (m_axi_arready_i),
       .rid_i         (m_axi_rid_i),
       .rdata_i       (m_axi_rdata_i),
@@ -371,7 +386,7 @@ module cor_top
       .wready_o    (s_axi_wready_o),
       .bid_o       (s_axi_bid_o),
       .bresp_o     (s_axi_bresp_o),
-      .bvalid_o    (s_axi_bvalid_o),
+      .bvalid_o    (slave_bvalid),
       .bready_i    (s_axi_bready_i),
       .arid_i      (s_axi_arid_i),
       .araddr_i    (s_axi_araddr_i),
@@ -384,7 +399,7 @@ module cor_top
       .rdata_o     (s_axi_rdata_o),
       .rresp_o     (s_axi_rresp_o),
       .rlast_o     (s_axi_rlast_o),
-      .rvalid_o    (s_axi_rvalid_o),
+      .rvalid_o    (slave_rvalid),
       .rready_i    (s_axi_rready_i),
       .beat_valid_o(dma_valid),
       .beat_o      (dma_beat),
@@ -393,6 +408,15 @@ module cor_top
       .done_i      (dma_done),
       .idle_i      (dma_idle)
   );
+
+  // Force every AXI VALID low straight from the reset pin
+  // The synchronized reset reaches the boundary flops two or three edges late, and AXI wants
+  // VALID low for the whole reset, power-on included.
+  assign m_axi_awvalid_o = master_awvalid && bus_rst_ni;
+  assign m_axi_wvalid_o = master_wvalid && bus_rst_ni;
+  assign m_axi_arvalid_o = master_arvalid && bus_rst_ni;
+  assign s_axi_bvalid_o = slave_bvalid && bus_rst_ni;
+  assign s_axi_rvalid_o = slave_rvalid && bus_rst_ni;
 
   // Debug port, not built yet: every transfer ends in an error
   assign dbg_prdata_o  = '0;
@@ -421,6 +445,11 @@ module cor_top
   `COR_STATIC_ASSERT(g_check_phase, PHASE_ENTRIES >= 8 && PHASE_ENTRIES <= 64,
                      "PHASE_ENTRIES must be from 8 to 64")
 
+  // Check the VALID outputs against the pin
+  `COR_ASSERT(
+      axi_valid_low_in_reset,
+      !bus_rst_ni |-> !(m_axi_awvalid_o || m_axi_wvalid_o || m_axi_arvalid_o || s_axi_bvalid_o || s_axi_rvalid_o),
+      clk_i, 1'b1)
   // Fault outputs are known out of reset
   `COR_ASSERT_KNOWN(fault_outputs_known, {fault_corrected_o, fault_fatal_o}, clk_i, core_rst_n)
 

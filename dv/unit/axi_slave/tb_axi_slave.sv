@@ -126,6 +126,7 @@ module tb_axi_slave;
       .rst_ni       (core_rst_n),
       .tcm_init_i   (tcm_init),
       .init_busy_o  (itcm_busy),
+      .block_i      (1'b0),
       .fetch_ready_o(fetch_ready),
       .fetch_req_i  (fetch_want && fetch_ready),
       .fetch_row_i  (fetch_row),
@@ -167,6 +168,7 @@ module tb_axi_slave;
   // Load-store unit with a stream of core loads that competes for the banks
   mem_req_t [1:0] ex1_req;
   mem_rsp_t [1:0] ex2_rsp;
+  mem_rsp_t [1:0] ex2_shadow_rsp;
   logic stall_ex1, stall_ex2;
 
   cor_lsu #(
@@ -176,6 +178,7 @@ module tb_axi_slave;
       .clk_i           (clk),
       .rst_ni          (core_rst_n),
       .ex1_req_i       (ex1_req),
+      .ex1_shadow_req_i(ex1_req),
       .hold_ex1_i      (stall_ex1 || stall_ex2),
       .kill_ex1_i      (1'b0),
       .hold_ex2_i      (stall_ex2),
@@ -183,6 +186,7 @@ module tb_axi_slave;
       .stall_ex1_o     (stall_ex1),
       .stall_ex2_o     (stall_ex2),
       .ex2_rsp_o       (ex2_rsp),
+      .ex2_shadow_rsp_o(ex2_shadow_rsp),
       .commit_st_i     ('0),
       .flush_i         (1'b0),
       .step_i          (step),
@@ -192,6 +196,7 @@ module tb_axi_slave;
       .sb_uncommitted_o(),
       .sb_fatal_o      (),
       .tcm_init_i      (tcm_init),
+      .tcm_block_i     (1'b0),
       .dtcm_init_busy_o(dtcm_busy),
       .dma_valid_i     (beat_valid[DMA_DTCM]),
       .dma_beat_i      (beat[DMA_DTCM]),
@@ -206,6 +211,18 @@ module tb_axi_slave;
       .lrw_rd_data_i   ('0),
       .lrw_rd_err_i    (1'b1)
   );
+
+  // Check that the shadow load path returns the main path's response
+  always @(posedge clk) begin
+    if (core_rst_n) begin
+      for (int m = 0; m < 2; m++) begin
+        if (ex2_shadow_rsp[m] != ex2_rsp[m]) begin
+          $error("shadow load response differs on port %0d", m);
+          errors++;
+        end
+      end
+    end
+  end
 
   // Drive the competing core traffic, a held load keeps its request
   always @(posedge clk) begin

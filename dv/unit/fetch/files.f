@@ -6,6 +6,7 @@ rtl/common/cor_secded_pkg.sv
 rtl/fe/cor_fe_pkg.sv
 rtl/bus/cor_bus_pkg.sv
 rtl/common/sim/fakeram7_2048x39.sv
+rtl/common/cor_tmr_hold.sv
 rtl/common/cor_ram_sp.sv
 rtl/fe/cor_btb.sv
 rtl/fe/cor_itcm.sv
