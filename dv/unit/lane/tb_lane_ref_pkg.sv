@@ -85,10 +85,31 @@ package tb_lane_ref_pkg;
     return '0;
   endfunction
 
+  // Word-address columns of the DTCM, from the specification's table
+  localparam logic [6:0] DTCM_ADDR_COLUMN[17] = '{
+      7'h6a,
+      7'h56,
+      7'h4b,
+      7'h41,
+      7'h55,
+      7'h65,
+      7'h48,
+      7'h5c,
+      7'h66,
+      7'h69,
+      7'h60,
+      7'h50,
+      7'h72,
+      7'h44,
+      7'h42,
+      7'h53,
+      7'h4d
+  };
+
   function automatic cw32_t dtcm_encode(word_t data, logic [16:0] word_addr);
     logic [6:0] check = '0;
     for (int j = 0; j < 32; j++) if (data[j]) check ^= weight_column(3, j);
-    for (int k = 0; k < 17; k++) if (word_addr[k]) check ^= weight_column(2, k);
+    for (int k = 0; k < 17; k++) if (word_addr[k]) check ^= DTCM_ADDR_COLUMN[k];
     return {check, data};
   endfunction
 
