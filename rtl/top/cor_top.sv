@@ -363,6 +363,8 @@ module cor_top
   assign m_axi_arlock_o = 1'b0;
 
   // AXI slave, DMA into the TCMs
+  // The slave treats the core as gone from the blocked cycle on, because the TCM enables are
+  // already off then and a beat written in that cycle would be lost without an error.
   cor_axi_slave #(
       .ID_W      (S_ID_W),
       .ITCM_BYTES(ITCM_BYTES),
@@ -371,7 +373,7 @@ module cor_top
       .clk_i       (clk_i),
       .rst_ni      (bus_rst_n),
       .raw_rst_ni  (bus_rst_ni),
-      .core_live_i (core_rst_n && !tcm_busy),
+      .core_live_i (!core_block && !tcm_busy),
       .awid_i      (s_axi_awid_i),
       .awaddr_i    (s_axi_awaddr_i),
       .awlen_i     (s_axi_awlen_i),
