@@ -25,15 +25,15 @@ test_main:
   bundle
   addi s2, s0, 16
   addi s3, x0, 16
-  addi a4, x0, 0
   endb
+  op1 addi a4, x0, 0
 .Lsum:
   op1 lw a5, 0(s2)
   bundle
   add a4, a4, a5
   addi s2, s2, 4
-  addi s3, s3, -1
   endb
+  op1 addi s3, s3, -1
   opl bne s3, x0, .Lsum
   chk a4, 0x67487878
   op1 lw a5, 76(s0)

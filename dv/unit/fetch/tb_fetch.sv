@@ -87,6 +87,7 @@ module tb_fetch;
       .itcm_fix_valid_i(itcm_fix_valid),
       .itcm_fix_addr_i (itcm_fix_addr),
       .tcm_init_i      (tcm_init),
+      .tcm_block_i     (1'b0),
       .itcm_init_busy_o(itcm_init_busy),
       .loop_valid_i    ('0),
       .loop_start_i    ('0),
