@@ -179,6 +179,12 @@ question for the specification, and the model changes with its answer.
 Weaknesses
 ----------
 
+* ``lrw_access`` and ``phase_window`` fail on the paired 2-slot build in every mode since the
+  merge of the window loads into the per-lane load paths (``dv/tests/known_fail.txt``).
+  ``lrw_access`` ends with its own check failing (exit code 517) at cycle 111. In
+  ``phase_window`` the load in slot 0 of the bundle at ``0x230`` (``lw x14``) reads
+  ``0x0e0e2002`` at cycle 132, where the model expects ``0x0e0e0102``. The cause is not found
+  yet. The other builds were not run before the merge was committed.
 * ``phase_core_write`` fails on every paired build in every mode (``dv/tests/known_fail.txt``).
   It writes the phase table from the core through the local register window, which is not
   built, so its first store raises a store access fault.
