@@ -26,12 +26,11 @@ Features not yet built
 * Periodic checker self-test. The ``ST_*`` registers answer ``PSLVERR``, ``CNT_SELFTEST_FAIL``
   reads zero and syndrome cause 7 never occurs. The 95 % stuck-at coverage target of the
   self-test is not measured.
-* Synchronized assertion of each reset, and the blocking of TCM enables and crossing signals a
-  cycle before a domain enters reset (review findings R21 and R27). Each reset is still asserted
-  asynchronously, so a reset that falls just before a clock edge can catch a TCM write or a
-  boundary flop in its setup window, which RTL simulation does not show. The AXI VALID outputs
-  are not forced low from the raw reset pins. The tests of each reset alone in mid-traffic on
-  the whole core are not written (the AXI slave and master testbenches cover their own resets).
+* Reset blocking of the bus and debug domains: their synchronizers raise a block ahead of the
+  reset, but the AXI, APB and debug units do not take it yet, so only the core domain's TCM
+  enables are blocked. The top-level tests of each reset alone in mid-traffic (core reset
+  during a store drain and a read-modify-write, debug reset, bus reset during an APB transfer)
+  and of an access in the first cycle after each reset are not written.
 * The copy-disagreement flags of the triplicated CSRs, interrupt registers, MPU regions, retry
   state and safety registers are not connected, because the safety manager has no counter for
   them.
@@ -90,12 +89,19 @@ Missed targets and open results
   accumulator file (-31 ps). ``doc/timing.rst`` lists the paths. This is the first synthesis
   of the whole design, and no path has been fixed in the RTL yet. ``make pnr`` does not exist
   yet.
-* ``make fi-ci`` and ``make fi-full`` have not been run on this release. The last full campaign
-  missed its allowance (0.36 % data and flow failures from pipeline flops against 0.1 %, none
-  from register-file flops, one hang after an ITCM flip in ``rand_large_2``), and the last
-  1,000-injection subset found two data failures and a 14-cycle replay. The protection that
-  those runs asked for is listed under "Weaknesses". ``make fi-smoke`` and
-  ``make fi-div-replay`` run in CI and pass.
+* The full campaign (``make fi-full``) misses its allowance. Its last run, before the CSRs were
+  triplicated, gave 21 data and 23 flow failures from pipeline flops (0.22 %, against 0.1 %),
+  and none from register-file or TCM flips. Of the 44, 30 came from the single-copy CSRs that
+  are triplicated now, 2 from the reset synchronizer (triplicated since), 4 from lane EX2 and
+  CK records, 2 from D's RR record, 4 from fetch's F2 fault flag and skid buffer, one from D's
+  bundle register and one from the sticky fatal flag. The worst replay without a divide took
+  12 cycles (a flip in the checker's WB register that the gate saw as a control-copy
+  disagreement), over the 10-cycle target, and 41 cycles with a divide. The campaign has not
+  been repeated on this release. ``make fi-smoke`` and ``make fi-div-replay`` run in CI and
+  pass.
+* A replayed bundle that serializes behind a committed sub-word store must wait for the store's
+  read-modify-write, which the replay window holds back for 8 cycles. Such a replay takes up to
+  16 cycles, over the 10-cycle target.
 * Two of the mutant rows survive and are waived in the table with their reasons (``m09``, a
   double-error flag that no unit testbench reaches, and ``m18``, a read enable that is argued to
   be redundant but not proved so). Rows m10, m19 and m28 left the table because their lines are
@@ -128,18 +134,21 @@ These events are not counted, or not counted where the register name says:
 Weaknesses
 ----------
 
-* The WB result register is a single copy, and the GPR and accumulator write ports do not
-  correct the codeword they are given. A flip there reaches the register file as a
-  correctable word, and its replay costs a second withhold.
-* The drain and scrub state machines of the load-store unit, the read-row registers of the RAM
-  wrappers and the EX2 load-address register are single copies without parity. A flip in the
-  last can make store-buffer forwarding miss an entry.
-* The load merge and forwarding logic is shared by both lanes of a pair, so a fault in it is
-  seen by both lanes alike.
-* The DTCM address fold uses weight-2 columns, so a wrong-row read that differs in three address
-  bits can cancel out and read as clean.
-* ``minstreth`` read in a bundle does not see a carry out of the earlier slots of its own
-  bundle.
+* The rollback record's cause and the retry counters carry no ECC or triplication.
+* The bank request of a load, its grant and the bank word are shared by both lanes of a pair.
+  A flip that drops a load's request before its grant gives both lanes the word held from the
+  previous cycle, and the address fold catches it only when that word came from another
+  address.
+* A DTCM word read with an uncorrectable syndrome raises a load access fault at once, even when
+  the cause was a transient wrong-address read, so such an upset is a flow failure rather than
+  a replay.
+* A window load is read once through the shared register port and held as a codeword for both
+  lanes of a pair, so a fault in that read before the encoder is seen by both lanes alike.
+* The DTCM address fold cannot detect every wrong-address read with seven check bits. Reads
+  whose word offset differs in an odd number of bits, in two bits or in one run of adjacent
+  bits always show as uncorrectable, and 1 in 64 of the other differences reads clean (see the
+  specification's chapter on error-correcting codes).
+* ``minstreth`` with a carry out of the earlier slots of its own bundle has no directed test.
 * A stuck lane is found only by a checked pair. In off mode, and in opportunistic mode for a
   slot whose shadow slot is live, its wrong results commit unseen. The stuck-at runs of
   ``make test-faults`` therefore run mandatory mode until the pair is marked before they test
@@ -151,8 +160,8 @@ Weaknesses
   address, so such a write reads back as clean.
 * A correctable error that a DMA read finds is corrected in the returned data but not in the
   TCM.
-* The AXI slave takes the level of the core reset and of the TCM zeroing as data, without the
-  synchronized assertion that is not built yet.
+* The AXI slave treats the core as gone from the cycle its TCM enables are blocked, ahead of
+  the core reset, but its own bus-domain block is not taken yet.
 * A window store to an unmapped or read-only configuration register is dropped without an
   exception or a record, unlike an APB write, which answers ``PSLVERR``.
 * ``CFG_ID`` holds ``NUM_REGS`` in bits 15:8, where the interface guide gives ``NUM_REGS / 32``

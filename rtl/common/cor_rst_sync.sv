@@ -3,26 +3,45 @@
 module cor_rst_sync (
     input  logic clk_i,
     input  logic rst_ni,
-    output logic rst_no
+    output logic rst_no,
+    output logic block_o
 );
 
   `include "cor_assert.svh"
 
-  logic [1:0] sync_q;
+  localparam int unsigned COPIES = 3;
 
-  // Assert at once, release after two edges
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sync_q <= '0;
-    end else begin
-      sync_q <= {sync_q[0], 1'b1};
+  // Two synchronizer stages, then the reset flop, each held three times
+  // None of these flops is reset, because the assertion must be timed by clk_i like data. The
+  // pin must therefore stay low for at least four edges with the clock running. The copies are
+  // voted so that one upset never resets the domain.
+  (* keep *) logic [COPIES-1:0][1:0] sync_q;
+  (* keep *) logic [COPIES-1:0] rst_q;
+  logic [COPIES-1:0] stage;
+  logic stage_vote;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned copy = 0; copy < COPIES; copy++) begin
+      sync_q[copy] <= {sync_q[copy][0], rst_ni};
+      rst_q[copy]  <= sync_q[copy][1];
     end
   end
 
-  assign rst_no = sync_q[1];
+  // Vote the second stage and the reset flops
+  always_comb begin
+    for (int unsigned copy = 0; copy < COPIES; copy++) begin
+      stage[copy] = sync_q[copy][1];
+    end
+  end
 
-  // Check that the first stage leads the output
-  // The output itself gates the check, because rst_ni in a disable clause counts as a synchronous use.
-  `COR_ASSERT(first_stage_leads, sync_q[0], clk_i, rst_no)
+  assign stage_vote = (stage[0] & stage[1]) | (stage[1] & stage[2]) | (stage[0] & stage[2]);
+  assign rst_no     = (rst_q[0] & rst_q[1]) | (rst_q[1] & rst_q[2]) | (rst_q[0] & rst_q[2]);
+
+  // Block one cycle ahead of the reset, and release with it
+  assign block_o    = !stage_vote || !rst_no;
+
+  // Check that the block leads and covers the reset
+  `COR_ASSERT(block_leads_reset, $fell(rst_no) |-> $past(block_o), clk_i, 1'b1)
+  `COR_ASSERT(block_covers_reset, !rst_no |-> block_o, clk_i, 1'b1)
 
 endmodule

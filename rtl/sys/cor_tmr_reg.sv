@@ -19,7 +19,7 @@ module cor_tmr_reg #(
 
   localparam int unsigned NUM_COPIES = 3;
 
-  logic [NUM_COPIES-1:0][WIDTH-1:0] copy_q;
+  (* keep *) logic [NUM_COPIES-1:0][WIDTH-1:0] copy_q;
 
   // Load every copy each cycle, so a flipped copy is rewritten from the vote at the next edge
   always_ff @(posedge clk_i or negedge rst_ni) begin

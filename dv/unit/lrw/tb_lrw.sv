@@ -16,6 +16,7 @@ module tb_lrw;
   // Load-store unit
   mem_req_t [1:0] ex1_req;
   mem_rsp_t [1:0] ex2_rsp;
+  mem_rsp_t [1:0] ex2_shadow_rsp;
   logic stall_ex1, stall_ex2;
   logic clear = 1'b0;
   logic lrw_rd, lrw_rd_gnt, lrw_rd_err;
@@ -29,6 +30,7 @@ module tb_lrw;
       .clk_i           (clk),
       .rst_ni          (rst_n),
       .ex1_req_i       (ex1_req),
+      .ex1_shadow_req_i(ex1_req),
       .hold_ex1_i      (stall_ex1 || stall_ex2),
       .kill_ex1_i      (1'b0),
       .hold_ex2_i      (stall_ex2),
@@ -36,6 +38,7 @@ module tb_lrw;
       .stall_ex1_o     (stall_ex1),
       .stall_ex2_o     (stall_ex2),
       .ex2_rsp_o       (ex2_rsp),
+      .ex2_shadow_rsp_o(ex2_shadow_rsp),
       .commit_st_i     ('0),
       .flush_i         (1'b0),
       .step_i          (1'b1),
@@ -45,6 +48,7 @@ module tb_lrw;
       .sb_uncommitted_o(),
       .sb_fatal_o      (),
       .tcm_init_i      (1'b0),
+      .tcm_block_i     (1'b0),
       .dtcm_init_busy_o(),
       .dma_valid_i     (1'b0),
       .dma_beat_i      ('0),
@@ -59,6 +63,18 @@ module tb_lrw;
       .lrw_rd_data_i   (lrw_rd_data),
       .lrw_rd_err_i    (lrw_rd_err)
   );
+
+  // Check that the shadow load path returns the main path's response
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int m = 0; m < 2; m++) begin
+        if (ex2_shadow_rsp[m] != ex2_rsp[m]) begin
+          $error("shadow load response differs on port %0d", m);
+          errors++;
+        end
+      end
+    end
+  end
 
   // Configuration registers with a model of one register target
   logic psel = 1'b0, penable = 1'b0, pwrite = 1'b0;

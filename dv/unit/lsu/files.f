@@ -5,11 +5,13 @@ rtl/lsu/cor_lsu_pkg.sv
 rtl/bus/cor_bus_pkg.sv
 rtl/bus/cor_bus_fifo.sv
 rtl/common/sim/fakeram7_2048x39.sv
+rtl/common/cor_tmr_hold.sv
 rtl/common/cor_ram_sp.sv
 rtl/lsu/cor_dtcm.sv
 rtl/lsu/cor_bank_arb.sv
 rtl/lsu/cor_store_buffer.sv
 rtl/lsu/cor_lsu_forward.sv
+rtl/lsu/cor_lsu_load.sv
 rtl/lsu/cor_lsu_drain.sv
 rtl/lsu/cor_lsu_scrub.sv
 rtl/lsu/cor_lsu_dma.sv
