@@ -111,6 +111,7 @@ module cor_lsu
   // EX1 ports
   logic [NUM_MEM-1:0] ex1_load;
   logic [NUM_MEM-1:0] ex1_shadow_load;
+  mem_req_t shadow_slot0;
   logic [NUM_MEM-1:0] ex1_store;
   logic [NUM_MEM-1:0] ex1_window;
   bank_t [NUM_MEM-1:0] ex1_bank;
@@ -226,6 +227,7 @@ module cor_lsu
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .ex1_req_i     (ex1_req_i),
+      .ex1_slot0_i   (ex1_req_i[0]),
       .ld_gnt_i      (ld_gnt),
       .hold_ex1_i    (hold_ex1_i),
       .kill_ex1_i    (kill_ex1_i),
@@ -252,6 +254,10 @@ module cor_lsu
       .ex2_image_o   (ex2_image)
   );
 
+  // Merge slot 0's store into the shadow side's slot-1 load from slot 0's own shadow lane when
+  // slot 0 is checked, and from its main lane when it runs alone.
+  assign shadow_slot0 = ex1_shadow_req_i[0].valid ? ex1_shadow_req_i[0] : ex1_req_i[0];
+
   // The shadow side's corrections and reports repeat the main side's, so they are dropped.
   /* verilator lint_off PINCONNECTEMPTY */
   cor_lsu_load #(
@@ -262,6 +268,7 @@ module cor_lsu
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .ex1_req_i     (ex1_shadow_req_i),
+      .ex1_slot0_i   (shadow_slot0),
       .ld_gnt_i      (ld_gnt),
       .hold_ex1_i    (hold_ex1_i),
       .kill_ex1_i    (kill_ex1_i),
@@ -457,14 +464,14 @@ module cor_lsu
     /* verilator lint_on UNUSEDSIGNAL */
     logic res_err;
     logic res_fatal;
-    assign res       = cor_secded_pkg::dtcm_check(report_cw_q[m], report_waddr_q[m]);
-    assign res_err   = res.err;
-    assign res_fatal = res.fatal;
-    assign report[m] = report_q[m] && res_err && !res_fatal;
+    assign res          = cor_secded_pkg::dtcm_check(report_cw_q[m], report_waddr_q[m]);
+    assign res_err      = res.err;
+    assign res_fatal    = res.fatal;
+    assign report[m]    = report_q[m] && res_err && !res_fatal;
     assign load_lost[m] = report_q[m] && res_fatal;
   end
 
-  assign load_corr_o = |report;
+  assign load_corr_o   = |report;
   assign load_uncorr_o = |load_lost;
 
   cor_lsu_scrub #(

@@ -17,6 +17,10 @@ module cor_lsu_load
 
     // EX1 requests of this side and the shared bank grants
     input  mem_req_t [NUM_MEM-1:0] ex1_req_i,
+    // Slot 0's request, whose store merges into slot 1's load of the same group
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  mem_req_t               ex1_slot0_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic     [NUM_MEM-1:0] ld_gnt_i,
     input  logic                   hold_ex1_i,
     input  logic                   kill_ex1_i,
@@ -69,7 +73,14 @@ module cor_lsu_load
   logic [NUM_MEM-1:0] ex2_valid_q;
   logic [NUM_MEM-1:0] ex2_load_q;
   logic [NUM_MEM-1:0] ex2_window_q;
+  // Slot 0's store of the same group, read only with two memory ports
+  /* verilator lint_off UNUSEDSIGNAL */
   logic ex2_slot0_store_q;
+  mem_size_e ex2_slot0_size_q;
+  logic [1:0] ex2_slot0_offset_q;
+  waddr_t ex2_slot0_waddr_q;
+  logic ex2_slot0_window_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   mem_size_e [NUM_MEM-1:0] ex2_size_q;
   logic [NUM_MEM-1:0][1:0] ex2_offset_q;
   waddr_t [NUM_MEM-1:0] ex2_waddr_q;
@@ -145,12 +156,15 @@ module cor_lsu_load
       ex2_load_q <= '0;
       ex2_window_q <= '0;
       ex2_slot0_store_q <= 1'b0;
+      ex2_slot0_window_q <= 1'b0;
       ex2_read_q <= '0;
     end else if (kill_ex2_i) begin
       ex2_valid_q <= '0;
-      ex2_read_q  <= '0;
+      ex2_read_q <= '0;
+      ex2_slot0_store_q <= 1'b0;
     end else if (!hold_ex2_i) begin
-      ex2_slot0_store_q <= ex1_req_i[0].store;
+      ex2_slot0_store_q  <= ex1_leave && ex1_slot0_i.valid && ex1_slot0_i.store;
+      ex2_slot0_window_q <= addr_region(ex1_slot0_i.addr) == REGION_LRW;
       for (int unsigned m = 0; m < NUM_MEM; m++) begin
         ex2_valid_q[m]  <= ex1_leave && ex1_req_i[m].valid;
         ex2_load_q[m]   <= ex1_req_i[m].load;
@@ -164,7 +178,10 @@ module cor_lsu_load
 
   always_ff @(posedge clk_i) begin
     if (!hold_ex2_i) begin
-      ex2_slot0_data_q <= ex1_req_i[0].st_data;
+      ex2_slot0_data_q   <= ex1_slot0_i.st_data;
+      ex2_slot0_size_q   <= ex1_slot0_i.size;
+      ex2_slot0_offset_q <= ex1_slot0_i.addr[1:0];
+      ex2_slot0_waddr_q  <= waddr_t'(ex1_slot0_i.addr[2+:WADDR_W]);
     end
     for (int unsigned m = 0; m < NUM_MEM; m++) begin
       if (!hold_ex2_i) begin
@@ -179,9 +196,7 @@ module cor_lsu_load
   end
 
   // Byte strobes, the same bundle's slot-0 store goes over a slot-1 load
-  assign slot0_strb = (ex2_valid_q[0] && ex2_slot0_store_q) ? size_strb(
-      ex2_size_q[0], ex2_offset_q[0]
-  ) : '0;
+  assign slot0_strb = ex2_slot0_store_q ? size_strb(ex2_slot0_size_q, ex2_slot0_offset_q) : '0;
 
   for (genvar m = 0; m < NUM_MEM; m++) begin : gen_ex2
     assign ld_strb[m] = (ex2_valid_q[m] && ex2_load_q[m]) ? size_strb(
@@ -189,7 +204,8 @@ module cor_lsu_load
     ) : '0;
 
     if (m == 1) begin : gen_same
-      assign same_strb[m] = (ex2_waddr_q[0] == ex2_waddr_q[1] && ex2_window_q[0] == ex2_window_q[1])
+      assign same_strb[m] = (ex2_slot0_waddr_q == ex2_waddr_q[1]
+                             && ex2_slot0_window_q == ex2_window_q[1])
                           ? (slot0_strb & ld_strb[1]) : '0;
     end else begin : gen_first
       assign same_strb[m] = '0;
