@@ -591,7 +591,8 @@ held in three copies with a voter.
 
 Two limits act on the counts. Both are four bits wide, and a limit of zero turns its rule off.
 
-=================== ===== =======================================================Limit               Reset Rule
+=================== ===== ==============================================================
+Limit               Reset Rule
 =================== ===== ==============================================================
 ``PAIR_FAIL_LIMIT`` 3     A pair whose count reaches the limit in a withhold is marked
                           permanently faulty by that withhold, and re-paired.
@@ -602,13 +603,8 @@ Two limits act on the counts. Both are four bits wide, and a limit of zero turns
 A marked pair stays faulty until the core reset and is reported on ``fault_pairs_o``. The
 fatal fault is also raised by a machine check, an uncorrectable store-buffer entry and an
 operation class left without a healthy pair, and it holds until the core reset. Only the last
-of these halts the core. The limits come from ``SAFE_LIMITS`` of the safety manager, which is
-not yet built, and they stay at their reset values in this release.
-=======
-A pair whose count reaches ``PAIR_FAIL_LIMIT`` (programmable, 3 after reset) is marked
-permanently faulty, re-paired and reported. A bundle whose replay count reaches
-``REPLAY_LIMIT`` (programmable, 8 after reset) raises the fatal fault. Both limits are held in
-``SAFE_LIMITS``, but the rollback controller does not take them yet, so neither limit acts.
+of these halts the core. Both limits are programmed through ``SAFE_LIMITS`` of the safety
+manager.
 
 Divider reuse
 ~~~~~~~~~~~~~
@@ -1150,7 +1146,7 @@ Limits
 ~~~~~~
 
 SAFE_LIMITS holds ``PAIR_FAIL_LIMIT`` (bits 3:0, 3 after reset) and ``REPLAY_LIMIT`` (bits 11:8,
-8 after reset). The rollback controller does not take them yet (see "Retry counting").
+8 after reset), and the rollback controller applies the values held there.
 
 Fault outputs
 ~~~~~~~~~~~~~
@@ -1162,8 +1158,7 @@ Output                  Behaviour
                         cause, and after every I-cache parity error
 ``fault_fatal_o``       High from two cycles after the core's first fatal fault until the
                         core reset
-``fault_pairs_o``       Faulty-pair vector, each bit held until the core reset. It stays zero
-                        until re-pairing is built
+``fault_pairs_o``       Faulty-pair vector, each bit held until the core reset
 ======================= ======================================================================
 
 The core's fatal faults are a machine check (an uncorrectable GPR or accumulator operand) and a
