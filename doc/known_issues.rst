@@ -45,20 +45,13 @@ it fails.
   built.
 * ``dbg_run``, ``dbg_break`` and ``dbg_loop`` (every build and mode): the debug port is not
   built.
-* ``phase_modes`` and ``phase_loop`` (paired 2-slot build, every mode): the bundle at
-  ``0x21f0`` takes an illegal-instruction trap that the model does not expect, whatever its
-  contents. A probe program that runs NOP bundles from ``0x2000`` fails the same way in off mode
-  on the design without the phase table, so the cause lies outside it. It is not found yet.
-* ``phase_window`` (large, paired 2-slot and paired 8-slot builds): the program reads
-  ``CFG_ID`` through the local register window. The design returns ``NUM_REGS`` in bits 15:8,
-  where the interface guide and the model give ``NUM_REGS / 32`` in bits 11:8. The design is at
-  fault (see "Weaknesses").
+* ``phase_window`` (paired 8-slot build): the program reads ``CFG_ID`` through the local
+  register window. ``CFG_ID`` now holds ``NUM_REGS / 32`` in bits 11:8, as the interface guide
+  gives, and the program passes on the large and paired 2-slot builds. It has not been run
+  again on the paired 8-slot build.
 * ``dma_mailbox`` (small build): the load of the mailbox flag returns 0 where the model expects
   1. The cause is not found. The program does not assemble for the 2-slot builds (``.org``
   moves backwards), so it runs on the large, small and paired 8-slot builds only.
-* ``priv_csr`` and ``mpu_perm`` (paired 2-slot and dedicated 2-slot builds, every mode): the
-  bundle at ``0x21f0`` takes an illegal-instruction trap that the model does not expect, as for
-  ``phase_modes``.
 * ``rand_large_3``, ``rand_large_5`` (large build), ``rand_p8_1`` and ``randiss_p8_5`` (paired
   8-slot), mandatory mode only: the cycle count differs from off mode plus one per split
   bundle, see "Missed targets".
@@ -164,9 +157,6 @@ Weaknesses
   the core reset, but its own bus-domain block is not taken yet.
 * A window store to an unmapped or read-only configuration register is dropped without an
   exception or a record, unlike an APB write, which answers ``PSLVERR``.
-* ``CFG_ID`` holds ``NUM_REGS`` in bits 15:8, where the interface guide gives ``NUM_REGS / 32``
-  in bits 11:8. The CSR and configuration testbench expects the built encoding, so the two must
-  change together. ``sw/include/cor_regs.h`` follows the interface guide.
 * The MPU checks a fetch at the address of the first slot that issues, so a region boundary
   inside a bundle is not checked for the later slots of that bundle.
 * The MPU data check sits in EX1 between the address add and the bank request, one of the long

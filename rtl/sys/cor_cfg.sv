@@ -56,7 +56,8 @@ module cor_cfg
     5'($clog2(DTCM_BYTES)),
     3'd0,
     5'($clog2(ITCM_BYTES)),
-    8'(NUM_REGS),
+    4'd0,
+    4'(NUM_REGS / 32),
     3'd0,
     1'(SCHEME),
     4'(NUM_SLOTS)

@@ -483,7 +483,7 @@ module tb_sys;
     $display("APB: reset value, identification and mode register");
     apb(1'b0, 12'h000, '0, 4'h0, data, error);
     check(!error && data == 32'd2 && default_mode == MODE_MANDATORY, "CFG_MODE reset value");
-    id_expected = {3'd0, 5'd16, 3'd0, 5'd15, 8'd32, 3'd0, 1'b1, 4'd4};
+    id_expected = {3'd0, 5'd16, 3'd0, 5'd15, 4'd0, 4'd1, 3'd0, 1'b1, 4'd4};
     apb(1'b0, 12'h004, '0, 4'h0, data, error);
     check(!error && data == id_expected, $sformatf("CFG_ID %h expected %h", data, id_expected));
     apb(1'b1, 12'h000, 32'd0, 4'h1, data, error);
