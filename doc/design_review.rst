@@ -73,8 +73,7 @@ named here runs in ``make test`` unless the row says otherwise.
      - high
      - Steering runs in two copies. Each lane record carries first slot, last slot and next
        resume PC, compared in CK and required equal in WB.
-     - steering-copy agreement assertions, the steering cases of the decoder testbench (``dv/unit/decoder``), and ``phase_steer_force`` (``make test``), which forces the shadow copy's mode and required pairs and drops a required pair from both copies' lane roles, each withheld and replayed. The directed force of each steering flop is not yet written.
-     - steering-copy agreement assertions and the steering cases of the decoder testbench (``dv/unit/decoder``), including every faulty-pair vector of the re-pairing maps. The directed force of each steering flop is not yet written.
+     - steering-copy agreement assertions, the steering cases of the decoder testbench (``dv/unit/decoder``) with every faulty-pair vector of the re-pairing maps, and ``phase_steer_force`` (``make test``), which forces the shadow copy's mode and required pairs and drops a required pair from both copies' lane roles, each withheld and replayed. The directed force of each steering flop is not yet written.
    * - R8
      - A core reset alone during a DMA burst leaves W beats that are taken as data of the
        next burst. A refill in flight at reset fills the I-cache with stale data.
@@ -104,8 +103,10 @@ named here runs in ``make test`` unless the row says otherwise.
        and replayed on error.
      - the maps and the group scan against a reference written from the specification in the
        decoder testbench (``dv/unit/decoder``), and a stuck result bit on every lane of the
-       large build in every mode (``make test-faults``). Timing is not yet covered, because
-       synthesis at the slow corner has not been run.
+       large build in every mode (``make test-faults``). Synthesis at the slow corner (``make
+       synth``) finds decode 456 ps short of the clock. Its worst path runs from the EX1 bypass
+       through the load-store unit's EX1 stall into the hold of decode's RR register
+       (``doc/timing.rst``).
    * - R11
      - A flip in lane 0's base operand of a TCM load reads a valid word from the wrong row
        for both lanes. The load address is not compared.

@@ -55,6 +55,17 @@ it fails.
 * ``rand_large_3``, ``rand_large_5`` (large build), ``rand_p8_1`` and ``randiss_p8_5`` (paired
   8-slot), mandatory mode only: the cycle count differs from off mode plus one per split
   bundle, see "Missed targets".
+* ``randiss_large_2`` and ``randiss_large_5`` (large build, every mode), ``randiss_large_3``,
+  ``rand_large_4``, ``randiss_large_4`` and ``rand_large_5`` (large build, opportunistic mode):
+  a bundle holds a store in slot 0 and a load of the same word in slot 1, and runs in
+  opportunistic mode with slot 4 live and slot 5 a NOP, so lane 5 shadows the load alone. Lane
+  5's load result differs from lane 1's, the group is withheld three times and pair 1 is marked
+  faulty in a fault-free run. The likely cause lies in the shadow lane's merge of the slot-0
+  store, whose pair runs slot 4 unchecked in that group. ``randiss_large_2`` fails the same way
+  on the design before this release's re-pairing fixes. After pair 1 is marked, two runs commit
+  a wrong multiply result in re-paired off and opportunistic groups: ``randiss_large_2`` at
+  bundle ``0x1720`` slot 4 (``mulhsu``) and ``rand_large_4`` at bundle ``0x1de0`` slot 0
+  (``mulhu``). That cause is not found.
 * ``make test-faults`` on the large build: in every stuck-lane run an assertion fires. In
   mandatory mode it is the pipeline control's ``one_step_skipped_per_split``, a few cycles after
   the pair is marked and its slots are re-paired, which points at the step rule meeting
@@ -127,7 +138,6 @@ These events are not counted, or not counted where the register name says:
 Weaknesses
 ----------
 
-* The rollback record's cause and the retry counters carry no ECC or triplication.
 * The bank request of a load, its grant and the bank word are shared by both lanes of a pair.
   A flip that drops a load's request before its grant gives both lanes the word held from the
   previous cycle, and the address fold catches it only when that word came from another

@@ -259,7 +259,8 @@ leaves EX1 when the divide leaves EX2 (32 stall cycles).
 Each multiply lane has two divider engines. A split bundle's first group, and every bundle
 that is not split, uses the first engine, and the second group uses the second one. The second
 group therefore starts its divides in its first EX1 cycle, one cycle after the first group,
-while the first group waits in EX2. A bundle's divides start only when no divide of an older
+while the first group waits in EX2. A third or fourth group of a re-paired bundle uses the
+first engine again and is treated like a bundle that is not split. A bundle's divides start only when no divide of an older
 bundle is in flight, which is the case once the older divide's group leaves EX2. This holds in
 every mode, so the engines' timeline in mandatory mode is that of off mode with the split
 cycles inserted.
@@ -591,7 +592,8 @@ held in three copies with a voter.
 
 Two limits act on the counts. Both are four bits wide, and a limit of zero turns its rule off.
 
-=================== ===== =======================================================Limit               Reset Rule
+=================== ===== ==============================================================
+Limit               Reset Rule
 =================== ===== ==============================================================
 ``PAIR_FAIL_LIMIT`` 3     A pair whose count reaches the limit in a withhold is marked
                           permanently faulty by that withhold, and re-paired.
@@ -602,13 +604,7 @@ Two limits act on the counts. Both are four bits wide, and a limit of zero turns
 A marked pair stays faulty until the core reset and is reported on ``fault_pairs_o``. The
 fatal fault is also raised by a machine check, an uncorrectable store-buffer entry and an
 operation class left without a healthy pair, and it holds until the core reset. Only the last
-of these halts the core. The limits come from ``SAFE_LIMITS`` of the safety manager, which is
-not yet built, and they stay at their reset values in this release.
-=======
-A pair whose count reaches ``PAIR_FAIL_LIMIT`` (programmable, 3 after reset) is marked
-permanently faulty, re-paired and reported. A bundle whose replay count reaches
-``REPLAY_LIMIT`` (programmable, 8 after reset) raises the fatal fault. Both limits are held in
-``SAFE_LIMITS``, but the rollback controller does not take them yet, so neither limit acts.
+of these halts the core. Both limits are programmed in ``SAFE_LIMITS`` of the safety manager.
 
 Divider reuse
 ~~~~~~~~~~~~~
@@ -1281,7 +1277,9 @@ Three rules make the split's extra cycle a pure delay:
    check) advances in steps. A step is every cycle except the one in which a split bundle's
    second group leaves EX1. That is the second group's first EX1 cycle, unless the first group
    waits in EX2. Drains therefore go on while a first group waits for one, at the times off
-   mode has, and the second group then trails the first group by the one cycle. No step is
+   mode has, and the second group then trails the first group by the one cycle. A re-paired
+   second group that holds a load can then wait in EX1 for its bank, and every cycle of that
+   wait is a step. The third and fourth groups of a re-paired bundle skip no step. No step is
    skipped when a trap or a serializing operation in EX2, CK or WB will flush the second
    group, because the split then costs nothing. A committed
    store becomes eligible to drain on the fourth step after its bundle left EX1.
@@ -1376,6 +1374,35 @@ ecc_on_one_port          Lane 0's operand ECC flag in RR, so only one read port 
 A case passes when every run is masked or corrected, at least one run shows a withhold (two for
 the second upset), and no replay takes more than 10 cycles. With a second upset the time from
 the first mismatch to the commit may reach 20 cycles, one replay budget for each upset.
+
+Permanent faults
+~~~~~~~~~~~~~~~~
+
+``make test-faults`` holds one result bit of one lane at a fixed value for a whole run of
+``repair_mix``, whose bundles use every lane, both memory slots and the multiply slots. On the
+large build each of the eight lanes is stuck in each mode, and in mandatory mode bit 2 is also
+held at 0 on lanes 0 and 5. A run passes when the stuck lane's pair is marked faulty, every
+bundle commits its slots in order against the reference model, and the program ends with the
+model's state. A stuck lane is seen only by a checked pair, so the off and opportunistic runs
+start in mandatory mode, and the testbench writes the run's own mode to ``CFG_MODE`` over the
+configuration port once the pair is marked. On the small build lanes 1 and 6 are stuck in
+mandatory mode, and the run passes when ``fault_fatal_o`` rises with every earlier commit
+checked.
+
+The table gives the cycles of ``repair_mix`` on the large build with one lane stuck at 1 in
+bit 0, against the same mode without a fault. The two lanes of a pair give the same figure.
+The difference holds the replays until the pair is marked, the bundles run in mandatory mode
+before the switch, and the extra groups of the re-paired bundles.
+
+=============== ======== ============== ==========
+Faulty pair     Off      Opportunistic  Mandatory
+=============== ======== ============== ==========
+none            201      201            262
+0               323      323            379
+1               322      322            379
+2               267      267            358
+3               266      266            357
+=============== ======== ============== ==========
 
 Protocol models
 ---------------

@@ -21,7 +21,6 @@ module tb_faults
   int   stuck_bit = plusarg_int("stuck_bit", 0);
   logic stuck_value = plusarg_int("stuck_value", 0) != 0;
   bit   detect_mandatory = plusarg_int("stuck_detect_mand", 0) != 0;
-  bit   released = 1'b0;
 
   initial begin
     if (stuck_lane >= int'(NUM_LANES) || stuck_bit < 0 || stuck_bit >= int'(XLEN)) begin
@@ -45,11 +44,17 @@ module tb_faults
     end
   end
 
-  // Off and opportunistic mode check too little to find the fault, so run mandatory until the
-  // pair is marked and then fall back to the programmed mode
-  initial begin
-    if (stuck_lane >= 0 && detect_mandatory) begin
-      force tb_top.dut.default_mode = MODE_MANDATORY;
+  bit show_withholds = plusarg_int("show_withholds", 0) != 0;
+
+  // Report each withheld group on request
+  always @(posedge clk_i) begin
+    if (running_i && show_withholds && tb_top.dut.u_core.withhold) begin
+      $display(
+          "tb_faults: withhold at %0t, bundle %h slots %0d to %0d, cause %0d, pairs %b, fields %b",
+          $time, tb_top.dut.u_core.wb_rec[0].grp.bundle_pc,
+          tb_top.dut.u_core.wb_rec[0].grp.first_slot, tb_top.dut.u_core.wb_rec[0].grp.last_slot,
+          tb_top.dut.u_core.withhold_cause, tb_top.dut.u_core.mismatch,
+          tb_top.dut.u_core.mismatch_mask);
     end
   end
 
@@ -60,11 +65,6 @@ module tb_faults
     if (running_i && fault_pairs_i != pairs_seen) begin
       pairs_seen <= fault_pairs_i;
       $display("tb_faults: faulty pairs %b", fault_pairs_i);
-    end
-    if (running_i && stuck_lane >= 0 && detect_mandatory && !released && fault_pairs_i != '0) begin
-      released <= 1'b1;
-      release tb_top.dut.default_mode;
-      $display("tb_faults: back to the programmed mode");
     end
   end
 

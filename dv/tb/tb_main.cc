@@ -1048,6 +1048,8 @@ int main(int argc, char** argv) {
   uint64_t maxCycles = std::strtoull(plusarg(argc, argv, "max_cycles", "200000").c_str(), nullptr, 0);
   bool allowMismatch = plusarg(argc, argv, "allow_mismatch", "0") != "0";
   bool expectFatal = plusarg(argc, argv, "expect_fatal", "0") != "0";
+  bool stuckDetectMand = plusarg(argc, argv, "stuck_lane", "-1") != "-1" &&
+                         plusarg(argc, argv, "stuck_detect_mand", "0") != "0";
   bool deviceBus = plusarg(argc, argv, "device_bus", "0") != "0";
   bool localWindow = plusarg(argc, argv, "local_window", "1") != "0";
   unsigned busReady = static_cast<unsigned>(std::strtoul(plusarg(argc, argv, "bus_ready", "70").c_str(), nullptr, 0));
@@ -1372,9 +1374,12 @@ int main(int argc, char** argv) {
   top->dbg_rst_ni = 1;
   for (unsigned count = 0; count < 4; ++count) tick();
 
-  // Program the default checking mode over the configuration port
+  // Program the default checking mode over the configuration port. A stuck lane is found only
+  // by checked pairs, so such a run starts in mandatory mode and switches to its own mode once
+  // a pair is marked.
+  unsigned startMode = stuckDetectMand ? 2 : mode;
   top->cfg_addr_i = 0x000;
-  top->cfg_wdata_i = mode;
+  top->cfg_wdata_i = startMode;
   top->cfg_req_i = 1;
   unsigned waited = 0;
   while (!top->cfg_done_o && waited < 100) {
@@ -1389,7 +1394,7 @@ int main(int argc, char** argv) {
     std::printf("FAIL: configuration write of CFG_MODE answered with an error\n");
     return 1;
   }
-  checker.model().configWrite(0x000, mode);
+  checker.model().configWrite(0x000, startMode);
   top->cfg_req_i = 0;
   tick();
   tick();
@@ -1475,6 +1480,18 @@ int main(int argc, char** argv) {
       break;
     }
     tick();
+    if (stuckDetectMand && startMode != mode && top->fault_pairs_o != 0) {
+      uint32_t unused = 0;
+      bool error = false;
+      if (!cfgTransfer(true, 0x000, mode, unused, error) || error) {
+        std::printf("FAIL: configuration write of CFG_MODE after the pair was marked %s\n",
+                    error ? "answered with an error" : "got no response");
+        return 1;
+      }
+      checker.model().configWrite(0x000, mode);
+      startMode = mode;
+      std::printf("harness: CFG_MODE set to %s at cycle %" PRIu64 "\n", modeName.c_str(), cycle - startCycle);
+    }
     if ((cycle - startCycle) % 20000 == 0) {
       std::printf("harness: cycle %" PRIu64 ", %" PRIu64 " bundles\n", cycle - startCycle, checker.bundles());
       std::fflush(stdout);

@@ -25,6 +25,7 @@ module tb_top
     output logic [31:0] cfg_rdata_o,
     output logic        fault_corrected_o,
     output logic        fault_fatal_o,
+    output logic [ 3:0] fault_pairs_o,
 
     // AXI master, answered by the device model of the harness
     output logic [  3:0] m_axi_awid_o,
@@ -258,6 +259,7 @@ module tb_top
 
   // Observe the commit record
   assign trace = dut.trace;
+  assign fault_pairs_o = fault_pairs;
 
   // Run one APB transfer per request, holding done until the request drops
   always_ff @(posedge clk_i or negedge bus_rst_ni) begin

@@ -65,6 +65,7 @@ module cor_pipe_ctrl
   logic  stall_ck;
   logic  resolve;
   logic  second_leave;
+  logic  step_skipped_q;
   logic  redirect_held_q;
   logic  refetch_freeze;
   logic  mispredict_q;
@@ -155,11 +156,22 @@ module cor_pipe_ctrl
   // That is the second group's first EX1 cycle unless the first group waits in EX2. A first
   // group that waits for a drain then sees the drain at the off-mode time, and its second
   // group trails it by the one cycle. An older trap or serializing bundle in EX2, CK or WB will
-  // flush the second group, and the split then costs nothing. The condition leaves out the EX1 memory stall, which a
-  // second group never raises, so the step does not depend on the bank grants.
+  // flush the second group, and the split then costs nothing. The condition leaves out the EX1
+  // memory stall, so the step does not depend on the bank grants. A re-paired second group can
+  // hold a memory slot and wait in EX1 for its bank, so the step is skipped only once per group.
   assign second_leave = ex1_rec_i[0].valid && ex1_rec_i[0].grp.second && !hold_ex2_o
-                        && !kill_ex1_o && !flush_ahead_i;
+                        && !kill_ex1_o && !flush_ahead_i && !step_skipped_q;
   assign step_o = !second_leave;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_skipped_q <= 1'b0;
+    end else if (ex1_leave_o || kill_ex1_o) begin
+      step_skipped_q <= 1'b0;
+    end else if (second_leave) begin
+      step_skipped_q <= 1'b1;
+    end
+  end
 
   // Freeze D and RR for one cycle when a second group that redirected fetch while held leaves
   // EX1. The refetched bundle has waited in D meanwhile, and would otherwise make up the split

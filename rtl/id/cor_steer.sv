@@ -76,6 +76,7 @@ module cor_steer
 
   // Hold the continuation state and the bundle mode in this copy
   logic  more_q;
+  logic  later_q;
   slot_t start_q;
   mode_e mode_q;
   mode_e mode_now;
@@ -173,12 +174,15 @@ module cor_steer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       more_q  <= 1'b0;
+      later_q <= 1'b0;
       start_q <= '0;
       mode_q  <= MODE_MANDATORY;
     end else if (kill_i) begin
-      more_q <= 1'b0;
+      more_q  <= 1'b0;
+      later_q <= 1'b0;
     end else if (valid_i && issue_i) begin
-      more_q <= more;
+      more_q  <= more;
+      later_q <= more && more_q;
       if (more) begin
         start_q <= stop_slot;
       end
@@ -236,7 +240,9 @@ module cor_steer
     grp_o.mode = mode_now;
     grp_o.req_pairs = req_pairs;
     grp_o.split = more || more_q;
-    grp_o.second = more_q;
+    // Mark only the second group. The third and fourth groups of a re-paired bundle then use
+    // the first divider engine and skip no memory step, as an unsplit bundle does.
+    grp_o.second = more_q && !later_q;
     grp_o.bundle_end = !more;
   end
 
@@ -338,6 +344,7 @@ module cor_steer
   `COR_ASSERT(second_only_after_first, more_q |-> $past(valid_i && issue_i && !kill_i) || $past
                                        (more_q))
   `COR_ASSERT(healthy_split_is_mandatory, more_q && faulty_i == '0 |-> mode_q == MODE_MANDATORY)
+  `COR_ASSERT(later_groups_only_repaired, later_q |-> more_q && faulty_i != '0)
   `COR_ASSERT(group_range_ordered, valid_i |-> first_slot <= last_slot)
   `COR_ASSERT(next_group_follows,
               valid_i && issue_i && !kill_i && more |=> more_q && start_q == $past(last_slot)

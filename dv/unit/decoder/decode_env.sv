@@ -299,7 +299,7 @@ module decode_env
       fields.next_pc    = bundle_pc + word_t'(4 * (group_last[g] + 1));
       fields.mode       = m;
       fields.split      = split;
-      fields.second     = g > 0;
+      fields.second     = g == 1;
       fields.bundle_end = g == groups - 1;
       for (int s = 0; s < MAX_SLOTS; s++) begin
         in_group[s] = s < NUM_SLOTS && live[s] && s >= group_first[g] && s <= group_last[g];
