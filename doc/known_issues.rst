@@ -62,10 +62,8 @@ it fails.
   5's load result differs from lane 1's, the group is withheld three times and pair 1 is marked
   faulty in a fault-free run. The likely cause lies in the shadow lane's merge of the slot-0
   store, whose pair runs slot 4 unchecked in that group. ``randiss_large_2`` fails the same way
-  on the design before this release's re-pairing fixes. After pair 1 is marked, two runs commit
-  a wrong multiply result in re-paired off and opportunistic groups: ``randiss_large_2`` at
-  bundle ``0x1720`` slot 4 (``mulhsu``) and ``rand_large_4`` at bundle ``0x1de0`` slot 0
-  (``mulhu``). That cause is not found.
+  on the design before this release's re-pairing fixes. Once pair 1 is marked, the runs go on
+  with re-paired groups and end with the model's state.
 * ``make test-faults`` on the large build: in every stuck-lane run an assertion fires. In
   mandatory mode it is the pipeline control's ``one_step_skipped_per_split``, a few cycles after
   the pair is marked and its slots are re-paired, which points at the step rule meeting
@@ -86,13 +84,15 @@ Missed targets and open results
   the held-group bypass and the step rule of this release brought the rest in. The cause of the
   remaining differences is not found.
 * Timing at 400 MHz is not met at the ASAP7 slow corner (``make synth``). The large build's
-  worst setup slack is -726 ps, with failing endpoints in nine units: fetch (-726 ps, the
+  worst setup slack is -726 ps, with failing endpoints in ten units: fetch (-726 ps, the
   registered CK verdict into an ITCM read-row register), the lanes (-682 ps), the load-store
-  unit (-545 ps), decode (-456 ps), the pipeline control (-389 ps), rollback (-348 ps), the
-  safety manager's counters behind the APB select (-217 ps), the CSRs (-79 ps) and the
-  accumulator file (-31 ps). ``doc/timing.rst`` lists the paths. This is the first synthesis
-  of the whole design, and no path has been fixed in the RTL yet. ``make pnr`` does not exist
-  yet.
+  unit (-545 ps), decode (-456 ps), the register read (-428 ps), the pipeline control
+  (-389 ps), rollback (-348 ps), the safety manager's counters behind the APB select (-217 ps),
+  the CSRs (-79 ps) and the accumulator file (-31 ps). ``doc/timing.rst`` lists the paths. This
+  is the first synthesis of the whole design, and no path has been fixed in the RTL yet. The
+  decode, register-read, pipeline-control and rollback paths all end on the EX1 hold behind the
+  load-store unit's bank grant, and cannot be met until that grant leaves the hold. ``make
+  pnr`` does not exist yet.
 * The full campaign (``make fi-full``) misses its allowance. Its last run, before the CSRs were
   triplicated, gave 21 data and 23 flow failures from pipeline flops (0.22 %, against 0.1 %),
   and none from register-file or TCM flips. Of the 44, 30 came from the single-copy CSRs that

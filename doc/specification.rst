@@ -454,6 +454,10 @@ whose main lane runs a slot and whose shadow lane is free copies that slot, and 
 checked. D finds the end of a group from a collision matrix that is precomputed with the maps,
 so the scan has no serial chain.
 
+A re-paired slot can run on a lower lane than an earlier slot of its group, while the register
+and accumulator files give the higher write port priority. The commit gate therefore drops
+every GPR or accumulator write of a group that a higher slot of the same group overwrites.
+
 Both steering copies hold their own maps and collision matrices and compute every group on
 their own. The tables are reloaded from a constant table indexed by the faulty-pair vector,
 over two cycles, after a reset, whenever the vector changes and on every withhold (which also
@@ -1379,7 +1383,8 @@ Permanent faults
 ~~~~~~~~~~~~~~~~
 
 ``make test-faults`` holds one result bit of one lane at a fixed value for a whole run of
-``repair_mix``, whose bundles use every lane, both memory slots and the multiply slots. On the
+``repair_mix``, whose bundles use every lane, both memory slots and the multiply slots, and
+write one register from two slots whose re-paired lanes can run in the other order. On the
 large build each of the eight lanes is stuck in each mode, and in mandatory mode bit 2 is also
 held at 0 on lanes 0 and 5. A run passes when the stuck lane's pair is marked faulty, every
 bundle commits its slots in order against the reference model, and the program ends with the
@@ -1389,19 +1394,19 @@ configuration port once the pair is marked. On the small build lanes 1 and 6 are
 mandatory mode, and the run passes when ``fault_fatal_o`` rises with every earlier commit
 checked.
 
-The table gives the cycles of ``repair_mix`` on the large build with one lane stuck at 1 in
-bit 0, against the same mode without a fault. The two lanes of a pair give the same figure.
-The difference holds the replays until the pair is marked, the bundles run in mandatory mode
-before the switch, and the extra groups of the re-paired bundles.
+The table gives the cycles of ``repair_mix`` on the large build (``make test-faults``) with one
+lane stuck at 1 in bit 0, against the same mode without a fault. The two lanes of a pair give
+the same figure. The difference holds the replays until the pair is marked, the bundles run in
+mandatory mode before the switch, and the extra groups of the re-paired bundles.
 
 =============== ======== ============== ==========
 Faulty pair     Off      Opportunistic  Mandatory
 =============== ======== ============== ==========
-none            201      201            262
-0               323      323            379
-1               322      322            379
-2               267      267            358
-3               266      266            357
+none            213      213            292
+0               337      337            427
+1               336      336            427
+2               279      279            420
+3               294      294            403
 =============== ======== ============== ==========
 
 Protocol models

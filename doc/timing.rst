@@ -113,12 +113,23 @@ lanes            -682      4,527     CK payload of a shadow lane through the byp
                                      record of lane 0 (``ck_payload_q`` to ``ex2_q``)
 load-store unit  -545      1,960     CK payload into the held load word (``ex2_cap_q``)
 decode           -456      2,366     CK payload into decode's RR register ``rr_q``
+register read    -428      2,324     CK payload into the EX1 operand register ``b_q``
 core pipeline    -389      553       CK payload into ``mispredict_q`` of the pipeline control
 rollback         -348      1         CK payload into the replay-window register
 other            -217      201       APB select into the safety manager's counters
 CSRs             -79       12        between the triplicated CSR copies
 accumulator file -31       33        pending correction into the accumulator words
 ================ ========= ========= ===================================================================
+
+The decode, register-read, core pipeline and rollback paths have one cause. Each runs from a CK
+payload register through the EX1 bypass and the address add into the load-store unit's bank
+request, whose missing grant stalls EX1. The EX1 hold that results reaches its driver about
+2.37 ns into the cycle and then enables several thousand RR, EX1 and EX2 registers, and its
+buffer tree adds 400 to 550 ps. Behind the hold these units add one to four gates, so no change
+inside them can meet the clock. The hold must arrive earlier, which means taking the bank grant
+of the EX1 load out of it, for example by finding bank conflicts in RR from the low address bits
+or by letting a load that misses its grant wait in EX2. That change lies in the load-store unit
+and has not been made, so these four paths have had no attempt in the RTL yet.
 
 Triplicated registers
 ---------------------

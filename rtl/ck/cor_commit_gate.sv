@@ -394,10 +394,40 @@ module cor_commit_gate
 
   assign arch_pc_o = arch_pc;
 
+  // Drop a write that a higher slot of the group overwrites. The register files give the
+  // higher port priority, and a re-paired slot can sit on a lower lane than an earlier slot.
+  logic [ NUM_WR-1:0] rd_overwritten;
+  logic [NUM_MAC-1:0] acc_overwritten;
+
+  always_comb begin
+    for (int w = 0; w < NUM_WR; w++) begin
+      rd_overwritten[w] = 1'b0;
+      for (int v = 0; v < NUM_WR; v++) begin
+        if (v != w && lane_keep[v] && wb_i[v].rd_we && wb_i[v].rd == wb_i[w].rd
+            && wb_i[v].slot > wb_i[w].slot) begin
+          rd_overwritten[w] = 1'b1;
+        end
+      end
+    end
+    for (int k = 0; k < NUM_MAC; k++) begin
+      acc_overwritten[k] = 1'b0;
+      for (int j = 0; j < NUM_MAC; j++) begin
+        int unsigned own;
+        int unsigned other;
+        own   = mac_lane(k);
+        other = mac_lane(j);
+        if (j != k && lane_keep[other] && wb_i[other].acc_we && wb_i[other].acc == wb_i[own].acc
+            && wb_i[other].slot > wb_i[own].slot) begin
+          acc_overwritten[k] = 1'b1;
+        end
+      end
+    end
+  end
+
   // Register file writes
   always_comb begin
     for (int w = 0; w < NUM_WR; w++) begin
-      gpr_wr_o[w].en   = lane_commit[w] && wb_i[w].rd_we;
+      gpr_wr_o[w].en   = lane_commit[w] && wb_i[w].rd_we && !rd_overwritten[w];
       gpr_wr_o[w].addr = wb_i[w].rd;
       gpr_wr_o[w].data = wb_i[w].result_cw;
     end
@@ -406,7 +436,7 @@ module cor_commit_gate
   // Accumulator writes
   always_comb begin
     for (int k = 0; k < NUM_MAC; k++) begin
-      acc_wr_o[k].en   = lane_commit[mac_lane(k)] && wb_i[mac_lane(k)].acc_we;
+      acc_wr_o[k].en = lane_commit[mac_lane(k)] && wb_i[mac_lane(k)].acc_we && !acc_overwritten[k];
       acc_wr_o[k].addr = wb_i[mac_lane(k)].acc;
       acc_wr_o[k].data = wb_i[mac_lane(k)].acc_cw;
     end

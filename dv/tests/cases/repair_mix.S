@@ -44,6 +44,17 @@ test_main:
   addi s5, s5, 4
   addi s1, s1, -1
   endb
+
+  /* Two writers of one register, whose re-paired lanes can run in the other order */
+  bundle
+  slot 2
+  addi s7, a4, 1
+  addi s8, a4, 2
+  addi t0, a4, 3
+  addi s8, a4, 4
+  addi s7, a4, 5
+  endb
+
   bundle
   sw a3, -4(s5)
   lw t2, -4(s5)
@@ -66,6 +77,8 @@ test_main:
   chk s4, 952
   chk a1, -240
   chk a2, -240
+  chk s7, 117
+  chk s8, 116
 #endif
 
   test_pass

@@ -710,7 +710,18 @@ module tb_commit_env
       if (l >= 0) begin
         exp_instret++;
         exp_commit_rec.slot[s].valid = 1'b1;
-        if (l < int'(NUM_WR) && g[l].rd_we) exp_gpr[l].en = 1'b1;
+        // A higher slot's write to the same register stands, whatever lane it runs on
+        if (l < int'(NUM_WR) && g[l].rd_we) begin
+          for (int w = 0; w < int'(NUM_WR); w++) begin
+            if (exp_gpr[w].en && exp_gpr[w].addr == g[l].rd) exp_gpr[w].en = 1'b0;
+          end
+          exp_gpr[l].en = 1'b1;
+        end
+        if (g[l].acc_we) begin
+          for (int k = 0; k < int'(NUM_MAC); k++) begin
+            if (exp_acc[k].en && exp_acc[k].addr == g[l].acc) exp_acc[k].en = 1'b0;
+          end
+        end
         for (int k = 0; k < int'(NUM_MAC); k++) begin
           if (int'(mac_lane(k)) == l && g[l].acc_we) exp_acc[k].en = 1'b1;
         end
