@@ -7,18 +7,21 @@ import os
 import subprocess
 import sys
 
-# Case name, flop, bit, delays of a second upset after the first withhold (none for one upset),
-# and the fewest withholds that one run of the case must show
+# Case name, program, flop, bit, delays of a second upset after the first withhold (none for one
+# upset), and the fewest withholds that one run of the case must show
 CASES = (
     # A mismatch in lane 0's CK record (exception value, bit 0) hits every group of the loop,
     # whose bundles each hold a store in slot 0 and a taken branch in the last slot.
-    ("branch_and_store", "dut.u_core.g_lane[0].u_lane.ck_payload_q", 2, None, 1),
+    ("branch_and_store", "fi_branch_store", "dut.u_core.g_lane[0].u_lane.u_ex2.ck_payload_q", 2, None, 1),
     # The same mismatch, then again while the bundle replays.
-    ("second_upset_in_replay", "dut.u_core.g_lane[0].u_lane.ck_payload_q", 2, range(0, 9), 2),
+    ("second_upset_in_replay", "fi_branch_store", "dut.u_core.g_lane[0].u_lane.u_ex2.ck_payload_q", 2,
+     range(0, 9), 2),
     # The ECC flag of lane 0's read ports in RR, so only one lane of the pair sees an error.
-    ("ecc_on_one_port", "dut.u_core.u_rr_stage.ecc_err_q", 0, None, 1),
+    ("ecc_on_one_port", "fi_branch_store", "dut.u_core.u_rr_stage.ecc_err_q", 0, None, 1),
+    # The same mismatch in split bundles whose second group reads a CSR, so a replay of that
+    # group serializes behind the byte store its first group committed.
+    ("serial_after_store", "fi_serial_store", "dut.u_core.g_lane[0].u_lane.u_ex2.ck_payload_q", 2, None, 1),
 )
-PROGRAM = "fi_branch_store"
 REPLAY_LIMIT = 10
 
 
@@ -26,12 +29,12 @@ def log(message):
     print(f"fi-directed: {message}", flush=True)
 
 
-def golden(args, path):
-    elf = os.path.join(args.elf_dir, PROGRAM + ".elf")
+def golden(args, program, path):
+    elf = os.path.join(args.elf_dir, program + ".elf")
     result = subprocess.run([args.harness, f"+elf={elf}", "+mode=mand", f"+fi_golden_out={path}"],
                             capture_output=True, text=True, timeout=600)
     if result.returncode != 0:
-        log(f"FAIL: golden run of {PROGRAM} failed")
+        log(f"FAIL: golden run of {program} failed")
         print(result.stdout[-2000:])
         return None
     window = {}
@@ -43,7 +46,7 @@ def golden(args, path):
     return window["first_commit"], window["last_commit"]
 
 
-def run_case(args, name, flop, bit, delays, gold_path, first, last):
+def run_case(args, name, program, flop, bit, delays, gold_path, first, last):
     base = os.path.join(args.out_dir, name)
     with open(base + ".list", "w") as handle:
         number = 0
@@ -53,7 +56,7 @@ def run_case(args, name, flop, bit, delays, gold_path, first, last):
                 second = "" if delay is None else f" {flop} {bit} {delay}"
                 handle.write(f"{name}{number:05d} {flop} {bit} {cycle}{second}\n")
                 number += 1
-    elf = os.path.join(args.elf_dir, PROGRAM + ".elf")
+    elf = os.path.join(args.elf_dir, program + ".elf")
     command = [args.harness, f"+elf={elf}", "+mode=mand", f"+fi_golden={gold_path}", f"+fi_list={base}.list",
                f"+fi_out={base}.csv", "+fi_wall=60"]
     with open(base + ".log", "w") as handle:
@@ -96,20 +99,24 @@ def main():
     parser.add_argument("--elf-dir", required=True)
     parser.add_argument("--out-dir", required=True)
     args = parser.parse_args()
-    args.need = {name: need for name, _, _, _, need in CASES}
+    args.need = {name: need for name, _, _, _, _, need in CASES}
     os.makedirs(args.out_dir, exist_ok=True)
 
-    # Golden run of the program
-    gold_path = os.path.join(args.out_dir, PROGRAM + ".gold")
-    window = golden(args, gold_path)
-    if window is None:
-        return 1
-    log(f"golden {PROGRAM}: commits from cycle {window[0]} to {window[1]}")
+    # Golden run of each program
+    windows = {}
+    for program in sorted({case[1] for case in CASES}):
+        gold_path = os.path.join(args.out_dir, program + ".gold")
+        window = golden(args, program, gold_path)
+        if window is None:
+            return 1
+        windows[program] = (gold_path, window)
+        log(f"golden {program}: commits from cycle {window[0]} to {window[1]}")
 
-    # Sweep every case over the commit window
+    # Sweep every case over the commit window of its program
     passed = True
-    for name, flop, bit, delays, _ in CASES:
-        passed &= run_case(args, name, flop, bit, delays, gold_path, *window)
+    for name, program, flop, bit, delays, _ in CASES:
+        gold_path, window = windows[program]
+        passed &= run_case(args, name, program, flop, bit, delays, gold_path, *window)
     log("PASS" if passed else "FAIL")
     return 0 if passed else 1
 

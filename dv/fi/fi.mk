@@ -41,7 +41,7 @@ fi_campaign = $(FI_PYTHON) dv/fi/campaign.py --harness $(FI_OUT)/tb_$(1)/Vtb_top
 	--elf-dir $(TESTS_BUILD)/$(tests_slots_$(1)) --seed $(FI_SEED) --jobs $(FI_JOBS)
 fi_elfs = $(addprefix $(TESTS_BUILD)/$(tests_slots_$(1))/,$(addsuffix .elf,$(2)))
 
-fi-smoke: fi-build-large fi-build-small $(call fi_elfs,large,$(FI_SMOKE_PROGRAMS) fi_branch_store) \
+fi-smoke: fi-build-large fi-build-small $(call fi_elfs,large,$(FI_SMOKE_PROGRAMS) fi_branch_store fi_serial_store) \
 		$(call fi_elfs,small,$(FI_SMOKE_SMALL_PROGRAMS))
 	@status=0; \
 	$(call fi_campaign,large) --allowance smoke --programs "$(FI_SMOKE_PROGRAMS)" --out-dir $(FI_OUT)/smoke/large \
@@ -53,7 +53,7 @@ fi-smoke: fi-build-large fi-build-small $(call fi_elfs,large,$(FI_SMOKE_PROGRAMS
 	if [ $$status = 0 ]; then echo "fi-smoke: PASS"; else echo "fi-smoke: FAIL"; fi; exit $$status
 
 # Directed upsets for the mission corner cases, also run by fi-smoke
-fi-directed: fi-build-large $(call fi_elfs,large,fi_branch_store)
+fi-directed: fi-build-large $(call fi_elfs,large,fi_branch_store fi_serial_store)
 	$(FI_PYTHON) dv/fi/directed.py --harness $(FI_OUT)/tb_large/Vtb_top --elf-dir $(TESTS_BUILD)/8 \
 		--out-dir $(FI_OUT)/directed
 

@@ -171,29 +171,7 @@ module cor_lsu
 
   logic await;
 
-  // Replay window as the sequencers see it
-  localparam int unsigned WINDOW_LIMIT = 8;
-  localparam int unsigned WINDOW_W = $clog2(WINDOW_LIMIT + 1);
-
-  logic [WINDOW_W-1:0] window_cycles_q;
-  logic window_hold;
-
   assign back_step = step_i && !init_busy;
-
-  // Hold read-modify-writes and scrubs back for at most WINDOW_LIMIT cycles of a replay window
-  // A replayed bundle that serializes, or finds the buffer full, waits in D for the buffer to
-  // drain, so an unbounded hold would lock it out for good.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      window_cycles_q <= '0;
-    end else if (!replay_window_i) begin
-      window_cycles_q <= '0;
-    end else if (window_cycles_q != WINDOW_W'(WINDOW_LIMIT)) begin
-      window_cycles_q <= window_cycles_q + 1'b1;
-    end
-  end
-
-  assign window_hold = replay_window_i && window_cycles_q != WINDOW_W'(WINDOW_LIMIT);
 
   // EX1
 
@@ -415,25 +393,24 @@ module cor_lsu
   // Sequencers
 
   cor_lsu_drain u_drain (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .step_i         (back_step),
-      .replay_window_i(window_hold),
-      .await_i        (await),
-      .head_ready_i   (head_ready),
-      .head_lost_i    (head_lost),
-      .head_waddr_i   (head_waddr),
-      .head_strb_i    (head_strb),
-      .head_data_i    (head_data),
-      .pop_o          (drain_pop),
-      .await_req_o    (await_req),
-      .drain_req_o    (drain_req),
-      .cont_req_o     (drain_cont),
-      .reserved_o     (drain_reserved),
-      .start_gnt_i    (await_gnt | drain_gnt),
-      .cont_gnt_i     (cont_gnt),
-      .rdata_i        (bank_rdata),
-      .op_o           (drain_op)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .step_i      (back_step),
+      .await_i     (await),
+      .head_ready_i(head_ready),
+      .head_lost_i (head_lost),
+      .head_waddr_i(head_waddr),
+      .head_strb_i (head_strb),
+      .head_data_i (head_data),
+      .pop_o       (drain_pop),
+      .await_req_o (await_req),
+      .drain_req_o (drain_req),
+      .cont_req_o  (drain_cont),
+      .reserved_o  (drain_reserved),
+      .start_gnt_i (await_gnt | drain_gnt),
+      .cont_gnt_i  (cont_gnt),
+      .rdata_i     (bank_rdata),
+      .op_o        (drain_op)
   );
 
   // Report a correctable bank error once the load leaves EX2
@@ -473,7 +450,7 @@ module cor_lsu
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .step_i         (back_step),
-      .replay_window_i(window_hold),
+      .replay_window_i(replay_window_i),
       .report_i       (report),
       .report_waddr_i (report_waddr_q),
       .scrub_req_o    (scrub_req),

@@ -10,7 +10,6 @@ module cor_lsu_drain
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     input logic step_i,
-    input logic replay_window_i,
     input logic await_i,
 
     // Head of the store buffer
@@ -61,9 +60,11 @@ module cor_lsu_drain
   assign full_word = head_strb_i == '1;
   assign new_res = cor_secded_pkg::secded39_check(head_data_i);
 
-  // Hold back read-modify-writes during a replay window
-  assign want = state_q == DRAIN_IDLE && step_i && head_ready_i && !head_lost_i
-             && (full_word || !replay_window_i);
+  // Drain in order, read-modify-writes included
+  // A replay window does not hold the drain back. Loads are granted over a reserved bank, so
+  // a read-modify-write delays a replayed load by its one write cycle at most, while a replayed
+  // bundle that serializes or finds the buffer full waits for the drain.
+  assign want = state_q == DRAIN_IDLE && step_i && head_ready_i && !head_lost_i;
 
   always_comb begin
     await_req_o = '0;

@@ -770,8 +770,8 @@ module tb_lsu;
     check_memory("sub-word stores");
   endtask
 
-  // A replay window that stays open holds a read-modify-write back for a bounded time only
-  task automatic case_window_bounded();
+  // A byte store drains under a replay window held open, so a replay waiting for it goes on
+  task automatic case_window_drain();
     group_t g;
     int waited;
     $display("case: byte store drains under a replay window held open");
@@ -784,13 +784,12 @@ module tb_lsu;
     while (!(sb_empty && issue_q.size() == 0 && !wb.valid && !ck.valid) && waited < 200) begin
       run_cycles(1);
       waited++;
-      if (dut.u_drain.state_q != dut.u_drain.DRAIN_IDLE && dut.window_cycles_q < 8) begin
-        $display("ERROR: read-modify-write started %0d cycles into the replay window",
-                 dut.window_cycles_q);
-        errors++;
-      end
     end
     expect_true(sb_empty, "byte store did not drain under an open replay window");
+    if (waited > 16) begin
+      $display("ERROR: byte store took %0d cycles to drain under an open replay window", waited);
+      errors++;
+    end
     hold_window = 0;
     settle();
     check_memory("store under an open replay window");
@@ -1145,7 +1144,7 @@ module tb_lsu;
     case_scrub_corrects();
     case_forward_error();
     case_shadow_address_flip();
-    case_window_bounded();
+    case_window_drain();
     case_mid_reset();
     check_memory("directed cases");
 
