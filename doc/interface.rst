@@ -33,6 +33,40 @@ The reset inputs may come from any source. The specification's section "Resets" 
 are synchronized, their minimum length and what each does alone. The VALID outputs of both AXI
 ports are low whenever ``bus_rst_ni`` is low, in the same cycle and without a clock edge.
 
+Each reset is sampled at the rising edges of ``clk_i``. Count the edges from the first edge at
+which the reset input is seen low (assertion) or high (release). Hold a reset low for at least
+four edges.
+
+============================ ========== ===================================================
+Event                        Edge       What you see from the cycle after that edge
+============================ ========== ===================================================
+Domain blocked               2nd low    The domain's ports refuse new transfers (table
+                                        below), and its TCM enables are low.
+Domain in reset              3rd low    The domain's flops hold their reset values.
+Domain live again            3rd high   The block drops, the domain runs.
+Core side of the             4th high   A configuration APB transfer whose access phase
+configuration APB live                  follows this edge takes effect.
+============================ ========== ===================================================
+
+While a domain is blocked or in reset its ports answer as follows. A transfer that starts in
+the first cycle after the domain is live again follows the normal handshake. After a bus reset
+the AXI slave holds its address READY outputs low until the TCMs have finished the beats they
+held, which takes at least one more cycle.
+
+=============================== ================================================================
+Port                            While the bus domain (``bus_rst_ni``) or the core domain
+                                (``rst_ni``) is blocked or in reset
+=============================== ================================================================
+APB configuration slave         ``PSLVERR`` with no effect, for either domain
+AXI slave                       Bus domain: ``AWREADY``, ``WREADY`` and ``ARREADY`` low, no
+                                beat reaches a TCM. Core domain: every beat answers ``SLVERR``
+                                with no effect.
+AXI master                      Bus domain: requests from the core are refused, and every
+                                request the core had handed over completes with an error.
+                                Core domain: requests from the core are refused.
+APB debug slave                 ``PSLVERR`` with no effect while ``dbg_rst_ni`` is asserted
+=============================== ================================================================
+
 AXI4 master
 ~~~~~~~~~~~
 

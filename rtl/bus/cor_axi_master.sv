@@ -14,6 +14,8 @@ module cor_axi_master
     input logic bus_rst_ni,
     input logic raw_bus_rst_ni,
     input logic core_rst_ni,
+    input logic bus_block_i,
+    input logic core_block_i,
     /* verilator lint_on SYNCASYNCNET */
 
     // Device load, one at a time
@@ -130,14 +132,17 @@ module cor_axi_master
   assign unused_bits = ^{rf_addr_i[LINE_SHIFT-1:0], bresp_i[0], rresp_i[0]};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign bus_live = bus_rst_ni;
+  // Count the bus side as gone from the cycle before its reset
+  assign bus_live = bus_rst_ni && !bus_block_i;
   assign any_stale = ld_stale_q || st_stale_q || rf_stale_q;
 
-  // Take a request only with its channel free and no response left over from before a core reset
-  assign rf_ready_o = bus_live && !any_stale && !rf_out_q && !ar_valid_q && !rf_wait_q;
-  assign ld_ready_o = bus_live && !any_stale && !ld_out_q && !ar_valid_q && !ld_wait_q
-                      && !rf_valid_i;
-  assign st_ready_o = bus_live && !any_stale && !st_out_q && !st_wait_q;
+  // Take a request only with its channel free and no response left over from before a core reset,
+  // and none in the cycle before the core reset
+  assign rf_ready_o = bus_live && !core_block_i && !any_stale && !rf_out_q && !ar_valid_q
+                      && !rf_wait_q;
+  assign ld_ready_o = bus_live && !core_block_i && !any_stale && !ld_out_q && !ar_valid_q
+                      && !ld_wait_q && !rf_valid_i;
+  assign st_ready_o = bus_live && !core_block_i && !any_stale && !st_out_q && !st_wait_q;
   assign rf_take = rf_valid_i && rf_ready_o;
   assign ld_take = ld_valid_i && ld_ready_o;
   assign st_take = st_valid_i && st_ready_o;

@@ -20,6 +20,7 @@ module cor_axi_slave
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     input logic raw_rst_ni,
+    input logic bus_block_i,
     input logic core_live_i,
 
     // Write address
@@ -280,12 +281,13 @@ module cor_axi_slave
 
   assign done_valid = flush_q ? '0 : done_valid_i;
 
-  // Take a write burst once the previous one has all its data
-  assign awready_o = !aw_open_q && !flush_q;
+  // Take a write burst once the previous one has all its data, and nothing in the cycle before
+  // the bus reset
+  assign awready_o = !aw_open_q && !flush_q && !bus_block_i;
   assign aw_take = awvalid_i && awready_o;
 
   // Take write data into the beat queue
-  assign wready_o = aw_open_q && !wq_full;
+  assign wready_o = aw_open_q && !wq_full && !bus_block_i;
   assign w_take = wvalid_i && wready_o;
   assign w_strb = wstrb_i & lane_mask(aw_q.addr, aw_q.size);
 
@@ -359,7 +361,7 @@ module cor_axi_slave
   end
 
   // Keep completions in order: one TCM at a time, errors after the beats ahead of them
-  assign w_want = wq_valid && !wq_drop && wq_head.resp == RESP_OKAY && !w_lost_q
+  assign w_want = wq_valid && !wq_drop && wq_head.resp == RESP_OKAY && !w_lost_q && !bus_block_i
                   && (w_inflight == '0 || w_tcm_q == wq_head.tcm) && !wtag_full
                   && inflight_t'(b_count) + w_inflight < inflight_t'(B_DEPTH);
   assign w_issue = w_want && w_gnt[wq_head.tcm] && beat_ready_i[wq_head.tcm];
@@ -448,13 +450,13 @@ module cor_axi_slave
   assign bresp_o = b_head.resp;
 
   // Take a read burst once the previous one has returned all its beats
-  assign arready_o = !ar_open_q && !flush_q;
+  assign arready_o = !ar_open_q && !flush_q && !bus_block_i;
   assign ar_take = arvalid_i && arready_o;
 
   // Issue reads only with room for their data
   assign r_room = R_CNT_W'(r_count) + R_CNT_W'(r_inflight_q) < R_CNT_W'(R_DEPTH) && !r_full;
   assign r_beat_resp = transfer_resp(ar_q, core_live_i);
-  assign r_want = ar_open_q && !ar_issued_q && r_room && !r_lost_q;
+  assign r_want = ar_open_q && !ar_issued_q && r_room && !r_lost_q && !bus_block_i;
   assign r_issue = r_want && r_beat_resp == RESP_OKAY && r_gnt[ar_q.tcm] && beat_ready_i[ar_q.tcm];
   assign r_error = r_want && r_beat_resp != RESP_OKAY && r_inflight_q == '0;
 
@@ -601,6 +603,8 @@ module cor_axi_slave
   `COR_ASSERT(read_room, r_push |-> !r_full)
   `COR_ASSERT(b_room, b_push |-> !b_full)
   `COR_ASSERT(one_issue_per_port, !(w_issue && r_issue && wq_head.tcm == ar_q.tcm))
+  `COR_ASSERT(nothing_taken_when_blocked,
+              bus_block_i |-> !(awready_o || wready_o || arready_o || (|beat_valid_o)))
   `COR_ASSERT_KNOWN(valids_known, {awready_o, wready_o, bvalid_o, arready_o, rvalid_o})
 
 endmodule

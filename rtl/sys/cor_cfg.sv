@@ -17,6 +17,8 @@ module cor_cfg
     input logic clk_i,
     input logic bus_rst_ni,
     input logic rst_ni,
+    input logic bus_block_i,
+    input logic core_block_i,
 
     // APB slave
     input  logic         psel_i,
@@ -67,6 +69,7 @@ module cor_cfg
 
   logic [1:0] mode_d, mode_q;
   logic core_ready_q;
+  logic apb_live;
   logic setup, access;
   logic apb_port;
   logic core_wr_go;
@@ -90,6 +93,9 @@ module cor_cfg
       core_ready_q <= 1'b1;
     end
   end
+
+  // Refuse APB transfers from the cycle before either domain enters reset
+  assign apb_live = !bus_block_i && !core_block_i;
 
   // Core writes wait in a short queue for a cycle without an APB transfer
   typedef struct packed {
@@ -117,7 +123,7 @@ module cor_cfg
     port_addr   = paddr_i;
     port_wdata  = pwdata_i;
     port_strb   = pstrb_i;
-    port_commit = access && pwrite_i && !error_q && core_ready_q;
+    port_commit = access && pwrite_i && !error_q && core_ready_q && apb_live;
     if (core_rd_gnt_o) begin
       port_sel    = 1'b1;
       port_write  = 1'b0;
@@ -184,7 +190,7 @@ module cor_cfg
   end
 
   assign pready_o = 1'b1;
-  assign pslverr_o = access && (error_q || !core_ready_q);
+  assign pslverr_o = access && (error_q || !core_ready_q || !apb_live);
   assign prdata_o = (access && !pslverr_o) ? rdata_q : '0;
 
   assign core_rd_data_o = rdata_d;
@@ -226,7 +232,7 @@ module cor_cfg
   // Write the mode register at the end of a good access
   always_comb begin
     mode_d = mode_q;
-    if (access && pwrite_i && hit_mode && !error_q && pstrb_i[0]) begin
+    if (access && pwrite_i && hit_mode && !error_q && pstrb_i[0] && apb_live) begin
       mode_d = pwdata_i[1:0];
     end else if (core_wr_go && hit_mode && !error_d) begin
       mode_d = wq_q[0].data[1:0];
@@ -250,6 +256,8 @@ module cor_cfg
   `COR_ASSERT(a_setup_holds, setup |=> access && $stable({paddr_i, pwrite_i, pwdata_i}), clk_i,
               bus_rst_ni)
   `COR_ASSERT_KNOWN(a_response_known, {pready_o, pslverr_o}, clk_i, bus_rst_ni)
+  `COR_ASSERT(a_blocked_refused, access && pwrite_i && !apb_live |-> pslverr_o && !port_commit,
+              clk_i, 1'b1)
 
   // Core port
   `COR_ASSERT(a_queue_room, 32'(wq_count_q) + 32'($countones(core_wr_i)

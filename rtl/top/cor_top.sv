@@ -132,9 +132,9 @@ module cor_top
   logic bus_rst_n;
   logic dbg_rst_n;
   logic core_block;
-  // The bus and debug blocks are for the debug unit and the bus-side TCM enables, not wired yet.
-  /* verilator lint_off UNUSEDSIGNAL */
   logic bus_block;
+  // The debug block waits for the debug unit.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic dbg_block;
   /* verilator lint_on UNUSEDSIGNAL */
   logic master_awvalid;
@@ -200,6 +200,8 @@ module cor_top
       .clk_i         (clk_i),
       .bus_rst_ni    (bus_rst_n),
       .rst_ni        (core_rst_n),
+      .bus_block_i   (bus_block),
+      .core_block_i  (core_block),
       .psel_i        (cfg_psel_i),
       .penable_i     (cfg_penable_i),
       .pwrite_i      (cfg_pwrite_i),
@@ -313,6 +315,8 @@ module cor_top
       .bus_rst_ni    (bus_rst_n),
       .raw_bus_rst_ni(bus_rst_ni),
       .core_rst_ni   (core_rst_n),
+      .bus_block_i   (bus_block),
+      .core_block_i  (core_block),
       .ld_valid_i    (1'b0),
       .ld_addr_i     ('0),
       .ld_size_i     (SIZE_W),
@@ -385,6 +389,7 @@ module cor_top
       .clk_i       (clk_i),
       .rst_ni      (bus_rst_n),
       .raw_rst_ni  (bus_rst_ni),
+      .bus_block_i (bus_block),
       .core_live_i (!core_block && !tcm_busy),
       .awid_i      (s_axi_awid_i),
       .awaddr_i    (s_axi_awaddr_i),

@@ -55,6 +55,8 @@ module tb_axi_master;
       .bus_rst_ni    (bus_rst_n),
       .raw_bus_rst_ni(bus_rst_n),
       .core_rst_ni   (core_rst_n),
+      .bus_block_i   (1'b0),
+      .core_block_i  (1'b0),
       .ld_valid_i    (ld_valid),
       .ld_addr_i     (ld_addr),
       .ld_size_i     (ld_size),

@@ -71,6 +71,7 @@ module tb_axi_slave;
       .clk_i       (clk),
       .rst_ni      (bus_rst_n),
       .raw_rst_ni  (bus_rst_n),
+      .bus_block_i (1'b0),
       .core_live_i (core_live),
       .awid_i      (awid),
       .awaddr_i    (awaddr),

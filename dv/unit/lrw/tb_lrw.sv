@@ -94,6 +94,8 @@ module tb_lrw;
       .clk_i         (clk),
       .bus_rst_ni    (rst_n),
       .rst_ni        (rst_n),
+      .bus_block_i   (1'b0),
+      .core_block_i  (1'b0),
       .psel_i        (psel),
       .penable_i     (penable),
       .pwrite_i      (pwrite),

@@ -96,6 +96,8 @@ module tb_sys;
       .clk_i         (clk),
       .bus_rst_ni    (bus_rst_n),
       .rst_ni        (rst_n),
+      .bus_block_i   (1'b0),
+      .core_block_i  (1'b0),
       .psel_i        (psel),
       .penable_i     (penable),
       .pwrite_i      (pwrite),
