@@ -9,7 +9,7 @@ tb-sva-build: $(TB_SVA_OUT)/Vtb_top
 
 $(TB_SVA_OUT)/Vtb_top: $(TB_FILELIST) $(TB_SOURCES) $(TB_CXX_SOURCES) $(TB_HEADERS) $(filter %.sv %.svh %.v,$(shell cat $(TB_FILELIST) rtl/cor_rtl.f 2>/dev/null))
 	@mkdir -p $(TB_SVA_OUT)
-	poppy verilate $(TB_VERILATOR_ARGS) --Mdir $(TB_SVA_OUT)/obj -o ../Vtb_top --build -j 4
+	poppy verilate $(TB_VERILATOR_ARGS) --Mdir $(TB_SVA_OUT)/obj -o ../Vtb_top --build -j $(BUILD_JOBS)
 
 # Run one ELF in one mode
 tb-sva-run: $(TB_SVA_OUT)/Vtb_top
