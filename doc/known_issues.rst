@@ -45,10 +45,6 @@ it fails.
   built.
 * ``dbg_run``, ``dbg_break`` and ``dbg_loop`` (every build and mode): the debug port is not
   built.
-* ``phase_window`` (paired 8-slot build): the program reads ``CFG_ID`` through the local
-  register window. ``CFG_ID`` now holds ``NUM_REGS / 32`` in bits 11:8, as the interface guide
-  gives, and the program passes on the large and paired 2-slot builds. It has not been run
-  again on the paired 8-slot build.
 * ``dma_mailbox`` (small build): the load of the mailbox flag returns 0 where the model expects
   1. The cause is not found. The program does not assemble for the 2-slot builds (``.org``
   moves backwards), so it runs on the large, small and paired 8-slot builds only.
@@ -64,15 +60,6 @@ it fails.
   store, whose pair runs slot 4 unchecked in that group. ``randiss_large_2`` fails the same way
   on the design before this release's re-pairing fixes. Once pair 1 is marked, the runs go on
   with re-paired groups and end with the model's state.
-* ``make test-faults`` on the large build: in every stuck-lane run an assertion fires. In
-  mandatory mode it is the pipeline control's ``one_step_skipped_per_split``, a few cycles after
-  the pair is marked and its slots are re-paired, which points at the step rule meeting
-  re-paired groups. In off and opportunistic mode it is the phase table's
-  ``grouped_select_matches``, while the testbench forces the default mode to mandatory. The
-  stuck-lane runs passed, 26 of 26, before the divider rule and the phase table were merged
-  with re-pairing, and the small build's runs pass. The cause is not found. The target reports
-  the failure and, because it is listed in ``dv/tests/known_fail.txt``, does not fail
-  ``make test``.
 
 Missed targets and open results
 -------------------------------
