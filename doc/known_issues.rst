@@ -139,6 +139,10 @@ Weaknesses
   bits always show as uncorrectable, and 1 in 64 of the other differences reads clean (see the
   specification's chapter on error-correcting codes).
 * ``minstreth`` with a carry out of the earlier slots of its own bundle has no directed test.
+* In a run of ``rand_p8_2`` (paired 8-slot build, opportunistic mode) in which pair 1 had been
+  marked faulty by the shadow-load mismatch described under "Failing tests", ``csrr minstret``
+  at bundle ``0x2280`` read one less than the model expects. The cause is not found, and no
+  stuck-lane run reads ``minstret`` after re-pairing.
 * A stuck lane is found only by a checked pair. In off mode, and in opportunistic mode for a
   slot whose shadow slot is live, its wrong results commit unseen. The stuck-at runs of
   ``make test-faults`` therefore run mandatory mode until the pair is marked before they test
