@@ -51,15 +51,6 @@ it fails.
 * ``rand_large_3``, ``rand_large_5`` (large build), ``rand_p8_1`` and ``randiss_p8_5`` (paired
   8-slot), mandatory mode only: the cycle count differs from off mode plus one per split
   bundle, see "Missed targets".
-* ``randiss_large_2`` and ``randiss_large_5`` (large build, every mode), ``randiss_large_3``,
-  ``rand_large_4``, ``randiss_large_4`` and ``rand_large_5`` (large build, opportunistic mode):
-  a bundle holds a store in slot 0 and a load of the same word in slot 1, and runs in
-  opportunistic mode with slot 4 live and slot 5 a NOP, so lane 5 shadows the load alone. Lane
-  5's load result differs from lane 1's, the group is withheld three times and pair 1 is marked
-  faulty in a fault-free run. The likely cause lies in the shadow lane's merge of the slot-0
-  store, whose pair runs slot 4 unchecked in that group. ``randiss_large_2`` fails the same way
-  on the design before this release's re-pairing fixes. Once pair 1 is marked, the runs go on
-  with re-paired groups and end with the model's state.
 
 Missed targets and open results
 -------------------------------
@@ -140,9 +131,9 @@ Weaknesses
   specification's chapter on error-correcting codes).
 * ``minstreth`` with a carry out of the earlier slots of its own bundle has no directed test.
 * In a run of ``rand_p8_2`` (paired 8-slot build, opportunistic mode) in which pair 1 had been
-  marked faulty by the shadow-load mismatch described under "Failing tests", ``csrr minstret``
-  at bundle ``0x2280`` read one less than the model expects. The cause is not found, and no
-  stuck-lane run reads ``minstret`` after re-pairing.
+  marked faulty by a shadow-load mismatch that is fixed since, ``csrr minstret`` at bundle
+  ``0x2280`` read one less than the model expects. The cause is not found, and no stuck-lane
+  run reads ``minstret`` after re-pairing.
 * A stuck lane is found only by a checked pair. In off mode, and in opportunistic mode for a
   slot whose shadow slot is live, its wrong results commit unseen. The stuck-at runs of
   ``make test-faults`` therefore run mandatory mode until the pair is marked before they test
