@@ -45,34 +45,12 @@ it fails.
   built.
 * ``dbg_run``, ``dbg_break`` and ``dbg_loop`` (every build and mode): the debug port is not
   built.
-* ``phase_window`` (paired 8-slot build): the program reads ``CFG_ID`` through the local
-  register window. ``CFG_ID`` now holds ``NUM_REGS / 32`` in bits 11:8, as the interface guide
-  gives, and the program passes on the large and paired 2-slot builds. It has not been run
-  again on the paired 8-slot build.
 * ``dma_mailbox`` (small build): the load of the mailbox flag returns 0 where the model expects
   1. The cause is not found. The program does not assemble for the 2-slot builds (``.org``
   moves backwards), so it runs on the large, small and paired 8-slot builds only.
 * ``rand_large_3``, ``rand_large_5`` (large build), ``rand_p8_1`` and ``randiss_p8_5`` (paired
   8-slot), mandatory mode only: the cycle count differs from off mode plus one per split
   bundle, see "Missed targets".
-* ``randiss_large_2`` and ``randiss_large_5`` (large build, every mode), ``randiss_large_3``,
-  ``rand_large_4``, ``randiss_large_4`` and ``rand_large_5`` (large build, opportunistic mode):
-  a bundle holds a store in slot 0 and a load of the same word in slot 1, and runs in
-  opportunistic mode with slot 4 live and slot 5 a NOP, so lane 5 shadows the load alone. Lane
-  5's load result differs from lane 1's, the group is withheld three times and pair 1 is marked
-  faulty in a fault-free run. The likely cause lies in the shadow lane's merge of the slot-0
-  store, whose pair runs slot 4 unchecked in that group. ``randiss_large_2`` fails the same way
-  on the design before this release's re-pairing fixes. Once pair 1 is marked, the runs go on
-  with re-paired groups and end with the model's state.
-* ``make test-faults`` on the large build: in every stuck-lane run an assertion fires. In
-  mandatory mode it is the pipeline control's ``one_step_skipped_per_split``, a few cycles after
-  the pair is marked and its slots are re-paired, which points at the step rule meeting
-  re-paired groups. In off and opportunistic mode it is the phase table's
-  ``grouped_select_matches``, while the testbench forces the default mode to mandatory. The
-  stuck-lane runs passed, 26 of 26, before the divider rule and the phase table were merged
-  with re-pairing, and the small build's runs pass. The cause is not found. The target reports
-  the failure and, because it is listed in ``dv/tests/known_fail.txt``, does not fail
-  ``make test``.
 
 Missed targets and open results
 -------------------------------
@@ -152,6 +130,10 @@ Weaknesses
   bits always show as uncorrectable, and 1 in 64 of the other differences reads clean (see the
   specification's chapter on error-correcting codes).
 * ``minstreth`` with a carry out of the earlier slots of its own bundle has no directed test.
+* In a run of ``rand_p8_2`` (paired 8-slot build, opportunistic mode) in which pair 1 had been
+  marked faulty by a shadow-load mismatch that is fixed since, ``csrr minstret`` at bundle
+  ``0x2280`` read one less than the model expects. The cause is not found, and no stuck-lane
+  run reads ``minstret`` after re-pairing.
 * A stuck lane is found only by a checked pair. In off mode, and in opportunistic mode for a
   slot whose shadow slot is live, its wrong results commit unseen. The stuck-at runs of
   ``make test-faults`` therefore run mandatory mode until the pair is marked before they test
