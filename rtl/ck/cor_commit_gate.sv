@@ -180,7 +180,8 @@ module cor_commit_gate
             || wb_i[p].csr_wdata != wb_i[S].csr_wdata
             || wb_i[p].exc_valid != wb_i[S].exc_valid
             || wb_i[p].exc_cause != wb_i[S].exc_cause
-            || wb_i[p].exc_tval != wb_i[S].exc_tval;
+            || wb_i[p].exc_tval != wb_i[S].exc_tval
+            || wb_i[p].ecc_fatal != wb_i[S].ecc_fatal;
       end
     end
   end
@@ -212,8 +213,38 @@ module cor_commit_gate
   assign steer_differs = req_main != req_shadow || wb_i[0].grp.mode != wb_i[NUM_PAIRS].grp.mode;
   assign pair_unchecked = |((req_main | req_shadow) & ~compared_all);
 
+  // Require every busy lane of a mandatory group to sit in a required pair, and every main lane
+  // to hold its own slot of the group
+  // An idle lane carries slot 0 and no operation, so a role flip there would otherwise commit
+  // slot 0 a second time, or outside the group, with no pair to compare it against.
+  logic                 checks_all;
+  logic [NUM_LANES-1:0] lane_owner;
+  logic                 lane_stray;
+
+  assign checks_all = SCHEME == SCHEME_DEDICATED || grp.mode == MODE_MANDATORY;
+
+  always_comb begin
+    lane_stray = 1'b0;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      lane_owner[l] = wb_i[l].valid && wb_i[l].role == ROLE_MAIN;
+      if (lane_busy[l] && checks_all && !grp.req_pairs[(l<NUM_PAIRS)?l : l-NUM_PAIRS]) begin
+        lane_stray = 1'b1;
+      end
+      if (lane_owner[l] && (wb_i[l].slot < grp.first_slot || wb_i[l].slot > grp.last_slot)) begin
+        lane_stray = 1'b1;
+      end
+    end
+    for (int l = 0; l < NUM_LANES; l++) begin
+      for (int o = l + 1; o < NUM_LANES; o++) begin
+        if (lane_owner[l] && lane_owner[o] && wb_i[l].slot == wb_i[o].slot) begin
+          lane_stray = 1'b1;
+        end
+      end
+    end
+  end
+
   assign control_differs = valid_differs || grp_differs || (|pair_differs) || verdict_differs
-      || steer_differs || pair_unchecked;
+      || steer_differs || pair_unchecked || lane_stray;
 
   // Match the first slot against the resume PC
   assign pc_match = grp.bundle_pc[OFFSET_W-1:0] == '0

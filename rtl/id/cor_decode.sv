@@ -91,6 +91,15 @@ module cor_decode
     end
   end
 
+  // Check the fetch fault flag against its parity copy
+  // A flag that fails its parity is not believed. The bundle then decodes as fetched and every
+  // lane carries a correctable fetch error, so the gate withholds the group and it is refetched.
+  logic flag_bad;
+  logic fetch_fault;
+
+  assign flag_bad    = ^{d_q.is_nop, d_q.uclass, d_q.fetch_fault, d_q.flag_parity};
+  assign fetch_fault = d_q.fetch_fault && !flag_bad;
+
   // Take the bundle's mode, mandatory when its parity fails
   mode_e bundle_mode;
 
@@ -130,7 +139,7 @@ module cor_decode
       .valid_i      (d_valid_q),
       .pc_i         (d_q.pc),
       .cw_i         (d_q.cw),
-      .fault_i      (d_q.fetch_fault),
+      .fault_i      (fetch_fault),
       .mode_i       (bundle_mode),
       .issue_i      (issue),
       .kill_i       (kill_d_i),
@@ -157,7 +166,7 @@ module cor_decode
       .valid_i      (d_valid_q),
       .pc_i         (d_q.pc),
       .cw_i         (d_q.cw),
-      .fault_i      (d_q.fetch_fault),
+      .fault_i      (fetch_fault),
       .mode_i       (bundle_mode),
       .issue_i      (issue),
       .kill_i       (kill_d_i),
@@ -210,7 +219,7 @@ module cor_decode
     end
   end
 
-  assign slot_live = active & ~slot_fatal & {MAX_SLOTS{!d_q.fetch_fault}};
+  assign slot_live = active & ~slot_fatal & {MAX_SLOTS{!fetch_fault}};
 
   // Apply the bundle rules
   logic [MAX_SLOTS-1:0] rule_first;
@@ -266,7 +275,7 @@ module cor_decode
   logic group_store;
 
   assign bundle_system = |slot_system;
-  assign bundle_ecc    = |(active & slot_err) && !d_q.fetch_fault;
+  assign bundle_ecc    = (|(active & slot_err) && !fetch_fault) || flag_bad;
   assign group_store   = |(slot_store & group_slots);
 
   // Decide whether the group leaves D
@@ -323,7 +332,7 @@ module cor_decode
   logic                  fix_valid_q;
   word_t                 fix_addr_q;
 
-  assign fix_slots = slot_err & {MAX_SLOTS{d_valid_q && !d_q.fetch_fault}};
+  assign fix_slots = slot_err & {MAX_SLOTS{d_valid_q && !fetch_fault}};
   assign fix_first = fix_slots & ~(fix_slots - 1'b1);
 
   always_comb begin
@@ -360,7 +369,7 @@ module cor_decode
   logic [MAX_SLOTS-1:0] lost_slots;
   logic                 lost_sent_q;
 
-  assign lost_slots = slot_fatal & {MAX_SLOTS{d_valid_q && !d_q.fetch_fault}};
+  assign lost_slots = slot_fatal & {MAX_SLOTS{d_valid_q && !fetch_fault}};
   assign itcm_lost_o = |lost_slots && !lost_sent_q && !kill_d_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -430,11 +439,11 @@ module cor_decode
 
       if (!idle) begin
         rec[l].dec        = lane_dec;
-        rec[l].ifetch_ecc = !d_q.fetch_fault && (lane_err || bundle_ecc);
+        rec[l].ifetch_ecc = !fetch_fault && (lane_err || bundle_ecc);
         rec[l].exc_tval   = lane_word;
 
         // Rank exceptions of this slot
-        if (d_q.fetch_fault || lane_fatal) begin
+        if (fetch_fault || lane_fatal) begin
           rec[l].exc_valid = 1'b1;
           rec[l].exc_cause = EXC_INSTR_ACCESS;
           rec[l].exc_tval  = slot_pc;

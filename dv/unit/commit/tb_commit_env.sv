@@ -662,10 +662,26 @@ module tb_commit_env
               && b.checked))
           control_bad = 1'b1;
         if ({a.slot, a.op, a.rd, a.rd_we, a.acc, a.acc_we, a.ld_en, a.st_en, a.br_taken,
-             a.br_target, a.csr_we, a.csr, a.csr_wdata, a.exc_valid, a.exc_cause, a.exc_tval}
+             a.br_target, a.csr_we, a.csr, a.csr_wdata, a.exc_valid, a.exc_cause, a.exc_tval,
+             a.ecc_fatal}
             != {b.slot, b.op, b.rd, b.rd_we, b.acc, b.acc_we, b.ld_en, b.st_en, b.br_taken,
                 b.br_target, b.csr_we, b.csr, b.csr_wdata, b.exc_valid, b.exc_cause,
-                b.exc_tval})
+                b.exc_tval, b.ecc_fatal})
+          control_bad = 1'b1;
+      end
+    end
+
+    // Busy lanes outside the required pairs of a mandatory group, and main lanes off their slots
+    for (int l = 0; l < int'(NUM_LANES); l++) begin
+      bit busy = g[l].valid && g[l].role != ROLE_IDLE;
+      bit owner = g[l].valid && g[l].role == ROLE_MAIN;
+      if (busy && (SCHEME == SCHEME_DEDICATED || g[0].grp.mode == MODE_MANDATORY)
+          && !g[0].grp.req_pairs[lane_pair(l)])
+        control_bad = 1'b1;
+      if (owner && (g[l].slot < g[0].grp.first_slot || g[l].slot > g[0].grp.last_slot))
+        control_bad = 1'b1;
+      for (int o = l + 1; o < int'(NUM_LANES); o++) begin
+        if (owner && g[o].valid && g[o].role == ROLE_MAIN && g[o].slot == g[l].slot)
           control_bad = 1'b1;
       end
     end
@@ -1003,8 +1019,10 @@ module tb_commit_env
       int l = int'(rand_below(NUM_LANES));
       ck_now[l].ecc_err = 1'b1;
     end else if (pick < 21) begin
+      // A double error in the file reaches both lanes of a pair, a flip of the flag only one
       int l = int'(rand_below(NUM_LANES));
       ck_now[l].ecc_fatal = 1'b1;
+      if (chance(75)) ck_now[(l < int'(H)) ? l + int'(H) : l - int'(H)].ecc_fatal = 1'b1;
     end
   endtask
 

@@ -544,6 +544,7 @@ module decode_env
       fe_bundle             = item.fe;
       fe_bundle.mode        = mode_now;
       fe_bundle.mode_parity = ^mode_now;
+      fe_bundle.flag_parity = ^{fe_bundle.is_nop, fe_bundle.uclass, fe_bundle.fetch_fault};
       taken                 = de_ready;
       @(posedge clk);
     end
@@ -567,6 +568,7 @@ module decode_env
         fe_bundle             = items[i].fe;
         fe_bundle.mode        = mode_now;
         fe_bundle.mode_parity = ^mode_now;
+        fe_bundle.flag_parity = ^{fe_bundle.is_nop, fe_bundle.uclass, fe_bundle.fetch_fault};
         taken                 = de_ready;
         @(negedge clk);
       end
