@@ -115,6 +115,7 @@ module tb_lsu;
   mem_rsp_t [NUM_MEM-1:0] ex2_shadow_rsp;
   int shadow_differences = 0;
   bit shadow_fault = 0;
+  bit shadow_port0_other = 0;
   logic [NUM_MEM-1:0] commit_st;
   logic flush;
   logic step;
@@ -434,6 +435,9 @@ module tb_lsu;
       ex1_req[m].slot    = slot_t'(m);
     end
     ex1_shadow_req = ex1_req;
+    if (shadow_port0_other) begin
+      ex1_shadow_req[0] = '0;
+    end
   end
 
   // Compare the two sides of every load, which only a forced fault may break
@@ -728,6 +732,22 @@ module tb_lsu;
     watch_no_stall = 0;
     expect_true(directed_ex2_stalls == 0, "same-bundle merge stalled EX2");
     settle();
+  endtask
+
+  // The same merge while the shadow lane of slot 0 runs another slot, as in opportunistic mode
+  task automatic case_merge_unshadowed_store();
+    group_t g;
+    $display("case: slot-0 store merged into slot-1 load with slot 0 unshadowed");
+    if (NUM_MEM < 2) return;
+    settle();
+    shadow_port0_other = 1;
+    g = empty_group();
+    set_op(g, 0, 1, SIZE_B, 11, 1, 32'h000000c3);
+    set_op(g, 1, 0, SIZE_W, 11, 0, '0);
+    issue_q.push_back(g);
+    run_cycles(6);
+    settle();
+    shadow_port0_other = 0;
   endtask
 
   task automatic case_two_stores_one_word();
@@ -1133,6 +1153,7 @@ module tb_lsu;
 
     case_partial_overlap();
     case_same_bundle_merge();
+    case_merge_unshadowed_store();
     case_two_stores_one_word();
     case_subword_rmw();
     case_scrub_race();
