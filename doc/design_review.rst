@@ -92,9 +92,14 @@ named here runs in ``make test`` unless the row says otherwise.
      - The replay budget is used to the last cycle. An ITCM correction write, a backlog of
        sub-word read-modify-writes or a DMA burst pushes the commit past 10 cycles.
      - high
-     - Fetch is redirected from the registered CK verdict. No DMA, read-modify-write or
-       scrub starts in the replay window.
-     - the replay latency of every replay in the injection campaigns, with sub-word store traffic (``make fi-smoke``: worst 8 cycles). The subset (``make fi-ci``) found one double replay of 14 cycles, listed in the known issues.
+     - Fetch is redirected from the registered CK verdict. No DMA or scrub starts in the
+       replay window. Drains go on, read-modify-writes included, because a load is granted
+       over a bank that a read-modify-write holds and loses only its write cycle, while a
+       replay that serializes or finds the buffer full waits for the drain.
+     - the replay latency of every replay in the injection campaigns, with sub-word store
+       traffic (``make fi-ci``: 128 replays, worst 8 cycles), and the directed upset
+       ``serial_after_store`` (``make fi-directed``: a replay that serializes behind a
+       committed byte store, worst 9 cycles)
    * - R10
      - A greedy re-pairing scan over 8 slots takes about 5 ns, and the EX2 load path with
        SECDED correction in series about 2.5 ns.
@@ -259,4 +264,8 @@ named here runs in ``make test`` unless the row says otherwise.
        the top level.
      - ``axi_valid_low_in_reset`` assertion of the top level in every top-level run, from the
        random start state. The master is not connected to the pipeline yet, so its VALIDs
-       stay idle in these runs.
+       stay idle in these runs. The TCM enables are shown low in the cycle the core domain
+       enters reset by ``block_leads_reset`` and ``block_covers_reset`` of the synchronizer
+       with ``no_enable_before_reset`` of both TCMs, and the bus-domain block by
+       ``nothing_taken_when_blocked`` of the AXI slave and ``a_blocked_refused`` of the
+       configuration APB. The top-level tests of each reset alone are not written yet.

@@ -26,11 +26,11 @@ Features not yet built
 * Periodic checker self-test. The ``ST_*`` registers answer ``PSLVERR``, ``CNT_SELFTEST_FAIL``
   reads zero and syndrome cause 7 never occurs. The 95 % stuck-at coverage target of the
   self-test is not measured.
-* Reset blocking of the bus and debug domains: their synchronizers raise a block ahead of the
-  reset, but the AXI, APB and debug units do not take it yet, so only the core domain's TCM
-  enables are blocked. The top-level tests of each reset alone in mid-traffic (core reset
-  during a store drain and a read-modify-write, debug reset, bus reset during an APB transfer)
-  and of an access in the first cycle after each reset are not written.
+* Reset blocking of the debug domain: its synchronizer raises a block ahead of the reset, but
+  the debug port is not built, so nothing takes it. The AXI slave, the AXI master and the
+  configuration APB take the bus and core blocks. The top-level tests of each reset alone in
+  mid-traffic (core reset during a store drain and a read-modify-write, debug reset, bus reset
+  during an APB transfer) and of an access in the first cycle after each reset are not written.
 * The copy-disagreement flags of the triplicated CSRs, interrupt registers, MPU regions, retry
   state and safety registers are not connected, because the safety manager has no counter for
   them.
@@ -89,19 +89,23 @@ Missed targets and open results
   accumulator file (-31 ps). ``doc/timing.rst`` lists the paths. This is the first synthesis
   of the whole design, and no path has been fixed in the RTL yet. ``make pnr`` does not exist
   yet.
-* The full campaign (``make fi-full``) misses its allowance. Its last run, before the CSRs were
-  triplicated, gave 21 data and 23 flow failures from pipeline flops (0.22 %, against 0.1 %),
-  and none from register-file or TCM flips. Of the 44, 30 came from the single-copy CSRs that
-  are triplicated now, 2 from the reset synchronizer (triplicated since), 4 from lane EX2 and
-  CK records, 2 from D's RR record, 4 from fetch's F2 fault flag and skid buffer, one from D's
-  bundle register and one from the sticky fatal flag. The worst replay without a divide took
-  12 cycles (a flip in the checker's WB register that the gate saw as a control-copy
-  disagreement), over the 10-cycle target, and 41 cycles with a divide. The campaign has not
-  been repeated on this release. ``make fi-smoke`` and ``make fi-div-replay`` run in CI and
-  pass.
-* A replayed bundle that serializes behind a committed sub-word store must wait for the store's
-  read-modify-write, which the replay window holds back for 8 cycles. Such a replay takes up to
-  16 cycles, over the 10-cycle target.
+* The full campaign (``make fi-full``: 24,000 injections, of them 20,000 into pipeline and checker
+  flops, on the large build in mandatory mode) did not finish on this release, because the shared
+  machine ran it at a fraction of its usual speed. This is the second attempt at the target. The
+  campaign leaves out the large build's known failures, the programs whose interrupts, DMA or
+  debug commands come from sidecars, which the injection harness does not replay, and
+  ``phase_steer_force``, whose golden run carries planted upsets. Its first 16,808 runs (13,993
+  pipeline, 1,414 register-file and 1,401 TCM flips) gave 1 data and 2 flow failures, all from
+  pipeline flops (0.02 % of those runs, against an allowance of 0.1 %), and none from
+  register-file or TCM flips. The failures came from the DMA sequencer state of the load-store
+  unit (a wrong DTCM word), the configuration port's queue of core window writes, and a
+  phase-table entry. Every replay without a divide took at most 10 cycles. Six replays of divide
+  bundles took 39 or 40 cycles, over the target: a divide whose operand was read with a
+  correctable error, or whose decode record carried a flip, divides again on the replay instead of
+  reusing its kept result, and so does one divide behind a flip of the WB register's valid bit.
+  The run before, on the release before the CSRs were triplicated, gave 44 failures (0.22 %) and a
+  worst replay of 12 cycles without a divide. ``make fi-ci`` (1,000 injections) passes with no
+  failure and a worst replay of 8 cycles, divides included.
 * Two of the mutant rows survive and are waived in the table with their reasons (``m09``, a
   double-error flag that no unit testbench reaches, and ``m18``, a read enable that is argued to
   be redundant but not proved so). Rows m10, m19 and m28 left the table because their lines are
@@ -134,7 +138,6 @@ These events are not counted, or not counted where the register name says:
 Weaknesses
 ----------
 
-* The rollback record's cause and the retry counters carry no ECC or triplication.
 * The bank request of a load, its grant and the bank word are shared by both lanes of a pair.
   A flip that drops a load's request before its grant gives both lanes the word held from the
   previous cycle, and the address fold catches it only when that word came from another
@@ -148,7 +151,12 @@ Weaknesses
   whose word offset differs in an odd number of bits, in two bits or in one run of adjacent
   bits always show as uncorrectable, and 1 in 64 of the other differences reads clean (see the
   specification's chapter on error-correcting codes).
-* ``minstreth`` with a carry out of the earlier slots of its own bundle has no directed test.
+* In off and opportunistic mode, a flip that makes an idle lane busy is caught only when the
+  slot it carries lies outside its group or repeats another main lane's slot. An idle lane
+  carries slot 0 and no operation, so such a flip in a group that does not issue slot 0
+  commits an empty slot 0 and counts one operation too many in ``minstret``.
+* A fetch fault flag that fails its parity withholds the group with the ECC cause, so it
+  pulses ``fault_corrected_o`` and counts as a corrected error although no TCM word changed.
 * A stuck lane is found only by a checked pair. In off mode, and in opportunistic mode for a
   slot whose shadow slot is live, its wrong results commit unseen. The stuck-at runs of
   ``make test-faults`` therefore run mandatory mode until the pair is marked before they test
@@ -160,8 +168,11 @@ Weaknesses
   address, so such a write reads back as clean.
 * A correctable error that a DMA read finds is corrected in the returned data but not in the
   TCM.
-* The AXI slave treats the core as gone from the cycle its TCM enables are blocked, ahead of
-  the core reset, but its own bus-domain block is not taken yet.
+* The configuration port's queue of core window writes is a single copy without parity. A flip
+  there writes a wrong value into a configuration register (one flow failure in the partial
+  full campaign).
+* A flip of bit 41 of a phase-table entry ended in a flow failure in the partial full
+  campaign, although each entry carries parity. The cause is not found.
 * A window store to an unmapped or read-only configuration register is dropped without an
   exception or a record, unlike an APB write, which answers ``PSLVERR``.
 * ``CFG_ID`` holds ``NUM_REGS`` in bits 15:8, where the interface guide gives ``NUM_REGS / 32``

@@ -522,8 +522,8 @@ The commit gate in WB commits a group only when all four conditions hold:
 2. No operand of the group carried a correctable ECC error.
 3. The main and shadow copies of the write controls agree in this cycle. The write controls
    are the destination and its write enables, the load and store enables, branch taken and
-   target, the CSR write, the exception and the group record. The gate also recomputes the
-   registered verdict and requires it to agree.
+   target, the CSR write, the exception, the uncorrectable-operand flag and the group record.
+   The gate also recomputes the registered verdict and requires it to agree.
 4. The group's bundle PC and first slot equal the architectural resume PC.
 5. Every required pair of the group was compared, and both steering copies give the same mode
    and the same required pairs.
@@ -534,8 +534,17 @@ built, and this comparison is not yet built.
 
 When a condition fails, the gate withholds every write of the group in that cycle and reports
 the first failing cause in this order: 1 mismatch, 2 ECC, 3 write controls (conditions 3 and
-5), 4 resume PC. An uncorrectable operand error does not withhold the group. It raises a
-machine check on the lowest slot that read the operand.
+5), 4 resume PC. An uncorrectable operand error that both lanes of a checked pair report does
+not withhold the group. It raises a machine check on the lowest slot that read the operand.
+When only one lane of a checked pair reports it, the flag is taken for an upset and the group
+is withheld (cause 3), so one flip of the flag never raises the fatal fault.
+
+An idle lane carries slot 0 and no operation, and no pair compares it. In a mandatory group
+(and in every group of the dedicated scheme) the gate therefore also withholds the group, with
+cause 3, when a lane that is not idle sits outside the required pairs. In every mode it does so
+when a main lane's slot lies outside the group's slots or two main lanes hold the same slot. A
+flip of an idle lane's role between D and WB thus cannot commit a slot twice or outside its
+group.
 
 Commit is slot precise. A group whose slot ``j`` raises an exception commits its slots before
 ``j`` and none from ``j`` on. The architectural resume PC is the address of the next slot to
@@ -571,14 +580,13 @@ cycle ``t + 1`` and its first group commits in cycle ``t + 8``. A withhold that 
 meet the target of at most 10 cycles from mismatch to commit for ITCM code.
 
 The replay window lasts from the withhold until the replayed group leaves EX1. In the window
-no DMA transfer is granted and no read-modify-write or scrub starts, other than the rollback's
-own corrections, so nothing delays the refetch or the replayed loads. Full-word store-buffer
-drains go on, because they take a bank only when no load asks for it. The load-store unit
-holds read-modify-writes and scrubs back for the first 8 cycles of a window only. A replayed
-bundle that serializes, or whose store finds the buffer full, waits in D until the buffer has
-drained, so an unbounded hold on a committed sub-word store would never let it leave D. A
-replayed group that leaves EX1 on time is in EX1 well inside those 8 cycles. A second upset
-during a replay replays again.
+no DMA transfer is granted and no scrub starts, other than the rollback's own corrections, so
+nothing delays the refetch or the replayed loads. Store-buffer drains go on in the window,
+read-modify-writes included. A load is granted over a bank that a read-modify-write holds, and
+only the write cycle of that read-modify-write takes the bank from it, so a drain delays a
+replayed load by one cycle at most. A replayed bundle that serializes, or whose store finds the
+buffer full, waits in D until the buffer has drained, so a hold on the drain would only
+lengthen that wait. A second upset during a replay replays again.
 
 Retry counting
 ~~~~~~~~~~~~~~
@@ -904,6 +912,13 @@ check bits until D, where each lane checks its own copy and every word of the bu
 checked, NOPs included. A correctable error withholds the group, and the word is corrected in
 the ITCM in the cycle after D detects it.
 
+The fetch fault flag of a bundle travels from F2 to D with an even parity bit that F2 takes
+from a second copy of the flag. D checks the flag against it. A bundle whose flag fails the
+check decodes as fetched, and every lane of its groups carries a correctable fetch error, so
+the gate withholds the group and the bundle is fetched again. One flip of the flag in F2, in
+the skid entries of fetch or D, or in D's bundle register therefore costs a replay and never
+raises a false instruction access fault.
+
 DTCM banks
 ~~~~~~~~~~
 
@@ -916,7 +931,9 @@ The bank word reaches both lanes of a pair as a codeword. Each lane of a memory 
 own load path behind the bank: its own EX1 and EX2 address, size and held-word registers, its
 own store-buffer forwarding lookup and its own merge of the same bundle's slot-0 store, fed by
 its own lane's address and store data. A flip in one of them therefore makes the pair
-mismatch. Each lane checks its copy of the bank word against its own address beside its use,
+mismatch. When the shadow lane of slot 0 runs another slot (off and opportunistic mode), the
+shadow load path takes slot 0's store from the main lane. Slot 0's store is unchecked in that
+case anyway. Each lane checks its copy of the bank word against its own address beside its use,
 as for register reads. The bank is read again if either lane has not yet taken the word. A correctable error withholds the group and the rollback corrects the
 word, so the replay reads it clean. An uncorrectable error is a load access fault.
 
@@ -1208,7 +1225,8 @@ at any time. Each is synchronized to ``clk_i`` by two flops on assertion as well
 release, and a third flop drives the domain's resets, so a reset of one domain is timed like
 data where it meets a domain that keeps running. The synchronizer raises a block one cycle
 before the domain's flops enter reset and drops it with the release. While the block is
-raised, the domain's TCM enables are held low. A reset must stay asserted for at least four
+raised, the domain's TCM enables are held low and its ports take no new transfer, as listed
+below. A reset must stay asserted for at least four
 ``clk_i`` cycles with the clock running, and the power-on reset asserts all three with the
 clock running. The domain's flops hold their power-on values for the first three edges of
 reset. At power-on the core may therefore access its TCMs in those edges, so TCM contents are
@@ -1234,10 +1252,14 @@ Reset           Effect when asserted alone
                 A halted core resumes at the PC where it halted.
 =============== ===========================================================================
 
-No port accepts a transfer while the logic behind it is in reset:
+No port accepts a transfer while the logic behind it is in reset or blocked ahead of it:
 
-* The configuration APB answers ``PSLVERR`` with no effect while the core reset or the bus
-  reset is asserted.
+* The configuration APB answers ``PSLVERR`` with no effect while the core domain or the bus
+  domain is blocked or in reset.
+* While the bus domain is blocked or in reset, the AXI slave holds ``AWREADY``, ``WREADY`` and
+  ``ARREADY`` low and hands no beat to a TCM, and the AXI master takes no request from the core
+  and completes every request the core had handed to it with an error. While the core domain
+  is blocked or in reset, the master takes no request from the core.
 * The debug APB answers ``PSLVERR`` with no effect while the debug reset is asserted.
 * While the core reset is asserted or the TCMs are being zeroed, the AXI slave completes every
   transfer with ``SLVERR`` and no effect. After a core reset alone it takes the remaining W
@@ -1360,7 +1382,9 @@ Directed upsets
 
 Three corner cases of the requirements run as directed upsets on the program
 ``fi_branch_store``, whose loop bundles each hold a store in slot 0 and a taken branch in the
-last slot. Each case sweeps the upset over every cycle of the program in mandatory mode.
+last slot. A fourth runs on ``fi_serial_store``, whose loop bundles split into a first group
+with a byte store and a second group that reads a CSR. Each case sweeps the upset over every
+cycle of its program in mandatory mode.
 
 ======================== ==================================================================
 Case                     Upset
@@ -1371,6 +1395,9 @@ second_upset_in_replay   The same upset, and again 0 to 8 cycles after the first
                          so the replay is upset once more.
 ecc_on_one_port          Lane 0's operand ECC flag in RR, so only one read port of the pair
                          reports an error.
+serial_after_store       Bit 0 of the exception value in lane 0's CK record on
+                         ``fi_serial_store``. A replay of a second group serializes behind the
+                         byte store of its first group and waits for its read-modify-write.
 ======================== ==================================================================
 
 A case passes when every run is masked or corrected, at least one run shows a withhold (two for
