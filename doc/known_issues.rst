@@ -94,18 +94,19 @@ Missed targets and open results
   machine ran it at a fraction of its usual speed. This is the second attempt at the target. The
   campaign leaves out the large build's known failures, the programs whose interrupts, DMA or
   debug commands come from sidecars, which the injection harness does not replay, and
-  ``phase_steer_force``, whose golden run carries planted upsets. Its first 16,808 runs (13,993
-  pipeline, 1,414 register-file and 1,401 TCM flips) gave 1 data and 2 flow failures, all from
-  pipeline flops (0.02 % of those runs, against an allowance of 0.1 %), and none from
+  ``phase_steer_force``, whose golden run carries planted upsets. Its first 20,368 runs (16,932
+  pipeline, 1,739 register-file and 1,697 TCM flips) gave 3 data and 2 flow failures, all from
+  pipeline flops (0.03 % of those runs, against an allowance of 0.1 %), and none from
   register-file or TCM flips. The failures came from the DMA sequencer state of the load-store
-  unit (a wrong DTCM word), the configuration port's queue of core window writes, and a
-  phase-table entry. Every replay without a divide took at most 10 cycles. Six replays of divide
+  unit (three wrong DTCM words), the configuration port's queue of core window writes, and a
+  phase-table entry. Every replay without a divide took at most 10 cycles. Nine replays of divide
   bundles took 39 or 40 cycles, over the target: a divide whose operand was read with a
-  correctable error, or whose decode record carried a flip, divides again on the replay instead of
-  reusing its kept result, and so does one divide behind a flip of the WB register's valid bit.
-  The run before, on the release before the CSRs were triplicated, gave 44 failures (0.22 %) and a
-  worst replay of 12 cycles without a divide. ``make fi-ci`` (1,000 injections) passes with no
-  failure and a worst replay of 8 cycles, divides included.
+  correctable error (five register-file flips), or whose decode record carried a flip (three),
+  divides again on the replay instead of reusing its kept result, and so does one divide behind a
+  flip of the WB register's valid bit. The run before, on the release before the CSRs were
+  triplicated, gave 44 failures (0.22 %) and a worst replay of 12 cycles without a divide. ``make
+  fi-ci`` (1,000 injections) passes with no failure and a worst replay of 8 cycles, divides
+  included.
 * Two of the mutant rows survive and are waived in the table with their reasons (``m09``, a
   double-error flag that no unit testbench reaches, and ``m18``, a read enable that is argued to
   be redundant but not proved so). Rows m10, m19 and m28 left the table because their lines are
