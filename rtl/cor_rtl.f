@@ -46,6 +46,7 @@ rtl/lsu/cor_lsu_drain.sv
 rtl/lsu/cor_lsu_scrub.sv
 rtl/lsu/cor_lsu_dma.sv
 rtl/lsu/cor_lsu_window.sv
+rtl/lsu/cor_lsu_device.sv
 rtl/lsu/cor_store_buffer.sv
 rtl/lsu/cor_lsu.sv
 rtl/ck/cor_checker.sv

@@ -48,6 +48,29 @@ package cor_bus_pkg;
     logic [AXI_DATA_W-1:0] rdata;
   } dma_done_t;
 
+  // Device accesses from the load-store unit to the AXI master, one load and one store at a time
+  typedef struct packed {
+    logic ld_valid;
+    word_t ld_addr;
+    mem_size_e ld_size;
+    logic ld_machine;
+    logic st_valid;
+    word_t st_addr;
+    word_t st_data;
+    mem_size_e st_size;
+    logic st_machine;
+  } dev_req_t;
+
+  typedef struct packed {
+    logic  ld_ready;
+    logic  ld_done;
+    cw32_t ld_data;
+    logic  ld_err;
+    logic  st_ready;
+    logic  st_done;
+    logic  st_err;
+  } dev_rsp_t;
+
   // Merge the strobed bytes of a new word over an old one
   function automatic word_t merge_strobed(word_t old_word, word_t new_word, logic [3:0] strb);
     word_t merged;

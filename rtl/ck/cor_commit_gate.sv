@@ -114,6 +114,8 @@ module cor_commit_gate
   logic ecc_err_any, ecc_flag_any, pc_match;
 
   logic [MAX_SLOTS-1:0] slot_exc, slot_fatal, slot_stop, slot_clear, trap_slot;
+  logic [MAX_SLOTS-1:0] slot_retry;
+  logic device_retry;
   logic [NUM_LANES-1:0] lane_keep, lane_commit, lane_trap, lane_exc, lane_mret_user;
   logic commit, trap, fatal_trap, mret, serialize, branch;
   logic at_boundary, irq_take;
@@ -264,9 +266,13 @@ module cor_commit_gate
   always_comb begin
     slot_exc   = '0;
     slot_fatal = '0;
+    slot_retry = '0;
     for (int l = 0; l < NUM_LANES; l++) begin
       if (lane_exc[l]) begin
         slot_exc[wb_i[l].slot] = 1'b1;
+      end
+      if (lane_exc[l] && wb_i[l].exc_valid && wb_i[l].exc_cause == EXC_DEVICE_RETRY) begin
+        slot_retry[wb_i[l].slot] = 1'b1;
       end
       if (lane_busy[l] && wb_i[l].ecc_fatal) begin
         slot_fatal[wb_i[l].slot] = 1'b1;
@@ -285,7 +291,10 @@ module cor_commit_gate
     end
   end
 
-  assign trap = commit && (|slot_stop);
+  // A device load that has to wait for the slots before it stops the group like an exception,
+  // but the gate resumes at its slot and fetches again instead of trapping
+  assign device_retry = commit && (|(trap_slot & slot_retry & ~slot_fatal));
+  assign trap = commit && (|slot_stop) && !device_retry;
   assign fatal_trap = trap && (|(trap_slot & slot_fatal));
 
   always_comb begin
@@ -357,6 +366,8 @@ module cor_commit_gate
       next_pc = irq_vector;
     end else if (trap) begin
       next_pc = mtvec_i;
+    end else if (device_retry) begin
+      next_pc = trap_epc;
     end else if (mret) begin
       next_pc = mepc_i;
     end else if (branch) begin
@@ -447,12 +458,12 @@ module cor_commit_gate
   assign trap_tval_o = irq_take ? '0 : trap_tval;
   assign mret_o = mret;
   assign irq_take_o = irq_take;
-  assign serialize_o = serialize;
+  assign serialize_o = serialize || device_retry;
   assign fatal_o = fatal_trap;
   assign commit_valid_o = commit;
 
   // Train the BTB when the last group of a bundle commits
-  assign btb_upd_valid_o = commit && grp.bundle_end && !trap;
+  assign btb_upd_valid_o = commit && grp.bundle_end && !trap && !device_retry;
   assign btb_upd_pc_o = grp.bundle_pc;
   assign btb_upd_taken_o = branch;
   assign btb_upd_target_o = branch_target;

@@ -61,7 +61,11 @@ module cor_core
     output logic  [NUM_MEM_PORTS-1:0]                 lrw_wr_o,
     output logic  [NUM_MEM_PORTS-1:0][REG_ADDR_W-1:0] lrw_wr_addr_o,
     output word_t [NUM_MEM_PORTS-1:0]                 lrw_wr_data_o,
-    input  logic                                      lrw_wr_busy_i
+    input  logic                                      lrw_wr_busy_i,
+
+    // Device accesses through the AXI master
+    output cor_bus_pkg::dev_req_t dev_req_o,
+    input  cor_bus_pkg::dev_rsp_t dev_rsp_i
 );
 
   localparam int unsigned NUM_LANES = (SCHEME == SCHEME_PAIRED) ? NUM_SLOTS : 2 * NUM_SLOTS;
@@ -206,6 +210,12 @@ module cor_core
   logic sb_flush;
   logic [NUM_MEM-1:0] commit_st;
   logic [NUM_MEM-1:0] commit_dtcm_st;
+  logic [NUM_MEM-1:0] commit_dev_st;
+  word_t [NUM_MEM-1:0] mem_pc;
+  logic ex1_group_ecc;
+  logic [MAX_SLOTS-1:0] ex2_exc_slots;
+  logic older_clear;
+  logic dev_write_err;
   logic lrw_clear;
   logic replay_window;
 
@@ -523,8 +533,29 @@ module cor_core
     end
   end
 
+  // Describe the EX1 and EX2 groups to the device port
+  always_comb begin
+    ex1_group_ecc = 1'b0;
+    ex2_exc_slots = '0;
+    older_clear = 1'b1;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (ex1_rec[lane].valid && ex1_rec[lane].role != ROLE_IDLE
+          && (ex1_ecc_err[lane] || ex1_ecc_fatal[lane] || ex1_rec[lane].ifetch_ecc)) begin
+        ex1_group_ecc = 1'b1;
+      end
+      if (div_exc[lane] && ex2_fwd[lane].role == ROLE_MAIN) begin
+        ex2_exc_slots[ex2_fwd[lane].slot] = 1'b1;
+      end
+      older_clear = older_clear && !ck_rec[lane].valid && !wb_rec[lane].valid;
+    end
+    for (int port = 0; port < NUM_MEM; port++) begin
+      mem_pc[port] = ex1_rec[port].grp.bundle_pc | word_t'({lane_mem_req[port].slot, 2'b00});
+    end
+  end
+
   cor_lsu #(
       .NUM_MEM   (NUM_MEM),
+      .NUM_SLOTS (NUM_SLOTS),
       .DTCM_BYTES(DTCM_BYTES)
   ) u_lsu (
       .clk_i           (clk_i),
@@ -563,7 +594,19 @@ module cor_core
       .lrw_rd_addr_o   (lrw_rd_addr_o),
       .lrw_rd_gnt_i    (lrw_rd_gnt_i),
       .lrw_rd_data_i   (lrw_rd_data_i),
-      .lrw_rd_err_i    (lrw_rd_err_i)
+      .lrw_rd_err_i    (lrw_rd_err_i),
+      .ex1_pc_i        (mem_pc),
+      .ex1_ecc_i       (ex1_group_ecc),
+      .machine_i       (priv == PRIV_M),
+      .ex2_exc_slots_i (ex2_exc_slots),
+      .older_clear_i   (older_clear),
+      .commit_dev_st_i (commit_dev_st),
+      .commit_i        (commit),
+      .trap_i          (trap_valid),
+      .dev_hold_irq_o  (irq_hold),
+      .dev_write_err_o (dev_write_err),
+      .dev_req_o       (dev_req_o),
+      .dev_rsp_i       (dev_rsp_i)
   );
 
   // Window stores write the configuration registers at commit and never enter the store buffer
@@ -572,7 +615,8 @@ module cor_core
     lrw_wr_addr_o = '0;
     lrw_wr_data_o = '0;
     for (int m = 0; m < NUM_MEM; m++) begin
-      commit_dtcm_st[m] = commit_st[m] && addr_region(wb_rec[m].mem_addr) != REGION_LRW;
+      commit_dtcm_st[m] = commit_st[m] && addr_region(wb_rec[m].mem_addr) == REGION_DTCM;
+      commit_dev_st[m]  = commit_st[m] && addr_region(wb_rec[m].mem_addr) == REGION_DEVICE;
       lrw_wr_o[m]       = commit_st[m] && addr_region(wb_rec[m].mem_addr) == REGION_LRW;
       lrw_wr_addr_o[m]  = wb_rec[m].mem_addr[REG_ADDR_W-1:0];
       lrw_wr_data_o[m]  = wb_st_data[m];
@@ -712,9 +756,6 @@ module cor_core
       .req_prio_o   (irq_prio),
       .err_o        ()
   );
-
-  // Tied low until the device port reports an issued device load
-  assign irq_hold = 1'b0;
 
   // Checker and commit gate
   cor_checker #(
@@ -947,6 +988,10 @@ module cor_core
     end else if (phase_parity_o) begin
       safety_ev_o.syndrome.valid = 1'b1;
       safety_ev_o.syndrome.cause = SYN_PHASE_PARITY;
+    end else if (dev_write_err) begin
+      safety_ev_o.syndrome.valid = 1'b1;
+      safety_ev_o.syndrome.cause = SYN_BUS_WRITE;
+      safety_ev_o.syndrome.pc = arch_pc;
     end
 
     // Count the events
@@ -960,6 +1005,7 @@ module cor_core
     safety_ev_o.dtcm_corr = load_corr;
     safety_ev_o.dtcm_uncorr = load_uncorr;
     safety_ev_o.phase_parity = phase_parity_o;
+    safety_ev_o.bus_write_err = dev_write_err;
   end
 
   always_comb begin

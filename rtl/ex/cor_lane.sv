@@ -125,6 +125,7 @@ module cor_lane
   logic            mem_misaligned;
   logic            mem_in_dtcm;
   logic            mem_in_window;
+  logic            mem_in_device;
   word_t           st_data;
   logic      [3:0] st_strb;
 
@@ -214,6 +215,8 @@ module cor_lane
       mem_addr
   ) == REGION_DTCM) && (XLEN'(mem_addr[TCM_APERTURE_BITS-1:0]) < XLEN'(DTCM_BYTES));
 
+  assign mem_in_device = addr_region(mem_addr) == REGION_DEVICE;
+
   // Only aligned words reach the local register window
   assign mem_in_window = addr_region(
       mem_addr
@@ -266,7 +269,8 @@ module cor_lane
     end else if ((is_load || is_store) && mem_misaligned) begin
       ex1_exc_cause = is_load ? EXC_LOAD_MISALIGNED : EXC_STORE_MISALIGNED;
       ex1_exc_tval  = mem_addr;
-    end else if ((is_load || is_store) && ((!mem_in_dtcm && !mem_in_window) || mpu_deny_i)) begin
+    end else if ((is_load || is_store) && ((!mem_in_dtcm && !mem_in_window && !mem_in_device)
+                                           || mpu_deny_i)) begin
       ex1_exc_cause = is_load ? EXC_LOAD_ACCESS : EXC_STORE_ACCESS;
       ex1_exc_tval  = mem_addr;
     end else begin
@@ -493,7 +497,8 @@ module cor_lane
                                            hold_ck_i, kill_ck_i, ex1_rec_i.valid})
   `COR_ASSERT(a_lane_slot_range, ex1_rec_i.valid |-> (32'(ex1_rec_i.slot) < NUM_SLOTS))
   `COR_ASSERT(a_lane_no_request_on_fault,
-              mem_req_o.valid |-> !ex1_exc_valid && !mem_misaligned && (mem_in_dtcm || mem_in_window))
+              mem_req_o.valid |-> !ex1_exc_valid && !mem_misaligned
+                                  && (mem_in_dtcm || mem_in_window || mem_in_device))
   `COR_ASSERT(a_lane_wait_needs_divide, div_wait_o |-> ex2_div && ex2_valid_q)
   `COR_ASSERT(a_lane_killed_leaves_ex2, kill_ex2_i || (kill_ex1_i && !hold_ex2_i) |=> !ex2_valid_q)
 

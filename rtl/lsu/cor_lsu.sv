@@ -5,6 +5,7 @@ module cor_lsu
   import cor_lsu_pkg::*;
 #(
     parameter int unsigned NUM_MEM = 2,
+    parameter int unsigned NUM_SLOTS = 8,
     parameter int unsigned DTCM_BYTES = 256 * 1024,
     parameter int unsigned SB_ENTRIES = 16
 ) (
@@ -63,7 +64,21 @@ module cor_lsu
     output logic  [REG_ADDR_W-1:0] lrw_rd_addr_o,
     input  logic                   lrw_rd_gnt_i,
     input  word_t                  lrw_rd_data_i,
-    input  logic                   lrw_rd_err_i
+    input  logic                   lrw_rd_err_i,
+
+    // Device accesses through the AXI master
+    input  word_t                  [NUM_MEM-1:0] ex1_pc_i,
+    input  logic                                 ex1_ecc_i,
+    input  logic                                 machine_i,
+    input  logic                   [MAX_SLOTS-1:0] ex2_exc_slots_i,
+    input  logic                                 older_clear_i,
+    input  logic                   [NUM_MEM-1:0] commit_dev_st_i,
+    input  commit_t                              commit_i,
+    input  logic                                 trap_i,
+    output logic                                 dev_hold_irq_o,
+    output logic                                 dev_write_err_o,
+    output cor_bus_pkg::dev_req_t                dev_req_o,
+    input  cor_bus_pkg::dev_rsp_t                dev_rsp_i
 );
 
   `include "cor_assert.svh"
@@ -113,6 +128,9 @@ module cor_lsu
   logic [NUM_MEM-1:0] ex1_shadow_load;
   logic [NUM_MEM-1:0] ex1_store;
   logic [NUM_MEM-1:0] ex1_window;
+  logic [NUM_MEM-1:0] ex1_device;
+  mem_req_t [NUM_MEM-1:0] path_req;
+  mem_req_t [NUM_MEM-1:0] shadow_path_req;
   bank_t [NUM_MEM-1:0] ex1_bank;
   logic [NUM_MEM-1:0] ld_req;
   logic [NUM_MEM-1:0] ld_gnt;
@@ -125,6 +143,7 @@ module cor_lsu
   logic [NUM_MEM-1:0] ex2_store_q;
   logic [NUM_MEM-1:0] ex2_load_q;
   logic [NUM_MEM-1:0] ex2_window_q;
+  logic [NUM_MEM-1:0] ex2_device_q;
   logic [NUM_MEM-1:0][REG_ADDR_W-1:0] ex2_reg_addr_q;
   cw32_t [NUM_MEM-1:0] ex2_data_q;
   cw32_t [NUM_MEM-1:0] ex2_meta_q;
@@ -132,6 +151,8 @@ module cor_lsu
   logic ex2_leave;
 
   // Load paths of both sides
+  mem_rsp_t [NUM_MEM-1:0] path_rsp;
+  mem_rsp_t [NUM_MEM-1:0] shadow_path_rsp;
   logic [NUM_MEM-1:0] main_wait;
   logic [NUM_MEM-1:0] shadow_wait;
   logic [NUM_MEM-1:0] main_await;
@@ -150,6 +171,7 @@ module cor_lsu
   // Store buffer
   sb_view_t [SB_ENTRIES-1:0] sb_view;
   logic [IDX_W-1:0] sb_tail;
+  logic buffer_empty;
   logic sb_meta_err;
   logic head_ready;
   logic head_lost;
@@ -170,6 +192,11 @@ module cor_lsu
   logic [NUM_MEM-1:0] load_lost;
 
   logic await;
+
+  // Device port
+  logic dev_stall;
+  logic dev_empty;
+  logic dev_lost;
 
   // Replay window as the sequencers see it
   localparam int unsigned WINDOW_LIMIT = 8;
@@ -204,7 +231,8 @@ module cor_lsu
     assign ex1_shadow_load[m] = ex1_shadow_req_i[m].valid && ex1_shadow_req_i[m].load;
     assign ex1_store[m] = ex1_req_i[m].valid && ex1_req_i[m].store;
     assign ex1_window[m] = addr_region(ex1_req_i[m].addr) == REGION_LRW;
-    assign ld_req[m] = ex1_load[m] && !ex1_window[m] && !kill_ex1_i
+    assign ex1_device[m] = addr_region(ex1_req_i[m].addr) == REGION_DEVICE;
+    assign ld_req[m] = ex1_load[m] && !ex1_window[m] && !ex1_device[m] && !kill_ex1_i
                     && !(main_done[m] && (shadow_done[m] || !ex1_shadow_load[m]));
 
     for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : gen_bank_req
@@ -215,6 +243,22 @@ module cor_lsu
   end
 
   assign stall_ex1_o = |(ld_req & ~ld_gnt);
+
+  // Keep device accesses out of the bank load paths, which would forward or merge by word address
+  always_comb begin
+    for (int unsigned m = 0; m < NUM_MEM; m++) begin
+      path_req[m] = ex1_req_i[m];
+      shadow_path_req[m] = ex1_shadow_req_i[m];
+      if (ex1_device[m]) begin
+        path_req[m].load  = 1'b0;
+        path_req[m].store = 1'b0;
+      end
+      if (addr_region(ex1_shadow_req_i[m].addr) == REGION_DEVICE) begin
+        shadow_path_req[m].load  = 1'b0;
+        shadow_path_req[m].store = 1'b0;
+      end
+    end
+  end
   assign ex1_leave   = !hold_ex1_i && !kill_ex1_i;
 
   // Load paths, one per side, so that a flip in one shows as a mismatch
@@ -225,7 +269,7 @@ module cor_lsu
   ) u_main_load (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .ex1_req_i     (ex1_req_i),
+      .ex1_req_i     (path_req),
       .ld_gnt_i      (ld_gnt),
       .hold_ex1_i    (hold_ex1_i),
       .kill_ex1_i    (kill_ex1_i),
@@ -242,7 +286,7 @@ module cor_lsu
       .sb_meta_err_i (sb_meta_err),
       .window_rdata_i(window_rdata),
       .window_err_i  (window_err),
-      .ex2_rsp_o     (ex2_rsp_o),
+      .ex2_rsp_o     (path_rsp),
       .ld_wait_o     (main_wait),
       .await_o       (main_await),
       .fwd_bad_o     (fwd_bad),
@@ -261,7 +305,7 @@ module cor_lsu
   ) u_shadow_load (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .ex1_req_i     (ex1_shadow_req_i),
+      .ex1_req_i     (shadow_path_req),
       .ld_gnt_i      (ld_gnt),
       .hold_ex1_i    (hold_ex1_i),
       .kill_ex1_i    (kill_ex1_i),
@@ -278,7 +322,7 @@ module cor_lsu
       .sb_meta_err_i (sb_meta_err),
       .window_rdata_i(window_rdata),
       .window_err_i  (window_err),
-      .ex2_rsp_o     (ex2_shadow_rsp_o),
+      .ex2_rsp_o     (shadow_path_rsp),
       .ld_wait_o     (shadow_wait),
       .await_o       (shadow_await),
       .fwd_bad_o     (),
@@ -297,6 +341,7 @@ module cor_lsu
       ex2_store_q  <= '0;
       ex2_load_q   <= '0;
       ex2_window_q <= '0;
+      ex2_device_q <= '0;
       ex2_steps_q  <= '0;
     end else if (kill_ex2_i) begin
       ex2_valid_q <= '0;
@@ -306,6 +351,7 @@ module cor_lsu
         ex2_store_q[m]  <= ex1_req_i[m].store;
         ex2_load_q[m]   <= ex1_req_i[m].load;
         ex2_window_q[m] <= ex1_window[m];
+        ex2_device_q[m] <= ex1_device[m];
       end
       ex2_steps_q <= '0;
     end else if (step_i && ex2_steps_q != 2'd3) begin
@@ -332,7 +378,7 @@ module cor_lsu
   assign ex2_leave   = !hold_ex2_i && !kill_ex2_i;
 
   // A partly covered load waits for the drain of the entries it overlaps
-  assign stall_ex2_o = |(main_wait | shadow_wait) || window_stall;
+  assign stall_ex2_o = |(main_wait | shadow_wait) || window_stall || dev_stall;
   assign await       = |(main_await | shadow_await);
 
   // Read the local register window for both sides, its stores write at commit
@@ -366,7 +412,8 @@ module cor_lsu
     end
   end
 
-  assign alloc       = (ex2_leave && !flush_i) ? (ex2_valid_q & ex2_store_q & ~ex2_window_q) : '0;
+  assign alloc       = (ex2_leave && !flush_i)
+                     ? (ex2_valid_q & ex2_store_q & ~ex2_window_q & ~ex2_device_q) : '0;
   assign alloc_steps = (ex2_steps_q == 2'd3) ? 2'd3 : ex2_steps_q + 2'(step_i);
 
   // Correct a forwarded entry in place in the next cycle
@@ -395,7 +442,7 @@ module cor_lsu
       .flush_i      (flush_i),
       .inflight_i   (inflight),
       .sb_stall_o   (sb_stall_o),
-      .empty_o      (sb_empty_o),
+      .empty_o      (buffer_empty),
       .uncommitted_o(sb_uncommitted_o),
       .view_o       (sb_view),
       .tail_o       (sb_tail),
@@ -410,7 +457,81 @@ module cor_lsu
       .fix_idx_i    (fix_idx_q)
   );
 
-  assign sb_fatal_o = drain_pop && head_lost;
+  assign sb_fatal_o = (drain_pop && head_lost) || dev_lost;
+  assign sb_empty_o = buffer_empty && dev_empty;
+
+  // Device accesses
+
+  logic [NUM_MEM-1:0] dev_ex2;
+  logic [NUM_MEM-1:0] dev_shadow_ex2;
+  mem_rsp_t [NUM_MEM-1:0] dev_rsp;
+  mem_rsp_t [NUM_MEM-1:0] dev_shadow_rsp;
+  logic [SB_ENTRIES-1:0] sb_valid;
+
+  always_comb begin
+    for (int unsigned i = 0; i < SB_ENTRIES; i++) begin
+      sb_valid[i] = sb_view[i].valid;
+    end
+  end
+
+  cor_lsu_device #(
+      .NUM_MEM   (NUM_MEM),
+      .NUM_SLOTS (NUM_SLOTS),
+      .SB_ENTRIES(SB_ENTRIES)
+  ) u_device (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .ex1_req_i          (ex1_req_i),
+      .ex1_shadow_req_i   (ex1_shadow_req_i),
+      .ex1_pc_i           (ex1_pc_i),
+      .ex1_ecc_i          (ex1_ecc_i),
+      .ex1_leave_i        (ex1_leave),
+      .hold_ex2_i         (hold_ex2_i),
+      .kill_ex2_i         (kill_ex2_i),
+      .machine_i          (machine_i),
+      .ex2_exc_slots_i    (ex2_exc_slots_i),
+      .older_clear_i      (older_clear_i),
+      .sb_valid_i         (sb_valid),
+      .sb_tail_i          (sb_tail),
+      .sb_alloc_i         (alloc),
+      .commit_st_i        (commit_dev_st_i),
+      .flush_i            (flush_i),
+      .commit_i           (commit_i),
+      .trap_i             (trap_i),
+      .ex2_device_o       (dev_ex2),
+      .ex2_shadow_device_o(dev_shadow_ex2),
+      .ex2_rsp_o          (dev_rsp),
+      .ex2_shadow_rsp_o   (dev_shadow_rsp),
+      .stall_o            (dev_stall),
+      .empty_o            (dev_empty),
+      .hold_irq_o         (dev_hold_irq_o),
+      .write_err_o        (dev_write_err_o),
+      .lost_o             (dev_lost),
+      .ld_valid_o         (dev_req_o.ld_valid),
+      .ld_addr_o          (dev_req_o.ld_addr),
+      .ld_size_o          (dev_req_o.ld_size),
+      .ld_machine_o       (dev_req_o.ld_machine),
+      .ld_ready_i         (dev_rsp_i.ld_ready),
+      .ld_done_i          (dev_rsp_i.ld_done),
+      .ld_data_i          (dev_rsp_i.ld_data),
+      .ld_err_i           (dev_rsp_i.ld_err),
+      .st_valid_o         (dev_req_o.st_valid),
+      .st_addr_o          (dev_req_o.st_addr),
+      .st_data_o          (dev_req_o.st_data),
+      .st_size_o          (dev_req_o.st_size),
+      .st_machine_o       (dev_req_o.st_machine),
+      .st_ready_i         (dev_rsp_i.st_ready),
+      .st_done_i          (dev_rsp_i.st_done),
+      .st_err_i           (dev_rsp_i.st_err)
+  );
+
+  // Answer device loads from the device port, each side by its own address
+  always_comb begin
+    for (int unsigned m = 0; m < NUM_MEM; m++) begin
+      ex2_rsp_o[m] = dev_ex2[m] ? dev_rsp[m] : path_rsp[m];
+      ex2_shadow_rsp_o[m] = dev_shadow_ex2[m] ? dev_shadow_rsp[m] : shadow_path_rsp[m];
+    end
+  end
 
   // Sequencers
 

@@ -234,7 +234,10 @@ package cor_pkg;
     EXC_STORE_ACCESS = 5'd7,
     EXC_ECALL_U = 5'd8,
     EXC_ECALL_M = 5'd11,
-    EXC_MACHINE_CHECK = 5'd24
+    EXC_MACHINE_CHECK = 5'd24,
+    // Internal: a device load that must wait for the slots before it to commit. It never
+    // reaches mcause, because the commit gate resumes at the load's slot instead of trapping.
+    EXC_DEVICE_RETRY = 5'd31
   } exc_e;
 
   // Why the commit gate withheld a group

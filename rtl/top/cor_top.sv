@@ -166,6 +166,8 @@ module cor_top
   logic [NUM_MEM_PORTS-1:0][REG_ADDR_W-1:0] lrw_wr_addr;
   word_t [NUM_MEM_PORTS-1:0] lrw_wr_data;
   logic lrw_wr_busy;
+  cor_bus_pkg::dev_req_t dev_req;
+  cor_bus_pkg::dev_rsp_t dev_rsp;
 
   // Reset synchronizers
   cor_rst_sync u_core_rst_sync (
@@ -284,7 +286,9 @@ module cor_top
       .lrw_wr_o         (lrw_wr),
       .lrw_wr_addr_o    (lrw_wr_addr),
       .lrw_wr_data_o    (lrw_wr_data),
-      .lrw_wr_busy_i    (lrw_wr_busy)
+      .lrw_wr_busy_i    (lrw_wr_busy),
+      .dev_req_o        (dev_req),
+      .dev_rsp_i        (dev_rsp)
   );
 
   // Safety manager, which holds the retry limits and drives the fault outputs
@@ -305,7 +309,7 @@ module cor_top
       .fault_pairs_o    (fault_pairs_o)
   );
 
-  // AXI master, its core side not connected to the pipeline yet
+  // AXI master for device accesses, refills not connected yet
   cor_axi_master #(
       .ID_W(M_ID_W)
   ) u_axi_master (
@@ -313,22 +317,22 @@ module cor_top
       .bus_rst_ni    (bus_rst_n),
       .raw_bus_rst_ni(bus_rst_ni),
       .core_rst_ni   (core_rst_n),
-      .ld_valid_i    (1'b0),
-      .ld_addr_i     ('0),
-      .ld_size_i     (SIZE_W),
-      .ld_machine_i  (1'b1),
-      .ld_ready_o    (),
-      .ld_done_o     (),
-      .ld_data_o     (),
-      .ld_err_o      (),
-      .st_valid_i    (1'b0),
-      .st_addr_i     ('0),
-      .st_data_i     ('0),
-      .st_size_i     (SIZE_W),
-      .st_machine_i  (1'b1),
-      .st_ready_o    (),
-      .st_done_o     (),
-      .st_err_o      (),
+      .ld_valid_i    (dev_req.ld_valid),
+      .ld_addr_i     (dev_req.ld_addr),
+      .ld_size_i     (dev_req.ld_size),
+      .ld_machine_i  (dev_req.ld_machine),
+      .ld_ready_o    (dev_rsp.ld_ready),
+      .ld_done_o     (dev_rsp.ld_done),
+      .ld_data_o     (dev_rsp.ld_data),
+      .ld_err_o      (dev_rsp.ld_err),
+      .st_valid_i    (dev_req.st_valid),
+      .st_addr_i     (dev_req.st_addr),
+      .st_data_i     (dev_req.st_data),
+      .st_size_i     (dev_req.st_size),
+      .st_machine_i  (dev_req.st_machine),
+      .st_ready_o    (dev_rsp.st_ready),
+      .st_done_o     (dev_rsp.st_done),
+      .st_err_o      (dev_rsp.st_err),
       .rf_valid_i    (1'b0),
       .rf_addr_i     ('0),
       .rf_ready_o    (),

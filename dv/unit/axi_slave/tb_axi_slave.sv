@@ -209,7 +209,19 @@ module tb_axi_slave;
       .lrw_rd_addr_o   (),
       .lrw_rd_gnt_i    (1'b1),
       .lrw_rd_data_i   ('0),
-      .lrw_rd_err_i    (1'b1)
+      .lrw_rd_err_i    (1'b1),
+      .ex1_pc_i        ('0),
+      .ex1_ecc_i       (1'b0),
+      .machine_i       (1'b1),
+      .ex2_exc_slots_i ('0),
+      .older_clear_i   (1'b1),
+      .commit_dev_st_i ('0),
+      .commit_i        ('0),
+      .trap_i          (1'b0),
+      .dev_hold_irq_o  (),
+      .dev_write_err_o (),
+      .dev_req_o       (),
+      .dev_rsp_i       ('0)
   );
 
   // Check that the shadow load path returns the main path's response
@@ -856,6 +868,106 @@ module tb_axi_slave;
   endtask
 
   // Watchdog
+  // A one-byte DMA write in flight at a reset of one domain. An OKAY answer means the byte was
+  // written. After a bus reset a write follows in its first cycle.
+  task automatic narrow_reset_case(bit core);
+    word_t addr = DTCM_BASE + 32'h0d03;
+    byte unsigned old_byte = ref_byte(addr);
+    byte unsigned new_byte = old_byte ^ 8'ha5;
+    byte unsigned seen;
+    logic [1:0] resp = RESP_SLVERR;
+    logic [127:0] value;
+    bit answered = 1'b0;
+    string which = core ? "core" : "bus";
+    #1;
+    awid = '0;
+    awaddr = addr;
+    awlen = 8'd0;
+    awsize = 3'd0;
+    awburst = BURST_INCR;
+    awvalid = 1'b1;
+    wdata = {16{new_byte}};
+    wstrb = 16'h1 << addr[3:0];
+    wlast = 1'b1;
+    wvalid = 1'b1;
+    bready = 1'b1;
+    fork
+      begin
+        do @(posedge clk); while (!awready);
+        #1 awvalid = 1'b0;
+      end
+      begin
+        do @(posedge clk); while (!wready);
+        #1 wvalid = 1'b0;
+      end
+    join
+
+    // Reset right behind the beat, for four cycles
+    if (core) begin
+      tcm_init = 1'b0;
+      core_rst_n = 1'b0;
+    end else begin
+      bus_rst_n = 1'b0;
+    end
+    repeat (4) begin
+      @(posedge clk);
+      if (bvalid && bready && !answered) begin
+        answered = 1'b1;
+        resp = bresp;
+      end
+    end
+    #1;
+    if (core) core_rst_n = 1'b1;
+    else bus_rst_n = 1'b1;
+
+    // The bus reset drops the answer, so write in the first cycle after it at once
+    if (!core) begin
+      logic [127:0] first[] = new[1];
+      logic [15:0] first_strb[] = new[1];
+      logic [1:0] first_resp;
+      first[0] = {4{32'h600d_0005}};
+      first_strb[0] = 16'hffff;
+      axi_write(DTCM_BASE + 32'h0d80, 0, 4, BURST_INCR, first, first_strb, 1'b1, first_resp);
+      expect_resp("write in the first cycle after the bus reset", first_resp, RESP_OKAY);
+      ref_write(DTCM_BASE + 32'h0d80, 0, 4, BURST_INCR, first, first_strb, 1'b0);
+    end
+
+    // A core reset leaves the bus side running, so the beat is answered
+    if (core) begin
+      while (!answered) begin
+        @(posedge clk);
+        if (bvalid && bready) begin
+          answered = 1'b1;
+          resp = bresp;
+        end
+      end
+    end
+    #1 bready = 1'b0;
+    @(posedge clk iff core_live);
+    seen = 8'(peek(addr & ~word_t'(3)) >> (8 * addr[1:0]));
+    if (answered && resp == RESP_OKAY && seen != new_byte) begin
+      $error("%s reset: narrow write answered OKAY but the byte reads %h", which, seen);
+      errors++;
+    end else if (seen != new_byte && seen != old_byte) begin
+      $error("%s reset: narrow write left byte %h", which, seen);
+      errors++;
+    end
+    ref_mem[addr] = seen;
+    $display("%s reset: narrow write %s, byte %s", which,
+             answered ? (resp == RESP_OKAY ? "answered OKAY" : "answered SLVERR") : "not answered",
+             seen == new_byte ? "written" : "not written");
+
+    // Write again and read it back
+    write_word(DTCM_BASE + 32'h0d40, 4, core ? 32'h600d_0003 : 32'h600d_0004, resp);
+    expect_resp({"first write after ", which, " reset"}, resp, RESP_OKAY);
+    read_beat(DTCM_BASE + 32'h0d40, value, resp);
+    expect_resp({"read after ", which, " reset"}, resp, RESP_OKAY);
+    if (value != {4{core ? 32'h600d_0003 : 32'h600d_0004}}) begin
+      $error("beat written after the %s reset reads %h", which, value);
+      errors++;
+    end
+  endtask
+
   initial begin
     repeat (WATCHDOG) @(posedge clk);
     $error("watchdog expired");
@@ -904,6 +1016,10 @@ module tb_axi_slave;
 
     $display("phase: bus reset in mid-traffic");
     bus_reset_case();
+
+    $display("phase: narrow write at each reset");
+    narrow_reset_case(1'b1);
+    narrow_reset_case(1'b0);
 
     $display("phase: random bursts after the resets");
     random_rounds(2);

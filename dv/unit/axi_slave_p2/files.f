@@ -20,6 +20,7 @@ rtl/lsu/cor_lsu_drain.sv
 rtl/lsu/cor_lsu_scrub.sv
 rtl/lsu/cor_lsu_dma.sv
 rtl/lsu/cor_lsu_window.sv
+rtl/lsu/cor_lsu_device.sv
 rtl/lsu/cor_lsu.sv
 dv/unit/axi_slave/tb_axi_slave_dpi.cpp
 dv/unit/axi_slave/tb_axi_slave.sv

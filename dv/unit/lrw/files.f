@@ -17,6 +17,7 @@ rtl/lsu/cor_lsu_drain.sv
 rtl/lsu/cor_lsu_scrub.sv
 rtl/lsu/cor_lsu_dma.sv
 rtl/lsu/cor_lsu_window.sv
+rtl/lsu/cor_lsu_device.sv
 rtl/lsu/cor_lsu.sv
 rtl/sys/cor_cfg.sv
 dv/unit/lrw/tb_lrw_dpi.cpp

@@ -16,6 +16,7 @@ rtl/lsu/cor_lsu_drain.sv
 rtl/lsu/cor_lsu_scrub.sv
 rtl/lsu/cor_lsu_dma.sv
 rtl/lsu/cor_lsu_window.sv
+rtl/lsu/cor_lsu_device.sv
 rtl/lsu/cor_lsu.sv
 dv/unit/lsu/tb_lsu_dpi.cpp
 dv/unit/lsu/tb_lsu.sv

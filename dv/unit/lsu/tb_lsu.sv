@@ -173,7 +173,19 @@ module tb_lsu;
       .lrw_rd_addr_o   (lrw_rd_addr),
       .lrw_rd_gnt_i    (1'b1),
       .lrw_rd_data_i   ('0),
-      .lrw_rd_err_i    (1'b1)
+      .lrw_rd_err_i    (1'b1),
+      .ex1_pc_i        ('0),
+      .ex1_ecc_i       (1'b0),
+      .machine_i       (1'b1),
+      .ex2_exc_slots_i ('0),
+      .older_clear_i   (1'b1),
+      .commit_dev_st_i ('0),
+      .commit_i        ('0),
+      .trap_i          (1'b0),
+      .dev_hold_irq_o  (),
+      .dev_write_err_o (),
+      .dev_req_o       (),
+      .dev_rsp_i       ('0)
   );
 
   // Pipeline model
