@@ -269,19 +269,63 @@ module cor_axi_master
   assign rf_last_o = !bus_live || rlast_i;
   assign rf_err_o  = !bus_live || rresp_i[1];
 
-  // Protocol on the port
+  // Count refill beats for the burst check
+  logic [1:0] rf_beats_q;
+
+  always_ff @(posedge clk_i or negedge bus_rst_ni) begin
+    if (!bus_rst_ni) begin
+      rf_beats_q <= '0;
+    end else if (rvalid_i && rready_o && rid_i == ID_REFILL) begin
+      rf_beats_q <= rlast_i ? '0 : rf_beats_q + 1'b1;
+    end
+  end
+
+  // Valid held until ready, with a stable payload
   `COR_ASSERT(ar_held, arvalid_o && !arready_i |=> arvalid_o && $stable
-                       ({arid_o, araddr_o, arlen_o, arsize_o}), clk_i, bus_rst_ni)
+                       ({arid_o, araddr_o, arlen_o, arsize_o, arburst_o, arcache_o, arprot_o}),
+              clk_i, bus_rst_ni)
   `COR_ASSERT(aw_held, awvalid_o && !awready_i |=> awvalid_o && $stable
-                       ({awid_o, awaddr_o, awsize_o}), clk_i, bus_rst_ni)
-  `COR_ASSERT(w_held, wvalid_o && !wready_i |=> wvalid_o && $stable({wdata_o, wstrb_o}), clk_i,
+                       ({awid_o, awaddr_o, awlen_o, awsize_o, awburst_o, awcache_o, awprot_o}),
+              clk_i, bus_rst_ni)
+  `COR_ASSERT(w_held, wvalid_o && !wready_i |=> wvalid_o && $stable({wdata_o, wstrb_o, wlast_o}),
+              clk_i, bus_rst_ni)
+
+  // Burst lengths
+  `COR_ASSERT(refill_line_burst, arvalid_o && arid_o == ID_REFILL |-> arlen_o == 8'(LINE_BEATS - 1),
+              clk_i, bus_rst_ni)
+  `COR_ASSERT(refill_full_beats, arvalid_o && arid_o == ID_REFILL |-> arsize_o == 3'(AXI_SIZE_MAX),
+              clk_i, bus_rst_ni)
+  `COR_ASSERT(refill_line_aligned,
+              arvalid_o && arid_o == ID_REFILL |-> araddr_o[LINE_SHIFT-1:0] == '0, clk_i,
               bus_rst_ni)
+  `COR_ASSERT(device_read_one_beat, arvalid_o && arid_o == ID_DEVICE |-> arlen_o == '0, clk_i,
+              bus_rst_ni)
+  `COR_ASSERT(device_write_one_beat, awvalid_o |-> awlen_o == '0 && awid_o == ID_DEVICE, clk_i,
+              bus_rst_ni)
+  `COR_ASSERT(write_data_last, wvalid_o |-> wlast_o, clk_i, bus_rst_ni)
+  `COR_ASSERT(refill_last_on_fourth,
+              rvalid_i && rid_i == ID_REFILL |-> rlast_i == (rf_beats_q == 2'(LINE_BEATS - 1)),
+              clk_i, bus_rst_ni)
+  `COR_ASSERT(device_read_single, rvalid_i && rid_i == ID_DEVICE |-> rlast_i, clk_i, bus_rst_ni)
+  `COR_ASSERT(narrow_strobes_in_size, wvalid_o |-> $countones(wstrb_o) <= (1 << aw_size_q), clk_i,
+              bus_rst_ni)
+
+  // One outstanding request of each kind, and only expected responses
+  `COR_ASSERT(one_load_outstanding, ld_take |-> !ld_out_q, clk_i, bus_rst_ni)
+  `COR_ASSERT(one_store_outstanding, st_take |-> !st_out_q, clk_i, bus_rst_ni)
+  `COR_ASSERT(one_refill_outstanding, rf_take |-> !rf_out_q, clk_i, bus_rst_ni)
   `COR_ASSERT(r_expected,
               rvalid_i |-> (rid_i == ID_DEVICE && ld_out_q) || (rid_i == ID_REFILL && rf_out_q),
               clk_i, bus_rst_ni)
   `COR_ASSERT(b_expected, bvalid_i |-> bid_i == ID_DEVICE && st_out_q, clk_i, bus_rst_ni)
-  `COR_ASSERT(device_read_single, rvalid_i && rid_i == ID_DEVICE |-> rlast_i, clk_i, bus_rst_ni)
   `COR_ASSERT(one_read_address, !(ld_take && rf_take), clk_i, bus_rst_ni)
+  `COR_ASSERT(nothing_new_while_stale, any_stale |-> !(ld_take || st_take || rf_take), clk_i,
+              bus_rst_ni)
+
+  // Core side: every request answered exactly once
+  `COR_ASSERT(load_answered_once, ld_done_o |-> ld_wait_q, clk_i, core_rst_ni)
+  `COR_ASSERT(store_answered_once, st_done_o |-> st_wait_q, clk_i, core_rst_ni)
+  `COR_ASSERT(refill_answered_once, rf_beat_o |-> rf_wait_q, clk_i, core_rst_ni)
   `COR_ASSERT_KNOWN(valids_known, {arvalid_o, awvalid_o, wvalid_o}, clk_i, bus_rst_ni)
 
 endmodule

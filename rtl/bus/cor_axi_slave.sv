@@ -601,6 +601,12 @@ module cor_axi_slave
   `COR_ASSERT(read_room, r_push |-> !r_full)
   `COR_ASSERT(b_room, b_push |-> !b_full)
   `COR_ASSERT(one_issue_per_port, !(w_issue && r_issue && wq_head.tcm == ar_q.tcm))
+
+  // One burst open per direction, and reads in flight within the response buffer
+  `COR_ASSERT(one_write_burst, aw_take |-> !aw_open_q)
+  `COR_ASSERT(one_read_burst, arvalid_i && arready_o |-> !ar_open_q)
+  `COR_ASSERT(reads_in_flight_bounded, 32'(r_inflight_q) + 32'(r_count) <= R_DEPTH)
+  `COR_ASSERT(no_b_before_last_beat, b_push |-> w_complete_last)
   `COR_ASSERT_KNOWN(valids_known, {awready_o, wready_o, bvalid_o, arready_o, rvalid_o})
 
 endmodule

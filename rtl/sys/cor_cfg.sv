@@ -249,6 +249,11 @@ module cor_cfg
   `COR_ASSERT(a_access_follows_setup, access |-> $past(setup), clk_i, bus_rst_ni)
   `COR_ASSERT(a_setup_holds, setup |=> access && $stable({paddr_i, pwrite_i, pwdata_i}), clk_i,
               bus_rst_ni)
+  `COR_ASSERT(a_setup_strobes_hold, setup |=> $stable(pstrb_i), clk_i, bus_rst_ni)
+  `COR_ASSERT(a_transfer_ends, access && pready_o |=> !access, clk_i, bus_rst_ni)
+  `COR_ASSERT(a_error_only_on_ready, pslverr_o && access |-> pready_o, clk_i, bus_rst_ni)
+  `COR_ASSERT_KNOWN(a_read_data_known, access && pready_o && !pwrite_i ? prdata_o : '0, clk_i,
+                    bus_rst_ni)
   `COR_ASSERT_KNOWN(a_response_known, {pready_o, pslverr_o}, clk_i, bus_rst_ni)
 
   // Core port
