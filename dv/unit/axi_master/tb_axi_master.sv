@@ -283,6 +283,106 @@ module tb_axi_master;
     end
   endtask
 
+  // Hand the master a refill, a device load and a device store, and leave them outstanding
+  task automatic start_all(output word_t refill_addr);
+    #1;
+    refill_addr = 32'h8000_0000 + word_t'($urandom_range(0, 255) * 64);
+    rf_addr = refill_addr;
+    rf_valid = 1'b1;
+    do @(posedge clk); while (!rf_ready);
+    #1 rf_valid = 1'b0;
+    ld_addr  = FIFO_ADDR;
+    ld_size  = SIZE_W;
+    ld_valid = 1'b1;
+    do @(posedge clk); while (!ld_ready);
+    #1 ld_valid = 1'b0;
+    st_addr  = 32'h4000_0104;
+    st_data  = 32'h600d_f00d;
+    st_size  = SIZE_W;
+    st_valid = 1'b1;
+    do @(posedge clk); while (!st_ready);
+    #1 st_valid = 1'b0;
+  endtask
+
+  // A refill, a device load and a device store outstanding at a bus reset all end in errors,
+  // and a load in the first cycle after the reset goes out normally
+  task automatic bus_reset_all();
+    word_t refill_addr;
+    int unsigned loads, stores, refills, load_errs, store_errs, refill_errs;
+    int unsigned pops;
+    start_all(refill_addr);
+    loads = 0;
+    stores = 0;
+    refills = 0;
+    load_errs = 0;
+    store_errs = 0;
+    refill_errs = 0;
+    bus_rst_n = 1'b0;
+    device_reset = 1'b1;
+    for (int n = 0; n < 4; n++) begin
+      @(posedge clk);
+      loads += ld_done;
+      stores += st_done;
+      refills += rf_beat && rf_last;
+      load_errs += ld_done && ld_err;
+      store_errs += st_done && st_err;
+      refill_errs += rf_beat && rf_last && rf_err;
+      #1;
+      check(!arvalid && !awvalid && !wvalid, "master valid high during the bus reset");
+      check(!ld_ready && !st_ready && !rf_ready, "master took a request during the bus reset");
+    end
+    check(loads == 1 && stores == 1 && refills == 1, $sformatf(
+          "bus reset answered %0d loads, %0d stores, %0d refills, expected one each", loads,
+          stores, refills));
+    check(load_errs == 1 && store_errs == 1 && refill_errs == 1,
+          "a request answered at a bus reset had no error");
+    device_reset = 1'b0;
+    pops = fifo_pops;
+
+    // Load in the first cycle after the reset ends
+    ld_addr  = FIFO_ADDR;
+    ld_valid = 1'b1;
+    bus_rst_n = 1'b1;
+    do @(posedge clk); while (!ld_ready);
+    #1 ld_valid = 1'b0;
+    while (!ld_done) @(posedge clk);
+    check(!ld_err && fifo_pops == pops + 1, "first load after the bus reset failed");
+    fifo_expected = fifo_next;
+    $display("bus reset: refill, load and store answered with errors, first load after it clean");
+  endtask
+
+  // After a core reset with all three outstanding, the master drops their responses and takes
+  // a request made in the first cycle after the reset only once they have returned
+  task automatic core_reset_all();
+    word_t refill_addr;
+    int unsigned answered;
+    int unsigned waited;
+    start_all(refill_addr);
+    core_rst_n = 1'b0;
+    repeat (2) @(posedge clk);
+    answered = ld_answered + st_answered + rf_answered;
+    #1;
+    ld_addr  = FIFO_ADDR;
+    ld_valid = 1'b1;
+    core_rst_n = 1'b1;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+      if (ld_ready) begin
+        check(reads.size() == 0 && writes.size() == 0,
+              "master took a request before the old ones returned");
+      end
+    end while (!ld_ready);
+    #1 ld_valid = 1'b0;
+    check(ld_answered + st_answered + rf_answered == answered,
+          "the core saw a response from before its reset");
+    while (!ld_done) @(posedge clk);
+    check(!ld_err, "first load after the core reset failed");
+    fifo_expected = fifo_next;
+    $display("core reset: old responses dropped, first load taken after %0d cycles", waited);
+  endtask
+
   initial begin
     repeat (WATCHDOG) @(posedge clk);
     $fatal(1, "TEST FAILED: watchdog expired");
@@ -345,6 +445,14 @@ module tb_axi_master;
       check(ld_answered == answered, "the core saw a response from before its reset");
     end
     fifo_expected = fifo_next;
+    for (int n = 0; n < 50; n++) one_request();
+
+    $display("phase: bus reset with a refill, a load and a store outstanding");
+    bus_reset_all();
+    for (int n = 0; n < 20; n++) one_request();
+
+    $display("phase: core reset with a refill, a load and a store outstanding");
+    core_reset_all();
     for (int n = 0; n < 50; n++) one_request();
 
     repeat (5) @(posedge clk);
