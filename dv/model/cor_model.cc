@@ -578,9 +578,15 @@ void Model::deviceStore(uint32_t address, unsigned size, uint32_t data) {
   deviceRam_[address & ~3u] = word;
 }
 
+// A DMA write arrives byte by byte. A load may still return a polled word as it was before
+// the whole write, so its old value is kept from the first byte of each write only.
+void Model::dmaWriteBegin() { volatileWritten_.clear(); }
+
 void Model::dmaWrite(uint32_t address, uint8_t byte) {
   auto polled = volatile_.find(address & ~3u);
-  if (polled != volatile_.end()) polled->second = load(address & ~3u, 4);
+  if (polled != volatile_.end() && volatileWritten_.insert(address & ~3u).second) {
+    polled->second = load(address & ~3u, 4);
+  }
   if (address - ITCM_BASE < config_.itcmBytes) itcm_[address - ITCM_BASE] = byte;
   if (address - DTCM_BASE < config_.dtcmBytes) dtcm_[address - DTCM_BASE] = byte;
 }

@@ -3,6 +3,7 @@
 
 #include <array>
 #include <map>
+#include <set>
 #include <cstdint>
 #include <string>
 #include <vector>
@@ -156,7 +157,8 @@ class Model {
   // Checking mode of a bundle, from the phase table or CFG_MODE
   unsigned bundleMode(uint32_t bundlePc, bool* fromTable = nullptr) const;
 
-  // DMA write of one byte, taken at its write response
+  // DMA write taken at its write response, announced once and then given byte by byte
+  void dmaWriteBegin();
   void dmaWrite(uint32_t address, uint8_t byte);
 
   // A word that DMA writes while the program polls it, so a load may see it before or after
@@ -269,6 +271,7 @@ class Model {
 
   // Polled words with their value before the latest DMA write
   std::map<uint32_t, uint32_t> volatile_;
+  std::set<uint32_t> volatileWritten_;
 
   uint64_t splits_ = 0;
   uint64_t bundles_ = 0;

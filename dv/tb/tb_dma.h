@@ -51,6 +51,7 @@ class DmaMaster {
   void preload(uint32_t address, uint8_t byte) { shadow_[address] = byte; }
 
   // Called at each write response with every byte written
+  std::function<void()> onWriteBegin;
   std::function<void(uint32_t, uint8_t)> onWrite;
 
   const std::string& error() const { return error_; }
@@ -237,6 +238,7 @@ class DmaMaster {
       fail(at + ": response " + std::to_string(resp) + ", expected " + std::to_string(write_.expectResp));
     }
     if (resp == cor::AXI_OKAY) {
+      if (onWriteBegin) onWriteBegin();
       for (unsigned beat = 0; beat <= write_.len; ++beat) {
         uint32_t base = beatAddress(write_, beat) & ~(BYTES - 1);
         for (unsigned byte = 0; byte < BYTES; ++byte) {

@@ -1346,6 +1346,7 @@ int main(int argc, char** argv) {
         for (unsigned byte = 0; byte < 4; ++byte) dma->preload(address + byte, static_cast<uint8_t>(word >> (8 * byte)));
       }
     }
+    dma->onWriteBegin = [&]() { checker.model().dmaWriteBegin(); };
     dma->onWrite = [&](uint32_t address, uint8_t byte) { checker.model().dmaWrite(address, byte); };
     if (dmaMailbox) checker.model().setVolatile(tb::MAILBOX_FLAG);
 
