@@ -32,7 +32,7 @@ named here runs in ``make test`` unless the row says otherwise.
      - high
      - The gate commits the slots before a device load, drains and acknowledges the store,
        then issues the load. Stores are never forwarded to device loads.
-     - ``store_device`` checks the access fault that device loads raise until the AXI master exists. ``device_fifo`` (store then device load in one bundle, to the device RAM and the FIFO) and the harness's device checks (a device load's read only after every older device store's response) cover the fix once the master is built. It is not in the test list until then.
+     - ``device_fifo`` (a store then a device load in one bundle, to the device RAM and the FIFO) with ``+device_bus=1``, passed in every mode on the large and small builds, and the harness's check that a device load's read goes out only after every older device store's response. It is not in the test list yet (known issues).
    * - R3
      - A correctable flip in a device load's base register gives both lanes the same wrong
        address, the read goes out with its side effect, and the replay commits the held
@@ -40,7 +40,7 @@ named here runs in ``make test`` unless the row says otherwise.
      - high
      - A device load issues only when no operand of its group has an ECC flag and no older
        slot raises an exception. The held response is tagged with PC, slot and address.
-     - ``device_fifo`` covers a faulting slot 0 with a FIFO load in slot 1 and checks the pop count, and the harness checks that every committed device load took exactly one bus read. It runs once the AXI master is built. The register-file injection case is not yet covered.
+     - ``device_fifo`` (a faulting slot 0 with a FIFO load in slot 1, and the pop count) as for R2, ``device_shadow`` (the shadow lane's address of a FIFO load forced wrong by the testbench: no bus read, a withhold, and one pop after the replay), and the harness's check that every committed device load took exactly one bus read. The register-file injection case is not yet covered.
    * - R4
      - A hardware loop of count 4 has a mispredicted branch in its body. The EX1 redirect
        restores the count from the committed copy while the loop-end bundle is in flight,
@@ -86,8 +86,9 @@ named here runs in ``make test`` unless the row says otherwise.
        a write and a read burst, an access in the first cycle after the core reset, a bus
        reset in the middle of a write and a read burst and an access right after it. The master
        half is covered by its own testbench (``make test-unit-axi_master``: a bus reset and a
-       core reset with a device load outstanding), not yet at the top level. The I-cache is
-       not built.
+       core reset with a device load outstanding, and each reset with a refill, a device load and a
+       device store outstanding followed by a load in the first cycle after it), not yet at the
+       top level. The I-cache is not built.
    * - R9
      - The replay budget is used to the last cycle. An ITCM correction write, a backlog of
        sub-word read-modify-writes or a DMA burst pushes the commit past 10 cycles.
@@ -158,7 +159,7 @@ named here runs in ``make test`` unless the row says otherwise.
      - high
      - Once a device load's request is issued, interrupts and debug halts wait until its
        bundle commits, and the held response survives a replay in between.
-     - not yet covered (device loads are not built, and the interrupt hold input is tied low)
+     - not yet covered by a test. The hold is built (the commit gate's hold input, driven from the issue of a device load until its held response is dropped), but no program raises an interrupt while a device load is outstanding.
    * - R18
      - A correctable DTCM word is read by a load, a committed sub-word store to the same word
        drains, and the rollback then writes back the corrected old word. The store is lost.
@@ -176,7 +177,8 @@ named here runs in ``make test`` unless the row says otherwise.
      - high
      - The held response is dropped when its load's slot commits.
      - ``make model`` (``commit_replay`` checks that each device load commits its own
-       response). The RTL is not built yet.
+       response). In the RTL the held response is dropped when the commit record shows its
+       slot's load. No directed program repeats a device load after a withhold.
    * - R20
      - A flip in fetch's speculative hardware-loop count ends a loop early. Both steering
        copies agree on the wrong exit and every commit check passes.
@@ -247,9 +249,9 @@ named here runs in ``make test`` unless the row says otherwise.
        written when the core reset arrives answers SLVERR.
      - the core-reset case of the AXI slave testbenches, whose burst writes partial words so
        that a read-modify-write is cut by the reset, and their narrow-write cases, which read
-       the macro at the moment B arrives. The master half is covered by the bus-reset case of
-       its own testbench (``make test-unit-axi_master``), where the outstanding load completes
-       with an error. The pipeline does not issue device loads or refills yet.
+       the macro at the moment B arrives. The master half is covered by the bus-reset cases of
+       its own testbench (``make test-unit-axi_master``), where an outstanding refill, device
+       load and device store each complete with an error. The pipeline issues no refills yet.
    * - R27
      - With synchronized assertion the AXI VALID outputs stay high for two or three edges after
        the reset pin falls, and are unknown for those edges at power-on, against the AXI rule
@@ -258,5 +260,5 @@ named here runs in ``make test`` unless the row says otherwise.
      - The VALID outputs of both AXI ports are forced low straight from the bus reset pin at
        the top level.
      - ``axi_valid_low_in_reset`` assertion of the top level in every top-level run, from the
-       random start state. The master is not connected to the pipeline yet, so its VALIDs
-       stay idle in these runs.
+       random start state, and the master's own protocol assertions in every run. Only the
+       device programs raise the master's VALIDs.

@@ -72,9 +72,12 @@ Port                                                Dir   Width  Description
 ID 0 carries I-cache refills, each a 4-beat INCR burst of one 64-byte line, with one refill
 outstanding. ID 1 carries device loads and stores as single beats of the access size, with the
 data on the byte lanes that the address selects. There is at most one device load and one
-device store outstanding. Stores are posted: a store has left the store buffer once its B
+device store outstanding. Stores are posted: a device store has left the core once its B
 response has returned, and an error response is reported as an imprecise bus error. A load's
-error response is a load access fault. ``AxCACHE`` is ``0b0000`` for device accesses and
+error response is a load access fault. A device load goes out only after every older store has
+been written or has its write response, and a device store goes out only after every older DTCM
+store has been written. A younger DTCM store may be written before an older device store
+reaches the bus. ``AxCACHE`` is ``0b0000`` for device accesses and
 ``0b0010`` for refills. ``AxPROT`` bit 0 is set in machine mode and bit 2 for refills.
 
 ``RREADY`` and ``BREADY`` are always high. After a bus reset alone, every request that the
@@ -83,8 +86,8 @@ reset alone, the master drops the responses to requests made before the reset an
 request until all of them have returned. The valid outputs are low while ``bus_rst_ni`` is
 low.
 
-The master's bus side is built, but the pipeline does not hand it requests yet: device loads
-and stores raise access faults and there is no I-cache, so the master raises no valid.
+Device loads and stores from the pipeline reach the master (see the specification's section on
+device accesses). There is no I-cache yet, so ID 0 carries no refill.
 
 AXI4 slave
 ~~~~~~~~~~

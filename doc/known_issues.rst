@@ -15,14 +15,17 @@ Features not yet built
 * Debug run control. Every transfer on the APB debug port answers with an error and has no
   effect.
 * I-cache. Code runs from the ITCM only.
-* Device accesses from the pipeline. The AXI master is built and tested on its own
-  (``make test-unit-axi_master``), but the load-store unit does not hand it requests, so device
-  loads and stores raise access faults. The issue rules of device loads, the held response, the
-  hold-off of interrupts and halts behind an issued device load (an input of the commit gate,
-  tied low) and the bus write error record are not built. The testbench's device model and its
-  checks run on every program, and the reference model predicts the access faults
-  (``+device_bus=0``) until then. ``device_fifo`` and the random device programs
-  (``randdev_*``) are not in the test list yet.
+* The bus-error interrupt of a device write error. The error records a syndrome (cause 6) in
+  the safety manager but raises no interrupt, because the interrupt controller has no internal
+  source for it yet.
+* The reference model still predicts access faults for device accesses unless a run is given
+  ``+device_bus=1``. ``device_shadow`` passes it in its sidecar. ``device_fifo`` passes with it
+  in every mode on the small and large builds, but is not in the test list yet. Of the random
+  device programs, ``randdev_small_1``, ``randdev_small_2`` and ``randdev_large_3`` pass with
+  it. ``randdev_large_1``, ``randdev_large_2`` and ``randdev_large_4`` fail on the faulting
+  stores to device addresses described under "Failing tests".
+* No test raises an interrupt while a device load is outstanding, so the hold of interrupts
+  behind an issued device load is covered only by the commit gate's interrupt assertions.
 * Periodic checker self-test. The ``ST_*`` registers answer ``PSLVERR``, ``CNT_SELFTEST_FAIL``
   reads zero and syndrome cause 7 never occurs. The 95 % stuck-at coverage target of the
   self-test is not measured.
@@ -53,9 +56,16 @@ it fails.
   ``CFG_ID`` through the local register window. The design returns ``NUM_REGS`` in bits 15:8,
   where the interface guide and the model give ``NUM_REGS / 32`` in bits 11:8. The design is at
   fault (see "Weaknesses").
-* ``dma_mailbox`` (small build): the load of the mailbox flag returns 0 where the model expects
-  1. The cause is not found. The program does not assemble for the 2-slot builds (``.org``
-  moves backwards), so it runs on the large, small and paired 8-slot builds only.
+* ``exc_mem_slot0``, ``exc_mem_slot1`` and ``store_device`` (every build and mode), and the
+  random programs ``rand_small_1``, ``rand_small_4`` to ``rand_small_8``, ``rand_large_2``,
+  ``rand_large_3``, ``rand_large_4``, ``rand_large_6`` and ``rand_large_8`` (every mode): they use
+  device addresses as addresses that fault. Device accesses now reach the AXI master, so a load
+  there reads the bus and a store gets a ``DECERR`` response, which records a bus write error.
+  The harness still runs the reference model with ``+device_bus=0`` and expects access faults.
+  The random programs of the 2-slot and paired 8-slot builds have the same kind of access and
+  were not run on this change.
+* ``dma_mailbox`` does not assemble for the 2-slot builds (``.org`` moves backwards), so it runs
+  on the large, small and paired 8-slot builds only.
 * ``priv_csr`` and ``mpu_perm`` (paired 2-slot and dedicated 2-slot builds, every mode): the
   bundle at ``0x21f0`` takes an illegal-instruction trap that the model does not expect, as for
   ``phase_modes``.
@@ -124,7 +134,8 @@ These events are not counted, or not counted where the register name says:
 * Phase-table parity errors have no counter. They record a syndrome (cause 8), except in a
   cycle that already records a withhold or a machine check. ``PH_CTRL`` bit 8 still shows the
   error.
-* The bus write error syndrome (cause 6) has no source until device stores are built.
+* Bus write errors have no counter. They record a syndrome (cause 6) only, and only in a cycle
+  that records no withhold, machine check or phase-table parity error.
 * The testbench's end-of-run comparison of the safety registers checks the correction counters
   only after runs with no withhold, where they must be zero. Uncorrectable errors, phase-table
   parity errors, two errors of one kind in one cycle, clears and writes of ``SAFE_LIMITS`` over
@@ -135,6 +146,15 @@ Weaknesses
 ----------
 
 * The rollback record's cause and the retry counters carry no ECC or triplication.
+* The tags of the held device response (slot address and address) and the older-store masks
+  of the device store queue are single copies. A flipped tag makes the replay miss its held
+  response and read the device a second time. A flipped mask bit can let a device store reach
+  the bus before an older DTCM store is written.
+* Device stores wait in a two-entry queue of their own beside the store buffer, where the
+  specification's plan has them drain through the store buffer. A younger DTCM store may
+  therefore be written before an older device store reaches the bus.
+* A device that never answers holds the oldest group in EX2 for good, and with it every
+  interrupt and halt. The master has no time-out.
 * The bank request of a load, its grant and the bank word are shared by both lanes of a pair.
   A flip that drops a load's request before its grant gives both lanes the word held from the
   previous cycle, and the address fold catches it only when that word came from another

@@ -727,9 +727,8 @@ split and single-group bundles in mandatory mode and measured 4 to 5 cycles to t
 cycles from the entry to the commit of the handler's first bundle.
 
 Once the request of a device load has been issued on the bus, interrupts and debug halts are
-held off until the load's bundle has committed, and the held response is kept through any
-replay in between. An interrupt cannot therefore make the load's side effect happen twice.
-Device loads are not yet built, and this hold is not yet built.
+held off until the load's slot has committed, and the held response is kept through any replay
+in between (see "Device accesses").
 
 WFI acts as a NOP.
 
@@ -869,10 +868,9 @@ Device             every other address     AXI master
 ================== ======================= ============================================
 
 Instructions are fetched from the ITCM only. A fetch from any other address raises an
-instruction access fault with ``mtval`` holding the PC. Loads and stores reach the DTCM and the
-local register window. A load or store to the ITCM, to the part of an aperture beyond the TCM
-size or to a device address raises a load or store access fault in this release, because the
-AXI master is not built yet.
+instruction access fault with ``mtval`` holding the PC. Loads and stores reach the DTCM, the
+local register window and device addresses. A load or store to the ITCM or to the part of an
+aperture beyond the TCM size raises a load or store access fault.
 
 Local register window
 ~~~~~~~~~~~~~~~~~~~~~
@@ -981,26 +979,46 @@ Device accesses
 ~~~~~~~~~~~~~~~
 
 Every address outside the ITCM, the DTCM and the local register window is a device address on
-the AXI master. A device load issues when all of these hold:
+the AXI master. Device loads and stores use ID 1 and are single beats of the access size. A
+device load issues when all of these hold:
 
-* its group is the oldest uncommitted group,
-* its shadow address has been compared clean,
+* its group is the oldest uncommitted group (no group in CK or WB),
+* its shadow address and size equal the main lane's, where the slot is checked,
 * no operand of the group carries an ECC flag,
-* no older slot of the group raises an exception,
-* every committed store-buffer entry has drained and been acknowledged.
+* no older slot of the group raises an exception or holds a load or store,
+* the store buffer is empty and every device store has its write response.
 
-Younger groups may already hold uncommitted entries, so a device load never waits for an empty
-buffer. When an older store sits in an earlier slot of the load's own group, the gate first
-commits the slots before the load, the store drains, and then the load issues. No store is
-forwarded to a device load.
+Younger groups cannot have allocated entries while the load's group is in EX2, so the empty
+buffer holds only older stores. The load waits in EX2 until the conditions hold and its response
+returns. No store is ever forwarded to a device load.
 
-The response is held in SECDED form, tagged with the bundle PC, slot and address, and given to
-both lanes. A replay of the same uncommitted load reuses it only when all three tags match. The
-held response is invalidated when its load's slot commits, and a trap discards it. Device
-stores drain through the store buffer like any store. A write error response is imprecise and
-is reported as a bus-error interrupt and a safety record.
+A load that cannot issue in its pass leaves EX2 without a bus access, marked with an internal
+cause that the checker compares like an exception. When an operand flag or a disagreeing
+shadow address is the reason, the commit gate withholds the group and it replays. When an older
+slot faults, the trap is taken at that slot. When an older slot of the group holds a store or
+another load, the gate commits the slots before the load and fetches again from the load's slot,
+where the load is now the first slot of its group. A slot-0 store followed by a slot-1 device load
+therefore commits the store, drains it, and then issues the load.
 
-Device accesses are not yet built. A device load or store raises an access fault.
+The response is held as a codeword, tagged with the load's slot address (bundle PC and slot) and
+its address, and given to both lanes of the pair with each lane's own address folded into the
+check bits, as for a DTCM word. A replay of the same uncommitted load reuses it when both tags
+match and the two lanes' addresses agree. A correctable error in the held word is corrected in
+place, because every replay reads the same word. The held response is dropped when its slot
+commits and when a trap is taken. An error response is a precise load access fault on the
+load's slot.
+
+From the cycle the request is handed to the master until the held response is dropped,
+interrupts and debug halts are held off (the commit gate's hold input), so an interrupt cannot
+make the load's side effect happen twice.
+
+Device stores are allocated in EX2 into a two-entry device store queue beside the store buffer,
+in program order, as address and data in one (72,64) codeword with triplicated valid, commit,
+size and privilege bits. The commit gate marks them committed, a rollback removes the
+uncommitted ones, and the committed head goes to the master as a posted write once every
+store-buffer entry that was valid at its allocation has drained. A full queue holds the group in
+EX2. A write error response is imprecise. It records a syndrome with cause 6 (bus write error)
+in the safety manager. The bus-error interrupt is not built yet.
 
 DMA through the AXI slave
 ~~~~~~~~~~~~~~~~~~~~~~~~~
