@@ -40,7 +40,7 @@ named here runs in ``make test`` unless the row says otherwise.
      - high
      - A device load issues only when no operand of its group has an ECC flag and no older
        slot raises an exception. The held response is tagged with PC, slot and address.
-     - ``device_fifo`` (a faulting slot 0 with a FIFO load in slot 1, and the pop count) as for R2, ``device_shadow`` (the shadow lane's address of a FIFO load forced wrong by the testbench: no bus read, a withhold, and one pop after the replay), and the harness's check that every committed device load took exactly one bus read. The register-file injection case is not yet covered.
+     - ``device_fifo`` (a faulting slot 0 with a FIFO load in slot 1, and the pop count) as for R2, ``device_shadow`` (the shadow lane's address of a FIFO load forced wrong by the testbench: no bus read, a withhold, and one pop after the replay), the harness's check that every committed device load took exactly one bus read, and the device-port testbench (``make test-unit-lsu_device``: one bus read per load across replays, no read with a disagreeing shadow address, an operand ECC flag, an older exception or an older store of the same group, and none before older stores have drained). The register-file injection case is not yet covered.
    * - R4
      - A hardware loop of count 4 has a mispredicted branch in its body. The EX1 redirect
        restores the count from the committed copy while the loop-end bundle is in flight,
@@ -248,8 +248,10 @@ named here runs in ``make test`` unless the row says otherwise.
        slave answers B only after the bank write, and a beat that was handed to a TCM but not
        written when the core reset arrives answers SLVERR.
      - the core-reset case of the AXI slave testbenches, whose burst writes partial words so
-       that a read-modify-write is cut by the reset, and their narrow-write cases, which read
-       the macro at the moment B arrives. The master half is covered by the bus-reset cases of
+       that a read-modify-write is cut by the reset, their narrow-write cases, which read
+       the macro at the moment B arrives, and a one-byte write in flight at each reset alone,
+       where an ``OKAY`` answer must find the byte written and a write follows in the first
+       cycle after the bus reset. The master half is covered by the bus-reset cases of
        its own testbench (``make test-unit-axi_master``), where an outstanding refill, device
        load and device store each complete with an error. The pipeline issues no refills yet.
    * - R27

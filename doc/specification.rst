@@ -541,7 +541,9 @@ Commit is slot precise. A group whose slot ``j`` raises an exception commits its
 ``j`` and none from ``j`` on. The architectural resume PC is the address of the next slot to
 commit. It is held in three copies with a voter, and it advances only from the agreed next
 resume PC: to the next group, the next bundle, a branch target, a loop start or a trap
-vector.
+vector. A device load that could not issue in its pass stops the group in the same way, but
+the resume PC moves to the load's slot and fetch restarts there instead of at a trap vector
+(see "Device accesses").
 
 Rollback
 ~~~~~~~~
