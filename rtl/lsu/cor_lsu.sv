@@ -126,6 +126,7 @@ module cor_lsu
   // EX1 ports
   logic [NUM_MEM-1:0] ex1_load;
   logic [NUM_MEM-1:0] ex1_shadow_load;
+  mem_req_t shadow_slot0;
   logic [NUM_MEM-1:0] ex1_store;
   logic [NUM_MEM-1:0] ex1_window;
   logic [NUM_MEM-1:0] ex1_device;
@@ -270,6 +271,7 @@ module cor_lsu
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .ex1_req_i     (path_req),
+      .ex1_slot0_i   (path_req[0]),
       .ld_gnt_i      (ld_gnt),
       .hold_ex1_i    (hold_ex1_i),
       .kill_ex1_i    (kill_ex1_i),
@@ -296,6 +298,10 @@ module cor_lsu
       .ex2_image_o   (ex2_image)
   );
 
+  // Merge slot 0's store into the shadow side's slot-1 load from slot 0's own shadow lane when
+  // slot 0 is checked, and from its main lane when it runs alone.
+  assign shadow_slot0 = ex1_shadow_req_i[0].valid ? shadow_path_req[0] : path_req[0];
+
   // The shadow side's corrections and reports repeat the main side's, so they are dropped.
   /* verilator lint_off PINCONNECTEMPTY */
   cor_lsu_load #(
@@ -306,6 +312,7 @@ module cor_lsu
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .ex1_req_i     (shadow_path_req),
+      .ex1_slot0_i   (shadow_slot0),
       .ld_gnt_i      (ld_gnt),
       .hold_ex1_i    (hold_ex1_i),
       .kill_ex1_i    (kill_ex1_i),
@@ -578,14 +585,14 @@ module cor_lsu
     /* verilator lint_on UNUSEDSIGNAL */
     logic res_err;
     logic res_fatal;
-    assign res       = cor_secded_pkg::dtcm_check(report_cw_q[m], report_waddr_q[m]);
-    assign res_err   = res.err;
-    assign res_fatal = res.fatal;
-    assign report[m] = report_q[m] && res_err && !res_fatal;
+    assign res          = cor_secded_pkg::dtcm_check(report_cw_q[m], report_waddr_q[m]);
+    assign res_err      = res.err;
+    assign res_fatal    = res.fatal;
+    assign report[m]    = report_q[m] && res_err && !res_fatal;
     assign load_lost[m] = report_q[m] && res_fatal;
   end
 
-  assign load_corr_o = |report;
+  assign load_corr_o   = |report;
   assign load_uncorr_o = |load_lost;
 
   cor_lsu_scrub #(
