@@ -83,8 +83,35 @@ reset alone, the master drops the responses to requests made before the reset an
 request until all of them have returned. The valid outputs are low while ``bus_rst_ni`` is
 low.
 
-The master's bus side is built, but the pipeline does not hand it requests yet: device loads
-and stores raise access faults and there is no I-cache, so the master raises no valid.
+Code outside the ITCM
+~~~~~~~~~~~~~~~~~~~~~
+
+Fetch uses the address map below. Every build fetches through the I-cache the same way, and
+the checking mode does not change which addresses are cached.
+
+================================== ===================================================
+Fetch address                      Source
+================================== ===================================================
+``0x0000_0000`` to                 ITCM, one bundle per cycle
+``ITCM_BYTES - 1``
+rest of the ITCM aperture,         none, instruction access fault with ``mtval``
+DTCM aperture ``0x0010_0000``,     holding the PC
+local registers ``0x0020_0000``
+every other address                I-cache, refilled over AXI ID 0
+================================== ===================================================
+
+A refill reads the whole 64-byte line that holds the bundle, from the line's aligned address,
+with ``ARLEN`` 3, ``ARSIZE`` 4 and ``ARBURST`` INCR. The memory behind the master must return
+the four beats in address order. An error response on any beat makes the bundle that missed
+raise a precise instruction access fault, and the line is not kept. The I-cache does not snoop
+stores or DMA, so after you change code in external memory you must run FENCE.I before that
+code is fetched again.
+
+The testbench places its code memory at ``0x4000_0000`` to ``0x4003_FFFF`` (256 KiB). It is
+loaded from the ELF sections in that range, serves refills on ID 0 and device loads and stores
+on ID 1, so a program can rewrite its own external code. Because the rest of the ITCM aperture
+faults, code passes between the ITCM and external memory by a jump or a branch, never by
+falling through the end of the ITCM.
 
 AXI4 slave
 ~~~~~~~~~~
