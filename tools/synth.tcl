@@ -55,15 +55,19 @@ foreach name {
   asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
   asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
   fakeram7_2048x39.lib
+  fakeram7_256x256.lib
+  fakeram7_128x64.lib
 } {
   read_liberty [need_file $lib_dir/$name]
 }
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
-# Technology, cells and macro for wire estimates
+# Technology, cells and macros for wire estimates
 read_lef -tech [need_file $platform/lef/asap7_tech_1x_201209.lef]
 read_lef -library [need_file $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef]
 read_lef -library [need_file $platform/lef/fakeram7_2048x39.lef]
+read_lef -library [need_file $platform/lef/fakeram7_256x256.lef]
+read_lef -library [need_file $platform/lef/fakeram7_128x64.lef]
 
 # Design sources
 set files {}
