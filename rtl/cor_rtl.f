@@ -12,6 +12,7 @@ rtl/common/cor_secded39_dec.sv
 rtl/common/cor_secded72_enc.sv
 rtl/common/cor_secded72_dec.sv
 rtl/common/cor_ram_sp.sv
+rtl/common/cor_ram_wide.sv
 rtl/common/cor_rst_sync.sv
 rtl/common/cor_tmr_hold.sv
 rtl/fe/cor_btb.sv
@@ -19,6 +20,8 @@ rtl/fe/cor_itcm.sv
 rtl/fe/cor_phase_table.sv
 rtl/bus/cor_bus_fifo.sv
 rtl/bus/cor_itcm_dma.sv
+rtl/bus/cor_icache_refill.sv
+rtl/bus/cor_icache.sv
 rtl/fe/cor_fetch.sv
 rtl/id/cor_decoder.sv
 rtl/id/cor_bundle_check.sv

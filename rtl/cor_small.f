@@ -2,3 +2,5 @@
 rtl/cfg/cor_cfg_small.sv
 -f rtl/cor_rtl.f
 rtl/common/sim/fakeram7_2048x39.sv
+rtl/common/sim/fakeram7_256x256.sv
+rtl/common/sim/fakeram7_128x64.sv

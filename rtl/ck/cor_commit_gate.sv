@@ -60,6 +60,7 @@ module cor_commit_gate
     output logic              mret_o,
     output logic              irq_take_o,
     output logic              serialize_o,
+    output logic              fence_i_o,
     output logic  [INC_W-1:0] instret_inc_o,
     output logic              fatal_o,
 
@@ -448,6 +449,16 @@ module cor_commit_gate
   assign mret_o = mret;
   assign irq_take_o = irq_take;
   assign serialize_o = serialize;
+
+  // Invalidate the I-cache when a FENCE.I commits
+  always_comb begin
+    fence_i_o = 1'b0;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (lane_commit[l] && wb_i[l].op == OP_FENCE_I) begin
+        fence_i_o = 1'b1;
+      end
+    end
+  end
   assign fatal_o = fatal_trap;
   assign commit_valid_o = commit;
 

@@ -52,6 +52,15 @@ module cor_core
     output logic                   [cor_bus_pkg::NUM_DMA_TCMS-1:0] dma_idle_o,
     output logic                                                   tcm_busy_o,
 
+    // I-cache refills over the AXI master
+    output logic                                rf_valid_o,
+    output word_t                               rf_addr_o,
+    input  logic                                rf_ready_i,
+    input  logic                                rf_beat_i,
+    input  logic  [cor_bus_pkg::AXI_DATA_W-1:0] rf_data_i,
+    input  logic                                rf_last_i,
+    input  logic                                rf_err_i,
+
     // Local register window
     output logic                                      lrw_rd_o,
     output logic  [   REG_ADDR_W-1:0]                 lrw_rd_addr_o,
@@ -222,6 +231,8 @@ module cor_core
   word_t trap_tval;
   logic mret;
   logic serialize;
+  logic fence_i;
+  logic icache_parity;
   logic commit_valid;
   logic [NUM_PAIRS-1:0] compared;
   word_t [NUM_MEM-1:0] wb_st_data;
@@ -295,6 +306,15 @@ module cor_core
       .btb_upd_target_i(btb_upd_target),
       .itcm_fix_valid_i(itcm_fix_valid),
       .itcm_fix_addr_i (itcm_fix_addr),
+      .icache_flush_i  (fence_i),
+      .icache_parity_o (icache_parity),
+      .rf_valid_o      (rf_valid_o),
+      .rf_addr_o       (rf_addr_o),
+      .rf_ready_i      (rf_ready_i),
+      .rf_beat_i       (rf_beat_i),
+      .rf_data_i       (rf_data_i),
+      .rf_last_i       (rf_last_i),
+      .rf_err_i        (rf_err_i),
       .tcm_init_i      (tcm_init_i),
       .tcm_block_i     (tcm_block_i),
       .itcm_init_busy_o(itcm_init_busy),
@@ -771,6 +791,7 @@ module cor_core
       .trap_tval_o     (trap_tval),
       .mret_o          (mret),
       .serialize_o     (serialize),
+      .fence_i_o       (fence_i),
       .instret_inc_o   (instret_inc),
       .btb_upd_valid_o (btb_upd_valid),
       .btb_upd_pc_o    (btb_upd_pc),
@@ -960,6 +981,7 @@ module cor_core
     safety_ev_o.dtcm_corr = load_corr;
     safety_ev_o.dtcm_uncorr = load_uncorr;
     safety_ev_o.phase_parity = phase_parity_o;
+    safety_ev_o.icache_parity = icache_parity;
   end
 
   always_comb begin

@@ -17,6 +17,31 @@ package cor_fe_pkg;
     logic                    flag_parity;
   } fe_bundle_t;
 
+  // I-cache geometry: 16 KiB, two ways, 64-byte lines held as two 32-byte entries
+  localparam int unsigned IC_WAYS = 2;
+  localparam int unsigned IC_SETS = 128;
+  localparam int unsigned IC_LINE_SHIFT = 6;
+  localparam int unsigned IC_ENTRY_SHIFT = 5;
+  localparam int unsigned IC_ENTRY_WORDS = 8;
+  localparam int unsigned IC_SET_W = $clog2(IC_SETS);
+  localparam int unsigned IC_TAG_LSB = IC_LINE_SHIFT + IC_SET_W;
+  localparam int unsigned IC_TAG_W = XLEN - IC_TAG_LSB;
+
+  typedef logic [XLEN-1:IC_LINE_SHIFT] ic_line_t;
+  typedef logic [IC_SET_W-1:0] ic_set_t;
+
+  // One entry of a way: eight words and their even parity bits
+  typedef struct packed {
+    logic [IC_ENTRY_WORDS-1:0]  parity;
+    word_t [IC_ENTRY_WORDS-1:0] words;
+  } ic_entry_t;
+
+  // Tag of one way with its even parity bit
+  typedef struct packed {
+    logic parity;
+    logic [IC_TAG_W-1:0] tag;
+  } ic_tag_t;
+
   // Compare the whole codeword so that no single flip makes a NOP
   function automatic logic predecode_nop(cw32_t cw);
     return cw == cor_secded_pkg::NOP_CW;

@@ -44,6 +44,19 @@ module cor_fetch
     input logic  itcm_fix_valid_i,
     input word_t itcm_fix_addr_i,
 
+    // I-cache invalidation and parity report
+    input  logic icache_flush_i,
+    output logic icache_parity_o,
+
+    // I-cache refills over the AXI master
+    output logic                                rf_valid_o,
+    output word_t                               rf_addr_o,
+    input  logic                                rf_ready_i,
+    input  logic                                rf_beat_i,
+    input  logic  [cor_bus_pkg::AXI_DATA_W-1:0] rf_data_i,
+    input  logic                                rf_last_i,
+    input  logic                                rf_err_i,
+
     // ITCM zeroing
     input  logic tcm_init_i,
     input  logic tcm_block_i,
@@ -123,6 +136,9 @@ module cor_fetch
   logic                                      f1_space;
   logic                                      f1_fire;
   logic                                      f1_fault;
+  logic                                      f1_in_itcm;
+  logic                                      f1_in_cache;
+  logic                                      f1_port_ready;
   word_t                                     f1_next_pc;
 
   word_t                                     f2_pc_q;
@@ -130,6 +146,16 @@ module cor_fetch
   logic                                      f2_fault_q;
   logic                                      f2_fault_copy_q;
   fe_bundle_t                                f2_bundle;
+  logic                                      f2_in_cache;
+  logic                                      f2_check;
+  logic                                      f2_stop;
+  logic                                      f2_offer;
+
+  logic                                      cache_ready;
+  logic                                      cache_hit;
+  logic                                      cache_miss;
+  logic                                      cache_fault;
+  cw32_t      [               NUM_SLOTS-1:0] cache_cw;
 
   fe_bundle_t                                skid_q          [SKID_DEPTH];
   logic                                      transfer;
@@ -151,14 +177,17 @@ module cor_fetch
   // Pick the F1 PC, a redirect first
   assign f1_pc = redirect_valid_i ? redirect_pc_i : pc_vote;
   assign f1_stopped = stopped_vote && !redirect_valid_i;
-  assign f1_fault = f1_pc[XLEN-1:ITCM_ADDR_W] != ITCM_BASE[XLEN-1:ITCM_ADDR_W] || mpu_deny_i;
+  assign f1_in_itcm = f1_pc[XLEN-1:ITCM_ADDR_W] == ITCM_BASE[XLEN-1:ITCM_ADDR_W];
+  assign f1_in_cache = addr_region(f1_pc) == REGION_DEVICE;
+  assign f1_fault = !(f1_in_itcm || f1_in_cache) || mpu_deny_i;
+  assign f1_port_ready = f1_in_cache ? cache_ready : itcm_ready;
   assign mpu_addr_o = f1_pc;
 
   // Issue only when the skid buffer can take the bundle whatever decode does next cycle.
   // This keeps de_ready_i out of the ITCM address path.
   assign f1_space = redirect_valid_i || skid_count == count_t'(0)
                     || (skid_count == count_t'(1) && !f2_valid);
-  assign f1_fire = started_vote && !f1_stopped && f1_space && itcm_ready;
+  assign f1_fire = started_vote && !f1_stopped && f1_space && f1_port_ready;
 
   // Go to the predicted target or the next bundle
   assign f1_next_pc = btb_hit ? btb_target
@@ -172,6 +201,11 @@ module cor_fetch
       pc_d      = boot_addr_i;
       started_d = fetch_enable_i;
       stopped_d = 1'b0;
+    end else if (f2_stop) begin
+      // Drop the bundle fired behind a miss and fetch the missed one again once the line is in.
+      // After a refill error, stop as after a fault found in F1.
+      pc_d      = f2_pc_q;
+      stopped_d = cache_fault;
     end else if (f1_fire) begin
       pc_d      = f1_next_pc;
       stopped_d = f1_fault;
@@ -189,7 +223,7 @@ module cor_fetch
       pc_q         <= {COPIES{pc_d}};
       started_q    <= {COPIES{started_d}};
       stopped_q    <= {COPIES{stopped_d}};
-      f2_valid_q   <= {COPIES{f1_fire}};
+      f2_valid_q   <= {COPIES{f1_fire && !f2_stop}};
       skid_count_q <= {COPIES{skid_count_d}};
     end
   end
@@ -221,7 +255,7 @@ module cor_fetch
       .init_busy_o  (itcm_init_busy_o),
       .block_i      (tcm_block_i),
       .fetch_ready_o(itcm_ready),
-      .fetch_req_i  (f1_fire && !f1_fault),
+      .fetch_req_i  (f1_fire && f1_in_itcm && !mpu_deny_i),
       .fetch_row_i  (f1_pc[ITCM_ADDR_W-1:BUNDLE_SHIFT]),
       .rdata_o      (itcm_rdata),
       .fix_valid_i  (itcm_fix_valid_i),
@@ -234,6 +268,38 @@ module cor_fetch
       .dma_columns_i(dma_columns),
       .dma_wdata_i  (dma_wdata),
       .dma_gnt_o    (dma_gnt)
+  );
+
+  // Instruction cache for every fetch outside the TCM apertures
+  // F2 is in the cache when its PC says so, so a flip of the PC that labels the bundle also
+  // moves the tag compare, and the commit gate's resume-PC check sees it.
+  assign f2_in_cache = addr_region(f2_pc_q) == REGION_DEVICE;
+  assign f2_check = f2_valid && f2_in_cache && !f2_fault_q && !redirect_valid_i && cache_ready;
+  assign f2_stop = cache_miss || cache_fault;
+
+  cor_icache #(
+      .NUM_SLOTS(NUM_SLOTS)
+  ) u_icache (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .lookup_i    (f1_fire && f1_in_cache && !mpu_deny_i),
+      .lookup_pc_i (f1_pc),
+      .ready_o     (cache_ready),
+      .check_i     (f2_check),
+      .check_pc_i  (f2_pc_q),
+      .hit_o       (cache_hit),
+      .miss_o      (cache_miss),
+      .fault_o     (cache_fault),
+      .cw_o        (cache_cw),
+      .flush_i     (icache_flush_i),
+      .parity_err_o(icache_parity_o),
+      .rf_valid_o  (rf_valid_o),
+      .rf_addr_o   (rf_addr_o),
+      .rf_ready_i  (rf_ready_i),
+      .rf_beat_i   (rf_beat_i),
+      .rf_data_i   (rf_data_i),
+      .rf_last_i   (rf_last_i),
+      .rf_err_i    (rf_err_i)
   );
 
   // DMA beats into ITCM rows
@@ -305,18 +371,22 @@ module cor_fetch
     end
   end
 
-  // Predecode the ITCM words, padding unbuilt slots with NOPs
+  // Predecode the ITCM or cache words, padding unbuilt slots with NOPs
   always_comb begin
     f2_bundle             = '0;
     f2_bundle.pc          = f2_pc_q;
     f2_bundle.pred        = f2_pred_q;
-    f2_bundle.fetch_fault = f2_fault_q;
+    f2_bundle.fetch_fault = f2_fault_q || cache_fault;
     f2_bundle.mode        = f2_mode;
     f2_bundle.mode_parity = f2_mode_parity;
     for (int unsigned slot = 0; slot < MAX_SLOTS; slot++) begin
       if (slot >= NUM_SLOTS) begin
         f2_bundle.cw[slot] = cor_secded_pkg::NOP_CW;
-      end else if (!f2_fault_q) begin
+      end else if (f2_bundle.fetch_fault) begin
+        f2_bundle.cw[slot] = '0;
+      end else if (f2_in_cache) begin
+        f2_bundle.cw[slot] = cache_cw[slot];
+      end else begin
         f2_bundle.cw[slot] = itcm_rdata[slot];
       end
       f2_bundle.is_nop[slot] = predecode_nop(f2_bundle.cw[slot]);
@@ -324,17 +394,18 @@ module cor_fetch
     end
 
     // Cover the flags with even parity, the fault bit from its own copy
-    f2_bundle.flag_parity = ^{f2_bundle.is_nop, f2_bundle.uclass, f2_fault_copy_q};
+    f2_bundle.flag_parity = ^{f2_bundle.is_nop, f2_bundle.uclass, f2_fault_copy_q || cache_fault};
   end
 
-  // Offer the oldest bundle, skid entries before F2
-  assign fe_valid_o = (skid_count != count_t'(0) || f2_valid) && !redirect_valid_i;
+  // Offer the oldest bundle, skid entries before F2, a cached one only on a hit or a fault
+  assign f2_offer = f2_valid && (!f2_in_cache || f2_fault_q || cache_hit || cache_fault);
+  assign fe_valid_o = (skid_count != count_t'(0) || f2_offer) && !redirect_valid_i;
   assign fe_bundle_o = (skid_count != count_t'(0)) ? skid_q[0] : f2_bundle;
   assign transfer = fe_valid_o && de_ready_i;
 
   // Park an F2 bundle that decode does not take
   assign skid_pop = transfer && skid_count != count_t'(0);
-  assign skid_push = f2_valid && !redirect_valid_i && !(transfer && skid_count == count_t'(0));
+  assign skid_push = f2_offer && !redirect_valid_i && !(transfer && skid_count == count_t'(0));
   assign skid_count_d = redirect_valid_i ? count_t'(0)
                                          : skid_count + count_t'(skid_push) - count_t'(skid_pop);
 
@@ -364,5 +435,7 @@ module cor_fetch
   `COR_ASSERT(redirect_word_aligned, redirect_valid_i |-> redirect_pc_i[1:0] == 2'b00)
   `COR_ASSERT_KNOWN(valid_known, fe_valid_o)
   `COR_ASSERT_KNOWN(fire_known, f1_fire)
+  `COR_ASSERT(cache_bundle_answered, f2_check |-> cache_hit || cache_miss || cache_fault)
+  `COR_ASSERT(miss_fetched_again, cache_miss |=> redirect_valid_i || pc_vote == $past(f2_pc_q))
 
 endmodule

@@ -240,6 +240,15 @@ module cor_top
   logic phase_parity;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // I-cache refills between the core and the AXI master
+  logic                                refill_valid;
+  word_t                               refill_addr;
+  logic                                refill_ready;
+  logic                                refill_beat;
+  logic  [cor_bus_pkg::AXI_DATA_W-1:0] refill_data;
+  logic                                refill_last;
+  logic                                refill_err;
+
   // Core
   cor_core #(
       .NUM_SLOTS    (NUM_SLOTS),
@@ -276,6 +285,13 @@ module cor_top
       .dma_done_o       (dma_done),
       .dma_idle_o       (dma_idle),
       .tcm_busy_o       (tcm_busy),
+      .rf_valid_o       (refill_valid),
+      .rf_addr_o        (refill_addr),
+      .rf_ready_i       (refill_ready),
+      .rf_beat_i        (refill_beat),
+      .rf_data_i        (refill_data),
+      .rf_last_i        (refill_last),
+      .rf_err_i         (refill_err),
       .lrw_rd_o         (lrw_rd),
       .lrw_rd_addr_o    (lrw_rd_addr),
       .lrw_rd_gnt_i     (lrw_rd_gnt),
@@ -329,13 +345,13 @@ module cor_top
       .st_ready_o    (),
       .st_done_o     (),
       .st_err_o      (),
-      .rf_valid_i    (1'b0),
-      .rf_addr_i     ('0),
-      .rf_ready_o    (),
-      .rf_beat_o     (),
-      .rf_data_o     (),
-      .rf_last_o     (),
-      .rf_err_o      (),
+      .rf_valid_i    (refill_valid),
+      .rf_addr_i     (refill_addr),
+      .rf_ready_o    (refill_ready),
+      .rf_beat_o     (refill_beat),
+      .rf_data_o     (refill_data),
+      .rf_last_o     (refill_last),
+      .rf_err_o      (refill_err),
       .awid_o        (m_axi_awid_o),
       .awaddr_o      (m_axi_awaddr_o),
       .awlen_o       (m_axi_awlen_o),

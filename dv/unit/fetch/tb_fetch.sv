@@ -18,6 +18,9 @@ module tb_fetch;
   localparam int unsigned REGION_BUNDLES = 160;
   localparam int unsigned REGION_BYTES = REGION_BUNDLES * BUNDLE_BYTES;
   localparam int unsigned FIX_SETTLE_CYCLES = 7;
+  localparam word_t CODE_BASE = 32'h6000_0000;
+  localparam int unsigned CODE_BYTES = 32 * 1024;
+  localparam word_t ERROR_BASE = 32'h6000_7000;
 
   import "DPI-C" function int tb_ram_count(input string tag);
   import "DPI-C" context function int tb_ram_write(
@@ -60,6 +63,15 @@ module tb_fetch;
   logic dma_done_valid;
   cor_bus_pkg::dma_done_t dma_done;
   logic dma_idle;
+  logic icache_flush = 1'b0;
+  logic icache_parity;
+  logic rf_valid;
+  word_t rf_addr;
+  logic rf_ready = 1'b0;
+  logic rf_beat = 1'b0;
+  logic [cor_bus_pkg::AXI_DATA_W-1:0] rf_data = '0;
+  logic rf_last = 1'b0;
+  logic rf_err = 1'b0;
 
   always #5 clk = ~clk;
 
@@ -86,6 +98,15 @@ module tb_fetch;
       .btb_upd_target_i(btb_upd_target),
       .itcm_fix_valid_i(itcm_fix_valid),
       .itcm_fix_addr_i (itcm_fix_addr),
+      .icache_flush_i  (icache_flush),
+      .icache_parity_o (icache_parity),
+      .rf_valid_o      (rf_valid),
+      .rf_addr_o       (rf_addr),
+      .rf_ready_i      (rf_ready),
+      .rf_beat_i       (rf_beat),
+      .rf_data_i       (rf_data),
+      .rf_last_i       (rf_last),
+      .rf_err_i        (rf_err),
       .tcm_init_i      (tcm_init),
       .tcm_block_i     (1'b0),
       .itcm_init_busy_o(itcm_init_busy),
@@ -136,6 +157,20 @@ module tb_fetch;
     return pc - ITCM_BASE < ITCM_BYTES;
   endfunction
 
+  // Code outside the ITCM: every device address, each word a function of its address
+  function automatic bit in_cache(word_t pc);
+    return pc[31:20] != ITCM_BASE[31:20] && pc[31:20] != DTCM_BASE[31:20]
+           && pc[31:16] != LRW_BASE[31:16];
+  endfunction
+
+  function automatic word_t external_word(word_t addr);
+    return (addr * 32'h9E37_79B9) ^ 32'h0F0F_1234;
+  endfunction
+
+  function automatic bit error_line(word_t addr);
+    return addr[31:10] == ERROR_BASE[31:10];
+  endfunction
+
   function automatic word_t bundle_base(word_t pc);
     return pc & ~word_t'(BUNDLE_BYTES - 1);
   endfunction
@@ -172,6 +207,11 @@ module tb_fetch;
   int unsigned redirects_with_skid;
   int unsigned redirects_while_busy;
   int unsigned flipped_nops;
+  int unsigned cached_bundles;
+  int unsigned refill_faults;
+  int unsigned refills;
+  int unsigned flushes;
+  int unsigned since_cache_wait;
 
   // Pending fixes and their expected results
   int fix_word[$];
@@ -282,7 +322,7 @@ module tb_fetch;
     int base_word;
     uclass_e expected_class;
     logic parity;
-    fault = !in_itcm(expected_pc);
+    fault = in_cache(expected_pc) ? error_line(expected_pc) : !in_itcm(expected_pc);
     entry = int'((expected_pc / BUNDLE_BYTES) % BTB_ENTRIES);
     hit   = !fault && btb_valid[entry] && btb_bundle[entry] == bundle_base(expected_pc);
 
@@ -310,7 +350,13 @@ module tb_fetch;
         if (fe_bundle.is_nop[slot] !== 1'b1) fail($sformatf("slot %0d not built but no NOP", slot));
         continue;
       end
-      if (!fault) begin
+      if (!fault && in_cache(expected_pc)) begin
+        cw32_t expected_cw = encode(external_word(bundle_base(expected_pc) + 4 * slot));
+        if (cw !== expected_cw) begin
+          fail($sformatf(
+               "slot %0d of %08x holds %010x, expected %010x", slot, expected_pc, cw, expected_cw));
+        end
+      end else if (!fault) begin
         bit match = (cw === image[base_word+slot]);
         if (alternates.exists(base_word + slot)) begin
           cw32_t options[$] = alternates[base_word+slot];
@@ -350,15 +396,17 @@ module tb_fetch;
     // Take the default mode, since the phase table is left empty
     if (fe_bundle.mode !== MODE_OPPORTUNISTIC || fe_bundle.mode_parity !== ^MODE_OPPORTUNISTIC)
     begin
-      fail($sformatf("mode %0d parity %0b at %08x", fe_bundle.mode, fe_bundle.mode_parity,
-                     expected_pc));
+      fail($sformatf(
+           "mode %0d parity %0b at %08x", fe_bundle.mode, fe_bundle.mode_parity, expected_pc));
     end
 
     bundles++;
+    if (!fault && in_cache(expected_pc)) cached_bundles++;
     if (expected_pc != bundle_base(expected_pc)) inner_entries++;
     if (hit) btb_hits++;
     if (fault) begin
       faults++;
+      if (in_cache(expected_pc)) refill_faults++;
       expected_stopped = 1'b1;
     end else if (hit) begin
       expected_pc = btb_target[entry];
@@ -390,6 +438,9 @@ module tb_fetch;
     end
 
     if (fetch_enable && !itcm_init_busy) started_cycles++;
+    sample_refill();
+    if (dut.u_icache.refill_busy || dut.cache_miss) since_cache_wait = 0;
+    else since_cache_wait++;
 
     if (redirect_valid) begin
       if (fe_valid) fail("bundle offered in a redirect cycle");
@@ -404,7 +455,7 @@ module tb_fetch;
       if (expected_stopped && fe_valid) fail("bundle offered after a fetch fault");
       if (fe_valid && de_ready) check_bundle();
       if (started_cycles >= 3 && !expected_stopped && since_fix >= 5 && since_redirect >= 1
-          && !fe_valid) begin
+          && since_cache_wait >= 3          && !fe_valid) begin
         fail("no bundle offered in a cycle where fetch should stream");
       end
     end
@@ -431,6 +482,47 @@ module tb_fetch;
     previous_ready = de_ready;
     previous_redirect = redirect_valid;
     previous_bundle = fe_bundle;
+  endtask
+
+  // Refill memory: random ready, gaps between beats, SLVERR on the second beat of an error line
+  bit burst_active;
+  word_t burst_addr;
+  int unsigned burst_beat;
+  int unsigned burst_delay;
+
+  task automatic drive_refill();
+    rf_ready = $urandom_range(0, 99) < 60;
+    rf_beat  = 1'b0;
+    rf_last  = 1'b0;
+    rf_err   = 1'b0;
+    if (burst_active) begin
+      if (burst_delay > 0) begin
+        burst_delay--;
+      end else begin
+        rf_beat = 1'b1;
+        rf_last = burst_beat == 3;
+        rf_err  = error_line(burst_addr) && burst_beat == 1;
+        for (int word = 0; word < 4; word++) begin
+          rf_data[32*word+:32] = external_word(burst_addr + 16 * burst_beat + 4 * word);
+        end
+      end
+    end
+  endtask
+
+  task automatic sample_refill();
+    if (rf_valid && rf_ready) begin
+      if (burst_active) fail("second refill while one is outstanding");
+      if (rf_addr[5:0] != 0 || !in_cache(rf_addr)) fail($sformatf("refill of %08x", rf_addr));
+      burst_active = 1'b1;
+      burst_addr   = rf_addr;
+      burst_beat   = 0;
+      burst_delay  = $urandom_range(1, 8);
+      refills++;
+    end else if (rf_beat) begin
+      burst_beat++;
+      if (rf_last) burst_active = 1'b0;
+      burst_delay = $urandom_range(0, 3);
+    end
   endtask
 
   // Upset one copy of a triplicated register between two clock edges, one upset at a time
@@ -496,16 +588,22 @@ module tb_fetch;
     redirect_valid = 1'b0;
     btb_upd_valid = 1'b0;
     itcm_fix_valid = 1'b0;
+    icache_flush = 1'b0;
+    drive_refill();
   endtask
 
-  // Random targets: mostly the hot region, some at the ITCM end and outside it
+  // Random targets: mostly the hot region, then external code, the ITCM end and fault regions
   function automatic word_t random_target();
     int pick = $urandom_range(0, 99);
-    if (pick < 70) return ITCM_BASE + 4 * $urandom_range(0, REGION_BYTES / 4 - 1);
-    if (pick < 80) return ITCM_BASE + ITCM_BYTES - 4 * $urandom_range(1, 3 * NUM_SLOTS);
-    if (pick < 88) return ITCM_BASE + 4 * $urandom_range(0, WORDS - 1);
+    if (pick < 45) return ITCM_BASE + 4 * $urandom_range(0, REGION_BYTES / 4 - 1);
+    if (pick < 70) return CODE_BASE + 4 * $urandom_range(0, 255);
+    if (pick < 75) return CODE_BASE + 4 * $urandom_range(0, CODE_BYTES / 4 - 1);
+    if (pick < 81) return ITCM_BASE + ITCM_BYTES - 4 * $urandom_range(1, 3 * NUM_SLOTS);
+    if (pick < 86) return ITCM_BASE + 4 * $urandom_range(0, WORDS - 1);
+    if (pick < 88) return ERROR_BASE + 4 * $urandom_range(0, 255);
     if (pick < 92) return ITCM_BASE + ITCM_BYTES + 4 * $urandom_range(0, 255);
     if (pick < 96) return DTCM_BASE + 4 * $urandom_range(0, 255);
+    if (pick < 97) return LRW_BASE + 4 * $urandom_range(0, 255);
     return {$urandom} & ~word_t'(3);
   endfunction
 
@@ -593,6 +691,10 @@ module tb_fetch;
     settle_fixes();
     previous_upd = btb_upd_valid_last;
     if (started_cycles < 3) return;
+    if ($urandom_range(0, 999) < 3) begin
+      icache_flush = 1'b1;
+      flushes++;
+    end
 
     // Redirect after a BTB update, on settling a fix, after a stop, or at random
     if (force_redirect && fix_due.size() == 0) begin
@@ -664,6 +766,10 @@ module tb_fetch;
     redirect_valid = 1'b0;
     btb_upd_valid = 1'b0;
     itcm_fix_valid = 1'b0;
+    icache_flush = 1'b0;
+    burst_active = 1'b0;
+    rf_beat = 1'b0;
+    rf_ready = 1'b0;
     repeat (3) @(negedge clk);
 
     // Take over what an interrupted correction left in the ITCM
@@ -684,6 +790,8 @@ module tb_fetch;
     previous_upd = 1'b0;
     burst_next = 1'b0;
     btb_upd_valid_last = 1'b0;
+    burst_active = 1'b0;
+    since_cache_wait = 0;
     ready_mode = 0;
     stall_left = 0;
 
@@ -758,9 +866,12 @@ module tb_fetch;
     $display("[%0d] totals: %0d redirects while the ITCM port was taken, %0d flipped NOP words",
              cycle, redirects_while_busy, flipped_nops);
     $display("[%0d] totals: %0d single-copy upsets of the fetch state", cycle, upsets);
+    $display("[%0d] totals: %0d cached bundles, %0d refills, %0d refill faults, %0d flushes",
+             cycle, cached_bundles, refills, refill_faults, flushes);
     if (redirects < 100 || redirects_with_skid < 10 || redirects_while_busy < 5 || flipped_nops < 5
         || upsets < 100 || inner_entries < 50 || btb_hits < 100
-        || faults < 20 || fixes_checked < 10 || stall_cycles < 1000 || skid_full_cycles < 100) begin
+        || faults < 20 || fixes_checked < 10 || stall_cycles < 1000 || skid_full_cycles < 100
+        || cached_bundles < 500 || refills < 200 || refill_faults < 5 || flushes < 10) begin
       fail("a corner of the test was not reached");
     end
 
