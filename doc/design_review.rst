@@ -86,8 +86,10 @@ named here runs in ``make test`` unless the row says otherwise.
        a write and a read burst, an access in the first cycle after the core reset, a bus
        reset in the middle of a write and a read burst and an access right after it. The master
        half is covered by its own testbench (``make test-unit-axi_master``: a bus reset and a
-       core reset with a device load outstanding), not yet at the top level. The I-cache is
-       not built.
+       core reset with a device load outstanding), not yet at the top level. The I-cache
+       testbench (``make test-unit-icache``) resets the core alone while a refill is on the bus
+       and checks that the old beats are not kept, and resets the bus alone while a refill is on
+       the bus and checks that the bundle faults and the next fetch refills.
    * - R9
      - The replay budget is used to the last cycle. An ITCM correction write, a backlog of
        sub-word read-modify-writes or a DMA burst pushes the commit past 10 cycles.

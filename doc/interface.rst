@@ -83,6 +83,9 @@ reset alone, the master drops the responses to requests made before the reset an
 request until all of them have returned. The valid outputs are low while ``bus_rst_ni`` is
 low.
 
+The pipeline does not hand the master device loads and stores yet, so they raise access
+faults, and only I-cache refills reach the bus.
+
 Code outside the ITCM
 ~~~~~~~~~~~~~~~~~~~~~
 

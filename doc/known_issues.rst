@@ -14,7 +14,12 @@ Features not yet built
   state (review finding R20) does not exist yet.
 * Debug run control. Every transfer on the APB debug port answers with an error and has no
   effect.
-* I-cache. Code runs from the ITCM only.
+* Top-level programs with code outside the ITCM. The I-cache is built and tested on its own
+  and inside fetch (``make test-unit-icache``, ``make test-unit-fetch``), but the harness has
+  no code memory behind the AXI master yet and the reference model still fetches from the ITCM
+  only. A fetch from a device address in a top-level program therefore ends in a refill that
+  the testbench device answers with ``DECERR``, which is an instruction access fault, as the
+  model expects.
 * Device accesses from the pipeline. The AXI master is built and tested on its own
   (``make test-unit-axi_master``), but the load-store unit does not hand it requests, so device
   loads and stores raise access faults. The issue rules of device loads, the held response, the
@@ -115,7 +120,6 @@ These events are not counted, or not counted where the register name says:
 
 * ``CNT_ACC_UNCORR`` never counts. The lanes carry one flag for an uncorrectable operand, so
   every machine check counts in ``CNT_GPR_UNCORR``, accumulator errors included.
-* ``CNT_ICACHE_PARITY`` never counts, because the I-cache is not built.
 * ``CNT_ITCM_CORR`` and ``CNT_ITCM_UNCORR`` count bundles in D, and ``CNT_DTCM_CORR`` and
   ``CNT_DTCM_UNCORR`` count loads as they leave EX2, including bundles and loads that are
   flushed later, for example behind a mispredicted branch. Errors that DMA reads correct, and
@@ -134,6 +138,13 @@ These events are not counted, or not counted where the register name says:
 Weaknesses
 ----------
 
+* The I-cache's F2 path (tag compare, parity check, way select and SECDED encoding ahead of
+  predecode) has not been through synthesis, so its timing at 400 MHz is not measured.
+* The BTB holds only branches in the ITCM, so every taken branch in cached code costs the
+  mispredict penalty.
+* An I-cache refill starts when F2 finds the miss, also while D issues a second group, so the
+  mandatory-mode cycle rule holds only approximately for code outside the ITCM (see the
+  specification's known deviations).
 * The rollback record's cause and the retry counters carry no ECC or triplication.
 * The bank request of a load, its grant and the bank word are shared by both lanes of a pair.
   A flip that drops a load's request before its grant gives both lanes the word held from the

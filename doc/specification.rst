@@ -111,7 +111,8 @@ the RISC-V unprivileged and privileged specifications define them, with these ex
   access fault.
 * A branch or jump whose target is not word aligned raises an instruction-address-misaligned
   exception on the branch slot, with ``mtval`` holding the target.
-* FENCE and FENCE.I wait until every older store has drained. The core decodes only the
+* FENCE and FENCE.I wait until every older store has drained, and FENCE.I also invalidates the
+  I-cache as it commits. The core decodes only the
   ``funct3`` field of the MISC-MEM opcode and ignores every other field. ``funct3`` 0 is FENCE,
   1 is FENCE.I, and every other value is an illegal instruction.
 * WFI acts as a NOP until the interrupt controller is present.
@@ -209,8 +210,10 @@ as two groups, one cycle apart.
 ======= =========================================================================================
 Stage   Work
 ======= =========================================================================================
-F1      Next-PC select, BTB lookup, ITCM access, MPU fetch check, phase-table range compare
-F2      ITCM data with check bits, phase-table priority select, NOP and unit-class predecode
+F1      Next-PC select, BTB lookup, ITCM or I-cache access, MPU fetch check, phase-table range
+        compare
+F2      ITCM data with check bits, or I-cache tag compare, parity check, way select and encoding,
+        phase-table priority select, NOP and unit-class predecode
 D       Per-lane decode and check of every instruction word, bundle-rule check, steering into
         issue groups, interlock
 RR      GPR and accumulator read with the SECDED syndrome computed beside it, bypass from CK
@@ -777,7 +780,8 @@ reset every field is 0, so machine mode may access every address and user mode n
 A fetch is checked in F1 at the fetch address, which is the address of the first slot that
 issues from the bundle, so a region that holds code should start and end on bundle
 boundaries. A denied fetch is an instruction access fault on that slot (``mtval`` is the slot
-address), and fetch stops until it is redirected, as for a fetch outside the ITCM. A load or
+address), and fetch stops until it is redirected, as for a fetch from an address that holds no
+code. A denied fetch never starts a refill. A load or
 store is checked in EX1 at its address in the main and in the shadow lane, each with its own
 check, and a denied access is a load or store access fault on that slot with the address in
 ``mtval``. The regions are held in three copies with a voter, like the CSRs. A write to the
@@ -868,8 +872,9 @@ Local registers    ``0x0020_0000``         64 KiB window onto the configuration 
 Device             every other address     AXI master
 ================== ======================= ============================================
 
-Instructions are fetched from the ITCM only. A fetch from any other address raises an
-instruction access fault with ``mtval`` holding the PC. Loads and stores reach the DTCM and the
+Instructions are fetched from the ITCM and, through the I-cache, from device addresses. A fetch
+from the rest of the ITCM aperture, from the DTCM aperture or from the local register window
+raises an instruction access fault with ``mtval`` holding the PC. Loads and stores reach the DTCM and the
 local register window. A load or store to the ITCM, to the part of an aperture beyond the TCM
 size or to a device address raises a load or store access fault in this release, because the
 AXI master is not built yet.
@@ -903,6 +908,76 @@ needs, so one access returns a whole bundle with its check bits. Instruction wor
 check bits until D, where each lane checks its own copy and every word of the bundle is
 checked, NOPs included. A correctable error withholds the group, and the word is corrected in
 the ITCM in the cycle after D detects it.
+
+I-cache
+~~~~~~~
+
+The I-cache holds code from device addresses. It has 16 KiB in two ways of 128 sets, with
+64-byte lines and one even parity bit per word. Each way stores its lines in a 256 x 256 macro
+as two 32-byte entries, with the eight parity bits of each entry in flops beside the macro. The
+tags of both ways share one 128 x 64 macro, each with its own even parity bit. The valid bits
+are flops.
+
+======================== =====================================================================
+Address bits             Use
+======================== =====================================================================
+[31:13]                  tag
+[12:6]                   set
+[5]                      entry within the line
+[4:2]                    word within the entry
+======================== =====================================================================
+
+F1 reads the tags of both ways and the addressed entry of both ways. F2 compares the tags with
+the bundle's PC, checks the parity of both tags and of both entries, encodes the words of the
+bundle in SECDED form and selects the way that hits. A hit therefore delivers one bundle per
+cycle with the timing of the ITCM, and from D on a cached bundle is handled exactly as an
+ITCM bundle. The MPU fetch check and the phase-table lookup take the fetch address in F1 in
+the same way for both. The BTB predicts only branches in the ITCM, so a taken branch in cached
+code costs the mispredict penalty.
+
+A way hits when it is valid, its tag has good parity and matches, and its entry has good
+parity. A valid way whose tag fails parity, or whose tag matches while its entry fails parity,
+is invalidated in that cycle. A check that invalidates a way counts once in
+``CNT_ICACHE_PARITY``, and the bundle goes on as a miss unless the other way hits. On a hit and
+on every kept refill the way is marked as the most recently used of its set.
+
+On a miss the bundle is held back, the bundle fetched behind it is dropped, and fetch waits at
+the missed PC. The refill goes to an invalid way (way 0 first), or else to the least recently
+used way, which is invalidated as the refill starts. It reads the whole line as one 4-beat
+INCR burst on AXI ID 0. One refill is outstanding at a time, and no lookup is made while it
+runs, so a redirect to cached code waits for it while ITCM code runs on. Each beat's parity is
+taken as it arrives, and each entry is written after its second beat. The last write sets the
+tag and the valid bit, and the missed PC is then fetched again.
+
+==================================================== =========================================
+Event                                                Cycle
+==================================================== =========================================
+F2 finds the miss                                    ``t``
+refill request taken by the AXI master               ``t + 1``
+``ARVALID`` high                                     ``t + 2`` at the earliest
+first R beat                                         ``r``, at least ``t + 3``
+bundle offered to D, beats back to back              ``r + 6``
+==================================================== =========================================
+
+With a memory that accepts the address at once and returns the four beats back to back from
+the next cycle, the missed bundle reaches D 9 cycles after the miss (``MISS_CYCLES`` in
+``make test-unit-icache``). A beat gap delays it by the length of the gap.
+
+An error response on any beat, or a burst that ends before its fourth beat, keeps the line
+invalid and records its address. The missed bundle then reaches D as a precise instruction
+access fault with ``mtval`` holding the PC, and fetch stops until it is redirected. The record
+is cleared when it is used, by the next miss and by FENCE.I, so a later fetch of that line
+tries the bus again. The I-cache does not see stores or DMA writes, so software must run
+FENCE.I after it changes code in external memory. FENCE.I clears every valid bit as it
+commits, and a refill in flight at that moment completes on the bus but is not kept.
+
+The refill state (line address, way, beat count, error and cancel flags), the error record and
+the valid bits are held in three copies with a voter, because a flip in any of them could
+place one line's words under another line's tag with good parity, or hide a fault. A single
+flip in a stored tag, entry or parity bit fails parity, so it ends in a refetch and never in a
+wrong bundle. F2 compares the tag with the PC that labels the bundle, so a flip of that PC also
+moves the compare, and the commit gate's resume-PC check sees it. The LRU bits have one copy
+each, because a flip in them only changes which way is refilled.
 
 DTCM banks
 ~~~~~~~~~~
@@ -1104,7 +1179,7 @@ CNT_ITCM_UNCORR       a bundle in D first shows an ITCM word with an uncorrectab
                       (its slots raise instruction access faults)
 CNT_DTCM_CORR         a load leaving EX2 read a DTCM word with a correctable error
 CNT_DTCM_UNCORR       a load leaving EX2 read a DTCM word with an uncorrectable error
-CNT_ICACHE_PARITY     never, until the I-cache is built
+CNT_ICACHE_PARITY     an I-cache check in F2 invalidates a way for a parity error
 CNT_FAULTY_PAIRS      never, until re-pairing is built
 CNT_SELFTEST_FAIL     never, until the self-test is built
 ===================== ==========================================================================
@@ -1276,7 +1351,9 @@ same cycles to each. A split bundle then counts only when it takes ``CFG_MODE``.
 Three rules make the split's extra cycle a pure delay:
 
 1. Interlocks are evaluated per bundle (see "Latencies").
-2. The front end, I-cache miss requests included, is frozen while D issues a second group.
+2. D takes no new bundle while it issues a second group, so fetch only fills its skid buffer
+   and ITCM code reaches D one cycle later. An I-cache miss is found in F2 whatever D does, so
+   refills are not delayed (see "Known deviations and limits").
 3. The memory back end (bank grants, drains, read-modify-writes, scrubs and the full-buffer
    check) advances in steps. A step is every cycle except the one in which a split bundle's
    second group leaves EX1. That is the second group's first EX1 cycle, unless the first group
@@ -1577,6 +1654,11 @@ Known deviations and limits
 * A split cycle that falls inside a wait for an AXI response is absorbed by the wait, so in
   mandatory mode code that waits on the bus may take up to one cycle less per such split than
   off mode plus one cycle per split bundle.
+* An I-cache refill starts when F2 finds the miss, whatever D does, so in mandatory mode it can
+  start earlier relative to D than in off mode. With a bus whose delays vary from cycle to
+  cycle the refill then takes a different time, and the mandatory-mode rule holds only
+  approximately for code outside the ITCM. Opportunistic mode still takes exactly the cycles
+  of off mode there, because it never splits a bundle.
 * A divide whose two engines' quotients still differ after one restart is passed to the
   checker, which withholds it, and its replay divides again. Two upsets in one divide are
   needed for this.
