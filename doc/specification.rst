@@ -967,9 +967,9 @@ An error response on any beat, or a burst that ends before its fourth beat, keep
 invalid and records its address. The missed bundle then reaches D as a precise instruction
 access fault with ``mtval`` holding the PC, and fetch stops until it is redirected. The record
 is cleared when it is used, by the next miss and by FENCE.I, so a later fetch of that line
-tries the bus again. The I-cache does not see stores or DMA writes, so software must run
-FENCE.I after it changes code in external memory. FENCE.I clears every valid bit as it
-commits, and a refill in flight at that moment completes on the bus but is not kept.
+tries the bus again. The I-cache does not see stores or DMA writes, so you must run FENCE.I
+after you change code in external memory. FENCE.I clears every valid bit as it commits, and a
+refill in flight at that moment completes on the bus but is not kept.
 
 The refill state (line address, way, beat count, error and cancel flags), the error record and
 the valid bits are held in three copies with a voter, because a flip in any of them could
