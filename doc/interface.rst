@@ -121,7 +121,37 @@ request until all of them have returned. The valid outputs are low while ``bus_r
 low.
 
 Device loads and stores from the pipeline reach the master (see the specification's section on
-device accesses). There is no I-cache yet, so ID 0 carries no refill.
+device accesses), and I-cache refills use ID 0.
+
+Code outside the ITCM
+~~~~~~~~~~~~~~~~~~~~~
+
+Fetch uses the address map below. Every build fetches through the I-cache the same way, and
+the checking mode does not change which addresses are cached.
+
+================================== ===================================================
+Fetch address                      Source
+================================== ===================================================
+``0x0000_0000`` to                 ITCM, one bundle per cycle
+``ITCM_BYTES - 1``
+rest of the ITCM aperture,         none, instruction access fault with ``mtval``
+DTCM aperture ``0x0010_0000``,     holding the PC
+local registers ``0x0020_0000``
+every other address                I-cache, refilled over AXI ID 0
+================================== ===================================================
+
+A refill reads the whole 64-byte line that holds the bundle, from the line's aligned address,
+with ``ARLEN`` 3, ``ARSIZE`` 4 and ``ARBURST`` INCR. The memory behind the master must return
+the four beats in address order. An error response on any beat makes the bundle that missed
+raise a precise instruction access fault, and the line is not kept. The I-cache does not snoop
+stores or DMA, so after you change code in external memory you must run FENCE.I before that
+code is fetched again.
+
+The testbench places its code memory at ``0x6000_0000`` to ``0x6003_FFFF`` (256 KiB). It is
+loaded from the ELF sections in that range, serves refills on ID 0 and device loads and stores
+on ID 1, so a program can rewrite its own external code. Because the rest of the ITCM aperture
+faults, code passes between the ITCM and external memory by a jump or a branch, never by
+falling through the end of the ITCM.
 
 AXI4 slave
 ~~~~~~~~~~

@@ -14,7 +14,6 @@ Features not yet built
   state (review finding R20) does not exist yet.
 * Debug run control. Every transfer on the APB debug port answers with an error and has no
   effect.
-* I-cache. Code runs from the ITCM only.
 * The bus-error interrupt of a device write error. The error records a syndrome (cause 6) in
   the safety manager but raises no interrupt, because the interrupt controller has no internal
   source for it yet.
@@ -26,6 +25,12 @@ Features not yet built
   stores to device addresses described under "Failing tests".
 * No test raises an interrupt while a device load is outstanding, so the hold of interrupts
   behind an issued device load is covered only by the commit gate's interrupt assertions.
+* Top-level programs with code outside the ITCM. The I-cache is built and tested on its own
+  and inside fetch (``make test-unit-icache``, ``make test-unit-fetch``), but the harness has
+  no code memory behind the AXI master yet and the reference model still fetches from the ITCM
+  only. A fetch from a device address in a top-level program therefore ends in a refill that
+  the testbench device answers with ``DECERR``, which is an instruction access fault, as the
+  model expects.
 * Periodic checker self-test. The ``ST_*`` registers answer ``PSLVERR``, ``CNT_SELFTEST_FAIL``
   reads zero and syndrome cause 7 never occurs. The 95 % stuck-at coverage target of the
   self-test is not measured.
@@ -112,7 +117,6 @@ These events are not counted, or not counted where the register name says:
 
 * ``CNT_ACC_UNCORR`` never counts. The lanes carry one flag for an uncorrectable operand, so
   every machine check counts in ``CNT_GPR_UNCORR``, accumulator errors included.
-* ``CNT_ICACHE_PARITY`` never counts, because the I-cache is not built.
 * ``CNT_ITCM_CORR`` and ``CNT_ITCM_UNCORR`` count bundles in D, and ``CNT_DTCM_CORR`` and
   ``CNT_DTCM_UNCORR`` count loads as they leave EX2, including bundles and loads that are
   flushed later, for example behind a mispredicted branch. Errors that DMA reads correct, and
@@ -141,6 +145,13 @@ Weaknesses
   therefore be written before an older device store reaches the bus.
 * A device that never answers holds the oldest group in EX2 for good, and with it every
   interrupt and halt. The master has no time-out.
+* The I-cache's F2 path (tag compare, parity check, way select and SECDED encoding ahead of
+  predecode) has not been through synthesis, so its timing at 400 MHz is not measured.
+* The BTB holds only branches in the ITCM, so every taken branch in cached code costs the
+  mispredict penalty.
+* An I-cache refill starts when F2 finds the miss, also while D issues a second group, so the
+  mandatory-mode cycle rule holds only approximately for code outside the ITCM (see the
+  specification's known deviations).
 * The bank request of a load, its grant and the bank word are shared by both lanes of a pair.
   A flip that drops a load's request before its grant gives both lanes the word held from the
   previous cycle, and the address fold catches it only when that word came from another
