@@ -366,8 +366,9 @@ offset of this table answers ``PSLVERR`` with no effect.
 Debug registers
 ~~~~~~~~~~~~~~~
 
-The debug registers are reached through the APB debug slave and reset by the debug reset.
-They are planned and not yet built.
+The debug registers are reached through the APB debug slave and reset by the debug reset alone.
+Every register is 32 bits wide, bits not listed read zero and ignore writes, and an offset not
+in the table answers ``PSLVERR`` with no effect.
 
 .. list-table::
    :header-rows: 1
@@ -380,18 +381,20 @@ They are planned and not yet built.
    * - ``0x000``
      - DBG_CTRL
      - RW
-     - Bit 0 halt request (write 1), bit 1 resume request (write 1), bit 2 step (with a
-       resume request, run one bundle and halt again), bit 3 halt-on-reset, bit 4 EBREAK
-       enters debug mode
+     - Bit 0 halt request, bit 1 resume request, bit 2 step (written together with bit 1),
+       bit 3 halt-on-reset, bit 4 EBREAK enters debug mode. Bits 2:0 act when written as 1
+       and read 0. Bits 4:3 hold their value.
    * - ``0x004``
      - DBG_STATUS
      - RO
-     - Bit 0 halted, bit 1 command busy, bit 2 command error, bits 7:4 halt cause
-       (1 request, 2 step, 3 breakpoint, 4 EBREAK, 5 halt-on-reset)
+     - Bit 0 halted, bit 1 register command busy, bit 2 register command error, bits 7:4
+       cause of the last halt (1 halt request, 2 step, 3 breakpoint, 4 EBREAK,
+       5 halt-on-reset)
    * - ``0x008``
      - DBG_PC
      - RW
-     - PC at which the core resumes, writable while halted
+     - Resume PC. A read returns the PC of the next slot to commit. A write while halted
+       sets the PC at which the core resumes, and a write while running is ignored.
    * - ``0x010 + 4b``
      - DBG_BP(b)
      - RW
@@ -401,11 +404,53 @@ They are planned and not yet built.
      - RW
      - Register command, started by the write: bits 11:0 index (GPR number, accumulator
        number or CSR address), bits 13:12 space (0 GPR, 1 accumulator, 2 CSR), bit 16 write.
-       A command while running sets the command error bit.
-   * - ``0x024``, ``0x028``
-     - DBG_DATA0, 1
+       A read returns the last command written.
+   * - ``0x024``
+     - DBG_DATA0
      - RW
-     - Command data, low and high word. The high word is used by accumulators only.
+     - Command data, low word. A read command returns its result here.
+   * - ``0x028``
+     - DBG_DATA1
+     - RW
+     - Command data, high word, used by accumulator commands only
+
+Run control
+^^^^^^^^^^^
+
+A halt request stops the core before the next bundle that would start at a bundle boundary,
+under the same rules as an interrupt. The core then holds every stage empty and the store buffer
+drained, sets the halted bit and records the cause. A resume request restarts fetch at DBG_PC
+and clears the halted bit. A step runs one bundle from DBG_PC, both groups of a split bundle
+included, and halts again before the next one with cause 2. A bundle that traps during a step
+counts as the bundle, and the core halts at the trap vector. A hardware loop counts down as
+usual, so a step at the loop end halts at the loop start.
+
+A breakpoint halts the core before a bundle whose bundle PC equals the breakpoint address,
+when the bundle starts at its first slot. The first bundle after a resume or a step does not
+halt at its own breakpoint, so you can resume from a breakpoint without clearing it.
+
+With halt-on-reset set, the core halts with cause 5 before the first bundle after every core
+reset. With EBREAK entry set, an EBREAK halts the core with cause 4 before its own slot, and
+the slots before it commit. The core then resumes at the EBREAK unless you write DBG_PC.
+
+Register commands
+^^^^^^^^^^^^^^^^^
+
+A register command runs only while the core is halted. It sets the busy bit until it completes,
+which takes a few cycles. A command while running, a GPR index beyond the build's registers, an
+accumulator index above 3 or a CSR that does not exist sets the error bit and has no effect.
+Each new command clears the error bit first. A read of a GPR or CSR returns the value in
+DBG_DATA0, and an accumulator read returns bits 31:0 in DBG_DATA0 and bits 63:32 in DBG_DATA1.
+A write takes its value from the same registers. CSR commands follow the machine-mode rules of
+the CSR instructions, so a write to a read-only CSR is an error. A CSR write has the effect of
+a CSRRW at that point of the program.
+
+Debug reset
+^^^^^^^^^^^
+
+A debug reset alone clears the debug registers and leaves the core running. A core that was
+halted resumes at the PC where it halted. A core reset alone leaves the debug registers as they
+are, so halt-on-reset and the breakpoints stay set.
 
 CSRs and local register window
 ------------------------------
