@@ -19,6 +19,7 @@ rtl/fe/cor_itcm.sv
 rtl/fe/cor_phase_table.sv
 rtl/bus/cor_bus_fifo.sv
 rtl/bus/cor_itcm_dma.sv
+rtl/fe/cor_hwloop.sv
 rtl/fe/cor_fetch.sv
 rtl/id/cor_decoder.sv
 rtl/id/cor_bundle_check.sv
@@ -53,6 +54,7 @@ rtl/ck/cor_commit_gate.sv
 rtl/ck/cor_rollback.sv
 rtl/sys/cor_tmr_reg.sv
 rtl/sys/cor_csr.sv
+rtl/sys/cor_debug.sv
 rtl/sys/cor_irq.sv
 rtl/sys/cor_mpu.sv
 rtl/sys/cor_cfg.sv

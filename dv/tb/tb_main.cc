@@ -396,6 +396,11 @@ class Harness {
     stepBundles_ = 0;
   }
 
+  // A GPR written over the debug port never appears in the commit stream
+  void debugGprWritten(unsigned space, uint32_t index, uint64_t value) {
+    if (space == 0 && index != 0 && index < dutGprs_.size()) dutGprs_[index] = static_cast<uint32_t>(value);
+  }
+
  private:
   // A halt lands between bundles, and a step runs exactly one
   void haltEntry() {
@@ -1107,6 +1112,7 @@ int main(int argc, char** argv) {
   };
   debugHooks.modelWrite = [&checker](unsigned space, uint32_t index, uint64_t value) {
     checker.model().debugWrite(space, index, value);
+    checker.debugGprWritten(space, index, value);
   };
   debugHooks.breakpoint = [&checker](unsigned slot, uint32_t address, bool enable) {
     checker.debugBreakpoint(slot, address, enable);

@@ -44,6 +44,18 @@ module cor_commit_gate
     input logic    irq_enable_i,
     input logic    irq_hold_i,
 
+    // Committed hardware-loop registers
+    input loop_regs_t loop_i,
+
+    // Debug halt request, EBREAK entry and PC write
+    input  logic  dbg_halt_req_i,
+    input  logic  dbg_ebreak_en_i,
+    input  logic  dbg_pc_we_i,
+    input  word_t dbg_pc_i,
+    output logic  dbg_take_o,
+    output logic  dbg_ebreak_o,
+    output logic  bundle_done_o,
+
     // Architectural writes
     output gpr_wr_t [ NUM_WR-1:0] gpr_wr_o,
     output acc_wr_t [NUM_MAC-1:0] acc_wr_o,
@@ -62,6 +74,12 @@ module cor_commit_gate
     output logic              serialize_o,
     output logic  [INC_W-1:0] instret_inc_o,
     output logic              fatal_o,
+
+    // Hardware-loop setup and count-down
+    output logic                  loop_setup_o,
+    output logic  [    CSR_W-1:0] loop_setup_field_o,
+    output word_t                 loop_setup_count_o,
+    output logic  [NUM_LOOPS-1:0] loop_counted_o,
 
     // Withhold report
     output logic      commit_valid_o,
@@ -212,8 +230,19 @@ module cor_commit_gate
   assign steer_differs = req_main != req_shadow || wb_i[0].grp.mode != wb_i[NUM_PAIRS].grp.mode;
   assign pair_unchecked = |((req_main | req_shadow) & ~compared_all);
 
+  // Require the carried loop state to match the committed registers, and a bundle end to
+  // count down and branch back as they say
+  loop_step_t loop_expect;
+  word_t      loop_next;
+  logic       loop_differs;
+
+  assign loop_expect = loop_step(grp.bundle_pc, loop_i.count, loop_i.start, loop_i.last);
+  assign loop_next = loop_expect.back ? loop_expect.target : grp.bundle_pc + word_t'(4 * NUM_SLOTS);
+  assign loop_differs = grp.loop.count != loop_i.count
+      || (grp.bundle_end && (grp.loop.counted != loop_expect.counted || grp.next_pc != loop_next));
+
   assign control_differs = valid_differs || grp_differs || (|pair_differs) || verdict_differs
-      || steer_differs || pair_unchecked;
+      || steer_differs || pair_unchecked || loop_differs;
 
   // Match the first slot against the resume PC
   assign pc_match = grp.bundle_pc[OFFSET_W-1:0] == '0
@@ -247,10 +276,16 @@ module cor_commit_gate
   // replay and a bundle whose device load has issued commit first.
   assign at_boundary = arch_pc[OFFSET_W-1:0] == '0;
   assign irq_take = group_valid && !withhold_o && at_boundary && irq_valid_i && irq_enable_i
+      && !replay_pending && !irq_hold_i && !dbg_halt_req_i;
+
+  // Halt for debug under the same rules, ahead of an interrupt
+  logic dbg_take;
+
+  assign dbg_take = group_valid && !withhold_o && at_boundary && dbg_halt_req_i && started
       && !replay_pending && !irq_hold_i;
   assign irq_vector = {mtvec_i[XLEN-1:OFFSET_W] + (XLEN - OFFSET_W)'(irq_source_i), OFFSET_W'(0)};
 
-  assign commit = group_valid && !withhold_o && !irq_take;
+  assign commit = group_valid && !withhold_o && !irq_take && !dbg_take;
 
   // MRET is illegal in user mode
   always_comb begin
@@ -328,6 +363,12 @@ module cor_commit_gate
     trap_epc = {grp.bundle_pc[XLEN-1:OFFSET_W], trap_offset, 2'b00};
   end
 
+  // Halt at an EBREAK instead of trapping, with the slots before it committed
+  logic ebreak_halt;
+
+  assign ebreak_halt = trap && dbg_ebreak_en_i && !fatal_trap
+      && trap_cause == XLEN'(EXC_BREAKPOINT);
+
   // Find return, serialization and taken branch among the committed slots
   always_comb begin
     mret = 1'b0;
@@ -340,7 +381,7 @@ module cor_commit_gate
           mret = 1'b1;
         end
         if (wb_i[l].op inside {OP_CSRRW, OP_CSRRS, OP_CSRRC, OP_MRET, OP_WFI, OP_FENCE,
-                               OP_FENCE_I}) begin
+                               OP_FENCE_I, OP_LPSETUP}) begin
           serialize = 1'b1;
         end
         if (wb_i[l].br_taken) begin
@@ -355,6 +396,8 @@ module cor_commit_gate
   always_comb begin
     if (irq_take) begin
       next_pc = irq_vector;
+    end else if (ebreak_halt) begin
+      next_pc = trap_epc;
     end else if (trap) begin
       next_pc = mtvec_i;
     end else if (mret) begin
@@ -373,7 +416,7 @@ module cor_commit_gate
         pc_d[c] = boot_addr_i;
         started_d[c] = fetch_enable_i;
       end else begin
-        pc_d[c] = (commit || irq_take) ? next_pc : arch_pc;
+        pc_d[c] = dbg_pc_we_i ? dbg_pc_i : (commit || irq_take) ? next_pc : arch_pc;
         started_d[c] = 1'b1;
       end
       replay_d[c] = withhold_o || (replay_pending && !commit);
@@ -425,13 +468,31 @@ module cor_commit_gate
     csr_waddr_o = '0;
     csr_wdata_o = '0;
     for (int l = 0; l < NUM_LANES; l++) begin
-      if (lane_commit[l] && wb_i[l].csr_we) begin
+      if (lane_commit[l] && wb_i[l].csr_we && wb_i[l].op != OP_LPSETUP) begin
         csr_we_o = 1'b1;
         csr_waddr_o = wb_i[l].csr;
         csr_wdata_o = wb_i[l].csr_wdata;
       end
     end
   end
+
+  // Set up a hardware loop
+  always_comb begin
+    loop_setup_o = 1'b0;
+    loop_setup_field_o = '0;
+    loop_setup_count_o = '0;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (lane_commit[l] && wb_i[l].op == OP_LPSETUP) begin
+        loop_setup_o = 1'b1;
+        loop_setup_field_o = wb_i[l].csr;
+        loop_setup_count_o = wb_i[l].csr_wdata;
+      end
+    end
+  end
+
+  // Count down the loops of a bundle that falls through its end
+  assign loop_counted_o = (commit && grp.bundle_end && !trap && !branch && !mret)
+      ? loop_expect.counted : '0;
 
   // Count committed operations
   always_comb begin
@@ -441,7 +502,10 @@ module cor_commit_gate
     end
   end
 
-  assign trap_o = trap || irq_take;
+  assign trap_o = (trap && !ebreak_halt) || irq_take;
+  assign dbg_take_o = dbg_take;
+  assign dbg_ebreak_o = ebreak_halt;
+  assign bundle_done_o = (commit && (grp.bundle_end || trap)) || irq_take;
   assign trap_cause_o = irq_take ? {1'b1, (XLEN - 1)'(IRQ_CAUSE_BASE + irq_source_i)} : trap_cause;
   assign trap_epc_o = irq_take ? arch_pc : trap_epc;
   assign trap_tval_o = irq_take ? '0 : trap_tval;
@@ -463,7 +527,7 @@ module cor_commit_gate
     commit_o.valid = commit;
     if (commit) begin
       commit_o.bundle_pc = grp.bundle_pc;
-      commit_o.trap = trap;
+      commit_o.trap = trap && !ebreak_halt;
       commit_o.cause = trap_cause;
       commit_o.epc = trap ? trap_epc : '0;
       commit_o.tval = trap_tval;
@@ -506,7 +570,7 @@ module cor_commit_gate
   word_t replay_pc_q;
 
   always_comb begin
-    any_write = (|commit_st_o) || csr_we_o || trap || mret;
+    any_write = (|commit_st_o) || csr_we_o || trap || mret || loop_setup_o || (|loop_counted_o);
     for (int w = 0; w < NUM_WR; w++) begin
       any_write = any_write || gpr_wr_o[w].en;
     end
@@ -531,8 +595,10 @@ module cor_commit_gate
   `COR_ASSERT(a_no_write_when_withheld, withhold_o |-> !any_write)
   `COR_ASSERT(a_write_needs_commit, ((|lane_commit) || any_write) |-> commit && !withhold_o)
   `COR_ASSERT(a_withheld_writes_replay_only, commit && replay_pending_q |-> arch_pc == replay_pc_q)
-  `COR_ASSERT(a_pc_moves_on_commit, $past(started) && !$past(commit || irq_take) |-> $stable
-                                    (arch_pc))
+  `COR_ASSERT(a_pc_moves_on_commit, $past(started) && !$past(commit || irq_take || dbg_pc_we_i)
+                                    |-> $stable(arch_pc))
+  `COR_ASSERT(a_halt_at_boundary, dbg_take |-> at_boundary && pc_match && !commit && !irq_take)
+  `COR_ASSERT(a_debug_pc_idle, dbg_pc_we_i |-> !group_valid)
   `COR_ASSERT(a_irq_at_boundary, irq_take |-> at_boundary && pc_match && !commit && !withhold_o)
   `COR_ASSERT(a_irq_after_replay, irq_take |-> !replay_pending)
   `COR_ASSERT(a_checked_pair_compared, commit |-> (pair_formed & ~compared_i) == '0 && !$isunknown

@@ -37,6 +37,23 @@ module cor_core
     input logic [RETRY_W-1:0] pair_fail_limit_i,
     input logic [RETRY_W-1:0] replay_limit_i,
 
+    // Debug run control and register commands
+    input  logic                  dbg_halt_req_i,
+    input  logic                  dbg_halted_i,
+    input  logic                  dbg_ebreak_en_i,
+    input  logic                  dbg_pc_we_i,
+    input  word_t                 dbg_pc_i,
+    input  logic                  dbg_cmd_valid_i,
+    input  cor_sys_pkg::dbg_cmd_t dbg_cmd_i,
+    output logic                  dbg_take_o,
+    output logic                  dbg_ebreak_o,
+    output logic                  dbg_bundle_done_o,
+    output logic                  dbg_commit_o,
+    output word_t                 dbg_arch_pc_o,
+    output logic                  dbg_cmd_done_o,
+    output logic                  dbg_cmd_error_o,
+    output dword_t                dbg_cmd_rdata_o,
+
     output logic                   fault_corrected_o,
     output logic                   fault_fatal_o,
     output logic   [MAX_PAIRS-1:0] fault_pairs_o,
@@ -269,6 +286,139 @@ module cor_core
   logic irq_take;
   logic irq_hold;
 
+  // Hardware loops
+  cor_sys_pkg::loop_regs_t                     loop_regs;
+  logic                                        loop_setup;
+  logic                    [        CSR_W-1:0] loop_setup_field;
+  word_t                                       loop_setup_count;
+  logic                    [    NUM_LOOPS-1:0] loop_counted;
+  word_t                   [    NUM_LOOPS-1:0] loop_ex1_count_q;
+  word_t                   [    NUM_LOOPS-1:0] loop_ex1_through_q;
+  logic                                        loop_ex1_taken_q;
+  logic                                        loop_ex1_taken;
+
+  // Keep the EX1 group's loop state for its mispredict, which redirects a cycle later
+  always_comb begin
+    loop_ex1_taken = 1'b0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (ex1_rec[lane].valid && ex1_rec[lane].role == ROLE_MAIN && br_valid[lane]
+          && br_taken[lane]) begin
+        loop_ex1_taken = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loop_ex1_count_q   <= '0;
+      loop_ex1_through_q <= '0;
+      loop_ex1_taken_q   <= 1'b0;
+    end else begin
+      for (int i = 0; i < NUM_LOOPS; i++) begin
+        loop_ex1_count_q[i] <= ex1_rec[0].grp.loop.count[i];
+        loop_ex1_through_q[i] <= ex1_rec[0].grp.loop.count[i]
+            - word_t'(ex1_rec[0].grp.loop.counted[i]);
+      end
+      loop_ex1_taken_q <= loop_ex1_taken;
+    end
+  end
+
+  // Debug halts and register commands
+  // A command borrows read port 0 and write port 0 of each file and the CSR port, which the
+  // empty pipeline leaves idle while the core is halted.
+  logic                      dbg_take;
+  logic                      dbg_ebreak;
+  logic                      dbg_halted_q;
+  logic                      dbg_restart;
+  logic                      dbg_access;
+  logic                      dbg_cmd_done_q;
+  logic                      dbg_cmd_error_q;
+  dword_t                    dbg_cmd_rdata_q;
+  logic                      dbg_cmd_error;
+  dword_t                    dbg_cmd_rdata;
+  reg_t    [2*NUM_LANES-1:0] gpr_raddr_port;
+  gpr_wr_t [ NUM_GPR_WR-1:0] gpr_wr_port;
+  acc_t    [  NUM_LANES-1:0] acc_raddr_port;
+  acc_wr_t [    NUM_MAC-1:0] acc_wr_port;
+  logic    [      CSR_W-1:0] csr_raddr_port;
+  logic                      csr_rd_port;
+  logic                      csr_will_write_port;
+  logic                      csr_we_port;
+  logic    [      CSR_W-1:0] csr_waddr_port;
+  word_t                     csr_wdata_port;
+
+  assign dbg_access = dbg_cmd_valid_i && !dbg_cmd_done_q;
+
+  always_comb begin
+    gpr_raddr_port = gpr_raddr;
+    gpr_wr_port = gpr_wr;
+    acc_raddr_port = acc_raddr;
+    acc_wr_port = acc_wr;
+    csr_raddr_port = csr_raddr;
+    csr_rd_port = csr_rd;
+    csr_will_write_port = csr_will_write;
+    csr_we_port = csr_we;
+    csr_waddr_port = csr_waddr;
+    csr_wdata_port = csr_wdata;
+    dbg_cmd_error = 1'b0;
+    dbg_cmd_rdata = '0;
+    if (dbg_access) begin
+      unique case (dbg_cmd_i.space)
+        cor_sys_pkg::SPACE_GPR: begin
+          gpr_raddr_port[0] = reg_t'(dbg_cmd_i.index);
+          gpr_wr_port[0].en = dbg_cmd_i.write && dbg_cmd_i.index != '0;
+          gpr_wr_port[0].addr = reg_t'(dbg_cmd_i.index);
+          gpr_wr_port[0].data = cor_secded_pkg::secded39_encode(dbg_cmd_i.data[XLEN-1:0]);
+          dbg_cmd_rdata = dword_t'(gpr_rdata[0]);
+        end
+        cor_sys_pkg::SPACE_ACC: begin
+          acc_raddr_port[0] = acc_t'(dbg_cmd_i.index);
+          acc_wr_port[0].en = dbg_cmd_i.write;
+          acc_wr_port[0].addr = acc_t'(dbg_cmd_i.index);
+          acc_wr_port[0].data = cor_secded_pkg::secded72_encode(dbg_cmd_i.data);
+          dbg_cmd_rdata = acc_rdata[0];
+        end
+        default: begin
+          csr_raddr_port = dbg_cmd_i.index;
+          csr_rd_port = 1'b1;
+          csr_will_write_port = dbg_cmd_i.write;
+          csr_we_port = dbg_cmd_i.write && !csr_illegal;
+          csr_waddr_port = dbg_cmd_i.index;
+          csr_wdata_port = dbg_cmd_i.data[XLEN-1:0];
+          dbg_cmd_error = csr_illegal;
+          dbg_cmd_rdata = dword_t'(csr_rdata);
+        end
+      endcase
+    end
+  end
+
+  // Report the command a cycle later, and restart fetch when the halt ends
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dbg_cmd_done_q <= 1'b0;
+      dbg_cmd_error_q <= 1'b0;
+      dbg_cmd_rdata_q <= '0;
+      dbg_halted_q <= 1'b0;
+    end else begin
+      dbg_cmd_done_q <= dbg_access;
+      dbg_cmd_error_q <= dbg_cmd_error;
+      dbg_cmd_rdata_q <= dbg_cmd_rdata;
+      dbg_halted_q <= dbg_halted_i;
+    end
+  end
+
+  assign dbg_restart = dbg_halted_q && !dbg_halted_i;
+  assign dbg_take_o = dbg_take;
+  assign dbg_ebreak_o = dbg_ebreak;
+  assign dbg_commit_o = commit_valid;
+  assign dbg_arch_pc_o = arch_pc;
+  assign dbg_cmd_done_o = dbg_cmd_done_q;
+  assign dbg_cmd_error_o = dbg_cmd_error_q;
+  assign dbg_cmd_rdata_o = dbg_cmd_rdata_q;
+
+  `COR_ASSERT(debug_command_while_halted, dbg_cmd_valid_i |-> dbg_halted_i)
+  `COR_ASSERT(debug_ports_idle, dbg_access |-> !rr_rec[0].valid && !wb_rec[0].valid)
+
   // Front end
   cor_fetch #(
       .NUM_SLOTS    (NUM_SLOTS),
@@ -298,11 +448,12 @@ module cor_core
       .tcm_init_i      (tcm_init_i),
       .tcm_block_i     (tcm_block_i),
       .itcm_init_busy_o(itcm_init_busy),
-      .loop_valid_i    ('0),
-      .loop_start_i    ('0),
-      .loop_end_i      ('0),
-      .loop_count_i    ('0),
-      .loop_taken_o    (),
+      .loop_committed_i  (loop_regs),
+      .loop_wb_restore_i (rollback_redirect_valid || dbg_restart),
+      .loop_ex1_restore_i(redirect_valid && !rollback_redirect_valid && !dbg_restart),
+      .loop_ex1_count_i  (loop_ex1_count_q),
+      .loop_ex1_through_i(loop_ex1_through_q),
+      .loop_ex1_taken_i  (loop_ex1_taken_q),
       .mpu_addr_o      (mpu_fetch_addr),
       .mpu_deny_i      (mpu_fetch_deny),
       .replay_window_i (replay_window),
@@ -332,7 +483,7 @@ module cor_core
       .sb_stall_i      (sb_stall),
       .faulty_i        (faulty_pairs),
       .refresh_i       (withhold),
-      .halt_i          (halt),
+      .halt_i          (halt || dbg_halted_i),
       .itcm_fix_valid_o(itcm_fix_valid),
       .itcm_fix_addr_o (itcm_fix_addr),
       .itcm_lost_o     (itcm_lost),
@@ -347,11 +498,11 @@ module cor_core
   ) u_regfile (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .raddr_i     (gpr_raddr),
+      .raddr_i     (gpr_raddr_port),
       .rdata_o     (gpr_rdata),
       .rerr_o      (gpr_rerr),
       .rfatal_o    (gpr_rfatal),
-      .wr_i        (gpr_wr),
+      .wr_i        (gpr_wr_port),
       .scrub_busy_o(),
       .fix_o       (gpr_fix)
   );
@@ -362,11 +513,11 @@ module cor_core
   ) u_accfile (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .raddr_i     (acc_raddr),
+      .raddr_i     (acc_raddr_port),
       .rdata_o     (acc_rdata),
       .rerr_o      (acc_rerr),
       .rfatal_o    (acc_rfatal),
-      .wr_i        (acc_wr),
+      .wr_i        (acc_wr_port),
       .scrub_busy_o(),
       .fix_o       (acc_fix)
   );
@@ -645,24 +796,30 @@ module cor_core
   cor_csr #(
       .NUM_SLOTS(NUM_SLOTS)
   ) u_csr (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .raddr_i      (csr_raddr),
-      .rd_i         (csr_rd),
-      .will_write_i (csr_will_write),
-      .rdata_o      (csr_rdata_raw),
-      .illegal_o    (csr_illegal),
-      .mpu_hit_i    (mpu_hit),
-      .mpu_rdata_i  (mpu_rdata),
-      .we_i         (csr_we),
-      .waddr_i      (csr_waddr),
-      .wdata_i      (csr_wdata),
-      .trap_i       (trap_valid),
-      .cause_i      (trap_cause),
-      .epc_i        (trap_epc),
-      .tval_i       (trap_tval),
-      .mret_i       (mret),
-      .instret_inc_i(instret_inc),
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .raddr_i           (csr_raddr_port),
+      .rd_i              (csr_rd_port),
+      .will_write_i      (csr_will_write_port),
+      .rdata_o           (csr_rdata_raw),
+      .illegal_o         (csr_illegal),
+      .mpu_hit_i         (mpu_hit),
+      .mpu_rdata_i       (mpu_rdata),
+      .we_i              (csr_we_port),
+      .waddr_i           (csr_waddr_port),
+      .wdata_i           (csr_wdata_port),
+      .trap_i            (trap_valid),
+      .cause_i           (trap_cause),
+      .epc_i             (trap_epc),
+      .tval_i            (trap_tval),
+      .mret_i            (mret),
+      .instret_inc_i     (instret_inc),
+      .loop_setup_i      (loop_setup),
+      .loop_setup_field_i(loop_setup_field),
+      .loop_setup_count_i(loop_setup_count),
+      .loop_setup_pc_i   (commit.bundle_pc),
+      .loop_counted_i    (loop_counted),
+      .loop_o            (loop_regs),
       .mtvec_o      (mtvec),
       .mepc_o       (mepc),
       .irq_take_i   (irq_take),
@@ -682,12 +839,12 @@ module cor_core
   ) u_mpu (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .raddr_i     (csr_raddr),
+      .raddr_i     (csr_raddr_port),
       .hit_o       (mpu_hit),
       .rdata_o     (mpu_rdata),
-      .we_i        (csr_we),
-      .waddr_i     (csr_waddr),
-      .wdata_i     (csr_wdata),
+      .we_i        (csr_we_port),
+      .waddr_i     (csr_waddr_port),
+      .wdata_i     (csr_wdata_port),
       .priv_i      (priv),
       .fetch_addr_i(mpu_fetch_addr),
       .fetch_deny_o(mpu_fetch_deny),
@@ -758,6 +915,18 @@ module cor_core
       .irq_source_i    (irq_source),
       .irq_enable_i    (mstatus_mie && meie),
       .irq_hold_i      (irq_hold),
+      .loop_i            (loop_regs),
+      .loop_setup_o      (loop_setup),
+      .loop_setup_field_o(loop_setup_field),
+      .loop_setup_count_o(loop_setup_count),
+      .loop_counted_o    (loop_counted),
+      .dbg_halt_req_i    (dbg_halt_req_i),
+      .dbg_ebreak_en_i   (dbg_ebreak_en_i),
+      .dbg_pc_we_i       (dbg_pc_we_i),
+      .dbg_pc_i          (dbg_pc_i),
+      .dbg_take_o        (dbg_take),
+      .dbg_ebreak_o      (dbg_ebreak),
+      .bundle_done_o     (dbg_bundle_done_o),
       .irq_take_o      (irq_take),
       .gpr_wr_o        (gpr_wr),
       .acc_wr_o        (acc_wr),
@@ -801,7 +970,7 @@ module cor_core
       .mismatch_mask_i  (mismatch_mask),
       .trap_i           (trap_valid),
       .mret_i           (mret),
-      .serialize_i      (serialize),
+      .serialize_i      (serialize || dbg_take || dbg_ebreak),
       .arch_pc_i        (arch_pc),
       .ex1_leave_i      (ex1_leave),
       .pair_fail_limit_i(pair_fail_limit_i),
@@ -888,8 +1057,8 @@ module cor_core
       .br_valid_i               (br_valid),
       .br_taken_i               (br_taken),
       .br_target_i              (br_target),
-      .kill_all_i               (kill_all),
-      .rollback_redirect_valid_i(rollback_redirect_valid),
+      .kill_all_i               (kill_all || dbg_restart),
+      .rollback_redirect_valid_i(rollback_redirect_valid || dbg_restart),
       .rollback_redirect_pc_i   (rollback_redirect_pc),
       .redirect_valid_o         (redirect_valid),
       .redirect_pc_o            (redirect_pc),
@@ -973,6 +1142,7 @@ module cor_core
     trace_o.priv = priv;
     trace_o.irq_taken = irq_take;
     trace_o.irq_source = irq_source;
+    trace_o.halted = dbg_halted_i;
     trace_o.faulty_pairs = MAX_PAIRS'(faulty_pairs);
     trace_o.fatal = fatal;
   end

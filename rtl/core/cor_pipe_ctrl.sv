@@ -124,7 +124,8 @@ module cor_pipe_ctrl
   end
 
   assign ex1_bundle_end = ex1_rec_i[0].valid && ex1_rec_i[0].grp.bundle_end;
-  assign ex1_bundle_base = ex1_rec_i[0].grp.bundle_pc + BUNDLE_BYTES;
+  // A bundle-end group's next PC is the next bundle or the start of a hardware loop
+  assign ex1_bundle_base = ex1_rec_i[0].grp.next_pc;
   assign ex1_actual_next = ex1_taken ? ex1_target : ex1_bundle_base;
   assign ex1_predicted_next = ex1_rec_i[0].pred.taken ? ex1_rec_i[0].pred.target : ex1_bundle_base;
 
@@ -196,6 +197,9 @@ module cor_pipe_ctrl
     end
   end
 
+  `COR_ASSERT(
+      next_bundle_without_loop,
+      ex1_bundle_end && !(|ex1_rec_i[0].grp.loop.counted) |-> ex1_bundle_base == ex1_rec_i[0].grp.bundle_pc + BUNDLE_BYTES)
   `COR_ASSERT(kill_covers_younger, kill_ex2_o |-> kill_ex1_o && kill_rr_o && kill_d_o)
   `COR_ASSERT(hold_covers_younger, hold_ex2_o |-> hold_ex1_o && hold_rr_o)
   `COR_ASSERT(ex1_group_valid_uniform, ex1_rec_i[0].valid == ex1_rec_i[NUM_LANES-1].valid)

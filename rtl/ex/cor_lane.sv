@@ -395,6 +395,13 @@ module cor_lane
       ex2_d.csr       = dec.csr;
       ex2_d.csr_wdata = csr_wdata;
     end
+
+    // Pass a loop setup's count to WB as a CSR write
+    if (op == OP_LPSETUP) begin
+      ex2_d.csr_we    = work;
+      ex2_d.csr       = dec.csr;
+      ex2_d.csr_wdata = ex1_a_i;
+    end
     ex2_d.exc_valid = ex1_exc_valid;
     ex2_d.exc_cause = ex1_exc_cause;
     ex2_d.exc_tval  = ex1_exc_tval;

@@ -15,6 +15,9 @@ package cor_fe_pkg;
     logic                    mode_parity;
     logic                    fetch_fault;
     logic                    flag_parity;
+    loop_state_t             loop;
+    logic                    loop_back;
+    word_t                   loop_target;
   } fe_bundle_t;
 
   // Compare the whole codeword so that no single flip makes a NOP

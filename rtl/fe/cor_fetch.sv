@@ -49,12 +49,13 @@ module cor_fetch
     input  logic tcm_block_i,
     output logic itcm_init_busy_o,
 
-    // Hardware loops
-    input  logic  [1:0] loop_valid_i,
-    input  word_t [1:0] loop_start_i,
-    input  word_t [1:0] loop_end_i,
-    input  word_t [1:0] loop_count_i,
-    output logic        loop_taken_o,
+    // Hardware loops: committed registers and the restore with a redirect
+    input cor_sys_pkg::loop_regs_t       loop_committed_i,
+    input logic                          loop_wb_restore_i,
+    input logic                          loop_ex1_restore_i,
+    input word_t                   [1:0] loop_ex1_count_i,
+    input word_t                   [1:0] loop_ex1_through_i,
+    input logic                          loop_ex1_taken_i,
 
     // Memory protection of the fetch address
     output word_t mpu_addr_o,
@@ -81,14 +82,6 @@ module cor_fetch
                      "NUM_SLOTS must be 2, 4 or 8")
 
   typedef logic [1:0] count_t;
-
-  // Hardware loops are not built yet, so their inputs are ignored.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_ports;
-  assign unused_ports = ^{loop_valid_i, loop_start_i, loop_end_i, loop_count_i};
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign loop_taken_o = 1'b0;
 
   // Fetch state, three copies each
   word_t      [                  COPIES-1:0] pc_q;
@@ -160,9 +153,33 @@ module cor_fetch
                     || (skid_count == count_t'(1) && !f2_valid);
   assign f1_fire = started_vote && !f1_stopped && f1_space && itcm_ready;
 
-  // Go to the predicted target or the next bundle
-  assign f1_next_pc = btb_hit ? btb_target
-                              : {f1_pc[XLEN-1:BUNDLE_SHIFT] + 1'b1, {BUNDLE_SHIFT{1'b0}}};
+  // Go to the predicted target, a loop start or the next bundle
+  word_t       f1_seq_pc;
+  loop_state_t f2_loop;
+  logic        f2_loop_back;
+  word_t       f2_loop_target;
+
+  assign f1_next_pc = btb_hit ? btb_target : f1_seq_pc;
+
+  cor_hwloop #(
+      .NUM_SLOTS(NUM_SLOTS)
+  ) u_hwloop (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .committed_i   (loop_committed_i),
+      .wb_restore_i  (loop_wb_restore_i),
+      .ex1_restore_i (loop_ex1_restore_i),
+      .ex1_count_i   (loop_ex1_count_i),
+      .ex1_through_i (loop_ex1_through_i),
+      .ex1_taken_i   (loop_ex1_taken_i),
+      .f1_pc_i       (f1_pc),
+      .f1_fire_i     (f1_fire),
+      .f1_predicted_i(btb_hit),
+      .f1_seq_pc_o   (f1_seq_pc),
+      .f2_state_o    (f2_loop),
+      .f2_back_o     (f2_loop_back),
+      .f2_target_o   (f2_loop_target)
+  );
 
   always_comb begin
     pc_d      = f1_pc;
@@ -313,6 +330,9 @@ module cor_fetch
     f2_bundle.fetch_fault = f2_fault_q;
     f2_bundle.mode        = f2_mode;
     f2_bundle.mode_parity = f2_mode_parity;
+    f2_bundle.loop        = f2_loop;
+    f2_bundle.loop_back   = f2_loop_back;
+    f2_bundle.loop_target = f2_loop_target;
     for (int unsigned slot = 0; slot < MAX_SLOTS; slot++) begin
       if (slot >= NUM_SLOTS) begin
         f2_bundle.cw[slot] = cor_secded_pkg::NOP_CW;

@@ -374,10 +374,14 @@ module cor_decoder
             dec.acc_we = 1'b1;
             illegal    = dsp_rd[REG_W-1:ACC_W] != '0 || dsp_rs1 != '0 || dsp_rs2 != '0;
           end
+          // Carry the loop and the body length to WB in the CSR field
           F7_LPSETUP: begin
-            dec.fu  = FU_SYS;
-            dec.op  = OP_LPSETUP;
-            illegal = 1'b1;
+            dec.fu     = FU_SYS;
+            dec.op     = OP_LPSETUP;
+            dec.rs1    = dsp_rs1;
+            dec.rs1_re = 1'b1;
+            dec.csr    = CSR_W'({dsp_rd[0], dsp_rs2});
+            illegal    = dsp_rd[REG_W-1:1] != '0;
           end
           default: illegal = 1'b1;
         endcase

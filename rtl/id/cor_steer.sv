@@ -22,21 +22,24 @@ module cor_steer
     /* verilator lint_off UNUSEDSIGNAL */
     input  cw32_t [MAX_SLOTS-1:0] cw_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                  fault_i,
-    input  mode_e                 mode_i,
-    input  logic                  issue_i,
-    input  logic                  kill_i,
-    input  logic  [NUM_PAIRS-1:0] faulty_i,
-    input  logic                  refresh_i,
-    output role_e [NUM_PAIRS-1:0] role_o,
-    output slot_t [NUM_PAIRS-1:0] slot_o,
-    output logic  [NUM_PAIRS-1:0] checked_o,
-    output grp_t                  grp_o,
-    output logic  [MAX_SLOTS-1:0] active_o,
-    output logic  [MAX_SLOTS-1:0] group_slots_o,
-    output logic                  second_o,
-    output logic                  more_o,
-    output logic                  busy_o
+    input  logic                        fault_i,
+    input  mode_e                       mode_i,
+    input  loop_state_t                 loop_i,
+    input  logic                        loop_back_i,
+    input  word_t                       loop_target_i,
+    input  logic                        issue_i,
+    input  logic                        kill_i,
+    input  logic        [NUM_PAIRS-1:0] faulty_i,
+    input  logic                        refresh_i,
+    output role_e       [NUM_PAIRS-1:0] role_o,
+    output slot_t       [NUM_PAIRS-1:0] slot_o,
+    output logic        [NUM_PAIRS-1:0] checked_o,
+    output grp_t                        grp_o,
+    output logic        [MAX_SLOTS-1:0] active_o,
+    output logic        [MAX_SLOTS-1:0] group_slots_o,
+    output logic                        second_o,
+    output logic                        more_o,
+    output logic                        busy_o
 );
 
   localparam int unsigned SLOT_BITS = $clog2(NUM_SLOTS);
@@ -232,12 +235,13 @@ module cor_steer
     grp_o.first_slot = first_slot;
     grp_o.last_slot = last_slot;
     grp_o.next_pc    = more ? bundle_pc | word_t'({stop_slot, 2'b00})
-                            : bundle_pc + word_t'(BUNDLE_BYTES);
+                      : loop_back_i ? loop_target_i : bundle_pc + word_t'(BUNDLE_BYTES);
     grp_o.mode = mode_now;
     grp_o.req_pairs = req_pairs;
     grp_o.split = more || more_q;
     grp_o.second = more_q;
     grp_o.bundle_end = !more;
+    grp_o.loop = loop_i;
   end
 
   // Select the slot of each lane through the maps

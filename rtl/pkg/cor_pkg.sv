@@ -294,8 +294,10 @@ package cor_pkg;
   // Hardware-loop state that fetch speculates on and every group carries
   localparam int unsigned NUM_LOOPS = 2;
 
+  // The counts are those before the bundle, and counted marks each loop that the bundle
+  // counts down when it falls through
   typedef struct packed {
-    logic [NUM_LOOPS-1:0] active;
+    logic [NUM_LOOPS-1:0]  counted;
     word_t [NUM_LOOPS-1:0] count;
   } loop_state_t;
 

@@ -46,6 +46,14 @@ module cor_csr
     // Retired operations this cycle
     input logic [INC_W-1:0] instret_inc_i,
 
+    // Hardware-loop setup and count-down at commit
+    input  logic                       loop_setup_i,
+    input  logic       [    CSR_W-1:0] loop_setup_field_i,
+    input  word_t                      loop_setup_count_i,
+    input  word_t                      loop_setup_pc_i,
+    input  logic       [NUM_LOOPS-1:0] loop_counted_i,
+    output loop_regs_t                 loop_o,
+
     output word_t mtvec_o,
     output word_t mepc_o,
     output logic  mie_o,
@@ -69,7 +77,12 @@ module cor_csr
   localparam word_t MTVEC_MASK = ~word_t'((1 << OFFSET_W) - 1);
   localparam word_t MEPC_MASK = 32'hffff_fffc;
 
+  localparam word_t BUNDLE_BYTES = word_t'(4 * NUM_SLOTS);
+
   csr_state_t state_d, state_q;
+  loop_regs_t loop_d, loop_q;
+  logic loop_err;
+  logic state_err;
 
   logic known, read_only;
 
@@ -104,6 +117,9 @@ module cor_csr
       CSR_MCYCLEH: rdata_o = state_q.mcycle[63:32];
       CSR_MINSTRETH: rdata_o = state_q.minstret[63:32];
       CSR_MVENDORID, CSR_MARCHID, CSR_MIMPID, CSR_MHARTID: read_only = 1'b1;
+      CSR_LPSTART0, CSR_LPSTART0 + 1: rdata_o = loop_q.start[raddr_i[0]];
+      CSR_LPEND0, CSR_LPEND0 + 1: rdata_o = loop_q.last[raddr_i[0]];
+      CSR_LPCOUNT0, CSR_LPCOUNT0 + 1: rdata_o = loop_q.count[raddr_i[0]];
       default: begin
         known   = mpu_hit_i;
         rdata_o = mpu_rdata_i;
@@ -182,14 +198,55 @@ module cor_csr
       .rst_ni(rst_ni),
       .d_i   (state_d),
       .q_o   (state_q),
-      .err_o (tmr_err_o)
+      .err_o (state_err)
   );
 
+  // Count down at a loop end, then apply a setup or a software write
+  logic loop_sel;
+
+  assign loop_sel = loop_setup_field_i[LOOP_SEL_BIT];
+
+  always_comb begin
+    loop_d = loop_q;
+    for (int unsigned i = 0; i < NUM_LOOPS; i++) begin
+      if (loop_counted_i[i]) begin
+        loop_d.count[i] = loop_q.count[i] - word_t'(1);
+      end
+    end
+    if (loop_setup_i) begin
+      loop_d.start[loop_sel] = loop_setup_pc_i + BUNDLE_BYTES;
+      loop_d.last[loop_sel]  = loop_setup_pc_i + BUNDLE_BYTES
+          + (word_t'(loop_setup_field_i[LOOP_IMM_W-1:0]) << $clog2(4 * NUM_SLOTS));
+      loop_d.count[loop_sel] = loop_setup_count_i;
+    end
+    if (we_i && !trap_i && !mret_i) begin
+      unique case (waddr_i)
+        CSR_LPSTART0, CSR_LPSTART0 + 1: loop_d.start[waddr_i[0]] = wdata_i & MEPC_MASK;
+        CSR_LPEND0, CSR_LPEND0 + 1: loop_d.last[waddr_i[0]] = wdata_i & MEPC_MASK;
+        CSR_LPCOUNT0, CSR_LPCOUNT0 + 1: loop_d.count[waddr_i[0]] = wdata_i;
+        default: ;
+      endcase
+    end
+  end
+
+  cor_tmr_reg #(
+      .WIDTH($bits(loop_regs_t))
+  ) u_loop (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (loop_d),
+      .q_o   (loop_q),
+      .err_o (loop_err)
+  );
+
+  assign loop_o = loop_q;
+  assign tmr_err_o = state_err || loop_err;
+
   assign mtvec_o = state_q.mtvec;
-  assign mepc_o  = state_q.mepc;
-  assign mie_o   = state_q.mie;
-  assign priv_o  = state_q.priv;
-  assign meie_o  = state_q.meie;
+  assign mepc_o = state_q.mepc;
+  assign mie_o = state_q.mie;
+  assign priv_o = state_q.priv;
+  assign meie_o = state_q.meie;
   assign level_o = state_q.level;
 
   // Invariants
@@ -197,6 +254,10 @@ module cor_csr
   `COR_ASSERT(a_take_is_trap, irq_take_i |-> trap_i)
   `COR_ASSERT(a_mtvec_aligned, state_q.mtvec[OFFSET_W-1:0] == '0)
   `COR_ASSERT(a_mepc_aligned, state_q.mepc[1:0] == 2'b00)
+  `COR_ASSERT(a_loop_setup_alone, loop_setup_i |-> !trap_i && !mret_i && !we_i)
+  `COR_ASSERT(a_loop_count_nonzero,
+              (loop_counted_i & ~{loop_q.count[1] != '0, loop_q.count[0] != '0}) == '0)
+  `COR_ASSERT(a_loop_start_aligned, loop_q.start[0][1:0] == 2'b00 && loop_q.start[1][1:0] == 2'b00)
   `COR_ASSERT_KNOWN(a_read_known, {rdata_o, illegal_o})
 
   assign instret_low_o = state_q.minstret[31:0];

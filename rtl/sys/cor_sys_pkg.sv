@@ -19,6 +19,102 @@ package cor_sys_pkg;
   localparam logic [CSR_W-1:0] CSR_MPUCFG0 = 12'h7e0;
   localparam logic [CSR_W-1:0] CSR_MPUCFG1 = 12'h7e1;
 
+  // Hardware-loop CSRs, one address per loop
+  localparam logic [CSR_W-1:0] CSR_LPSTART0 = 12'h7c4;
+  localparam logic [CSR_W-1:0] CSR_LPEND0 = 12'h7c6;
+  localparam logic [CSR_W-1:0] CSR_LPCOUNT0 = 12'h7c8;
+
+  // LPSETUP passes the loop and the body length to WB in the CSR field
+  localparam int unsigned LOOP_IMM_W = 6;
+  localparam int unsigned LOOP_SEL_BIT = LOOP_IMM_W;
+
+  // Committed hardware-loop registers, held triplicated
+  typedef struct packed {
+    word_t [NUM_LOOPS-1:0] start;
+    word_t [NUM_LOOPS-1:0] last;
+    word_t [NUM_LOOPS-1:0] count;
+  } loop_regs_t;
+
+  // Outcome of a bundle at the end of a loop body
+  typedef struct packed {
+    logic [NUM_LOOPS-1:0] counted;
+    logic back;
+    word_t target;
+  } loop_step_t;
+
+  // Count down the loops that end on this bundle. Loop 0 is checked first, so it is the inner
+  // loop where both end on one bundle, and a count of 0 or 1 runs the body once.
+  function automatic loop_step_t loop_step(word_t bundle_pc, word_t [NUM_LOOPS-1:0] count,
+                                           word_t [NUM_LOOPS-1:0] start,
+                                           word_t [NUM_LOOPS-1:0] last);
+    loop_step_t step;
+    step = '0;
+    for (int unsigned i = 0; i < NUM_LOOPS; i++) begin
+      if (!step.back && bundle_pc == last[i] && count[i] != '0) begin
+        step.counted[i] = 1'b1;
+        if (count[i] != word_t'(1)) begin
+          step.back   = 1'b1;
+          step.target = start[i];
+        end
+      end
+    end
+    return step;
+  endfunction
+
+  // Debug register offsets
+  localparam int unsigned NUM_BPS = 4;
+  localparam logic [11:0] DBG_CTRL = 12'h000;
+  localparam logic [11:0] DBG_STATUS = 12'h004;
+  localparam logic [11:0] DBG_PC = 12'h008;
+  localparam logic [11:0] DBG_BP0 = 12'h010;
+  localparam logic [11:0] DBG_CMD = 12'h020;
+  localparam logic [11:0] DBG_DATA0 = 12'h024;
+  localparam logic [11:0] DBG_DATA1 = 12'h028;
+
+  // Halt causes as DBG_STATUS reports them
+  typedef enum logic [3:0] {
+    HALT_NONE    = 4'd0,
+    HALT_REQUEST = 4'd1,
+    HALT_STEP    = 4'd2,
+    HALT_BREAK   = 4'd3,
+    HALT_EBREAK  = 4'd4,
+    HALT_RESET   = 4'd5
+  } halt_cause_e;
+
+  // Register command spaces
+  typedef enum logic [1:0] {
+    SPACE_GPR  = 2'd0,
+    SPACE_ACC  = 2'd1,
+    SPACE_CSR  = 2'd2,
+    SPACE_NONE = 2'd3
+  } dbg_space_e;
+
+  // Register command to the core
+  typedef struct packed {
+    dbg_space_e       space;
+    logic [CSR_W-1:0] index;
+    logic             write;
+    dword_t           data;
+  } dbg_cmd_t;
+
+  // Debug state, held triplicated
+  typedef struct packed {
+    logic                         halted;
+    halt_cause_e                  cause;
+    logic                         halt_on_reset;
+    logic                         ebreak_en;
+    logic                         halt_pending;
+    logic                         reset_pending;
+    logic                         step_pending;
+    logic                         stepped;
+    logic                         skip_break;
+    logic [NUM_BPS-1:0]           bp_en;
+    logic [NUM_BPS-1:0][XLEN-3:0] bp_addr;
+    logic                         busy;
+    logic                         error;
+    dbg_cmd_t                     cmd;
+  } dbg_state_t;
+
   // Machine CSR state, held triplicated
   typedef struct packed {
     priv_e  priv;

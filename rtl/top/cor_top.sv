@@ -132,11 +132,26 @@ module cor_top
   logic bus_rst_n;
   logic dbg_rst_n;
   logic core_block;
-  // The bus and debug blocks are for the debug unit and the bus-side TCM enables, not wired yet.
+  logic dbg_halt_req;
+  logic dbg_halted;
+  logic dbg_ebreak_en;
+  logic dbg_pc_we;
+  word_t dbg_pc;
+  logic dbg_cmd_valid;
+  cor_sys_pkg::dbg_cmd_t dbg_cmd;
+  logic dbg_take;
+  logic dbg_ebreak;
+  logic dbg_bundle_done;
+  logic dbg_commit;
+  word_t dbg_arch_pc;
+  logic dbg_cmd_done;
+  logic dbg_cmd_error;
+  dword_t dbg_cmd_rdata;
+  // The bus block is for the bus-side TCM enables, not wired yet.
   /* verilator lint_off UNUSEDSIGNAL */
   logic bus_block;
-  logic dbg_block;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic dbg_block;
   logic master_awvalid;
   logic master_wvalid;
   logic master_arvalid;
@@ -264,6 +279,21 @@ module cor_top
       .phase_parity_o   (phase_parity),
       .pair_fail_limit_i(pair_fail_limit),
       .replay_limit_i   (replay_limit),
+      .dbg_halt_req_i   (dbg_halt_req),
+      .dbg_halted_i     (dbg_halted),
+      .dbg_ebreak_en_i  (dbg_ebreak_en),
+      .dbg_pc_we_i      (dbg_pc_we),
+      .dbg_pc_i         (dbg_pc),
+      .dbg_cmd_valid_i  (dbg_cmd_valid),
+      .dbg_cmd_i        (dbg_cmd),
+      .dbg_take_o       (dbg_take),
+      .dbg_ebreak_o     (dbg_ebreak),
+      .dbg_bundle_done_o(dbg_bundle_done),
+      .dbg_commit_o     (dbg_commit),
+      .dbg_arch_pc_o    (dbg_arch_pc),
+      .dbg_cmd_done_o   (dbg_cmd_done),
+      .dbg_cmd_error_o  (dbg_cmd_error),
+      .dbg_cmd_rdata_o  (dbg_cmd_rdata),
       .fault_corrected_o(),
       .fault_fatal_o    (core_fatal),
       .fault_pairs_o    (core_pairs),
@@ -432,15 +462,42 @@ module cor_top
   assign s_axi_bvalid_o = slave_bvalid && bus_rst_ni;
   assign s_axi_rvalid_o = slave_rvalid && bus_rst_ni;
 
-  // Debug port, not built yet: every transfer ends in an error
-  assign dbg_prdata_o  = '0;
-  assign dbg_pready_o  = 1'b1;
-  assign dbg_pslverr_o = 1'b1;
-
-  // Inputs of the bus interfaces, debug port and interrupt controller, which are not built yet
-  logic unused_inputs;
-  assign unused_inputs = ^{dbg_psel_i, dbg_penable_i, dbg_pwrite_i, dbg_paddr_i,
-                           dbg_pwdata_i, dbg_pstrb_i, dbg_rst_n};
+  // Debug run control in its own reset domain
+  // Core events reach it only while the core is out of reset, so a core reset alone cannot
+  // start a halt or finish a command.
+  cor_debug #(
+      .NUM_SLOTS(NUM_SLOTS),
+      .NUM_REGS (NUM_REGS)
+  ) u_debug (
+      .clk_i        (clk_i),
+      .rst_ni       (dbg_rst_n),
+      .block_i      (dbg_block),
+      .core_block_i (core_block),
+      .psel_i       (dbg_psel_i),
+      .penable_i    (dbg_penable_i),
+      .pwrite_i     (dbg_pwrite_i),
+      .paddr_i      (dbg_paddr_i),
+      .pwdata_i     (dbg_pwdata_i),
+      .pstrb_i      (dbg_pstrb_i),
+      .prdata_o     (dbg_prdata_o),
+      .pready_o     (dbg_pready_o),
+      .pslverr_o    (dbg_pslverr_o),
+      .arch_pc_i    (dbg_arch_pc),
+      .halt_take_i  (dbg_take && !core_block),
+      .ebreak_take_i(dbg_ebreak && !core_block),
+      .bundle_done_i(dbg_bundle_done && !core_block),
+      .commit_i     (dbg_commit && !core_block),
+      .halt_req_o   (dbg_halt_req),
+      .halted_o     (dbg_halted),
+      .ebreak_en_o  (dbg_ebreak_en),
+      .pc_we_o      (dbg_pc_we),
+      .pc_wdata_o   (dbg_pc),
+      .cmd_valid_o  (dbg_cmd_valid),
+      .cmd_o        (dbg_cmd),
+      .cmd_done_i   (dbg_cmd_done && !core_block),
+      .cmd_error_i  (dbg_cmd_error),
+      .cmd_rdata_i  (dbg_cmd_rdata)
+  );
 
   // Parameter checks
   `COR_STATIC_ASSERT(g_check_slots, NUM_SLOTS == 2 || NUM_SLOTS == 4 || NUM_SLOTS == 8,

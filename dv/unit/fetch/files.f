@@ -4,6 +4,7 @@
 rtl/pkg/cor_pkg.sv
 rtl/common/cor_secded_pkg.sv
 rtl/fe/cor_fe_pkg.sv
+rtl/sys/cor_sys_pkg.sv
 rtl/bus/cor_bus_pkg.sv
 rtl/common/sim/fakeram7_2048x39.sv
 rtl/common/cor_tmr_hold.sv
@@ -13,6 +14,7 @@ rtl/fe/cor_itcm.sv
 rtl/fe/cor_phase_table.sv
 rtl/bus/cor_bus_fifo.sv
 rtl/bus/cor_itcm_dma.sv
+rtl/fe/cor_hwloop.sv
 rtl/fe/cor_fetch.sv
 dv/unit/fetch/tb_fetch.sv
 dv/unit/fetch/tb_fetch_dpi.cpp

@@ -53,7 +53,6 @@ module tb_fetch;
   word_t itcm_fix_addr = '0;
   logic tcm_init = 1'b0;
   logic itcm_init_busy;
-  logic loop_taken;
   reg_rsp_t phase_rsp;
   logic phase_parity;
   logic dma_ready;
@@ -89,11 +88,12 @@ module tb_fetch;
       .tcm_init_i      (tcm_init),
       .tcm_block_i     (1'b0),
       .itcm_init_busy_o(itcm_init_busy),
-      .loop_valid_i    ('0),
-      .loop_start_i    ('0),
-      .loop_end_i      ('0),
-      .loop_count_i    ('0),
-      .loop_taken_o    (loop_taken),
+      .loop_committed_i  ('0),
+      .loop_wb_restore_i (1'b0),
+      .loop_ex1_restore_i(1'b0),
+      .loop_ex1_count_i  ('0),
+      .loop_ex1_through_i('0),
+      .loop_ex1_taken_i  (1'b0),
       .mpu_addr_o      (),
       .mpu_deny_i      (1'b0),
       .replay_window_i (1'b0),
@@ -382,7 +382,7 @@ module tb_fetch;
       return;
     end
     if (itcm_init_busy && fe_valid) fail("bundle offered while the ITCM is cleared");
-    if (loop_taken !== 1'b0 || dma_done_valid !== 1'b0) fail("unbuilt ports are not quiet");
+    if (dma_done_valid !== 1'b0) fail("unbuilt ports are not quiet");
 
     if (previous_offer && !previous_ready && !redirect_valid) begin
       if (!fe_valid || fe_bundle !== previous_bundle)

@@ -36,6 +36,12 @@ module tb_sys;
   logic  meip;
   logic  meie;
   prio_t level;
+  logic loop_setup = 1'b0;
+  logic [CSR_W-1:0] loop_field = '0;
+  word_t loop_count = '0;
+  word_t loop_pc = '0;
+  logic [NUM_LOOPS-1:0] loop_counted = '0;
+  loop_regs_t loop_regs;
 
   // APB ports
   logic psel, penable, pwrite;
@@ -74,6 +80,12 @@ module tb_sys;
       .tval_i       (tval),
       .mret_i       (mret),
       .instret_inc_i(instret_inc),
+      .loop_setup_i      (loop_setup),
+      .loop_setup_field_i(loop_field),
+      .loop_setup_count_i(loop_count),
+      .loop_setup_pc_i   (loop_pc),
+      .loop_counted_i    (loop_counted),
+      .loop_o            (loop_regs),
       .irq_take_i   (irq_take),
       .irq_prio_i   (irq_prio),
       .meip_i       (meip),
@@ -545,6 +557,64 @@ module tb_sys;
     check(default_mode == MODE_OPPORTUNISTIC, "bus reset keeps the core's mode");
     apb(1'b0, 12'h000, '0, 4'h0, data, error);
     check(!error && data == 32'd1, "read in the first cycle after bus reset");
+
+    $display("Loops: CSR access and reset values");
+    for (int loop = 0; loop < NUM_LOOPS; loop++) begin
+      csr_read(CSR_LPCOUNT0 + loop, 1'b1, value, bad);
+      check(value == '0 && !bad, $sformatf("lpcount%0d reset", loop));
+      csr_write(CSR_LPSTART0 + loop, 32'h0000_1233 + loop * 16);
+      csr_write(CSR_LPEND0 + loop, 32'h0000_1347 + loop * 16);
+      csr_write(CSR_LPCOUNT0 + loop, 32'hffff_fff0 + loop);
+      expect_csr(CSR_LPSTART0 + loop, 32'h0000_1230 + loop * 16, "lpstart keeps the word address");
+      expect_csr(CSR_LPEND0 + loop, 32'h0000_1344 + loop * 16, "lpend keeps the word address");
+      expect_csr(CSR_LPCOUNT0 + loop, 32'hffff_fff0 + loop, "lpcount keeps every bit");
+    end
+
+    $display("Loops: setup from a bundle and count-down");
+    @(negedge clk);
+    loop_setup = 1'b1;
+    loop_field = CSR_W'({1'b1, 6'd5});
+    loop_count = 32'd3;
+    loop_pc = 32'h0000_2040;
+    @(negedge clk);
+    loop_setup = 1'b0;
+    check(loop_regs.start[1] == 32'h0000_2040 + BUNDLE_BYTES, "setup start is the next bundle");
+    check(loop_regs.last[1] == 32'h0000_2040 + 6 * BUNDLE_BYTES, "setup end is imm6 bundles on");
+    check(loop_regs.count[1] == 32'd3, "setup count");
+    check(loop_regs.count[0] == 32'hffff_fff0, "setup of loop 1 left loop 0 alone");
+    loop_counted = 2'b10;
+    @(negedge clk);
+    loop_counted = 2'b11;
+    @(negedge clk);
+    loop_counted = '0;
+    check(loop_regs.count[1] == 32'd1 && loop_regs.count[0] == 32'hffff_ffef, "count-down");
+    expect_csr(CSR_LPCOUNT0 + 1, 32'd1, "lpcount1 read after the count-down");
+
+    $display("Loops: a flip in one copy is voted out");
+    for (int copy = 0; copy < 3; copy++) begin
+      loop_regs_t held;
+      loop_regs_t flipped;
+      held = loop_regs;
+      flipped = held;
+      flipped.count[copy % NUM_LOOPS][copy * 7] ^= 1'b1;
+      @(negedge clk);
+      case (copy)
+        0: force u_csr.u_loop.copy_q[0] = flipped;
+        1: force u_csr.u_loop.copy_q[1] = flipped;
+        default: force u_csr.u_loop.copy_q[2] = flipped;
+      endcase
+      #1;
+      check(loop_regs == held, $sformatf("loop copy %0d flip reached the vote", copy));
+      check(tmr_err, $sformatf("loop copy %0d flip not reported", copy));
+      @(posedge clk);
+      case (copy)
+        0: release u_csr.u_loop.copy_q[0];
+        1: release u_csr.u_loop.copy_q[1];
+        default: release u_csr.u_loop.copy_q[2];
+      endcase
+      repeat (2) @(negedge clk);
+      check(!tmr_err && loop_regs == held, $sformatf("loop copy %0d not rewritten", copy));
+    end
 
     $display("APB: register targets");
     foreach (target_addr[target]) begin
