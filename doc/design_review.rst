@@ -48,8 +48,9 @@ named here runs in ``make test`` unless the row says otherwise.
      - high
      - Each group carries its speculative loop state. EX1 redirects restore from the branch
        group's copy and WB redirects from the committed copy.
-     - ``hwloop`` (a data-dependent branch in a body of count 9, nested loops) and
-       ``hwloop_irq``, both listed as known failures until hardware loops are built
+     - ``hwloop`` (a data-dependent branch in a body of count 9, nested loops, a split loop
+       end), ``hwloop_irq`` (interrupts in the body) and ``hwloop_mpu``, every build and mode,
+       and the random restores of ``make test-unit-hwloop``
    * - R5
      - A slot-0 ``sb`` and a slot-1 ``lw`` of the same word stall forever, or a load waiting
        on an older partial store starves that store's drain or returns the old byte.
@@ -183,7 +184,8 @@ named here runs in ``make test`` unless the row says otherwise.
      - high
      - The commit gate compares each group's carried loop state with the triplicated
        committed loop state.
-     - not yet covered (hardware loops are not built)
+     - ``make test-unit-hwloop`` forces a flipped fetch count and checks that it is carried to
+       the gate and that the WB restore clears it. A top-level injection is not yet run.
    * - R21
      - A core reset alone asserted just before a clock edge changes flops that feed logic
        still running, and the TCM enables, inside their setup window.

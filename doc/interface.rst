@@ -178,9 +178,9 @@ APB debug slave
 The debug slave has the same signals as the configuration slave, named ``dbg_psel_i``,
 ``dbg_penable_i``, ``dbg_pwrite_i``, ``dbg_paddr_i`` (12 bits), ``dbg_pwdata_i``,
 ``dbg_pstrb_i``, ``dbg_prdata_o``, ``dbg_pready_o`` and ``dbg_pslverr_o``. It is reset by the
-debug reset alone and answers ``PSLVERR`` with no effect while that reset is asserted. Run
-control is not yet built, and every transfer completes at once with ``dbg_pslverr_o`` set and
-no effect.
+debug reset alone and answers ``PSLVERR`` with no effect while that reset is asserted. Every
+transfer completes in its access phase, with no wait state, and a write changes only the bytes
+whose strobe is set.
 
 Interrupts and faults
 ~~~~~~~~~~~~~~~~~~~~~
@@ -439,7 +439,8 @@ Register commands
 A register command runs only while the core is halted. It sets the busy bit until it completes,
 which takes a few cycles. A command while running, a GPR index beyond the build's registers, an
 accumulator index above 3 or a CSR that does not exist sets the error bit and has no effect.
-Each new command clears the error bit first. A read of a GPR or CSR returns the value in
+Each new command clears the error bit first. A write to DBG_CMD, DBG_DATA0 or DBG_DATA1 while
+the busy bit is set is ignored. A read of a GPR or CSR returns the value in
 DBG_DATA0, and an accumulator read returns bits 31:0 in DBG_DATA0 and bits 63:32 in DBG_DATA1.
 A write takes its value from the same registers. CSR commands follow the machine-mode rules of
 the CSR instructions, so a write to a read-only CSR is an error. A CSR write has the effect of
@@ -449,8 +450,9 @@ Debug reset
 ^^^^^^^^^^^
 
 A debug reset alone clears the debug registers and leaves the core running. A core that was
-halted resumes at the PC where it halted. A core reset alone leaves the debug registers as they
-are, so halt-on-reset and the breakpoints stay set.
+halted resumes at the PC where it halted. A core reset alone ends a halt and leaves the debug
+registers as they are, so halt-on-reset and the breakpoints stay set. A register command in
+progress at the core reset ends with the error bit set.
 
 CSRs and local register window
 ------------------------------

@@ -9,11 +9,6 @@ program runner without failing ``make test``. None of these is waived.
 Features not yet built
 ----------------------
 
-* Hardware loops. LPSETUP raises an illegal-instruction exception, the loop fields of the
-  group record are tied to zero, and the commit gate's comparison of carried and committed loop
-  state (review finding R20) does not exist yet.
-* Debug run control. Every transfer on the APB debug port answers with an error and has no
-  effect.
 * I-cache. Code runs from the ITCM only.
 * Device accesses from the pipeline. The AXI master is built and tested on its own
   (``make test-unit-axi_master``), but the load-store unit does not hand it requests, so device
@@ -26,9 +21,9 @@ Features not yet built
 * Periodic checker self-test. The ``ST_*`` registers answer ``PSLVERR``, ``CNT_SELFTEST_FAIL``
   reads zero and syndrome cause 7 never occurs. The 95 % stuck-at coverage target of the
   self-test is not measured.
-* Reset blocking of the bus and debug domains: their synchronizers raise a block ahead of the
-  reset, but the AXI, APB and debug units do not take it yet, so only the core domain's TCM
-  enables are blocked. The top-level tests of each reset alone in mid-traffic (core reset
+* Reset blocking of the bus domain: its synchronizer raises a block ahead of the reset, but the
+  AXI and APB units do not take it yet. The core domain's TCM enables and the debug unit take
+  their blocks. The top-level tests of each reset alone in mid-traffic (core reset
   during a store drain and a read-modify-write, debug reset, bus reset during an APB transfer)
   and of an access in the first cycle after each reset are not written.
 * The copy-disagreement flags of the triplicated CSRs, interrupt registers, MPU regions, retry
@@ -181,16 +176,26 @@ Weaknesses
   signal.
 * ``irq_basic``, ``irq_nest``, ``irq_divide`` and ``dma_mailbox`` run without the cycle rules (their
   ``.args`` sidecars say ``no-cycle-rule``), because their interrupts arrive and their DMA
-  traffic runs at fixed cycles, so each mode meets them at a different bundle.
+  traffic runs at fixed cycles, so each mode meets them at a different bundle. ``dbg_run``,
+  ``dbg_break`` and ``dbg_loop`` run without them too, because the debug driver polls the
+  status over the APB port and each mode meets its commands at a different cycle.
 
-Open points of the specification
---------------------------------
+Hardware loops and debug
+------------------------
 
-The reference model takes the readings below where the specification is silent. Each is a
-question for the specification, and the model changes with its answer.
-
-* ``lpend`` holds the address of the last bundle of the body. A count of 0 or 1 runs the body
-  once. Where both loops end on one bundle, loop 0 is the inner loop. A taken branch in the last
-  bundle leaves the loop without counting.
-* Resuming from a breakpoint commits the bundle at the breakpoint before the breakpoint can
-  halt again.
+* An LPSETUP or a write to a loop CSR in the last bundle of a running loop body counts the
+  bundle down with the registers from before the write, where the reference model applies the
+  write first. The specification tells you to avoid both, and no test runs them.
+* A fetch-copy count flipped by an upset is covered by the hardware-loop testbench
+  (``make test-unit-hwloop``), which checks that the flipped count is carried to the commit gate
+  and that a WB restore clears it. No top-level injection into the fetch copy has been run, so
+  the withhold and replay that follow are argued from the gate's compare, not measured.
+* The CSR port refuses every access in user mode, so a CSR register command while the core is
+  halted in user mode answers with the error bit.
+* EBREAK entry is covered by the debug unit's testbench only (``make test-unit-debug``). No
+  top-level program enables it, and the reference model does not follow it.
+* The top-level tests of a halt in the same cycle as a mismatch and of a debug reset alone,
+  while halted and while running, are not written. The harness has no command that pulses
+  ``dbg_rst_ni`` and no injection with a debug sidecar. In mandatory mode 6,017 of the 6,046
+  bundles of ``dbg_run`` are split, so its halt requests arrive while split bundles are in
+  flight, and the harness checks that every halt takes effect at a bundle boundary.

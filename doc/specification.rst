@@ -197,8 +197,47 @@ system operation. A MAC, MSU, MACS or MSUS reads the accumulator it writes, whic
 allows.
 
 LPSETUP sets up hardware loop ``rd[0]`` with the iteration count in rs1 and a body of
-``imm6 + 1`` bundles that starts at the next bundle. Hardware loops are not yet built: in this
-release LPSETUP raises an illegal-instruction exception.
+``imm6 + 1`` bundles that starts at the next bundle. An rd field above 1 is an illegal
+instruction. LPSETUP is a system operation, so it serializes like a CSR write.
+
+Hardware loops
+~~~~~~~~~~~~~~
+
+The core has two zero-overhead hardware loops. Loop ``n`` is held in three CSRs: ``lpstartn``
+(the first slot of the body), ``lpendn`` (the bundle PC of the last bundle of the body) and
+``lpcountn`` (the passes still to run). An LPSETUP in the bundle at PC ``P`` writes
+``lpstart = P + B``, ``lpend = P + B + imm6 * B`` and ``lpcount = rs1``, where ``B`` is the
+bundle size in bytes. Software can also write the three CSRs directly.
+
+When every slot of a bundle has committed, the bundle did not trap and no taken branch, jump or
+MRET left it, the bundle counts down the loops that end on it:
+
+1. If the bundle PC equals ``lpend0`` and ``lpcount0`` is not 0, ``lpcount0`` is decremented.
+   If the decremented count is not 0, execution continues at ``lpstart0`` and step 2 is
+   skipped.
+2. If the bundle PC equals ``lpend1`` and ``lpcount1`` is not 0, ``lpcount1`` is decremented,
+   and if the decremented count is not 0 execution continues at ``lpstart1``.
+3. Otherwise execution continues at the next bundle.
+
+Loop 0 is therefore the inner loop when both loops end on the same bundle, and the outer loop
+counts one pass each time the inner loop runs out. A count of 0 or 1 runs the body once. A
+taken branch in the last bundle of a body leaves the loop with its count unchanged. An
+interrupt or a trap inside the body leaves the count as the committed bundles set it, and the
+loop carries on after MRET.
+
+Fetch follows the loops without a cycle of delay. It holds its own copy of both counts,
+counts them down as it fetches each loop end that the BTB does not redirect, and goes straight
+to the loop start. Every group carries the counts it was fetched with and the loops its
+bundle counts down. A mispredicted branch restores the counts from its own group's copy, with
+that bundle's count-down applied when the branch falls through. Every redirect from WB
+(replay, trap, serialization, debug) restores the committed counts. The committed loop CSRs
+are held in three copies with a voter. The commit gate withholds a group whose carried counts
+differ from the committed counts, and a bundle-end group whose count-down or next PC differs
+from what the committed registers give. The replay then fetches with the committed counts,
+so a flip in the fetch copy costs one replay and never changes the number of passes.
+
+An LPSETUP or a write to a loop CSR in the last bundle of a running body takes effect after
+that bundle's count-down, which is computed from the registers before the write. Avoid both.
 
 Pipeline
 --------
@@ -209,7 +248,8 @@ as two groups, one cycle apart.
 ======= =========================================================================================
 Stage   Work
 ======= =========================================================================================
-F1      Next-PC select, BTB lookup, ITCM access, MPU fetch check, phase-table range compare
+F1      Next-PC select, BTB lookup, hardware-loop end match, ITCM access, MPU fetch check,
+        phase-table range compare
 F2      ITCM data with check bits, phase-table priority select, NOP and unit-class predecode
 D       Per-lane decode and check of every instruction word, bundle-rule check, steering into
         issue groups, interlock
@@ -529,8 +569,8 @@ The commit gate in WB commits a group only when all four conditions hold:
    and the same required pairs.
 
 The gate also compares the hardware-loop state each group carries with the triplicated
-committed loop state and withholds the group when they differ. Hardware loops are not yet
-built, and this comparison is not yet built.
+committed loop state and withholds the group when they differ (see "Hardware loops"). The
+cause reported is 3, as for the write controls.
 
 When a condition fails, the gate withholds every write of the group in that cycle and reports
 the first failing cause in this order: 1 mismatch, 2 ECC, 3 write controls (conditions 3 and
@@ -746,9 +786,13 @@ The debug port is an APB slave in its own reset domain. It offers these function
 * register commands, which read and write GPRs, accumulators, CSRs and the PC while halted,
 * EBREAK entry, which makes EBREAK halt the core instead of raising a breakpoint exception.
 
-A halt follows the same boundary rules as an interrupt. While halted the pipeline is empty and
-the store buffer has drained. Debug run control is not yet built, and every debug transfer ends
-with an error response and no effect.
+A halt follows the same boundary rules as an interrupt and takes priority over one. The group
+that would start the bundle is not committed, every younger group is flushed, and decode issues
+nothing until the core resumes. While halted the pipeline is empty, and the store buffer drains
+its committed stores. A resume flushes fetch and refetches from the resume PC, so a PC, CSR or
+register written while halted is seen by the first bundle. The debug registers, the halt and
+step flags and the command registers are held in three copies with a voter, in the debug reset
+domain. The interface guide gives the register map and the command rules.
 
 Privilege and memory protection
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -832,17 +876,15 @@ bitwise majority of the copies, and every copy is loaded with the next value com
 majority in every cycle. A flip in one copy is therefore never seen by software or by the trap
 logic, and it is overwritten at the next clock edge.
 
-The CSRs below belong to the interrupt controller, the MPU and the hardware loops. The
-hardware-loop CSRs are not yet built, and an access to them is an illegal instruction in this
-release.
+The CSRs below belong to the interrupt controller, the MPU and the hardware loops.
 
 ================ =============== ==============================================================
 Address          Name            Contents
 ================ =============== ==============================================================
 ``0x7C0``        mintlevel       current interrupt level (bits 3:0), saved level (bits 7:4),
                                  see "Interrupts"
-``0x7C4``        lpstart0, 1     hardware-loop start (``0x7C4`` and ``0x7C5``)
-``0x7C6``        lpend0, 1       hardware-loop end (``0x7C6`` and ``0x7C7``)
+``0x7C4``        lpstart0, 1     hardware-loop start (``0x7C4`` and ``0x7C5``), bits 1:0 read 0
+``0x7C6``        lpend0, 1       hardware-loop end (``0x7C6`` and ``0x7C7``), bits 1:0 read 0
 ``0x7C8``        lpcount0, 1     hardware-loop count (``0x7C8`` and ``0x7C9``)
 ``0x7D0``        mpubase0 to 7   MPU region base (``0x7D0`` to ``0x7D7``), bits 1:0 read 0
 ``0x7D8``        mpulimit0 to 7  MPU region limit, inclusive (``0x7D8`` to ``0x7DF``), bits 1:0

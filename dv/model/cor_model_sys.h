@@ -19,7 +19,7 @@ enum SystemUnit : unsigned {
 
 // Units the specification describes as built. A unit joins this set in the same merge as
 // its specification text, so the model never runs ahead of the design in CI.
-constexpr unsigned UNITS_BUILT = UNIT_PRIV | UNIT_IRQ | UNIT_MPU | UNIT_LOOP;
+constexpr unsigned UNITS_BUILT = UNIT_PRIV | UNIT_IRQ | UNIT_MPU | UNIT_LOOP | UNIT_DEBUG;
 
 // Parse a comma list such as "priv,irq", or "all" and "none"; false for an unknown name
 bool parseUnits(const std::string& text, unsigned& units);
