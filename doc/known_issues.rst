@@ -196,6 +196,6 @@ Hardware loops and debug
   top-level program enables it, and the reference model does not follow it.
 * The top-level tests of a halt in the same cycle as a mismatch and of a debug reset alone,
   while halted and while running, are not written. The harness has no command that pulses
-  ``dbg_rst_ni`` and no injection with a debug sidecar. In mandatory mode 6,017 of the 6,046
-  bundles of ``dbg_run`` are split, so its halt requests arrive while split bundles are in
-  flight, and the harness checks that every halt takes effect at a bundle boundary.
+  ``dbg_rst_ni`` and no injection with a debug sidecar. In mandatory mode nearly every bundle of
+  ``dbg_run`` is split, so its halt requests arrive while split bundles are in flight, and the
+  harness checks that every halt takes effect at a bundle boundary.

@@ -24,7 +24,7 @@
 #define W_CUSTOM0_F7F 0xfe616b8b
 #define W_CUSTOM1_F04 0x08616bab
 #define W_CUSTOM1_F0B 0x16616bab
-#define W_LPSETUP 0x2021602b
+#define W_LPSETUP_LOOP2 0x2021612b
 #define W_MOV_X40_A1 0x1801740b
 #define W_MOV_S7_X33 0x18042b8b
 #define W_SADD_S7_X63 0x01f96b8b
@@ -131,15 +131,15 @@ illegal_rule1_acc:
   lone 21, W_CUSTOM3
   lone 22, W_SLLI_32
 
-  /* Hardware-loop setup is not built */
+  /* Hardware-loop setup of a loop that does not exist */
   prep
   bundle
 illegal_lpsetup:
   last
 .Lsite23:
-  .word W_LPSETUP
+  .word W_LPSETUP_LOOP2
   endb
-  after 23, .Lsite23, W_LPSETUP
+  after 23, .Lsite23, W_LPSETUP_LOOP2
 
   .set .Lcount, 23
 
