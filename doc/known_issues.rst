@@ -36,10 +36,6 @@ Failing tests
 Each program below is listed in ``dv/tests/known_fail.txt`` with the builds and modes in which
 it fails.
 
-* ``hwloop``, ``hwloop_irq`` and ``hwloop_mpu`` (every build and mode): hardware loops are not
-  built.
-* ``dbg_run``, ``dbg_break`` and ``dbg_loop`` (every build and mode): the debug port is not
-  built.
 * ``phase_modes`` and ``phase_loop`` (paired 2-slot build, every mode): the bundle at
   ``0x21f0`` takes an illegal-instruction trap that the model does not expect, whatever its
   contents. A probe program that runs NOP bundles from ``0x2000`` fails the same way in off mode
