@@ -745,11 +745,12 @@ module tb_commit_env
         exp_commit_rec.slot[s].st_en  = g[l].st_en;
         if (g[l].rd_we) begin
           exp_commit_rec.slot[s].rd = g[l].rd;
-          exp_commit_rec.slot[s].rd_data = g[l].result_cw[31:0];
+          // Show the data that the write port corrects to, which is the unflipped result
+          exp_commit_rec.slot[s].rd_data = ref_wb[l].result_cw[31:0];
         end
         if (g[l].acc_we) begin
           exp_commit_rec.slot[s].acc = g[l].acc;
-          exp_commit_rec.slot[s].acc_data = g[l].acc_cw[63:0];
+          exp_commit_rec.slot[s].acc_data = ref_wb[l].acc_cw[63:0];
         end
         if (g[l].ld_en || g[l].st_en) exp_commit_rec.slot[s].mem_addr = g[l].mem_addr;
         if (l < int'(NUM_MEM) && g[l].st_en) begin

@@ -379,7 +379,7 @@ module tb_privcore;
     tcm_init = 1'b1;
     rst_n = 1'b1;
     #1 rst_n = 1'b0;
-    repeat (2) @(posedge clk);
+    repeat (6) @(posedge clk);
     #1 rst_n = 1'b1;
 
     // Zero both TCMs, then place the program
