@@ -41,13 +41,7 @@ module cor_rst_sync (
   assign block_o    = !stage_vote || !rst_no;
 
   // Check that the block leads and covers the reset
-  // The lead is checked from the second edge on, because the flops power up at random and the
-  // first edge has no earlier cycle to look back at.
-`ifndef SYNTHESIS
-  logic history_q = 1'b0;
-  always_ff @(posedge clk_i) history_q <= 1'b1;
-`endif
-  `COR_ASSERT(block_leads_reset, $fell(rst_no) |-> $past(block_o), clk_i, history_q)
+  `COR_ASSERT(block_leads_reset, $fell(rst_no) |-> $past(block_o), clk_i, 1'b1)
   `COR_ASSERT(block_covers_reset, !rst_no |-> block_o, clk_i, 1'b1)
 
 endmodule
