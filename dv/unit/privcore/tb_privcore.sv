@@ -378,8 +378,12 @@ module tb_privcore;
     irq = '0;
     tcm_init = 1'b1;
     rst_n = 1'b1;
+    // Check nothing until the synchronized resets have reached every flop, because the
+    // flops power up at random and the resets take three edges to arrive
+    $assertoff;
     #1 rst_n = 1'b0;
     repeat (6) @(posedge clk);
+    $asserton;
     #1 rst_n = 1'b1;
 
     // Zero both TCMs, then place the program
