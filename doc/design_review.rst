@@ -184,8 +184,9 @@ named here runs in ``make test`` unless the row says otherwise.
      - high
      - The commit gate compares each group's carried loop state with the triplicated
        committed loop state.
-     - ``make test-unit-hwloop`` forces a flipped fetch count and checks that it is carried to
-       the gate and that the WB restore clears it. A top-level injection is not yet run.
+     - ``make test-unit-irqcore`` flips a bit of the fetch count in a running loop eight times,
+       and checks the number of passes and that the gate withheld a group. ``make
+       test-unit-hwloop`` checks the carried count and the WB restore.
    * - R21
      - A core reset alone asserted just before a clock edge changes flops that feed logic
        still running, and the TCM enables, inside their setup window.

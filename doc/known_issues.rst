@@ -182,16 +182,11 @@ Hardware loops and debug
 * An LPSETUP or a write to a loop CSR in the last bundle of a running loop body counts the
   bundle down with the registers from before the write, where the reference model applies the
   write first. The specification tells you to avoid both, and no test runs them.
-* A fetch-copy count flipped by an upset is covered by the hardware-loop testbench
-  (``make test-unit-hwloop``), which checks that the flipped count is carried to the commit gate
-  and that a WB restore clears it. No top-level injection into the fetch copy has been run, so
-  the withhold and replay that follow are argued from the gate's compare, not measured.
 * The CSR port refuses every access in user mode, so a CSR register command while the core is
   halted in user mode answers with the error bit.
 * EBREAK entry is covered by the debug unit's testbench only (``make test-unit-debug``). No
   top-level program enables it, and the reference model does not follow it.
-* The top-level tests of a halt in the same cycle as a mismatch and of a debug reset alone,
-  while halted and while running, are not written. The harness has no command that pulses
-  ``dbg_rst_ni`` and no injection with a debug sidecar. In mandatory mode nearly every bundle of
-  ``dbg_run`` is split, so its halt requests arrive while split bundles are in flight, and the
-  harness checks that every halt takes effect at a bundle boundary.
+* A halt in the same cycle as a mismatch, a debug reset alone and an upset in the fetch copy of
+  a loop count are tested in the core-level testbench (``make test-unit-irqcore``) only. The
+  program harness has no command that pulses ``dbg_rst_ni`` and runs no injection together
+  with a debug sidecar.

@@ -1,4 +1,4 @@
-// Interrupt entry through the whole core
+// Interrupt entry and debug halts through the whole core
 
 module tb_irqcore;
   import cor_pkg::*;
@@ -38,14 +38,18 @@ module tb_irqcore;
   logic [11:0] cfg_paddr;
   word_t cfg_pwdata, cfg_prdata;
   logic [NUM_IRQS-1:0] irq;
+  logic dbg_rst_n;
+  logic dbg_psel, dbg_penable, dbg_pwrite, dbg_pslverr;
+  logic [11:0] dbg_paddr;
+  word_t dbg_pwdata, dbg_prdata;
 
-  // Only the configuration port, the interrupts and the trace are used here
+  // Only the configuration and debug ports, the interrupts and the trace are used here
   /* verilator lint_off PINCONNECTEMPTY */
   cor_top u_dut (
       .clk_i            (clk),
       .bus_rst_ni       (rst_n),
       .rst_ni           (rst_n),
-      .dbg_rst_ni       (rst_n),
+      .dbg_rst_ni       (dbg_rst_n),
       .boot_addr_i      (32'h0),
       .fetch_enable_i   (fetch_enable),
       .tcm_init_i       (tcm_init),
@@ -122,15 +126,15 @@ module tb_irqcore;
       .cfg_prdata_o     (cfg_prdata),
       .cfg_pready_o     (cfg_pready),
       .cfg_pslverr_o    (cfg_pslverr),
-      .dbg_psel_i       (1'b0),
-      .dbg_penable_i    (1'b0),
-      .dbg_pwrite_i     (1'b0),
-      .dbg_paddr_i      ('0),
-      .dbg_pwdata_i     ('0),
-      .dbg_pstrb_i      ('0),
-      .dbg_prdata_o     (),
+      .dbg_psel_i       (dbg_psel),
+      .dbg_penable_i    (dbg_penable),
+      .dbg_pwrite_i     (dbg_pwrite),
+      .dbg_paddr_i      (dbg_paddr),
+      .dbg_pwdata_i     (dbg_pwdata),
+      .dbg_pstrb_i      (4'hf),
+      .dbg_prdata_o     (dbg_prdata),
       .dbg_pready_o     (),
-      .dbg_pslverr_o    (),
+      .dbg_pslverr_o    (dbg_pslverr),
       .irq_i            (irq),
       .fault_corrected_o(),
       .fault_fatal_o    (),
@@ -174,6 +178,13 @@ module tb_irqcore;
   endfunction
 
   localparam word_t MRET = 32'h3020_0073;
+  localparam word_t LOOP_SETUP_PC = 32'h600;
+  localparam int unsigned LOOP_PASSES = 50;
+
+  // Set up hardware loop 0 with its count in rs1 and a body of imm6 + 1 bundles
+  function automatic word_t lpsetup(input int rs1, input int imm6);
+    return {F7_LPSETUP, 6'(imm6), 6'(rs1), 6'(0), OPC_CUSTOM1};
+  endfunction
 
   // Place one word as a codeword in its ITCM column
   task automatic put(input word_t addr, input word_t word);
@@ -220,6 +231,16 @@ module tb_irqcore;
     put(at(LOOP_PC + 32'h40, NUM_SLOTS - 1), jal(
         0, int'(LOOP_PC) - int'(at(LOOP_PC + 32'h40, NUM_SLOTS - 1))));
 
+    // Hardware loop of two bundles, the second split in mandatory mode, reached over the debug
+    // port and left in a loop of its own
+    put(at(LOOP_SETUP_PC, 0), addi(15, 0, 0));
+    put(at(LOOP_SETUP_PC, 1), addi(16, 0, int'(LOOP_PASSES)));
+    put(at(LOOP_SETUP_PC + 32'h20, NUM_SLOTS - 1), lpsetup(16, 1));
+    put(at(LOOP_SETUP_PC + 32'h40, 0), addi(15, 15, 1));
+    put(at(LOOP_SETUP_PC + 32'h60, 0), addi(17, 17, 1));
+    put(at(LOOP_SETUP_PC + 32'h60, NUM_SLOTS / 2), addi(18, 18, 1));
+    put(at(LOOP_SETUP_PC + 32'h80, NUM_SLOTS - 1), jal(0, -4 * int'(NUM_SLOTS - 1)));
+
     // Exception entry: stop in a loop
     put(at(VECTOR_BASE, NUM_SLOTS - 1), jal(0, 0));
 
@@ -265,6 +286,74 @@ module tb_irqcore;
     cfg_psel = 1'b0;
     cfg_penable = 1'b0;
   endtask
+
+  // Run one transfer on the debug port
+  task automatic dbg_access(input bit write, input logic [11:0] addr, input word_t wdata,
+                            output word_t rdata, output bit error);
+    @(negedge clk);
+    dbg_psel = 1'b1;
+    dbg_penable = 1'b0;
+    dbg_pwrite = write;
+    dbg_paddr = addr;
+    dbg_pwdata = wdata;
+    @(negedge clk);
+    dbg_penable = 1'b1;
+    #1;
+    rdata = dbg_prdata;
+    error = dbg_pslverr;
+    @(negedge clk);
+    dbg_psel = 1'b0;
+    dbg_penable = 1'b0;
+  endtask
+
+  task automatic dbg_write(input logic [11:0] addr, input word_t wdata);
+    word_t unused;
+    bit error;
+    dbg_access(1'b1, addr, wdata, unused, error);
+    check(!error, $sformatf("debug write to %h failed", addr));
+  endtask
+
+  task automatic dbg_read(input logic [11:0] addr, output word_t rdata);
+    bit error;
+    dbg_access(1'b0, addr, '0, rdata, error);
+    check(!error, $sformatf("debug read of %h failed", addr));
+  endtask
+
+  // Poll the status until the halted bit reaches a value
+  task automatic dbg_wait_halted(input bit halted, input string what);
+    word_t status;
+    for (int tries = 0; tries < 100; tries++) begin
+      dbg_read(DBG_STATUS, status);
+      if (status[0] == halted) break;
+    end
+    check(status[0] == halted, $sformatf("%s: status %h", what, status));
+  endtask
+
+  // Count bundle ends and check that a halt never lands inside a bundle
+  int unsigned bundle_ends = 0;
+  int unsigned withholds = 0;
+  int unsigned loop_upsets_seen = 0;
+  int unsigned halts = 0;
+  logic halted_seen = 1'b0;
+
+  always @(negedge clk) begin
+    if (rst_n && trace.withhold) begin
+      withholds++;
+    end
+    if (rst_n && trace.commit.valid) begin
+      check(!trace.halted, $sformatf("commit at %h while halted", trace.commit.bundle_pc));
+      if (trace.commit.next_pc[$clog2(BUNDLE_BYTES)-1:0] == '0) begin
+        bundle_ends++;
+      end
+    end
+    if (rst_n && trace.halted && !halted_seen) begin
+      halts++;
+      check(u_dut.u_core.u_gate.arch_pc[$clog2(BUNDLE_BYTES)-1:0] == '0, $sformatf(
+            "halt inside a bundle at %h", u_dut.u_core.u_gate.arch_pc));
+      check(!replay_open, "halt before the replay of a withheld group committed");
+    end
+    halted_seen = rst_n && trace.halted;
+  end
 
   // Watch every entry and every commit
   int unsigned entries = 0;
@@ -328,11 +417,23 @@ module tb_irqcore;
     cfg_paddr = '0;
     cfg_pwdata = '0;
     irq = '0;
+    dbg_psel = 1'b0;
+    dbg_penable = 1'b0;
+    dbg_pwrite = 1'b0;
+    dbg_paddr = '0;
+    dbg_pwdata = '0;
     tcm_init = 1'b1;
     rst_n = 1'b1;
+    dbg_rst_n = 1'b1;
+    // Check nothing until the synchronized resets have reached every flop, because the
+    // flops power up at random and the resets take three edges to arrive
+    $assertoff;
     #1 rst_n = 1'b0;
+    dbg_rst_n = 1'b0;
     repeat (6) @(posedge clk);
+    $asserton;
     #1 rst_n = 1'b1;
+    dbg_rst_n = 1'b1;
 
     // Zero both TCMs, then place the program
     repeat (4) @(posedge clk);
@@ -450,6 +551,140 @@ module tb_irqcore;
       repeat (40) @(negedge clk);
       check(entries == entries_before + 1, "the kept edge enters once MEIE is set again");
     end
+
+    $display("IRQCORE: debug halts at random points of the loop, each resumed");
+    for (int trial = 0; trial < 30; trial++) begin
+      word_t pc;
+      repeat ($urandom_range(1, 13)) @(negedge clk);
+      dbg_write(DBG_CTRL, 32'h1);
+      dbg_wait_halted(1'b1, "halt request");
+      dbg_read(DBG_PC, pc);
+      check(pc == u_dut.u_core.u_gate.arch_pc && pc[$clog2(BUNDLE_BYTES)-1:0] == '0, $sformatf(
+            "halted at %h", pc));
+      dbg_write(DBG_CTRL, 32'h2);
+      dbg_wait_halted(1'b0, "resume");
+    end
+
+    $display("IRQCORE: a halt that meets a withheld group waits for the replay");
+    for (int trial = 0; trial < 20; trial++) begin
+      repeat ($urandom_range(1, 13)) @(negedge clk);
+      dbg_write(DBG_CTRL, 32'h1);
+      for (
+          int wait_cycles = 0; wait_cycles < 20 && !u_dut.u_core.u_gate.dbg_take; wait_cycles++
+      ) begin
+        @(negedge clk);
+      end
+      check(u_dut.u_core.u_gate.dbg_take, "no halt to meet with a mismatch");
+      force u_dut.u_core.u_checker.mask_q = 'h8;
+      force u_dut.u_core.u_checker.ck_fail_q = 1'b1;
+      #1;
+      check(!u_dut.u_core.u_gate.dbg_take && trace.withhold, "the mismatch did not withhold");
+      @(posedge clk);
+      release u_dut.u_core.u_checker.mask_q;
+      release u_dut.u_core.u_checker.ck_fail_q;
+      dbg_wait_halted(1'b1, "halt after the replay");
+      dbg_write(DBG_CTRL, 32'h2);
+      dbg_wait_halted(1'b0, "resume after the replay");
+    end
+
+    $display("IRQCORE: single steps through split and single-group bundles");
+    dbg_write(DBG_CTRL, 32'h1);
+    dbg_wait_halted(1'b1, "halt before the steps");
+    for (int step = 0; step < 12; step++) begin
+      int unsigned ends_before;
+      word_t status;
+      ends_before = bundle_ends;
+      dbg_write(DBG_CTRL, 32'h6);
+      dbg_wait_halted(1'b1, "step");
+      dbg_read(DBG_STATUS, status);
+      check(status[7:4] == 4'd2, $sformatf("step halt cause %0d", status[7:4]));
+      check(bundle_ends == ends_before + 1, $sformatf(
+            "step %0d ran %0d bundles", step, bundle_ends - ends_before));
+    end
+
+    $display("IRQCORE: register commands while halted");
+    begin
+      word_t status;
+      word_t value;
+      dbg_write(DBG_DATA0, 32'h1357_9bdf);
+      dbg_write(DBG_CMD, 32'h0001_0000 | 32'(CSR_MSCRATCH) | (32'd2 << 12));
+      dbg_read(DBG_STATUS, status);
+      check(!status[1] && !status[2], $sformatf("CSR write status %h", status));
+      check(u_dut.u_core.u_csr.state_q.mscratch == 32'h1357_9bdf, "mscratch written");
+      dbg_write(DBG_DATA0, 32'h0);
+      dbg_write(DBG_CMD, 32'(CSR_MSCRATCH) | (32'd2 << 12));
+      dbg_read(DBG_DATA0, value);
+      check(value == 32'h1357_9bdf, $sformatf("mscratch read %h", value));
+      dbg_write(DBG_DATA0, 32'h0bad_cafe);
+      dbg_write(DBG_CMD, 32'h0001_0007);
+      dbg_write(DBG_DATA0, 32'h0);
+      dbg_write(DBG_CMD, 32'h0000_0007);
+      dbg_read(DBG_DATA0, value);
+      check(value == 32'h0bad_cafe, $sformatf("x7 read %h", value));
+      dbg_write(DBG_CMD, 32'h0000_2fff);
+      dbg_read(DBG_STATUS, status);
+      check(status[2], "a CSR that does not exist must set the error bit");
+    end
+
+    $display("IRQCORE: a debug reset alone while halted and while running");
+    begin
+      int unsigned ends_before;
+      ends_before = bundle_ends;
+      @(negedge clk);
+      dbg_rst_n = 1'b0;
+      repeat (6) @(negedge clk);
+      dbg_rst_n = 1'b1;
+      repeat (40) @(negedge clk);
+      check(!trace.halted && bundle_ends > ends_before,
+            "the core did not resume after a debug reset");
+      ends_before = bundle_ends;
+      dbg_rst_n   = 1'b0;
+      repeat (20) @(negedge clk);
+      check(bundle_ends > ends_before + 4, "the core stalled during a debug reset");
+      dbg_rst_n = 1'b1;
+      repeat (4) @(negedge clk);
+      dbg_write(DBG_CTRL, 32'h1);
+      dbg_wait_halted(1'b1, "halt in the first transfers after the debug reset");
+      dbg_write(DBG_CTRL, 32'h2);
+      dbg_wait_halted(1'b0, "resume after the debug reset");
+    end
+    $display("IRQCORE: %0d debug halts", halts);
+
+    $display("IRQCORE: an upset in fetch's loop count withholds and the loop keeps its passes");
+    loop_upsets_seen = 0;
+    for (int trial = 0; trial < 8; trial++) begin
+      word_t value;
+      int unsigned withholds_before;
+      int unsigned bit_pick;
+      word_t flipped;
+      dbg_write(DBG_CTRL, 32'h1);
+      dbg_wait_halted(1'b1, "halt before the loop");
+      dbg_write(DBG_PC, LOOP_SETUP_PC);
+      dbg_write(DBG_CTRL, 32'h2);
+      repeat (20 + 9 * trial) @(negedge clk);
+      withholds_before = withholds;
+      bit_pick = (trial % 2 == 0) ? trial / 2 : 31 - trial;
+      flipped = u_dut.u_core.u_fetch.u_hwloop.count_q[0] ^ (word_t'(1) << bit_pick);
+      force u_dut.u_core.u_fetch.u_hwloop.count_q[0] = flipped;
+      @(posedge clk);
+      release u_dut.u_core.u_fetch.u_hwloop.count_q[0];
+      repeat (400) @(negedge clk);
+      check((u_dut.u_core.u_gate.arch_pc & ~word_t'(BUNDLE_BYTES - 1)) == LOOP_SETUP_PC + 32'h80,
+            $sformatf("trial %0d: loop not left, at %h", trial, u_dut.u_core.u_gate.arch_pc));
+      if (withholds > withholds_before) begin
+        loop_upsets_seen++;
+      end
+      dbg_write(DBG_CTRL, 32'h1);
+      dbg_wait_halted(1'b1, "halt after the loop");
+      dbg_write(DBG_CMD, 32'd15);
+      dbg_read(DBG_DATA0, value);
+      check(value == LOOP_PASSES, $sformatf(
+            "trial %0d: %0d passes after an upset in bit %0d", trial, value, bit_pick));
+      dbg_write(DBG_CTRL, 32'h2);
+      dbg_wait_halted(1'b0, "resume after the loop");
+    end
+    $display("IRQCORE: %0d of 8 loop-count upsets withheld a group", loop_upsets_seen);
+    check(loop_upsets_seen >= 4, "too few loop-count upsets reached the commit gate");
 
     if (errors != 0) begin
       $display("TEST FAILED: %0d errors", errors);
