@@ -9,11 +9,6 @@ program runner without failing ``make test``. None of these is waived.
 Features not yet built
 ----------------------
 
-* Hardware loops. LPSETUP raises an illegal-instruction exception, the loop fields of the
-  group record are tied to zero, and the commit gate's comparison of carried and committed loop
-  state (review finding R20) does not exist yet.
-* Debug run control. Every transfer on the APB debug port answers with an error and has no
-  effect.
 * The bus-error interrupt of a device write error. The error records a syndrome (cause 6) in
   the safety manager but raises no interrupt, because the interrupt controller has no internal
   source for it yet.
@@ -34,9 +29,8 @@ Features not yet built
 * Periodic checker self-test. The ``ST_*`` registers answer ``PSLVERR``, ``CNT_SELFTEST_FAIL``
   reads zero and syndrome cause 7 never occurs. The 95 % stuck-at coverage target of the
   self-test is not measured.
-* Reset blocking of the debug domain: its synchronizer raises a block ahead of the reset, but
-  the debug port is not built, so nothing takes it. The AXI slave, the AXI master and the
-  configuration APB take the bus and core blocks. The top-level tests of each reset alone in
+* The AXI slave, the AXI master, the configuration APB and the debug unit take the reset
+  blocks of their domains. The top-level tests of each reset alone in
   mid-traffic (core reset during a store drain and a read-modify-write, debug reset, bus reset
   during an APB transfer) and of an access in the first cycle after each reset are not written.
 * The copy-disagreement flags of the triplicated CSRs, interrupt registers, MPU regions, retry
@@ -49,10 +43,6 @@ Failing tests
 Each program below is listed in ``dv/tests/known_fail.txt`` with the builds and modes in which
 it fails.
 
-* ``hwloop``, ``hwloop_irq`` and ``hwloop_mpu`` (every build and mode): hardware loops are not
-  built.
-* ``dbg_run``, ``dbg_break`` and ``dbg_loop`` (every build and mode): the debug port is not
-  built.
 * ``exc_mem_slot0``, ``exc_mem_slot1`` and ``store_device`` (every build and mode), and the
   random programs ``rand_small_1``, ``rand_small_4`` to ``rand_small_8``, ``rand_large_2``,
   ``rand_large_3``, ``rand_large_4``, ``rand_large_6`` and ``rand_large_8`` (every mode): they use
@@ -208,16 +198,21 @@ Weaknesses
   signal.
 * ``irq_basic``, ``irq_nest``, ``irq_divide`` and ``dma_mailbox`` run without the cycle rules (their
   ``.args`` sidecars say ``no-cycle-rule``), because their interrupts arrive and their DMA
-  traffic runs at fixed cycles, so each mode meets them at a different bundle.
+  traffic runs at fixed cycles, so each mode meets them at a different bundle. ``dbg_run``,
+  ``dbg_break`` and ``dbg_loop`` run without them too, because the debug driver polls the
+  status over the APB port and each mode meets its commands at a different cycle.
 
-Open points of the specification
---------------------------------
+Hardware loops and debug
+------------------------
 
-The reference model takes the readings below where the specification is silent. Each is a
-question for the specification, and the model changes with its answer.
-
-* ``lpend`` holds the address of the last bundle of the body. A count of 0 or 1 runs the body
-  once. Where both loops end on one bundle, loop 0 is the inner loop. A taken branch in the last
-  bundle leaves the loop without counting.
-* Resuming from a breakpoint commits the bundle at the breakpoint before the breakpoint can
-  halt again.
+* An LPSETUP or a write to a loop CSR in the last bundle of a running loop body counts the
+  bundle down with the registers from before the write, where the reference model applies the
+  write first. The specification tells you to avoid both, and no test runs them.
+* The CSR port refuses every access in user mode, so a CSR register command while the core is
+  halted in user mode answers with the error bit.
+* EBREAK entry is covered by the debug unit's testbench only (``make test-unit-debug``). No
+  top-level program enables it, and the reference model does not follow it.
+* A halt in the same cycle as a mismatch, a debug reset alone and an upset in the fetch copy of
+  a loop count are tested in the core-level testbench (``make test-unit-irqcore``) only. The
+  program harness has no command that pulses ``dbg_rst_ni`` and runs no injection together
+  with a debug sidecar.

@@ -15,6 +15,9 @@ package cor_fe_pkg;
     logic                    mode_parity;
     logic                    fetch_fault;
     logic                    flag_parity;
+    loop_state_t             loop;
+    logic                    loop_back;
+    word_t                   loop_target;
   } fe_bundle_t;
 
   // I-cache geometry: 16 KiB, two ways, 64-byte lines held as two 32-byte entries

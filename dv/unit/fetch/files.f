@@ -4,6 +4,7 @@
 rtl/pkg/cor_pkg.sv
 rtl/common/cor_secded_pkg.sv
 rtl/fe/cor_fe_pkg.sv
+rtl/sys/cor_sys_pkg.sv
 rtl/bus/cor_bus_pkg.sv
 rtl/common/sim/fakeram7_2048x39.sv
 rtl/common/sim/fakeram7_256x256.sv
@@ -18,6 +19,7 @@ rtl/bus/cor_bus_fifo.sv
 rtl/bus/cor_itcm_dma.sv
 rtl/bus/cor_icache_refill.sv
 rtl/bus/cor_icache.sv
+rtl/fe/cor_hwloop.sv
 rtl/fe/cor_fetch.sv
 dv/unit/fetch/tb_fetch.sv
 dv/unit/fetch/tb_fetch_dpi.cpp
