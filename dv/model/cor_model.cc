@@ -148,6 +148,13 @@ Model::Model(const Config& config) : config_(config) {
 }
 
 void Model::reset(uint32_t bootAddress) {
+  coreReset(bootAddress);
+  deviceRam_ = deviceImage_;
+  fifoPops_ = 0;
+  volatile_.clear();
+}
+
+void Model::coreReset(uint32_t bootAddress) {
   pc_ = bootAddress;
   gprs_.assign(config_.numRegs, 0);
   accs_.fill(0);
@@ -176,10 +183,8 @@ void Model::reset(uint32_t bootAddress) {
   // Configuration registers take their reset values
   configRegs_.clear();
   configRegs_[CFG_MODE] = MODE_MANDATORY;
-  deviceRam_.clear();
-  fifoPops_ = 0;
-  volatile_.clear();
   windowWrites_.clear();
+  storeLog_.clear();
   sysReset();
 }
 
@@ -193,11 +198,36 @@ bool Model::loadBytes(uint32_t address, const std::vector<uint8_t>& bytes, std::
     std::copy(bytes.begin(), bytes.end(), dtcm_.begin() + (address - DTCM_BASE));
     return true;
   }
+
+  // Code and data outside the TCMs live in the testbench device RAM
+  if (address >= DEVICE_RAM_BASE && end <= static_cast<uint64_t>(DEVICE_RAM_BASE) + DEVICE_RAM_BYTES) {
+    for (size_t index = 0; index < bytes.size(); ++index) {
+      uint32_t byteAddress = address + static_cast<uint32_t>(index);
+      unsigned shift = 8 * (byteAddress & 3);
+      uint32_t word = deviceRamWord(byteAddress);
+      word = (word & ~(0xffu << shift)) | (static_cast<uint32_t>(bytes[index]) << shift);
+      deviceRam_[byteAddress & ~3u] = word;
+      deviceImage_[byteAddress & ~3u] = word;
+    }
+    return true;
+  }
   char text[96];
-  std::snprintf(text, sizeof text, "segment at 0x%08x of %zu bytes is outside both TCMs", address,
+  std::snprintf(text, sizeof text, "segment at 0x%08x of %zu bytes is outside the TCMs and the device RAM", address,
                 bytes.size());
   error = text;
   return false;
+}
+
+// Instruction fetch: the ITCM, and with the I-cache the device RAM outside any failing line
+bool Model::fetchable(uint32_t address) const {
+  if (address >= ITCM_BASE && address < ITCM_BASE + config_.itcmBytes) return true;
+  if (!config_.icache || deviceRegion(address) != DEVICE_RAM) return false;
+  return !config_.refillError || (address & ~63u) != (config_.refillErrorLine & ~63u);
+}
+
+uint32_t Model::fetchWord(uint32_t address) const {
+  if (address >= ITCM_BASE && address < ITCM_BASE + config_.itcmBytes) return itcmWord((address - ITCM_BASE) / 4);
+  return deviceRamWord(address);
 }
 
 void Model::setGpr(unsigned index, uint32_t value) {
@@ -208,6 +238,10 @@ uint32_t Model::dtcmWord(uint32_t wordOffset) const {
   uint32_t value = 0;
   for (int byte = 3; byte >= 0; --byte) value = (value << 8) | dtcm_[wordOffset * 4 + byte];
   return value;
+}
+
+void Model::setDtcmWord(uint32_t wordOffset, uint32_t value) {
+  for (unsigned byte = 0; byte < 4; ++byte) dtcm_[wordOffset * 4 + byte] = (value >> (8 * byte)) & 0xffu;
 }
 
 uint32_t Model::itcmWord(uint32_t wordOffset) const {
@@ -546,6 +580,11 @@ uint32_t Model::load(uint32_t address, unsigned size) const {
 
 void Model::store(uint32_t address, unsigned size, uint32_t data) {
   uint32_t offset = address - DTCM_BASE;
+
+  // Keep enough history to undo every store the buffer can still hold
+  constexpr size_t LOG_DEPTH = 64;
+  storeLog_.push_back({offset / 4, dtcmWord(offset / 4)});
+  if (storeLog_.size() > LOG_DEPTH) storeLog_.pop_front();
   for (unsigned byte = 0; byte < size; ++byte) dtcm_[offset + byte] = (data >> (8 * byte)) & 0xff;
 }
 
@@ -664,8 +703,8 @@ BundleResult Model::step() {
   ++bundles_;
   ++mcycle_;
 
-  // Fetch only from the ITCM, where the MPU allows it
-  if (!(pc_ >= ITCM_BASE && pc_ < ITCM_BASE + config_.itcmBytes) || !mpuAllows(pc_, MPU_EXECUTE)) {
+  // Fetch from the ITCM or through the I-cache, where the MPU allows it
+  if (!fetchable(pc_) || !mpuAllows(pc_, MPU_EXECUTE)) {
     enterTrap(result, CAUSE_INSTR_ACCESS, pc_, pc_);
     pc_ = result.nextPc;
     sysBundleDone();
@@ -675,7 +714,7 @@ BundleResult Model::step() {
   Decoded decoded[8];
   bool nop[8];
   for (unsigned slot = 0; slot < slots; ++slot) {
-    words[slot] = itcmWord((bundlePc - ITCM_BASE) / 4 + slot);
+    words[slot] = fetchWord(bundlePc + 4 * slot);
     nop[slot] = words[slot] == NOP_WORD;
     if (slot >= firstSlot && !nop[slot]) decoded[slot] = decode(words[slot]);
   }

@@ -2,6 +2,7 @@
 #pragma once
 
 #include <array>
+#include <deque>
 #include <map>
 #include <cstdint>
 #include <string>
@@ -26,6 +27,13 @@ struct Config {
 
   // Word accesses to the local register window reach the configuration registers
   bool localWindow = false;
+
+  // Code in the testbench device RAM is fetched through the I-cache
+  bool icache = false;
+
+  // Refills of the 64-byte line at this address answer with an error
+  bool refillError = false;
+  uint32_t refillErrorLine = 0;
 
   unsigned bundleBytes() const { return 4 * numSlots; }
   unsigned halfSlots() const { return numSlots / 2; }
@@ -141,7 +149,16 @@ class Model {
 
   // Loading and reset
   void reset(uint32_t bootAddress);
+
+  // Core reset alone: the TCMs and the testbench device keep their contents
+  void coreReset(uint32_t bootAddress);
   bool loadBytes(uint32_t address, const std::vector<uint8_t>& bytes, std::string& error);
+
+  // Refills of the line holding this address answer with an error
+  void setRefillError(uint32_t address) {
+    config_.refillError = true;
+    config_.refillErrorLine = address & ~63u;
+  }
 
   // Configuration register write over the configuration port
   void configWrite(uint32_t address, uint32_t data) {
@@ -172,6 +189,14 @@ class Model {
   void setGpr(unsigned index, uint32_t value);
   uint64_t acc(unsigned index) const { return accs_[index & 3]; }
   uint32_t dtcmWord(uint32_t wordOffset) const;
+  void setDtcmWord(uint32_t wordOffset, uint32_t value);
+
+  // DTCM stores in commit order with the word each replaced, newest last
+  struct StoreRecord {
+    uint32_t wordOffset;
+    uint32_t before;
+  };
+  const std::deque<StoreRecord>& storeLog() const { return storeLog_; }
   uint32_t itcmWord(uint32_t wordOffset) const;
   uint32_t deviceRamWord(uint32_t address) const;
   uint32_t fifoPops() const { return fifoPops_; }
@@ -203,6 +228,8 @@ class Model {
   uint32_t csrRead(uint32_t csr, bool& unknown) const;
   void csrWrite(uint32_t csr, uint32_t value);
   bool dtcmAccess(uint32_t address, unsigned size) const;
+  bool fetchable(uint32_t address) const;
+  uint32_t fetchWord(uint32_t address) const;
   uint32_t load(uint32_t address, unsigned size) const;
   void store(uint32_t address, unsigned size, uint32_t data);
   uint32_t deviceLoad(uint32_t address, unsigned size);
@@ -263,12 +290,15 @@ class Model {
   };
   std::vector<WindowWrite> windowWrites_;
 
-  // Device RAM words written so far, and receive FIFO words read
+  // Device RAM words written so far, those the program image holds, and receive FIFO words read
   std::map<uint32_t, uint32_t> deviceRam_;
+  std::map<uint32_t, uint32_t> deviceImage_;
   uint32_t fifoPops_ = 0;
 
   // Polled words with their value before the latest DMA write
   std::map<uint32_t, uint32_t> volatile_;
+
+  std::deque<StoreRecord> storeLog_;
 
   uint64_t splits_ = 0;
   uint64_t bundles_ = 0;

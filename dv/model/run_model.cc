@@ -17,7 +17,7 @@ namespace {
 
 void usage() {
   std::fprintf(stderr,
-               "usage: run_model [--build=large|small|p2|p8|d2] [--mode=off|opp|mand] [--cfg=FILE] [--device-bus] [--local-window] "
+               "usage: run_model [--build=large|small|p2|p8|d2] [--mode=off|opp|mand] [--cfg=FILE] [--device-bus] [--local-window] [--icache] [--refill-error=ADDR] "
                "[--trace[=FILE]] [--max-bundles=N] [--units=priv,irq,mpu,loop|all] [--irq-file=FILE] "
                "[--verbose] PROGRAM.elf\n");
 }
@@ -34,6 +34,8 @@ int main(int argc, char** argv) {
   bool localWindow = false;
   uint64_t maxBundles = 2000000;
   bool verbose = false;
+  bool icache = false;
+  std::string refillError;
   std::string units;
   std::string irqPath;
 
@@ -52,6 +54,8 @@ int main(int argc, char** argv) {
     else if (argument == "--verbose") verbose = true;
     else if (argument == "--device-bus") deviceBus = true;
     else if (argument == "--local-window") localWindow = true;
+    else if (argument == "--icache") icache = true;
+    else if (argument.rfind("--refill-error=", 0) == 0) refillError = argument.substr(15);
     else if (argument.rfind("--units=", 0) == 0) units = argument.substr(8);
     else if (argument.rfind("--irq-file=", 0) == 0) irqPath = argument.substr(11);
     else if (!argument.empty() && argument[0] != '-') elfPath = argument;
@@ -64,6 +68,7 @@ int main(int argc, char** argv) {
   bool known = cor::configForBuild(build, config);
   config.deviceBus = deviceBus;
   config.localWindow = localWindow;
+  config.icache = icache;
   unsigned mode = modeName == "off" ? 0 : modeName == "opp" ? 1 : modeName == "mand" ? 2 : 99;
   if (elfPath.empty() || !known || mode > 2 || (!units.empty() && !cor::parseUnits(units, config.units))) {
     usage();
@@ -75,6 +80,7 @@ int main(int argc, char** argv) {
   uint32_t entry = 0;
   std::string error;
   cor::Model model(config);
+  if (!refillError.empty()) model.setRefillError(static_cast<uint32_t>(std::strtoul(refillError.c_str(), nullptr, 0)));
   if (!cor::loadElf(elfPath, segments, entry, error)) {
     std::printf("FAIL: %s\n", error.c_str());
     return 1;

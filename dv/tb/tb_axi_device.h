@@ -61,6 +61,19 @@ class AxiDevice {
   uint32_t fifoPops() const { return fifoPops_; }
   uint64_t transfers() const { return transfers_; }
 
+  // Program bytes placed in the device RAM before the run
+  void preload(uint32_t address, uint8_t byte) {
+    uint32_t word = ramWord(address);
+    unsigned shift = 8 * (address & 3);
+    ram_[address & ~3u] = (word & ~(0xffu << shift)) | (static_cast<uint32_t>(byte) << shift);
+  }
+
+  // Refills of the line at this address answer SLVERR
+  void refillError(uint32_t address) {
+    refillError_ = true;
+    refillErrorLine_ = address & ~63u;
+  }
+
   uint32_t ramWord(uint32_t address) const {
     auto found = ram_.find(address & ~3u);
     return found == ram_.end() ? cor::deviceRamReset(address) : found->second;
@@ -311,6 +324,9 @@ class AxiDevice {
     read.served.request = request;
     read.served.cycle = cycle_;
     read.served.resp = cor::deviceResponse(request.address);
+    if (request.id == ID_REFILL && refillError_ && (request.address & ~63u) == refillErrorLine_) {
+      read.served.resp = cor::AXI_SLVERR;
+    }
     for (unsigned beat = 0; beat <= request.len && beat < 256; ++beat) {
       uint32_t base = (request.address & ~(AXI_BYTES - 1)) + beat * AXI_BYTES;
       for (unsigned word = 0; word < AXI_BYTES / 4; ++word) {
@@ -353,6 +369,8 @@ class AxiDevice {
   std::deque<DeviceWrite> writes_;
   std::map<uint32_t, uint32_t> ram_;
   uint32_t fifoPops_ = 0;
+  bool refillError_ = false;
+  uint32_t refillErrorLine_ = 0;
 };
 
 }  // namespace tb

@@ -1,6 +1,7 @@
 // DMA master on the AXI slave
 #pragma once
 
+#include <cinttypes>
 #include <cstdint>
 #include <cstdio>
 #include <functional>
@@ -53,17 +54,35 @@ class DmaMaster {
   // Called at each write response with every byte written
   std::function<void(uint32_t, uint8_t)> onWrite;
 
+  // Called for every byte that a write cut by a reset may or may not have written
+  std::function<void(uint32_t, uint8_t)> onUncertain;
+
+  // Write one word and read it back as soon as the write channel is free
+  void probe() { probeWrite_ = true; }
+
   const std::string& error() const { return error_; }
   unsigned completed() const { return completed_; }
   bool mailboxDone() const { return !mailbox_ || mailboxStep_ >= 2; }
-  bool done() const { return completed_ >= transfers_ && !write_.open && !read_.open && mailboxDone(); }
+  bool done() const {
+    return completed_ >= transfers_ && !write_.open && !read_.open && mailboxDone() && !probeWrite_ && !probeRead_;
+  }
 
   // Take the handshakes of the coming clock edge
   void sample(const Vtb_top& top, uint64_t cycle) {
     cycle_ = cycle;
-    if (!top.bus_rst_ni || !top.rst_ni) {
-      if (write_.open || read_.open) fail("a DMA transfer was open across a reset");
+
+    // The master shares the bus reset, so it drops its open transfers
+    if (!top.bus_rst_ni) {
+      if (top.s_axi_bvalid_o || top.s_axi_rvalid_o) fail("a slave valid is high while the bus reset is asserted");
+      abandon();
       return;
+    }
+
+    // Transfers that meet the core reset may end with SLVERR
+    if (!top.rst_ni) {
+      coreResetCycle_ = cycle;
+      write_.nearReset |= write_.open;
+      read_.nearReset |= read_.open;
     }
 
     // Write address and data
@@ -88,8 +107,9 @@ class DmaMaster {
 
   // Drive the DMA inputs of the slave for the next cycle
   void drive(Vtb_top& top) {
-    if (started_ && !write_.open) startWrite();
-    if (started_ && !read_.open) startRead();
+    bool quiet = !top.bus_rst_ni || !top.rst_ni;
+    if (started_ && !quiet && !write_.open) startWrite();
+    if (started_ && !quiet && !read_.open) startRead();
 
     top.s_axi_awvalid_i = write_.open && !write_.addressDone;
     top.s_axi_awid_i = write_.id;
@@ -127,6 +147,9 @@ class DmaMaster {
     unsigned beat = 0;
     unsigned expectResp = cor::AXI_OKAY;
     bool mailbox = false;
+    bool probe = false;
+    bool nearReset = false;
+    uint64_t startCycle = 0;
     std::vector<uint16_t> strobes;
     std::vector<std::vector<uint32_t>> data;
   };
@@ -176,6 +199,7 @@ class DmaMaster {
     transfer.addressDone = false;
     transfer.expectResp = cor::AXI_OKAY;
     transfer.mailbox = false;
+    transfer.probe = false;
 
     // Now and then a transfer outside both TCMs
     if (random_() % 16 == 0) {
@@ -196,14 +220,38 @@ class DmaMaster {
     }
   }
 
+  // A transfer that starts within a few cycles of the core reset pin may still meet the reset
+  void open(Transfer& transfer) {
+    transfer.open = true;
+    transfer.startCycle = cycle_;
+    transfer.nearReset = coreResetCycle_ && cycle_ <= coreResetCycle_ + RESET_MARGIN;
+  }
+
+  // Write of one full word at the start of the first area
+  void startProbe() {
+    write_ = Transfer();
+    write_.probe = true;
+    write_.burst = BURST_INCR;
+    write_.size = 2;
+    write_.id = 14;
+    write_.address = areas_[0].base + 4 * (probes_++ % 16);
+    fillData(write_, false);
+    open(write_);
+  }
+
   void startWrite() {
+    if (probeWrite_ && !areas_.empty()) {
+      probeWrite_ = false;
+      startProbe();
+      return;
+    }
     if (mailbox_ && mailboxStep_ < 2 && cycle_ >= mailboxCycle_) {
       startMailbox();
       return;
     }
     if (completed_ + (read_.open ? 1 : 0) >= transfers_ || !pick(write_)) return;
     fillData(write_, true);
-    write_.open = true;
+    open(write_);
   }
 
   // Payload first, then the flag once the payload's response is back
@@ -227,15 +275,25 @@ class DmaMaster {
         write_.data[beat][word] = mailboxStep_ == 0 ? mailboxWord(beat * 4 + word) : 1;
       }
     }
-    write_.open = true;
+    open(write_);
   }
 
   void finishWrite(unsigned id, unsigned resp) {
     std::string at = "DMA write " + hex(write_.address);
     if (id != write_.id) fail(at + ": response ID " + std::to_string(id) + ", expected " + std::to_string(write_.id));
-    if (resp != write_.expectResp) {
+    bool cut = write_.nearReset && resp == cor::AXI_SLVERR;
+    if (resp != write_.expectResp && !cut) {
       fail(at + ": response " + std::to_string(resp) + ", expected " + std::to_string(write_.expectResp));
     }
+    if (write_.probe) {
+      std::printf("harness: DMA probe write %s answered %u, %" PRIu64 " cycles after it started\n",
+                  hex(write_.address).c_str(), resp, cycle_ - write_.startCycle);
+      probeRead_ = true;
+      probeAddress_ = write_.address;
+    }
+
+    // A burst cut by the core reset keeps the beats written before it, and a single beat has no effect
+    if (cut && write_.len != 0 && write_.expectResp == cor::AXI_OKAY) markUncertain(write_);
     if (resp == cor::AXI_OKAY) {
       for (unsigned beat = 0; beat <= write_.len; ++beat) {
         uint32_t base = beatAddress(write_, beat) & ~(BYTES - 1);
@@ -248,27 +306,69 @@ class DmaMaster {
       }
     }
     if (write_.mailbox) ++mailboxStep_;
-    else ++completed_;
+    else if (!write_.probe) ++completed_;
     write_.open = false;
   }
 
   void startRead() {
+    if (probeRead_) {
+      probeRead_ = false;
+      read_ = Transfer();
+      read_.probe = true;
+      read_.burst = BURST_INCR;
+      read_.size = 2;
+      read_.id = 14;
+      read_.address = probeAddress_;
+      open(read_);
+      return;
+    }
     if (completed_ + (write_.open && !write_.mailbox ? 1 : 0) >= transfers_ || !pick(read_)) return;
-    read_.open = true;
+    open(read_);
+  }
+
+  // Every strobed byte of a write that a reset cut may hold its old or its new value
+  void markUncertain(const Transfer& transfer) {
+    for (unsigned beat = 0; beat <= transfer.len; ++beat) {
+      uint32_t base = beatAddress(transfer, beat) & ~(BYTES - 1);
+      for (unsigned byte = 0; byte < BYTES; ++byte) {
+        if (!((transfer.strobes[beat] >> byte) & 1u)) continue;
+        shadow_.erase(base + byte);
+        if (onUncertain) onUncertain(base + byte, static_cast<uint8_t>(transfer.data[beat][byte / 4] >> (8 * (byte % 4))));
+      }
+    }
+  }
+
+  // Bus reset: beats already handed to a TCM still land, and their responses are dropped
+  void abandon() {
+    if (write_.open) {
+      if (write_.expectResp == cor::AXI_OKAY) markUncertain(write_);
+      if (!write_.mailbox && !write_.probe) ++completed_;
+      write_.open = false;
+    }
+    if (read_.open) {
+      if (!read_.probe) ++completed_;
+      read_.open = false;
+    }
   }
 
   // Compare the beat with the bytes known, skipping those an open write may change
   void readBeat(const Vtb_top& top) {
     std::string at = "DMA read " + hex(read_.address) + " beat " + std::to_string(read_.beat);
     if (top.s_axi_rid_o != read_.id) fail(at + ": ID " + std::to_string(top.s_axi_rid_o));
-    if (top.s_axi_rresp_o != read_.expectResp) {
+    bool cut = read_.nearReset && top.s_axi_rresp_o == cor::AXI_SLVERR;
+    if (top.s_axi_rresp_o != read_.expectResp && !cut) {
       fail(at + ": response " + std::to_string(top.s_axi_rresp_o) + ", expected " + std::to_string(read_.expectResp));
+    }
+    if (read_.probe) {
+      std::printf("harness: DMA probe read %s answered %u\n", hex(read_.address).c_str(),
+                  static_cast<unsigned>(top.s_axi_rresp_o));
     }
     if (static_cast<bool>(top.s_axi_rlast_o) != (read_.beat == read_.len)) fail(at + ": last flag wrong");
     uint32_t address = beatAddress(read_, read_.beat);
     uint32_t base = address & ~(BYTES - 1);
     unsigned lane = address % BYTES;
-    for (unsigned byte = lane; byte < lane + (1u << read_.size) && read_.expectResp == cor::AXI_OKAY; ++byte) {
+    bool compare = read_.expectResp == cor::AXI_OKAY && !cut;
+    for (unsigned byte = lane; byte < lane + (1u << read_.size) && compare; ++byte) {
       auto known = shadow_.find(base + byte);
       if (known == shadow_.end() || writeMayTouch(base + byte)) continue;
       uint8_t seen = static_cast<uint8_t>(top.s_axi_rdata_o[byte / 4] >> (8 * (byte % 4)));
@@ -279,7 +379,7 @@ class DmaMaster {
     }
     if (++read_.beat > read_.len) {
       read_.open = false;
-      ++completed_;
+      if (!read_.probe) ++completed_;
     }
   }
 
@@ -290,6 +390,8 @@ class DmaMaster {
     }
     return false;
   }
+
+  static constexpr uint64_t RESET_MARGIN = 8;
 
   std::mt19937 random_;
   std::vector<DmaArea> areas_;
@@ -305,6 +407,11 @@ class DmaMaster {
   Transfer write_;
   Transfer read_;
   std::map<uint32_t, uint8_t> shadow_;
+  uint64_t coreResetCycle_ = 0;
+  bool probeWrite_ = false;
+  bool probeRead_ = false;
+  uint32_t probeAddress_ = 0;
+  unsigned probes_ = 0;
 };
 
 }  // namespace tb

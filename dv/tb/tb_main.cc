@@ -34,6 +34,7 @@
 #include "svdpi.h"
 #include "tb_axi_device.h"
 #include "tb_dma.h"
+#include "tb_resets.h"
 #include "verilated.h"
 
 #ifndef COR_BUILD
@@ -45,6 +46,7 @@ namespace {
 constexpr unsigned MAX_SLOTS = 8;
 constexpr unsigned MACRO_WORDS = 2048;
 constexpr unsigned DTCM_BANKS = 8;
+constexpr unsigned STORE_BUFFER_ENTRIES = 16;
 
 struct DutSlot {
   bool valid = false;
@@ -102,6 +104,7 @@ class Harness {
   void setIrqBound(uint64_t bound) { irqBound_ = bound; }
   void setDevice(tb::AxiDevice* device) { device_ = device; }
   const std::string& message() const { return message_; }
+  std::function<void(uint32_t)> onCommit;
 
   void fail(const std::string& message) {
     if (failed_) return;
@@ -114,6 +117,8 @@ class Harness {
 
   // Compare one commit record
   void commit(const DutCommit& dut) {
+    if (onCommit) onCommit(dut.bundlePc);
+    retries_.fill(0);
     if (failed_) return;
     if (halted_) {
       fail("bundle " + hex(dut.bundlePc) + " committed while the core reports halted");
@@ -205,17 +210,36 @@ class Harness {
     }
   }
 
-  void events(bool mismatch, bool withhold, bool splitIssue, unsigned mismatchPairs) {
+  void events(bool mismatch, bool withhold, unsigned cause, bool splitIssue, unsigned mismatchPairs) {
     if (mismatch) ++mismatches_;
     for (unsigned pair = 0; mismatch && pair < pairMismatches_.size(); ++pair) {
       if ((mismatchPairs >> pair) & 1u) ++pairMismatches_[pair];
     }
+    if (mismatch) failingPairs_ |= mismatchPairs;
+    if (mismatch && !quiet_ && mismatches_ <= 8) {
+      std::printf("harness: checker mismatch of pairs %x at cycle %" PRIu64 ", resume PC %08x\n", mismatchPairs, cycle_,
+                  model_.pc());
+    }
+    withheldAtEdge_ = withhold;
     if (withhold) {
       ++withholds_;
       afterWithhold_ = true;
+      withheldGroup(cause);
     }
     if (splitIssue) ++splitIssues_;
   }
+
+  // A syndrome as the safety manager records it, without the field mask
+  struct Syndrome {
+    bool valid = false;
+    unsigned cause = 0;
+    unsigned pair = 0;
+    uint32_t bundlePc = 0;
+  };
+  const Syndrome& firstSyndrome() const { return firstSyndrome_; }
+  const Syndrome& lastSyndrome() const { return lastSyndrome_; }
+  unsigned faultyPairs() const { return faultyPairs_; }
+  bool withheldAtEdge() const { return withheldAtEdge_; }
 
   // Compare the GPRs rebuilt from the commit stream
   bool compareGprs() {
@@ -231,6 +255,26 @@ class Harness {
   }
 
   bool bundleOpen() const { return active_; }
+
+  // Core reset alone: the model restarts, and the counters of the safety manager start again
+  void coreReset() {
+    active_ = false;
+    afterWithhold_ = false;
+    halted_ = false;
+    stepping_ = false;
+    haltValid_ = false;
+    mismatches_ = 0;
+    withholds_ = 0;
+    pairMismatches_.fill(0);
+    firstSyndrome_ = Syndrome();
+    lastSyndrome_ = Syndrome();
+    retries_.fill(0);
+    failingPairs_ = 0;
+    faultyPairs_ = 0;
+    expectedStores_.clear();
+    dutGprs_.assign(config_.numRegs, 0);
+    model_.coreReset(0);
+  }
 
   // Halt and interrupt entry reported beside the commit record
   void sysEvents(bool irqTaken, unsigned source, bool halted, bool machine) {
@@ -314,6 +358,24 @@ class Harness {
   }
 
  private:
+  // Syndrome of a withheld group, and the retry counts that mark a pair faulty
+  void withheldGroup(unsigned cause) {
+    Syndrome syndrome;
+    syndrome.valid = true;
+    syndrome.cause = cause;
+    syndrome.pair = cause == 1 && failingPairs_ ? __builtin_ctz(failingPairs_) : 0;
+    syndrome.bundlePc = active_ ? pending_.bundlePc : model_.pc() & ~(config_.bundleBytes() - 1);
+    if (!firstSyndrome_.valid) firstSyndrome_ = syndrome;
+    lastSyndrome_ = syndrome;
+    uint32_t limits = model_.configReg(0xc00);
+    unsigned limit = (limits ? limits : 0x0803u) & 0xfu;
+    for (unsigned pair = 0; pair < retries_.size(); ++pair) {
+      retries_[pair] = ((failingPairs_ >> pair) & 1u) ? std::min(retries_[pair] + 1, 15u) : 0;
+      if (limit && retries_[pair] >= limit) faultyPairs_ |= 1u << pair;
+    }
+    failingPairs_ = 0;
+  }
+
   static bool hasEffect(const DutSlot& seen) {
     return (seen.rdWrite && seen.rd != 0) || seen.accWrite || seen.load || seen.store;
   }
@@ -518,6 +580,12 @@ class Harness {
   uint64_t mismatches_ = 0;
   uint64_t withholds_ = 0;
   std::array<uint64_t, 4> pairMismatches_{};
+  std::array<unsigned, 4> retries_{};
+  unsigned failingPairs_ = 0;
+  unsigned faultyPairs_ = 0;
+  bool withheldAtEdge_ = false;
+  Syndrome firstSyndrome_;
+  Syndrome lastSyndrome_;
   uint64_t splitIssues_ = 0;
   std::vector<uint32_t> dutGprs_;
   DutCommit record_;
@@ -632,6 +700,69 @@ bool ramRead(const std::string& tag, unsigned column, unsigned row, unsigned ind
   svSetScope(found->second);
   codeword = static_cast<uint64_t>(cor_ram_read(static_cast<int>(index)));
   return true;
+}
+
+// TCM byte at an address, from the data bits of its codeword
+bool tcmByte(const cor::Config& config, uint32_t address, uint8_t& byte) {
+  bool dtcm = address - cor::DTCM_BASE < config.dtcmBytes;
+  uint32_t word = dtcm ? (address - cor::DTCM_BASE) / 4 : address / 4;
+  unsigned columns = dtcm ? DTCM_BANKS : config.numSlots;
+  uint64_t codeword = 0;
+  if (!dtcm && address >= config.itcmBytes) return false;
+  if (!ramRead(dtcm ? "dtcm" : "itcm", word % columns, word / columns / MACRO_WORDS, word / columns % MACRO_WORDS,
+               codeword)) {
+    return false;
+  }
+  byte = static_cast<uint8_t>(codeword >> (8 * (address & 3)));
+  return true;
+}
+
+// After a core reset the program's DTCM holds every committed store but the newest few, which
+// were still in the store buffer and drain in order. Find how many were lost and take the DTCM as
+// it stands. DMA traffic beside the program stays above the program's 16 KiB.
+bool dtcmAfterCoreReset(cor::Model& model, const cor::Config& config, const std::set<uint32_t>& skip,
+                        unsigned& lost, std::string& error) {
+  constexpr uint32_t PROGRAM_WORDS = 16 * 1024 / 4;
+  const std::deque<cor::Model::StoreRecord>& log = model.storeLog();
+  std::set<uint32_t> touched;
+  for (const cor::Model::StoreRecord& record : log) touched.insert(record.wordOffset);
+  std::map<uint32_t, uint32_t> seen;
+  for (uint32_t word = 0; word < std::min(config.dtcmBytes / 4, PROGRAM_WORDS); ++word) {
+    if (skip.count(word)) continue;
+    uint64_t codeword = 0;
+    ramRead("dtcm", word % DTCM_BANKS, word / DTCM_BANKS / MACRO_WORDS, word / DTCM_BANKS % MACRO_WORDS, codeword);
+    uint32_t data = static_cast<uint32_t>(codeword);
+    uint32_t expected = touched.count(word) ? data : model.dtcmWord(word);
+    if (codeword != cor::encode32(expected, true, word)) {
+      error = "DTCM " + hex(cor::DTCM_BASE + 4 * word) + " holds " + hex(codeword, 10) + ", expected " +
+              hex(cor::encode32(expected, true, word), 10);
+      return false;
+    }
+    if (touched.count(word)) seen[word] = data;
+  }
+
+  // Undo the newest stores one at a time until the DTCM agrees
+  std::map<uint32_t, uint32_t> undone;
+  for (const auto& [word, data] : seen) undone[word] = model.dtcmWord(word);
+  for (lost = 0; lost <= std::min<size_t>(STORE_BUFFER_ENTRIES, log.size()); ++lost) {
+    if (lost) undone[log[log.size() - lost].wordOffset] = log[log.size() - lost].before;
+    bool same = true;
+    for (const auto& [word, data] : seen) same = same && undone[word] == data;
+    if (same) {
+      for (const auto& [word, data] : seen) model.setDtcmWord(word, data);
+      return true;
+    }
+  }
+  error = "the DTCM matches no state in which only the newest " + std::to_string(STORE_BUFFER_ENTRIES) +
+          " committed stores are lost";
+  for (const auto& [word, data] : seen) {
+    if (data != model.dtcmWord(word)) {
+      error += " (" + hex(cor::DTCM_BASE + 4 * word) + " holds " + hex(data) + ", all stores give " +
+               hex(model.dtcmWord(word)) + ")";
+      break;
+    }
+  }
+  return false;
 }
 
 // Golden run of one program, for fault injection
@@ -1030,7 +1161,10 @@ extern "C" void cor_tb_sys(svBit irqTaken, int irqSource, svBit halted, int priv
 
 extern "C" void cor_tb_events(svBit mismatch, svBit withhold, int withholdCause, svBit splitIssue,
                               int mismatchPairs, svBit) {
-  if (harness) harness->events(mismatch, withhold, splitIssue, static_cast<unsigned>(mismatchPairs));
+  if (harness) {
+    harness->events(mismatch, withhold, static_cast<unsigned>(withholdCause), splitIssue,
+                    static_cast<unsigned>(mismatchPairs));
+  }
   if (fiTracker) {
     bool divide = (mismatch || withhold) && !fiTracker->episodeOpen && divideBundle(fiTracker->pendingPc());
     fiTracker->events(mismatch, withhold, static_cast<unsigned>(withholdCause), fiNow, fiCommitted, divide);
@@ -1067,12 +1201,14 @@ int main(int argc, char** argv) {
   bool known = cor::configForBuild(build, config);
   config.deviceBus = deviceBus;
   config.localWindow = localWindow;
+  config.icache = plusarg(argc, argv, "icache", "0") != "0";
   std::string units = plusarg(argc, argv, "units", "");
   if (!known || elfPath.empty() || mode > 2 || (!units.empty() && !cor::parseUnits(units, config.units))) {
     std::printf("FAIL: usage: +elf=FILE [+mode=off|opp|mand] [+seed=N] [+max_cycles=N] [+trace=FILE] "
                 "[+cfg_file=FILE] [+flip_file=FILE] [+device_bus=1] [+local_window=1] [+bus_ready=PERCENT] [+bus_delay=N] [+dma=N] [+dma_mailbox=1] "
                 "[+safety=0] [+units=priv,irq,mpu,loop|all] [+irq_file=FILE] [+irq_random=N] [+irq_bound=N] "
-                "[+dbg_file=FILE]\n");
+                "[+dbg_file=FILE] [+core_reset=WHEN:CYCLES,...] [+bus_reset=WHEN:CYCLES,...] "
+                "[+dbg_reset=WHEN:CYCLES,...] [+cfg_traffic=1|2]\n");
     return 1;
   }
   std::printf("harness: build %s, mode %s, seed %u, %s\n", build.c_str(), modeName.c_str(), seed,
@@ -1120,12 +1256,55 @@ int main(int argc, char** argv) {
     std::printf("FAIL: %s\n", irqError.c_str());
     return 1;
   }
+
+  // Resets in mid-run, each pulse at a cycle after fetch enable or after a symbol's bundle commits
+  tb::ResetPulses corePulses("core");
+  tb::ResetPulses busPulses("bus");
+  tb::ResetPulses debugPulses("dbg");
+  for (tb::ResetPulses* pulses : {&corePulses, &busPulses, &debugPulses}) {
+    std::string text = plusarg(argc, argv, pulses->name() + "_reset", "");
+    if (text.empty()) continue;
+    if (symbols.empty() && !cor::elfSymbols(elfPath, symbols)) {
+      std::printf("FAIL: cannot read the symbols of %s\n", elfPath.c_str());
+      return 1;
+    }
+    if (!pulses->parse(text, symbols, config.bundleBytes(), irqError)) {
+      std::printf("FAIL: %s\n", irqError.c_str());
+      return 1;
+    }
+  }
+  unsigned cfgBackground =
+      static_cast<unsigned>(std::strtoul(plusarg(argc, argv, "cfg_traffic", "0").c_str(), nullptr, 0));
+  bool resetsAsked = corePulses.any() || busPulses.any() || debugPulses.any() || cfgBackground != 0;
+  tb::CfgTraffic cfgTraffic(seed, cfgBackground);
+  tb::DebugProbe debugProbe;
+  bool resetsLive = false;
+  std::set<uint32_t> flippedWords;
+  std::map<uint32_t, std::set<uint8_t>> uncertainBytes;
+
   bool debugRequest = false;
   bool debugWrite = false;
   uint32_t debugAddress = 0;
   uint32_t debugData = 0;
   tb::AxiDevice device(seed, busReady, busDelay);
   checker.setDevice(&device);
+
+  // A code line whose refills answer with an error, by address or symbol
+  std::string refillText = plusarg(argc, argv, "refill_error", "");
+  if (!refillText.empty()) {
+    uint32_t address = static_cast<uint32_t>(std::strtoul(refillText.c_str(), nullptr, 0));
+    if (!std::isdigit(static_cast<unsigned char>(refillText[0]))) {
+      if (symbols.empty()) cor::elfSymbols(elfPath, symbols);
+      if (!symbols.count(refillText)) {
+        std::printf("FAIL: +refill_error names the unknown symbol %s\n", refillText.c_str());
+        return 1;
+      }
+      address = symbols[refillText];
+    }
+    checker.model().setRefillError(address);
+    device.refillError(address);
+  }
+
   std::unique_ptr<tb::DmaMaster> dma;
   fiSlots = config.numSlots;
 
@@ -1167,8 +1346,50 @@ int main(int argc, char** argv) {
   top->dbg_rst_ni = 0;
   top->eval();
   uint64_t cycle = 0;
+
+  // Reset edges in mid-run, and the port accesses in the first cycle after each
+  auto coreResetEdge = [&](bool low, uint64_t now) {
+    std::printf("harness: core reset %s at cycle %" PRIu64 "\n", low ? "asserted" : "released", now);
+    cfgTraffic.coreReset(low, now);
+    if (low) return;
+    std::set<uint32_t> skip = flippedWords;
+    for (const auto& [address, values] : uncertainBytes) {
+      if (address - cor::DTCM_BASE < config.dtcmBytes) skip.insert((address - cor::DTCM_BASE) / 4);
+    }
+    unsigned lost = 0;
+    std::string problem;
+    if (!dtcmAfterCoreReset(checker.model(), config, skip, lost, problem)) {
+      checker.fail("core reset at cycle " + std::to_string(now) + ": " + problem);
+    } else {
+      std::printf("harness: %u committed stores were lost from the store buffer\n", lost);
+    }
+    checker.coreReset();
+    if (dma) dma->probe();
+  };
+  auto busResetEdge = [&](bool low, uint64_t now) {
+    std::printf("harness: bus reset %s at cycle %" PRIu64 "\n", low ? "asserted" : "released", now);
+    cfgTraffic.busReset(low, now);
+    if (!low && dma) dma->probe();
+  };
+  auto debugResetEdge = [&](bool low, uint64_t now) {
+    std::printf("harness: debug reset %s at cycle %" PRIu64 "\n", low ? "asserted" : "released", now);
+    if (!low) debugProbe.release(now);
+  };
+
   auto tick = [&](const std::function<void()>& upset = nullptr) {
     fiNow = cycle + 1 - fiStart;
+    uint64_t now = cycle - irqOrigin;
+    if (resetsLive) {
+      bool coreLow = corePulses.low(now);
+      bool busLow = busPulses.low(now);
+      bool debugLow = debugPulses.low(now);
+      if (coreLow == static_cast<bool>(top->rst_ni)) coreResetEdge(coreLow, now);
+      if (busLow == static_cast<bool>(top->bus_rst_ni)) busResetEdge(busLow, now);
+      if (debugLow == static_cast<bool>(top->dbg_rst_ni)) debugResetEdge(debugLow, now);
+      top->rst_ni = !coreLow;
+      top->bus_rst_ni = !busLow;
+      top->dbg_rst_ni = !debugLow;
+    }
     uint64_t lines = top->fetch_enable_i ? irqStimulus.lines(cycle - irqOrigin) : 0;
     top->irq_i = lines;
     checker.model().irqSample(cycle, lines);
@@ -1180,6 +1401,10 @@ int main(int argc, char** argv) {
     top->dbg_write_i = debugWrite;
     top->dbg_addr_i = debugAddress;
     top->dbg_wdata_i = debugData;
+    if (resetsLive) {
+      cfgTraffic.cycle(*top, now);
+      debugProbe.cycle(*top, now);
+    }
     device.sample(*top, cycle);
     if (dma) dma->sample(*top, cycle);
     top->clk_i = 1;
@@ -1197,6 +1422,11 @@ int main(int argc, char** argv) {
     context->timeInc(1);
     ++cycle;
     checker.setCycle(cycle);
+  };
+
+  // Symbol-timed reset pulses count from the commits
+  checker.onCommit = [&](uint32_t bundlePc) {
+    for (tb::ResetPulses* pulses : {&corePulses, &busPulses, &debugPulses}) pulses->commit(bundlePc, cycle - irqOrigin);
   };
 
   // One configuration-port transfer, false when it got no response
@@ -1259,6 +1489,11 @@ int main(int argc, char** argv) {
       std::printf("FAIL: %s\n", error.c_str());
       return 1;
     }
+    if (cor::deviceRegion(segment.address) != cor::DEVICE_RAM) continue;
+    for (size_t index = 0; index < segment.bytes.size(); ++index) {
+      device.preload(segment.address + static_cast<uint32_t>(index), segment.bytes[index]);
+    }
+    std::printf("harness: %zu bytes at %08x placed in the device RAM\n", segment.bytes.size(), segment.address);
   }
 
   // Hold every reset, then release the bus side first
@@ -1288,7 +1523,6 @@ int main(int argc, char** argv) {
   std::printf("harness: loaded %zu segments\n", segments.size());
 
   // Plant the program's own TCM upsets, one "ADDR BIT" pair a line
-  std::set<uint32_t> flippedWords;
   std::string flipPath = plusarg(argc, argv, "flip_file", "");
   if (!flipPath.empty()) {
     std::ifstream flipFile(flipPath);
@@ -1325,7 +1559,7 @@ int main(int argc, char** argv) {
 
   // DMA into TCM space that the program leaves alone: the DTCM above the 16 KiB that programs
   // link into, and the top 8 KiB of the ITCM
-  if (dmaTransfers || dmaMailbox) {
+  if (dmaTransfers || dmaMailbox || resetsAsked) {
     uint32_t textEnd = 0;
     for (const cor::ElfSegment& segment : segments) {
       if (segment.address < config.itcmBytes) {
@@ -1346,7 +1580,19 @@ int main(int argc, char** argv) {
         for (unsigned byte = 0; byte < 4; ++byte) dma->preload(address + byte, static_cast<uint8_t>(word >> (8 * byte)));
       }
     }
-    dma->onWrite = [&](uint32_t address, uint8_t byte) { checker.model().dmaWrite(address, byte); };
+    dma->onWrite = [&](uint32_t address, uint8_t byte) {
+      uncertainBytes.erase(address);
+      checker.model().dmaWrite(address, byte);
+    };
+    dma->onUncertain = [&](uint32_t address, uint8_t byte) {
+      std::set<uint8_t>& values = uncertainBytes[address];
+      if (values.empty()) {
+        uint32_t word = address >= cor::DTCM_BASE ? checker.model().dtcmWord((address - cor::DTCM_BASE) / 4)
+                                                  : checker.model().itcmWord(address / 4);
+        values.insert(static_cast<uint8_t>(word >> (8 * (address & 3))));
+      }
+      values.insert(byte);
+    };
     if (dmaMailbox) checker.model().setVolatile(tb::MAILBOX_FLAG);
 
     // Flip one bit in a few DTCM words of the area, which DMA reads must return corrected
@@ -1452,6 +1698,7 @@ int main(int argc, char** argv) {
   fi::Tracker goldenTracker(nullptr);
   if (!goldenOutPath.empty()) fiTracker = &goldenTracker;
   top->fetch_enable_i = 1;
+  resetsLive = true;
   if (dma) dma->start();
   uint64_t startCycle = cycle;
   irqOrigin = startCycle;
@@ -1466,6 +1713,23 @@ int main(int argc, char** argv) {
     if (context->gotFinish()) checker.fail("the design called $finish");
     return checker.failed();
   };
+  // Fault outputs in every cycle: the corrected pulse follows each withheld group, and neither a
+  // fatal fault nor a faulty pair appears that the events do not explain. Runs with forced lane
+  // faults end at the fatal fault or look only for the marked pair, so they skip this.
+  auto faultOutputs = [&]() {
+    if (checker.failed() || expectFatal || allowMismatch) return;
+    std::string now = " at cycle " + std::to_string(cycle - startCycle);
+    if (static_cast<bool>(top->fault_corrected_o) != checker.withheldAtEdge()) {
+      checker.fail(std::string("fault_corrected_o is ") + (top->fault_corrected_o ? "high" : "low") + now +
+                   (checker.withheldAtEdge() ? ", after a withheld group" : ", after no withheld group"));
+    } else if (top->fault_fatal_o) {
+      checker.fail("fault_fatal_o rose" + now + " with no fatal fault");
+    } else if (top->fault_pairs_o & ~checker.faultyPairs()) {
+      checker.fail("fault_pairs_o shows " + hex(top->fault_pairs_o, 1) + now + ", where the retry counts mark " +
+                   hex(checker.faultyPairs(), 1));
+    }
+  };
+
   bool fatalSeen = false;
   while (!stopped() && !checker.exited() && cycle - startCycle < maxCycles) {
     if (expectFatal && top->fault_fatal_o) {
@@ -1475,6 +1739,7 @@ int main(int argc, char** argv) {
       break;
     }
     tick();
+    faultOutputs();
     if ((cycle - startCycle) % 20000 == 0) {
       std::printf("harness: cycle %" PRIu64 ", %" PRIu64 " bundles\n", cycle - startCycle, checker.bundles());
       std::fflush(stdout);
@@ -1486,9 +1751,14 @@ int main(int argc, char** argv) {
   while (!stopped() && checker.exited() && (cycle < drainEnd || cycle < checker.lastStoreCycle() + 64) &&
          cycle < drainEnd + 1000) {
     tick();
+    faultOutputs();
   }
   uint64_t dmaEnd = cycle + 50000;
   while (dma && !stopped() && !dma->done() && dma->error().empty() && cycle < dmaEnd) tick();
+  cfgTraffic.stop();
+  uint64_t quietEnd = cycle + 200;
+  while (!stopped() && !cfgTraffic.idle() && cycle < quietEnd) tick();
+  resetsLive = false;
   if (trace) std::fclose(trace);
 
   // A run that expects the fatal fault ends there, with every commit before it checked
@@ -1516,10 +1786,25 @@ int main(int argc, char** argv) {
   }
   if (pass && !checker.deviceFinal()) pass = false;
 
+  // Every reset pulse asked for must have happened, and the ports must have answered around it
+  for (const tb::ResetPulses* pulses : {&corePulses, &busPulses, &debugPulses}) {
+    if (pass && !pulses->finished()) {
+      std::printf("harness: a %s reset pulse of %zu never ended\n", pulses->name().c_str(), pulses->count());
+      pass = false;
+    }
+  }
+  for (const std::string& problem : {cfgTraffic.error(), debugProbe.error()}) {
+    if (pass && !problem.empty()) {
+      std::printf("harness: %s\n", problem.c_str());
+      pass = false;
+    }
+  }
+  if (resetsAsked) std::printf("harness: %u configuration transfers beside the program\n", cfgTraffic.transfers());
+
   // Read the safety manager back and compare it with the events seen
   if (pass && safety) {
     std::vector<std::pair<uint32_t, uint64_t>> expected = {
-        {0xc04, 0}, {0xc50, checker.withholds()}, {0xc54, 0}, {0xc58, 0}, {0xc5c, 0}, {0xc60, 0},
+        {0xc04, allowMismatch ? top->fault_pairs_o : checker.faultyPairs()}, {0xc50, checker.withholds()}, {0xc54, 0}, {0xc58, 0}, {0xc5c, 0}, {0xc60, 0},
         {0xc64, 0}, {0xc68, 0}, {0xc6c, 0},       {0xc70, 0},          {0xc74, 0}, {0xc78, 0}, {0xc7c, 0}};
     for (unsigned pair = 0; pair < 4; ++pair) expected.push_back({0xc40 + 4 * pair, checker.pairMismatches(pair)});
     uint32_t limits = checker.model().configReg(0xc00);
@@ -1527,7 +1812,9 @@ int main(int argc, char** argv) {
     bool fresh = checker.withholds() == 0 && checker.mismatches() == 0;
     for (auto& [address, value] : expected) {
       // Corrections and faulty pairs follow from injected upsets, which the events do not fully tell
-      if (!fresh && address != 0xc00 && address != 0xc50 && (address < 0xc40 || address > 0xc4c)) continue;
+      if (!fresh && address != 0xc00 && address != 0xc04 && address != 0xc50 && (address < 0xc40 || address > 0xc4c)) {
+        continue;
+      }
       uint32_t seen = 0;
       bool error = false;
       if (!cfgTransfer(false, address, 0, seen, error) || error) {
@@ -1540,15 +1827,27 @@ int main(int argc, char** argv) {
     }
     for (uint32_t address : {0xc10u, 0xc18u}) {
       uint32_t seen = 0;
+      uint32_t seenPc = 0;
       bool error = false;
-      if (!cfgTransfer(false, address, 0, seen, error) || error) {
+      const Harness::Syndrome& syndrome = address == 0xc10u ? checker.firstSyndrome() : checker.lastSyndrome();
+      if (!cfgTransfer(false, address, 0, seen, error) || error || !cfgTransfer(false, address + 4, 0, seenPc, error) ||
+          error) {
         std::printf("harness: safety register %03x %s\n", address, error ? "answered with an error" : "gave no response");
         pass = false;
       } else if (((seen >> 31) != 0) != !fresh) {
         std::printf("harness: safety syndrome %03x is %s after %s\n", address, seen >> 31 ? "valid" : "empty",
                     fresh ? "a run with no withhold" : "withheld groups");
         pass = false;
+      } else if (syndrome.valid && ((seen & 0xfu) != syndrome.cause || ((seen >> 8) & 3u) != syndrome.pair ||
+                                    seenPc != syndrome.bundlePc)) {
+        std::printf("harness: safety syndrome %03x holds cause %u pair %u PC %08x, expected cause %u pair %u PC %08x\n",
+                    address, seen & 0xfu, (seen >> 8) & 3u, seenPc, syndrome.cause, syndrome.pair, syndrome.bundlePc);
+        pass = false;
       }
+    }
+    if (!allowMismatch && top->fault_pairs_o != checker.faultyPairs()) {
+      std::printf("harness: fault_pairs_o is %x, expected %x\n", top->fault_pairs_o, checker.faultyPairs());
+      pass = false;
     }
     if (fresh && top->fault_fatal_o) {
       std::printf("harness: fault_fatal_o is high after a run with no withhold\n");
@@ -1565,6 +1864,18 @@ int main(int argc, char** argv) {
     pass = false;
   }
   if (pass && !checker.compareGprs()) pass = false;
+
+  // Bytes that a reset cut from a DMA write hold their old or their new value
+  for (const auto& [address, values] : uncertainBytes) {
+    uint8_t byte = 0;
+    if (!pass) break;
+    if (!tcmByte(config, address, byte) || !values.count(byte)) {
+      std::printf("harness: byte %08x of a DMA write cut by a reset holds %02x, neither its old nor its new value\n",
+                  address, byte);
+      pass = false;
+    }
+    checker.model().dmaWrite(address, byte);
+  }
   if (pass) {
     unsigned differences = 0;
     for (uint32_t word = 0; word < config.dtcmBytes / 4; ++word) {

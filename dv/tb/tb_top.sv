@@ -25,6 +25,7 @@ module tb_top
     output logic [31:0] cfg_rdata_o,
     output logic        fault_corrected_o,
     output logic        fault_fatal_o,
+    output logic [MAX_PAIRS-1:0] fault_pairs_o,
 
     // AXI master, answered by the device model of the harness
     output logic [  3:0] m_axi_awid_o,
@@ -155,6 +156,8 @@ module tb_top
   logic cfg_pslverr;
   trace_t trace;
   logic [MAX_PAIRS-1:0] fault_pairs;
+
+  assign fault_pairs_o = fault_pairs;
 
   // Core under test, with both AXI ports on the harness
   // Outputs that the testbench does not observe are left open.

@@ -1,0 +1,293 @@
+// Reset pulses and port traffic around them
+#pragma once
+
+#include <cctype>
+#include <cinttypes>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <map>
+#include <random>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "Vtb_top.h"
+
+namespace tb {
+
+// Cycles after a reset pin rises in which a port may still answer with an error
+constexpr uint64_t RESET_MARGIN = 8;
+
+// Pulses of one reset input, each WHEN:CYCLES. WHEN is a cycle after fetch enable, or
+// SYMBOL+DELAY for DELAY cycles after the bundle at SYMBOL commits once the previous pulse is over.
+class ResetPulses {
+ public:
+  explicit ResetPulses(const std::string& name) : name_(name) {}
+
+  const std::string& name() const { return name_; }
+  bool any() const { return !pulses_.empty(); }
+  bool finished() const { return next_ >= pulses_.size(); }
+  size_t count() const { return pulses_.size(); }
+
+  bool parse(const std::string& text, const std::map<std::string, uint32_t>& symbols, uint32_t bundleBytes,
+             std::string& error) {
+    size_t begin = 0;
+    while (begin < text.size()) {
+      size_t end = text.find(',', begin);
+      if (end == std::string::npos) end = text.size();
+      std::string item = text.substr(begin, end - begin);
+      begin = end + 1;
+      size_t colon = item.rfind(':');
+      if (colon == std::string::npos) {
+        error = "+" + name_ + "_reset item " + item + " needs WHEN:CYCLES";
+        return false;
+      }
+      Pulse pulse;
+      pulse.length = std::strtoull(item.c_str() + colon + 1, nullptr, 0);
+      std::string when = item.substr(0, colon);
+      if (!when.empty() && std::isdigit(static_cast<unsigned char>(when[0]))) {
+        pulse.at = std::strtoull(when.c_str(), nullptr, 0);
+      } else {
+        size_t plus = when.find('+');
+        std::string symbol = when.substr(0, plus);
+        auto found = symbols.find(symbol);
+        if (found == symbols.end()) {
+          error = "+" + name_ + "_reset names the unknown symbol " + symbol;
+          return false;
+        }
+        pulse.symbolic = true;
+        pulse.bundlePc = found->second & ~(bundleBytes - 1);
+        pulse.at = plus == std::string::npos ? 0 : std::strtoull(when.c_str() + plus + 1, nullptr, 0);
+      }
+      if (pulse.length == 0) {
+        error = "+" + name_ + "_reset item " + item + " has no length";
+        return false;
+      }
+      pulses_.push_back(pulse);
+    }
+    return true;
+  }
+
+  // A commit of the bundle that arms the next pulse
+  void commit(uint32_t bundlePc, uint64_t now) {
+    if (finished() || triggered_) return;
+    const Pulse& pulse = pulses_[next_];
+    if (pulse.symbolic && bundlePc == pulse.bundlePc) {
+      triggered_ = true;
+      start_ = now + pulse.at;
+    }
+  }
+
+  // Whether the pin is low in this cycle
+  bool low(uint64_t now) {
+    if (finished()) return false;
+    const Pulse& pulse = pulses_[next_];
+    if (!pulse.symbolic) start_ = pulse.at;
+    if ((pulse.symbolic && !triggered_) || now < start_) return false;
+    if (now < start_ + pulse.length) return true;
+    ++next_;
+    triggered_ = false;
+    return false;
+  }
+
+ private:
+  struct Pulse {
+    bool symbolic = false;
+    uint32_t bundlePc = 0;
+    uint64_t at = 0;
+    uint64_t length = 0;
+  };
+
+  std::string name_;
+  std::vector<Pulse> pulses_;
+  size_t next_ = 0;
+  bool triggered_ = false;
+  uint64_t start_ = 0;
+};
+
+// Configuration-port traffic during a run: a write of one register and its read-back at a time,
+// and one such pair in the first cycle after every reset ends. The register is IRQ_PRIO(7),
+// whose sources stay disabled, so the traffic never changes what the program sees. Level 1
+// leaves 20 to 60 cycles between pairs, level 2 none.
+class CfgTraffic {
+ public:
+  static constexpr uint32_t REGISTER = 0x83c;
+
+  CfgTraffic(uint32_t seed, unsigned background) : random_(seed * 7919u + 3u), background_(background) {
+    candidates_.insert(0);
+  }
+
+  const std::string& error() const { return error_; }
+  bool idle() const { return state_ == IDLE && !probe_ && !readNext_; }
+  unsigned transfers() const { return transfers_; }
+  void stop() { background_ = 0; }
+
+  void coreReset(bool low, uint64_t now) {
+    if (low) {
+      coreLow_ = true;
+      candidates_.insert(0);
+      return;
+    }
+    coreLow_ = false;
+    coreRelease_ = now;
+    probe_ = true;
+  }
+
+  void busReset(bool low, uint64_t now) {
+    busLow_ = low;
+    if (low) return;
+    busRelease_ = now;
+    probe_ = true;
+  }
+
+  // Drive the request for the coming clock edge from the outputs of the last one
+  void cycle(Vtb_top& top, uint64_t now) {
+    if (busLow_) {
+      // The port's own logic and the testbench's APB master share the bus reset
+      if (state_ == WAIT && writing_) candidates_.insert(value_);
+      state_ = IDLE;
+      top.cfg_req_i = 0;
+      return;
+    }
+    if (state_ == WAIT && top.cfg_done_o) {
+      finish(top, now);
+      top.cfg_req_i = 0;
+      state_ = IDLE;
+      return;
+    }
+    if (state_ != IDLE || coreLow_) return;
+
+    // Read back after every write, then the probe or the next background write
+    bool start = readNext_ || probe_ || (background_ != 0 && now >= nextAt_);
+    if (!start) return;
+    writing_ = !readNext_;
+    if (writing_) {
+      value_ = static_cast<uint32_t>(random_()) | 1u;
+      probing_ = probe_;
+      probe_ = false;
+      nextAt_ = now + (background_ >= 2 ? 0 : 20 + random_() % 40);
+    }
+    readNext_ = writing_;
+    started_ = now;
+    top.cfg_write_i = writing_;
+    top.cfg_addr_i = REGISTER;
+    top.cfg_wdata_i = value_;
+    top.cfg_req_i = 1;
+    state_ = WAIT;
+  }
+
+ private:
+  enum State { IDLE, WAIT };
+
+  void fail(const std::string& message) {
+    if (error_.empty()) error_ = message;
+  }
+
+  bool nearReset(uint64_t now) const {
+    return coreLow_ || busLow_ || (coreRelease_ && now <= coreRelease_ + RESET_MARGIN) ||
+           (busRelease_ && now <= busRelease_ + RESET_MARGIN);
+  }
+
+  void finish(const Vtb_top& top, uint64_t now) {
+    ++transfers_;
+    char text[160];
+    bool error = top.cfg_error_o;
+    uint32_t data = top.cfg_rdata_o;
+    if (probing_) {
+      std::printf("harness: configuration probe %s %03x answered %s, %" PRIu64 " cycles after it started\n",
+                  writing_ ? "write" : "read", REGISTER, error ? "PSLVERR" : "OKAY", now - started_);
+      if (!writing_) probing_ = false;
+    }
+    if (error) {
+      if (!nearReset(now)) {
+        std::snprintf(text, sizeof text, "configuration %s of %03x answered PSLVERR away from any reset",
+                      writing_ ? "write" : "read", REGISTER);
+        fail(text);
+      }
+      return;
+    }
+
+    // A transfer accepted after the core reset pin rose is final, one before may still be reset
+    if (writing_) {
+      if (!coreLow_) candidates_.clear();
+      candidates_.insert(value_);
+      return;
+    }
+    if (!candidates_.count(data)) {
+      std::string allowed;
+      for (uint32_t candidate : candidates_) {
+        std::snprintf(text, sizeof text, "%s%08x", allowed.empty() ? "" : " or ", candidate);
+        allowed += text;
+      }
+      std::snprintf(text, sizeof text, "configuration read of %03x gave %08x, expected ", REGISTER, data);
+      fail(text + allowed);
+      return;
+    }
+    if (!coreLow_) candidates_ = {data};
+  }
+
+  std::mt19937 random_;
+  unsigned background_;
+  State state_ = IDLE;
+  bool writing_ = false;
+  bool readNext_ = false;
+  bool probe_ = false;
+  bool probing_ = false;
+  bool coreLow_ = false;
+  bool busLow_ = false;
+  uint64_t coreRelease_ = 0;
+  uint64_t busRelease_ = 0;
+  uint64_t nextAt_ = 0;
+  uint64_t started_ = 0;
+  uint32_t value_ = 0;
+  unsigned transfers_ = 0;
+  std::set<uint32_t> candidates_;
+  std::string error_;
+};
+
+// One read of the debug status in the first cycle after the debug reset ends
+class DebugProbe {
+ public:
+  static constexpr uint32_t STATUS = 0x004;
+  static constexpr uint64_t LIMIT = 100;
+
+  const std::string& error() const { return error_; }
+  bool active() const { return state_ != IDLE; }
+
+  void release(uint64_t now) {
+    state_ = START;
+    started_ = now;
+  }
+
+  // Drive the debug port while the probe owns it
+  void cycle(Vtb_top& top, uint64_t now) {
+    if (state_ == IDLE) return;
+    top.dbg_write_i = 0;
+    top.dbg_addr_i = STATUS;
+    top.dbg_wdata_i = 0;
+    if (state_ == START) {
+      top.dbg_req_i = 1;
+      state_ = WAIT;
+      return;
+    }
+    if (top.dbg_done_o) {
+      std::printf("harness: debug probe read of DBG_STATUS answered %s with %08x, %" PRIu64 " cycles after the reset\n",
+                  top.dbg_error_o ? "PSLVERR" : "OKAY", static_cast<uint32_t>(top.dbg_rdata_o), now - started_);
+      top.dbg_req_i = 0;
+      state_ = IDLE;
+      return;
+    }
+    top.dbg_req_i = 1;
+    if (now > started_ + LIMIT && error_.empty()) error_ = "debug probe got no response in 100 cycles";
+  }
+
+ private:
+  enum State { IDLE, START, WAIT };
+
+  State state_ = IDLE;
+  uint64_t started_ = 0;
+  std::string error_;
+};
+
+}  // namespace tb
