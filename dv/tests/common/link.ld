@@ -12,6 +12,7 @@ MEMORY
 {
   ITCM (rx) : ORIGIN = 0x00000000, LENGTH = 1M
   DTCM (rw) : ORIGIN = 0x00100000, LENGTH = 16K
+  DEVRAM (rx) : ORIGIN = 0x80000000, LENGTH = 64K
 }
 
 SECTIONS
@@ -21,6 +22,11 @@ SECTIONS
     KEEP(*(.text.start))
     *(.text .text.*)
   } > ITCM =0x13000000
+
+  /* Code outside the ITCM, which the testbench device serves to the I-cache */
+  .devtext : {
+    *(.devtext .devtext.*)
+  } > DEVRAM =0x13000000
 
   .data : {
     . = ALIGN(4);
