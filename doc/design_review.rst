@@ -86,8 +86,11 @@ named here runs in ``make test`` unless the row says otherwise.
        a write and a read burst, an access in the first cycle after the core reset, a bus
        reset in the middle of a write and a read burst and an access right after it. The master
        half is covered by its own testbench (``make test-unit-axi_master``: a bus reset and a
-       core reset with a device load outstanding), not yet at the top level. The I-cache is
-       not built.
+       core reset with a device load outstanding). At the top level ``reset_core_drain`` and
+       ``reset_core_rmw`` pulse the core reset beside DMA and configuration traffic, and
+       ``reset_bus_dma`` and ``reset_bus_apb`` the bus reset, each with a DMA and a
+       configuration access in the first cycle after the reset (the two bus-reset programs are
+       listed as failing). The I-cache is not built.
    * - R9
      - The replay budget is used to the last cycle. An ITCM correction write, a backlog of
        sub-word read-modify-writes or a DMA burst pushes the commit past 10 cycles.
@@ -191,8 +194,10 @@ named here runs in ``make test`` unless the row says otherwise.
      - Synchronize the assertion of each reset as well, and block crossings and TCM enables
        one cycle before the domain's flops enter reset.
      - reset synchronizer assertions (block ahead of reset) and the ITCM and DTCM assertions
-       that no enable is active while blocked, in every top-level run. The mid-traffic reset
-       tests are not written yet (known issues).
+       that no enable is active while blocked, in every top-level run, and the mid-traffic
+       reset programs ``reset_core_drain``, ``reset_core_rmw``, ``reset_bus_apb``,
+       ``reset_bus_dma``, ``reset_dbg_run`` and ``reset_dbg_halt`` (known issues list the
+       failing ones).
    * - R22
      - In mandatory mode a split bundle's slot-0 load waits for a byte store to drain. Its
        second group is held in EX1, which was not a step, so the drain never runs.

@@ -14,7 +14,10 @@ Features not yet built
   state (review finding R20) does not exist yet.
 * Debug run control. Every transfer on the APB debug port answers with an error and has no
   effect.
-* I-cache. Code runs from the ITCM only.
+* I-cache. Code runs from the ITCM only. The programs ``ext_calls``, ``ext_fence_i`` and
+  ``ext_refill_error`` run code from the testbench device through the I-cache
+  (``+icache=1``) and are listed as failing until it is built. They take the device RAM as the
+  cacheable region, which the interface guide does not state yet.
 * Device accesses from the pipeline. The AXI master is built and tested on its own
   (``make test-unit-axi_master``), but the load-store unit does not hand it requests, so device
   loads and stores raise access faults. The issue rules of device loads, the held response, the
@@ -22,15 +25,19 @@ Features not yet built
   tied low) and the bus write error record are not built. The testbench's device model and its
   checks run on every program, and the reference model predicts the access faults
   (``+device_bus=0``) until then. ``device_fifo`` and the random device programs
-  (``randdev_*``) are not in the test list yet.
+  (``randdev_*``) are in the test list with ``+device_bus=1`` and are listed as failing until
+  then. The corner case of a device load whose shadow address disagrees has no top-level test
+  yet, because the testbench has no way to force one lane's address for one cycle.
 * Periodic checker self-test. The ``ST_*`` registers answer ``PSLVERR``, ``CNT_SELFTEST_FAIL``
   reads zero and syndrome cause 7 never occurs. The 95 % stuck-at coverage target of the
   self-test is not measured.
 * Reset blocking of the bus and debug domains: their synchronizers raise a block ahead of the
   reset, but the AXI, APB and debug units do not take it yet, so only the core domain's TCM
-  enables are blocked. The top-level tests of each reset alone in mid-traffic (core reset
-  during a store drain and a read-modify-write, debug reset, bus reset during an APB transfer)
-  and of an access in the first cycle after each reset are not written.
+  enables are blocked. The top-level tests of each reset alone in mid-traffic
+  (``reset_core_drain``, ``reset_core_rmw``, ``reset_bus_apb``, ``reset_bus_dma``,
+  ``reset_dbg_run``, ``reset_dbg_halt``) show it: both bus-reset programs fail (see "Failing
+  tests"). The bus reset with a device load, a refill or a device store outstanding is not
+  tested at the top level, because the pipeline has no device path yet.
 * The copy-disagreement flags of the triplicated CSRs, interrupt registers, MPU regions, retry
   state and safety registers are not connected, because the safety manager has no counter for
   them.
@@ -71,6 +78,25 @@ it fails.
   with re-pairing, and the small build's runs pass. The cause is not found. The target reports
   the failure and, because it is listed in ``dv/tests/known_fail.txt``, does not fail
   ``make test``.
+
+* ``reset_bus_apb`` (every build and mode): a bus reset that cuts a configuration transfer fires
+  the APB slave's ``a_setup_holds`` assertion in ``cor_cfg.sv``. The testbench's APB master
+  shares the bus reset and drops PSEL with the raw pin, while the slave's synchronized reset
+  arrives three edges later, so the slave sees a setup phase without its access phase.
+* ``reset_bus_dma`` (every build and mode): a bus reset that cuts a DMA write burst fires the
+  AXI slave's ``w_held`` assertion in ``cor_axi_slave.sv`` for the same reason, WVALID dropping
+  with the raw pin before its handshake.
+* ``reset_dbg_halt`` (every build and mode): the debug port is not built.
+* ``ext_calls``, ``ext_fence_i`` and ``ext_refill_error`` (every build and mode): the I-cache is
+  not built, so the first fetch outside the ITCM raises an instruction access fault.
+* ``device_fifo`` and ``randdev_*`` (every build and mode): device accesses from the pipeline
+  are not built.
+* ``randdev_large_1`` in opportunistic mode, also without ``+device_bus=1``: the checker
+  reports three mismatches in this fault-free run, the pair is marked faulty and the pipeline
+  control's ``one_step_skipped_per_split`` assertion fires at cycle 201. The cause is not found.
+* ``rand_large_9`` (every mode): the same three mismatches in a fault-free run, with the phase
+  table of its sidecar, also without its DMA traffic and its interrupts. The assertion fires at
+  cycle 168 in off mode. The cause is not found.
 
 Missed targets and open results
 -------------------------------
@@ -125,11 +151,15 @@ These events are not counted, or not counted where the register name says:
   cycle that already records a withhold or a machine check. ``PH_CTRL`` bit 8 still shows the
   error.
 * The bus write error syndrome (cause 6) has no source until device stores are built.
-* The testbench's end-of-run comparison of the safety registers checks the correction counters
-  only after runs with no withhold, where they must be zero. Uncorrectable errors, phase-table
-  parity errors, two errors of one kind in one cycle, clears and writes of ``SAFE_LIMITS`` over
-  the window are covered by the safety manager's own testbench only
-  (``make test-unit-safety``).
+* The testbench checks the corrected pulse, the fatal level and the faulty-pair vector in every
+  cycle, and the syndromes' cause, pair and bundle PC, the replay and mismatch counters and
+  ``SAFE_FAULTY`` at the end of every run. It compares the ITCM and DTCM correction counters
+  only after runs with no withhold, because they count flushed visits that the reference model
+  cannot predict, and it does not compare the syndromes' field mask, which the trace does not
+  carry. Uncorrectable errors, phase-table parity errors, two errors of one kind in one cycle,
+  clears, saturation and writes of ``SAFE_LIMITS`` over the window are covered by the safety
+  manager's own testbench only (``make test-unit-safety``). Runs with forced lane faults
+  (``make test-faults``) skip the per-cycle checks.
 
 Weaknesses
 ----------
@@ -182,6 +212,16 @@ Weaknesses
 * ``irq_basic``, ``irq_nest``, ``irq_divide`` and ``dma_mailbox`` run without the cycle rules (their
   ``.args`` sidecars say ``no-cycle-rule``), because their interrupts arrive and their DMA
   traffic runs at fixed cycles, so each mode meets them at a different bundle.
+
+* The core-reset programs run on the large and small builds only, and the random programs with
+  DMA traffic (``rand_large_9``, ``rand_small_9``) likewise. No program writes by DMA into data
+  that the program itself uses while it runs, apart from ``dma_mailbox``.
+* After a core reset the testbench drops the device stores that it still expected on the bus,
+  so a committed device store lost in the store buffer is not checked. The reset programs make
+  no device accesses.
+* The reference model alone (``make tests-model``) cannot run the reset programs, which wait
+  for a reset that only the testbench gives, nor the programs that need ``+icache=1``,
+  ``+device_bus=1`` or ``+refill_error``.
 
 Open points of the specification
 --------------------------------

@@ -1523,11 +1523,21 @@ model accepts either the old or the new value for each load of the flag word, as
 rule for a DMA write against a core load allows, and takes the payload as DMA left it. Runs
 with DMA are not held to the cycle-count rule, because DMA takes TCM ports.
 
-Safety registers at the end of a run
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Safety registers and fault outputs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The testbench reads the safety manager over the configuration port after the program has ended
-and compares it with what it saw on the trace. ``+safety=0`` turns the comparison off.
+The testbench checks the fault outputs in every cycle of a run:
+
+* ``fault_corrected_o`` is high exactly in the cycles that follow a cycle in which the trace
+  reports a withheld group.
+* ``fault_fatal_o`` stays low, unless the run expects the fatal fault (``+expect_fatal=1``).
+* ``fault_pairs_o`` shows only pairs that the retry rule has marked. The testbench keeps the
+  retry counts from the trace as "Retry counting" defines them: a withhold adds one for every
+  pair that mismatched since the previous withhold and clears the others, a commit clears all of
+  them, and a count that reaches ``PAIR_FAIL_LIMIT`` marks its pair.
+
+It reads the safety manager over the configuration port after the program has ended and
+compares it with what it saw on the trace. ``+safety=0`` turns the comparison off.
 
 ====================================== ===============================================
 Register                               Expected value
@@ -1539,13 +1549,25 @@ Register                               Expected value
                                        mismatch was reported, because test programs
                                        raise no machine check and no phase-table
                                        parity error
-every other counter, ``SAFE_FAULTY``   zero after a run with no withhold and no
+``SAFE_FIRST``, ``SAFE_LAST`` cause,   the first and the latest withheld group: the
+pair, and ``SAFE_FIRST_PC``,           cause that the trace gives, the lowest pair
+``SAFE_LAST_PC``                       that mismatched (0 for other causes) and the
+                                       group's bundle PC. The field mask is not
+                                       compared.
+``SAFE_FAULTY``, ``fault_pairs_o``     the pairs that the retry rule marked
+every other counter                    zero after a run with no withhold and no
                                        mismatch, not compared otherwise
 ``SAFE_LIMITS``                        the reset value ``0x0803`` or the value the
                                        program's configuration writes gave it
 ====================================== ===============================================
 
 ``fault_fatal_o`` must also be low after a run with no withhold and no mismatch.
+
+The correction counters of the ITCM and DTCM count every visit of a word, including visits that
+are flushed later, so the reference model cannot predict them after a withhold, and they are
+compared only after a run without one. The saturation of the counters at ``0xFFFF_FFFF`` cannot
+be reached in a top-level run and is covered by the safety manager's own testbench
+(``make test-unit-safety``).
 
 Phase tables of test programs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1570,6 +1592,93 @@ Bundles that a table entry holds split in all three runs of a program, so the sp
 that the testbench reports (``splits=`` on its summary line) counts only the split bundles
 that take ``CFG_MODE``. The cycle rule then reads as before: the mandatory run takes the
 off-mode cycles plus that count, and the opportunistic run takes the off-mode cycles.
+
+Resets in mid-run
+~~~~~~~~~~~~~~~~~
+
+The testbench can pulse each reset input alone while a program runs. ``+core_reset``,
+``+bus_reset`` and ``+dbg_reset`` each take a comma-separated list of pulses ``WHEN:CYCLES``.
+``WHEN`` is either a cycle count from fetch enable, or ``SYMBOL+DELAY``, which asserts the reset
+``DELAY`` cycles after the bundle that holds the program symbol commits. The pulses of one input
+run in order, and a symbol-timed pulse waits for a commit after the previous pulse has ended. A
+run fails when a pulse that it asked for has not ended by the end of the program. The reference
+model and the checks follow the table in "Resets":
+
+=============== ===========================================================================
+Reset           What the testbench expects
+=============== ===========================================================================
+``rst_ni``      Commits are compared until the core stops committing. When the pin rises,
+                the DTCM must equal the model's DTCM with at most the 16 newest committed
+                stores undone, newest first, because undrained entries are lost and the
+                others drained in order. Every word must be a clean codeword. The model then
+                takes the DTCM as it stands and restarts at ``boot_addr_i`` (0) with every
+                register, CSR and configuration register at its reset value, and with the
+                TCMs and the testbench device unchanged. The expected safety counters and
+                syndromes start again from zero.
+``bus_rst_ni``  The program runs on and is compared as usual. The testbench's APB and DMA
+                masters share the reset and drop their open transfers. Each byte of a DMA
+                write burst cut by the reset must hold its old or its new value at the end
+                of the run.
+``dbg_rst_ni``  The program runs on and is compared as usual. A core that the debug port had
+                halted resumes at the PC where it halted.
+=============== ===========================================================================
+
+In the first cycle after each pin rises, the testbench starts one access on every port that
+the reset concerns. After a core or bus reset it writes IRQ_PRIO(7) over the configuration port
+and reads it back, and its DMA master writes one DTCM word and reads it back. After a debug
+reset it reads DBG_STATUS, which must answer within 100 cycles. An access may answer with an
+error only while a reset pin is low or in the 8 cycles after it rises, and must then have had no
+effect. The same holds for the random DMA transfers of ``+dma=N``, except that each byte of a
+burst of more than one beat that answers ``SLVERR`` may hold its old or its new value.
+
+``+cfg_traffic=1`` adds a write of IRQ_PRIO(7) and its read-back every 20 to 60 cycles, and
+``+cfg_traffic=2`` runs them back to back, so that a bus reset meets a transfer. The sources of
+that register stay disabled, so the traffic does not change the program. Every read must return
+the last value written, or, near a core reset, zero or a value written before the reset took
+effect.
+
+Programs with pulses restart after each core reset. They keep a run count in the DTCM, which
+the core reset leaves alone, and check the stores of each run themselves once every pulse has
+happened. The directed reset programs are:
+
+==================== ==========================================================================
+Program              Resets
+==================== ==========================================================================
+``reset_core_drain`` four core resets 0 to 3 cycles after a burst of eight word stores begins
+                     to commit, with random DMA and configuration traffic
+``reset_core_rmw``   four core resets 1 to 4 cycles after a burst of eight byte stores begins
+                     to commit, so that their read-modify-writes are cut
+``reset_bus_apb``    four bus resets among back-to-back configuration transfers
+``reset_bus_dma``    five bus resets among random DMA bursts into both TCMs
+``reset_dbg_run``    two debug resets while the core runs
+``reset_dbg_halt``   a debug reset while the debug port holds the core halted
+==================== ==========================================================================
+
+Code outside the ITCM
+~~~~~~~~~~~~~~~~~~~~~
+
+Test programs place code outside the ITCM in the section ``.devtext``, which the linker script
+puts at the testbench device RAM (``0x8000_0000``). The testbench loads that section into its
+device model, which serves I-cache refills (ID 0) from it with the ready and response delays of
+device accesses. With ``+icache=1`` the reference model fetches from the device RAM as well as
+from the ITCM. A fetch from any other address, the device's error region included, is an
+instruction access fault with ``mtval`` holding the PC. ``+refill_error=ADDR`` (an address or a
+program symbol) makes every refill of the 64-byte line that holds ``ADDR`` answer ``SLVERR``,
+and the model then predicts an instruction access fault for a fetch from that line. Code that a
+program rewrites with device stores runs in its new form after a FENCE.I.
+
+The programs ``ext_calls`` (a loop that calls out of the ITCM and is called back, an entry in
+the middle of an outside bundle, and a loop over two cache lines outside the ITCM),
+``ext_fence_i`` and ``ext_refill_error`` run with ``+icache=1``. They take the device RAM as
+the cacheable region until the interface guide states the I-cache's address map.
+
+Random programs with DMA
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every random program of the test list runs with random interrupts (``+irq_random=16``). The
+random programs of seed 9 (``rand_BUILD_9``) also run 32 random DMA transfers beside the
+program (``+dma=32`` in their ``.args`` sidecars), and the device programs ``device_fifo`` and
+``randdev_*`` run with ``+device_bus=1``.
 
 Known deviations and limits
 ---------------------------
