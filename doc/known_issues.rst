@@ -91,12 +91,14 @@ it fails.
   not built, so the first fetch outside the ITCM raises an instruction access fault.
 * ``device_fifo`` and ``randdev_*`` (every build and mode): device accesses from the pipeline
   are not built.
-* ``randdev_large_1`` in opportunistic mode, also without ``+device_bus=1``: the checker
-  reports three mismatches in this fault-free run, the pair is marked faulty and the pipeline
-  control's ``one_step_skipped_per_split`` assertion fires at cycle 201. The cause is not found.
-* ``rand_large_9`` (every mode): the same three mismatches in a fault-free run, with the phase
-  table of its sidecar, also without its DMA traffic and its interrupts. The assertion fires at
-  cycle 168 in off mode. The cause is not found.
+* ``rand_large_4``, ``rand_large_5``, ``rand_large_9``, ``randiss_large_2`` to
+  ``randiss_large_5`` and ``randdev_large_1`` (large build, in the modes in which the bundle is
+  checked): a bundle with a store in slot 0 and a load of the same word in slot 1 makes pair 1
+  mismatch three times in a fault-free run, for example bundle ``0xc00`` of ``rand_large_4`` in
+  opportunistic mode (``sw a5,196(s0)`` and ``lhu s10,198(s0)``). Pair 1 is then marked faulty,
+  and the pipeline control's ``one_step_skipped_per_split`` assertion fires a few cycles later.
+  The failures appear on the merge of the per-lane load paths. The cause is not found, but every
+  case is the same-bundle merge of the slot-0 store into the slot-1 load.
 
 Missed targets and open results
 -------------------------------
