@@ -155,8 +155,8 @@ These events are not counted, or not counted where the register name says:
 * The bus write error syndrome (cause 6) has no source until device stores are built.
 * The testbench checks the corrected pulse, the fatal level and the faulty-pair vector in every
   cycle, and the syndromes' cause, pair and bundle PC, the replay and mismatch counters and
-  ``SAFE_FAULTY`` at the end of every run. It compares the ITCM and DTCM correction counters
-  only after runs with no withhold, because they count flushed visits that the reference model
+  ``SAFE_FAULTY`` at the end of every run. It bounds the ITCM and DTCM correction counters only
+  from below after planted upsets, because they count flushed visits that the reference model
   cannot predict, and it does not compare the syndromes' field mask, which the trace does not
   carry. Uncorrectable errors, phase-table parity errors, two errors of one kind in one cycle,
   clears, saturation and writes of ``SAFE_LIMITS`` over the window are covered by the safety

@@ -1564,8 +1564,11 @@ every other counter                    zero after a run with no withhold and no
 ``fault_fatal_o`` must also be low after a run with no withhold and no mismatch.
 
 The correction counters of the ITCM and DTCM count every visit of a word, including visits that
-are flushed later, so the reference model cannot predict them after a withhold, and they are
-compared only after a run without one. The saturation of the counters at ``0xFFFF_FFFF`` cannot
+are flushed later, so the reference model cannot predict them exactly after a withhold. After a
+run whose only faults are the planted upsets of a ``.flip`` sidecar and that saw no mismatch,
+the testbench bounds them from below instead: ``CNT_ITCM_CORR`` by the number of bundles with a
+planted ITCM word that committed, and ``CNT_DTCM_CORR`` by the number of planted DTCM words whose
+first access was a load. Every other counter must then read zero. The saturation of the counters at ``0xFFFF_FFFF`` cannot
 be reached in a top-level run and is covered by the safety manager's own testbench
 (``make test-unit-safety``).
 

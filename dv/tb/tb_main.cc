@@ -256,6 +256,20 @@ class Harness {
 
   bool bundleOpen() const { return active_; }
 
+  // Planted TCM upsets, to bound the correction counters from below
+  void plantItcm(uint32_t address) { plantedCode_[address & ~(config_.bundleBytes() - 1)] = false; }
+  void plantDtcm(uint32_t address) { plantedData_[address & ~3u] = 0; }
+  unsigned plantedCodeRun() const {
+    unsigned count = 0;
+    for (const auto& [bundlePc, run] : plantedCode_) count += run;
+    return count;
+  }
+  unsigned plantedDataLoaded() const {
+    unsigned count = 0;
+    for (const auto& [word, first] : plantedData_) count += first == 2;
+    return count;
+  }
+
   // Core reset alone: the model restarts, and the counters of the safety manager start again
   void coreReset() {
     active_ = false;
@@ -428,6 +442,10 @@ class Harness {
       return;
     }
     if (expected.load && expected.device) deviceRead(at, expected.address, expected.size, false);
+    auto planted = plantedData_.find(expected.address & ~3u);
+    if ((expected.load || expected.store) && planted != plantedData_.end() && !planted->second) {
+      planted->second = expected.load ? 2 : 1;
+    }
     if (expected.store && expected.device) expectedStores_.push_back({at, expected});
     uint32_t byteMask = 0;
     for (int byte = 0; byte < 4; ++byte) {
@@ -543,6 +561,7 @@ class Harness {
 
   void finishBundle(const std::string& where, const DutCommit& dut) {
     active_ = false;
+    if (plantedCode_.count(pending_.bundlePc)) plantedCode_[pending_.bundlePc] = true;
     ++stepBundles_;
     if (pending_.nextPcUnknown) {
       model_.adoptNextPc(pending_, dut.nextPc);
@@ -586,6 +605,8 @@ class Harness {
   bool withheldAtEdge_ = false;
   Syndrome firstSyndrome_;
   Syndrome lastSyndrome_;
+  std::map<uint32_t, bool> plantedCode_;
+  std::map<uint32_t, unsigned> plantedData_;
   uint64_t splitIssues_ = 0;
   std::vector<uint32_t> dutGprs_;
   DutCommit record_;
@@ -1552,6 +1573,8 @@ int main(int argc, char** argv) {
       ramWrite(dtcm ? "dtcm" : "itcm", word % columns, word / columns / MACRO_WORDS, word / columns % MACRO_WORDS,
                codeword ^ (uint64_t{1} << bit));
       if (dtcm) flippedWords.insert(word);
+      if (dtcm) checker.plantDtcm(address);
+      else checker.plantItcm(address);
       ++flips;
     }
     std::printf("harness: %u TCM bits flipped from %s\n", flips, flipPath.c_str());
@@ -1842,6 +1865,32 @@ int main(int argc, char** argv) {
                                     seenPc != syndrome.bundlePc)) {
         std::printf("harness: safety syndrome %03x holds cause %u pair %u PC %08x, expected cause %u pair %u PC %08x\n",
                     address, seen & 0xfu, (seen >> 8) & 3u, seenPc, syndrome.cause, syndrome.pair, syndrome.bundlePc);
+        pass = false;
+      }
+    }
+    // With planted TCM upsets as the only faults, the counters of other units stay at zero, and
+    // every planted bundle that ran and every planted word first loaded was corrected at least once
+    bool plantedOnly = !fresh && checker.mismatches() == 0 && !allowMismatch && !flipPath.empty();
+    std::vector<std::tuple<uint32_t, uint64_t, const char*>> bounds = {
+        {0xc54, 0, "exactly"}, {0xc58, 0, "exactly"}, {0xc5c, 0, "exactly"}, {0xc60, 0, "exactly"},
+        {0xc68, 0, "exactly"}, {0xc70, 0, "exactly"}, {0xc74, 0, "exactly"}, {0xc78, 0, "exactly"},
+        {0xc7c, 0, "exactly"}, {0xc64, checker.plantedCodeRun(), "at least"},
+        {0xc6c, checker.plantedDataLoaded(), "at least"}};
+    if (plantedOnly) {
+      std::printf("harness: planted upsets in %u bundles that ran and %u words first loaded\n",
+                  checker.plantedCodeRun(), checker.plantedDataLoaded());
+    }
+    for (auto& [address, value, relation] : bounds) {
+      uint32_t seen = 0;
+      bool error = false;
+      if (!plantedOnly) break;
+      bool exact = std::string(relation) == "exactly";
+      if (!cfgTransfer(false, address, 0, seen, error) || error) {
+        std::printf("harness: safety register %03x %s\n", address, error ? "answered with an error" : "gave no response");
+        pass = false;
+      } else if (exact ? seen != value : seen < value) {
+        std::printf("harness: safety register %03x is %u, expected %s %" PRIu64 " after planted TCM upsets\n", address,
+                    seen, relation, value);
         pass = false;
       }
     }
