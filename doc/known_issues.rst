@@ -216,8 +216,9 @@ Weaknesses
   traffic runs at fixed cycles, so each mode meets them at a different bundle.
 
 * The core-reset programs run on the large and small builds only, and the random programs with
-  DMA traffic (``rand_large_9``, ``rand_small_9``) likewise. No program writes by DMA into data
-  that the program itself uses while it runs, apart from ``dma_mailbox``.
+  DMA traffic (``rand_large_9``, ``rand_small_9``) and ``dma_shared``, whose DMA rewrites words
+  that the program loads, likewise. No random program meets DMA writes into its own data, and
+  no program stores to a word that DMA writes at the same time.
 * After a core reset the testbench drops the device stores that it still expected on the bus,
   so a committed device store lost in the store buffer is not checked. The reset programs make
   no device accesses.

@@ -1523,6 +1523,12 @@ model accepts either the old or the new value for each load of the flag word, as
 rule for a DMA write against a core load allows, and takes the payload as DMA left it. Runs
 with DMA are not held to the cycle-count rule, because DMA takes TCM ports.
 
+With ``+dma_data=1`` every other random write burst is a full-word INCR burst into the 256 bytes
+at ``0x0010_2400``, which the program loads while DMA rewrites them (``dma_shared``). The
+testbench gives each beat to the reference model at its W handshake, before the bank can take
+it, and the model accepts either the word's value before that beat or after it for every word
+load there. Programs must only load these words with word loads, never store to them.
+
 Safety registers and fault outputs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

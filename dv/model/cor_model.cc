@@ -618,8 +618,9 @@ void Model::deviceStore(uint32_t address, unsigned size, uint32_t data) {
 }
 
 void Model::dmaWrite(uint32_t address, uint8_t byte) {
+  // Polled words are written whole, so their old value is taken at the first byte
   auto polled = volatile_.find(address & ~3u);
-  if (polled != volatile_.end()) polled->second = load(address & ~3u, 4);
+  if (polled != volatile_.end() && (address & 3u) == 0) polled->second = load(address & ~3u, 4);
   if (address - ITCM_BASE < config_.itcmBytes) itcm_[address - ITCM_BASE] = byte;
   if (address - DTCM_BASE < config_.dtcmBytes) dtcm_[address - DTCM_BASE] = byte;
 }

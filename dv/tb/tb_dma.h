@@ -21,6 +21,10 @@ constexpr uint32_t MAILBOX_DATA = 0x00102010u;
 constexpr unsigned MAILBOX_WORDS = 16;
 constexpr uint32_t DMA_UNMAPPED = 0x00300000u;
 
+// Words that a program loads while DMA writes them
+constexpr uint32_t SHARED_DATA = 0x00102400u;
+constexpr uint32_t SHARED_BYTES = 256;
+
 inline uint32_t mailboxWord(unsigned index) { return 0x5eed0000u + index * 0x01010101u; }
 
 struct DmaArea {
@@ -60,6 +64,14 @@ class DmaMaster {
   // Write one word and read it back as soon as the write channel is free
   void probe() { probeWrite_ = true; }
 
+  // Words that the program loads while DMA writes them. Every other write burst goes there,
+  // and each beat is given to the model at its W handshake, before the bank can take it.
+  void share(const DmaArea& area) {
+    shared_ = area;
+    sharing_ = true;
+  }
+  std::function<void(uint32_t, uint8_t)> onSharedBeat;
+
   const std::string& error() const { return error_; }
   unsigned completed() const { return completed_; }
   bool mailboxDone() const { return !mailbox_ || mailboxStep_ >= 2; }
@@ -88,7 +100,10 @@ class DmaMaster {
     // Write address and data
     if (write_.open) {
       if (!write_.addressDone && top.s_axi_awvalid_i && top.s_axi_awready_o) write_.addressDone = true;
-      if (write_.beat <= write_.len && top.s_axi_wvalid_i && top.s_axi_wready_o) ++write_.beat;
+      if (write_.beat <= write_.len && top.s_axi_wvalid_i && top.s_axi_wready_o) {
+        if (write_.shared) sharedBeat(write_, write_.beat);
+        ++write_.beat;
+      }
       if (write_.addressDone && write_.beat > write_.len && top.s_axi_bvalid_o && top.s_axi_bready_i) {
         finishWrite(top.s_axi_bid_o, top.s_axi_bresp_o);
       }
@@ -148,6 +163,7 @@ class DmaMaster {
     unsigned expectResp = cor::AXI_OKAY;
     bool mailbox = false;
     bool probe = false;
+    bool shared = false;
     bool nearReset = false;
     uint64_t startCycle = 0;
     std::vector<uint16_t> strobes;
@@ -200,6 +216,7 @@ class DmaMaster {
     transfer.expectResp = cor::AXI_OKAY;
     transfer.mailbox = false;
     transfer.probe = false;
+    transfer.shared = false;
 
     // Now and then a transfer outside both TCMs
     if (random_() % 16 == 0) {
@@ -251,7 +268,31 @@ class DmaMaster {
     }
     if (completed_ + (read_.open ? 1 : 0) >= transfers_ || !pick(write_)) return;
     fillData(write_, true);
+    if (sharing_ && random_() % 2 == 0) pickShared(write_);
     open(write_);
+  }
+
+  // Full-word INCR burst inside the shared words
+  void pickShared(Transfer& transfer) {
+    transfer.shared = true;
+    transfer.burst = BURST_INCR;
+    transfer.size = 2 + random_() % 3;
+    transfer.len = random_() % 4;
+    uint32_t span = (transfer.len + 1) << transfer.size;
+    uint32_t slots = shared_.bytes >= span ? (shared_.bytes - span) / (1u << transfer.size) + 1 : 1;
+    transfer.address = shared_.base + (random_() % slots) * (1u << transfer.size);
+    transfer.expectResp = cor::AXI_OKAY;
+    fillData(transfer, false);
+  }
+
+  void sharedBeat(const Transfer& transfer, unsigned beat) {
+    uint32_t base = beatAddress(transfer, beat) & ~(BYTES - 1);
+    for (unsigned byte = 0; byte < BYTES; ++byte) {
+      if (!((transfer.strobes[beat] >> byte) & 1u)) continue;
+      uint8_t value = static_cast<uint8_t>(transfer.data[beat][byte / 4] >> (8 * (byte % 4)));
+      shadow_[base + byte] = value;
+      if (onSharedBeat) onSharedBeat(base + byte, value);
+    }
   }
 
   // Payload first, then the flag once the payload's response is back
@@ -294,7 +335,7 @@ class DmaMaster {
 
     // A burst cut by the core reset keeps the beats written before it, and a single beat has no effect
     if (cut && write_.len != 0 && write_.expectResp == cor::AXI_OKAY) markUncertain(write_);
-    if (resp == cor::AXI_OKAY) {
+    if (resp == cor::AXI_OKAY && !write_.shared) {
       for (unsigned beat = 0; beat <= write_.len; ++beat) {
         uint32_t base = beatAddress(write_, beat) & ~(BYTES - 1);
         for (unsigned byte = 0; byte < BYTES; ++byte) {
@@ -412,6 +453,8 @@ class DmaMaster {
   bool probeRead_ = false;
   uint32_t probeAddress_ = 0;
   unsigned probes_ = 0;
+  DmaArea shared_{0, 0};
+  bool sharing_ = false;
 };
 
 }  // namespace tb

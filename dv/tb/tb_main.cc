@@ -1209,6 +1209,7 @@ int main(int argc, char** argv) {
   unsigned busDelay = static_cast<unsigned>(std::strtoul(plusarg(argc, argv, "bus_delay", "6").c_str(), nullptr, 0));
   unsigned dmaTransfers = static_cast<unsigned>(std::strtoul(plusarg(argc, argv, "dma", "0").c_str(), nullptr, 0));
   bool dmaMailbox = plusarg(argc, argv, "dma_mailbox", "0") != "0";
+  bool dmaShared = plusarg(argc, argv, "dma_data", "0") != "0";
   bool safety = plusarg(argc, argv, "safety", "1") != "0";
   std::string flopListPath = plusarg(argc, argv, "fi_flops", "");
   std::string goldenOutPath = plusarg(argc, argv, "fi_golden_out", "");
@@ -1229,7 +1230,7 @@ int main(int argc, char** argv) {
                 "[+cfg_file=FILE] [+flip_file=FILE] [+device_bus=1] [+local_window=1] [+bus_ready=PERCENT] [+bus_delay=N] [+dma=N] [+dma_mailbox=1] "
                 "[+safety=0] [+units=priv,irq,mpu,loop|all] [+irq_file=FILE] [+irq_random=N] [+irq_bound=N] "
                 "[+dbg_file=FILE] [+core_reset=WHEN:CYCLES,...] [+bus_reset=WHEN:CYCLES,...] "
-                "[+dbg_reset=WHEN:CYCLES,...] [+cfg_traffic=1|2]\n");
+                "[+dbg_reset=WHEN:CYCLES,...] [+cfg_traffic=1|2] [+dma_data=1] [+icache=1] [+refill_error=ADDR]\n");
     return 1;
   }
   std::printf("harness: build %s, mode %s, seed %u, %s\n", build.c_str(), modeName.c_str(), seed,
@@ -1617,6 +1618,13 @@ int main(int argc, char** argv) {
       values.insert(byte);
     };
     if (dmaMailbox) checker.model().setVolatile(tb::MAILBOX_FLAG);
+    if (dmaShared) {
+      dma->share({tb::SHARED_DATA, tb::SHARED_BYTES});
+      for (uint32_t address = tb::SHARED_DATA; address < tb::SHARED_DATA + tb::SHARED_BYTES; address += 4) {
+        checker.model().setVolatile(address);
+      }
+      dma->onSharedBeat = [&](uint32_t address, uint8_t byte) { checker.model().dmaWrite(address, byte); };
+    }
 
     // Flip one bit in a few DTCM words of the area, which DMA reads must return corrected
     if (!areas.empty() && areas[0].base >= cor::DTCM_BASE) {
@@ -1632,8 +1640,8 @@ int main(int argc, char** argv) {
         }
       }
     }
-    std::printf("harness: DMA over %zu areas, %u transfers%s\n", areas.size(), dmaTransfers,
-                dmaMailbox ? ", mailbox" : "");
+    std::printf("harness: DMA over %zu areas, %u transfers%s%s\n", areas.size(), dmaTransfers,
+                dmaMailbox ? ", mailbox" : "", dmaShared ? ", half of the writes into the program's shared words" : "");
   }
   top->bus_rst_ni = 1;
   tick();
