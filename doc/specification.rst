@@ -1555,10 +1555,11 @@ Register                               Expected value
                                        mismatch was reported, because test programs
                                        raise no machine check and no phase-table
                                        parity error
-``SAFE_FIRST``, ``SAFE_LAST`` cause,   the first and the latest withheld group: the
-pair, and ``SAFE_FIRST_PC``,           cause that the trace gives, the lowest pair
-``SAFE_LAST_PC``                       that mismatched (0 for other causes) and the
-                                       group's bundle PC. The field mask is not
+``SAFE_FIRST``, ``SAFE_LAST`` fields   of the first and the latest withheld group:
+                                       the cause that the trace gives, the lowest
+                                       pair that mismatched (0 for other causes),
+                                       and the bundle PC in ``SAFE_FIRST_PC`` and
+                                       ``SAFE_LAST_PC``. The field mask is not
                                        compared.
 ``SAFE_FAULTY``, ``fault_pairs_o``     the pairs that the retry rule marked
 every other counter                    zero after a run with no withhold and no
@@ -1574,9 +1575,9 @@ are flushed later, so the reference model cannot predict them exactly after a wi
 run whose only faults are the planted upsets of a ``.flip`` sidecar and that saw no mismatch,
 the testbench bounds them from below instead: ``CNT_ITCM_CORR`` by the number of bundles with a
 planted ITCM word that committed, and ``CNT_DTCM_CORR`` by the number of planted DTCM words whose
-first access was a load. Every other counter must then read zero. The saturation of the counters at ``0xFFFF_FFFF`` cannot
-be reached in a top-level run and is covered by the safety manager's own testbench
-(``make test-unit-safety``).
+first access was a load. Every other counter must then read zero. The saturation of the
+counters at ``0xFFFF_FFFF`` cannot be reached in a top-level run and is covered by the safety
+manager's own testbench (``make test-unit-safety``).
 
 Phase tables of test programs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1684,9 +1685,9 @@ the cacheable region until the interface guide states the I-cache's address map.
 Random programs with DMA
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every random program of the test list runs with random interrupts (``+irq_random=16``). The
-random programs of seed 9 (``rand_BUILD_9``) also run 32 random DMA transfers beside the
-program (``+dma=32`` in their ``.args`` sidecars), and the device programs ``device_fifo`` and
+The random programs ``rand_BUILD_SEED`` run with random interrupts (``+irq_random=16``), and
+those of seed 9 (``rand_large_9`` and ``rand_small_9``) also with 32 random DMA transfers beside
+the program (``+dma=32`` in their ``.args`` sidecars). The device programs ``device_fifo`` and
 ``randdev_*`` run with ``+device_bus=1``.
 
 Known deviations and limits
