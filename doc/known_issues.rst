@@ -232,6 +232,14 @@ Open points of the specification
 The reference model takes the readings below where the specification is silent. Each is a
 question for the specification, and the model changes with its answer.
 
+* A load that takes every byte from an older store-buffer entry over a DTCM word with an
+  uncorrectable error raises a load access fault in the design. The specification does not say
+  whether the bank word's check applies when no byte of it is used, so ``ecc_uncorrectable``
+  lets the store drain first.
+* An uncorrectable ITCM word in a slot before the one at which execution enters its bundle is
+  taken to raise nothing, because that slot is not issued. ``ecc_uncorrectable`` resumes after
+  the fault at the next bundle and does not test this.
+
 * ``lpend`` holds the address of the last bundle of the body. A count of 0 or 1 runs the body
   once. Where both loops end on one bundle, loop 0 is the inner loop. A taken branch in the last
   bundle leaves the loop without counting.

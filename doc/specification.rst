@@ -1450,6 +1450,11 @@ A DTCM word that still holds its single upset at the end of the run passes the f
 comparison, because its data are correct. Withholds caused by these upsets are allowed, and
 checker mismatches are not.
 
+Two lines for the same word plant an uncorrectable error (``ecc_uncorrectable``). The reference
+model then predicts an instruction access fault for every issued slot that holds the ITCM word,
+and a load access fault for every load of the DTCM word until a whole-word store has drained
+over it.
+
 Testbench device
 ~~~~~~~~~~~~~~~~
 
@@ -1575,7 +1580,9 @@ are flushed later, so the reference model cannot predict them exactly after a wi
 run whose only faults are the planted upsets of a ``.flip`` sidecar and that saw no mismatch,
 the testbench bounds them from below instead: ``CNT_ITCM_CORR`` by the number of bundles with a
 planted ITCM word that committed, and ``CNT_DTCM_CORR`` by the number of planted DTCM words whose
-first access was a load. Every other counter must then read zero. The saturation of the
+first access was a load. ``CNT_ITCM_UNCORR`` and ``CNT_DTCM_UNCORR`` are bounded in the same way
+by the words with two flipped bits whose fetch or load faulted. Every other counter must then
+read zero. The saturation of the
 counters at ``0xFFFF_FFFF`` cannot be reached in a top-level run and is covered by the safety
 manager's own testbench (``make test-unit-safety``).
 

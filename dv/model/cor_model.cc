@@ -755,11 +755,17 @@ BundleResult Model::step() {
   uint32_t nextPc = bundlePc + bundleBytes;
   bool redirected = false;
   for (unsigned slot = firstSlot; slot < slots; ++slot) {
+    const uint32_t slotPc = bundlePc + 4 * slot;
+
+    // An uncorrectable word is no NOP, and it faults in its own slot
+    if (uncorrectableCode_.count(slotPc)) {
+      enterTrap(result, CAUSE_INSTR_ACCESS, slotPc, slotPc);
+      break;
+    }
     if (nop[slot]) {
       result.nopMask |= 1u << slot;
       continue;
     }
-    const uint32_t slotPc = bundlePc + 4 * slot;
     const uint32_t word = words[slot];
     if (illegal[slot] || (decoded[slot].op == OP_LPSETUP && !(config_.units & UNIT_LOOP))) {
       enterTrap(result, CAUSE_ILLEGAL, slotPc, word);
@@ -804,6 +810,13 @@ BundleResult Model::step() {
         enterTrap(result, isStore ? CAUSE_STORE_ACCESS : CAUSE_LOAD_ACCESS, slotPc, address);
         return false;
       }
+
+      // A load of an uncorrectable word faults, and a whole-word store leaves it clean
+      if (!isStore && uncorrectableData_.count(address & ~3u)) {
+        enterTrap(result, CAUSE_LOAD_ACCESS, slotPc, address);
+        return false;
+      }
+      if (isStore && size == 4) uncorrectableData_.erase(address);
       return true;
     };
 

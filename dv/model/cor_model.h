@@ -4,6 +4,7 @@
 #include <array>
 #include <deque>
 #include <map>
+#include <set>
 #include <cstdint>
 #include <string>
 #include <vector>
@@ -160,6 +161,12 @@ class Model {
     config_.refillErrorLine = address & ~63u;
   }
 
+  // A planted double upset: fetches of an ITCM word and loads of a DTCM word fault
+  void plantUncorrectable(uint32_t address) {
+    if (address - DTCM_BASE < config_.dtcmBytes) uncorrectableData_.insert(address & ~3u);
+    else uncorrectableCode_.insert(address & ~3u);
+  }
+
   // Configuration register write over the configuration port
   void configWrite(uint32_t address, uint32_t data) {
     configRegs_[address & 0xfffu] = data;
@@ -299,6 +306,8 @@ class Model {
   std::map<uint32_t, uint32_t> volatile_;
 
   std::deque<StoreRecord> storeLog_;
+  std::set<uint32_t> uncorrectableCode_;
+  std::set<uint32_t> uncorrectableData_;
 
   uint64_t splits_ = 0;
   uint64_t bundles_ = 0;

@@ -257,6 +257,14 @@ class Harness {
   bool bundleOpen() const { return active_; }
 
   // Planted TCM upsets, to bound the correction counters from below
+  void plantUncorrectable(uint32_t address) { uncorrectable_[address & ~3u] = false; }
+  unsigned uncorrectableTrapped(bool code) const {
+    unsigned count = 0;
+    for (const auto& [address, trapped] : uncorrectable_) {
+      count += trapped && ((address - cor::DTCM_BASE < config_.dtcmBytes) != code);
+    }
+    return count;
+  }
   void plantItcm(uint32_t address) { plantedCode_[address & ~(config_.bundleBytes() - 1)] = false; }
   void plantDtcm(uint32_t address) { plantedData_[address & ~3u] = 0; }
   unsigned plantedCodeRun() const {
@@ -562,6 +570,8 @@ class Harness {
   void finishBundle(const std::string& where, const DutCommit& dut) {
     active_ = false;
     if (plantedCode_.count(pending_.bundlePc)) plantedCode_[pending_.bundlePc] = true;
+    bool accessFault = pending_.trap && (pending_.cause == cor::CAUSE_INSTR_ACCESS || pending_.cause == cor::CAUSE_LOAD_ACCESS);
+    if (accessFault && uncorrectable_.count(pending_.tval & ~3u)) uncorrectable_[pending_.tval & ~3u] = true;
     ++stepBundles_;
     if (pending_.nextPcUnknown) {
       model_.adoptNextPc(pending_, dut.nextPc);
@@ -606,6 +616,7 @@ class Harness {
   Syndrome firstSyndrome_;
   Syndrome lastSyndrome_;
   std::map<uint32_t, bool> plantedCode_;
+  std::map<uint32_t, bool> uncorrectable_;
   std::map<uint32_t, unsigned> plantedData_;
   uint64_t splitIssues_ = 0;
   std::vector<uint32_t> dutGprs_;
@@ -1545,6 +1556,7 @@ int main(int argc, char** argv) {
   std::printf("harness: loaded %zu segments\n", segments.size());
 
   // Plant the program's own TCM upsets, one "ADDR BIT" pair a line
+  std::map<uint32_t, unsigned> plantedBits;
   std::string flipPath = plusarg(argc, argv, "flip_file", "");
   if (!flipPath.empty()) {
     std::ifstream flipFile(flipPath);
@@ -1574,9 +1586,21 @@ int main(int argc, char** argv) {
       ramWrite(dtcm ? "dtcm" : "itcm", word % columns, word / columns / MACRO_WORDS, word / columns % MACRO_WORDS,
                codeword ^ (uint64_t{1} << bit));
       if (dtcm) flippedWords.insert(word);
-      if (dtcm) checker.plantDtcm(address);
-      else checker.plantItcm(address);
+      ++plantedBits[address & ~3u];
       ++flips;
+    }
+
+    // One flip in a word is correctable, two are not
+    for (const auto& [address, bits] : plantedBits) {
+      bool dtcm = address - cor::DTCM_BASE < config.dtcmBytes;
+      if (bits >= 2) {
+        checker.model().plantUncorrectable(address);
+        checker.plantUncorrectable(address);
+      } else if (dtcm) {
+        checker.plantDtcm(address);
+      } else {
+        checker.plantItcm(address);
+      }
     }
     std::printf("harness: %u TCM bits flipped from %s\n", flips, flipPath.c_str());
   }
@@ -1841,11 +1865,13 @@ int main(int argc, char** argv) {
     uint32_t limits = checker.model().configReg(0xc00);
     expected.push_back({0xc00, limits ? limits : 0x0803u});
     bool fresh = checker.withholds() == 0 && checker.mismatches() == 0;
+    bool plantedOnly = checker.mismatches() == 0 && !allowMismatch && !flipPath.empty();
     for (auto& [address, value] : expected) {
       // Corrections and faulty pairs follow from injected upsets, which the events do not fully tell
       if (!fresh && address != 0xc00 && address != 0xc04 && address != 0xc50 && (address < 0xc40 || address > 0xc4c)) {
         continue;
       }
+      if (plantedOnly && address >= 0xc54) continue;
       uint32_t seen = 0;
       bool error = false;
       if (!cfgTransfer(false, address, 0, seen, error) || error) {
@@ -1878,15 +1904,17 @@ int main(int argc, char** argv) {
     }
     // With planted TCM upsets as the only faults, the counters of other units stay at zero, and
     // every planted bundle that ran and every planted word first loaded was corrected at least once
-    bool plantedOnly = !fresh && checker.mismatches() == 0 && !allowMismatch && !flipPath.empty();
     std::vector<std::tuple<uint32_t, uint64_t, const char*>> bounds = {
         {0xc54, 0, "exactly"}, {0xc58, 0, "exactly"}, {0xc5c, 0, "exactly"}, {0xc60, 0, "exactly"},
-        {0xc68, 0, "exactly"}, {0xc70, 0, "exactly"}, {0xc74, 0, "exactly"}, {0xc78, 0, "exactly"},
+        {0xc68, checker.uncorrectableTrapped(true), "at least"}, {0xc70, checker.uncorrectableTrapped(false), "at least"},
+        {0xc74, 0, "exactly"}, {0xc78, 0, "exactly"},
         {0xc7c, 0, "exactly"}, {0xc64, checker.plantedCodeRun(), "at least"},
         {0xc6c, checker.plantedDataLoaded(), "at least"}};
     if (plantedOnly) {
-      std::printf("harness: planted upsets in %u bundles that ran and %u words first loaded\n",
-                  checker.plantedCodeRun(), checker.plantedDataLoaded());
+      std::printf("harness: planted single upsets in %u bundles that ran and %u words first loaded, double upsets in "
+                  "%u code and %u data words that faulted\n",
+                  checker.plantedCodeRun(), checker.plantedDataLoaded(), checker.uncorrectableTrapped(true),
+                  checker.uncorrectableTrapped(false));
     }
     for (auto& [address, value, relation] : bounds) {
       uint32_t seen = 0;
@@ -1940,7 +1968,10 @@ int main(int argc, char** argv) {
       uint64_t expected = cor::encode32(checker.model().dtcmWord(word), true, word);
       ramRead("dtcm", word % DTCM_BANKS, word / DTCM_BANKS / MACRO_WORDS, word / DTCM_BANKS % MACRO_WORDS,
               codeword);
-      bool planted = flippedWords.count(word) && __builtin_popcountll(codeword ^ expected) == 1;
+      auto bits = plantedBits.find(cor::DTCM_BASE + 4 * word);
+      int flipped = __builtin_popcountll(codeword ^ expected);
+      bool planted = flippedWords.count(word) && flipped >= 1 &&
+                     flipped <= static_cast<int>(bits == plantedBits.end() ? 1 : bits->second);
       if (codeword != expected && !planted) {
         if (differences < 8) {
           std::printf("harness: DTCM %08x expected %s, seen %s\n", cor::DTCM_BASE + 4 * word,
