@@ -215,9 +215,10 @@ Weaknesses
   ``.args`` sidecars say ``no-cycle-rule``), because their interrupts arrive and their DMA
   traffic runs at fixed cycles, so each mode meets them at a different bundle.
 
-* The core-reset programs run on the large and small builds only, and the random programs with
-  DMA traffic (``rand_large_9``, ``rand_small_9``) and ``dma_shared``, whose DMA rewrites words
-  that the program loads, likewise. No random program meets DMA writes into its own data, and
+* The core-reset programs and the random programs with DMA traffic (``rand_BUILD_9``) do not
+  run on the paired 8-slot build, the core-reset programs not on the paired 2-slot build either,
+  and ``dma_shared``, whose DMA rewrites words that the program loads, runs on the large and
+  small builds only. No random program meets DMA writes into its own data, and
   no program stores to a word that DMA writes at the same time.
 * After a core reset the testbench drops the device stores that it still expected on the bus,
   so a committed device store lost in the store buffer is not checked. The reset programs make

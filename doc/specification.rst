@@ -1693,8 +1693,8 @@ Random programs with DMA
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 The random programs ``rand_BUILD_SEED`` run with random interrupts (``+irq_random=16``), and
-those of seed 9 (``rand_large_9`` and ``rand_small_9``) also with 32 random DMA transfers beside
-the program (``+dma=32`` in their ``.args`` sidecars). The device programs ``device_fifo`` and
+those of seed 9 (``rand_large_9``, ``rand_small_9``, ``rand_p2_9`` and ``rand_d2_9``) also with
+32 random DMA transfers beside the program (``+dma=32`` in their ``.args`` sidecars). The device programs ``device_fifo`` and
 ``randdev_*`` run with ``+device_bus=1``.
 
 Known deviations and limits
