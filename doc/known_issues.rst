@@ -92,8 +92,9 @@ it fails.
 * ``device_fifo`` and ``randdev_*`` (every build and mode): device accesses from the pipeline
   are not built.
 * ``rand_large_4``, ``rand_large_5``, ``rand_large_9``, ``randiss_large_2`` to
-  ``randiss_large_5`` and ``randdev_large_1`` (large build, in the modes in which the bundle is
-  checked): a bundle with a store in slot 0 and a load of the same word in slot 1 makes pair 1
+  ``randiss_large_5`` and ``randdev_large_1`` on the large build, and ``rand_p8_1``, ``rand_p8_2``,
+  ``rand_p8_8``, ``randiss_p8_1`` to ``randiss_p8_4`` and ``randiss_p8_8`` on the paired 8-slot
+  build, in the modes in which the bundle is checked: a bundle with a store in slot 0 and a load of the same word in slot 1 makes pair 1
   mismatch three times in a fault-free run, for example bundle ``0xc00`` of ``rand_large_4`` in
   opportunistic mode (``sw a5,196(s0)`` and ``lhu s10,198(s0)``). Pair 1 is then marked faulty,
   and the pipeline control's ``one_step_skipped_per_split`` assertion fires a few cycles later.
