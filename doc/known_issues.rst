@@ -98,8 +98,10 @@ it fails.
   mismatch three times in a fault-free run, for example bundle ``0xc00`` of ``rand_large_4`` in
   opportunistic mode (``sw a5,196(s0)`` and ``lhu s10,198(s0)``). Pair 1 is then marked faulty,
   and the pipeline control's ``one_step_skipped_per_split`` assertion fires a few cycles later.
-  The failures appear on the merge of the per-lane load paths. The cause is not found, but every
-  case is the same-bundle merge of the slot-0 store into the slot-1 load.
+  The failures appear on the merge of the per-lane load paths, and every case is the same-bundle
+  merge of the slot-0 store into the slot-1 load. The load-store unit now merges slot 0's store
+  into the shadow load path from slot 0's main lane when slot 0 runs alone, which addresses this
+  case, but these programs have not been run again on that change.
 
 Missed targets and open results
 -------------------------------
