@@ -91,17 +91,15 @@ it fails.
   not built, so the first fetch outside the ITCM raises an instruction access fault.
 * ``device_fifo`` and ``randdev_*`` (every build and mode): device accesses from the pipeline
   are not built.
-* ``rand_large_4``, ``rand_large_5``, ``rand_large_9``, ``randiss_large_2`` to
-  ``randiss_large_5`` and ``randdev_large_1`` on the large build, and ``rand_p8_1``, ``rand_p8_2``,
-  ``rand_p8_8``, ``randiss_p8_1`` to ``randiss_p8_4`` and ``randiss_p8_8`` on the paired 8-slot
-  build, in the modes in which the bundle is checked: a bundle with a store in slot 0 and a load of the same word in slot 1 makes pair 1
-  mismatch three times in a fault-free run, for example bundle ``0xc00`` of ``rand_large_4`` in
-  opportunistic mode (``sw a5,196(s0)`` and ``lhu s10,198(s0)``). Pair 1 is then marked faulty,
-  and the pipeline control's ``one_step_skipped_per_split`` assertion fires a few cycles later.
-  The failures appear on the merge of the per-lane load paths, and every case is the same-bundle
-  merge of the slot-0 store into the slot-1 load. The load-store unit now merges slot 0's store
-  into the shadow load path from slot 0's main lane when slot 0 runs alone, which addresses this
-  case, but these programs have not been run again on that change.
+* ``rand_p8_1``, ``rand_p8_2``, ``rand_p8_8``, ``randiss_p8_1`` to ``randiss_p8_4`` and
+  ``randiss_p8_8`` (paired 8-slot build, in the modes in which the bundle is checked): a bundle
+  with a store in slot 0 and a load of the same word in slot 1 makes pair 1 mismatch three times
+  in a fault-free run, for example bundle ``0x1100`` of ``rand_p8_1`` in off mode with its phase
+  table (``sw s10,216(s0)`` and ``lh t0,216(s0)``). Pair 1 is then marked faulty, and the
+  pipeline control's ``one_step_skipped_per_split`` assertion fires a few cycles later. The same
+  failures of seven programs on the large build pass since the load-store unit merges slot 0's
+  store into the shadow load path from slot 0's main lane when slot 0 runs alone. The paired
+  8-slot programs have not been run again on that change.
 
 Missed targets and open results
 -------------------------------
