@@ -57,6 +57,28 @@ it fails.
   8-slot), mandatory mode only: the cycle count differs from off mode plus one per split
   bundle, see "Missed targets".
 
+* ``reset_bus_apb`` (every build and mode): a bus reset that cuts a configuration transfer fires
+  the APB slave's ``a_setup_holds`` assertion in ``cor_cfg.sv``. The testbench's APB master
+  shares the bus reset and drops PSEL with the raw pin, while the slave's synchronized reset
+  arrives three edges later, so the slave sees a setup phase without its access phase.
+* ``reset_bus_dma`` (every build and mode): a bus reset that cuts a DMA write burst fires the
+  AXI slave's ``w_held`` assertion in ``cor_axi_slave.sv`` for the same reason, WVALID dropping
+  with the raw pin before its handshake.
+* ``reset_dbg_halt`` (every build and mode): the debug port is not built.
+* ``ext_calls``, ``ext_fence_i`` and ``ext_refill_error`` (every build and mode): the I-cache is
+  not built, so the first fetch outside the ITCM raises an instruction access fault.
+* ``device_fifo`` and ``randdev_*`` (every build and mode): device accesses from the pipeline
+  are not built.
+* ``rand_p8_1``, ``rand_p8_2``, ``rand_p8_8``, ``randiss_p8_1`` to ``randiss_p8_4`` and
+  ``randiss_p8_8`` (paired 8-slot build, in the modes in which the bundle is checked): a bundle
+  with a store in slot 0 and a load of the same word in slot 1 makes pair 1 mismatch three times
+  in a fault-free run, for example bundle ``0x1100`` of ``rand_p8_1`` in off mode with its phase
+  table (``sw s10,216(s0)`` and ``lh t0,216(s0)``). Pair 1 is then marked faulty, and the
+  pipeline control's ``one_step_skipped_per_split`` assertion fires a few cycles later. The same
+  failures of seven programs on the large build pass since the load-store unit merges slot 0's
+  store into the shadow load path from slot 0's main lane when slot 0 runs alone. The paired
+  8-slot programs have not been run again on that change.
+
 Missed targets and open results
 -------------------------------
 
@@ -117,11 +139,15 @@ These events are not counted, or not counted where the register name says:
   error.
 * Bus write errors have no counter. They record a syndrome (cause 6) only, and only in a cycle
   that records no withhold, machine check or phase-table parity error.
-* The testbench's end-of-run comparison of the safety registers checks the correction counters
-  only after runs with no withhold, where they must be zero. Uncorrectable errors, phase-table
-  parity errors, two errors of one kind in one cycle, clears and writes of ``SAFE_LIMITS`` over
-  the window are covered by the safety manager's own testbench only
-  (``make test-unit-safety``).
+* The testbench checks the corrected pulse, the fatal level and the faulty-pair vector in every
+  cycle, and the syndromes' cause, pair and bundle PC, the replay and mismatch counters and
+  ``SAFE_FAULTY`` at the end of every run. It bounds the ITCM and DTCM correction counters only
+  from below after planted upsets, because they count flushed visits that the reference model
+  cannot predict, and it does not compare the syndromes' field mask, which the trace does not
+  carry. Uncorrectable errors, phase-table parity errors, two errors of one kind in one cycle,
+  clears, saturation and writes of ``SAFE_LIMITS`` over the window are covered by the safety
+  manager's own testbench only (``make test-unit-safety``). Runs with forced lane faults
+  (``make test-faults``) skip the per-cycle checks.
 
 Weaknesses
 ----------
@@ -202,6 +228,18 @@ Weaknesses
   ``dbg_break`` and ``dbg_loop`` run without them too, because the debug driver polls the
   status over the APB port and each mode meets its commands at a different cycle.
 
+* The core-reset programs and the random programs with DMA traffic (``rand_BUILD_9``) do not
+  run on the paired 8-slot build, the core-reset programs not on the paired 2-slot build either,
+  and ``dma_shared``, whose DMA rewrites words that the program loads, runs on the large and
+  small builds only. No random program meets DMA writes into its own data, and
+  no program stores to a word that DMA writes at the same time.
+* After a core reset the testbench drops the device stores that it still expected on the bus,
+  so a committed device store lost in the store buffer is not checked. The reset programs make
+  no device accesses.
+* The reference model alone (``make tests-model``) cannot run the reset programs, which wait
+  for a reset that only the testbench gives, nor the programs that need ``+icache=1``,
+  ``+device_bus=1`` or ``+refill_error``.
+
 Hardware loops and debug
 ------------------------
 
@@ -216,3 +254,23 @@ Hardware loops and debug
   a loop count are tested in the core-level testbench (``make test-unit-irqcore``) only. The
   program harness has no command that pulses ``dbg_rst_ni`` and runs no injection together
   with a debug sidecar.
+
+Open points of the specification
+--------------------------------
+
+The reference model takes the readings below where the specification is silent. Each is a
+question for the specification, and the model changes with its answer.
+
+* A load that takes every byte from an older store-buffer entry over a DTCM word with an
+  uncorrectable error raises a load access fault in the design. The specification does not say
+  whether the bank word's check applies when no byte of it is used, so ``ecc_uncorrectable``
+  lets the store drain first.
+* An uncorrectable ITCM word in a slot before the one at which execution enters its bundle is
+  taken to raise nothing, because that slot is not issued. ``ecc_uncorrectable`` resumes after
+  the fault at the next bundle and does not test this.
+
+* ``lpend`` holds the address of the last bundle of the body. A count of 0 or 1 runs the body
+  once. Where both loops end on one bundle, loop 0 is the inner loop. A taken branch in the last
+  bundle leaves the loop without counting.
+* Resuming from a breakpoint commits the bundle at the breakpoint before the breakpoint can
+  halt again.

@@ -1646,6 +1646,11 @@ A DTCM word that still holds its single upset at the end of the run passes the f
 comparison, because its data are correct. Withholds caused by these upsets are allowed, and
 checker mismatches are not.
 
+Two lines for the same word plant an uncorrectable error (``ecc_uncorrectable``). The reference
+model then predicts an instruction access fault for every issued slot that holds the ITCM word,
+and a load access fault for every load of the DTCM word until a whole-word store has drained
+over it.
+
 Testbench device
 ~~~~~~~~~~~~~~~~
 
@@ -1719,11 +1724,27 @@ model accepts either the old or the new value for each load of the flag word, as
 rule for a DMA write against a core load allows, and takes the payload as DMA left it. Runs
 with DMA are not held to the cycle-count rule, because DMA takes TCM ports.
 
-Safety registers at the end of a run
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+With ``+dma_data=1`` every other random write burst is a full-word INCR burst into the 256 bytes
+at ``0x0010_2400``, which the program loads while DMA rewrites them (``dma_shared``). The
+testbench gives each beat to the reference model at its W handshake, before the bank can take
+it, and the model accepts either the word's value before that beat or after it for every word
+load there. Programs must only load these words with word loads, never store to them.
 
-The testbench reads the safety manager over the configuration port after the program has ended
-and compares it with what it saw on the trace. ``+safety=0`` turns the comparison off.
+Safety registers and fault outputs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The testbench checks the fault outputs in every cycle of a run:
+
+* ``fault_corrected_o`` is high exactly in the cycles that follow a cycle in which the trace
+  reports a withheld group.
+* ``fault_fatal_o`` stays low, unless the run expects the fatal fault (``+expect_fatal=1``).
+* ``fault_pairs_o`` shows only pairs that the retry rule has marked. The testbench keeps the
+  retry counts from the trace as "Retry counting" defines them: a withhold adds one for every
+  pair that mismatched since the previous withhold and clears the others, a commit clears all of
+  them, and a count that reaches ``PAIR_FAIL_LIMIT`` marks its pair.
+
+It reads the safety manager over the configuration port after the program has ended and
+compares it with what it saw on the trace. ``+safety=0`` turns the comparison off.
 
 ====================================== ===============================================
 Register                               Expected value
@@ -1735,13 +1756,31 @@ Register                               Expected value
                                        mismatch was reported, because test programs
                                        raise no machine check and no phase-table
                                        parity error
-every other counter, ``SAFE_FAULTY``   zero after a run with no withhold and no
+``SAFE_FIRST``, ``SAFE_LAST`` fields   of the first and the latest withheld group:
+                                       the cause that the trace gives, the lowest
+                                       pair that mismatched (0 for other causes),
+                                       and the bundle PC in ``SAFE_FIRST_PC`` and
+                                       ``SAFE_LAST_PC``. The field mask is not
+                                       compared.
+``SAFE_FAULTY``, ``fault_pairs_o``     the pairs that the retry rule marked
+every other counter                    zero after a run with no withhold and no
                                        mismatch, not compared otherwise
 ``SAFE_LIMITS``                        the reset value ``0x0803`` or the value the
                                        program's configuration writes gave it
 ====================================== ===============================================
 
 ``fault_fatal_o`` must also be low after a run with no withhold and no mismatch.
+
+The correction counters of the ITCM and DTCM count every visit of a word, including visits that
+are flushed later, so the reference model cannot predict them exactly after a withhold. After a
+run whose only faults are the planted upsets of a ``.flip`` sidecar and that saw no mismatch,
+the testbench bounds them from below instead: ``CNT_ITCM_CORR`` by the number of bundles with a
+planted ITCM word that committed, and ``CNT_DTCM_CORR`` by the number of planted DTCM words whose
+first access was a load. ``CNT_ITCM_UNCORR`` and ``CNT_DTCM_UNCORR`` are bounded in the same way
+by the words with two flipped bits whose fetch or load faulted. Every other counter must then
+read zero. The saturation of the
+counters at ``0xFFFF_FFFF`` cannot be reached in a top-level run and is covered by the safety
+manager's own testbench (``make test-unit-safety``).
 
 Phase tables of test programs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1766,6 +1805,93 @@ Bundles that a table entry holds split in all three runs of a program, so the sp
 that the testbench reports (``splits=`` on its summary line) counts only the split bundles
 that take ``CFG_MODE``. The cycle rule then reads as before: the mandatory run takes the
 off-mode cycles plus that count, and the opportunistic run takes the off-mode cycles.
+
+Resets in mid-run
+~~~~~~~~~~~~~~~~~
+
+The testbench can pulse each reset input alone while a program runs. ``+core_reset``,
+``+bus_reset`` and ``+dbg_reset`` each take a comma-separated list of pulses ``WHEN:CYCLES``.
+``WHEN`` is either a cycle count from fetch enable, or ``SYMBOL+DELAY``, which asserts the reset
+``DELAY`` cycles after the bundle that holds the program symbol commits. The pulses of one input
+run in order, and a symbol-timed pulse waits for a commit after the previous pulse has ended. A
+run fails when a pulse that it asked for has not ended by the end of the program. The reference
+model and the checks follow the table in "Resets":
+
+=============== ===========================================================================
+Reset           What the testbench expects
+=============== ===========================================================================
+``rst_ni``      Commits are compared until the core stops committing. When the pin rises,
+                the DTCM must equal the model's DTCM with at most the 16 newest committed
+                stores undone, newest first, because undrained entries are lost and the
+                others drained in order. Every word must be a clean codeword. The model then
+                takes the DTCM as it stands and restarts at ``boot_addr_i`` (0) with every
+                register, CSR and configuration register at its reset value, and with the
+                TCMs and the testbench device unchanged. The expected safety counters and
+                syndromes start again from zero.
+``bus_rst_ni``  The program runs on and is compared as usual. The testbench's APB and DMA
+                masters share the reset and drop their open transfers. Each byte of a DMA
+                write burst cut by the reset must hold its old or its new value at the end
+                of the run.
+``dbg_rst_ni``  The program runs on and is compared as usual. A core that the debug port had
+                halted resumes at the PC where it halted.
+=============== ===========================================================================
+
+In the first cycle after each pin rises, the testbench starts one access on every port that
+the reset concerns. After a core or bus reset it writes IRQ_PRIO(7) over the configuration port
+and reads it back, and its DMA master writes one DTCM word and reads it back. After a debug
+reset it reads DBG_STATUS, which must answer within 100 cycles. An access may answer with an
+error only while a reset pin is low or in the 8 cycles after it rises, and must then have had no
+effect. The same holds for the random DMA transfers of ``+dma=N``, except that each byte of a
+burst of more than one beat that answers ``SLVERR`` may hold its old or its new value.
+
+``+cfg_traffic=1`` adds a write of IRQ_PRIO(7) and its read-back every 20 to 60 cycles, and
+``+cfg_traffic=2`` runs them back to back, so that a bus reset meets a transfer. The sources of
+that register stay disabled, so the traffic does not change the program. Every read must return
+the last value written, or, near a core reset, zero or a value written before the reset took
+effect.
+
+Programs with pulses restart after each core reset. They keep a run count in the DTCM, which
+the core reset leaves alone, and check the stores of each run themselves once every pulse has
+happened. The directed reset programs are:
+
+==================== ==========================================================================
+Program              Resets
+==================== ==========================================================================
+``reset_core_drain`` four core resets 0 to 3 cycles after a burst of eight word stores begins
+                     to commit, with random DMA and configuration traffic
+``reset_core_rmw``   four core resets 1 to 4 cycles after a burst of eight byte stores begins
+                     to commit, so that their read-modify-writes are cut
+``reset_bus_apb``    four bus resets among back-to-back configuration transfers
+``reset_bus_dma``    five bus resets among random DMA bursts into both TCMs
+``reset_dbg_run``    two debug resets while the core runs
+``reset_dbg_halt``   a debug reset while the debug port holds the core halted
+==================== ==========================================================================
+
+Code outside the ITCM
+~~~~~~~~~~~~~~~~~~~~~
+
+Test programs place code outside the ITCM in the section ``.devtext``, which the linker script
+puts at the testbench device RAM (``0x8000_0000``). The testbench loads that section into its
+device model, which serves I-cache refills (ID 0) from it with the ready and response delays of
+device accesses. With ``+icache=1`` the reference model fetches from the device RAM as well as
+from the ITCM. A fetch from any other address, the device's error region included, is an
+instruction access fault with ``mtval`` holding the PC. ``+refill_error=ADDR`` (an address or a
+program symbol) makes every refill of the 64-byte line that holds ``ADDR`` answer ``SLVERR``,
+and the model then predicts an instruction access fault for a fetch from that line. Code that a
+program rewrites with device stores runs in its new form after a FENCE.I.
+
+The programs ``ext_calls`` (a loop that calls out of the ITCM and is called back, an entry in
+the middle of an outside bundle, and a loop over two cache lines outside the ITCM),
+``ext_fence_i`` and ``ext_refill_error`` run with ``+icache=1``. They take the device RAM as
+the cacheable region until the interface guide states the I-cache's address map.
+
+Random programs with DMA
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The random programs ``rand_BUILD_SEED`` run with random interrupts (``+irq_random=16``), and
+those of seed 9 (``rand_large_9``, ``rand_small_9``, ``rand_p2_9`` and ``rand_d2_9``) also with
+32 random DMA transfers beside the program (``+dma=32`` in their ``.args`` sidecars). The device programs ``device_fifo`` and
+``randdev_*`` run with ``+device_bus=1``.
 
 Known deviations and limits
 ---------------------------
