@@ -89,6 +89,7 @@ include dv/tb/faults.mk
 include dv/fi/fi.mk
 include dv/mutants/mutants.mk
 include tools/tools.mk
+include dv/unit/selftest/selftest.mk
 
 # Top-level programs: bundle rules, simulator comparison, then every build in every mode
 test-top: model-build tests-check tests-iss-compare tb-test

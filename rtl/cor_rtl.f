@@ -57,6 +57,7 @@ rtl/sys/cor_irq.sv
 rtl/sys/cor_mpu.sv
 rtl/sys/cor_cfg.sv
 rtl/sys/cor_safety.sv
+rtl/sys/cor_selftest.sv
 rtl/bus/cor_axi_slave.sv
 rtl/bus/cor_axi_master.sv
 rtl/core/cor_pipe_ctrl.sv

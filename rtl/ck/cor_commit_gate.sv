@@ -44,6 +44,9 @@ module cor_commit_gate
     input logic    irq_enable_i,
     input logic    irq_hold_i,
 
+    // Self-test group in WB: its outcome leaves the resume PC and replay state alone
+    input logic test_i,
+
     // Architectural writes
     output gpr_wr_t [ NUM_WR-1:0] gpr_wr_o,
     output acc_wr_t [NUM_MAC-1:0] acc_wr_o,
@@ -373,10 +376,10 @@ module cor_commit_gate
         pc_d[c] = boot_addr_i;
         started_d[c] = fetch_enable_i;
       end else begin
-        pc_d[c] = (commit || irq_take) ? next_pc : arch_pc;
+        pc_d[c] = ((commit || irq_take) && !test_i) ? next_pc : arch_pc;
         started_d[c] = 1'b1;
       end
-      replay_d[c] = withhold_o || (replay_pending && !commit);
+      replay_d[c] = test_i ? replay_pending : (withhold_o || (replay_pending && !commit));
     end
   end
 
@@ -519,6 +522,8 @@ module cor_commit_gate
     if (!rst_ni) begin
       replay_pending_q <= 1'b0;
       replay_pc_q <= '0;
+    end else if (test_i) begin
+      replay_pending_q <= replay_pending_q;
     end else if (withhold_o) begin
       replay_pending_q <= 1'b1;
       replay_pc_q <= arch_pc;
@@ -531,6 +536,7 @@ module cor_commit_gate
   `COR_ASSERT(a_no_write_when_withheld, withhold_o |-> !any_write)
   `COR_ASSERT(a_write_needs_commit, ((|lane_commit) || any_write) |-> commit && !withhold_o)
   `COR_ASSERT(a_withheld_writes_replay_only, commit && replay_pending_q |-> arch_pc == replay_pc_q)
+  `COR_ASSERT(a_test_keeps_pc, $past(test_i) |-> $stable(arch_pc) && $stable(replay_pending))
   `COR_ASSERT(a_pc_moves_on_commit, $past(started) && !$past(commit || irq_take) |-> $stable
                                     (arch_pc))
   `COR_ASSERT(a_irq_at_boundary, irq_take |-> at_boundary && pc_match && !commit && !withhold_o)

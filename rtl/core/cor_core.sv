@@ -43,6 +43,11 @@ module cor_core
     output safety_ev_t             safety_ev_o,
     output trace_t                 trace_o,
 
+    // Self-test registers and copy disagreements
+    input  reg_req_t st_reg_req_i,
+    output reg_rsp_t st_reg_rsp_o,
+    output logic     copy_err_o,
+
     // DMA beats from the AXI slave, ITCM and DTCM
     input  logic                   [cor_bus_pkg::NUM_DMA_TCMS-1:0] dma_valid_i,
     input  cor_bus_pkg::dma_beat_t [cor_bus_pkg::NUM_DMA_TCMS-1:0] dma_beat_i,
@@ -210,6 +215,27 @@ module cor_core
   logic replay_window;
 
   // Checker and gate
+  wb_rec_t [NUM_LANES-1:0] wb_raw;
+  fwd_t [NUM_LANES-1:0] wb_fwd_raw;
+  acc_fwd_t [NUM_LANES-1:0] wb_acc_fwd_raw;
+  logic [NUM_PAIRS-1:0] checker_mismatch;
+  field_mask_t [NUM_PAIRS-1:0] checker_mask;
+  logic checker_fail;
+  gpr_wr_t [NUM_GPR_WR-1:0] gate_gpr_wr;
+  acc_wr_t [NUM_MAC-1:0] gate_acc_wr;
+  logic [NUM_MEM-1:0] gate_commit_st;
+  logic gate_csr_we;
+  logic gate_trap;
+  logic gate_mret;
+  logic gate_serialize;
+  logic [$clog2(MAX_SLOTS+1)-1:0] gate_instret_inc;
+  logic gate_btb_upd_valid;
+  logic gate_withhold;
+  logic gate_withhold_fast;
+  commit_t gate_commit;
+  logic gate_fatal_raw;
+  logic gate_commit_valid;
+  logic gate_irq_take;
   logic [NUM_PAIRS-1:0] mismatch;
   field_mask_t [NUM_PAIRS-1:0] mismatch_mask;
   logic ck_fail;
@@ -261,6 +287,30 @@ module cor_core
   word_t [NUM_MPU_PORTS-1:0] mpu_data_addr;
   logic [NUM_MPU_PORTS-1:0] mpu_data_store;
   logic [NUM_MPU_PORTS-1:0] mpu_data_deny;
+
+  // Periodic checker self-test
+  logic st_gap;
+  logic st_test_ck;
+  logic st_test_wb;
+  ck_rec_t [NUM_LANES-1:0] st_ck_rec;
+  logic [NUM_PAIRS-1:0] st_compared;
+  logic [NUM_PAIRS-1:0] st_mismatch;
+  logic st_ck_fail;
+  logic st_irq_valid;
+  irq_id_t st_irq_source;
+  logic st_irq_enable;
+  logic st_irq_hold;
+  priv_e st_priv;
+  word_t st_mtvec;
+  word_t st_mepc;
+  logic st_fail;
+  word_t st_fail_pattern;
+  logic st_copy_err;
+
+  // Copy disagreements of the triplicated registers
+  logic csr_copy_err;
+  logic mpu_copy_err;
+  logic irq_copy_err;
 
   // Interrupts
   logic irq_valid;
@@ -333,6 +383,7 @@ module cor_core
       .faulty_i        (faulty_pairs),
       .refresh_i       (withhold),
       .halt_i          (halt),
+      .gap_i           (st_gap),
       .itcm_fix_valid_o(itcm_fix_valid),
       .itcm_fix_addr_o (itcm_fix_addr),
       .itcm_lost_o     (itcm_lost),
@@ -673,7 +724,7 @@ module cor_core
       .priv_o       (priv),
       .meie_o       (meie),
       .level_o      (irq_level),
-      .tmr_err_o    ()
+      .tmr_err_o    (csr_copy_err)
   );
 
   // Memory protection unit
@@ -694,7 +745,7 @@ module cor_core
       .data_addr_i (mpu_data_addr),
       .data_store_i(mpu_data_store),
       .data_deny_o (mpu_data_deny),
-      .err_o       ()
+      .err_o       (mpu_copy_err)
   );
 
   // Interrupt controller
@@ -710,7 +761,7 @@ module cor_core
       .req_valid_o  (irq_valid),
       .req_source_o (irq_source),
       .req_prio_o   (irq_prio),
-      .err_o        ()
+      .err_o        (irq_copy_err)
   );
 
   // Tied low until the device port reports an issued device load
@@ -723,18 +774,18 @@ module cor_core
   ) u_checker (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .ck_i        (ck_rec),
-      .hold_ck_i   (hold_ck),
-      .kill_ck_i   (kill_ck),
-      .wb_o        (wb_rec),
+      .ck_i        (st_ck_rec),
+      .hold_ck_i   (hold_ck && !st_test_ck),
+      .kill_ck_i   (kill_ck && !st_test_ck),
+      .wb_o        (wb_raw),
       .wb_st_data_o(wb_st_data),
       .wb_st_strb_o(wb_st_strb),
       .compared_o  (compared),
-      .mismatch_o  (mismatch),
-      .mask_o      (mismatch_mask),
-      .ck_fail_o   (ck_fail),
-      .wb_fwd_o    (wb_fwd),
-      .wb_acc_fwd_o(wb_acc_fwd)
+      .mismatch_o  (checker_mismatch),
+      .mask_o      (checker_mask),
+      .ck_fail_o   (checker_fail),
+      .wb_fwd_o    (wb_fwd_raw),
+      .wb_acc_fwd_o(wb_acc_fwd_raw)
   );
 
   cor_commit_gate #(
@@ -745,45 +796,164 @@ module cor_core
       .rst_ni          (rst_ni),
       .boot_addr_i     (boot_addr_i),
       .fetch_enable_i  (fetch_enable_i && !dtcm_init_busy),
-      .wb_i            (wb_rec),
+      .wb_i            (wb_raw),
       .wb_st_data_i    (wb_st_data),
       .wb_st_strb_i    (wb_st_strb),
+      .compared_i      (st_compared),
+      .mismatch_i      (st_mismatch),
+      .ck_fail_i       (st_ck_fail),
+      .mtvec_i         (st_mtvec),
+      .mepc_i          (st_mepc),
+      .priv_i          (st_priv),
+      .irq_valid_i     (st_irq_valid),
+      .irq_source_i    (st_irq_source),
+      .irq_enable_i    (st_irq_enable),
+      .irq_hold_i      (st_irq_hold),
+      .test_i          (st_test_wb),
+      .irq_take_o      (gate_irq_take),
+      .gpr_wr_o        (gate_gpr_wr),
+      .acc_wr_o        (gate_acc_wr),
+      .commit_st_o     (gate_commit_st),
+      .csr_we_o        (gate_csr_we),
+      .csr_waddr_o     (csr_waddr),
+      .csr_wdata_o     (csr_wdata),
+      .trap_o          (gate_trap),
+      .trap_cause_o    (trap_cause),
+      .trap_epc_o      (trap_epc),
+      .trap_tval_o     (trap_tval),
+      .mret_o          (gate_mret),
+      .serialize_o     (gate_serialize),
+      .instret_inc_o   (gate_instret_inc),
+      .btb_upd_valid_o (gate_btb_upd_valid),
+      .btb_upd_pc_o    (btb_upd_pc),
+      .btb_upd_taken_o (btb_upd_taken),
+      .btb_upd_target_o(btb_upd_target),
+      .withhold_o      (gate_withhold),
+      .withhold_cause_o(withhold_cause),
+      .withhold_fast_o (gate_withhold_fast),
+      .arch_pc_o       (arch_pc),
+      .commit_o        (gate_commit),
+      .fatal_o         (gate_fatal_raw),
+      .commit_valid_o  (gate_commit_valid)
+  );
+
+  // Periodic checker self-test
+  logic [NUM_LANES-1:0] wb_raw_valid;
+
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      wb_raw_valid[lane] = wb_raw[lane].valid;
+    end
+  end
+
+  cor_selftest #(
+      .NUM_SLOTS(NUM_SLOTS),
+      .SCHEME   (SCHEME)
+  ) u_selftest (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .reg_req_i       (st_reg_req_i),
+      .reg_rsp_o       (st_reg_rsp_o),
+      .fetch_enable_i  (fetch_enable_i && !dtcm_init_busy),
+      .arch_pc_i       (arch_pc),
+      .gap_o           (st_gap),
+      .ck_i            (ck_rec),
+      .wb_valid_i      (wb_raw_valid),
+      .ck_o            (st_ck_rec),
+      .test_ck_o       (st_test_ck),
+      .test_wb_o       (st_test_wb),
       .compared_i      (compared),
-      .mismatch_i      (mismatch),
-      .ck_fail_i       (ck_fail),
-      .mtvec_i         (mtvec),
-      .mepc_i          (mepc),
-      .priv_i          (priv),
+      .mismatch_i      (checker_mismatch),
+      .ck_fail_i       (checker_fail),
+      .compared_o      (st_compared),
+      .mismatch_o      (st_mismatch),
+      .ck_fail_o       (st_ck_fail),
       .irq_valid_i     (irq_valid),
       .irq_source_i    (irq_source),
       .irq_enable_i    (mstatus_mie && meie),
       .irq_hold_i      (irq_hold),
-      .irq_take_o      (irq_take),
-      .gpr_wr_o        (gpr_wr),
-      .acc_wr_o        (acc_wr),
-      .commit_st_o     (commit_st),
-      .csr_we_o        (csr_we),
-      .csr_waddr_o     (csr_waddr),
-      .csr_wdata_o     (csr_wdata),
-      .trap_o          (trap_valid),
-      .trap_cause_o    (trap_cause),
-      .trap_epc_o      (trap_epc),
-      .trap_tval_o     (trap_tval),
-      .mret_o          (mret),
-      .serialize_o     (serialize),
-      .instret_inc_o   (instret_inc),
-      .btb_upd_valid_o (btb_upd_valid),
-      .btb_upd_pc_o    (btb_upd_pc),
-      .btb_upd_taken_o (btb_upd_taken),
-      .btb_upd_target_o(btb_upd_target),
-      .withhold_o      (withhold),
-      .withhold_cause_o(withhold_cause),
-      .withhold_fast_o (withhold_fast),
-      .arch_pc_o       (arch_pc),
-      .commit_o        (commit),
-      .fatal_o         (gate_fatal),
-      .commit_valid_o  (commit_valid)
+      .priv_i          (priv),
+      .mtvec_i         (mtvec),
+      .mepc_i          (mepc),
+      .irq_valid_o     (st_irq_valid),
+      .irq_source_o    (st_irq_source),
+      .irq_enable_o    (st_irq_enable),
+      .irq_hold_o      (st_irq_hold),
+      .priv_o          (st_priv),
+      .mtvec_o         (st_mtvec),
+      .mepc_o          (st_mepc),
+      .gpr_wr_i        (gate_gpr_wr),
+      .acc_wr_i        (gate_acc_wr),
+      .commit_st_i     (gate_commit_st),
+      .csr_we_i        (gate_csr_we),
+      .trap_i          (gate_trap),
+      .fatal_i         (gate_fatal_raw),
+      .commit_i        (gate_commit_valid),
+      .withhold_i      (gate_withhold),
+      .withhold_cause_i(withhold_cause),
+      .irq_take_i      (gate_irq_take),
+      .fail_o          (st_fail),
+      .fail_pattern_o  (st_fail_pattern),
+      .copy_err_o      (st_copy_err)
   );
+
+  // Keep the test group in WB away from every consumer but the gate. Only the self-test
+  // reads the gate's outputs in that cycle.
+  always_comb begin
+    wb_rec = wb_raw;
+    wb_fwd = wb_fwd_raw;
+    wb_acc_fwd = wb_acc_fwd_raw;
+    gpr_wr = gate_gpr_wr;
+    acc_wr = gate_acc_wr;
+    commit_st = gate_commit_st;
+    csr_we = gate_csr_we;
+    trap_valid = gate_trap;
+    mret = gate_mret;
+    serialize = gate_serialize;
+    instret_inc = gate_instret_inc;
+    btb_upd_valid = gate_btb_upd_valid;
+    withhold = gate_withhold;
+    withhold_fast = gate_withhold_fast;
+    commit = gate_commit;
+    gate_fatal = gate_fatal_raw;
+    commit_valid = gate_commit_valid;
+    irq_take = gate_irq_take;
+    mismatch = checker_mismatch;
+    mismatch_mask = checker_mask;
+    ck_fail = checker_fail;
+    if (st_test_wb) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        wb_rec[lane].valid = 1'b0;
+        wb_fwd[lane].valid = 1'b0;
+        wb_acc_fwd[lane].valid = 1'b0;
+      end
+      for (int port = 0; port < NUM_GPR_WR; port++) begin
+        gpr_wr[port].en = 1'b0;
+      end
+      for (int port = 0; port < NUM_MAC; port++) begin
+        acc_wr[port].en = 1'b0;
+      end
+      commit_st = '0;
+      csr_we = 1'b0;
+      trap_valid = 1'b0;
+      mret = 1'b0;
+      serialize = 1'b0;
+      instret_inc = '0;
+      btb_upd_valid = 1'b0;
+      withhold = 1'b0;
+      withhold_fast = 1'b0;
+      commit.valid = 1'b0;
+      gate_fatal = 1'b0;
+      commit_valid = 1'b0;
+      irq_take = 1'b0;
+      mismatch = '0;
+      mismatch_mask = '0;
+      ck_fail = 1'b0;
+    end
+  end
+
+  `COR_ASSERT(selftest_group_leaves_no_write,
+              st_test_wb |-> !commit_valid && !withhold && commit_st == '0 && !csr_we)
 
   cor_rollback #(
       .NUM_SLOTS(NUM_SLOTS),
@@ -902,8 +1072,9 @@ module cor_core
   );
 
   // Faults and trace
+  assign copy_err_o = csr_copy_err || mpu_copy_err || irq_copy_err || st_copy_err;
   assign fault_corrected_o = withhold && withhold_cause == WH_ECC;
-  assign fault_fatal_o = fatal;
+  assign fault_fatal_o = fatal || st_fail;
   assign fault_pairs_o = MAX_PAIRS'(faulty_pairs);
 
   // Report safety events
@@ -944,6 +1115,10 @@ module cor_core
       safety_ev_o.syndrome.valid = 1'b1;
       safety_ev_o.syndrome.cause = SYN_ECC_UNCORR;
       safety_ev_o.syndrome.pc = wb_rec[0].grp.bundle_pc;
+    end else if (st_fail) begin
+      safety_ev_o.syndrome.valid = 1'b1;
+      safety_ev_o.syndrome.cause = SYN_SELFTEST;
+      safety_ev_o.syndrome.pc = st_fail_pattern;
     end else if (phase_parity_o) begin
       safety_ev_o.syndrome.valid = 1'b1;
       safety_ev_o.syndrome.cause = SYN_PHASE_PARITY;
@@ -960,6 +1135,7 @@ module cor_core
     safety_ev_o.dtcm_corr = load_corr;
     safety_ev_o.dtcm_uncorr = load_uncorr;
     safety_ev_o.phase_parity = phase_parity_o;
+    safety_ev_o.selftest_fail = st_fail;
   end
 
   always_comb begin

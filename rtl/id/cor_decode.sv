@@ -29,6 +29,7 @@ module cor_decode
     input  logic       [NUM_PAIRS-1:0] faulty_i,
     input  logic                       refresh_i,
     input  logic                       halt_i,
+    input  logic                       gap_i,
     output logic                       itcm_fix_valid_o,
     output word_t                      itcm_fix_addr_o,
     output logic                       itcm_lost_o,
@@ -278,9 +279,10 @@ module cor_decode
   assign stall_store = group_store && sb_stall_i;
   assign stall_late = late_valid_q && |slot_reads_late;
 
-  // Hold issue while either copy reloads its slot maps, and for good once halted
+  // Hold issue while either copy reloads its slot maps, for good once halted, and while the
+  // checker self-test waits for an empty CK and WB
   assign issue = d_valid_q && !kill_d_i && !hold_rr_i && !stall_serial && !stall_store
-                 && !stall_late && !map_busy_main && !map_busy_shadow && !halt_i;
+                 && !stall_late && !map_busy_main && !map_busy_shadow && !halt_i && !gap_i;
   assign bundle_done = issue && !more;
 
   // Remember the late results of the bundle now entering RR. It follows the RR register,

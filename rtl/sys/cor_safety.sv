@@ -25,6 +25,7 @@ module cor_safety
     /* verilator lint_off UNUSEDSIGNAL */
     input safety_ev_t                 events_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic                       copy_err_i,
     input logic                       fatal_i,
     input logic       [MAX_PAIRS-1:0] faulty_pairs_i,
 
@@ -38,7 +39,7 @@ module cor_safety
     output logic [MAX_PAIRS-1:0] fault_pairs_o
 );
 
-  localparam int unsigned NUM_COUNTERS = 16;
+  localparam int unsigned NUM_COUNTERS = 17;
   localparam int unsigned COUNTER_W = 32;
   localparam logic [3:0] PAIR_FAIL_RESET = 4'd3;
   localparam logic [3:0] REPLAY_RESET = 4'd8;
@@ -52,25 +53,27 @@ module cor_safety
   localparam logic [8:0] OFF_LAST = 9'h018;
   localparam logic [8:0] OFF_LAST_PC = 9'h01c;
   localparam logic [8:0] OFF_COUNTERS = 9'h040;
+  localparam logic [8:0] OFF_COPY_FIX = 9'h080;
 
   // Counter order, one word each from OFF_COUNTERS
-  typedef enum logic [3:0] {
-    CNT_MISMATCH0 = 4'd0,
-    CNT_MISMATCH1 = 4'd1,
-    CNT_MISMATCH2 = 4'd2,
-    CNT_MISMATCH3 = 4'd3,
-    CNT_REPLAY = 4'd4,
-    CNT_GPR_CORR = 4'd5,
-    CNT_GPR_UNCORR = 4'd6,
-    CNT_ACC_CORR = 4'd7,
-    CNT_ACC_UNCORR = 4'd8,
-    CNT_ITCM_CORR = 4'd9,
-    CNT_ITCM_UNCORR = 4'd10,
-    CNT_DTCM_CORR = 4'd11,
-    CNT_DTCM_UNCORR = 4'd12,
-    CNT_ICACHE_PARITY = 4'd13,
-    CNT_FAULTY_PAIRS = 4'd14,
-    CNT_SELFTEST_FAIL = 4'd15
+  typedef enum logic [4:0] {
+    CNT_MISMATCH0 = 5'd0,
+    CNT_MISMATCH1 = 5'd1,
+    CNT_MISMATCH2 = 5'd2,
+    CNT_MISMATCH3 = 5'd3,
+    CNT_REPLAY = 5'd4,
+    CNT_GPR_CORR = 5'd5,
+    CNT_GPR_UNCORR = 5'd6,
+    CNT_ACC_CORR = 5'd7,
+    CNT_ACC_UNCORR = 5'd8,
+    CNT_ITCM_CORR = 5'd9,
+    CNT_ITCM_UNCORR = 5'd10,
+    CNT_DTCM_CORR = 5'd11,
+    CNT_DTCM_UNCORR = 5'd12,
+    CNT_ICACHE_PARITY = 5'd13,
+    CNT_FAULTY_PAIRS = 5'd14,
+    CNT_SELFTEST_FAIL = 5'd15,
+    CNT_COPY_FIX = 5'd16
   } counter_e;
 
   // Syndrome register layout
@@ -94,6 +97,7 @@ module cor_safety
   logic hit_last;
   logic hit_last_pc;
   logic hit_counter;
+  logic hit_copy_fix;
   logic mapped;
   logic read_only;
   counter_e counter_index;
@@ -107,11 +111,12 @@ module cor_safety
   assign hit_last = offset == OFF_LAST;
   assign hit_last_pc = offset == OFF_LAST_PC;
   assign hit_counter = offset[8:6] == OFF_COUNTERS[8:6] && offset[1:0] == 2'b00;
-  assign counter_index = counter_e'(offset[5:2]);
+  assign hit_copy_fix = offset == OFF_COPY_FIX;
+  assign counter_index = counter_e'({1'b0, offset[5:2]});
   assign mapped = hit_limits || hit_faulty || hit_clear || hit_first || hit_first_pc || hit_last
-                  || hit_last_pc || hit_counter;
+                  || hit_last_pc || hit_counter || hit_copy_fix;
   assign read_only = hit_faulty || hit_first || hit_first_pc || hit_last || hit_last_pc
-                     || hit_counter;
+                     || hit_counter || hit_copy_fix;
 
   // Write strobes
   logic write_limits;
@@ -121,6 +126,11 @@ module cor_safety
   assign write_limits = reg_req_i.commit && hit_limits;
   assign clear_syndromes = reg_req_i.commit && hit_clear && reg_req_i.strb[0] && reg_req_i.wdata[0];
   assign clear_counters = reg_req_i.commit && hit_clear && reg_req_i.strb[0] && reg_req_i.wdata[1];
+
+  // Copy disagreements of this unit's own registers
+  localparam int unsigned NUM_COPIES_ERR = 6;
+
+  logic [NUM_COPIES_ERR-1:0] own_copy_err;
 
   // Limits
   logic [15:0] limits_d;
@@ -144,42 +154,65 @@ module cor_safety
       .rst_ni(rst_ni),
       .d_i   (limits_d),
       .q_o   (limits_q),
-      .err_o ()
+      .err_o (own_copy_err[1])
   );
 
   assign pair_fail_limit_o = limits_q[3:0];
   assign replay_limit_o = limits_q[11:8];
 
-  // Count the events of this cycle
+  // Register the events and the clears, so that the counters see neither the core's decision
+  // paths nor the configuration port's decode in the same cycle. Both move one cycle together,
+  // so an event in the cycle of a clear is still recorded after it.
+  // Bus write errors and phase-table parity errors reach the registers through the syndrome only
+  /* verilator lint_off UNUSEDSIGNAL */
+  safety_ev_t events_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic copy_err_q;
+  logic clear_syndromes_q;
+  logic clear_counters_q;
+
+  cor_tmr_reg #(
+      .WIDTH($bits(safety_ev_t) + 3)
+  ) u_events (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   ({events_i, copy_err_i || (|own_copy_err), clear_syndromes, clear_counters}),
+      .q_o   ({events_q, copy_err_q, clear_syndromes_q, clear_counters_q}),
+      .err_o (own_copy_err[0])
+  );
+
+  // Count the registered events
   logic [NUM_COUNTERS-1:0] count_event;
 
   always_comb begin
     count_event = '0;
     for (int pair = 0; pair < NUM_PAIRS; pair++) begin
-      count_event[pair] = events_i.mismatch[pair];
+      count_event[pair] = events_q.mismatch[pair];
     end
-    count_event[CNT_REPLAY] = events_i.replay;
-    count_event[CNT_GPR_CORR] = events_i.gpr_corr;
-    count_event[CNT_GPR_UNCORR] = events_i.gpr_uncorr;
-    count_event[CNT_ACC_CORR] = events_i.acc_corr;
-    count_event[CNT_ACC_UNCORR] = events_i.acc_uncorr;
-    count_event[CNT_ITCM_CORR] = events_i.itcm_corr;
-    count_event[CNT_ITCM_UNCORR] = events_i.itcm_uncorr;
-    count_event[CNT_DTCM_CORR] = events_i.dtcm_corr;
-    count_event[CNT_DTCM_UNCORR] = events_i.dtcm_uncorr;
-    count_event[CNT_ICACHE_PARITY] = events_i.icache_parity;
-    count_event[CNT_FAULTY_PAIRS] = events_i.pair_faulty;
-    count_event[CNT_SELFTEST_FAIL] = events_i.selftest_fail;
+    count_event[CNT_REPLAY] = events_q.replay;
+    count_event[CNT_GPR_CORR] = events_q.gpr_corr;
+    count_event[CNT_GPR_UNCORR] = events_q.gpr_uncorr;
+    count_event[CNT_ACC_CORR] = events_q.acc_corr;
+    count_event[CNT_ACC_UNCORR] = events_q.acc_uncorr;
+    count_event[CNT_ITCM_CORR] = events_q.itcm_corr;
+    count_event[CNT_ITCM_UNCORR] = events_q.itcm_uncorr;
+    count_event[CNT_DTCM_CORR] = events_q.dtcm_corr;
+    count_event[CNT_DTCM_UNCORR] = events_q.dtcm_uncorr;
+    count_event[CNT_ICACHE_PARITY] = events_q.icache_parity;
+    count_event[CNT_FAULTY_PAIRS] = events_q.pair_faulty;
+    count_event[CNT_SELFTEST_FAIL] = events_q.selftest_fail;
+    count_event[CNT_COPY_FIX] = copy_err_q;
   end
 
   // Saturating counters, cleared before the same cycle's event is added
   logic [NUM_COUNTERS-1:0][COUNTER_W-1:0] counter_q;
+  logic [NUM_COUNTERS-1:0] counter_err;
 
   for (genvar index = 0; index < NUM_COUNTERS; index++) begin : g_counter
     logic [COUNTER_W-1:0] base;
     logic [COUNTER_W-1:0] counter_d;
 
-    assign base = clear_counters ? '0 : counter_q[index];
+    assign base = clear_counters_q ? '0 : counter_q[index];
     assign counter_d = (count_event[index] && base != '1) ? base + 1'b1 : base;
 
     cor_tmr_reg #(
@@ -189,9 +222,11 @@ module cor_safety
         .rst_ni(rst_ni),
         .d_i   (counter_d),
         .q_o   (counter_q[index]),
-        .err_o ()
+        .err_o (counter_err[index])
     );
   end
+
+  assign own_copy_err[5] = |counter_err;
 
   // First and latest syndrome
   syndrome_word_t event_word;
@@ -207,21 +242,21 @@ module cor_safety
   always_comb begin
     event_word = '0;
     event_word.valid = 1'b1;
-    event_word.mask = events_i.syndrome.mask;
-    event_word.pair = events_i.syndrome.pair;
-    event_word.cause = events_i.syndrome.cause;
+    event_word.mask = events_q.syndrome.mask;
+    event_word.pair = events_q.syndrome.pair;
+    event_word.cause = events_q.syndrome.cause;
 
-    first_d = clear_syndromes ? '0 : first_q;
-    first_pc_d = clear_syndromes ? '0 : first_pc_q;
-    last_d = clear_syndromes ? '0 : last_q;
-    last_pc_d = clear_syndromes ? '0 : last_pc_q;
-    if (events_i.syndrome.valid) begin
+    first_d = clear_syndromes_q ? '0 : first_q;
+    first_pc_d = clear_syndromes_q ? '0 : first_pc_q;
+    last_d = clear_syndromes_q ? '0 : last_q;
+    last_pc_d = clear_syndromes_q ? '0 : last_pc_q;
+    if (events_q.syndrome.valid) begin
       if (!first_d.valid) begin
         first_d = event_word;
-        first_pc_d = events_i.syndrome.pc;
+        first_pc_d = events_q.syndrome.pc;
       end
       last_d = event_word;
-      last_pc_d = events_i.syndrome.pc;
+      last_pc_d = events_q.syndrome.pc;
     end
   end
 
@@ -232,7 +267,7 @@ module cor_safety
       .rst_ni(rst_ni),
       .d_i   ({first_d, first_pc_d}),
       .q_o   ({first_q, first_pc_q}),
-      .err_o ()
+      .err_o (own_copy_err[2])
   );
 
   cor_tmr_reg #(
@@ -242,7 +277,7 @@ module cor_safety
       .rst_ni(rst_ni),
       .d_i   ({last_d, last_pc_d}),
       .q_o   ({last_q, last_pc_q}),
-      .err_o ()
+      .err_o (own_copy_err[3])
   );
 
   // Read data, answered from the address in the setup phase
@@ -258,6 +293,7 @@ module cor_safety
         hit_last: reg_rsp_o.rdata = last_q;
         hit_last_pc: reg_rsp_o.rdata = last_pc_q;
         hit_counter: reg_rsp_o.rdata = counter_q[counter_index];
+        hit_copy_fix: reg_rsp_o.rdata = counter_q[CNT_COPY_FIX];
         default: reg_rsp_o.rdata = '0;
       endcase
     end
@@ -278,7 +314,7 @@ module cor_safety
       .rst_ni(rst_ni),
       .d_i   ({corrected_d, fatal_q || fatal_i, pairs_q | faulty_pairs_i}),
       .q_o   ({corrected_q, fatal_q, pairs_q}),
-      .err_o ()
+      .err_o (own_copy_err[4])
   );
 
   assign fault_corrected_o = corrected_q;
@@ -287,7 +323,7 @@ module cor_safety
 
   `COR_ASSERT(a_fatal_sticky, fatal_q |=> fatal_q)
   `COR_ASSERT(a_pairs_sticky, 1'b1 |=> (pairs_q & $past(pairs_q)) == $past(pairs_q))
-  `COR_ASSERT(a_first_kept, first_q.valid && !clear_syndromes |=> $stable(first_q))
+  `COR_ASSERT(a_first_kept, first_q.valid && !clear_syndromes_q |=> $stable(first_q))
   `COR_ASSERT_KNOWN(a_outputs_known, {fault_corrected_o, fault_fatal_o, fault_pairs_o})
 
 endmodule

@@ -230,7 +230,8 @@ module cor_top
   assign reg_req_unused = reg_req;
 
   for (genvar target = 0; target < NUM_REG_TARGETS; target++) begin : g_reg_unbuilt
-    if (target != RT_IRQ && target != RT_PHASE && target != RT_SAFETY) begin : g_unbuilt
+    if (target != RT_IRQ && target != RT_PHASE && target != RT_SAFETY && target != RT_SELFTEST)
+    begin : g_unbuilt
       assign reg_rsp[target] = '{rdata: '0, err: 1'b1};
     end
   end
@@ -239,6 +240,9 @@ module cor_top
   /* verilator lint_off UNUSEDSIGNAL */
   logic phase_parity;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Copy disagreements of the core's triplicated registers
+  logic core_copy_err;
 
   // Core
   cor_core #(
@@ -268,6 +272,9 @@ module cor_top
       .fault_fatal_o    (core_fatal),
       .fault_pairs_o    (core_pairs),
       .safety_ev_o      (safety_events),
+      .copy_err_o       (core_copy_err),
+      .st_reg_req_i     (reg_req[RT_SELFTEST]),
+      .st_reg_rsp_o     (reg_rsp[RT_SELFTEST]),
       .trace_o          (trace),
       .dma_valid_i      (dma_valid),
       .dma_beat_i       (dma_beat),
@@ -296,6 +303,7 @@ module cor_top
       .reg_req_i        (reg_req[RT_SAFETY]),
       .reg_rsp_o        (reg_rsp[RT_SAFETY]),
       .events_i         (safety_events),
+      .copy_err_i       (core_copy_err),
       .fatal_i          (core_fatal),
       .faulty_pairs_i   (core_pairs),
       .pair_fail_limit_o(pair_fail_limit),

@@ -146,6 +146,7 @@ module tb_commit_env
       .irq_source_i    ('0),
       .irq_enable_i    (1'b0),
       .irq_hold_i      (1'b0),
+      .test_i          (1'b0),
       .irq_take_o      (),
       .gpr_wr_o        (gpr_wr),
       .acc_wr_o        (acc_wr),

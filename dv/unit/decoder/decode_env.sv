@@ -60,6 +60,7 @@ module decode_env
       .faulty_i        (faulty),
       .refresh_i       (kill_d),
       .halt_i          (halt),
+      .gap_i           (1'b0),
       .itcm_fix_valid_o(fix_valid),
       .itcm_fix_addr_o (fix_addr),
       .split_second_o  (split_second)

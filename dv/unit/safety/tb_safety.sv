@@ -14,6 +14,7 @@ module tb_safety;
   reg_req_t req;
   reg_rsp_t rsp;
   safety_ev_t events;
+  logic copy_err;
   logic fatal;
   logic [MAX_PAIRS-1:0] faulty;
   logic [3:0] pair_fail_limit;
@@ -31,6 +32,7 @@ module tb_safety;
       .reg_req_i        (req),
       .reg_rsp_o        (rsp),
       .events_i         (events),
+      .copy_err_i       (copy_err),
       .fatal_i          (fatal),
       .faulty_pairs_i   (faulty),
       .pair_fail_limit_o(pair_fail_limit),
@@ -43,7 +45,7 @@ module tb_safety;
   always #5 clk = ~clk;
 
   // Reference state, kept from the register descriptions
-  longint unsigned ref_count[16];
+  longint unsigned ref_count[17];
   logic [31:0] ref_first;
   logic [31:0] ref_first_pc;
   logic [31:0] ref_last;
@@ -60,10 +62,11 @@ module tb_safety;
   endfunction
 
   // Apply one cycle's events to the reference
-  function automatic void ref_events(safety_ev_t ev, logic clear_syn, logic clear_cnt);
-    logic [15:0] hits;
+  function automatic void ref_events(safety_ev_t ev, logic copy, logic clear_syn, logic clear_cnt);
+    logic [16:0] hits;
     logic [31:0] word;
     hits = {
+      copy,
       ev.selftest_fail,
       ev.pair_faulty,
       ev.icache_parity,
@@ -78,7 +81,7 @@ module tb_safety;
       ev.replay,
       ev.mismatch
     };
-    for (int index = 0; index < 16; index++) begin
+    for (int index = 0; index < 17; index++) begin
       if (clear_cnt) ref_count[index] = 0;
       if (hits[index] && ref_count[index] != 64'hffff_ffff) ref_count[index]++;
     end
@@ -135,10 +138,15 @@ module tb_safety;
 
   logic [31:0] rdata;
   logic err;
+  safety_ev_t prev_events;
+  logic prev_copy;
+  logic prev_clear_syn;
+  logic prev_clear_cnt;
 
   initial begin
     req = '0;
     events = '0;
+    copy_err = 1'b0;
     fatal = 1'b0;
     faulty = '0;
     foreach (ref_count[index]) ref_count[index] = 0;
@@ -159,8 +167,13 @@ module tb_safety;
     check("limit ports after reset", {24'd0, replay_limit, pair_fail_limit}, 32'h83);
     req = '0;
 
-    // Random traffic with reads, clears and limit writes
+    // Random traffic with reads, clears and limit writes. Counters and syndromes take a cycle's
+    // events and clears one cycle later, so the reference applies them after the next reads.
     $display("tb_safety: running %0d cycles of random events", CYCLES);
+    prev_events = '0;
+    prev_copy = 1'b0;
+    prev_clear_syn = 1'b0;
+    prev_clear_cnt = 1'b0;
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       logic clear_syn;
       logic clear_cnt;
@@ -170,12 +183,13 @@ module tb_safety;
       clear_syn = 1'b0;
       clear_cnt = 1'b0;
       events = random_events();
+      copy_err = $urandom_range(0, 49) == 0;
       faulty = ($urandom_range(0, 999) == 0) ? 4'(1 << $urandom_range(0, 3)) : '0;
       fatal = $urandom_range(0, 4999) == 0;
       pick = $urandom_range(0, 99);
       if (pick < 10) begin
         int unsigned index;
-        index = $urandom_range(0, 15);
+        index = $urandom_range(0, 16);
         access (1'b0, BASE + 12'h040 + 12'(4 * index), '0, rdata, err);
         check($sformatf("counter %0d", index), rdata, ref_count[index][31:0]);
         check("counter read error", {31'd0, err}, 0);
@@ -211,7 +225,11 @@ module tb_safety;
         check("SAFE_FAULTY", rdata, {28'd0, ref_pairs});
         check("SAFE_FAULTY read error", {31'd0, err}, 0);
       end
-      ref_events(events, clear_syn, clear_cnt);
+      ref_events(prev_events, prev_copy, prev_clear_syn, prev_clear_cnt);
+      prev_events = events;
+      prev_copy = copy_err;
+      prev_clear_syn = clear_syn;
+      prev_clear_cnt = clear_cnt;
       ref_fatal = ref_fatal || fatal;
       ref_pairs = ref_pairs | faulty;
       @(posedge clk);
@@ -224,10 +242,19 @@ module tb_safety;
       check("fault_pairs_o", {28'd0, fault_pairs}, {28'd0, ref_pairs});
     end
 
-    // One upset in one copy of a counter is voted out and rewritten
+    // Let the last cycle's events reach the reference
     @(negedge clk);
     req = '0;
     events = '0;
+    copy_err = 1'b0;
+    ref_events(prev_events, prev_copy, prev_clear_syn, prev_clear_cnt);
+    repeat (2) @(negedge clk);
+    access (1'b0, BASE + 12'h080, '0, rdata, err);
+    check("CNT_COPY_FIX", rdata, ref_count[16][31:0]);
+    req = '0;
+
+    // One upset in one copy of a counter is voted out, rewritten and counted
+    @(negedge clk);
     force dut.g_counter[4].u_count.copy_q[1] = 32'hdead_beef;
     @(posedge clk);
     #1;
@@ -238,6 +265,14 @@ module tb_safety;
     @(posedge clk);
     #1;
     check("copy rewritten from the vote", dut.g_counter[4].u_count.copy_q[1], ref_count[4][31:0]);
+    repeat (3) @(negedge clk);
+    access (1'b0, BASE + 12'h080, '0, rdata, err);
+    if (rdata - ref_count[16][31:0] inside {32'd1, 32'd2}) begin
+      $display("tb_safety: the flipped copy counted %0d in CNT_COPY_FIX", rdata - ref_count[16][31:0]);
+    end else begin
+      check("CNT_COPY_FIX after the flipped copy", rdata, ref_count[16][31:0] + 1);
+    end
+    req = '0;
 
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);

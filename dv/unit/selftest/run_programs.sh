@@ -1,0 +1,37 @@
+#!/usr/bin/env bash
+# Programs with the checker self-test running, in every mode
+set -u
+
+harness=${1:-build/tb/large/Vtb_top}
+elf_dir=${2:-build/tests/8}
+cases=dv/tests/cases
+programs="alu_rv32i branches bypass_distance mac_chain_split div_split div_replay load_store
+  mem_same_bundle dsp_acc exc_mem_slot1 csr_access ecc_meet"
+
+test -x "$harness" || { echo "selftest: harness $harness not built"; exit 1; }
+failed=0
+runs=0
+for name in $programs; do
+  elf=$elf_dir/$name.elf
+  test -f "$elf" || { echo "selftest: $elf missing"; failed=$((failed + 1)); continue; }
+  extra=""
+  test -f "$cases/$name.flip" && extra="+flip_file=$cases/$name.flip"
+  for mode in off opp mand; do
+    log=$(mktemp)
+    status=0
+    "$harness" +elf="$elf" +mode=$mode +cfg_file=$cases/selftest_period.cfg $extra > "$log" 2>&1 \
+      || status=$?
+    tests=$(grep -o "[0-9]* self-tests, last passed" "$log" | cut -d' ' -f1)
+    runs=$((runs + 1))
+    if [ $status != 0 ] || ! grep -q "^PASS" "$log" || [ -z "$tests" ]; then
+      echo "selftest: $name $mode FAILED (exit $status)"
+      tail -5 "$log"
+      failed=$((failed + 1))
+    else
+      echo "selftest: $name $mode passed with ${tests} self-tests"
+    fi
+    rm -f "$log"
+  done
+done
+echo "selftest: $runs runs, $failed failed"
+test $failed = 0
