@@ -27,7 +27,7 @@ synth-%:
 # Checker and commit gate alone, for the self-test coverage run
 synth-selftest: $(SYNTH_DIR)/selftest/ck_gate.v
 
-$(SYNTH_DIR)/selftest/ck_gate.v: rtl/ck/cor_checker.sv rtl/ck/cor_commit_gate.sv dv/unit/selftest/cov_top.sv \
+$(SYNTH_DIR)/selftest/ck_gate.v: rtl/ck/cor_checker.sv rtl/ck/cor_commit_gate.sv dv/unit/selftest/tb_selftest_cov_top.sv \
     dv/unit/selftest/cov.f syn/selftest_cov.sdc tools/synth_selftest.tcl
 	@command -v $(GATESYN) > /dev/null || { echo "synth: gatesyn not found"; exit 1; }
 	@test -n "$${FLOW_HOME:-}$${PLATFORM_DIR:-}" || { echo "synth: set FLOW_HOME or PLATFORM_DIR"; exit 1; }
