@@ -220,7 +220,7 @@ module tb_selftest;
 
   // Write the patterns of the clean sweeps for the coverage run: the checker inputs of the test
   // cycle, then the gate inputs of the next
-  int dump_file = 0;
+  int   dump_file = 0;
   logic dumping = 1'b0;
 
   always @(posedge clk) begin
@@ -228,9 +228,9 @@ module tb_selftest;
       $fwrite(dump_file, "ck %h\n", ck_rec);
     end
     if (dump_file != 0 && dumping && rst_n && test_wb) begin
-      $fwrite(dump_file, "gate %0d %h %h %h %h %h %h %h %h %h %h %h\n",
-              u_selftest.pattern_q.kind, arch_pc, gate_compared, gate_mismatch, gate_ck_fail,
-              irq_valid, irq_source, irq_enable, irq_hold, priv, mtvec, mepc);
+      $fwrite(dump_file, "gate %0d %h %h %h %h %h %h %h %h %h %h %h\n", u_selftest.pattern_q.kind,
+              arch_pc, gate_compared, gate_mismatch, gate_ck_fail, irq_valid, irq_source,
+              irq_enable, irq_hold, priv, mtvec, mepc);
     end
   end
 
@@ -242,8 +242,8 @@ module tb_selftest;
   endfunction
 
   // One register access in a single cycle: read data in the setup phase, write committed
-  task automatic access(input logic write, input logic [11:0] addr, input word_t wdata,
-                        output word_t rdata, output logic err);
+  task automatic access (input logic write, input logic [11:0] addr, input word_t wdata,
+                         output word_t rdata, output logic err);
     @(negedge clk);
     req = '0;
     req.sel = 1'b1;
@@ -262,7 +262,7 @@ module tb_selftest;
 
   task automatic start(input word_t boot);
     word_t rdata;
-    logic err;
+    logic  err;
     rst_n = 1'b0;
     boot_addr = boot;
     tests = 0;
@@ -273,17 +273,17 @@ module tb_selftest;
     first_fail = '0;
     repeat (3) @(posedge clk);
     #2 rst_n = 1'b1;
-    access(1'b0, BASE + 12'h000, '0, rdata, err);
+    access (1'b0, BASE + 12'h000, '0, rdata, err);
     check("ST_CTRL after reset", rdata, 0);
-    access(1'b1, BASE + 12'h004, PERIOD, rdata, err);
+    access (1'b1, BASE + 12'h004, PERIOD, rdata, err);
     check("ST_PERIOD write error", 32'(err), 0);
-    access(1'b1, BASE + 12'h000, 32'h1, rdata, err);
+    access (1'b1, BASE + 12'h000, 32'h1, rdata, err);
   endtask
 
   task automatic stop();
     word_t rdata;
-    logic err;
-    access(1'b1, BASE + 12'h000, 32'h0, rdata, err);
+    logic  err;
+    access (1'b1, BASE + 12'h000, 32'h0, rdata, err);
     repeat (8) @(posedge clk);
   endtask
 
@@ -302,7 +302,7 @@ module tb_selftest;
   endtask
 
   word_t rdata;
-  logic err;
+  logic  err;
   string dump_name;
   word_t resume_pcs[3] = '{32'h0000_1000, 32'h0000_2014, 32'h0003_ffe0};
 
@@ -320,11 +320,11 @@ module tb_selftest;
     // Reset values and register errors
     repeat (3) @(posedge clk);
     #2 rst_n = 1'b1;
-    access(1'b0, BASE + 12'h008, '0, rdata, err);
+    access (1'b0, BASE + 12'h008, '0, rdata, err);
     check("ST_STATUS after reset", rdata, 0);
-    access(1'b1, BASE + 12'h008, '0, rdata, err);
+    access (1'b1, BASE + 12'h008, '0, rdata, err);
     check("write to ST_STATUS answers an error", 32'(err), 1);
-    access(1'b0, BASE + 12'h010, '0, rdata, err);
+    access (1'b0, BASE + 12'h010, '0, rdata, err);
     check("unmapped offset answers an error", 32'(err), 1);
     repeat (50) @(posedge clk);
     check("no test while off", tests, 0);
@@ -341,7 +341,7 @@ module tb_selftest;
       stop();
       check("self-test failures on the clean design", failures, 0);
       check("resume PC held", arch_pc, pc);
-      access(1'b0, BASE + 12'h008, '0, rdata, err);
+      access (1'b0, BASE + 12'h008, '0, rdata, err);
       check("ST_STATUS passed bit", 32'(rdata[0]), 1);
       check("ST_STATUS count", 32'(rdata[31:16]), tests);
       $display("tb_selftest: %0d tests, %0d withheld, %0d committed, %0d took the interrupt",
