@@ -3,7 +3,7 @@
 GATESYN_THREADS ?= 4
 SYNTH_DIR := $(BUILD_DIR)/synth
 
-.PHONY: synth
+.PHONY: synth selftest-netlist
 
 synth: synth-large
 
@@ -25,7 +25,7 @@ synth-%:
 	@python3 tools/tmr_check.py $(SYNTH_DIR)/$*/registers.tsv $(SYNTH_DIR)/$*/cor_top.v | tee $(SYNTH_DIR)/$*/tmr.txt
 
 # Checker and commit gate alone, for the self-test coverage run
-synth-selftest: $(SYNTH_DIR)/selftest/ck_gate.v
+selftest-netlist: $(SYNTH_DIR)/selftest/ck_gate.v
 
 $(SYNTH_DIR)/selftest/ck_gate.v: rtl/ck/cor_checker.sv rtl/ck/cor_commit_gate.sv dv/unit/selftest/tb_selftest_cov_top.sv \
     dv/unit/selftest/cov.f syn/selftest_cov.sdc tools/synth_selftest.tcl
