@@ -12,13 +12,13 @@ selftest-top: tests-large
 	@dv/unit/selftest/run_programs.sh build/tb/large/Vtb_top build/tests/8
 
 # Patterns of the unit testbench against the checker and gate synthesized alone (outside CI)
-selftest-coverage: synth-selftest test-unit-selftest
+selftest-coverage: selftest-netlist test-unit-selftest
 	@test -x $(SELFTEST_VENV)/bin/python || { echo "coverage: no $(SELFTEST_VENV), make it with python3 -m venv $(SELFTEST_VENV) and install kyupy into it"; exit 1; }
 	@$(SELFTEST_VENV)/bin/python -c "import kyupy" || { echo "coverage: kyupy missing in $(SELFTEST_VENV)"; exit 1; }
 	@echo "coverage: writing the patterns of three pattern rounds"
 	@$(BUILD_DIR)/unit/selftest/sim +dump=$(SELFTEST_PATTERNS) > $(BUILD_DIR)/unit/selftest/dump.log 2>&1 \
 	  && grep -q "TEST PASSED" $(BUILD_DIR)/unit/selftest/dump.log \
 	  || { tail -5 $(BUILD_DIR)/unit/selftest/dump.log; echo "coverage: pattern run FAILED"; exit 1; }
-	@$(SELFTEST_VENV)/bin/python dv/unit/selftest/coverage.py $(SYNTH_DIR)/selftest/ck_gate.v \
+	@$(SELFTEST_VENV)/bin/python dv/unit/selftest/stuck_at.py $(SYNTH_DIR)/selftest/ck_gate.v \
 	  $(SELFTEST_PATTERNS) --platform $${PLATFORM_DIR:-$$FLOW_HOME/platforms/asap7} \
 	  --faults $(SELFTEST_FAULTS)

@@ -160,11 +160,19 @@ def techlib(netlist_text, platform):
             return net
 
         if ff:
-            state, inverted = ff.group(1), ff.group(2)
+            state = ff.group(1)
             next_state = re.search(r"next_state\s*:\s*\"([^\"]*)\"", ff.group(3)).group(1)
             data = Expression(next_state, emit).parse()
-            statements.append("%s=DFF(%s,CLK)" % (state, data))
-            statements.append("%s=INV1(%s)" % (inverted, state))
+            # The asynchronous clear and preset act on the next state, as they are inactive in
+            # every frame but keep their pins connected
+            clear = re.search(r"\bclear\s*:\s*\"([^\"]*)\"", ff.group(3))
+            preset = re.search(r"\bpreset\s*:\s*\"([^\"]*)\"", ff.group(3))
+            if clear:
+                data = emit("AND2", data, emit("INV1", Expression(clear.group(1), emit).parse()))
+            if preset:
+                data = emit("OR2", data, Expression(preset.group(1), emit).parse())
+            clock = re.search(r"clocked_on\s*:\s*\"([^\"]*)\"", ff.group(3)).group(1)
+            statements.append("%s=DFF(%s,%s)" % (state, data, clock))
         for pin, direction, function in pins:
             if direction != "output":
                 continue
@@ -173,7 +181,7 @@ def techlib(netlist_text, platform):
             statements.append("%s=BUF1(%s)" % (pin, source))
         entries.append("%s input(%s) output(%s) %s ;" % (name, ",".join(inputs), ",".join(outputs),
                                                        " ".join(statements)))
-    return TechLib("\n".join(entries))
+    return TechLib("\n".join(entries) + "\n")
 
 
 def read_patterns(path):
@@ -202,6 +210,7 @@ def main():
     parser.add_argument("--faults", type=int, default=4000, help="sampled faults, 0 for all")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--target", type=float, default=95.0)
+    parser.add_argument("--debug", action="store_true")
     args = parser.parse_args()
 
     text = Path(args.netlist).read_text()
@@ -209,6 +218,22 @@ def main():
     library = techlib(text, args.platform)
     circuit = verilog.parse(text, tlib=library)
     circuit.resolve_tlib_cells(library)
+
+    # The simulator schedules a fork's input only after every output of the fork, so a hole in a
+    # fork's output list or a branch into logic that reaches no output leaves it unscheduled.
+    # Close the holes and cut such dead logic, whose faults count as undetected below.
+    for fork in circuit.forks.values():
+        lines = [line for line in fork.outs if line is not None]
+        fork.outs.clear()
+        for pin, line in enumerate(lines):
+            line.driver_pin = pin
+            fork.outs.append(line)
+    all_lines = len(circuit.lines)
+    keep = set(circuit.io_nodes) | set(node for node in circuit.nodes if "dff" in node.kind.lower())
+    for node in list(circuit.nodes):
+        if node.circuit is not None and node not in keep and all(line is None for line in node.outs):
+            circuit.remove_dangling_nodes(node, keep=keep)
+    dead_lines = all_lines - len(circuit.lines)
     log("%d nodes, %d lines" % (len(circuit.nodes), len(circuit.lines)))
 
     tests = [test for test in read_patterns(args.patterns) if test[0] != CLASS_IRQ]
@@ -222,7 +247,7 @@ def main():
     for index, node in enumerate(circuit.io_nodes):
         match = re.match(r"(\w+)(?:\[(\d+)\])?$", node.name)
         ports.setdefault(match.group(1), {})[int(match.group(2) or 0)] = index
-    inputs = [name for name, bits in ports.items() if circuit.io_nodes[next(iter(bits.values()))].ins == []]
+    inputs = re.findall(r"^\s*input\s+(?:\[\d+:\d+\]\s*)?(\w+)\s*;", text, re.M)
     for name in OBSERVED + ["ck_i", "boot_addr_i", "test_i"]:
         if name not in ports:
             sys.exit("coverage: port %s not in the netlist" % name)
@@ -251,10 +276,12 @@ def main():
 
     sim = LogicSim(circuit, sims=sims, m=2)
     io_count = len(circuit.io_nodes)
-    observed = [loc for name in OBSERVED for loc in ports[name].values()]
+    observed = [ports[name][bit] for name in OBSERVED for bit in sorted(ports[name])]
 
+    # Every register starts from its reset value, zero. The ASAP7 flops keep the inverted value.
     def run(fault_line=-1, fault_model=0):
         sim.s[0] = 0
+        sim.s[0, io_count:, 0] = 255
         for vector in (start, in_ck, in_wb):
             sim.s[0, :io_count, 0] = np.packbits(vector, axis=-1, bitorder="little")
             sim.s_to_c()
@@ -272,6 +299,13 @@ def main():
     withhold = unpacked[offset["withhold_o"]]
     commit = unpacked[offset["commit_valid_o"]]
     log("fault-free run: %d withheld, %d committed" % (withhold.sum(), commit.sum()))
+    if args.debug:
+        log("inputs " + " ".join(inputs))
+        for name in OBSERVED:
+            if len(ports[name]) <= 8:
+                rows = [unpacked[offset[name] + k] for k in range(len(ports[name]))]
+                print(name, [int("".join(str(row[t]) for row in reversed(rows)), 2) for t in range(12)])
+        print("kinds", [test[0] for test in tests[:12]])
     if withhold.sum() == 0 or commit.sum() == 0:
         sys.exit("coverage: the fault-free run does not reach both outcomes, so the model is wrong")
 
@@ -281,7 +315,10 @@ def main():
     sample = faults
     if args.faults and args.faults < len(faults):
         sample = random.Random(args.seed).sample(faults, args.faults)
-    log("%d stuck-at faults on %d lines, simulating %d" % (len(faults), len(lines), len(sample)))
+    live_share = len(lines) / (len(lines) + dead_lines)
+    log("%d stuck-at faults on %d lines, simulating %d, and %d faults on %d lines that reach no "
+        "output, counted as undetected" % (len(faults), len(lines), len(sample), 2 * dead_lines,
+                                          dead_lines))
 
     detected = 0
     began = time.time()
@@ -291,8 +328,9 @@ def main():
         if count % 500 == 0:
             log("%d of %d faults, %d detected, %.0f s" % (count, len(sample), detected, time.time() - began))
 
-    share = 100.0 * detected / len(sample)
-    margin = 100.0 * 1.96 * (share / 100 * (1 - share / 100) / len(sample)) ** 0.5
+    live = detected / len(sample)
+    share = 100.0 * live * live_share
+    margin = 100.0 * live_share * 1.96 * (live * (1 - live) / len(sample)) ** 0.5
     log("stuck-at coverage %.1f %% (%d of %d sampled faults, +/- %.1f %% at 95 %% confidence), target %.0f %%"
         % (share, detected, len(sample), margin, args.target))
     return 0 if share >= args.target else 1
