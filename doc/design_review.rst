@@ -150,7 +150,10 @@ named here runs in ``make test`` unless the row says otherwise.
      - medium
      - The self-test drives every checker and gate input and reads the gate's enables back
        through a capture register.
-     - not yet covered (the self-test is not built)
+     - ``make test-unit-selftest`` (full pattern rounds pass on the clean checker and gate, and
+       stuck-at faults forced into two comparators and four points of the gate are reported),
+       ``dv/unit/selftest/run_programs.sh`` (programs in every mode with the self-test running)
+       and ``make selftest-coverage``
    * - R17
      - A bundle reads a device FIFO. Its read has been issued when an interrupt arrives, the
        trap discards the response, and after MRET the load pops the FIFO again. One word is

@@ -259,7 +259,7 @@ every bundle fetched after that edge. The specification's section on table write
 order between a write and the bundles already in flight, for writes over this port and for
 stores from the core.
 
-The safety registers below are at ``0xC00`` to ``0xC7F``. Every counter is 32 bits wide,
+The safety registers below are at ``0xC00`` to ``0xC83``. Every counter is 32 bits wide,
 saturates and is cleared by the core reset and by SAFE_CLEAR. A write to a read-only register
 and an access to an offset that the table does not list answer ``PSLVERR`` with no effect. The
 specification's section "Safety manager and fault outputs" gives what each counter counts and
@@ -331,12 +331,18 @@ when a syndrome is recorded.
      - CNT_SELFTEST_FAIL
      - RO
      - Self-test failures
+   * - ``0xC80``
+     - CNT_COPY_FIX
+     - RO
+     - Cycles in which a copy of a triplicated register differed from the other two
 
-Reserved registers
-~~~~~~~~~~~~~~~~~~
+Self-test registers
+~~~~~~~~~~~~~~~~~~~
 
-The self-test registers below are reserved, because the self-test is not yet built. Every
-offset of this table answers ``PSLVERR`` with no effect.
+The self-test registers are at ``0xE00`` to ``0xE0F`` and are reset by the core reset. A write
+to a read-only register and an access to an offset that the table does not list answer
+``PSLVERR`` with no effect. The specification's section "Self-test" gives the patterns and
+what is compared.
 
 .. list-table::
    :header-rows: 1
@@ -349,19 +355,24 @@ offset of this table answers ``PSLVERR`` with no effect.
    * - ``0xE00``
      - ST_CTRL
      - RW
-     - Bit 0 enables the periodic checker self-test (resets to 0)
+     - Bit 0 enables the periodic checker self-test (resets to 0). Clearing it stops the count
+       and drops a pending request. A test already placed completes.
    * - ``0xE04``
      - ST_PERIOD
      - RW
-     - Cycles from the end of one self-test to the request of the next
+     - Cycles from the end of one test to the request of the next (resets to 0, which requests
+       the next test at once)
    * - ``0xE08``
      - ST_STATUS
      - RO
-     - Bit 0 last self-test passed, bits 31:16 completed self-tests (saturating)
+     - Bit 0 the last test passed, bits 31:16 completed tests (saturating at ``0xFFFF``)
    * - ``0xE0C``
      - ST_CAPTURE
      - RO
-     - Commit-gate write enables captured in the last test group
+     - Outputs of the gate in the last test group: bits 7:0 GPR write enables, 11:8
+       accumulator write enables, 13:12 store commits, 14 CSR write, 17:15 withhold cause,
+       18 withhold, 19 commit, 20 trap, 21 machine check, 22 interrupt entry, 23 data check
+       passed, 27:24 checker mismatch vector, 28 checker fast verdict
 
 Debug registers
 ~~~~~~~~~~~~~~~

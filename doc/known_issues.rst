@@ -23,17 +23,14 @@ Features not yet built
   checks run on every program, and the reference model predicts the access faults
   (``+device_bus=0``) until then. ``device_fifo`` and the random device programs
   (``randdev_*``) are not in the test list yet.
-* Periodic checker self-test. The ``ST_*`` registers answer ``PSLVERR``, ``CNT_SELFTEST_FAIL``
-  reads zero and syndrome cause 7 never occurs. The 95 % stuck-at coverage target of the
-  self-test is not measured.
 * Reset blocking of the bus and debug domains: their synchronizers raise a block ahead of the
   reset, but the AXI, APB and debug units do not take it yet, so only the core domain's TCM
   enables are blocked. The top-level tests of each reset alone in mid-traffic (core reset
   during a store drain and a read-modify-write, debug reset, bus reset during an APB transfer)
   and of an access in the first cycle after each reset are not written.
-* The copy-disagreement flags of the triplicated CSRs, interrupt registers, MPU regions, retry
-  state and safety registers are not connected, because the safety manager has no counter for
-  them.
+* The rollback controller's retry state is not triplicated, so it has no copy-disagreement
+  flag to count in ``CNT_COPY_FIX``. The flags of the CSRs, the interrupt controller, the MPU,
+  the safety manager and the self-test are counted.
 
 Failing tests
 -------------

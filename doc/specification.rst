@@ -1077,9 +1077,13 @@ Safety manager and fault outputs
 
 The safety manager sits beside the core on the configuration port, at offsets ``0xC00`` to
 ``0xC7F`` (see the interface guide). It takes one record of events from the core in every
-cycle and keeps the limits of the rollback controller, sixteen event counters, the first and
+cycle and keeps the limits of the rollback controller, seventeen event counters, the first and
 the latest error syndrome and the three fault outputs. All of this state is triplicated with a
 voter and is reset by the core reset.
+
+The counters and the syndromes take each cycle's events, and the clears written to SAFE_CLEAR,
+one cycle later than they occur, from a triplicated event register. A read therefore sees an
+event from the second cycle after it on. The fault outputs are driven from the events directly.
 
 Counters
 ~~~~~~~~
@@ -1106,7 +1110,11 @@ CNT_DTCM_CORR         a load leaving EX2 read a DTCM word with a correctable err
 CNT_DTCM_UNCORR       a load leaving EX2 read a DTCM word with an uncorrectable error
 CNT_ICACHE_PARITY     never, until the I-cache is built
 CNT_FAULTY_PAIRS      never, until re-pairing is built
-CNT_SELFTEST_FAIL     never, until the self-test is built
+CNT_SELFTEST_FAIL     the periodic self-test finds a test group whose outcome differs from the
+                      expected one (see "Self-test")
+CNT_COPY_FIX          a triplicated register of the CSRs, the interrupt controller, the MPU, the
+                      safety manager or the self-test holds a copy that differs from the other
+                      two. The voter masks the copy and the next clock edge rewrites it.
 ===================== ==========================================================================
 
 The lanes carry one flag for an uncorrectable operand error and do not tell the GPR file from
@@ -1129,11 +1137,15 @@ Withheld group                  the gate's withhold cause: the lowest mismatchin
                                 ECC, 3 write controls,     mismatched), and the group's bundle PC
                                 4 resume PC
 Machine check                   5 uncorrectable ECC        pair 0, mask 0, the group's bundle PC
+Self-test failure               7 self-test failure        pair 0, mask 0, and in the PC field the
+                                                           failing pattern: its class in bits 18:16
+                                                           and its position in bits 15:0
 Phase-table parity error        8 phase-table parity       pair 0, mask 0, PC 0
 =============================== ========================== ===========================================
 
-A phase-table parity error in the cycle of a withhold or a machine check leaves no syndrome.
-Causes 6 (bus write error) and 7 (self-test failure) have no source yet.
+A phase-table parity error in the cycle of a withhold, a machine check or a self-test failure
+leaves no syndrome, and a self-test failure in the cycle of a withhold or a machine check is
+counted but leaves no syndrome. Cause 6 (bus write error) has no source yet.
 
 SAFE_FIRST and SAFE_FIRST_PC take the first syndrome after reset or after a clear, and keep it.
 SAFE_LAST and SAFE_LAST_PC take every syndrome. Bit 31 of SAFE_FIRST and SAFE_LAST is set once
@@ -1166,8 +1178,8 @@ Output                  Behaviour
                         until re-pairing is built
 ======================= ======================================================================
 
-The core's fatal faults are a machine check (an uncorrectable GPR or accumulator operand) and a
-committed store-buffer entry that the drain finds uncorrectable. The core does not stop on its
+The core's fatal faults are a machine check (an uncorrectable GPR or accumulator operand), a
+committed store-buffer entry that the drain finds uncorrectable, and a self-test failure. The core does not stop on its
 own. After a machine check it enters the trap handler at ``mtvec`` with ``mcause`` 24, and after
 a lost store-buffer entry it runs on without that store. ``fault_fatal_o`` tells the system
 controller that the core's state can no longer be trusted. You must then hold or reset the core,
@@ -1177,28 +1189,88 @@ read them over the configuration port first.
 Self-test
 ~~~~~~~~~
 
-The periodic checker self-test is off after reset and runs with a programmable period. It asks
-D for test groups that carry no operations. During a test group it drives every input of the
-checker and the commit gate, ECC flags, resume PC and slot inputs included, and reads the
-gate's write enables back through a capture register. It checks that every forced mismatch is
-flagged and withheld and that every unforced pair passes. The test group's own marker keeps
-the enables from reaching any storage. The patterns must reach 95 % stuck-at coverage of the
-synthesized checker and commit-gate netlist, and a self-test failure is a fatal fault.
+The periodic checker self-test checks the comparators of the checker and the decision logic of
+the commit gate while programs run. It is off after reset. You turn it on by writing the
+period to ``ST_PERIOD`` and then 1 to ``ST_CTRL``. The registers are listed in the interface
+guide.
 
-The safety manager and the self-test are not yet built. The fault outputs behave as follows in
-this release.
+While it is on, the self-test counts the cycles since its last test ended. When the count
+reaches ``ST_PERIOD`` it asks D for a test group, and D issues nothing until the test group has
+been placed. The test group carries no operation. It is placed in the first cycle in which CK
+and WB hold no group and fetch has started, so the resume PC cannot move under it. In that
+cycle the self-test drives the lane record of every lane at the checker's inputs. In the next
+cycle the group is in WB, and the self-test drives the gate's verdict inputs (the compared and
+mismatch vectors and the fast verdict), its interrupt inputs, the privilege level, ``mtvec``
+and ``mepc``. The gate's outputs of that cycle are captured and compared one cycle later with
+the outcome that the pattern predicts. The boot address and fetch enable of the gate are not
+driven, because the gate reads them only before fetch starts.
 
-======================= ============================================================Output                  Behaviour in this release
-======================= ===================================================================
-``fault_corrected_o``   One-cycle pulse for every group withheld because of a correctable
-                        ECC error
-``fault_fatal_o``       High from the first fatal event (see "Retry counting") until
-                        the core reset
-``fault_pairs_o``       Faulty-pair vector, bit ``p`` for pair ``p``
-======================= ===================================================================
-=======
-synthesized checker and commit-gate netlist, and a self-test failure is a fatal fault. The
-self-test is not yet built, and its registers answer ``PSLVERR``.
+The test group is marked while it is in WB. The marker is triplicated. It keeps the gate's
+resume PC and replay state as they were, and the core clears every write enable, the commit,
+withhold and trap reports, the bypass views of WB and the safety events of that cycle. A test
+group therefore reaches no storage, no counter and no bypass.
+
+Each test costs issue cycles. D waits from the request until the youngest group has left WB,
+which takes six cycles when every stage holds a group and fewer when the pipeline has bubbles.
+The cycle-count rules hold with the self-test off only.
+
+Patterns
+^^^^^^^^
+
+Every test applies one pattern, and the patterns run in the order of the table, then start
+again. One round takes 956 + 2P tests, where P is the number of pairs (964 in the large
+build). The lane records of a pattern are built from
+a 32-bit LFSR (polynomial x^32 + x^22 + x^2 + x + 1, ``0x5EEDC0DE`` after reset) that steps
+after every test. Both lanes of every pair are valid, checked, of the main and shadow role and
+on the slot of the pair's number, and every lane carries the same group fields. These hold the
+bundle PC and first slot of the resume PC, and no required pair in off mode. The ECC flags and
+the exception flag are clear, and every other field comes from the LFSR. A pattern that flips a
+bit flips it in the pairs whose LFSR bit is set (bit ``p`` for pair ``p``, at least one pair),
+in the main lane when LFSR bit 31 is set and in the shadow lane otherwise.
+
+=========================== ========== ========================================================
+Class                       Patterns   Stimulus and expected outcome
+=========================== ========== ========================================================
+record flip (0)             455        One bit of the 455-bit lane record, one pattern per bit.
+                                       The flipped pairs mismatch and the group is withheld for
+                                       a mismatch. A flipped ECC flag withholds the group for
+                                       ECC, and a flipped uncorrectable flag commits the slots
+                                       ahead of the first flipped pair and raises a machine
+                                       check.
+record flip, verdict        455        The same flips with the mismatch vector and the fast
+forced clean (1)                       verdict forced to zero at the gate. A flip in a field
+                                       that the gate compares, or in the group fields, is
+                                       withheld for the write controls. A flip in the result,
+                                       accumulator result, memory address and size, or store
+                                       data and strobes commits. An ECC flag withholds for ECC,
+                                       and an uncorrectable flag for the write controls.
+resume PC (2)               35         One bit of the bundle PC or the first slot flipped in
+                                       every record. Withheld for the resume PC.
+verdict (3)                 2P + 1     A compared bit flipped, a mismatch bit set, or the fast
+                                       verdict flipped, on clean records. A flipped compared
+                                       bit or fast verdict is withheld for the write controls,
+                                       and a set mismatch bit for a mismatch.
+trap (4)                    4          The exception flag set in both lanes of the flipped
+                                       pairs. Commits the slots ahead of the first of them and
+                                       traps.
+interrupt (5)               2          An interrupt request, and the same request held. The
+                                       first is entered when the resume PC starts a bundle and
+                                       no replay is pending, and commits otherwise. The second
+                                       commits.
+clean (6)                   4          No change. Commits.
+=========================== ========== ========================================================
+
+A committing pattern writes every GPR and accumulator whose lane commits and whose record has
+its write enable set, and every store and CSR write likewise. The compare covers the GPR,
+accumulator, store and CSR write enables, the commit, withhold and its cause, the trap, the
+machine check, the interrupt entry, the checker's mismatch vector and fast verdict, and a data
+check. The data check requires every pair to have been compared and the codeword and register
+number at every GPR and accumulator write port to equal the SECDED encoding of the result and
+the destination of the record that drove that lane.
+
+A test whose outcome differs clears bit 0 of ``ST_STATUS``, counts in ``CNT_SELFTEST_FAIL``,
+records syndrome cause 7 and raises ``fault_fatal_o``. The core goes on running, and the later
+tests go on as well.
 
 Resets
 ------

@@ -47,6 +47,7 @@
 #define COR_CNT_ICACHE_PARITY     0xc74u
 #define COR_CNT_FAULTY_PAIRS      0xc78u
 #define COR_CNT_SELFTEST_FAIL     0xc7cu
+#define COR_CNT_COPY_FIX          0xc80u
 
 #define COR_ST_CTRL    0xe00u
 #define COR_ST_PERIOD  0xe04u
@@ -77,6 +78,18 @@
 #define COR_SYN_CAUSE(syn) ((syn) & 0xfu)
 
 #define COR_ST_CTRL_ENABLE 0x1u
+
+#define COR_ST_STATUS_PASSED(status) ((status) & 0x1u)
+#define COR_ST_STATUS_TESTS(status)  (((status) >> 16) & 0xffffu)
+
+#define COR_ST_CAPTURE_GPR_WE(cap)   ((cap) & 0xffu)
+#define COR_ST_CAPTURE_ACC_WE(cap)   (((cap) >> 8) & 0xfu)
+#define COR_ST_CAPTURE_STORE(cap)    (((cap) >> 12) & 0x3u)
+#define COR_ST_CAPTURE_CAUSE(cap)    (((cap) >> 15) & 0x7u)
+#define COR_ST_CAPTURE_WITHHOLD(cap) (((cap) >> 18) & 0x1u)
+#define COR_ST_CAPTURE_COMMIT(cap)   (((cap) >> 19) & 0x1u)
+
+#define COR_SYN_CAUSE_SELFTEST 7u
 
 /* The same registers as the core sees them through the local register window */
 #define COR_LRW(offset) (*(volatile uint32_t *)(COR_LRW_BASE + (offset)))
