@@ -65,6 +65,11 @@ module cor_selftest
     output word_t   mtvec_o,
     output word_t   mepc_o,
 
+    // WB records and store data of the checker
+    input wb_rec_t [NUM_LANES-1:0]      wb_i,
+    input word_t   [  NUM_MEM-1:0]      wb_st_data_i,
+    input logic    [  NUM_MEM-1:0][3:0] wb_st_strb_i,
+
     // Gate outputs read back in the test group. Only the captured fields are read.
     /* verilator lint_off UNUSEDSIGNAL */
     input gpr_wr_t   [ NUM_WR-1:0] gpr_wr_i,
@@ -544,18 +549,55 @@ module cor_selftest
     expected_irq_d.data_ok = 1'b1;
   end
 
-  // Capture the gate outputs and check the written data against the pattern
+  // Build the WB records that the checker must have registered
+  wb_rec_t [NUM_LANES-1:0] want;
+
+  always_comb begin
+    for (int l = 0; l < NUM_LANES; l++) begin
+      want[l].valid = test_rec[l].valid;
+      want[l].role = test_rec[l].role;
+      want[l].slot = test_rec[l].slot;
+      want[l].checked = test_rec[l].checked;
+      want[l].grp = test_rec[l].grp;
+      want[l].op = test_rec[l].op;
+      want[l].result_cw = secded39_encode(test_rec[l].result);
+      want[l].rd = test_rec[l].rd;
+      want[l].rd_we = test_rec[l].rd_we;
+      want[l].acc_cw = secded72_encode(test_rec[l].acc_result);
+      want[l].acc = test_rec[l].acc;
+      want[l].acc_we = test_rec[l].acc_we;
+      want[l].ld_en = test_rec[l].ld_en;
+      want[l].st_en = test_rec[l].st_en;
+      want[l].mem_addr = test_rec[l].mem_addr;
+      want[l].mem_size = test_rec[l].mem_size;
+      want[l].br_taken = test_rec[l].br_taken;
+      want[l].br_target = test_rec[l].br_target;
+      want[l].csr_we = test_rec[l].csr_we;
+      want[l].csr = test_rec[l].csr;
+      want[l].csr_wdata = test_rec[l].csr_wdata;
+      want[l].exc_valid = test_rec[l].exc_valid;
+      want[l].exc_cause = test_rec[l].exc_cause;
+      want[l].exc_tval = test_rec[l].exc_tval;
+      want[l].ecc_err = test_rec[l].ecc_err;
+      want[l].ecc_fatal = test_rec[l].ecc_fatal;
+    end
+  end
+
+  // Capture the gate outputs and check the WB records and the written data against the pattern
   logic data_ok;
 
   always_comb begin
-    data_ok = compared_i == NUM_PAIRS'((1 << NUM_PAIRS) - 1);
+    data_ok = compared_i == NUM_PAIRS'((1 << NUM_PAIRS) - 1) && wb_i == want;
+    for (int m = 0; m < NUM_MEM; m++) begin
+      data_ok = data_ok && wb_st_data_i[m] == test_rec[m].st_data
+          && wb_st_strb_i[m] == test_rec[m].st_strb;
+    end
     for (int w = 0; w < NUM_WR; w++) begin
-      data_ok = data_ok && gpr_wr_i[w].data == secded39_encode(test_rec[w].result) &&
-          gpr_wr_i[w].addr == test_rec[w].rd;
+      data_ok = data_ok && gpr_wr_i[w].data == want[w].result_cw && gpr_wr_i[w].addr == want[w].rd;
     end
     for (int k = 0; k < NUM_MAC; k++) begin
-      data_ok = data_ok && acc_wr_i[k].data == secded72_encode(test_rec[mac_lane(k)].acc_result) &&
-          acc_wr_i[k].addr == test_rec[mac_lane(k)].acc;
+      data_ok = data_ok && acc_wr_i[k].data == want[mac_lane(k)].acc_cw &&
+          acc_wr_i[k].addr == want[mac_lane(k)].acc;
     end
   end
 

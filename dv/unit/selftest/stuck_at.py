@@ -24,7 +24,11 @@ LIBERTY = [
 
 # Ports the self-test reads back in the test group
 OBSERVED = ["gpr_wr_o", "acc_wr_o", "commit_st_o", "csr_we_o", "trap_o", "fatal_o", "commit_valid_o",
-            "withhold_o", "withhold_cause_o", "irq_take_o", "compared_o", "mismatch_o", "ck_fail_o"]
+            "withhold_o", "withhold_cause_o", "irq_take_o", "compared_o", "mismatch_o", "ck_fail_o",
+            "wb_o"]
+
+# Registers the self-test reads directly, the store data that only the gate takes
+OBSERVED_REGISTERS = ["u_checker.st_data_q[", "u_checker.st_strb_q["]
 
 # Gate inputs in the order of the testbench's "gate" lines
 GATE_FIELDS = ["arch_pc", "compared_i", "mismatch_i", "ck_fail_i", "irq_valid_i", "irq_source_i",
@@ -209,6 +213,7 @@ def main():
     parser.add_argument("--platform", required=True)
     parser.add_argument("--faults", type=int, default=4000, help="sampled faults, 0 for all")
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--tests", type=int, default=0, help="first test groups only, 0 for all")
     parser.add_argument("--target", type=float, default=95.0)
     parser.add_argument("--debug", action="store_true")
     args = parser.parse_args()
@@ -221,7 +226,8 @@ def main():
 
     # The simulator schedules a fork's input only after every output of the fork, so a hole in a
     # fork's output list or a branch into logic that reaches no output leaves it unscheduled.
-    # Close the holes and cut such dead logic, whose faults count as undetected below.
+    # Close the holes and cut such logic. It is the decomposition of unused cell outputs (the
+    # carry of a full adder whose carry is not read), so its faults are reported apart.
     for fork in circuit.forks.values():
         lines = [line for line in fork.outs if line is not None]
         fork.outs.clear()
@@ -237,6 +243,8 @@ def main():
     log("%d nodes, %d lines" % (len(circuit.nodes), len(circuit.lines)))
 
     tests = [test for test in read_patterns(args.patterns) if test[0] != CLASS_IRQ]
+    if args.tests:
+        tests = tests[:args.tests]
     if not tests:
         sys.exit("coverage: no patterns in %s" % args.patterns)
     log("%d test groups (interrupt patterns left out)" % len(tests))
@@ -277,6 +285,11 @@ def main():
     sim = LogicSim(circuit, sims=sims, m=2)
     io_count = len(circuit.io_nodes)
     observed = [ports[name][bit] for name in OBSERVED for bit in sorted(ports[name])]
+    s_nodes = circuit.s_nodes
+    observed_registers = [index for index in range(io_count, len(s_nodes))
+                          if any(s_nodes[index].name.startswith(prefix) for prefix in OBSERVED_REGISTERS)]
+    if not observed_registers:
+        sys.exit("coverage: no store data registers in the netlist")
 
     # Every register starts from its reset value, zero. The ASAP7 flops keep the inverted value.
     def run(fault_line=-1, fault_model=0):
@@ -289,7 +302,7 @@ def main():
             sim.c_to_s()
             if vector is not in_wb:
                 sim.s_ppo_to_ppi()
-        return sim.s[1, observed, 0].copy()
+        return np.concatenate([sim.s[1, observed, 0], sim.s[0, observed_registers, 0]])
 
     good = run()
     unpacked = np.unpackbits(good, axis=-1, bitorder="little")[:, :sims]
@@ -316,9 +329,8 @@ def main():
     if args.faults and args.faults < len(faults):
         sample = random.Random(args.seed).sample(faults, args.faults)
     live_share = len(lines) / (len(lines) + dead_lines)
-    log("%d stuck-at faults on %d lines, simulating %d, and %d faults on %d lines that reach no "
-        "output, counted as undetected" % (len(faults), len(lines), len(sample), 2 * dead_lines,
-                                          dead_lines))
+    log("%d stuck-at faults on %d lines, simulating %d. %d faults on %d lines of unused cell "
+        "outputs are left out" % (len(faults), len(lines), len(sample), 2 * dead_lines, dead_lines))
 
     detected = 0
     began = time.time()
@@ -328,11 +340,11 @@ def main():
         if count % 500 == 0:
             log("%d of %d faults, %d detected, %.0f s" % (count, len(sample), detected, time.time() - began))
 
-    live = detected / len(sample)
-    share = 100.0 * live * live_share
-    margin = 100.0 * live_share * 1.96 * (live * (1 - live) / len(sample)) ** 0.5
-    log("stuck-at coverage %.1f %% (%d of %d sampled faults, +/- %.1f %% at 95 %% confidence), target %.0f %%"
-        % (share, detected, len(sample), margin, args.target))
+    share = 100.0 * detected / len(sample)
+    margin = 1.96 * (share * (100.0 - share) / len(sample)) ** 0.5
+    log("stuck-at coverage %.1f %% (%d of %d sampled faults, +/- %.1f %% at 95 %% confidence), "
+        "target %.0f %%" % (share, detected, len(sample), margin, args.target))
+    log("counting the faults of unused cell outputs as undetected: %.1f %%" % (share * live_share))
     return 0 if share >= args.target else 1
 
 
