@@ -31,17 +31,44 @@ module cor_mac
   localparam int unsigned SUM_W = 2 * XLEN + 2;
   localparam int unsigned SHIFT_W = 6;
 
+  localparam int unsigned SPLIT = 8;
+  localparam int unsigned SLICE_W = PART_W - SPLIT;
+  localparam int unsigned HALF_PP_W = PART_W + SLICE_W;
+
   typedef logic signed [PART_W-1:0] part_t;
+  typedef logic signed [SLICE_W-1:0] slice_t;
+  typedef logic signed [HALF_PP_W-1:0] half_pp_t;
   typedef logic signed [PP_W-1:0] pp_t;
   typedef logic signed [SUM_W-1:0] sum_t;
 
-  // Multiply two 17-bit signed parts
-  function automatic pp_t multiply_parts(part_t x, part_t y);
-    pp_t x_wide;
-    pp_t y_wide;
-    x_wide = {{PART_W{x[PART_W-1]}}, x};
-    y_wide = {{PART_W{y[PART_W-1]}}, y};
-    return x_wide * y_wide;
+  typedef struct packed {
+    half_pp_t low;
+    half_pp_t high;
+  } split_pp_t;
+
+  // Multiply a 17-bit signed part by the low 8 bits and by the signed high 9 bits of another.
+  // The two halves are added in EX2, so that EX1 holds only a 17 x 9 multiplier behind the
+  // operand bypass.
+  function automatic split_pp_t multiply_split(part_t x, part_t y);
+    half_pp_t  x_wide;
+    half_pp_t  low_wide;
+    half_pp_t  high_wide;
+    split_pp_t result;
+    x_wide = {{SLICE_W{x[PART_W-1]}}, x};
+    low_wide = {{(HALF_PP_W - SPLIT) {1'b0}}, y[SPLIT-1:0]};
+    high_wide = {{PART_W{y[PART_W-1]}}, slice_t'(y[PART_W-1:SPLIT])};
+    result.low = x_wide * low_wide;
+    result.high = x_wide * high_wide;
+    return result;
+  endfunction
+
+  // Join the two halves of a product
+  function automatic pp_t join_split(split_pp_t value);
+    pp_t low;
+    pp_t high;
+    low  = {{(PP_W - HALF_PP_W) {value.low[HALF_PP_W-1]}}, value.low};
+    high = {{(PP_W - HALF_PP_W) {value.high[HALF_PP_W-1]}}, value.high};
+    return low + (high <<< SPLIT);
   endfunction
 
   // Widen a partial product to the sum width
@@ -54,35 +81,35 @@ module cor_mac
   endfunction
 
   // EX1 operand preparation
-  logic                 signed_a;
-  logic                 signed_b;
-  logic                 q15_op;
-  part_t                a_high;
-  part_t                a_low;
-  part_t                b_high;
-  part_t                b_low;
+  logic                    signed_a;
+  logic                    signed_b;
+  logic                    q15_op;
+  part_t                   a_high;
+  part_t                   a_low;
+  part_t                   b_high;
+  part_t                   b_low;
 
   // Stage register
-  pp_t                  pp_low_low_q;
-  pp_t                  pp_low_high_q;
-  pp_t                  pp_high_low_q;
-  pp_t                  pp_high_high_q;
-  logic   [SHIFT_W-1:0] shift_q;
-  dword_t               write_value_q;
+  split_pp_t               pp_low_low_q;
+  split_pp_t               pp_low_high_q;
+  split_pp_t               pp_high_low_q;
+  split_pp_t               pp_high_high_q;
+  logic      [SHIFT_W-1:0] shift_q;
+  dword_t                  write_value_q;
 
   // EX2 sum and result
-  logic                 keep_high;
-  sum_t                 product;
-  sum_t                 addend;
-  sum_t                 sum;
-  logic                 subtract;
-  word_t                q15_result;
-  word_t                q31_result;
-  dword_t               sat_sum;
-  dword_t               acc_shifted;
-  logic   [SHIFT_W-1:0] round_index;
-  logic                 round_bit;
-  word_t                round_result;
+  logic                    keep_high;
+  sum_t                    product;
+  sum_t                    addend;
+  sum_t                    sum;
+  logic                    subtract;
+  word_t                   q15_result;
+  word_t                   q31_result;
+  dword_t                  sat_sum;
+  dword_t                  acc_shifted;
+  logic      [SHIFT_W-1:0] round_index;
+  logic                    round_bit;
+  word_t                   round_result;
 
   // Select operand signedness
   always_comb begin
@@ -114,10 +141,10 @@ module cor_mac
   // Register the partial products
   always_ff @(posedge clk_i) begin
     if (load_i && is_mac_op(ex1_op_i)) begin
-      pp_low_low_q   <= multiply_parts(a_low, b_low);
-      pp_low_high_q  <= multiply_parts(a_low, b_high);
-      pp_high_low_q  <= multiply_parts(a_high, b_low);
-      pp_high_high_q <= multiply_parts(a_high, b_high);
+      pp_low_low_q   <= multiply_split(a_low, b_low);
+      pp_low_high_q  <= multiply_split(a_low, b_high);
+      pp_high_low_q  <= multiply_split(a_high, b_low);
+      pp_high_high_q <= multiply_split(a_high, b_high);
       shift_q        <= ex1_b_i[SHIFT_W-1:0];
       write_value_q  <= {ex1_b_i, ex1_a_i};
     end
@@ -126,13 +153,13 @@ module cor_mac
   // Sum the partial products
   assign keep_high = ex2_op_i != OP_MULQ15;
   assign product = widen(
-      pp_low_low_q
+      join_split(pp_low_low_q)
   ) + (keep_high ? ((widen(
-      pp_low_high_q
+      join_split(pp_low_high_q)
   ) + widen(
-      pp_high_low_q
+      join_split(pp_high_low_q)
   )) <<< HALF_W) + (widen(
-      pp_high_high_q
+      join_split(pp_high_high_q)
   ) <<< XLEN) : '0);
 
   // Pick the addend
