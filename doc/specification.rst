@@ -1264,9 +1264,10 @@ A committing pattern writes every GPR and accumulator whose lane commits and who
 its write enable set, and every store and CSR write likewise. The compare covers the GPR,
 accumulator, store and CSR write enables, the commit, withhold and its cause, the trap, the
 machine check, the interrupt entry, the checker's mismatch vector and fast verdict, and a data
-check. The data check requires every pair to have been compared and the codeword and register
-number at every GPR and accumulator write port to equal the SECDED encoding of the result and
-the destination of the record that drove that lane.
+check. The data check requires every pair to have been compared, the checker's WB record of
+every lane and the store data and strobes of the memory lanes to equal the pattern (results
+and accumulator results in their SECDED encoding), and the codeword and register number at
+every GPR and accumulator write port to equal those of the lane behind the port.
 
 A test whose outcome differs clears bit 0 of ``ST_STATUS``, counts in ``CNT_SELFTEST_FAIL``,
 records syndrome cause 7 and raises ``fault_fatal_o``. The core goes on running, and the later
