@@ -120,6 +120,22 @@ CSRs             -79       12        between the triplicated CSR copies
 accumulator file -31       33        pending correction into the accumulator words
 ================ ========= ========= ===================================================================
 
+Changes after the run
+---------------------
+
+Two of the paths above have been changed in the RTL since the run, and neither change has been
+measured by ``make synth`` yet:
+
+* The safety manager's counters and syndromes now take the core's events and the clears of
+  ``SAFE_CLEAR`` from a register, one cycle late, so the configuration port's decode no longer
+  reaches the counter inputs in the same cycle.
+* Each EX1 partial product of the multiply-accumulate unit is now two 17 x 9 products, whose
+  halves are added in EX2 ahead of the accumulate. This shortens the multiplier behind the
+  operand bypass, which a synthesis of the lanes alone found about 140 ps too slow. The lanes'
+  worst path in the whole design (-682 ps) runs from a shadow lane's CK record through the
+  bypass compare and an add into a select of high fan-out in front of lane 0's EX2 register,
+  and this change does not shorten it.
+
 Triplicated registers
 ---------------------
 
