@@ -104,6 +104,14 @@ Missed targets and open results
   double-error flag that no unit testbench reaches, and ``m18``, a read enable that is argued to
   be redundant but not proved so). Rows m10, m19 and m28 left the table because their lines are
   gone, and replacements were drawn.
+* The checker self-test reaches 64.0 % stuck-at coverage (plus or minus 3.0 % on a sample of
+  1,000 faults) of the checker and commit-gate netlist, against the target of 95 %
+  (``make selftest-coverage``). This is the second attempt: the first compared the gate's
+  outputs only, and the second added the checker's WB records. The gate's trap cause, EPC and
+  value, CSR write address and data, BTB update, retired-operation count and next resume PC are
+  not read by the self-test, and most undetected faults lie there.
+* Programs run with the self-test every 40 cycles only under ``make selftest-top``, which CI
+  does not call yet.
 * Line and branch coverage and the formal proofs do not run yet.
 
 Safety counting

@@ -1273,6 +1273,41 @@ A test whose outcome differs clears bit 0 of ``ST_STATUS``, counts in ``CNT_SELF
 records syndrome cause 7 and raises ``fault_fatal_o``. The core goes on running, and the later
 tests go on as well.
 
+Coverage
+^^^^^^^^
+
+The patterns must reach 95 % stuck-at coverage of the synthesized checker and commit-gate
+netlist. ``make selftest-coverage`` measures it outside CI with kyupy. It synthesizes the
+checker and the gate of the large build alone, takes the test groups that the unit testbench
+applies in its first clean sweep (1,712 groups, the interrupt patterns left out), and simulates
+a random sample of stuck-at faults over three cycles from the reset state: fetch start, the
+test group in CK and the test group in WB. A fault is detected when an output that the
+self-test compares differs from the fault-free run. These outputs are the gate's GPR and
+accumulator write ports, store commits, CSR write enable, trap, machine check, commit,
+withhold and its cause and interrupt entry, and the checker's compared and mismatch vectors,
+fast verdict and WB records. Faults sit on every line of the gate-level model, in which each
+cell is split into simple gates, at 0 and at 1. The lines behind unused cell outputs (the carry
+of a full adder that nothing reads) are left out.
+
+================================ ===============================================================
+Figure                           Value
+================================ ===============================================================
+netlist                          16,115 cells, 3,627 registers
+fault sites                      354,882 faults on 177,441 lines, 23,904 faults of unused
+                                 outputs left out
+sample                           1,000 faults, seed 1
+stuck-at coverage                64.0 % (640 of 1,000), plus or minus 3.0 % at 95 % confidence,
+                                 60.0 % with the faults of unused outputs counted as undetected
+target                           95 %, missed
+================================ ===============================================================
+
+The first version of the self-test read the gate's outputs only. Its coverage run was not
+completed. The second version, measured above, also compares the checker's WB records with the
+pattern. The gate's other outputs are not read by the self-test: the trap cause, EPC and value,
+the CSR write address and data, the return and serialization flags, the retired-operation
+count, the BTB update and the next resume PC, which the test group keeps out of the resume PC
+registers. Their logic is most of what stays undetected.
+
 Resets
 ------
 
