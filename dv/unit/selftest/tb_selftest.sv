@@ -2,17 +2,19 @@
 
 `timescale 1ns / 1ps
 
-module tb_selftest;
+module tb_selftest
   import cor_pkg::*;
   import cor_sys_pkg::*;
+#(
+    parameter int unsigned NUM_SLOTS = 8,
+    parameter scheme_e SCHEME = SCHEME_PAIRED
+);
 
-  localparam int unsigned NUM_SLOTS = 8;
-  localparam scheme_e SCHEME = SCHEME_PAIRED;
-  localparam int unsigned NUM_LANES = NUM_SLOTS;
+  localparam int unsigned NUM_LANES = (SCHEME == SCHEME_PAIRED) ? NUM_SLOTS : 2 * NUM_SLOTS;
   localparam int unsigned NUM_PAIRS = NUM_LANES / 2;
-  localparam int unsigned NUM_MEM = 2;
-  localparam int unsigned NUM_WR = NUM_LANES;
-  localparam int unsigned NUM_MAC = 4;
+  localparam int unsigned NUM_MEM = (SCHEME == SCHEME_PAIRED && NUM_SLOTS == 2) ? 1 : 2;
+  localparam int unsigned NUM_WR = (SCHEME == SCHEME_PAIRED) ? NUM_LANES : NUM_SLOTS;
+  localparam int unsigned NUM_MAC = (NUM_PAIRS == 1) ? 2 : 4;
   localparam logic [11:0] BASE = 12'he00;
   localparam int unsigned PERIOD = 3;
   localparam int unsigned SWEEP_CYCLES = 12000;
