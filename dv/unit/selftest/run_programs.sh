@@ -28,7 +28,12 @@ for name in $programs; do
       tail -5 "$log"
       failed=$((failed + 1))
     else
-      echo "selftest: $name $mode passed with ${tests} self-tests"
+      # Compare the cycles from fetch start with a run without the self-test
+      with=$(sed -n 's/.*cycles=\([0-9]*\).*/\1/p' "$log")
+      "$harness" +elf="$elf" +mode=$mode $extra > "$log" 2>&1
+      without=$(sed -n 's/.*cycles=\([0-9]*\).*/\1/p' "$log")
+      echo "selftest: $name $mode passed with $tests self-tests, $((with - without)) cycles more" \
+        "than without"
     fi
     rm -f "$log"
   done
