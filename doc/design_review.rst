@@ -152,7 +152,7 @@ named here runs in ``make test`` unless the row says otherwise.
        through a capture register.
      - ``make test-unit-selftest`` (full pattern rounds pass on the clean checker and gate, and
        stuck-at faults forced into two comparators and four points of the gate are reported),
-       ``dv/unit/selftest/run_programs.sh`` (programs in every mode with the self-test running)
+       ``make selftest-top`` (twelve programs in every mode with the self-test running)
        and ``make selftest-coverage``
    * - R17
      - A bundle reads a device FIFO. Its read has been issued when an interrupt arrives, the
