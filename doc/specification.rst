@@ -1280,7 +1280,8 @@ Coverage
 ^^^^^^^^
 
 The patterns must reach 95 % stuck-at coverage of the synthesized checker and commit-gate
-netlist. ``make selftest-coverage`` measures it outside CI with kyupy. It synthesizes the
+netlist. ``make selftest-coverage`` measures it outside CI with kyupy 0.0.6 and numba 0.68.1,
+which you install with pip into a virtual environment at ``build/venv``. It synthesizes the
 checker and the gate of the large build alone, takes the test groups that the unit testbench
 applies in its first clean sweep (1,712 groups, the interrupt patterns left out), and simulates
 a random sample of stuck-at faults over three cycles from the reset state: fetch start, the
