@@ -1280,7 +1280,7 @@ Coverage
 ^^^^^^^^
 
 The patterns must reach 95 % stuck-at coverage of the synthesized checker and commit-gate
-netlist. ``make selftest-coverage`` measures it outside CI with kyupy 0.0.6 and numba 0.68.1,
+netlist. ``make selftest-coverage`` measures it outside CI with kyupy 0.0.5 and numba 0.68.1,
 which you install with pip into a virtual environment at ``build/venv``. It synthesizes the
 checker and the gate of the large build alone, takes the test groups that the unit testbench
 applies in its first clean sweep (1,712 groups, the interrupt patterns left out), and simulates
