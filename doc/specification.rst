@@ -1196,8 +1196,9 @@ guide.
 
 While it is on, the self-test counts the cycles since its last test ended. When the count
 reaches ``ST_PERIOD`` it asks D for a test group, and D issues nothing until the test group has
-been placed. The test group carries no operation. It is placed in the first cycle in which CK
-and WB hold no group and fetch has started, so the resume PC cannot move under it. In that
+been placed. The test group carries no operation. It is placed in the first cycle in which RR
+to WB hold no group and fetch has started, so the resume PC cannot move under it and no group
+follows it down the pipeline. In that
 cycle the self-test drives the lane record of every lane at the checker's inputs. In the next
 cycle the group is in WB, and the self-test drives the gate's verdict inputs (the compared and
 mismatch vectors and the fast verdict), its interrupt inputs, the privilege level, ``mtvec``
@@ -1207,8 +1208,9 @@ driven, because the gate reads them only before fetch starts.
 
 The test group is marked while it is in WB. The marker is triplicated. It keeps the gate's
 resume PC and replay state as they were, and the core clears every write enable, the commit,
-withhold and trap reports, the bypass views of WB and the safety events of that cycle. A test
-group therefore reaches no storage, no counter and no bypass.
+withhold and trap reports, the checker's verdict and the safety events of that cycle. A test
+group therefore reaches no storage and no counter. The bypass and stall logic see the test
+group in WB, but no group behind it can take its values.
 
 Each test costs issue cycles. D waits from the request until the youngest group has left WB,
 which takes six cycles when every stage holds a group and fewer when the pipeline has bubbles.

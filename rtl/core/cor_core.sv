@@ -215,9 +215,6 @@ module cor_core
   logic replay_window;
 
   // Checker and gate
-  wb_rec_t [NUM_LANES-1:0] wb_raw;
-  fwd_t [NUM_LANES-1:0] wb_fwd_raw;
-  acc_fwd_t [NUM_LANES-1:0] wb_acc_fwd_raw;
   logic [NUM_PAIRS-1:0] checker_mismatch;
   field_mask_t [NUM_PAIRS-1:0] checker_mask;
   logic checker_fail;
@@ -777,15 +774,15 @@ module cor_core
       .ck_i        (st_ck_rec),
       .hold_ck_i   (hold_ck && !st_test_ck),
       .kill_ck_i   (kill_ck && !st_test_ck),
-      .wb_o        (wb_raw),
+      .wb_o        (wb_rec),
       .wb_st_data_o(wb_st_data),
       .wb_st_strb_o(wb_st_strb),
       .compared_o  (compared),
       .mismatch_o  (checker_mismatch),
       .mask_o      (checker_mask),
       .ck_fail_o   (checker_fail),
-      .wb_fwd_o    (wb_fwd_raw),
-      .wb_acc_fwd_o(wb_acc_fwd_raw)
+      .wb_fwd_o    (wb_fwd),
+      .wb_acc_fwd_o(wb_acc_fwd)
   );
 
   cor_commit_gate #(
@@ -796,7 +793,7 @@ module cor_core
       .rst_ni          (rst_ni),
       .boot_addr_i     (boot_addr_i),
       .fetch_enable_i  (fetch_enable_i && !dtcm_init_busy),
-      .wb_i            (wb_raw),
+      .wb_i            (wb_rec),
       .wb_st_data_i    (wb_st_data),
       .wb_st_strb_i    (wb_st_strb),
       .compared_i      (st_compared),
@@ -838,11 +835,14 @@ module cor_core
   );
 
   // Periodic checker self-test
-  logic [NUM_LANES-1:0] wb_raw_valid;
+  logic [NUM_LANES-1:0] wb_valid;
+  logic front_busy;
 
   always_comb begin
+    front_busy = 1'b0;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      wb_raw_valid[lane] = wb_raw[lane].valid;
+      wb_valid[lane] = wb_rec[lane].valid;
+      front_busy = front_busy || rr_rec[lane].valid || ex1_rec[lane].valid || ex2_fwd[lane].valid;
     end
   end
 
@@ -858,7 +858,8 @@ module cor_core
       .arch_pc_i       (arch_pc),
       .gap_o           (st_gap),
       .ck_i            (ck_rec),
-      .wb_valid_i      (wb_raw_valid),
+      .wb_valid_i      (wb_valid),
+      .busy_i          (front_busy),
       .ck_o            (st_ck_rec),
       .test_ck_o       (st_test_ck),
       .test_wb_o       (st_test_wb),
@@ -882,7 +883,7 @@ module cor_core
       .priv_o          (st_priv),
       .mtvec_o         (st_mtvec),
       .mepc_o          (st_mepc),
-      .wb_i            (wb_raw),
+      .wb_i            (wb_rec),
       .wb_st_data_i    (wb_st_data),
       .wb_st_strb_i    (wb_st_strb),
       .gpr_wr_i        (gate_gpr_wr),
@@ -900,12 +901,9 @@ module cor_core
       .copy_err_o      (st_copy_err)
   );
 
-  // Keep the test group in WB away from every consumer but the gate. Only the self-test
-  // reads the gate's outputs in that cycle.
+  // Keep the test group's writes, reports and verdict from the rest of the core. Nothing follows
+  // the test group down the pipeline, so the bypass and stall logic may see it.
   always_comb begin
-    wb_rec = wb_raw;
-    wb_fwd = wb_fwd_raw;
-    wb_acc_fwd = wb_acc_fwd_raw;
     gpr_wr = gate_gpr_wr;
     acc_wr = gate_acc_wr;
     commit_st = gate_commit_st;
@@ -925,11 +923,6 @@ module cor_core
     mismatch_mask = checker_mask;
     ck_fail = checker_fail;
     if (st_test_wb) begin
-      for (int lane = 0; lane < NUM_LANES; lane++) begin
-        wb_rec[lane].valid = 1'b0;
-        wb_fwd[lane].valid = 1'b0;
-        wb_acc_fwd[lane].valid = 1'b0;
-      end
       for (int port = 0; port < NUM_GPR_WR; port++) begin
         gpr_wr[port].en = 1'b0;
       end

@@ -37,6 +37,7 @@ module cor_selftest
     // Checker inputs
     input  ck_rec_t [NUM_LANES-1:0] ck_i,
     input  logic    [NUM_LANES-1:0] wb_valid_i,
+    input  logic                    busy_i,
     output ck_rec_t [NUM_LANES-1:0] ck_o,
     output logic                    test_ck_o,
     output logic                    test_wb_o,
@@ -270,7 +271,8 @@ module cor_selftest
     end
   end
 
-  // Fire in a cycle whose CK and WB stages are both empty, so the resume PC holds still
+  // Fire in a cycle in which RR to WB hold no group, so the resume PC holds still and no group
+  // follows the test group
   logic ck_empty;
   logic fire;
 
@@ -281,7 +283,7 @@ module cor_selftest
     end
   end
 
-  assign fire  = pending_q && started_q && ck_empty && wb_valid_i == '0;
+  assign fire  = pending_q && started_q && ck_empty && wb_valid_i == '0 && !busy_i;
   assign gap_o = pending_q;
 
   // Count the period, request the test, and step to the next pattern once checked

@@ -157,6 +157,7 @@ module tb_selftest
       .gap_o           (gap),
       .ck_i            (ck_idle),
       .wb_valid_i      (wb_valid),
+      .busy_i          (1'b0),
       .ck_o            (ck_rec),
       .test_ck_o       (test_ck),
       .test_wb_o       (test_wb),
