@@ -84,9 +84,11 @@ Missed targets and open results
   unit (-545 ps), decode (-456 ps), the pipeline control (-389 ps), rollback (-348 ps), the
   safety manager's counters behind the APB select (-217 ps), the CSRs (-79 ps) and the
   accumulator file (-31 ps). ``doc/timing.rst`` lists the paths. This is the first synthesis
-  of the whole design. The safety manager's path and the EX1 multiply have been changed since
-  (see "Changes after the run" in ``doc/timing.rst``) but not measured again. ``make pnr`` does
-  not exist yet.
+  of the whole design. A second run (see "Second run" in ``doc/timing.rst``) gave -876 ps. The
+  safety manager now meets the clock. The lanes' worst path, through the operand bypass into
+  the multiplier's partial products, is at -598 ps after a first attempt that split each EX1
+  product in two. The fetch path reached -876 ps through the self-test's marker, which has been
+  taken out of that path since but not measured again. ``make pnr`` does not exist yet.
 * The full campaign (``make fi-full``) misses its allowance. Its last run, before the CSRs were
   triplicated, gave 21 data and 23 flow failures from pipeline flops (0.22 %, against 0.1 %),
   and none from register-file or TCM flips. Of the 44, 30 came from the single-copy CSRs that

@@ -120,21 +120,40 @@ CSRs             -79       12        between the triplicated CSR copies
 accumulator file -31       33        pending correction into the accumulator words
 ================ ========= ========= ===================================================================
 
-Changes after the run
----------------------
+Second run
+----------
 
-Two of the paths above have been changed in the RTL since the run, and neither change has been
-measured by ``make synth`` yet:
+A second ``make synth`` of the large build ran after the self-test, the registered events of the
+safety manager and a split of the EX1 multiply were added. It gave 353,917 cells, 41,177
+registers and 209,950 um2, a worst setup slack of -876 ps and a total negative slack of
+-1,981,211 ps (run time 430 s with two threads). The layout estimate met the clock with 1 ps to
+spare.
 
-* The safety manager's counters and syndromes now take the core's events and the clears of
-  ``SAFE_CLEAR`` from a register, one cycle late, so the configuration port's decode no longer
-  reaches the counter inputs in the same cycle.
-* Each EX1 partial product of the multiply-accumulate unit is now two 17 x 9 products, whose
-  halves are added in EX2 ahead of the accumulate. This shortens the multiplier behind the
-  operand bypass, which a synthesis of the lanes alone found about 140 ps too slow. The lanes'
-  worst path in the whole design (-682 ps) runs from a shadow lane's CK record through the
-  bypass compare and an add into a select of high fan-out in front of lane 0's EX2 register,
-  and this change does not shorten it.
+================ ========= ========= ===================================================================
+Unit             Slack     Failing   Worst path
+                 (ps)      endpoints
+================ ========= ========= ===================================================================
+fetch            -876      475       self-test marker through the masked WB records into the fetch
+                                     redirect and an ITCM read-row register
+load-store unit  -762      2,999     EX1 record of register read into the scrub address stack
+lanes            -598      4,440     EX1 record through the operand bypass into the split partial
+                                     products of lane 0's multiplier (``pp_high_low_q``). The worst
+                                     lane endpoint outside the multiplier is at -464 ps.
+decode           -515      2,358     EX1 record into decode's RR register
+register-read    -418      2,268     EX1 record into the accumulator operand register
+core pipeline    -257      8         EX1 record into ``mispredict_q``
+CSRs             -77       27        WB record into the triplicated CSR copies
+rollback         -49       4         EX1 record into the rollback state
+regfile          -17       1         RR record into the pending-correction register
+other            75        0         met: the safety manager's counters take registered events
+================ ========= ========= ===================================================================
+
+The safety manager now meets the clock, 75 ps to spare, where the first run missed by 217 ps.
+The lanes improved from -682 ps to -598 ps, and their worst path moved into the multiplier,
+which the split did not shorten enough. This is the first attempt at that path. The fetch path
+got worse, because the self-test's marker cleared the valid bits of the WB records that the
+redirect logic reads. The RTL was changed after this run so that the marker no longer touches
+the WB records, and that change has not been measured.
 
 Triplicated registers
 ---------------------
