@@ -1213,10 +1213,10 @@ group therefore reaches no storage and no counter. The bypass and stall logic se
 group in WB, but no group behind it can take its values.
 
 Each test costs issue cycles. D waits from the request until the youngest group has left WB,
-which takes six cycles when every stage holds a group and fewer when the pipeline has bubbles.
-With a test every 40 cycles, the directed programs of ``make selftest-top`` took 0.1 to
-4.0 cycles more per test than without the self-test, in every mode (``ecc_meet`` left out,
-because its timed bit flip lands on other bundles). The cycle-count rules hold with the
+which takes six cycles when every stage holds a group, fewer when the pipeline has bubbles and
+more behind a divide that waits in EX2. With a test every 40 cycles, the directed programs of
+``make selftest-top`` took 1.1 to 6.7 cycles more per test than without the self-test, in every
+mode (``ecc_meet`` left out, because its timed bit flip lands on other bundles). The cycle-count rules hold with the
 self-test off only.
 
 Patterns
