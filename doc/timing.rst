@@ -121,6 +121,26 @@ CSRs             -79       12        between the triplicated CSR copies
 accumulator file -31       33        pending correction into the accumulator words
 ================ ========= ========= ===================================================================
 
+The decode, register-read, core pipeline and rollback paths have one cause. Each runs from a CK
+payload register through the EX1 bypass and the address add into the load-store unit's bank
+request, whose missing grant stalls EX1. The EX1 hold that results reaches its driver about
+2.37 ns into the cycle and then enables several thousand RR, EX1 and EX2 registers, and its
+buffer tree adds 400 to 550 ps. Behind the hold these units add one to four gates, so no change
+inside them can meet the clock. The hold must arrive earlier, which means taking the bank grant
+of the EX1 load out of it, for example by finding bank conflicts in RR from the low address bits
+or by letting a load that misses its grant wait in EX2. That change lies in the load-store unit
+and has not been made, so these four paths have had no attempt in the RTL yet.
+
+Second run
+----------
+
+A second ``make synth`` of the large build ran after the self-test, the registered events of the
+safety manager and a split of the EX1 multiply were added. It gave 353,917 cells, 41,177
+registers and 209,950 um2, a worst setup slack of -876 ps and a total negative slack of
+-1,981,211 ps (run time 430 s with two threads). The layout estimate met the clock with 1 ps to
+spare.
+
+================ ========= ========= ===================================================================
 Unit             Slack     Failing   Worst path
                  (ps)      endpoints
 ================ ========= ========= ===================================================================
@@ -145,27 +165,7 @@ which the split did not shorten enough. This is the first attempt at that path. 
 got worse, because the self-test's marker cleared the valid bits of the WB records that the
 redirect logic reads. The RTL was changed after this run so that the marker no longer touches
 the WB records, and that change has not been measured.
-=======
-The decode, register-read, core pipeline and rollback paths have one cause. Each runs from a CK
-payload register through the EX1 bypass and the address add into the load-store unit's bank
-request, whose missing grant stalls EX1. The EX1 hold that results reaches its driver about
-2.37 ns into the cycle and then enables several thousand RR, EX1 and EX2 registers, and its
-buffer tree adds 400 to 550 ps. Behind the hold these units add one to four gates, so no change
-inside them can meet the clock. The hold must arrive earlier, which means taking the bank grant
-of the EX1 load out of it, for example by finding bank conflicts in RR from the low address bits
-or by letting a load that misses its grant wait in EX2. That change lies in the load-store unit
-and has not been made, so these four paths have had no attempt in the RTL yet.
 
-Second run
-----------
-
-A second ``make synth`` of the large build ran after the self-test, the registered events of the
-safety manager and a split of the EX1 multiply were added. It gave 353,917 cells, 41,177
-registers and 209,950 um2, a worst setup slack of -876 ps and a total negative slack of
--1,981,211 ps (run time 430 s with two threads). The layout estimate met the clock with 1 ps to
-spare.
-
-================ ========= ========= ============================================================
 Triplicated registers
 ---------------------
 
