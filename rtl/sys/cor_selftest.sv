@@ -491,9 +491,33 @@ module cor_selftest
     commit_view.fatal = flip_class && !forced && ecc_fatal_bit;
     for (int w = 0; w < NUM_WR; w++) begin
       commit_view.gpr_we[w] = lane_commit[w] && test_rec[w].rd_we;
+      // A higher slot that writes the same register takes the write
+      for (int v = 0; v < NUM_WR; v++) begin
+        if (v != w && lane_commit[v] && test_rec[v].rd_we && test_rec[v].rd == test_rec[w].rd
+            && test_rec[v].slot > test_rec[w].slot) begin
+          commit_view.gpr_we[w] = 1'b0;
+        end
+      end
     end
     for (int k = 0; k < NUM_MAC; k++) begin
       commit_view.acc_we[k] = lane_commit[mac_lane(k)] && test_rec[mac_lane(k)].acc_we;
+      for (int j = 0; j < NUM_MAC; j++) begin
+        if (j != k && lane_commit[mac_lane(
+                j
+            )] && test_rec[mac_lane(
+                j
+            )].acc_we && test_rec[mac_lane(
+                j
+            )].acc == test_rec[mac_lane(
+                k
+            )].acc && test_rec[mac_lane(
+                j
+            )].slot > test_rec[mac_lane(
+                k
+            )].slot) begin
+          commit_view.acc_we[k] = 1'b0;
+        end
+      end
     end
     for (int m = 0; m < NUM_MEM; m++) begin
       commit_view.store[m] = lane_commit[m] && test_rec[m].st_en;
