@@ -26,16 +26,13 @@ Features not yet built
   only. A fetch from a device address in a top-level program therefore ends in a refill that
   the testbench device answers with ``DECERR``, which is an instruction access fault, as the
   model expects.
-* Periodic checker self-test. The ``ST_*`` registers answer ``PSLVERR``, ``CNT_SELFTEST_FAIL``
-  reads zero and syndrome cause 7 never occurs. The 95 % stuck-at coverage target of the
-  self-test is not measured.
 * The AXI slave, the AXI master, the configuration APB and the debug unit take the reset
   blocks of their domains. The top-level tests of each reset alone in
   mid-traffic (core reset during a store drain and a read-modify-write, debug reset, bus reset
   during an APB transfer) and of an access in the first cycle after each reset are not written.
-* The copy-disagreement flags of the triplicated CSRs, interrupt registers, MPU regions, retry
-  state and safety registers are not connected, because the safety manager has no counter for
-  them.
+* The rollback controller's triplicated retry state has no copy-disagreement output, so its
+  repairs are not counted in ``CNT_COPY_FIX``. The flags of the CSRs, the interrupt controller,
+  the MPU, the safety manager and the self-test are counted.
 
 Failing tests
 -------------
@@ -94,10 +91,14 @@ Missed targets and open results
   unit (-545 ps), decode (-456 ps), the register read (-428 ps), the pipeline control
   (-389 ps), rollback (-348 ps), the safety manager's counters behind the APB select (-217 ps),
   the CSRs (-79 ps) and the accumulator file (-31 ps). ``doc/timing.rst`` lists the paths. This
-  is the first synthesis of the whole design, and no path has been fixed in the RTL yet. The
-  decode, register-read, pipeline-control and rollback paths all end on the EX1 hold behind the
-  load-store unit's bank grant, and cannot be met until that grant leaves the hold. ``make
-  pnr`` does not exist yet.
+  is the first synthesis of the whole design. The decode, register-read, pipeline-control and
+  rollback paths all end on the EX1 hold behind the load-store unit's bank grant, and cannot be
+  met until that grant leaves the hold. A second run (see "Second run" in ``doc/timing.rst``)
+  gave -876 ps. The safety manager now meets the clock. The lanes' worst path, through the
+  operand bypass into the multiplier's partial products, is at -598 ps after a first attempt
+  that split each EX1 product in two. The fetch path reached -876 ps through the self-test's
+  marker, which has been taken out of that path since but not measured again. ``make pnr``
+  does not exist yet.
 * The full campaign (``make fi-full``: 24,000 injections, of them 20,000 into pipeline and checker
   flops, on the large build in mandatory mode) did not finish on this release, because the shared
   machine ran it at a fraction of its usual speed. This is the second attempt at the target. The
@@ -120,6 +121,14 @@ Missed targets and open results
   double-error flag that no unit testbench reaches, and ``m18``, a read enable that is argued to
   be redundant but not proved so). Rows m10, m19 and m28 left the table because their lines are
   gone, and replacements were drawn.
+* The checker self-test reaches 64.0 % stuck-at coverage (plus or minus 3.0 % on a sample of
+  1,000 faults) of the checker and commit-gate netlist, against the target of 95 %
+  (``make selftest-coverage``). This is the second attempt: the first compared the gate's
+  outputs only, and the second added the checker's WB records. The gate's trap cause, EPC and
+  value, CSR write address and data, BTB update, retired-operation count and next resume PC are
+  not read by the self-test, and most undetected faults lie there.
+* Programs run with the self-test every 40 cycles only under ``make selftest-top``, which CI
+  does not call yet.
 * Line and branch coverage and the formal proofs do not run yet.
 
 Safety counting

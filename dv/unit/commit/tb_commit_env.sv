@@ -158,6 +158,7 @@ module tb_commit_env
       .dbg_take_o        (),
       .dbg_ebreak_o      (),
       .bundle_done_o     (),
+      .test_i          (1'b0),
       .irq_take_o      (),
       .gpr_wr_o        (gpr_wr),
       .acc_wr_o        (acc_wr),
