@@ -8,9 +8,11 @@ BUILD ?= large
 SEED ?= 1
 BUILD_DIR := build
 
-# Parallel jobs across targets, and compile jobs inside each model build
+# Parallel jobs. Model compiles share make's job server under -j, so that JOBS bounds them
+# all. BUILD_JOBS sets the compile jobs of a model built without -j or outside make.
 JOBS ?= $(shell nproc 2> /dev/null || echo 2)
 BUILD_JOBS ?= 2
+model_jobs = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(BUILD_JOBS))
 
 VERILATOR ?= verilator
 SLANG ?= slang
@@ -19,6 +21,7 @@ SLANG ?= slang
 OBJCACHE ?= $(shell command -v ccache 2> /dev/null)
 export OBJCACHE
 export CCACHE_DIR ?= $(CURDIR)/$(BUILD_DIR)/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
 
 # Unit testbenches, one folder each under dv/unit
 UNIT_TESTS := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/files.f))))
@@ -38,10 +41,10 @@ help:
 
 # Everything CI runs: the checks side by side, then the mutants
 ci:
-	@echo "ci: lint, test and elab, $(JOBS) targets at a time"
+	@echo "ci: lint, test and elab, $(JOBS) jobs at a time"
 	@$(MAKE) --no-print-directory -j$(JOBS) --output-sync=target ci-checks
-	@echo "ci: mutants, 4 at a time, because each decoder testbench build takes about 3 GB"
-	@$(MAKE) --no-print-directory mutants MUTANTS_PARALLEL=4
+	@echo "ci: mutants, builds scheduled by memory"
+	@$(MAKE) --no-print-directory mutants
 
 ci-checks: lint test elab
 
@@ -58,18 +61,27 @@ lint-slang-%:
 	@echo "lint: slang $*"
 	@$(SLANG) --quiet --top cor_top -f rtl/cor_$*.f
 
-# Unit testbenches
-UNIT_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
-               -Wno-fatal -Irtl/include --build-jobs $(BUILD_JOBS) -CFLAGS -O1
+# Unit testbenches. Every generated C++ file compiles on its own, so the compile jobs spread
+# over the job server and the compiler cache keeps the files a mutant leaves unchanged.
+UNIT_VFLAGS := --cc --exe --main --timing --assert --x-assign unique --x-initial unique \
+               -Wno-fatal -Irtl/include --output-groups 0
+UNIT_OPT := -O1
+
+# Compile the decoder testbench without optimization. Its C++ is over 100 MB and it runs for
+# seconds, so optimizing costs far more than it saves.
+UNIT_OPT_decoder := -O0
+
+unit_vflags = $(UNIT_VFLAGS) -CFLAGS $(or $(UNIT_OPT_$(1)),$(UNIT_OPT))
 
 test-unit: $(addprefix test-unit-,$(UNIT_TESTS))
 
 test-unit-%:
 	@echo "unit: building $*"
 	@mkdir -p $(BUILD_DIR)/unit/$*
-	@$(VERILATOR) $(UNIT_VFLAGS) -f dv/unit/$*/files.f --top-module tb_$* \
-	  -Mdir $(BUILD_DIR)/unit/$* -o sim > $(BUILD_DIR)/unit-$*.log 2>&1 \
-	  || { cat $(BUILD_DIR)/unit-$*.log; exit 1; }
+	@{ $(VERILATOR) $(call unit_vflags,$*) -f dv/unit/$*/files.f --top-module tb_$* \
+	  -Mdir $(BUILD_DIR)/unit/$* -o sim \
+	  && $(MAKE) --no-print-directory $(model_jobs) -C $(BUILD_DIR)/unit/$* -f Vtb_$*.mk; } \
+	  > $(BUILD_DIR)/unit-$*.log 2>&1 || { cat $(BUILD_DIR)/unit-$*.log; exit 1; }
 	@echo "unit: running $*"
 	@status=0; $(BUILD_DIR)/unit/$*/sim +verilator+rand+reset+2 +verilator+seed+$(SEED) \
 	  > $(BUILD_DIR)/unit/$*/run.log 2>&1 || status=$$?; \

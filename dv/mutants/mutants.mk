@@ -1,7 +1,11 @@
 # Mutation testing
 
 MUTANTS_PYTHON ?= python3
-MUTANTS_PARALLEL ?= 2
+
+# Rows in flight, about three for every four cores, and memory for the builds among them in GB.
+# A decoder build counts 3 GB, a top-level harness 2 and any other unit 1 (see run.py).
+MUTANTS_PARALLEL ?= $(shell echo $$(( ($(JOBS) * 3 + 3) / 4 )))
+MUTANTS_MEMORY ?= 8
 
 # Wall-clock limits in seconds. The decoder testbench alone compiles for many minutes on a busy
 # machine, and a limit reached is never a kill.
@@ -16,11 +20,11 @@ MUTANTS_UNITS ?= axi_master axi_slave commit decoder fetch irq lane lrw lsu mpu 
 # Every row of the listed units, which must be killed or waived
 mutants:
 	$(MUTANTS_PYTHON) dv/mutants/run.py --check --parallel $(MUTANTS_PARALLEL) --jobs $(BUILD_JOBS) \
-	  --build-timeout $(MUTANTS_BUILD_TIMEOUT) --run-timeout $(MUTANTS_RUN_TIMEOUT) \
+	  --memory $(MUTANTS_MEMORY) --build-timeout $(MUTANTS_BUILD_TIMEOUT) --run-timeout $(MUTANTS_RUN_TIMEOUT) \
 	  $(addprefix --unit ,$(MUTANTS_UNITS))
 
 # Unchanged copies of each named test, to show that they pass before any fault
 mutants-baseline:
 	$(MUTANTS_PYTHON) dv/mutants/run.py --check --parallel $(MUTANTS_PARALLEL) --jobs $(BUILD_JOBS) \
-	  $(addprefix --baseline ,$(sort $(shell awk -F'\t' '/^m[0-9]/ { print $$9 }' dv/mutants/mutants.tsv))) \
+	  --memory $(MUTANTS_MEMORY) $(addprefix --baseline ,$(sort $(shell awk -F'\t' '/^m[0-9]/ { print $$9 }' dv/mutants/mutants.tsv))) \
 	  --unit none

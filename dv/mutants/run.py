@@ -2,11 +2,13 @@
 # Mutant runner
 
 import argparse
+import contextlib
 import os
 import re
 import shutil
 import subprocess
 import sys
+import threading
 import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
@@ -16,22 +18,60 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 import draw  # noqa: E402
 
 OUT = ROOT / "build" / "mutants"
+RECORD = ROOT / "dv" / "mutants" / "results.tsv"
 TESTS_BUILD = "build/mutants/tests"
 LINKS = ("dv", "tools", "Makefile")
 
 # Messages that show a check, an assertion or a watchdog stopped the test
 FAILURE = re.compile(r"TEST FAILED|^FAIL|Assertion failed|%Error|%Fatal|watchdog", re.M)
 
+# Peak memory of one build in GB. The decoder testbench verilates in about 1.6 GB and then
+# compiles over 100 MB of C++.
+MEMORY = {"unit:decoder": 3, "top": 2, "proof": 2}
+
 
 def log(message):
     print("mutants: " + message, flush=True)
 
 
-def make_variable(name, jobs):
-    result = subprocess.run(["make", "-s", "--no-print-directory", "BUILD_JOBS=%d" % jobs,
-                             "--eval", "print-%: ; @echo $($*)", "print-" + name],
+class Budget:
+    """Memory shared by the builds in flight, handed out in the order asked for."""
+
+    def __init__(self, total):
+        self.total = total
+        self.free = total
+        self.queue = []
+        self.ready = threading.Condition()
+
+    @contextlib.contextmanager
+    def held(self, amount):
+        amount = min(amount, self.total)
+        ticket = object()
+        with self.ready:
+            self.queue.append(ticket)
+            self.ready.wait_for(lambda: self.queue[0] is ticket and self.free >= amount)
+            self.queue.pop(0)
+            self.free -= amount
+            self.ready.notify_all()
+        try:
+            yield
+        finally:
+            with self.ready:
+                self.free += amount
+                self.ready.notify_all()
+
+
+def unit_flags(unit):
+    result = subprocess.run(["make", "-s", "--no-print-directory",
+                             "--eval", "print-%: ; @echo $(call unit_vflags,$*)", "print-" + unit],
                             cwd=ROOT, capture_output=True, text=True, check=True)
     return result.stdout.split()
+
+
+def memory_of(row):
+    if (ROOT / "dv" / "mutants" / (row["id"] + ".eqy")).exists():
+        return MEMORY["proof"]
+    return MEMORY.get(row["test"], MEMORY.get(row["test"].split(":")[0], 1))
 
 
 def prepare(row, folder):
@@ -85,15 +125,15 @@ def elf_for(program, build, jobs):
     return ROOT / elf
 
 
-def run_row(row, args, unit_flags):
+def run_row(row, args):
     try:
-        return run_one(row, args, unit_flags)
+        return run_one(row, args)
     except (OSError, subprocess.SubprocessError) as error:
         log("%s not-run (%s)" % (row["id"], error))
         return dict(row, result="not-run", detail=str(error), seconds="0")
 
 
-def run_one(row, args, unit_flags):
+def run_one(row, args):
     folder = OUT / row["id"]
     start = time.monotonic()
     result = dict(row, result="not-run", detail="", seconds="0")
@@ -114,8 +154,10 @@ def run_one(row, args, unit_flags):
     proof = ROOT / "dv" / "mutants" / (row["id"] + ".eqy")
     if proof.exists():
         log("%s proving %s" % (row["id"], proof.name))
-        code = run_logged(["eqy", "-f", "-d", str((folder / "eqy").relative_to(ROOT)),
-                           str(proof.relative_to(ROOT))], ROOT, folder / "eqy.log", args.build_timeout)
+        with args.budget.held(memory_of(row)):
+            code = run_logged(["eqy", "-f", "-d", str((folder / "eqy").relative_to(ROOT)),
+                               str(proof.relative_to(ROOT))], ROOT, folder / "eqy.log",
+                              args.build_timeout)
         if code is None:
             return finish("not-run", "proof time-out")
         return finish(*(("equivalent", "proved by " + proof.name) if code == 0
@@ -127,21 +169,24 @@ def run_one(row, args, unit_flags):
     run_log = folder / "run.log"
     if test[0] == "unit":
         unit = test[1]
-        command = ["verilator"] + unit_flags + ["-f", "dv/unit/%s/files.f" % unit,
-                                                "--top-module", "tb_" + unit,
-                                                "-Mdir", "obj", "-o", "sim"]
+        verilate = ["verilator"] + args.unit_flags[unit] + ["-f", "dv/unit/%s/files.f" % unit,
+                                                            "--top-module", "tb_" + unit,
+                                                            "-Mdir", "obj", "-o", "sim"]
+        compile_ = ["make", "-s", "-j%d" % args.jobs, "-C", "obj", "-f", "Vtb_%s.mk" % unit]
+        command = ["sh", "-c", '"$@" && exec %s' % " ".join(compile_), "verilate"] + verilate
         run = ["obj/sim", "+verilator+rand+reset+2", "+verilator+seed+%d" % args.seed]
     elif test[0] == "top":
         _, build, program, mode = test
         elf = args.elfs[(program, build)]
-        command = ["make", "-s", "--no-print-directory", "tb-build", "BUILD=" + build,
-                   "TB_OUT=obj", "BUILD_JOBS=%d" % args.jobs]
+        command = ["make", "-s", "-j%d" % args.jobs, "--no-print-directory", "tb-build",
+                   "BUILD=" + build, "TB_OUT=obj"]
         run = ["obj/Vtb_top", "+elf=%s" % elf, "+mode=" + mode, "+seed=%d" % args.seed]
     else:
         return finish("not-run", "unknown test " + row["test"])
 
     log("%s building %s" % (row["id"], row["test"]))
-    code = run_logged(command, folder, build_log, args.build_timeout)
+    with args.budget.held(memory_of(row)):
+        code = run_logged(command, folder, build_log, args.build_timeout)
     if code is None:
         return finish("not-run", "build time-out")
     if code != 0:
@@ -167,19 +212,40 @@ def run_one(row, args, unit_flags):
     return finish(*outcome)
 
 
+def record(results):
+    """Replace the recorded rows of this run, keeping the others."""
+    columns = ["id", "test", "result", "detail", "seconds"]
+    kept = {}
+    if RECORD.exists():
+        for line in RECORD.read_text().splitlines():
+            if line and not line.startswith("#") and not line.startswith("id\t"):
+                kept[line.split("\t")[0]] = line
+    for result in results:
+        if result["id"].startswith("m") and result["result"] != "not-run":
+            kept[result["id"]] = "\t".join(str(result[column]) for column in columns)
+    with open(RECORD, "w") as handle:
+        handle.write("# Last complete run of each row, written by dv/mutants/run.py --record\n")
+        handle.write("\t".join(columns) + "\n")
+        for key in sorted(kept):
+            handle.write(kept[key] + "\n")
+
+
 def main():
     parser = argparse.ArgumentParser(description="Apply each mutant to a copy of the RTL and run its test")
     parser.add_argument("ids", nargs="*", help="row ids to run (default every row)")
     parser.add_argument("--unit", action="append", help="run only the rows of these units")
     parser.add_argument("--baseline", action="append", default=[],
                         help="run this test on an unchanged copy, for example unit:lane")
-    parser.add_argument("--parallel", type=int, default=2)
+    parser.add_argument("--parallel", type=int, default=2, help="rows in flight")
+    parser.add_argument("--memory", type=float, default=8, help="GB for the builds in flight")
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--build-timeout", type=int, default=900)
     parser.add_argument("--run-timeout", type=int, default=600)
     parser.add_argument("--keep", action="store_true", help="keep the build of every mutant")
     parser.add_argument("--prepare", action="store_true", help="only make the changed copies")
+    parser.add_argument("--record", action="store_true",
+                        help="keep the result of each row that ran in dv/mutants/results.tsv")
     parser.add_argument("--check", action="store_true",
                         help="exit 1 if a row survived without a waiver or did not run")
     args = parser.parse_args()
@@ -206,7 +272,10 @@ def main():
         if test[0] == "top" and not args.prepare and (test[2], test[1]) not in args.elfs:
             log("building program %s for %s" % (test[2], test[1]))
             args.elfs[(test[2], test[1])] = elf_for(test[2], test[1], args.jobs)
-    unit_flags = make_variable("UNIT_VFLAGS", args.jobs)
+    args.unit_flags = {row["test"].split(":")[1]: None for row in rows if row["test"].startswith("unit:")}
+    for unit in args.unit_flags:
+        args.unit_flags[unit] = unit_flags(unit)
+    args.budget = Budget(args.memory)
 
     # Start the slowest tests first, as timed by the last run
     cost = {}
@@ -217,10 +286,10 @@ def main():
                 cost[fields[6]] = max(cost.get(fields[6], 0), int(fields[9]))
     rows.sort(key=lambda row: -cost.get(row["test"], 60))
 
-    log("%d rows, %d at a time" % (len(rows), args.parallel))
+    log("%d rows, %d at a time, %g GB for builds" % (len(rows), args.parallel, args.memory))
     start = time.monotonic()
     with ThreadPoolExecutor(max_workers=args.parallel) as pool:
-        results = list(pool.map(lambda row: run_row(row, args, unit_flags), rows))
+        results = list(pool.map(lambda row: run_row(row, args), rows))
     elapsed = time.monotonic() - start
 
     # Report the table
@@ -229,6 +298,8 @@ def main():
         handle.write("\t".join(columns) + "\n")
         for result in results:
             handle.write("\t".join(str(result[column]) for column in columns) + "\n")
+    if args.record:
+        record(results)
     print()
     print("%-9s %-8s %-9s %-17s %-34s %-9s %s" % ("id", "unit", "kind", "operator", "file:line", "result", "detail"))
     for result in results:

@@ -28,8 +28,9 @@ tb-build: $(TB_OUT)/Vtb_top
 
 $(TB_OUT)/Vtb_top: $(TB_FILELIST) $(TB_SOURCES) $(TB_CXX_SOURCES) $(TB_HEADERS) $(filter %.sv %.svh %.v,$(shell cat $(TB_FILELIST) rtl/cor_rtl.f 2>/dev/null))
 	@mkdir -p $(TB_OUT)
-	verilator $(TB_VERILATOR_ARGS) --Mdir $(TB_OUT)/obj -o ../Vtb_top --build -j $(BUILD_JOBS) \
-		-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1"
+	verilator $(TB_VERILATOR_ARGS) --output-groups 0 --Mdir $(TB_OUT)/obj -o ../Vtb_top
+	$(MAKE) --no-print-directory $(model_jobs) -C $(TB_OUT)/obj -f Vtb_top.mk \
+		OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1
 
 # Run one ELF in one mode
 tb-run: $(TB_OUT)/Vtb_top
@@ -58,7 +59,7 @@ else
 tb-harness-$(1):
 	@echo "tb: building the $(1) harness"
 	@mkdir -p $(TB_ROOT_OUT)
-	@$$(MAKE) --no-print-directory BUILD=$(1) TB_OUT=$(TB_ROOT_OUT)/$(1) JOBS=$(BUILD_JOBS) tb-build \
+	@$$(MAKE) --no-print-directory BUILD=$(1) TB_OUT=$(TB_ROOT_OUT)/$(1) tb-build \
 	  > $(TB_ROOT_OUT)/$(1).log 2>&1 || { cat $(TB_ROOT_OUT)/$(1).log; exit 1; }
 endif
 
