@@ -45,23 +45,25 @@ it fails.
   built.
 * ``dbg_run``, ``dbg_break`` and ``dbg_loop`` (every build and mode): the debug port is not
   built.
-* ``phase_modes`` and ``phase_loop`` (paired 2-slot build, every mode): the bundle at
-  ``0x21f0`` takes an illegal-instruction trap that the model does not expect, whatever its
-  contents. A probe program that runs NOP bundles from ``0x2000`` fails the same way in off mode
-  on the design without the phase table, so the cause lies outside it. It is not found yet.
-* ``phase_window`` (large, paired 2-slot and paired 8-slot builds): the program reads
-  ``CFG_ID`` through the local register window. The design returns ``NUM_REGS`` in bits 15:8,
-  where the interface guide and the model give ``NUM_REGS / 32`` in bits 11:8. The design is at
-  fault (see "Weaknesses").
+* ``phase_window`` (paired 8-slot build): the program reads ``CFG_ID`` through the local
+  register window. ``CFG_ID`` now holds ``NUM_REGS / 32`` in bits 11:8, as the interface guide
+  gives, and the program passes on the large and paired 2-slot builds. It has not been run
+  again on the paired 8-slot build.
 * ``dma_mailbox`` (small build): the load of the mailbox flag returns 0 where the model expects
   1. The cause is not found. The program does not assemble for the 2-slot builds (``.org``
   moves backwards), so it runs on the large, small and paired 8-slot builds only.
-* ``priv_csr`` and ``mpu_perm`` (paired 2-slot and dedicated 2-slot builds, every mode): the
-  bundle at ``0x21f0`` takes an illegal-instruction trap that the model does not expect, as for
-  ``phase_modes``.
 * ``rand_large_3``, ``rand_large_5`` (large build), ``rand_p8_1`` and ``randiss_p8_5`` (paired
   8-slot), mandatory mode only: the cycle count differs from off mode plus one per split
   bundle, see "Missed targets".
+* ``randiss_large_2`` and ``randiss_large_5`` (large build, every mode), ``randiss_large_3``,
+  ``rand_large_4``, ``randiss_large_4`` and ``rand_large_5`` (large build, opportunistic mode):
+  a bundle holds a store in slot 0 and a load of the same word in slot 1, and runs in
+  opportunistic mode with slot 4 live and slot 5 a NOP, so lane 5 shadows the load alone. Lane
+  5's load result differs from lane 1's, the group is withheld three times and pair 1 is marked
+  faulty in a fault-free run. The likely cause lies in the shadow lane's merge of the slot-0
+  store, whose pair runs slot 4 unchecked in that group. ``randiss_large_2`` fails the same way
+  on the design before this release's re-pairing fixes. Once pair 1 is marked, the runs go on
+  with re-paired groups and end with the model's state.
 * ``make test-faults`` on the large build: in every stuck-lane run an assertion fires. In
   mandatory mode it is the pipeline control's ``one_step_skipped_per_split``, a few cycles after
   the pair is marked and its slots are re-paired, which points at the step rule meeting
@@ -82,13 +84,15 @@ Missed targets and open results
   the held-group bypass and the step rule of this release brought the rest in. The cause of the
   remaining differences is not found.
 * Timing at 400 MHz is not met at the ASAP7 slow corner (``make synth``). The large build's
-  worst setup slack is -726 ps, with failing endpoints in nine units: fetch (-726 ps, the
+  worst setup slack is -726 ps, with failing endpoints in ten units: fetch (-726 ps, the
   registered CK verdict into an ITCM read-row register), the lanes (-682 ps), the load-store
-  unit (-545 ps), decode (-456 ps), the pipeline control (-389 ps), rollback (-348 ps), the
-  safety manager's counters behind the APB select (-217 ps), the CSRs (-79 ps) and the
-  accumulator file (-31 ps). ``doc/timing.rst`` lists the paths. This is the first synthesis
-  of the whole design, and no path has been fixed in the RTL yet. ``make pnr`` does not exist
-  yet.
+  unit (-545 ps), decode (-456 ps), the register read (-428 ps), the pipeline control
+  (-389 ps), rollback (-348 ps), the safety manager's counters behind the APB select (-217 ps),
+  the CSRs (-79 ps) and the accumulator file (-31 ps). ``doc/timing.rst`` lists the paths. This
+  is the first synthesis of the whole design, and no path has been fixed in the RTL yet. The
+  decode, register-read, pipeline-control and rollback paths all end on the EX1 hold behind the
+  load-store unit's bank grant, and cannot be met until that grant leaves the hold. ``make
+  pnr`` does not exist yet.
 * The full campaign (``make fi-full``) misses its allowance. Its last run, before the CSRs were
   triplicated, gave 21 data and 23 flow failures from pipeline flops (0.22 %, against 0.1 %),
   and none from register-file or TCM flips. Of the 44, 30 came from the single-copy CSRs that
@@ -134,7 +138,6 @@ These events are not counted, or not counted where the register name says:
 Weaknesses
 ----------
 
-* The rollback record's cause and the retry counters carry no ECC or triplication.
 * The bank request of a load, its grant and the bank word are shared by both lanes of a pair.
   A flip that drops a load's request before its grant gives both lanes the word held from the
   previous cycle, and the address fold catches it only when that word came from another
@@ -164,9 +167,6 @@ Weaknesses
   the core reset, but its own bus-domain block is not taken yet.
 * A window store to an unmapped or read-only configuration register is dropped without an
   exception or a record, unlike an APB write, which answers ``PSLVERR``.
-* ``CFG_ID`` holds ``NUM_REGS`` in bits 15:8, where the interface guide gives ``NUM_REGS / 32``
-  in bits 11:8. The CSR and configuration testbench expects the built encoding, so the two must
-  change together. ``sw/include/cor_regs.h`` follows the interface guide.
 * The MPU checks a fetch at the address of the first slot that issues, so a region boundary
   inside a bundle is not checked for the later slots of that bundle.
 * The MPU data check sits in EX1 between the address add and the bank request, one of the long
