@@ -147,8 +147,9 @@ raise a precise instruction access fault, and the line is not kept. The I-cache 
 stores or DMA, so after you change code in external memory you must run FENCE.I before that
 code is fetched again.
 
-The testbench places its code memory at ``0x6000_0000`` to ``0x6003_FFFF`` (256 KiB). It is
-loaded from the ELF sections in that range, serves refills on ID 0 and device loads and stores
+The testbench places its device RAM, which also holds code, at ``0x8000_0000`` to
+``0x8000_FFFF`` (64 KiB, the ``.devtext`` section of the programs). It is loaded from the ELF
+sections in that range, serves refills on ID 0 and device loads and stores
 on ID 1, so a program can rewrite its own external code. Because the rest of the ITCM aperture
 faults, code passes between the ITCM and external memory by a jump or a branch, never by
 falling through the end of the ITCM.
