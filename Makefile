@@ -93,7 +93,7 @@ test-unit-%:
 $(BUILD_DIR):
 	@mkdir -p $@
 
-test: $(BUILD_DIR) test-unit test-top test-faults fi-smoke fi-div-replay
+test: $(BUILD_DIR) test-unit test-top test-faults fi-smoke fi-div-replay fi-ci
 
 include dv/tests/tests.mk
 include dv/tb/tb.mk
