@@ -49,8 +49,8 @@ ACC_MAC = ["mac", "msu", "macs", "msus"]
 LOADS = {"lb": 1, "lbu": 1, "lh": 2, "lhu": 2, "lw": 4}
 STORES = {"sb": 1, "sh": 2, "sw": 4}
 
-# Addresses that fault in every build: ITCM, local register window, device
-FAULT_ADDRESSES = [0x00000100, 0x000007f0, -16, -2048]
+# Addresses that fault in every build: loads and stores to the ITCM
+FAULT_ADDRESSES = [0x00000100, 0x000007f0, 0x00000400, 0x000007fc]
 
 
 class Bundle:

@@ -534,7 +534,9 @@ module cor_selftest
           expected_d = '0;
           expected_d.withhold = 1'b1;
           expected_d.cause = WH_ECC;
-        end else if (ecc_fatal_bit && forced) begin
+        end else if (ecc_fatal_bit) begin
+          // The two lanes of the pair disagree on the uncorrectable flag, which the gate
+          // withholds as a control difference
           expected_d = '0;
           expected_d.withhold = 1'b1;
           expected_d.cause = WH_CONTROL;

@@ -746,13 +746,14 @@ module tb_commit_env
           end
           exp_gpr[l].en = 1'b1;
         end
-        if (g[l].acc_we) begin
-          for (int k = 0; k < int'(NUM_MAC); k++) begin
-            if (exp_acc[k].en && exp_acc[k].addr == g[l].acc) exp_acc[k].en = 1'b0;
-          end
-        end
+        // Only a lane with an accumulator port writes, so only such a lane overwrites
         for (int k = 0; k < int'(NUM_MAC); k++) begin
-          if (int'(mac_lane(k)) == l && g[l].acc_we) exp_acc[k].en = 1'b1;
+          if (int'(mac_lane(k)) == l && g[l].acc_we) begin
+            for (int j = 0; j < int'(NUM_MAC); j++) begin
+              if (exp_acc[j].en && exp_acc[j].addr == g[l].acc) exp_acc[j].en = 1'b0;
+            end
+            exp_acc[k].en = 1'b1;
+          end
         end
         if (l < int'(NUM_MEM) && g[l].st_en) exp_st[l] = 1'b1;
         if (g[l].csr_we) begin

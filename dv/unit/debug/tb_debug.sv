@@ -240,6 +240,15 @@ module tb_debug;
 
     $display("debug: breakpoints");
     arch_pc = 32'h0000_2040;
+    // Write all four breakpoint registers disabled and read each back
+    for (int bp = 0; bp < 4; bp++) begin
+      write_reg(DBG_BP0 + 12'(4 * bp), 32'h0000_3000 + 32'(64 * bp));
+    end
+    for (int bp = 0; bp < 4; bp++) begin
+      apb(1'b0, DBG_BP0 + 12'(4 * bp), '0, value, error);
+      check(value == 32'h0000_3000 + 32'(64 * bp), "breakpoint register read back");
+      write_reg(DBG_BP0 + 12'(4 * bp), '0);
+    end
     write_reg(DBG_BP0 + 12'd8, 32'h0000_2041);
     apb(1'b0, DBG_BP0 + 12'd8, '0, value, error);
     check(value == 32'h0000_2041, "breakpoint read back");

@@ -234,12 +234,26 @@ module tb_decoder;
         try(mk_illegal("clip imm6", enc_dsp('h0a, value, 3, 4, OPC_CUSTOM0)));
       end
     end
+    // LPSETUP: loop rd[0], count in rs1, body length imm6 in the rs2 field
     for (int value = 0; value < 64; value++) begin
       dec_t lp;
-      lp    = illegal_dec();
-      lp.fu = FU_SYS;
-      lp.op = OP_LPSETUP;
-      try(mk("lpsetup", enc_dsp('h10, value, value ^ 5, value & 1, OPC_CUSTOM1), lp));
+      ins_t lp_ins;
+      lp        = blank();
+      lp.fu     = FU_SYS;
+      lp.op     = OP_LPSETUP;
+      lp.rs1    = reg_t'(value ^ 5);
+      lp.rs1_re = 1'b1;
+      // The decoder carries the loop and the body length to WB in the CSR field
+      lp.csr    = CSR_W'({1'(value & 1), 6'(value)});
+      lp_ins    = mk("lpsetup", enc_dsp('h10, value, value ^ 5, value & 1, OPC_CUSTOM1), lp);
+      lp_ins.high_reg = (value ^ 5) >= 32;
+      try(lp_ins);
+      if (value >= 2) begin
+        lp    = illegal_dec();
+        lp.fu = FU_SYS;
+        lp.op = OP_LPSETUP;
+        try(mk("lpsetup loop field", enc_dsp('h10, 3, 4, value, OPC_CUSTOM1), lp));
+      end
     end
     $display("decoder: %0d illegal-form checks", checks - start_count);
   endtask

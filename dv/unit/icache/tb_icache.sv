@@ -93,6 +93,8 @@ module tb_icache;
       .bus_rst_ni    (bus_rst_n),
       .raw_bus_rst_ni(bus_rst_n),
       .core_rst_ni   (rst_n),
+      .bus_block_i   (1'b0),
+      .core_block_i  (1'b0),
       .ld_valid_i    (1'b0),
       .ld_addr_i     ('0),
       .ld_size_i     (SIZE_W),

@@ -230,6 +230,7 @@ module tb_lane;
       .csr_will_write_o (csr_will_write_c),
       .csr_rdata_i      (csr_rdata),
       .csr_illegal_i    (csr_illegal),
+      .mpu_deny_i       (1'b0),
       .div_block_i      (div_block),
       .withhold_i       (withhold),
       .div_peer_done_i  (div_done_a),

@@ -176,6 +176,7 @@ package tb_lane_ref_pkg;
     word_t csr_src;
     logic  misaligned;
     logic  in_dtcm;
+    logic  in_device;
     logic  in_window;
     int    size_bytes;
     word_t raw;
@@ -339,6 +340,8 @@ package tb_lane_ref_pkg;
     misaligned = (addr % size_bytes) != 0;
     in_dtcm = addr >= DTCM_BASE && addr < DTCM_BASE + tb_lane_dtcm_bytes();
     in_window = addr >= LRW_BASE && addr < LRW_BASE + 32'h1000 && size_bytes == 4;
+    // Every address above the 64 KiB register aperture belongs to the devices
+    in_device = addr >= LRW_BASE + 32'h1_0000;
     if (is_mem) begin
       e.rec.mem_addr = addr;
       e.rec.mem_size = (size_bytes == 1) ? SIZE_B : (size_bytes == 2) ? SIZE_H : SIZE_W;
@@ -381,7 +384,7 @@ package tb_lane_ref_pkg;
       end else if (is_mem && misaligned) begin
         e.rec.exc_cause = is_load ? EXC_LOAD_MISALIGNED : EXC_STORE_MISALIGNED;
         e.rec.exc_tval  = addr;
-      end else if (is_mem && !in_dtcm && !in_window) begin
+      end else if (is_mem && !in_dtcm && !in_window && !in_device) begin
         e.rec.exc_cause = is_load ? EXC_LOAD_ACCESS : EXC_STORE_ACCESS;
         e.rec.exc_tval  = addr;
       end else begin
