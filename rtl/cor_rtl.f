@@ -67,5 +67,6 @@ rtl/sys/cor_selftest.sv
 rtl/bus/cor_axi_slave.sv
 rtl/bus/cor_axi_master.sv
 rtl/core/cor_pipe_ctrl.sv
+rtl/core/cor_dbg_access.sv
 rtl/core/cor_core.sv
 rtl/top/cor_top.sv

@@ -29,9 +29,9 @@ module cor_core
     input  reg_req_t                irq_reg_req_i,
     output reg_rsp_t                irq_reg_rsp_o,
     // Phase-table registers
-    input  reg_req_t phase_req_i,
-    output reg_rsp_t phase_rsp_o,
-    output logic     phase_parity_o,
+    input  reg_req_t                phase_req_i,
+    output reg_rsp_t                phase_rsp_o,
+    output logic                    phase_parity_o,
 
     // Retry limits from the safety manager
     input logic [RETRY_W-1:0] pair_fail_limit_i,
@@ -54,11 +54,11 @@ module cor_core
     output logic                  dbg_cmd_error_o,
     output dword_t                dbg_cmd_rdata_o,
 
-    output logic                   fault_corrected_o,
-    output logic                   fault_fatal_o,
-    output logic   [MAX_PAIRS-1:0] fault_pairs_o,
-    output safety_ev_t             safety_ev_o,
-    output trace_t                 trace_o,
+    output logic                       fault_corrected_o,
+    output logic                       fault_fatal_o,
+    output logic       [MAX_PAIRS-1:0] fault_pairs_o,
+    output safety_ev_t                 safety_ev_o,
+    output trace_t                     trace_o,
 
     // Self-test registers and copy disagreements
     input  reg_req_t st_reg_req_i,
@@ -319,44 +319,44 @@ module cor_core
   // Memory protection
   localparam int unsigned NUM_MPU_PORTS = 2 * NUM_MEM;
 
-  logic mpu_hit;
-  word_t mpu_rdata;
-  word_t mpu_fetch_addr;
-  logic mpu_fetch_deny;
-  word_t [NUM_MPU_PORTS-1:0] mpu_data_addr;
-  logic [NUM_MPU_PORTS-1:0] mpu_data_store;
-  logic [NUM_MPU_PORTS-1:0] mpu_data_deny;
+  logic                                        mpu_hit;
+  word_t                                       mpu_rdata;
+  word_t                                       mpu_fetch_addr;
+  logic                                        mpu_fetch_deny;
+  word_t                   [NUM_MPU_PORTS-1:0] mpu_data_addr;
+  logic                    [NUM_MPU_PORTS-1:0] mpu_data_store;
+  logic                    [NUM_MPU_PORTS-1:0] mpu_data_deny;
 
   // Periodic checker self-test
-  logic st_gap;
-  logic st_test_ck;
-  logic st_test_wb;
-  ck_rec_t [NUM_LANES-1:0] st_ck_rec;
-  logic [NUM_PAIRS-1:0] st_compared;
-  logic [NUM_PAIRS-1:0] st_mismatch;
-  logic st_ck_fail;
-  logic st_irq_valid;
-  irq_id_t st_irq_source;
-  logic st_irq_enable;
-  logic st_irq_hold;
-  priv_e st_priv;
-  word_t st_mtvec;
-  word_t st_mepc;
-  logic st_fail;
-  word_t st_fail_pattern;
-  logic st_copy_err;
+  logic                                        st_gap;
+  logic                                        st_test_ck;
+  logic                                        st_test_wb;
+  ck_rec_t                 [    NUM_LANES-1:0] st_ck_rec;
+  logic                    [    NUM_PAIRS-1:0] st_compared;
+  logic                    [    NUM_PAIRS-1:0] st_mismatch;
+  logic                                        st_ck_fail;
+  logic                                        st_irq_valid;
+  irq_id_t                                     st_irq_source;
+  logic                                        st_irq_enable;
+  logic                                        st_irq_hold;
+  priv_e                                       st_priv;
+  word_t                                       st_mtvec;
+  word_t                                       st_mepc;
+  logic                                        st_fail;
+  word_t                                       st_fail_pattern;
+  logic                                        st_copy_err;
 
   // Copy disagreements of the triplicated registers
-  logic csr_copy_err;
-  logic mpu_copy_err;
-  logic irq_copy_err;
+  logic                                        csr_copy_err;
+  logic                                        mpu_copy_err;
+  logic                                        irq_copy_err;
 
   // Interrupts
-  logic irq_valid;
-  irq_id_t irq_source;
-  prio_t irq_prio;
-  logic irq_take;
-  logic irq_hold;
+  logic                                        irq_valid;
+  irq_id_t                                     irq_source;
+  prio_t                                       irq_prio;
+  logic                                        irq_take;
+  logic                                        irq_hold;
 
   // Hardware loops
   cor_sys_pkg::loop_regs_t                     loop_regs;
@@ -396,18 +396,9 @@ module cor_core
   end
 
   // Debug halts and register commands
-  // A command borrows read port 0 and write port 0 of each file and the CSR port, which the
-  // empty pipeline leaves idle while the core is halted.
   logic                      dbg_take;
   logic                      dbg_ebreak;
-  logic                      dbg_halted_q;
   logic                      dbg_restart;
-  logic                      dbg_access;
-  logic                      dbg_cmd_done_q;
-  logic                      dbg_cmd_error_q;
-  dword_t                    dbg_cmd_rdata_q;
-  logic                      dbg_cmd_error;
-  dword_t                    dbg_cmd_rdata;
   reg_t    [2*NUM_LANES-1:0] gpr_raddr_port;
   gpr_wr_t [ NUM_GPR_WR-1:0] gpr_wr_port;
   acc_t    [  NUM_LANES-1:0] acc_raddr_port;
@@ -419,77 +410,53 @@ module cor_core
   logic    [      CSR_W-1:0] csr_waddr_port;
   word_t                     csr_wdata_port;
 
-  assign dbg_access = dbg_cmd_valid_i && !dbg_cmd_done_q;
+  cor_dbg_access #(
+      .NUM_LANES (NUM_LANES),
+      .NUM_GPR_WR(NUM_GPR_WR),
+      .NUM_MAC   (NUM_MAC)
+  ) u_dbg_access (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cmd_valid_i     (dbg_cmd_valid_i),
+      .cmd_i           (dbg_cmd_i),
+      .halted_i        (dbg_halted_i),
+      .cmd_done_o      (dbg_cmd_done_o),
+      .cmd_error_o     (dbg_cmd_error_o),
+      .cmd_rdata_o     (dbg_cmd_rdata_o),
+      .restart_o       (dbg_restart),
+      .gpr_raddr_i     (gpr_raddr),
+      .gpr_wr_i        (gpr_wr),
+      .acc_raddr_i     (acc_raddr),
+      .acc_wr_i        (acc_wr),
+      .csr_raddr_i     (csr_raddr),
+      .csr_rd_i        (csr_rd),
+      .csr_will_write_i(csr_will_write),
+      .csr_we_i        (csr_we),
+      .csr_waddr_i     (csr_waddr),
+      .csr_wdata_i     (csr_wdata),
+      .gpr_raddr_o     (gpr_raddr_port),
+      .gpr_wr_o        (gpr_wr_port),
+      .acc_raddr_o     (acc_raddr_port),
+      .acc_wr_o        (acc_wr_port),
+      .csr_raddr_o     (csr_raddr_port),
+      .csr_rd_o        (csr_rd_port),
+      .csr_will_write_o(csr_will_write_port),
+      .csr_we_o        (csr_we_port),
+      .csr_waddr_o     (csr_waddr_port),
+      .csr_wdata_o     (csr_wdata_port),
+      .gpr_rdata_i     (gpr_rdata[0]),
+      .acc_rdata_i     (acc_rdata[0]),
+      .csr_rdata_i     (csr_rdata),
+      .csr_illegal_i   (csr_illegal)
+  );
 
-  always_comb begin
-    gpr_raddr_port = gpr_raddr;
-    gpr_wr_port = gpr_wr;
-    acc_raddr_port = acc_raddr;
-    acc_wr_port = acc_wr;
-    csr_raddr_port = csr_raddr;
-    csr_rd_port = csr_rd;
-    csr_will_write_port = csr_will_write;
-    csr_we_port = csr_we;
-    csr_waddr_port = csr_waddr;
-    csr_wdata_port = csr_wdata;
-    dbg_cmd_error = 1'b0;
-    dbg_cmd_rdata = '0;
-    if (dbg_access) begin
-      unique case (dbg_cmd_i.space)
-        cor_sys_pkg::SPACE_GPR: begin
-          gpr_raddr_port[0] = reg_t'(dbg_cmd_i.index);
-          gpr_wr_port[0].en = dbg_cmd_i.write && dbg_cmd_i.index != '0;
-          gpr_wr_port[0].addr = reg_t'(dbg_cmd_i.index);
-          gpr_wr_port[0].data = cor_secded_pkg::secded39_encode(dbg_cmd_i.data[XLEN-1:0]);
-          dbg_cmd_rdata = dword_t'(gpr_rdata[0]);
-        end
-        cor_sys_pkg::SPACE_ACC: begin
-          acc_raddr_port[0] = acc_t'(dbg_cmd_i.index);
-          acc_wr_port[0].en = dbg_cmd_i.write;
-          acc_wr_port[0].addr = acc_t'(dbg_cmd_i.index);
-          acc_wr_port[0].data = cor_secded_pkg::secded72_encode(dbg_cmd_i.data);
-          dbg_cmd_rdata = acc_rdata[0];
-        end
-        default: begin
-          csr_raddr_port = dbg_cmd_i.index;
-          csr_rd_port = 1'b1;
-          csr_will_write_port = dbg_cmd_i.write;
-          csr_we_port = dbg_cmd_i.write && !csr_illegal;
-          csr_waddr_port = dbg_cmd_i.index;
-          csr_wdata_port = dbg_cmd_i.data[XLEN-1:0];
-          dbg_cmd_error = csr_illegal;
-          dbg_cmd_rdata = dword_t'(csr_rdata);
-        end
-      endcase
-    end
-  end
-
-  // Report the command a cycle later, and restart fetch when the halt ends
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      dbg_cmd_done_q <= 1'b0;
-      dbg_cmd_error_q <= 1'b0;
-      dbg_cmd_rdata_q <= '0;
-      dbg_halted_q <= 1'b0;
-    end else begin
-      dbg_cmd_done_q <= dbg_access;
-      dbg_cmd_error_q <= dbg_cmd_error;
-      dbg_cmd_rdata_q <= dbg_cmd_rdata;
-      dbg_halted_q <= dbg_halted_i;
-    end
-  end
-
-  assign dbg_restart = dbg_halted_q && !dbg_halted_i;
   assign dbg_take_o = dbg_take;
   assign dbg_ebreak_o = dbg_ebreak;
   assign dbg_commit_o = commit_valid;
   assign dbg_arch_pc_o = arch_pc;
-  assign dbg_cmd_done_o = dbg_cmd_done_q;
-  assign dbg_cmd_error_o = dbg_cmd_error_q;
-  assign dbg_cmd_rdata_o = dbg_cmd_rdata_q;
 
-  `COR_ASSERT(debug_command_while_halted, dbg_cmd_valid_i |-> dbg_halted_i)
-  `COR_ASSERT(debug_ports_idle, dbg_access |-> !rr_rec[0].valid && !wb_rec[0].valid)
+  `COR_ASSERT(debug_ports_idle,
+              dbg_cmd_valid_i && !dbg_cmd_done_o |-> !rr_rec[0].valid && !wb_rec[0].valid)
 
   // Front end
   cor_fetch #(
@@ -498,52 +465,52 @@ module cor_core
       .ITCM_BYTES   (ITCM_BYTES),
       .PHASE_ENTRIES(PHASE_ENTRIES)
   ) u_fetch (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .boot_addr_i     (boot_addr_i),
-      .fetch_enable_i  (fetch_enable_i && !dtcm_init_busy),
-      .redirect_valid_i(redirect_valid),
-      .redirect_pc_i   (redirect_pc),
-      .default_mode_i  (default_mode_i),
-      .phase_req_i     (phase_req_i),
-      .phase_rsp_o     (phase_rsp_o),
-      .phase_parity_o  (phase_parity_o),
-      .fe_valid_o      (fe_valid),
-      .fe_bundle_o     (fe_bundle),
-      .de_ready_i      (de_ready),
-      .btb_upd_valid_i (btb_upd_valid),
-      .btb_upd_pc_i    (btb_upd_pc),
-      .btb_upd_taken_i (btb_upd_taken),
-      .btb_upd_target_i(btb_upd_target),
-      .itcm_fix_valid_i(itcm_fix_valid),
-      .itcm_fix_addr_i (itcm_fix_addr),
-      .icache_flush_i  (fence_i),
-      .icache_parity_o (icache_parity),
-      .rf_valid_o      (rf_valid_o),
-      .rf_addr_o       (rf_addr_o),
-      .rf_ready_i      (rf_ready_i),
-      .rf_beat_i       (rf_beat_i),
-      .rf_data_i       (rf_data_i),
-      .rf_last_i       (rf_last_i),
-      .rf_err_i        (rf_err_i),
-      .tcm_init_i      (tcm_init_i),
-      .tcm_block_i     (tcm_block_i),
-      .itcm_init_busy_o(itcm_init_busy),
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .boot_addr_i       (boot_addr_i),
+      .fetch_enable_i    (fetch_enable_i && !dtcm_init_busy),
+      .redirect_valid_i  (redirect_valid),
+      .redirect_pc_i     (redirect_pc),
+      .default_mode_i    (default_mode_i),
+      .phase_req_i       (phase_req_i),
+      .phase_rsp_o       (phase_rsp_o),
+      .phase_parity_o    (phase_parity_o),
+      .fe_valid_o        (fe_valid),
+      .fe_bundle_o       (fe_bundle),
+      .de_ready_i        (de_ready),
+      .btb_upd_valid_i   (btb_upd_valid),
+      .btb_upd_pc_i      (btb_upd_pc),
+      .btb_upd_taken_i   (btb_upd_taken),
+      .btb_upd_target_i  (btb_upd_target),
+      .itcm_fix_valid_i  (itcm_fix_valid),
+      .itcm_fix_addr_i   (itcm_fix_addr),
+      .icache_flush_i    (fence_i),
+      .icache_parity_o   (icache_parity),
+      .rf_valid_o        (rf_valid_o),
+      .rf_addr_o         (rf_addr_o),
+      .rf_ready_i        (rf_ready_i),
+      .rf_beat_i         (rf_beat_i),
+      .rf_data_i         (rf_data_i),
+      .rf_last_i         (rf_last_i),
+      .rf_err_i          (rf_err_i),
+      .tcm_init_i        (tcm_init_i),
+      .tcm_block_i       (tcm_block_i),
+      .itcm_init_busy_o  (itcm_init_busy),
       .loop_committed_i  (loop_regs),
       .loop_wb_restore_i (rollback_redirect_valid || dbg_restart),
       .loop_ex1_restore_i(redirect_valid && !rollback_redirect_valid && !dbg_restart),
       .loop_ex1_count_i  (loop_ex1_count_q),
       .loop_ex1_through_i(loop_ex1_through_q),
       .loop_ex1_taken_i  (loop_ex1_taken_q),
-      .mpu_addr_o      (mpu_fetch_addr),
-      .mpu_deny_i      (mpu_fetch_deny),
-      .replay_window_i (replay_window),
-      .dma_valid_i     (dma_valid_i[cor_bus_pkg::DMA_ITCM]),
-      .dma_beat_i      (dma_beat_i[cor_bus_pkg::DMA_ITCM]),
-      .dma_ready_o     (dma_ready_o[cor_bus_pkg::DMA_ITCM]),
-      .dma_done_valid_o(dma_done_valid_o[cor_bus_pkg::DMA_ITCM]),
-      .dma_done_o      (dma_done_o[cor_bus_pkg::DMA_ITCM]),
-      .dma_idle_o      (dma_idle_o[cor_bus_pkg::DMA_ITCM])
+      .mpu_addr_o        (mpu_fetch_addr),
+      .mpu_deny_i        (mpu_fetch_deny),
+      .replay_window_i   (replay_window),
+      .dma_valid_i       (dma_valid_i[cor_bus_pkg::DMA_ITCM]),
+      .dma_beat_i        (dma_beat_i[cor_bus_pkg::DMA_ITCM]),
+      .dma_ready_o       (dma_ready_o[cor_bus_pkg::DMA_ITCM]),
+      .dma_done_valid_o  (dma_done_valid_o[cor_bus_pkg::DMA_ITCM]),
+      .dma_done_o        (dma_done_o[cor_bus_pkg::DMA_ITCM]),
+      .dma_idle_o        (dma_idle_o[cor_bus_pkg::DMA_ITCM])
   );
 
   cor_decode #(
@@ -760,7 +727,7 @@ module cor_core
   always_comb begin
     ex1_group_ecc = 1'b0;
     ex2_exc_slots = '0;
-    older_clear = 1'b1;
+    older_clear   = 1'b1;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       if (ex1_rec[lane].valid && ex1_rec[lane].role != ROLE_IDLE
           && (ex1_ecc_err[lane] || ex1_ecc_fatal[lane] || ex1_rec[lane].ifetch_ecc)) begin
@@ -936,17 +903,17 @@ module cor_core
       .loop_setup_pc_i   (commit.bundle_pc),
       .loop_counted_i    (loop_counted),
       .loop_o            (loop_regs),
-      .mtvec_o      (mtvec),
-      .mepc_o       (mepc),
-      .irq_take_i   (irq_take),
-      .irq_prio_i   (irq_prio),
-      .meip_i       (irq_valid),
-      .mie_o        (mstatus_mie),
-      .instret_low_o(minstret_low),
-      .priv_o       (priv),
-      .meie_o       (meie),
-      .level_o      (irq_level),
-      .tmr_err_o    (csr_copy_err)
+      .mtvec_o           (mtvec),
+      .mepc_o            (mepc),
+      .irq_take_i        (irq_take),
+      .irq_prio_i        (irq_prio),
+      .meip_i            (irq_valid),
+      .mie_o             (mstatus_mie),
+      .instret_low_o     (minstret_low),
+      .priv_o            (priv),
+      .meie_o            (meie),
+      .level_o           (irq_level),
+      .tmr_err_o         (csr_copy_err)
   );
 
   // Memory protection unit
@@ -1011,24 +978,24 @@ module cor_core
       .NUM_SLOTS(NUM_SLOTS),
       .SCHEME   (SCHEME)
   ) u_gate (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .boot_addr_i     (boot_addr_i),
-      .fetch_enable_i  (fetch_enable_i && !dtcm_init_busy),
-      .wb_i            (wb_rec),
-      .wb_st_data_i    (wb_st_data),
-      .wb_st_strb_i    (wb_st_strb),
-      .compared_i      (st_compared),
-      .mismatch_i      (st_mismatch),
-      .ck_fail_i       (st_ck_fail),
-      .mtvec_i         (st_mtvec),
-      .mepc_i          (st_mepc),
-      .priv_i          (st_priv),
-      .irq_valid_i     (st_irq_valid),
-      .irq_source_i    (st_irq_source),
-      .irq_enable_i    (st_irq_enable),
-      .irq_hold_i      (st_irq_hold),
-      .test_i          (st_test_wb),
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .boot_addr_i       (boot_addr_i),
+      .fetch_enable_i    (fetch_enable_i && !dtcm_init_busy),
+      .wb_i              (wb_rec),
+      .wb_st_data_i      (wb_st_data),
+      .wb_st_strb_i      (wb_st_strb),
+      .compared_i        (st_compared),
+      .mismatch_i        (st_mismatch),
+      .ck_fail_i         (st_ck_fail),
+      .mtvec_i           (st_mtvec),
+      .mepc_i            (st_mepc),
+      .priv_i            (st_priv),
+      .irq_valid_i       (st_irq_valid),
+      .irq_source_i      (st_irq_source),
+      .irq_enable_i      (st_irq_enable),
+      .irq_hold_i        (st_irq_hold),
+      .test_i            (st_test_wb),
       .loop_i            (loop_regs),
       .loop_setup_o      (gate_loop_setup),
       .loop_setup_field_o(loop_setup_field),
@@ -1041,32 +1008,32 @@ module cor_core
       .dbg_take_o        (dbg_take),
       .dbg_ebreak_o      (dbg_ebreak),
       .bundle_done_o     (gate_bundle_done),
-      .irq_take_o      (gate_irq_take),
-      .gpr_wr_o        (gate_gpr_wr),
-      .acc_wr_o        (gate_acc_wr),
-      .commit_st_o     (gate_commit_st),
-      .csr_we_o        (gate_csr_we),
-      .csr_waddr_o     (csr_waddr),
-      .csr_wdata_o     (csr_wdata),
-      .trap_o          (gate_trap),
-      .trap_cause_o    (trap_cause),
-      .trap_epc_o      (trap_epc),
-      .trap_tval_o     (trap_tval),
-      .mret_o          (gate_mret),
-      .serialize_o     (gate_serialize),
-      .fence_i_o       (gate_fence_i),
-      .instret_inc_o   (gate_instret_inc),
-      .btb_upd_valid_o (gate_btb_upd_valid),
-      .btb_upd_pc_o    (btb_upd_pc),
-      .btb_upd_taken_o (btb_upd_taken),
-      .btb_upd_target_o(btb_upd_target),
-      .withhold_o      (gate_withhold),
-      .withhold_cause_o(withhold_cause),
-      .withhold_fast_o (gate_withhold_fast),
-      .arch_pc_o       (arch_pc),
-      .commit_o        (gate_commit),
-      .fatal_o         (gate_fatal_raw),
-      .commit_valid_o  (gate_commit_valid)
+      .irq_take_o        (gate_irq_take),
+      .gpr_wr_o          (gate_gpr_wr),
+      .acc_wr_o          (gate_acc_wr),
+      .commit_st_o       (gate_commit_st),
+      .csr_we_o          (gate_csr_we),
+      .csr_waddr_o       (csr_waddr),
+      .csr_wdata_o       (csr_wdata),
+      .trap_o            (gate_trap),
+      .trap_cause_o      (trap_cause),
+      .trap_epc_o        (trap_epc),
+      .trap_tval_o       (trap_tval),
+      .mret_o            (gate_mret),
+      .serialize_o       (gate_serialize),
+      .fence_i_o         (gate_fence_i),
+      .instret_inc_o     (gate_instret_inc),
+      .btb_upd_valid_o   (gate_btb_upd_valid),
+      .btb_upd_pc_o      (btb_upd_pc),
+      .btb_upd_taken_o   (btb_upd_taken),
+      .btb_upd_target_o  (btb_upd_target),
+      .withhold_o        (gate_withhold),
+      .withhold_cause_o  (withhold_cause),
+      .withhold_fast_o   (gate_withhold_fast),
+      .arch_pc_o         (arch_pc),
+      .commit_o          (gate_commit),
+      .fatal_o           (gate_fatal_raw),
+      .commit_valid_o    (gate_commit_valid)
   );
 
   // Periodic checker self-test
@@ -1324,11 +1291,11 @@ module cor_core
   assign machine_check = trap_valid && trap_cause == XLEN'(EXC_MACHINE_CHECK);
 
   always_comb begin
-    first_pair = '0;
+    first_pair   = '0;
     any_mismatch = 1'b0;
     for (int pair = NUM_PAIRS - 1; pair >= 0; pair--) begin
       if (mismatch[pair]) begin
-        first_pair = PAIR_W'(pair);
+        first_pair   = PAIR_W'(pair);
         any_mismatch = 1'b1;
       end
     end
