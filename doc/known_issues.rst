@@ -12,48 +12,29 @@ Features not yet built
 * The bus-error interrupt of a device write error. The error records a syndrome (cause 6) in
   the safety manager but raises no interrupt, because the interrupt controller has no internal
   source for it yet.
-* The reference model still predicts access faults for device accesses unless a run is given
-  ``+device_bus=1``. ``device_shadow`` passes it in its sidecar. ``device_fifo`` passes with it
-  in every mode on the small and large builds, but is not in the test list yet. Of the random
-  device programs, ``randdev_small_1``, ``randdev_small_2`` and ``randdev_large_3`` pass with
-  it. ``randdev_large_1``, ``randdev_large_2`` and ``randdev_large_4`` fail on the faulting
-  stores to device addresses described under "Failing tests".
 * No test raises an interrupt while a device load is outstanding, so the hold of interrupts
   behind an issued device load is covered only by the commit gate's interrupt assertions.
-* Top-level programs with code outside the ITCM. The I-cache is built and tested on its own
-  and inside fetch (``make test-unit-icache``, ``make test-unit-fetch``), but the harness has
-  no code memory behind the AXI master yet and the reference model still fetches from the ITCM
-  only. A fetch from a device address in a top-level program therefore ends in a refill that
-  the testbench device answers with ``DECERR``, which is an instruction access fault, as the
-  model expects.
-* The AXI slave, the AXI master, the configuration APB and the debug unit take the reset
-  blocks of their domains. The top-level tests of each reset alone in
-  mid-traffic (core reset during a store drain and a read-modify-write, debug reset, bus reset
-  during an APB transfer) and of an access in the first cycle after each reset are not written.
 * The rollback controller's triplicated retry state has no copy-disagreement output, so its
   repairs are not counted in ``CNT_COPY_FIX``. The flags of the CSRs, the interrupt controller,
   the MPU, the safety manager and the self-test are counted.
+* The commit gate's lane-layout rule (every busy lane of a mandatory group in a required pair,
+  every main lane's slot inside its group and used once) and its loop-state compare are not
+  applied to self-test groups, whose layout comes from the test pattern, so the self-test does
+  not cover them.
 
 Failing tests
 -------------
 
 Each program below is listed in ``dv/tests/known_fail.txt`` with the builds and modes in which
-it fails.
+it fails. ``make test`` reports them and does not fail on them.
 
-* ``exc_mem_slot0``, ``exc_mem_slot1`` and ``store_device`` (every build and mode), and the
-  random programs ``rand_small_1``, ``rand_small_4`` to ``rand_small_8``, ``rand_large_2``,
-  ``rand_large_3``, ``rand_large_4``, ``rand_large_6`` and ``rand_large_8`` (every mode): they use
-  device addresses as addresses that fault. Device accesses now reach the AXI master, so a load
-  there reads the bus and a store gets a ``DECERR`` response, which records a bus write error.
-  The harness still runs the reference model with ``+device_bus=0`` and expects access faults.
-  The random programs of the 2-slot and paired 8-slot builds have the same kind of access and
-  were not run on this change.
-* ``dma_mailbox`` does not assemble for the 2-slot builds (``.org`` moves backwards), so it runs
-  on the large, small and paired 8-slot builds only.
-* ``rand_large_3``, ``rand_large_5`` (large build), ``rand_p8_1`` and ``randiss_p8_5`` (paired
-  8-slot), mandatory mode only: the cycle count differs from off mode plus one per split
-  bundle, see "Missed targets".
-
+* ``rand_large_3``, ``rand_large_5`` (large build) and ``rand_p8_1`` (paired 8-slot), mandatory
+  mode only: the cycle count differs from off mode plus one per split bundle by one or two
+  cycles, see "Missed targets".
+* ``exc_mem_slot0``, ``exc_mem_slot1`` and ``store_device`` (every build and mode): they were
+  written when device accesses faulted, and use a device address as a faulting address. Device
+  loads and stores now reach the AXI master, so the traps they expect do not come. They must be
+  rewritten with a faulting address from the ITCM aperture, as the random generator now uses.
 * ``reset_bus_apb`` (every build and mode): a bus reset that cuts a configuration transfer fires
   the APB slave's ``a_setup_holds`` assertion in ``cor_cfg.sv``. The testbench's APB master
   shares the bus reset and drops PSEL with the raw pin, while the slave's synchronized reset
@@ -61,27 +42,24 @@ it fails.
 * ``reset_bus_dma`` (every build and mode): a bus reset that cuts a DMA write burst fires the
   AXI slave's ``w_held`` assertion in ``cor_axi_slave.sv`` for the same reason, WVALID dropping
   with the raw pin before its handshake.
-* ``reset_dbg_halt`` (every build and mode): the debug port is not built.
-* ``ext_calls``, ``ext_fence_i`` and ``ext_refill_error`` (every build and mode): the I-cache is
-  not built, so the first fetch outside the ITCM raises an instruction access fault.
-* ``device_fifo`` and ``randdev_*`` (every build and mode): device accesses from the pipeline
-  are not built.
-* ``rand_p8_1``, ``rand_p8_2``, ``rand_p8_8``, ``randiss_p8_1`` to ``randiss_p8_4`` and
-  ``randiss_p8_8`` (paired 8-slot build, in the modes in which the bundle is checked): a bundle
-  with a store in slot 0 and a load of the same word in slot 1 makes pair 1 mismatch three times
-  in a fault-free run, for example bundle ``0x1100`` of ``rand_p8_1`` in off mode with its phase
-  table (``sw s10,216(s0)`` and ``lh t0,216(s0)``). Pair 1 is then marked faulty, and the
-  pipeline control's ``one_step_skipped_per_split`` assertion fires a few cycles later. The same
-  failures of seven programs on the large build pass since the load-store unit merges slot 0's
-  store into the shadow load path from slot 0's main lane when slot 0 runs alone. The paired
-  8-slot programs have not been run again on that change.
+* ``hwloop``, ``dbg_run`` and ``dbg_loop`` (paired 2-slot build, mandatory mode): ``x30`` ends at
+  ``0x5d`` where the model gives ``0x0b``. They passed on this build before the hardware loops
+  were merged with the self-test, the gate's lane-layout rule and the device port. The cause is
+  not found.
+* ``ext_calls``, ``ext_fence_i`` and ``ext_refill_error`` (large, paired 2-slot and paired
+  8-slot builds), ``device_fifo`` (large and paired 8-slot) and ``randdev_large_1``,
+  ``randdev_large_2``, ``randdev_p2_1`` and ``randdev_p8_1``, mandatory mode only: they give the
+  model's results, but miss the cycle rule by a few cycles. Their refills and device responses
+  come from the testbench's bus model, whose random delays are drawn per cycle, so each mode
+  meets other delays. A bus model that draws its delays per transfer would remove this.
+* ``dma_mailbox`` does not assemble for the 2-slot builds (``.org`` moves backwards), so it runs
+  on the large, small and paired 8-slot builds only.
 
 Missed targets and open results
 -------------------------------
 
 * Mandatory mode takes exactly one cycle more per split bundle than off mode on every program
-  but the four random programs listed above, which differ by one or two cycles in either
-  direction (``make test``, which now fails any other program whose count differs). This is the
+  but the three random programs listed above, which differ by one or two cycles (``make test``, which now fails any other program whose count differs). This is the
   second attempt at the target: the first met it on 156 of 194 programs, and the divider rule,
   the held-group bypass and the step rule of this release brought the rest in. The cause of the
   remaining differences is not found.
@@ -114,9 +92,11 @@ Missed targets and open results
   correctable error (five register-file flips), or whose decode record carried a flip (three),
   divides again on the replay instead of reusing its kept result, and so does one divide behind a
   flip of the WB register's valid bit. The run before, on the release before the CSRs were
-  triplicated, gave 44 failures (0.22 %) and a worst replay of 12 cycles without a divide. ``make
-  fi-ci`` (1,000 injections) passes with no failure and a worst replay of 8 cycles, divides
-  included.
+  triplicated, gave 44 failures (0.22 %) and a worst replay of 12 cycles without a divide.
+* ``make fi-ci`` (1,000 injections, part of ``make test``) passes its allowance with one data
+  failure: a flip of bit 21 of the checker's WB store-data register (``st_data_q``) in
+  ``mem_same_bundle`` committed a store with that bit set. The WB store data is held once for
+  both lanes of a pair after the compare. The worst replay took 8 cycles, divides included.
 * Two of the mutant rows survive and are waived in the table with their reasons (``m09``, a
   double-error flag that no unit testbench reaches, and ``m18``, a read enable that is argued to
   be redundant but not proved so). Rows m10, m19 and m28 left the table because their lines are

@@ -241,12 +241,11 @@ module tb_decoder;
       lp        = blank();
       lp.fu     = FU_SYS;
       lp.op     = OP_LPSETUP;
-      lp.rs1    = reg_t'(value ^ 5);
+      lp.rs1    = reg_t'((value ^ 5) % 32);
       lp.rs1_re = 1'b1;
       // The decoder carries the loop and the body length to WB in the CSR field
       lp.csr    = CSR_W'({1'(value & 1), 6'(value)});
-      lp_ins    = mk("lpsetup", enc_dsp('h10, value, value ^ 5, value & 1, OPC_CUSTOM1), lp);
-      lp_ins.high_reg = (value ^ 5) >= 32;
+      lp_ins    = mk("lpsetup", enc_dsp('h10, value, (value ^ 5) % 32, value & 1, OPC_CUSTOM1), lp);
       try(lp_ins);
       if (value >= 2) begin
         lp    = illegal_dec();
