@@ -11,7 +11,7 @@ Running synthesis
 
 You need the ASAP7 platform of OpenROAD-flow-scripts. The script finds it through
 ``$PLATFORM_DIR``, or else through ``$FLOW_HOME/platforms/asap7``, and stops if neither is set.
-The run uses at most four threads (``GATESYN_THREADS``).
+The run uses at most four threads, a setting of ``tools/synth.mk``.
 
 ======================== ===================================================================
 Command                  What it does
