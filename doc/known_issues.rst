@@ -99,8 +99,8 @@ Missed targets and open results
   both lanes of a pair after the compare. The worst replay took 8 cycles, divides included.
 * Two of the mutant rows survive and are waived in the table with their reasons (``m09``, a
   double-error flag that no unit testbench reaches, and ``m18``, a read enable that is argued to
-  be redundant but not proved so). Rows m10, m19 and m28 left the table because their lines are
-  gone, and replacements were drawn.
+  be redundant but not proved so). Rows m10, m19, m28, m14 and m36 left the table because
+  their lines are gone, and replacements were drawn.
 * The checker self-test reaches 64.0 % stuck-at coverage (plus or minus 3.0 % on a sample of
   1,000 faults) of the checker and commit-gate netlist, against the target of 95 %
   (``make selftest-coverage``). This is the second attempt: the first compared the gate's
@@ -109,6 +109,11 @@ Missed targets and open results
   not read by the self-test, and most undetected faults lie there.
 * Programs run with the self-test every 40 cycles only under ``make selftest-top``, which CI
   does not call yet.
+* CI time: a clean ``.ci/run`` took 2,190 s on 8 cores (lint, test and elab about 1,010 s, the
+  mutants 1,180 s), against the requirements' aim of ten minutes for lint, test and elab and
+  half an hour with the mutants. The run kept all 8 cores busy, so a 2-core machine would take
+  about four times as long, which is past the 120-minute limit of CI. The decoder testbench,
+  the five harness builds and the mutant builds dominate.
 * Line and branch coverage and the formal proofs do not run yet.
 
 Safety counting

@@ -23,7 +23,9 @@ HEADER = """\
 # Removed because the line is gone: m10 (the configuration block now decodes
 # its registers for both the APB port and the register window), m19 and m28
 # (the CSRs moved into one triplicated state register). m33 to m35 replace
-# them in the same unit.
+# them in the same unit. Removed because the line is gone: m14 (the fetch
+# request now also waits for the I-cache) and m36 (the safety manager registers
+# its events); m60 and m61 replace them in the same units.
 """
 
 SEED = 20261220

@@ -235,6 +235,13 @@ module tb_selftest
       $display("tb_selftest: copy disagreement at %0t", $time);
       errors++;
     end
+
+    // Outside a test group the checker's verdict reaches the gate unchanged
+    if (rst_n && !test_wb && (gate_compared !== compared || gate_mismatch !== mismatch
+                              || gate_ck_fail !== ck_fail)) begin
+      $display("tb_selftest: checker verdict changed outside a test group at %0t", $time);
+      errors++;
+    end
   end
 
   // Write the patterns of the clean sweeps for the coverage run: the checker inputs of the test
