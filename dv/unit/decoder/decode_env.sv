@@ -404,6 +404,25 @@ module decode_env
     end
   endfunction
 
+  // Run the model from this one block and hand bundles to it by event. Verilator inlines a
+  // function at every call, and a call in each directed case made the testbench C++ over 100 MB.
+  item_t model_item;
+  mode_e model_mode;
+  event  model_start;
+  event  model_done;
+
+  always @(model_start) begin
+    model(model_item, model_mode);
+    ->model_done;
+  end
+
+  task automatic predict(item_t item, mode_e mode_in);
+    model_item = item;
+    model_mode = mode_in;
+    ->model_start;
+    @(model_done);
+  endtask
+
   // Compare a group leaving RR
   function automatic void compare(lane_rec_t [NUM_LANES-1:0] got);
     group_t exp;
@@ -455,6 +474,7 @@ module decode_env
   endfunction
 
   function automatic ins_t near_nop();
+    /*verilator no_inline_task*/
     dec_t d;
     d       = with_op(FU_ALU, OP_ADD);
     d       = with_rs1(d, 1);
@@ -463,6 +483,7 @@ module decode_env
   endfunction
 
   function automatic item_t random_item(int nop_percent, bit allow_faults);
+    /*verilator no_inline_task*/
     item_t item;
     bit    careful;
     word_t base;
@@ -513,6 +534,7 @@ module decode_env
   endfunction
 
   function automatic item_t make_item(word_t pc, ins_t ops[MAX_SLOTS]);
+    /*verilator no_inline_task*/
     item_t item;
     item.fe    = '0;
     item.fe.pc = pc;
@@ -536,7 +558,7 @@ module decode_env
   task automatic send(item_t item, mode_e mode_now, bit do_model = 1);
     bit taken;
     if (do_model) begin
-      model(item, mode_now);
+      predict(item, mode_now);
     end
     taken = 0;
     while (!taken) begin
@@ -556,7 +578,7 @@ module decode_env
   // Offer several bundles back to back
   task automatic send_stream(item_t items[$], mode_e mode_now);
     foreach (items[i]) begin
-      model(items[i], mode_now);
+      predict(items[i], mode_now);
     end
     foreach (items[i]) begin
       bit taken;
@@ -818,7 +840,7 @@ module decode_env
     ops[producer_slot] = producer;
     items.push_back(make_item(32'h100, ops));
     groups = expected.size();
-    model(items[0], mode_now);
+    predict(items[0], mode_now);
     groups = expected.size() - groups;
     expected.delete();
     all_nops(ops);
@@ -960,7 +982,7 @@ module decode_env
     ops[0]           = ins_r("add", FU_ALU, OP_ADD, 0, 0, 3, 4, 5);
     ops[NUM_SLOTS-1] = ins_r("add", FU_ALU, OP_ADD, 0, 0, 6, 7, 8);
     item             = make_item(32'h800, ops);
-    model(item, mode);
+    predict(item, mode);
     if (SCHEME == SCHEME_PAIRED) begin
       void'(expected.pop_back());
     end
@@ -997,7 +1019,7 @@ module decode_env
     ops[0]           = ins_r("add", FU_ALU, OP_ADD, 0, 0, 3, 4, 5);
     ops[NUM_SLOTS-1] = ins_r("add", FU_ALU, OP_ADD, 0, 0, 6, 7, 8);
     item             = make_item(32'hd00, ops);
-    model(item, mode);
+    predict(item, mode);
     void'(expected.pop_back());
     group_cycle.delete();
     send(item, mode, 0);

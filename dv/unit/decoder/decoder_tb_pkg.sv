@@ -64,6 +64,7 @@ package decoder_tb_pkg;
   endfunction
 
   function automatic ins_t mk(string name, word_t word, dec_t exp);
+    /*verilator no_inline_task*/
     ins_t i;
     i.name     = name;
     i.word     = word;
@@ -73,6 +74,7 @@ package decoder_tb_pkg;
   endfunction
 
   function automatic ins_t mk_illegal(string name, word_t word);
+    /*verilator no_inline_task*/
     return mk(name, word, illegal_dec());
   endfunction
 
@@ -111,6 +113,7 @@ package decoder_tb_pkg;
   // RV32I and M operations
   function automatic ins_t ins_r(string name, fu_e fu, op_e op, int f7, int f3, int rd, int rs1,
                                  int rs2);
+    /*verilator no_inline_task*/
     dec_t d;
     d = with_op(fu, op);
     d = with_rd(d, rd);
@@ -120,6 +123,7 @@ package decoder_tb_pkg;
   endfunction
 
   function automatic ins_t ins_imm(string name, op_e op, int f3, int rd, int rs1, int imm12);
+    /*verilator no_inline_task*/
     dec_t d;
     d       = with_op(FU_ALU, op);
     d       = with_rd(d, rd);
@@ -131,6 +135,7 @@ package decoder_tb_pkg;
 
   function automatic ins_t ins_shift_imm(string name, op_e op, int f3, int f7, int rd, int rs1,
                                          int shamt);
+    /*verilator no_inline_task*/
     dec_t d;
     int   imm12;
     imm12   = (f7 << 5) | shamt;
@@ -143,6 +148,7 @@ package decoder_tb_pkg;
   endfunction
 
   function automatic ins_t ins_load(string name, op_e op, int f3, int rd, int rs1, int imm12);
+    /*verilator no_inline_task*/
     dec_t d;
     d       = with_op(FU_MEM, op);
     d       = with_rd(d, rd);
@@ -153,6 +159,7 @@ package decoder_tb_pkg;
   endfunction
 
   function automatic ins_t ins_store(string name, op_e op, int f3, int rs2, int rs1, int imm12);
+    /*verilator no_inline_task*/
     dec_t d;
     d     = with_op(FU_MEM, op);
     d     = with_rs1(d, rs1);
@@ -162,6 +169,7 @@ package decoder_tb_pkg;
   endfunction
 
   function automatic ins_t ins_branch(string name, op_e op, int f3, int rs1, int rs2, int offset);
+    /*verilator no_inline_task*/
     dec_t d;
     d     = with_op(FU_BRANCH, op);
     d     = with_rs1(d, rs1);
@@ -171,6 +179,7 @@ package decoder_tb_pkg;
   endfunction
 
   function automatic ins_t ins_jal(int rd, int offset);
+    /*verilator no_inline_task*/
     dec_t d;
     d       = with_op(FU_BRANCH, OP_JAL);
     d       = with_rd(d, rd);
@@ -180,6 +189,7 @@ package decoder_tb_pkg;
   endfunction
 
   function automatic ins_t ins_jalr(int rd, int rs1, int imm12);
+    /*verilator no_inline_task*/
     dec_t d;
     d       = with_op(FU_BRANCH, OP_JALR);
     d       = with_rd(d, rd);
@@ -190,6 +200,7 @@ package decoder_tb_pkg;
   endfunction
 
   function automatic ins_t ins_upper(string name, op_e op, logic [6:0] opc, int rd, int imm20);
+    /*verilator no_inline_task*/
     dec_t d;
     d       = with_op(FU_ALU, op);
     d       = with_rd(d, rd);
@@ -199,6 +210,7 @@ package decoder_tb_pkg;
   endfunction
 
   function automatic ins_t ins_csr(string name, op_e op, int f3, int rd, int rs1, int csr);
+    /*verilator no_inline_task*/
     dec_t d;
     d     = with_op(FU_SYS, op);
     d     = with_rd(d, rd);
@@ -213,12 +225,14 @@ package decoder_tb_pkg;
   endfunction
 
   function automatic ins_t ins_system(string name, op_e op, word_t word);
+    /*verilator no_inline_task*/
     return mk(name, word, with_op(FU_SYS, op));
   endfunction
 
   // DSP operations
   function automatic ins_t ins_dsp3(string name, fu_e fu, op_e op, int f7, int rd, int rs1,
                                     int rs2);
+    /*verilator no_inline_task*/
     dec_t d;
     ins_t i;
     d          = with_op(fu, op);
@@ -231,6 +245,7 @@ package decoder_tb_pkg;
   endfunction
 
   function automatic ins_t ins_dsp2(string name, op_e op, int f7, int rd, int rs1);
+    /*verilator no_inline_task*/
     dec_t d;
     ins_t i;
     d          = with_op(FU_DSP, op);
@@ -242,6 +257,7 @@ package decoder_tb_pkg;
   endfunction
 
   function automatic ins_t ins_dsp_imm(string name, op_e op, int f7, int rd, int rs1, int imm6);
+    /*verilator no_inline_task*/
     dec_t d;
     ins_t i;
     d          = with_op(FU_DSP, op);
@@ -255,6 +271,7 @@ package decoder_tb_pkg;
   endfunction
 
   function automatic ins_t ins_mac(string name, op_e op, int f7, int acc, int rs1, int rs2);
+    /*verilator no_inline_task*/
     dec_t d;
     ins_t i;
     d          = with_op(FU_MUL, op);
@@ -269,6 +286,7 @@ package decoder_tb_pkg;
   endfunction
 
   function automatic ins_t ins_accrd(string name, op_e op, int f7, int rd, int acc, int imm6);
+    /*verilator no_inline_task*/
     dec_t d;
     ins_t i;
     d        = with_op(FU_MUL, op);
@@ -285,6 +303,7 @@ package decoder_tb_pkg;
   endfunction
 
   function automatic ins_t ins_accclr(int acc);
+    /*verilator no_inline_task*/
     dec_t d;
     d        = with_op(FU_MUL, OP_ACCCLR);
     d.acc    = acc_t'(acc);
@@ -293,6 +312,7 @@ package decoder_tb_pkg;
   endfunction
 
   function automatic ins_t ins_nop();
+    /*verilator no_inline_task*/
     dec_t d;
     d       = with_op(FU_ALU, OP_ADD);
     d       = with_rs1(d, 0);
@@ -314,6 +334,7 @@ package decoder_tb_pkg;
   localparam int unsigned NUM_KINDS = 40;
 
   function automatic ins_t random_ins(int kind);
+    /*verilator no_inline_task*/
     int rd;
     int rs1;
     int rs2;
@@ -392,6 +413,7 @@ package decoder_tb_pkg;
   endfunction
 
   function automatic cw32_t encode39(word_t data);
+    /*verilator no_inline_task*/
     logic [6:0] check;
     check = '0;
     for (int j = 0; j < 32; j++) begin
@@ -404,6 +426,7 @@ package decoder_tb_pkg;
 
   // Apply the specification's decode rules for a build
   function automatic dec_t expected_dec(ins_t ins, int num_regs);
+    /*verilator no_inline_task*/
     if (ins.high_reg && num_regs == 32) begin
       return illegal_dec();
     end
