@@ -32,7 +32,7 @@ all: lint test
 
 help:
 	@echo "make lint        Verilator -Wall and slang on every build"
-	@echo "make test        unit testbenches, top-level programs and the smoke injection campaign"
+	@echo "make test        unit testbenches, top-level programs, self-test and injection campaigns"
 	@echo "make elab        synthesis lint of every build"
 	@echo "make synth       synthesis and timing of the large build (synth-small for the small one)"
 	@echo "make mutants     deliberate one-line RTL faults against their tests"
@@ -93,7 +93,7 @@ test-unit-%:
 $(BUILD_DIR):
 	@mkdir -p $@
 
-test: $(BUILD_DIR) test-unit test-top test-faults fi-smoke fi-div-replay fi-ci
+test: $(BUILD_DIR) test-unit test-top test-faults fi-smoke fi-div-replay fi-ci selftest-top
 
 include dv/tests/tests.mk
 include dv/tb/tb.mk

@@ -8,7 +8,7 @@ TB_SEED ?= 1
 TB_MODE ?= mand
 TB_MAX_CYCLES ?= 200000
 TB_EXTRA ?=
-TB_CXXFLAGS := -std=c++17 -O2 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/fi -DCOR_BUILD=\\\"$(BUILD)\\\"
+TB_CXXFLAGS := -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/fi -DCOR_BUILD=\\\"$(BUILD)\\\"
 
 TB_SOURCES := dv/tb/tb_faults.sv dv/tb/tb_top.sv dv/tb/tb_steer_force.sv dv/tb/tb_device_force.sv
 TB_CXX_SOURCES := $(CURDIR)/dv/tb/tb_main.cc $(CURDIR)/dv/model/cor_model.cc \
@@ -23,14 +23,15 @@ TB_VERILATOR_ARGS := --cc --exe --top-module tb_top --assert +define+COR_RAM_HOO
 
 .PHONY: tb-build tb-run tb-modes tb-test model-build
 
-# Build the harness for one build
+# Build the harness for one build. Leave the code that runs once (constructors and initial
+# settling) unoptimized, because the programs and injection runs spend their time elsewhere.
 tb-build: $(TB_OUT)/Vtb_top
 
 $(TB_OUT)/Vtb_top: $(TB_FILELIST) $(TB_SOURCES) $(TB_CXX_SOURCES) $(TB_HEADERS) $(filter %.sv %.svh %.v,$(shell cat $(TB_FILELIST) rtl/cor_rtl.f 2>/dev/null))
 	@mkdir -p $(TB_OUT)
 	verilator $(TB_VERILATOR_ARGS) --output-groups 0 --Mdir $(TB_OUT)/obj -o ../Vtb_top
 	$(MAKE) --no-print-directory $(model_jobs) -C $(TB_OUT)/obj -f Vtb_top.mk \
-		OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1
+		OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2
 
 # Run one ELF in one mode
 tb-run: $(TB_OUT)/Vtb_top

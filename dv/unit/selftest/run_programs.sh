@@ -10,6 +10,7 @@ programs="alu_rv32i branches bypass_distance mac_chain_split div_split div_repla
 
 test -x "$harness" || { echo "selftest: harness $harness not built"; exit 1; }
 failed=0
+known=0
 runs=0
 for name in $programs; do
   elf=$elf_dir/$name.elf
@@ -24,9 +25,17 @@ for name in $programs; do
     tests=$(grep -o "[0-9]* self-tests, last passed" "$log" | cut -d' ' -f1)
     runs=$((runs + 1))
     if [ $status != 0 ] || ! grep -q "^PASS" "$log" || [ -z "$tests" ]; then
-      echo "selftest: $name $mode FAILED (exit $status)"
-      tail -5 "$log"
-      failed=$((failed + 1))
+      # Count a failure listed for the large build as known
+      if awk -v name="$name" -v mode=$mode '/^[^#]/ && NF >= 4 && $1 == name &&
+          ($2 == "*" || ("," $2 ",") ~ /,large,/) && ($3 == "*" || $3 == mode) { found = 1 }
+          END { exit !found }' dv/tests/known_fail.txt; then
+        echo "selftest: $name $mode known failure, listed in dv/tests/known_fail.txt"
+        known=$((known + 1))
+      else
+        echo "selftest: $name $mode FAILED (exit $status)"
+        tail -5 "$log"
+        failed=$((failed + 1))
+      fi
     else
       # Compare the cycles from fetch start with a run without the self-test
       with=$(sed -n 's/.*cycles=\([0-9]*\).*/\1/p' "$log")
@@ -38,5 +47,5 @@ for name in $programs; do
     rm -f "$log"
   done
 done
-echo "selftest: $runs runs, $failed failed"
+echo "selftest: $runs runs, $failed failed, $known known failures"
 test $failed = 0

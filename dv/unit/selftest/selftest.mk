@@ -7,10 +7,11 @@ SELFTEST_PATTERNS := $(BUILD_DIR)/unit/selftest/patterns.txt
 
 .PHONY: selftest-top selftest-coverage
 
-# Programs of the large build in every mode, with the self-test every 40 cycles
-selftest-top: tests-large
-	@$(MAKE) --no-print-directory tb-build BUILD=large
-	@dv/unit/selftest/run_programs.sh build/tb/large/Vtb_top build/tests/8
+# Programs of the large build in every mode, with the self-test every 40 cycles, on the
+# harness that the large programs already run on
+selftest-top: tb-harness-large $(call tests_elfs,large)
+	@echo "selftest: programs with the self-test running"
+	@dv/unit/selftest/run_programs.sh $(call tb_harness,large) $(TESTS_BUILD)/8
 
 # Patterns of the unit testbench against the checker and gate synthesized alone (outside CI)
 selftest-coverage: selftest-netlist test-unit-selftest
