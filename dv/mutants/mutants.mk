@@ -2,10 +2,11 @@
 
 MUTANTS_PYTHON ?= python3
 
-# Rows in flight, about three for every four cores, and memory for the builds among them in GB.
-# A decoder build counts 3 GB, a top-level harness 2 and any other unit 1 (see run.py).
+# Rows in flight, about three for every four cores, and memory for the builds among them in GB,
+# half of what the machine has. A top-level harness counts 2 GB and a unit 1 (see run.py).
 MUTANTS_PARALLEL ?= $(shell echo $$(( ($(JOBS) * 3 + 3) / 4 )))
-MUTANTS_MEMORY ?= 8
+MUTANTS_MEMORY ?= $(shell awk '/^MemTotal:/ { half = int($$2 / 2097152); print (half > 2 ? half : 2) }' \
+	/proc/meminfo 2> /dev/null || echo 8)
 
 # Wall-clock limits in seconds. The decoder testbench alone compiles for many minutes on a busy
 # machine, and a limit reached is never a kill.

@@ -3,9 +3,11 @@
 
 import argparse
 import contextlib
+import functools
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import threading
@@ -18,16 +20,16 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 import draw  # noqa: E402
 
 OUT = ROOT / "build" / "mutants"
+LOGS = OUT / "logs"
 RECORD = ROOT / "dv" / "mutants" / "results.tsv"
-TESTS_BUILD = "build/mutants/tests"
+TESTS_BUILD = "build/tests"
 LINKS = ("dv", "tools", "Makefile")
 
 # Messages that show a check, an assertion or a watchdog stopped the test
 FAILURE = re.compile(r"TEST FAILED|^FAIL|Assertion failed|%Error|%Fatal|watchdog", re.M)
 
-# Peak memory of one build in GB. The decoder testbench verilates in about 1.6 GB and then
-# compiles over 100 MB of C++.
-MEMORY = {"unit:decoder": 3, "top": 2, "proof": 2}
+# Peak memory of one build in GB
+MEMORY = {"top": 2, "proof": 2}
 
 
 def log(message):
@@ -61,11 +63,31 @@ class Budget:
                 self.ready.notify_all()
 
 
-def unit_flags(unit):
-    result = subprocess.run(["make", "-s", "--no-print-directory",
-                             "--eval", "print-%: ; @echo $(call unit_vflags,$*)", "print-" + unit],
-                            cwd=ROOT, capture_output=True, text=True, check=True)
+def make_value(expression):
+    result = subprocess.run(["make", "-s", "--no-print-directory", "--eval", "print-value: ; @echo %s" % expression,
+                             "print-value"], cwd=ROOT, capture_output=True, text=True, check=True)
     return result.stdout.split()
+
+
+def unit_flags(unit):
+    return make_value("$(call unit_vflags,%s)" % unit)
+
+
+@functools.lru_cache(maxsize=None)
+def harness_of(build):
+    """Harness of a build at the path and with the options that the top-level tests use, so that
+    a row's build finds every object its change leaves alone in the compiler cache."""
+    harness = make_value("$(call tb_harness,%s)" % build)[0]
+    out = str(Path(harness).parent)
+    options = ["BUILD=" + build, "TB_OUT=" + out]
+    if build in make_value("$(TB_FI_BUILDS)"):
+        options.append("TB_EXTRA=%s/%s/flops.vlt" % (make_value("$(FI_OUT)")[0], build))
+    return harness, options
+
+
+def harness_options(row):
+    test = row["test"].split(":")
+    return harness_of(test[1])[1] if test[0] == "top" else []
 
 
 def memory_of(row):
@@ -82,6 +104,11 @@ def prepare(row, folder):
     shutil.copytree(ROOT / "rtl", folder / "rtl")
     for name in LINKS:
         os.symlink(os.path.relpath(ROOT / name, folder), folder / name)
+    for option in harness_options(row):
+        if option.startswith("TB_EXTRA="):
+            extra = option.split("=", 1)[1]
+            (folder / extra).parent.mkdir(parents=True, exist_ok=True)
+            shutil.copy(ROOT / extra, folder / extra)
     if row["id"].startswith("baseline"):
         return None
 
@@ -105,23 +132,31 @@ def prepare(row, folder):
 
 
 def run_logged(command, folder, log_path, timeout):
-    """Run a command into a log file; return its exit code, or None after the wall-clock limit."""
+    """Run a command into a log file; return its exit code, or None after the wall-clock
+    limit, and the CPU seconds of the command and every child it waited for."""
+    expired = threading.Event()
+
+    def stop(process):
+        expired.set()
+        os.killpg(process.pid, signal.SIGKILL)
+
     with open(log_path, "w") as handle:
         process = subprocess.Popen(command, cwd=folder, stdout=handle, stderr=subprocess.STDOUT,
                                    start_new_session=True)
-        try:
-            return process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, 9)
-            process.wait()
-            return None
+        timer = threading.Timer(timeout, stop, (process,))
+        timer.start()
+        _, status, usage = os.wait4(process.pid, 0)
+        timer.cancel()
+        process.returncode = os.waitstatus_to_exitcode(status)
+    cpu = usage.ru_utime + usage.ru_stime
+    return (None if expired.is_set() else process.returncode), cpu
 
 
 def elf_for(program, build, jobs):
     slots = {"large": 8, "p8": 8, "small": 4, "p2": 2, "d2": 2}[build]
     elf = "%s/%d/%s.elf" % (TESTS_BUILD, slots, program)
-    subprocess.run(["make", "-s", "--no-print-directory", "TESTS_BUILD=" + TESTS_BUILD, elf],
-                   cwd=ROOT, check=True, stdout=subprocess.DEVNULL)
+    subprocess.run(["make", "-s", "--no-print-directory", elf], cwd=ROOT, check=True,
+                   stdout=subprocess.DEVNULL)
     return ROOT / elf
 
 
@@ -130,17 +165,27 @@ def run_row(row, args):
         return run_one(row, args)
     except (OSError, subprocess.SubprocessError) as error:
         log("%s not-run (%s)" % (row["id"], error))
-        return dict(row, result="not-run", detail=str(error), seconds="0")
+        return dict(row, result="not-run", detail=str(error), seconds="0", cpu="0")
 
 
 def run_one(row, args):
     folder = OUT / row["id"]
     start = time.monotonic()
-    result = dict(row, result="not-run", detail="", seconds="0")
+    cpu = 0.0
+    result = dict(row, result="not-run", detail="", seconds="0", cpu="0")
 
     def finish(outcome, detail):
-        result.update(result=outcome, detail=detail, seconds="%.0f" % (time.monotonic() - start))
-        log("%s %s (%s) %ss" % (row["id"], outcome, detail, result["seconds"]))
+        result.update(result=outcome, detail=detail, seconds="%.0f" % (time.monotonic() - start),
+                      cpu="%.0f" % cpu)
+        log("%s %s (%s) %ss, %s CPU s" % (row["id"], outcome, detail, result["seconds"],
+                                          result["cpu"]))
+
+        # Keep the logs and free the disk
+        if not args.keep and not args.prepare and folder.exists():
+            LOGS.mkdir(parents=True, exist_ok=True)
+            for path in folder.glob("*.log"):
+                shutil.copy(path, LOGS / ("%s.%s" % (row["id"], path.name)))
+            shutil.rmtree(folder, ignore_errors=True)
         return result
 
     problem = prepare(row, folder)
@@ -155,9 +200,9 @@ def run_one(row, args):
     if proof.exists():
         log("%s proving %s" % (row["id"], proof.name))
         with args.budget.held(memory_of(row)):
-            code = run_logged(["eqy", "-f", "-d", str((folder / "eqy").relative_to(ROOT)),
-                               str(proof.relative_to(ROOT))], ROOT, folder / "eqy.log",
-                              args.build_timeout)
+            code, cpu = run_logged(["eqy", "-f", "-d", str((folder / "eqy").relative_to(ROOT)),
+                                    str(proof.relative_to(ROOT))], ROOT, folder / "eqy.log",
+                                   args.build_timeout)
         if code is None:
             return finish("not-run", "proof time-out")
         return finish(*(("equivalent", "proved by " + proof.name) if code == 0
@@ -178,15 +223,15 @@ def run_one(row, args):
     elif test[0] == "top":
         _, build, program, mode = test
         elf = args.elfs[(program, build)]
-        command = ["make", "-s", "-j%d" % args.jobs, "--no-print-directory", "tb-build",
-                   "BUILD=" + build, "TB_OUT=obj"]
-        run = ["obj/Vtb_top", "+elf=%s" % elf, "+mode=" + mode, "+seed=%d" % args.seed]
+        harness, options = harness_of(build)
+        command = ["make", "-s", "-j%d" % args.jobs, "--no-print-directory", "tb-build"] + options
+        run = [harness, "+elf=%s" % elf, "+mode=" + mode, "+seed=%d" % args.seed]
     else:
         return finish("not-run", "unknown test " + row["test"])
 
     log("%s building %s" % (row["id"], row["test"]))
     with args.budget.held(memory_of(row)):
-        code = run_logged(command, folder, build_log, args.build_timeout)
+        code, cpu = run_logged(command, folder, build_log, args.build_timeout)
     if code is None:
         return finish("not-run", "build time-out")
     if code != 0:
@@ -194,7 +239,8 @@ def run_one(row, args):
 
     # Run it and read how it ended
     log("%s running %s" % (row["id"], row["test"]))
-    code = run_logged(run, folder, run_log, args.run_timeout)
+    code, run_cpu = run_logged(run, folder, run_log, args.run_timeout)
+    cpu += run_cpu
     output = run_log.read_text(errors="replace")
     if code is None:
         return finish("not-run", "run time-out")
@@ -207,8 +253,6 @@ def run_one(row, args):
         outcome = ("not-run", "ended with code %d and no check message" % code)
     if row["id"].startswith("baseline"):
         outcome = ({"survived": "passed", "killed": "failed"}.get(outcome[0], outcome[0]), outcome[1])
-    if outcome[0] != "not-run" and not args.keep:
-        shutil.rmtree(folder / "obj", ignore_errors=True)
     return finish(*outcome)
 
 
@@ -264,7 +308,7 @@ def main():
     if len(waived) > 2:
         sys.exit("mutants: %d rows are waived, at most two may be" % len(waived))
 
-    # Build the programs first, once each
+    # Build the programs and the flop lists of the injection harnesses first, once each
     OUT.mkdir(parents=True, exist_ok=True)
     args.elfs = {}
     for row in rows:
@@ -272,6 +316,11 @@ def main():
         if test[0] == "top" and not args.prepare and (test[2], test[1]) not in args.elfs:
             log("building program %s for %s" % (test[2], test[1]))
             args.elfs[(test[2], test[1])] = elf_for(test[2], test[1], args.jobs)
+    for option in sorted({option for row in rows for option in harness_options(row)}):
+        if option.startswith("TB_EXTRA="):
+            log("listing the flops for %s" % option.split("=", 1)[1])
+            subprocess.run(["make", "-s", "--no-print-directory", option.split("=", 1)[1]], cwd=ROOT,
+                           check=True, stdout=subprocess.DEVNULL)
     args.unit_flags = {row["test"].split(":")[1]: None for row in rows if row["test"].startswith("unit:")}
     for unit in args.unit_flags:
         args.unit_flags[unit] = unit_flags(unit)
@@ -293,7 +342,8 @@ def main():
     elapsed = time.monotonic() - start
 
     # Report the table
-    columns = ["id", "unit", "kind", "operator", "file", "line", "test", "result", "detail", "seconds", "waiver"]
+    columns = ["id", "unit", "kind", "operator", "file", "line", "test", "result", "detail", "seconds", "waiver",
+               "cpu"]
     with open(OUT / "results.tsv", "w") as handle:
         handle.write("\t".join(columns) + "\n")
         for result in results:
@@ -310,8 +360,9 @@ def main():
                                                         result["detail"], waiver))
     counts = {outcome: sum(1 for result in results if result["result"] == outcome)
               for outcome in ("killed", "equivalent", "survived", "not-run")}
-    print("mutants: %d killed, %d equivalent, %d survived, %d not run in %.0f s"
-          % (counts["killed"], counts["equivalent"], counts["survived"], counts["not-run"], elapsed))
+    print("mutants: %d killed, %d equivalent, %d survived, %d not run in %.0f s, %.0f CPU s"
+          % (counts["killed"], counts["equivalent"], counts["survived"], counts["not-run"], elapsed,
+             sum(float(result["cpu"]) for result in results)))
 
     failing = [result for result in results if result["id"].startswith("m")
                and (result["result"] == "not-run"
