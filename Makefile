@@ -65,11 +65,10 @@ lint-slang-%:
 # over the job server and the compiler cache keeps the files a mutant leaves unchanged.
 UNIT_VFLAGS := --cc --exe --main --timing --assert --x-assign unique --x-initial unique \
                -Wno-fatal -Irtl/include --output-groups 0
-UNIT_OPT := -O1
 
-# Compile the decoder testbench without optimization. Its C++ is over 100 MB and it runs for
-# seconds, so optimizing costs far more than it saves.
-UNIT_OPT_decoder := -O0
+# Compile the unit testbenches without optimization, because each runs for seconds and -O1 about
+# doubles the compile time.
+UNIT_OPT := -O0
 
 unit_vflags = $(UNIT_VFLAGS) -CFLAGS $(or $(UNIT_OPT_$(1)),$(UNIT_OPT))
 

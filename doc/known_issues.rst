@@ -107,13 +107,16 @@ Missed targets and open results
   outputs only, and the second added the checker's WB records. The gate's trap cause, EPC and
   value, CSR write address and data, BTB update, retired-operation count and next resume PC are
   not read by the self-test, and most undetected faults lie there.
-* Programs run with the self-test every 40 cycles only under ``make selftest-top``, which CI
-  does not call yet.
-* CI time: a clean ``.ci/run`` took 2,190 s on 8 cores (lint, test and elab about 1,010 s, the
-  mutants 1,180 s), against the requirements' aim of ten minutes for lint, test and elab and
-  half an hour with the mutants. The run kept all 8 cores busy, so a 2-core machine would take
-  about four times as long, which is past the 120-minute limit of CI. The decoder testbench,
-  the five harness builds and the mutant builds dominate.
+* CI time: measured phase by phase, ``make ci`` comes to about 8,600 CPU seconds after the
+  build changes of ``doc/ci.rst``, which is about 80 minutes on two cores. This is within the
+  120-minute limit of CI but not within the requirements' aim of ten minutes for lint, test and
+  elab and half an hour with the mutants. The five harness builds (2,300 CPU seconds) and the
+  mutant builds (3,800) dominate. The figure is an estimate from a partial measurement, and
+  the README gives the time of a clean run.
+* A mutant row takes little from the compiler cache. Verilator puts the design into one root
+  class, and a one-line change that adds or drops a variable changes its header, which every
+  generated file includes. A top-level row therefore costs a full harness build (465 CPU
+  seconds for m31).
 * Line and branch coverage and the formal proofs do not run yet.
 
 Safety counting

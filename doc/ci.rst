@@ -1,0 +1,108 @@
+Continuous integration
+======================
+
+CI runs ``.ci/run`` on a clean clone. The script installs the Debian packages that the flow
+needs, checks that the tools of the machine image are present and calls ``make ci``. That
+target runs ``make lint``, ``make test`` and ``make elab`` side by side, ``JOBS`` targets at a
+time (``nproc`` by default), and then ``make mutants``. CI fails if any of them fails. At the
+end the script prints the wall-clock time of the run and the CPU time of its children.
+
+Models and caches
+-----------------
+
+Each top-level harness is built once per build and is shared by every target that runs it. The
+large and small builds use the injection harness, whose flops are public, for the programs, the
+stuck-at runs, the injection campaigns, the divide replay and the self-test programs. The
+paired 2-slot, paired 8-slot and dedicated 2-slot builds use the plain harness.
+
+Every model build goes through the compiler cache (``ccache``) in ``build/ccache``, with the
+repository as its base folder. A mutant row builds its model with the same compiler command
+lines as ``make test``, and a top-level row builds its harness at the same relative path inside
+its own folder.
+
+================== ==========================================================================
+Model              Optimization
+================== ==========================================================================
+top-level harness  ``-O2`` for the evaluation code, the C++ harness and the reference model,
+                   ``-O0`` for the code that runs once (constructors and initial settling)
+unit testbenches   ``-O0``, because each runs for a few seconds at most
+================== ==========================================================================
+
+The decoder testbench runs its bundle model from one ``always`` block, which each directed
+case starts by an event (``predict`` in ``decode_env.sv``). Its instruction builders, the
+codeword encoder and the random bundle builders carry ``no_inline_task``. Verilator inlines a
+function at every call, and with a copy of the model in each case the five decode environments
+came to over 100 MB of C++. They now come to 27 MB, which verilates in about 25 CPU seconds and
+compiles in about 160.
+
+Note that the cache helps a mutant row less than its one-line change suggests. Verilator puts
+the whole design into one root class, whose header every generated file includes. A change
+that adds or drops a variable changes that header, so the generated files of the row miss the
+cache. Only the C++ harness, the reference model and the Verilator library are taken from it.
+
+Mutant runner
+-------------
+
+``dv/mutants/run.py`` copies the RTL of each row into ``build/mutants/<id>/``, applies the
+row's change and builds and runs the named test there. Rows run about three for every four
+cores, and the builds in flight share half of the machine's memory (``MUTANTS_PARALLEL`` and
+``MUTANTS_MEMORY``). When a row's result is known, its logs are copied to
+``build/mutants/logs/`` and its folder is deleted. Use ``--keep`` to keep the folders.
+
+The runner prints the wall-clock and CPU seconds of every row and writes both to
+``build/mutants/results.tsv``. A build error and a wall-clock time-out are never a kill. Such
+a row is reported as not run, and a row that did not run fails CI.
+
+CPU time
+--------
+
+The figures are CPU seconds (user and system), measured phase by phase with
+``/usr/bin/time`` on a shared 8-core machine with ``JOBS=3``. Each side used a clean build
+folder and an empty compiler cache of its own, except the large harness and m31 after the
+change, which were built with a cache that other builds had filled. Phases that this change
+does not touch were measured once and are given in both columns.
+
+============================================================ ========= =========
+Phase (make target)                                          Before    After
+============================================================ ========= =========
+lint, five builds (``lint``)                                 134       134
+program builds and checks (``tests``, ``tests-iss-compare``) 91        91
+harness builds (``tb-harness-<build>``, five builds)         2,268     2,268
+programs in three modes (``tb-test-<build>``, five builds)   348       348
+stuck-at lane runs (``test-faults``)                         7         7
+smoke campaign (``fi-smoke``)                                107       107
+divide replay (``fi-div-replay``)                            34        34
+1,000-injection campaign (``fi-ci``)                         224       224
+self-test programs (``selftest-top``)                        not in CI 29
+synthesis lint (``elab``, five builds)                       8         8
+ten unit testbenches (``test-unit-<name>``)                  739       480
+decoder unit testbench (``test-unit-decoder``)               over 250  137
+mutant rows of 19 units, 48 rows (``mutants``)               3,086     not run
+mutant rows at top level, 3 rows (``mutants``)               1,385     465 (m31)
+============================================================ ========= =========
+
+The ten unit testbenches are those measured on both sides (``axi_master``, ``axi_slave``,
+``axi_slave_p2``, ``commit``, ``debug``, ``fetch``, ``hwloop``, ``icache``, ``icache_small``
+and ``irq``). The large injection harness alone went from 677 to 647 CPU seconds with its
+run-once code at ``-O0``. The other harnesses were not built again, so the table repeats
+their earlier figure. The original decoder testbench was still verilating after 250 CPU
+seconds and 1.6 GB when the measurement stopped, and its C++ compile comes on top. The
+decoder's mutant rows build the same testbench, so each saves the same amount. Only one
+top-level row was run after the change.
+
+Run time on two cores
+---------------------
+
+The after column does not cover every phase, so the total is an estimate. The unit
+testbenches and the mutant unit rows not run again are scaled by the ratio of the ten unit
+testbenches (480 to 739), the three decoder rows are taken as three decoder builds, and the
+other two top-level rows as m31. This gives about 4,800 CPU seconds for lint, test and elab
+and about 3,800 for the mutants, 8,600 in all. On two cores that are kept busy 90 % of the
+time, ``make ci`` should then take about 8,600 / 1.8 = 4,800 s (80 minutes). This is within
+the 120-minute limit of CI, but not within the requirements' aim of ten minutes for lint, test
+and elab and half an hour in all. The run time of a clean ``.ci/run`` is given in the README.
+
+The same sum before the change, with the five unit testbenches that were only measured after
+it scaled back by the same ratio, is about 9,800 CPU seconds plus four builds of the original
+decoder testbench. The cut reaches half if one such build takes 1,850 CPU seconds or more. The
+last CI run took 1,113 to 2,063 s of wall-clock time for each decoder row.
