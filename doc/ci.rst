@@ -32,7 +32,7 @@ The decoder testbench runs its bundle model from one ``always`` block, which eac
 case starts by an event (``predict`` in ``decode_env.sv``). Its instruction builders, the
 codeword encoder and the random bundle builders carry ``no_inline_task``. Verilator inlines a
 function at every call, and with a copy of the model in each case the five decode environments
-came to over 100 MB of C++. They now come to 27 MB, which verilates in about 25 CPU seconds and
+came to 220 MB of C++. They now come to 27 MB, which verilates in about 25 CPU seconds and
 compiles in about 160.
 
 Note that the cache helps a mutant row less than its one-line change suggests. Verilator puts
@@ -76,7 +76,7 @@ divide replay (``fi-div-replay``)                            34        34
 self-test programs (``selftest-top``)                        not in CI 29
 synthesis lint (``elab``, five builds)                       8         8
 ten unit testbenches (``test-unit-<name>``)                  739       480
-decoder unit testbench (``test-unit-decoder``)               over 250  137
+decoder unit testbench (``test-unit-decoder``)               1,100     137
 mutant rows of 19 units, 48 rows (``mutants``)               3,086     not run
 mutant rows at top level, 3 rows (``mutants``)               1,385     465 (m31)
 ============================================================ ========= =========
@@ -85,10 +85,10 @@ The ten unit testbenches are those measured on both sides (``axi_master``, ``axi
 ``axi_slave_p2``, ``commit``, ``debug``, ``fetch``, ``hwloop``, ``icache``, ``icache_small``
 and ``irq``). The large injection harness alone went from 677 to 647 CPU seconds with its
 run-once code at ``-O0``. The other harnesses were not built again, so the table repeats
-their earlier figure. The original decoder testbench was still verilating after 250 CPU
-seconds and 1.6 GB when the measurement stopped, and its C++ compile comes on top. The
-decoder's mutant rows build the same testbench, so each saves the same amount. Only one
-top-level row was run after the change.
+their earlier figure. The original decoder testbench came to 220 MB of C++. It verilated in
+275 CPU seconds and 1.6 GB, and its compile was stopped after the first 74 MB had taken 305
+CPU seconds, so its figure is extrapolated from that rate. Its three mutant rows build the same testbench. Only
+one top-level mutant row was run after the change.
 
 Run time on two cores
 ---------------------
@@ -103,6 +103,7 @@ the 120-minute limit of CI, but not within the requirements' aim of ten minutes 
 and elab and half an hour in all. The run time of a clean ``.ci/run`` is given in the README.
 
 The same sum before the change, with the five unit testbenches that were only measured after
-it scaled back by the same ratio, is about 9,800 CPU seconds plus four builds of the original
-decoder testbench. The cut reaches half if one such build takes 1,850 CPU seconds or more. The
-last CI run took 1,113 to 2,063 s of wall-clock time for each decoder row.
+it scaled back by the same ratio and four builds of the original decoder testbench, is about
+14,200 CPU seconds. The change therefore cuts the CPU time of ``make ci`` by about 40 %, short
+of half. The harness builds, the mutant unit rows and the top-level rows, which each rebuild a
+whole model, are what remains.

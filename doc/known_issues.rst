@@ -112,7 +112,8 @@ Missed targets and open results
   120-minute limit of CI but not within the requirements' aim of ten minutes for lint, test and
   elab and half an hour with the mutants. The five harness builds (2,300 CPU seconds) and the
   mutant builds (3,800) dominate. The figure is an estimate from a partial measurement, and
-  the README gives the time of a clean run.
+  the README gives the time of a clean run. The cut against the 14,200 CPU seconds before the
+  change is about 40 %, short of the half that was aimed at.
 * A mutant row takes little from the compiler cache. Verilator puts the design into one root
   class, and a one-line change that adds or drops a variable changes its header, which every
   generated file includes. A top-level row therefore costs a full harness build (465 CPU

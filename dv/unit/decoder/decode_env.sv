@@ -405,7 +405,7 @@ module decode_env
   endfunction
 
   // Run the model from this one block and hand bundles to it by event. Verilator inlines a
-  // function at every call, and a call in each directed case made the testbench C++ over 100 MB.
+  // function at every call, and a call in each directed case made the testbench C++ 220 MB.
   item_t model_item;
   mode_e model_mode;
   event  model_start;
