@@ -265,6 +265,32 @@ CK      Checker compares every checked pair, results are SECDED encoded, verdict
 WB      Commit gate decides, and every architectural write of the group takes effect
 ======= =========================================================================================
 
+Core blocks
+~~~~~~~~~~~
+
+The core (``cor_core``, instance ``u_core`` of ``cor_top``) connects four blocks and the
+load-store unit. Each block is a module of its own in ``rtl/core/``, and the buses between them
+use the packed structs of ``cor_core_pkg``. You can reach every unit from a testbench by its path
+below ``u_core``, for example ``u_core.u_execute.g_lane[0].u_lane`` or
+``u_core.u_check_commit.u_gate``.
+
+==================== ================== ============================================================
+Block                Instance           Contains
+==================== ================== ============================================================
+``cor_front``        ``u_front``        fetch with the ITCM, I-cache, BTB, hardware loops and phase
+                                        table (``u_fetch``), decode and steering (``u_decode``)
+``cor_execute``      ``u_execute``      register files (``u_regfile``, ``u_accfile``), register read
+                                        and bypass (``u_rr_stage``), debug register access
+                                        (``u_dbg_access``), lanes with their dividers (``g_lane``),
+                                        the CSR read port and the memory requests
+``cor_lsu``          ``u_lsu``          load-store unit with the DTCM, store buffer and device port
+``cor_check_commit`` ``u_check_commit`` checker (``u_checker``), periodic self-test
+                                        (``u_selftest``), commit gate (``u_gate``), rollback
+                                        (``u_rollback``) and pipeline control (``u_pipe_ctrl``)
+``cor_system``       ``u_system``       CSRs (``u_csr``), MPU (``u_mpu``), interrupt controller
+                                        (``u_irq``), safety events and the trace
+==================== ================== ============================================================
+
 Latencies
 ~~~~~~~~~
 

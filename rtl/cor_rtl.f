@@ -7,6 +7,7 @@ rtl/lsu/cor_lsu_pkg.sv
 rtl/sys/cor_sys_pkg.sv
 rtl/bus/cor_bus_pkg.sv
 rtl/ex/cor_ex_pkg.sv
+rtl/core/cor_core_pkg.sv
 rtl/common/cor_secded39_enc.sv
 rtl/common/cor_secded39_dec.sv
 rtl/common/cor_secded72_enc.sv
@@ -68,5 +69,9 @@ rtl/bus/cor_axi_slave.sv
 rtl/bus/cor_axi_master.sv
 rtl/core/cor_pipe_ctrl.sv
 rtl/core/cor_dbg_access.sv
+rtl/core/cor_front.sv
+rtl/core/cor_execute.sv
+rtl/core/cor_check_commit.sv
+rtl/core/cor_system.sv
 rtl/core/cor_core.sv
 rtl/top/cor_top.sv

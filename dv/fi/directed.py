@@ -12,15 +12,15 @@ import sys
 CASES = (
     # A mismatch in lane 0's CK record (exception value, bit 0) hits every group of the loop,
     # whose bundles each hold a store in slot 0 and a taken branch in the last slot.
-    ("branch_and_store", "fi_branch_store", "dut.u_core.g_lane[0].u_lane.u_ex2.ck_payload_q", 2, None, 1),
+    ("branch_and_store", "fi_branch_store", "dut.u_core.u_execute.g_lane[0].u_lane.u_ex2.ck_payload_q", 2, None, 1),
     # The same mismatch, then again while the bundle replays.
-    ("second_upset_in_replay", "fi_branch_store", "dut.u_core.g_lane[0].u_lane.u_ex2.ck_payload_q", 2,
+    ("second_upset_in_replay", "fi_branch_store", "dut.u_core.u_execute.g_lane[0].u_lane.u_ex2.ck_payload_q", 2,
      range(0, 9), 2),
     # The ECC flag of lane 0's read ports in RR, so only one lane of the pair sees an error.
-    ("ecc_on_one_port", "fi_branch_store", "dut.u_core.u_rr_stage.ecc_err_q", 0, None, 1),
+    ("ecc_on_one_port", "fi_branch_store", "dut.u_core.u_execute.u_rr_stage.ecc_err_q", 0, None, 1),
     # The same mismatch in split bundles whose second group reads a CSR, so a replay of that
     # group serializes behind the byte store its first group committed.
-    ("serial_after_store", "fi_serial_store", "dut.u_core.g_lane[0].u_lane.u_ex2.ck_payload_q", 2, None, 1),
+    ("serial_after_store", "fi_serial_store", "dut.u_core.u_execute.g_lane[0].u_lane.u_ex2.ck_payload_q", 2, None, 1),
 )
 REPLAY_LIMIT = 10
 

@@ -30,7 +30,7 @@ def main():
     # Find the CK register of lane 0 among the public flops
     with open(args.flops) as handle:
         names = [line.split()[0] for line in handle if line.strip()]
-    pattern = re.compile(r"u_core\.g_lane(\[0\]|__BRA__0__KET__)\.u_lane\.u_ex2\.ck_payload_q$")
+    pattern = re.compile(r"u_core\.u_execute\.g_lane(\[0\]|__BRA__0__KET__)\.u_lane\.u_ex2\.ck_payload_q$")
     targets = [name for name in names if pattern.search(name)]
     if len(targets) != 1:
         log(f"FAIL: expected one CK register of lane 0 in {args.flops}, found {len(targets)}")

@@ -26,10 +26,11 @@ module tb_device_force
 
   // Find a checked device load of memory port 0 in EX1
   logic found;
-  assign found = cor_core.g_lane[NUM_PAIRS].u_lane.mem_req_o.valid
-                 && cor_core.g_lane[NUM_PAIRS].u_lane.mem_req_o.load
+  assign found = cor_core.u_execute.g_lane[NUM_PAIRS].u_lane.mem_req_o.valid
+                 && cor_core.u_execute.g_lane[NUM_PAIRS].u_lane.mem_req_o.load
                  && cor_core.ex1_rec[NUM_PAIRS].valid && cor_core.ex1_rec[NUM_PAIRS].role == ROLE_SHADOW
-                 && addr_region(cor_core.g_lane[NUM_PAIRS].u_lane.mem_req_o.addr) == REGION_DEVICE;
+                 && addr_region(cor_core.u_execute.g_lane[NUM_PAIRS].u_lane.mem_req_o.addr)
+                    == REGION_DEVICE;
 
   // Hold the force while the group is in EX1, then release it
   always @(negedge clk_i) begin
@@ -38,11 +39,11 @@ module tb_device_force
       active = 1'b0;
       forcing = 1'b0;
     end else if (forcing && !cor_core.ex1_rec[NUM_PAIRS].valid) begin
-      release cor_core.g_lane[NUM_PAIRS].u_lane.mem_addr;
+      release cor_core.u_execute.g_lane[NUM_PAIRS].u_lane.mem_addr;
       forcing = 1'b0;
     end else if (enabled && !done && found) begin
-      forced_addr = cor_core.g_lane[NUM_PAIRS].u_lane.mem_addr ^ FLIP;
-      force cor_core.g_lane[NUM_PAIRS].u_lane.mem_addr = forced_addr;
+      forced_addr = cor_core.u_execute.g_lane[NUM_PAIRS].u_lane.mem_addr ^ FLIP;
+      force cor_core.u_execute.g_lane[NUM_PAIRS].u_lane.mem_addr = forced_addr;
       $display("device force: shadow address of bundle %08h forced to %08h",
                cor_core.ex1_rec[NUM_PAIRS].grp.bundle_pc, forced_addr);
       done = 1'b1;
@@ -58,8 +59,9 @@ module tb_device_force
       if (cor_core.dev_req_o.ld_valid) begin
         $error("device force: the load with a disagreeing shadow address was issued");
         active = 1'b0;
-      end else if (cor_core.u_gate.withhold_o) begin
-        $display("device force: group withheld, cause %0d", cor_core.u_gate.withhold_cause_o);
+      end else if (cor_core.u_check_commit.u_gate.withhold_o) begin
+        $display("device force: group withheld, cause %0d",
+                 cor_core.u_check_commit.u_gate.withhold_cause_o);
         active = 1'b0;
       end else if (waited >= WITHHOLD_WINDOW) begin
         $error("device force: the group was not withheld");

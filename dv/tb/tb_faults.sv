@@ -38,7 +38,7 @@ module tb_faults
     for (genvar b = 0; b < XLEN; b++) begin : g_bit
       initial begin
         if (stuck_lane == lane && stuck_bit == b) begin
-          force tb_top.dut.u_core.g_lane[lane].u_lane.u_ex2.ck_d.result[b] = stuck_value;
+          force tb_top.dut.u_core.u_execute.g_lane[lane].u_lane.u_ex2.ck_d.result[b] = stuck_value;
         end
       end
     end

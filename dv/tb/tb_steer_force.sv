@@ -22,7 +22,7 @@ module tb_steer_force
   word_t                     slot0_word;
   int unsigned               marker_kind;
 
-  assign slot0_word = u_decode.d_q.cw[0][XLEN-1:0];
+  assign slot0_word = u_front.u_decode.d_q.cw[0][XLEN-1:0];
 
   always_comb begin
     marker_kind = 0;
@@ -39,26 +39,27 @@ module tb_steer_force
       done = '0;
       active_kind = 0;
     end else if (active_kind != 0 && waited == 0) begin
-      release u_decode.u_steer_shadow.grp_o.mode;
-      release u_decode.u_steer_shadow.grp_o.req_pairs;
-      release u_decode.u_steer_main.checked_o[0];
-      release u_decode.u_steer_shadow.checked_o[0];
-      release u_decode.u_steer_shadow.role_o[0];
+      release u_front.u_decode.u_steer_shadow.grp_o.mode;
+      release u_front.u_decode.u_steer_shadow.grp_o.req_pairs;
+      release u_front.u_decode.u_steer_main.checked_o[0];
+      release u_front.u_decode.u_steer_shadow.checked_o[0];
+      release u_front.u_decode.u_steer_shadow.role_o[0];
       waited = 1;
-    end else if (active_kind == 0 && marker_kind != 0 && !done[marker_kind] && u_decode.issue) begin
+    end else if (active_kind == 0 && marker_kind != 0 && !done[marker_kind] && u_front.u_decode.issue) begin
       // The decode stage asserts that its two copies agree, which the force breaks on purpose.
       $assertoff;
       active_kind = marker_kind;
       waited = 0;
       done[marker_kind] = 1'b1;
-      $display("steer force %0d: forced on the group of bundle %08h", marker_kind, u_decode.d_q.pc);
+      $display("steer force %0d: forced on the group of bundle %08h", marker_kind,
+               u_front.u_decode.d_q.pc);
       unique case (marker_kind)
-        1: force u_decode.u_steer_shadow.grp_o.mode = MODE_MANDATORY;
-        2: force u_decode.u_steer_shadow.grp_o.req_pairs = 4'b0001;
+        1: force u_front.u_decode.u_steer_shadow.grp_o.mode = MODE_MANDATORY;
+        2: force u_front.u_decode.u_steer_shadow.grp_o.req_pairs = 4'b0001;
         default: begin
-          force u_decode.u_steer_main.checked_o[0] = 1'b0;
-          force u_decode.u_steer_shadow.checked_o[0] = 1'b0;
-          force u_decode.u_steer_shadow.role_o[0] = ROLE_IDLE;
+          force u_front.u_decode.u_steer_main.checked_o[0] = 1'b0;
+          force u_front.u_decode.u_steer_shadow.checked_o[0] = 1'b0;
+          force u_front.u_decode.u_steer_shadow.role_o[0] = ROLE_IDLE;
         end
       endcase
     end
@@ -67,9 +68,10 @@ module tb_steer_force
   // Expect the forced group to be withheld
   always @(posedge clk_i) begin
     if (rst_ni && active_kind != 0 && waited != 0) begin
-      if (u_gate.withhold_o) begin
+      if (u_check_commit.u_gate.withhold_o) begin
         $display("steer force %0d: group withheld, cause %0d, copies differ %0b, unchecked %0b",
-                 active_kind, u_gate.withhold_cause_o, u_gate.steer_differs, u_gate.pair_unchecked);
+                 active_kind, u_check_commit.u_gate.withhold_cause_o,
+                 u_check_commit.u_gate.steer_differs, u_check_commit.u_gate.pair_unchecked);
         $asserton;
         active_kind = 0;
       end else if (waited >= WITHHOLD_WINDOW) begin

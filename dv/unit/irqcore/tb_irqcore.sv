@@ -348,8 +348,8 @@ module tb_irqcore;
     end
     if (rst_n && trace.halted && !halted_seen) begin
       halts++;
-      check(u_dut.u_core.u_gate.arch_pc[$clog2(BUNDLE_BYTES)-1:0] == '0, $sformatf(
-            "halt inside a bundle at %h", u_dut.u_core.u_gate.arch_pc));
+      check(u_dut.u_core.u_check_commit.u_gate.arch_pc[$clog2(BUNDLE_BYTES)-1:0] == '0, $sformatf(
+            "halt inside a bundle at %h", u_dut.u_core.u_check_commit.u_gate.arch_pc));
       check(!replay_open, "halt before the replay of a withheld group committed");
     end
     halted_seen = rst_n && trace.halted;
@@ -385,13 +385,13 @@ module tb_irqcore;
     if (rst_n && trace.irq_taken) begin
       entries++;
       entry_cycle = cycle;
-      entry_epc = u_dut.u_core.u_gate.arch_pc;
+      entry_epc = u_dut.u_core.u_check_commit.u_gate.arch_pc;
       last_source = trace.irq_source;
       returned = 1'b0;
       check(entry_epc[$clog2(BUNDLE_BYTES)-1:0] == '0, $sformatf(
             "entry inside a bundle at %h", entry_epc));
-      check(u_dut.u_core.trap_cause == {1'b1, 31'(16 + trace.irq_source)}, $sformatf(
-            "entry cause %h", u_dut.u_core.trap_cause));
+      check(u_dut.u_core.trap.cause == {1'b1, 31'(16 + trace.irq_source)}, $sformatf(
+            "entry cause %h", u_dut.u_core.trap.cause));
     end
     if (rst_n && trace.commit.valid) begin
       check(!trace.commit.trap, $sformatf(
@@ -437,7 +437,7 @@ module tb_irqcore;
 
     // Zero both TCMs, then place the program
     repeat (4) @(posedge clk);
-    wait (!u_dut.u_core.dtcm_init_busy && !u_dut.u_core.u_fetch.u_itcm.init_busy_o);
+    wait (!u_dut.u_core.dtcm_init_busy && !u_dut.u_core.u_front.u_fetch.u_itcm.init_busy_o);
     load_program();
     repeat (4) @(posedge clk);
 
@@ -450,7 +450,7 @@ module tb_irqcore;
     check(data == ((32'h1 << SOURCE) | (32'h1 << HIGH_SOURCE)), "IRQ_ENABLE0 reads back");
     fetch_enable = 1'b1;
     repeat (200) @(negedge clk);
-    check(u_dut.u_core.u_csr.state_q.meie && u_dut.u_core.u_csr.state_q.mie,
+    check(u_dut.u_core.u_system.u_csr.state_q.meie && u_dut.u_core.u_system.u_csr.state_q.mie,
           "program enabled interrupts");
 
     $display("IRQCORE: edge pulses at random points of the loop");
@@ -489,7 +489,7 @@ module tb_irqcore;
         handler_min == EXPECTED_HANDLER && handler_max == EXPECTED_HANDLER, $sformatf(
         "handler commit latency %0d to %0d expected %0d", handler_min, handler_max, EXPECTED_HANDLER
         ));
-    check(u_dut.u_core.u_csr.state_q.level == 0, "level restored after the handlers");
+    check(u_dut.u_core.u_system.u_csr.state_q.level == 0, "level restored after the handlers");
 
     $display("IRQCORE: a level source at a higher priority enters until it drops");
     begin
@@ -513,19 +513,22 @@ module tb_irqcore;
       @(negedge clk);
       irq[SOURCE] = 1'b0;
       for (
-          int wait_cycles = 0; wait_cycles < 20 && !u_dut.u_core.u_gate.irq_take; wait_cycles++
+          int wait_cycles = 0;
+          wait_cycles < 20 && !u_dut.u_core.u_check_commit.u_gate.irq_take;
+          wait_cycles++
       ) begin
         @(negedge clk);
       end
-      check(u_dut.u_core.u_gate.irq_take, "no entry to meet with a mismatch");
+      check(u_dut.u_core.u_check_commit.u_gate.irq_take, "no entry to meet with a mismatch");
       // Plant a registered result mismatch of pair 0 for the group in WB
-      force u_dut.u_core.u_checker.mask_q = 'h8;
-      force u_dut.u_core.u_checker.ck_fail_q = 1'b1;
+      force u_dut.u_core.u_check_commit.u_checker.mask_q = 'h8;
+      force u_dut.u_core.u_check_commit.u_checker.ck_fail_q = 1'b1;
       #1;
-      check(!u_dut.u_core.u_gate.irq_take && trace.withhold, "the mismatch did not withhold");
+      check(!u_dut.u_core.u_check_commit.u_gate.irq_take && trace.withhold,
+            "the mismatch did not withhold");
       @(posedge clk);
-      release u_dut.u_core.u_checker.mask_q;
-      release u_dut.u_core.u_checker.ck_fail_q;
+      release u_dut.u_core.u_check_commit.u_checker.mask_q;
+      release u_dut.u_core.u_check_commit.u_checker.ck_fail_q;
       for (
           int wait_cycles = 0;
           wait_cycles < 100 && !(entries > entries_before && returned);
@@ -541,13 +544,13 @@ module tb_irqcore;
     $display("IRQCORE: no entry while interrupts are disabled in mie");
     begin
       int unsigned entries_before;
-      force u_dut.u_core.meie = 1'b0;
+      force u_dut.u_core.u_system.meie = 1'b0;
       entries_before = entries;
       irq[SOURCE] = 1'b1;
       repeat (40) @(negedge clk);
       irq[SOURCE] = 1'b0;
       check(entries == entries_before, "entry with MEIE clear");
-      release u_dut.u_core.meie;
+      release u_dut.u_core.u_system.meie;
       repeat (40) @(negedge clk);
       check(entries == entries_before + 1, "the kept edge enters once MEIE is set again");
     end
@@ -559,8 +562,8 @@ module tb_irqcore;
       dbg_write(DBG_CTRL, 32'h1);
       dbg_wait_halted(1'b1, "halt request");
       dbg_read(DBG_PC, pc);
-      check(pc == u_dut.u_core.u_gate.arch_pc && pc[$clog2(BUNDLE_BYTES)-1:0] == '0, $sformatf(
-            "halted at %h", pc));
+      check(pc == u_dut.u_core.u_check_commit.u_gate.arch_pc && pc[$clog2(BUNDLE_BYTES)-1:0] == '0,
+            $sformatf("halted at %h", pc));
       dbg_write(DBG_CTRL, 32'h2);
       dbg_wait_halted(1'b0, "resume");
     end
@@ -570,18 +573,21 @@ module tb_irqcore;
       repeat ($urandom_range(1, 13)) @(negedge clk);
       dbg_write(DBG_CTRL, 32'h1);
       for (
-          int wait_cycles = 0; wait_cycles < 20 && !u_dut.u_core.u_gate.dbg_take; wait_cycles++
+          int wait_cycles = 0;
+          wait_cycles < 20 && !u_dut.u_core.u_check_commit.u_gate.dbg_take;
+          wait_cycles++
       ) begin
         @(negedge clk);
       end
-      check(u_dut.u_core.u_gate.dbg_take, "no halt to meet with a mismatch");
-      force u_dut.u_core.u_checker.mask_q = 'h8;
-      force u_dut.u_core.u_checker.ck_fail_q = 1'b1;
+      check(u_dut.u_core.u_check_commit.u_gate.dbg_take, "no halt to meet with a mismatch");
+      force u_dut.u_core.u_check_commit.u_checker.mask_q = 'h8;
+      force u_dut.u_core.u_check_commit.u_checker.ck_fail_q = 1'b1;
       #1;
-      check(!u_dut.u_core.u_gate.dbg_take && trace.withhold, "the mismatch did not withhold");
+      check(!u_dut.u_core.u_check_commit.u_gate.dbg_take && trace.withhold,
+            "the mismatch did not withhold");
       @(posedge clk);
-      release u_dut.u_core.u_checker.mask_q;
-      release u_dut.u_core.u_checker.ck_fail_q;
+      release u_dut.u_core.u_check_commit.u_checker.mask_q;
+      release u_dut.u_core.u_check_commit.u_checker.ck_fail_q;
       dbg_wait_halted(1'b1, "halt after the replay");
       dbg_write(DBG_CTRL, 32'h2);
       dbg_wait_halted(1'b0, "resume after the replay");
@@ -610,7 +616,7 @@ module tb_irqcore;
       dbg_write(DBG_CMD, 32'h0001_0000 | 32'(CSR_MSCRATCH) | (32'd2 << 12));
       dbg_read(DBG_STATUS, status);
       check(!status[1] && !status[2], $sformatf("CSR write status %h", status));
-      check(u_dut.u_core.u_csr.state_q.mscratch == 32'h1357_9bdf, "mscratch written");
+      check(u_dut.u_core.u_system.u_csr.state_q.mscratch == 32'h1357_9bdf, "mscratch written");
       dbg_write(DBG_DATA0, 32'h0);
       dbg_write(DBG_CMD, 32'(CSR_MSCRATCH) | (32'd2 << 12));
       dbg_read(DBG_DATA0, value);
@@ -664,13 +670,15 @@ module tb_irqcore;
       repeat (20 + 9 * trial) @(negedge clk);
       withholds_before = withholds;
       bit_pick = (trial % 2 == 0) ? trial / 2 : 31 - trial;
-      flipped = u_dut.u_core.u_fetch.u_hwloop.count_q[0] ^ (word_t'(1) << bit_pick);
-      force u_dut.u_core.u_fetch.u_hwloop.count_q[0] = flipped;
+      flipped = u_dut.u_core.u_front.u_fetch.u_hwloop.count_q[0] ^ (word_t'(1) << bit_pick);
+      force u_dut.u_core.u_front.u_fetch.u_hwloop.count_q[0] = flipped;
       @(posedge clk);
-      release u_dut.u_core.u_fetch.u_hwloop.count_q[0];
+      release u_dut.u_core.u_front.u_fetch.u_hwloop.count_q[0];
       repeat (400) @(negedge clk);
-      check((u_dut.u_core.u_gate.arch_pc & ~word_t'(BUNDLE_BYTES - 1)) == LOOP_SETUP_PC + 32'h80,
-            $sformatf("trial %0d: loop not left, at %h", trial, u_dut.u_core.u_gate.arch_pc));
+      check(
+          (u_dut.u_core.u_check_commit.u_gate.arch_pc & ~word_t'(BUNDLE_BYTES - 1)) == LOOP_SETUP_PC + 32'h80,
+          $sformatf(
+          "trial %0d: loop not left, at %h", trial, u_dut.u_core.u_check_commit.u_gate.arch_pc));
       if (withholds > withholds_before) begin
         loop_upsets_seen++;
       end

@@ -388,7 +388,7 @@ module tb_privcore;
 
     // Zero both TCMs, then place the program
     repeat (4) @(posedge clk);
-    wait (!u_dut.u_core.dtcm_init_busy && !u_dut.u_core.u_fetch.u_itcm.init_busy_o);
+    wait (!u_dut.u_core.dtcm_init_busy && !u_dut.u_core.u_front.u_fetch.u_itcm.init_busy_o);
     load_program();
     repeat (4) @(posedge clk);
 
@@ -400,7 +400,7 @@ module tb_privcore;
     $display("PRIVCORE: %0d traps, %0d user commits, %0d loads", traps, user_commits, loads_done);
     check(traps >= NUM_TRAPS, $sformatf("%0d traps seen, expected %0d", traps, NUM_TRAPS));
     check(loads_done == 2, $sformatf("%0d user loads committed, expected 2", loads_done));
-    check(u_dut.u_core.u_mpu.region_q[1].perm == 5'b01011, "region 1 fields");
+    check(u_dut.u_core.u_system.u_mpu.region_q[1].perm == 5'b01011, "region 1 fields");
 
     if (errors != 0) begin
       $display("TEST FAILED: %0d errors", errors);

@@ -1,0 +1,483 @@
+// Core register read and execute lanes
+
+`include "cor_assert.svh"
+
+module cor_execute
+  import cor_pkg::*;
+  import cor_core_pkg::*;
+#(
+    parameter int unsigned NUM_SLOTS = 8,
+    parameter int unsigned NUM_REGS = 64,
+    parameter int unsigned ITCM_BYTES = 128 * 1024,
+    parameter int unsigned DTCM_BYTES = 256 * 1024,
+    parameter int unsigned NUM_LANES = 8,
+    parameter int unsigned NUM_PAIRS = 4,
+    parameter int unsigned NUM_MEM = 2,
+    parameter int unsigned NUM_GPR_WR = 8,
+    parameter int unsigned NUM_MAC = 4
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Stage controls
+    input logic kill_rr_i,
+    input logic hold_ex1_i,
+    input logic kill_ex1_i,
+    input logic hold_ex2_i,
+    input logic kill_ex2_i,
+    input logic hold_ck_i,
+    input logic kill_ck_i,
+    input logic div_block_i,
+    input logic withhold_i,
+
+    // Stage records
+    input  lane_rec_t [NUM_LANES-1:0] rr_rec_i,
+    output lane_rec_t [NUM_LANES-1:0] ex1_rec_o,
+    output logic                      ex1_new_o,
+    output logic      [NUM_LANES-1:0] ex2_valid_o,
+    output ck_rec_t   [NUM_LANES-1:0] ck_rec_o,
+
+    // Branches and dividers
+    output logic  [NUM_LANES-1:0] br_valid_o,
+    output logic  [NUM_LANES-1:0] br_taken_o,
+    output word_t [NUM_LANES-1:0] br_target_o,
+    output logic  [NUM_LANES-1:0] div_ex2_o,
+    output logic  [NUM_LANES-1:0] div_wait_o,
+    output logic  [NUM_LANES-1:0] div_exc_o,
+
+    // Register writes at commit and the write-back bypass
+    input  gpr_wr_t  [NUM_GPR_WR-1:0] gpr_wr_i,
+    input  acc_wr_t  [   NUM_MAC-1:0] acc_wr_i,
+    input  fwd_t     [ NUM_LANES-1:0] wb_fwd_i,
+    input  acc_fwd_t [ NUM_LANES-1:0] wb_acc_fwd_i,
+    output logic                      gpr_fix_o,
+    output logic                      acc_fix_o,
+
+    // CSR port
+    input  csr_wr_t csr_wr_i,
+    output csr_rd_t csr_rd_o,
+    output csr_wr_t csr_wr_o,
+    input  word_t   csr_rdata_i,
+    input  logic    csr_illegal_i,
+    input  word_t   minstret_low_i,
+
+    // Debug register commands
+    input  logic                  dbg_cmd_valid_i,
+    input  cor_sys_pkg::dbg_cmd_t dbg_cmd_i,
+    input  logic                  dbg_halted_i,
+    output logic                  dbg_cmd_done_o,
+    output logic                  dbg_cmd_error_o,
+    output dword_t                dbg_cmd_rdata_o,
+    output logic                  dbg_restart_o,
+
+    // Data permission, one port per memory lane
+    output word_t [2*NUM_MEM-1:0] mpu_addr_o,
+    output logic  [2*NUM_MEM-1:0] mpu_store_o,
+    input  logic  [2*NUM_MEM-1:0] mpu_deny_i,
+
+    // Load-store unit
+    output mem_req_t [  NUM_MEM-1:0] mem_req_o,
+    output mem_req_t [  NUM_MEM-1:0] mem_shadow_req_o,
+    input  mem_rsp_t [  NUM_MEM-1:0] mem_rsp_i,
+    input  mem_rsp_t [  NUM_MEM-1:0] mem_shadow_rsp_i,
+    input  logic                     mem_wait_i,
+    output word_t    [  NUM_MEM-1:0] mem_pc_o,
+    output logic                     ex1_group_ecc_o,
+    output logic     [MAX_SLOTS-1:0] ex2_exc_slots_o
+);
+
+  // Lanes of pairs 0 and 1 carry the multiply-accumulate unit and the divider
+  function automatic logic [NUM_LANES-1:0] mac_lane_mask();
+    logic [NUM_LANES-1:0] mask;
+    mask = '0;
+    mask[0] = 1'b1;
+    mask[1] = 1'b1;
+    mask[NUM_PAIRS] = 1'b1;
+    if (NUM_PAIRS + 1 < NUM_LANES) begin
+      mask[NUM_PAIRS+1] = 1'b1;
+    end
+    return mask;
+  endfunction
+
+  localparam logic [NUM_LANES-1:0] MAC_LANES = mac_lane_mask();
+
+  // Memory paths sit on the lanes of the memory ports and their shadows
+  function automatic logic [NUM_LANES-1:0] mem_lane_mask();
+    logic [NUM_LANES-1:0] mask;
+    mask = '0;
+    for (int port = 0; port < NUM_MEM; port++) begin
+      mask[port] = 1'b1;
+      mask[port+NUM_PAIRS] = 1'b1;
+    end
+    return mask;
+  endfunction
+
+  localparam logic [NUM_LANES-1:0] MEM_LANES = mem_lane_mask();
+
+  // Operands
+  word_t [NUM_LANES-1:0] ex1_a;
+  word_t [NUM_LANES-1:0] ex1_b;
+  dword_t [NUM_LANES-1:0] ex1_acc;
+  logic [NUM_LANES-1:0] ex1_ecc_err;
+  logic [NUM_LANES-1:0] ex1_ecc_fatal;
+
+  // Bypass views
+  fwd_t [NUM_LANES-1:0] ex2_fwd;
+  fwd_t [NUM_LANES-1:0] ck_fwd;
+  acc_fwd_t [NUM_LANES-1:0] ck_acc_fwd;
+  /* verilator lint_off UNUSEDSIGNAL */
+  dword_t [NUM_LANES-1:0] ex2_acc_base;
+  acc_t [NUM_LANES-1:0] ex2_acc_index;
+  /* verilator lint_on UNUSEDSIGNAL */
+  dword_t [NUM_LANES-1:0] ex2_acc;
+
+  // Register files
+  reg_t [2*NUM_LANES-1:0] gpr_raddr;
+  word_t [2*NUM_LANES-1:0] gpr_rdata;
+  logic [2*NUM_LANES-1:0] gpr_rerr;
+  logic [2*NUM_LANES-1:0] gpr_rfatal;
+  acc_t [NUM_LANES-1:0] acc_raddr;
+  dword_t [NUM_LANES-1:0] acc_rdata;
+  logic [NUM_LANES-1:0] acc_rerr;
+  logic [NUM_LANES-1:0] acc_rfatal;
+  reg_t [2*NUM_LANES-1:0] gpr_raddr_port;
+  gpr_wr_t [NUM_GPR_WR-1:0] gpr_wr_port;
+  acc_t [NUM_LANES-1:0] acc_raddr_port;
+  acc_wr_t [NUM_MAC-1:0] acc_wr_port;
+
+  // Lane outputs. Only the memory lanes' requests and the multiply lanes' accumulator
+  // operands are used, so the other lanes' bits are left unread.
+  /* verilator lint_off UNUSEDSIGNAL */
+  mem_req_t [NUM_LANES-1:0] lane_mem_req;
+  logic [NUM_LANES-1:0][CSR_W-1:0] lane_csr_raddr;
+  logic [NUM_LANES-1:0] lane_csr_rd;
+  logic [NUM_LANES-1:0] lane_csr_will_write;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Divider engines of the lanes
+  logic [NUM_LANES-1:0] div_done;
+  logic [NUM_LANES-1:0] div_skip;
+  word_t [NUM_LANES-1:0] div_result;
+
+  // CSR port
+  csr_rd_t csr_rd;
+  word_t csr_rdata;
+  logic [CSR_W-1:0] csr_raddr_port;
+  logic csr_rd_port;
+  logic csr_will_write_port;
+  logic csr_we_port;
+  logic [CSR_W-1:0] csr_waddr_port;
+  word_t csr_wdata_port;
+
+  // Register read
+  cor_regfile #(
+      .NUM_REGS(NUM_REGS),
+      .NUM_RD  (2 * NUM_LANES),
+      .NUM_WR  (NUM_GPR_WR)
+  ) u_regfile (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .raddr_i     (gpr_raddr_port),
+      .rdata_o     (gpr_rdata),
+      .rerr_o      (gpr_rerr),
+      .rfatal_o    (gpr_rfatal),
+      .wr_i        (gpr_wr_port),
+      .scrub_busy_o(),
+      .fix_o       (gpr_fix_o)
+  );
+
+  cor_accfile #(
+      .NUM_RD(NUM_LANES),
+      .NUM_WR(NUM_MAC)
+  ) u_accfile (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .raddr_i     (acc_raddr_port),
+      .rdata_o     (acc_rdata),
+      .rerr_o      (acc_rerr),
+      .rfatal_o    (acc_rfatal),
+      .wr_i        (acc_wr_port),
+      .scrub_busy_o(),
+      .fix_o       (acc_fix_o)
+  );
+
+  cor_rr_stage #(
+      .NUM_LANES(NUM_LANES),
+      .NUM_PAIRS(NUM_PAIRS),
+      .MAC_LANES(MAC_LANES)
+  ) u_rr_stage (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .rr_i           (rr_rec_i),
+      .kill_rr_i      (kill_rr_i),
+      .gpr_raddr_o    (gpr_raddr),
+      .gpr_rdata_i    (gpr_rdata),
+      .gpr_rerr_i     (gpr_rerr),
+      .gpr_rfatal_i   (gpr_rfatal),
+      .acc_raddr_o    (acc_raddr),
+      .acc_rdata_i    (acc_rdata),
+      .acc_rerr_i     (acc_rerr),
+      .acc_rfatal_i   (acc_rfatal),
+      .ex2_fwd_i      (ex2_fwd),
+      .ck_fwd_i       (ck_fwd),
+      .wb_fwd_i       (wb_fwd_i),
+      .ck_acc_fwd_i   (ck_acc_fwd),
+      .wb_acc_fwd_i   (wb_acc_fwd_i),
+      .hold_ex1_i     (hold_ex1_i),
+      .kill_ex1_i     (kill_ex1_i),
+      .ex1_rec_o      (ex1_rec_o),
+      .ex1_a_o        (ex1_a),
+      .ex1_b_o        (ex1_b),
+      .ex1_acc_o      (ex1_acc),
+      .ex1_ecc_err_o  (ex1_ecc_err),
+      .ex1_ecc_fatal_o(ex1_ecc_fatal),
+      .ex1_new_o      (ex1_new_o)
+  );
+
+  // Debug register commands share the register and CSR ports
+  cor_dbg_access #(
+      .NUM_LANES (NUM_LANES),
+      .NUM_GPR_WR(NUM_GPR_WR),
+      .NUM_MAC   (NUM_MAC)
+  ) u_dbg_access (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cmd_valid_i     (dbg_cmd_valid_i),
+      .cmd_i           (dbg_cmd_i),
+      .halted_i        (dbg_halted_i),
+      .cmd_done_o      (dbg_cmd_done_o),
+      .cmd_error_o     (dbg_cmd_error_o),
+      .cmd_rdata_o     (dbg_cmd_rdata_o),
+      .restart_o       (dbg_restart_o),
+      .gpr_raddr_i     (gpr_raddr),
+      .gpr_wr_i        (gpr_wr_i),
+      .acc_raddr_i     (acc_raddr),
+      .acc_wr_i        (acc_wr_i),
+      .csr_raddr_i     (csr_rd.addr),
+      .csr_rd_i        (csr_rd.rd),
+      .csr_will_write_i(csr_rd.will_write),
+      .csr_we_i        (csr_wr_i.we),
+      .csr_waddr_i     (csr_wr_i.addr),
+      .csr_wdata_i     (csr_wr_i.data),
+      .gpr_raddr_o     (gpr_raddr_port),
+      .gpr_wr_o        (gpr_wr_port),
+      .acc_raddr_o     (acc_raddr_port),
+      .acc_wr_o        (acc_wr_port),
+      .csr_raddr_o     (csr_raddr_port),
+      .csr_rd_o        (csr_rd_port),
+      .csr_will_write_o(csr_will_write_port),
+      .csr_we_o        (csr_we_port),
+      .csr_waddr_o     (csr_waddr_port),
+      .csr_wdata_o     (csr_wdata_port),
+      .gpr_rdata_i     (gpr_rdata[0]),
+      .acc_rdata_i     (acc_rdata[0]),
+      .csr_rdata_i     (csr_rdata),
+      .csr_illegal_i   (csr_illegal_i)
+  );
+
+  assign csr_rd_o = '{rd: csr_rd_port, addr: csr_raddr_port, will_write: csr_will_write_port};
+  assign csr_wr_o = '{we: csr_we_port, addr: csr_waddr_port, data: csr_wdata_port};
+
+  // Lanes
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
+    localparam logic ShadowSide = lane >= NUM_PAIRS;
+    localparam int unsigned Port = ShadowSide ? lane - NUM_PAIRS : lane;
+    localparam int unsigned Peer = ShadowSide ? lane - NUM_PAIRS : lane + NUM_PAIRS;
+
+    mem_rsp_t lane_rsp;
+    logic lane_mpu_deny;
+
+    if (MEM_LANES[lane] && ShadowSide) begin : g_shadow_rsp
+      assign lane_rsp = mem_shadow_rsp_i[Port];
+    end else if (MEM_LANES[lane]) begin : g_rsp
+      assign lane_rsp = mem_rsp_i[Port];
+    end else begin : g_no_rsp
+      assign lane_rsp = '0;
+    end
+
+    // Each memory lane has its own MPU port, so the pair compares the two verdicts
+    if (MEM_LANES[lane]) begin : g_mpu
+      localparam int unsigned MpuPort = ShadowSide ? NUM_MEM + Port : Port;
+
+      assign mpu_addr_o[MpuPort] = lane_mem_req[lane].addr;
+      assign mpu_store_o[MpuPort] = lane_mem_req[lane].store;
+      assign lane_mpu_deny = mpu_deny_i[MpuPort];
+    end else begin : g_no_mpu
+      assign lane_mpu_deny = 1'b0;
+    end
+
+    cor_lane #(
+        .LANE        (lane),
+        .HAS_MAC     (MAC_LANES[lane]),
+        .HAS_MEM_PATH(MEM_LANES[lane]),
+        .NUM_SLOTS   (NUM_SLOTS),
+        .NUM_PAIRS   (NUM_PAIRS),
+        .ITCM_BYTES  (ITCM_BYTES),
+        .DTCM_BYTES  (DTCM_BYTES)
+    ) u_lane (
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .ex1_rec_i        (ex1_rec_o[lane]),
+        .ex1_a_i          (ex1_a[lane]),
+        .ex1_b_i          (ex1_b[lane]),
+        .ex1_acc_i        (ex1_acc[lane]),
+        .ex1_ecc_err_i    (ex1_ecc_err[lane] || ex1_rec_o[lane].ifetch_ecc),
+        .ex1_ecc_fatal_i  (ex1_ecc_fatal[lane]),
+        .hold_ex1_i       (hold_ex1_i),
+        .kill_ex1_i       (kill_ex1_i),
+        .hold_ex2_i       (hold_ex2_i),
+        .kill_ex2_i       (kill_ex2_i),
+        .hold_ck_i        (hold_ck_i),
+        .kill_ck_i        (kill_ck_i),
+        .br_valid_o       (br_valid_o[lane]),
+        .br_taken_o       (br_taken_o[lane]),
+        .br_target_o      (br_target_o[lane]),
+        .mem_req_o        (lane_mem_req[lane]),
+        .csr_raddr_o      (lane_csr_raddr[lane]),
+        .csr_rd_o         (lane_csr_rd[lane]),
+        .csr_will_write_o (lane_csr_will_write[lane]),
+        .ex2_acc_re_o     (),
+        .ex2_acc_o        (ex2_acc_index[lane]),
+        .csr_rdata_i      (csr_rdata),
+        .csr_illegal_i    (csr_illegal_i),
+        .mpu_deny_i       (lane_mpu_deny),
+        .div_block_i      (div_block_i),
+        .withhold_i       (withhold_i),
+        .div_peer_done_i  (div_done[Peer]),
+        .div_peer_result_i(div_result[Peer]),
+        .div_ex2_o        (div_ex2_o[lane]),
+        .div_done_o       (div_done[lane]),
+        .div_result_o     (div_result[lane]),
+        .div_wait_o       (div_wait_o[lane]),
+        .div_exc_o        (div_exc_o[lane]),
+        .div_skip_i       (div_skip[lane]),
+        .mem_rsp_i        (lane_rsp),
+        .mem_wait_i       (mem_wait_i),
+        .ex2_acc_base_o   (ex2_acc_base[lane]),
+        .ex2_acc_i        (ex2_acc[lane]),
+        .ex2_fwd_o        (ex2_fwd[lane]),
+        .ck_fwd_o         (ck_fwd[lane]),
+        .ck_acc_fwd_o     (ck_acc_fwd[lane]),
+        .ck_rec_o         (ck_rec_o[lane])
+    );
+
+    // Bypass the accumulate operand in EX2
+    if (MAC_LANES[lane]) begin : g_ex2_acc
+      cor_acc_pick #(
+          .NUM_LANES(NUM_LANES),
+          .NUM_SRC  (2)
+      ) u_ex2_acc (
+          .clk_i        (clk_i),
+          .rst_ni       (rst_ni),
+          .acc_i        (ex2_acc_index[lane]),
+          .shadow_side_i(ShadowSide),
+          .views_i      ({wb_acc_fwd_i, ck_acc_fwd}),
+          .fallback_i   (ex2_acc_base[lane]),
+          .data_o       (ex2_acc[lane]),
+          .hit_o        ()
+      );
+    end else begin : g_no_ex2_acc
+      assign ex2_acc[lane] = '0;
+    end
+
+    assign ex2_valid_o[lane] = ex2_fwd[lane].valid;
+  end
+
+  // Memory requests come from the main lanes of the memory slots
+  for (genvar port = 0; port < NUM_MEM; port++) begin : g_mem
+    always_comb begin
+      mem_req_o[port] = lane_mem_req[port];
+      mem_req_o[port].valid = lane_mem_req[port].valid && ex1_rec_o[port].valid
+                              && ex1_rec_o[port].role == ROLE_MAIN;
+    end
+
+    // Shadow lanes take their own load path
+    always_comb begin
+      mem_shadow_req_o[port] = lane_mem_req[port+NUM_PAIRS];
+      mem_shadow_req_o[port].valid = lane_mem_req[port+NUM_PAIRS].valid
+          && ex1_rec_o[port+NUM_PAIRS].valid && ex1_rec_o[port+NUM_PAIRS].role == ROLE_SHADOW;
+    end
+  end
+
+  // Describe the EX1 and EX2 groups to the device port
+  always_comb begin
+    ex1_group_ecc_o = 1'b0;
+    ex2_exc_slots_o = '0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (ex1_rec_o[lane].valid && ex1_rec_o[lane].role != ROLE_IDLE
+          && (ex1_ecc_err[lane] || ex1_ecc_fatal[lane] || ex1_rec_o[lane].ifetch_ecc)) begin
+        ex1_group_ecc_o = 1'b1;
+      end
+      if (div_exc_o[lane] && ex2_fwd[lane].role == ROLE_MAIN) begin
+        ex2_exc_slots_o[ex2_fwd[lane].slot] = 1'b1;
+      end
+    end
+    for (int port = 0; port < NUM_MEM; port++) begin
+      mem_pc_o[port] = ex1_rec_o[port].grp.bundle_pc | word_t'({lane_mem_req[port].slot, 2'b00});
+    end
+  end
+
+  // Skip the divides of an EX2 group behind an older slot's exception
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      div_skip[lane] = 1'b0;
+      for (int other = 0; other < NUM_LANES; other++) begin
+        if (div_exc_o[other] && ex2_fwd[other].slot < ex2_fwd[lane].slot) begin
+          div_skip[lane] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // CSR read port serves the system operation of the EX1 group
+  always_comb begin
+    csr_rd = '0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (ex1_rec_o[lane].valid && ex1_rec_o[lane].role == ROLE_MAIN && lane_csr_rd[lane]) begin
+        csr_rd.addr = lane_csr_raddr[lane];
+        csr_rd.rd = 1'b1;
+        csr_rd.will_write = lane_csr_will_write[lane];
+      end
+    end
+  end
+
+  // Count the earlier operations of the reading bundle into a read of minstret. A serialized
+  // bundle runs alone, so only its own first group can be in EX2.
+  logic [$clog2(MAX_SLOTS+1)-1:0] csr_earlier_ops;
+  slot_t csr_slot;
+
+  always_comb begin
+    csr_slot = '0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (ex1_rec_o[lane].valid && ex1_rec_o[lane].role == ROLE_MAIN && lane_csr_rd[lane]) begin
+        csr_slot = ex1_rec_o[lane].slot;
+      end
+    end
+    csr_earlier_ops = '0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (ex1_rec_o[lane].valid && ex1_rec_o[lane].role == ROLE_MAIN
+          && ex1_rec_o[lane].slot < csr_slot) begin
+        csr_earlier_ops = csr_earlier_ops + 1'b1;
+      end
+      if (ex2_fwd[lane].valid && ex2_fwd[lane].role == ROLE_MAIN) begin
+        csr_earlier_ops = csr_earlier_ops + 1'b1;
+      end
+    end
+  end
+
+  // Carry the same sum into a read of minstreth
+  logic [XLEN:0] minstret_sum;
+
+  assign minstret_sum = {1'b0, minstret_low_i} + (XLEN + 1)'(csr_earlier_ops);
+
+  always_comb begin
+    unique case (csr_rd.addr)
+      CSR_MINSTRET: csr_rdata = csr_rdata_i + word_t'(csr_earlier_ops);
+      CSR_MINSTRETH: csr_rdata = csr_rdata_i + word_t'(minstret_sum[XLEN]);
+      default: csr_rdata = csr_rdata_i;
+    endcase
+  end
+
+  `COR_ASSERT(divide_wait_has_engine, div_wait_o != '0 |-> div_ex2_o != '0)
+
+endmodule
