@@ -86,7 +86,7 @@ read_sdc [need_file syn/cor_top.sdc]
 # Hold deliberate copies apart
 # Synthesis joins a register with an equal one, which would let one flip change a flag and the
 # copy that its parity is taken from. The fault flag of F2 and its copy are such a pair.
-set copies [get_cells -quiet {u_core.u_fetch.f2_fault_q* u_core.u_fetch.f2_fault_copy_q*}]
+set copies [get_cells -quiet {u_core.u_front.u_fetch.f2_fault_q* u_core.u_front.u_fetch.f2_fault_copy_q*}]
 if {[llength $copies] != 2} {
   puts stderr "synth: expected the two F2 fault flags, found [llength $copies] registers"
   exit 1
@@ -109,21 +109,21 @@ write_register_record -declared $out_dir/registers.tsv
 # Every unit is flattened, because kept units cost 2 to 9 % in cells and area in trial builds.
 proc unit_of {name} {
   foreach {pattern unit} {
-    {^u_core[./]g_lane\[}       lanes
-    {^u_core[./]u_lsu[./]}      load-store
-    {^u_core[./]u_decode[./]}   decode
-    {^u_core[./]u_checker[./]}  checker
-    {^u_core[./]u_gate[./]}     commit-gate
-    {^u_core[./]u_rollback[./]} rollback
-    {^u_core[./]u_regfile[./]}  regfile
-    {^u_core[./]u_accfile[./]}  accfile
-    {^u_core[./]u_rr_stage[./]} register-read
-    {^u_core[./]u_fetch[./]}    fetch
-    {^u_core[./]u_csr[./]}      csr
-    {^u_core[./]}               core
-    {^u_cfg[./]}                config
-    {_rst_sync[./]}             reset-sync
-    {^[^./]+$}                  ports
+    {^u_core[./]u_execute[./]g_lane\[}            lanes
+    {^u_core[./]u_lsu[./]}                        load-store
+    {^u_core[./]u_front[./]u_decode[./]}          decode
+    {^u_core[./]u_check_commit[./]u_checker[./]}  checker
+    {^u_core[./]u_check_commit[./]u_gate[./]}     commit-gate
+    {^u_core[./]u_check_commit[./]u_rollback[./]} rollback
+    {^u_core[./]u_execute[./]u_regfile[./]}       regfile
+    {^u_core[./]u_execute[./]u_accfile[./]}       accfile
+    {^u_core[./]u_execute[./]u_rr_stage[./]}      register-read
+    {^u_core[./]u_front[./]u_fetch[./]}           fetch
+    {^u_core[./]u_system[./]u_csr[./]}            csr
+    {^u_core[./]}                                 core
+    {^u_cfg[./]}                                  config
+    {_rst_sync[./]}                               reset-sync
+    {^[^./]+$}                                    ports
   } {
     if {[regexp $pattern $name]} {
       return $unit
