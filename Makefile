@@ -67,8 +67,12 @@ UNIT_VFLAGS := --cc --exe --main --timing --assert --x-assign unique --x-initial
                -Wno-fatal -Irtl/include --output-groups 0
 
 # Compile the unit testbenches without optimization, because each runs for seconds and -O1 about
-# doubles the compile time.
+# doubles the compile time. Keep -O1 where the longer run at -O0 costs more than it saves.
 UNIT_OPT := -O0
+UNIT_OPT_lane := -O1
+UNIT_OPT_lsu_device := -O1
+UNIT_OPT_mpu := -O1
+UNIT_OPT_phase := -O1
 
 unit_vflags = $(UNIT_VFLAGS) -CFLAGS $(or $(UNIT_OPT_$(1)),$(UNIT_OPT))
 

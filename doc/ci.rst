@@ -25,7 +25,8 @@ Model              Optimization
 ================== ==========================================================================
 top-level harness  ``-O2`` for the evaluation code, the C++ harness and the reference model,
                    ``-O0`` for the code that runs once (constructors and initial settling)
-unit testbenches   ``-O0``, because each runs for a few seconds at most
+unit testbenches   ``-O0``, because each runs for a few seconds at most (``-O1`` for
+                   ``lane``, ``lsu_device``, ``mpu`` and ``phase``, whose runs grow more)
 ================== ==========================================================================
 
 The decoder testbench runs its bundle model from one ``always`` block, which each directed
@@ -75,15 +76,17 @@ divide replay (``fi-div-replay``)                            34        34
 1,000-injection campaign (``fi-ci``)                         224       224
 self-test programs (``selftest-top``)                        not in CI 29
 synthesis lint (``elab``, five builds)                       8         8
-ten unit testbenches (``test-unit-<name>``)                  739       480
+17 unit testbenches (``test-unit-<name>``)                   1,424     1,077
 decoder unit testbench (``test-unit-decoder``)               1,100     137
 mutant rows of 19 units, 48 rows (``mutants``)               3,086     not run
 mutant rows at top level, 3 rows (``mutants``)               1,385     465 (m31)
 ============================================================ ========= =========
 
-The ten unit testbenches are those measured on both sides (``axi_master``, ``axi_slave``,
-``axi_slave_p2``, ``commit``, ``debug``, ``fetch``, ``hwloop``, ``icache``, ``icache_small``
-and ``irq``). The large injection harness alone went from 677 to 647 CPU seconds with its
+The 17 unit testbenches are those measured on both sides, all but ``lsu``, ``regfile``,
+``safety``, ``secded``, ``selftest``, ``sys`` and ``decoder``. At ``-O0`` four of them
+(``lane``, ``lsu_device``, ``mpu`` and ``phase``) took more CPU time than at ``-O1``, and
+they stay at ``-O1``, so their ``-O1`` figure is in both columns. The large injection
+harness alone went from 677 to 647 CPU seconds with its
 run-once code at ``-O0``. The other harnesses were not built again, so the table repeats
 their earlier figure. The original decoder testbench came to 220 MB of C++. It verilated in
 275 CPU seconds and 1.6 GB, and its compile was stopped after the first 74 MB had taken 305
@@ -94,16 +97,17 @@ Run time on two cores
 ---------------------
 
 The after column does not cover every phase, so the total is an estimate. The unit
-testbenches and the mutant unit rows not run again are scaled by the ratio of the ten unit
-testbenches (480 to 739), the three decoder rows are taken as three decoder builds, and the
-other two top-level rows as m31. This gives about 4,800 CPU seconds for lint, test and elab
-and about 3,800 for the mutants, 8,600 in all. On two cores that are kept busy 90 % of the
-time, ``make ci`` should then take about 8,600 / 1.8 = 4,800 s (80 minutes). This is within
-the 120-minute limit of CI, but not within the requirements' aim of ten minutes for lint, test
-and elab and half an hour in all. The run time of a clean ``.ci/run`` is given in the README.
+testbench not run again (``lsu``) and the mutant unit rows are scaled by the ratio of the 17
+unit testbenches (1,077 to 1,424), the three decoder rows are taken as three decoder builds,
+and the other two top-level rows as m31. This gives about 5,000 CPU seconds for lint, test and
+elab and about 4,100 for the mutants, 9,100 in all. On two cores that are kept busy 90 % of
+the time, ``make ci`` should then take about 9,100 / 1.8 = 5,100 s (85 minutes). This is
+within the 120-minute limit of CI, but not within the requirements' aim of ten minutes for
+lint, test and elab and half an hour in all. The run time of a clean ``.ci/run`` is given in
+the README.
 
 The same sum before the change, with the five unit testbenches that were only measured after
 it scaled back by the same ratio and four builds of the original decoder testbench, is about
-14,200 CPU seconds. The change therefore cuts the CPU time of ``make ci`` by about 40 %, short
-of half. The harness builds, the mutant unit rows and the top-level rows, which each rebuild a
-whole model, are what remains.
+14,100 CPU seconds. The change therefore cuts the CPU time of ``make ci`` by about a third,
+short of half. The harness builds, the mutant unit rows and the top-level rows, which each
+rebuild a whole model, are what remains.

@@ -107,13 +107,13 @@ Missed targets and open results
   outputs only, and the second added the checker's WB records. The gate's trap cause, EPC and
   value, CSR write address and data, BTB update, retired-operation count and next resume PC are
   not read by the self-test, and most undetected faults lie there.
-* CI time: measured phase by phase, ``make ci`` comes to about 8,600 CPU seconds after the
-  build changes of ``doc/ci.rst``, which is about 80 minutes on two cores. This is within the
+* CI time: measured phase by phase, ``make ci`` comes to about 9,100 CPU seconds after the
+  build changes of ``doc/ci.rst``, which is about 85 minutes on two cores. This is within the
   120-minute limit of CI but not within the requirements' aim of ten minutes for lint, test and
   elab and half an hour with the mutants. The five harness builds (2,300 CPU seconds) and the
-  mutant builds (3,800) dominate. The figure is an estimate from a partial measurement, and
-  the README gives the time of a clean run. The cut against the 14,200 CPU seconds before the
-  change is about 40 %, short of the half that was aimed at.
+  mutant builds (4,100) dominate. The figure is an estimate from a partial measurement, and
+  the README gives the time of a clean run. The cut against the 14,100 CPU seconds before the
+  change is about a third, short of the half that was aimed at.
 * A mutant row takes little from the compiler cache. Verilator puts the design into one root
   class, and a one-line change that adds or drops a variable changes its header, which every
   generated file includes. A top-level row therefore costs a full harness build (465 CPU
