@@ -1053,10 +1053,18 @@ case anyway. Each lane checks its copy of the bank word against its own address 
 as for register reads. The bank is read again if either lane has not yet taken the word. A correctable error withholds the group and the rollback corrects the
 word, so the replay reads it clean. An uncorrectable error is a load access fault.
 
-A load reads its bank once in EX1. While its group is held in EX1, every later write to that
-word (a drain, the write of a read-modify-write or a scrub) is copied into the held load word,
-so the load returns the word as it stands in the cycle its group leaves EX1. No write can then
-come between the value a load returns and its use.
+A load asks for its bank in the cycle its group leaves EX1 and reads it once. A load that is
+not granted then (another load of the group in the same bank, a bank held by a read-modify-write
+or an awaited drain, an aged DMA request, or a skipped step) moves on with its group and waits
+in EX2. It asks again on every step, and its word arrives in the cycle after the grant. A bank
+conflict therefore costs one cycle per refused request, as a hold in EX1 would, but the pipeline
+hold comes from a register and never from the bank grant. A load whose group is held in EX1
+asks for its bank only when the group moves on.
+
+While a load waits in EX2 after its read, every later write to that word (a drain, the write of
+a read-modify-write or a scrub) is copied into the held load word, so the load returns the word
+as it stands when its group leaves EX2. No write can then come between the value a load returns
+and its use.
 
 Store buffer
 ~~~~~~~~~~~~
@@ -1553,10 +1561,11 @@ Three rules make the split's extra cycle a pure delay:
 3. The memory back end (bank grants, drains, read-modify-writes, scrubs and the full-buffer
    check) advances in steps. A step is every cycle except the one in which a split bundle's
    second group leaves EX1. That is the second group's first EX1 cycle, unless the first group
-   waits in EX2. Drains therefore go on while a first group waits for one, at the times off
-   mode has, and the second group then trails the first group by the one cycle. A re-paired
-   second group that holds a load can then wait in EX1 for its bank, and every cycle of that
-   wait is a step. The third and fourth groups of a re-paired bundle skip no step. No step is
+   waits in EX2. Drains and bank grants therefore go on while a first group waits for a drain
+   or for its bank, at the times off mode has, and the second group then trails the first
+   group by the one cycle. A re-paired second group that holds a load and misses its bank in
+   the skipped step waits for it in EX2 like any other load. The third and fourth groups of a
+   re-paired bundle skip no step. No step is
    skipped when a trap or a serializing operation in EX2, CK or WB will flush the second
    group, because the split then costs nothing. A committed
    store becomes eligible to drain on the fourth step after its bundle left EX1.

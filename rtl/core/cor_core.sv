@@ -231,7 +231,6 @@ module cor_core
   mem_rsp_t [NUM_MEM-1:0] mem_rsp;
   mem_req_t [NUM_MEM-1:0] mem_shadow_req;
   mem_rsp_t [NUM_MEM-1:0] mem_shadow_rsp;
-  logic lsu_stall_ex1;
   logic lsu_stall_ex2;
   logic sb_stall;
   logic sb_empty;
@@ -756,7 +755,6 @@ module cor_core
       .kill_ex1_i      (kill_ex1),
       .hold_ex2_i      (hold_ex2),
       .kill_ex2_i      (kill_ex2),
-      .stall_ex1_o     (lsu_stall_ex1),
       .stall_ex2_o     (lsu_stall_ex2),
       .ex2_rsp_o       (mem_rsp),
       .ex2_shadow_rsp_o(mem_shadow_rsp),
@@ -1243,7 +1241,6 @@ module cor_core
   ) u_pipe_ctrl (
       .clk_i                    (clk_i),
       .rst_ni                   (rst_ni),
-      .lsu_stall_ex1_i          (lsu_stall_ex1),
       .lsu_stall_ex2_i          (lsu_stall_ex2),
       .div_wait_i               (div_wait),
       .div_ex2_i                (div_ex2),

@@ -13,7 +13,6 @@ module cor_pipe_ctrl
     input logic rst_ni,
 
     // Stall requests
-    input logic                 lsu_stall_ex1_i,
     input logic                 lsu_stall_ex2_i,
     input logic [NUM_LANES-1:0] div_wait_i,
     input logic [NUM_LANES-1:0] div_ex2_i,
@@ -60,12 +59,10 @@ module cor_pipe_ctrl
 
   localparam int unsigned BUNDLE_BYTES = 4 * NUM_SLOTS;
 
-  logic  stall_ex1;
   logic  stall_ex2;
   logic  stall_ck;
   logic  resolve;
   logic  second_leave;
-  logic  step_skipped_q;
   logic  redirect_held_q;
   logic  refetch_freeze;
   logic  mispredict_q;
@@ -73,11 +70,11 @@ module cor_pipe_ctrl
   word_t mispredict_pc_q;
 
   // Stall requests and holds
-  // A divide waits in EX2, so the group behind it sits in EX1 and can resolve its branch.
-  assign stall_ex1 = lsu_stall_ex1_i;
+  // A divide waits in EX2, so the group behind it sits in EX1 and can resolve its branch. Nothing
+  // stalls EX1 alone: a load that misses its bank waits in EX2.
   assign stall_ex2 = lsu_stall_ex2_i || |div_wait_i;
   assign stall_ck = 1'b0;
-  assign hold_ex1_o = stall_ex1 || stall_ex2 || stall_ck;
+  assign hold_ex1_o = stall_ex2 || stall_ck;
   assign hold_rr_o = hold_ex1_o || refetch_freeze;
   assign hold_ex2_o = stall_ex2 || stall_ck;
   assign hold_ck_o = stall_ck;
@@ -155,24 +152,12 @@ module cor_pipe_ctrl
 
   // Skip one memory step per split bundle, in the cycle its second group leaves EX1
   // That is the second group's first EX1 cycle unless the first group waits in EX2. A first
-  // group that waits for a drain then sees the drain at the off-mode time, and its second
+  // group that waits for a drain or a bank then sees it at the off-mode time, and its second
   // group trails it by the one cycle. An older trap or serializing bundle in EX2, CK or WB will
-  // flush the second group, and the split then costs nothing. The condition leaves out the EX1
-  // memory stall, so the step does not depend on the bank grants. A re-paired second group can
-  // hold a memory slot and wait in EX1 for its bank, so the step is skipped only once per group.
+  // flush the second group, and the split then costs nothing.
   assign second_leave = ex1_rec_i[0].valid && ex1_rec_i[0].grp.second && !hold_ex2_o
-                        && !kill_ex1_o && !flush_ahead_i && !step_skipped_q;
+                        && !kill_ex1_o && !flush_ahead_i;
   assign step_o = !second_leave;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      step_skipped_q <= 1'b0;
-    end else if (ex1_leave_o || kill_ex1_o) begin
-      step_skipped_q <= 1'b0;
-    end else if (second_leave) begin
-      step_skipped_q <= 1'b1;
-    end
-  end
 
   // Freeze D and RR for one cycle when a second group that redirected fetch while held leaves
   // EX1. The refetched bundle has waited in D meanwhile, and would otherwise make up the split
@@ -214,6 +199,7 @@ module cor_pipe_ctrl
       ex1_bundle_end && !(|ex1_rec_i[0].grp.loop.counted) |-> ex1_bundle_base == ex1_rec_i[0].grp.bundle_pc + BUNDLE_BYTES)
   `COR_ASSERT(kill_covers_younger, kill_ex2_o |-> kill_ex1_o && kill_rr_o && kill_d_o)
   `COR_ASSERT(hold_covers_younger, hold_ex2_o |-> hold_ex1_o && hold_rr_o)
+  `COR_ASSERT(second_group_leaves_on_skip, second_leave |-> ex1_leave_o)
   `COR_ASSERT(ex1_group_valid_uniform, ex1_rec_i[0].valid == ex1_rec_i[NUM_LANES-1].valid)
   `COR_ASSERT(mispredict_after_resolve, mispredict_q |-> $past(resolve))
   `COR_ASSERT(held_branch_group_kept, mispredict_q && !mispredict_left_q |-> ex1_rec_i[0].valid)

@@ -22,7 +22,6 @@ module cor_lsu
     input  logic                   kill_ex1_i,
     input  logic                   hold_ex2_i,
     input  logic                   kill_ex2_i,
-    output logic                   stall_ex1_o,
     output logic                   stall_ex2_o,
 
     // EX2 load data of each side
@@ -125,7 +124,6 @@ module cor_lsu
 
   // EX1 ports
   logic [NUM_MEM-1:0] ex1_load;
-  logic [NUM_MEM-1:0] ex1_shadow_load;
   mem_req_t shadow_slot0;
   logic [NUM_MEM-1:0] ex1_store;
   logic [NUM_MEM-1:0] ex1_window;
@@ -133,10 +131,12 @@ module cor_lsu
   mem_req_t [NUM_MEM-1:0] path_req;
   mem_req_t [NUM_MEM-1:0] shadow_path_req;
   bank_t [NUM_MEM-1:0] ex1_bank;
-  logic [NUM_MEM-1:0] ld_req;
+  logic [NUM_MEM-1:0] ex1_ld_req;
+  bank_t [NUM_MEM-1:0] ex2_bank;
+  logic [NUM_MEM-1:0] ex2_ld_req;
+  bank_t [NUM_MEM-1:0] ld_bank;
+  waddr_t [NUM_MEM-1:0] ld_waddr;
   logic [NUM_MEM-1:0] ld_gnt;
-  logic [NUM_MEM-1:0] main_done;
-  logic [NUM_MEM-1:0] shadow_done;
   logic ex1_leave;
 
   // EX2 store register
@@ -156,6 +156,8 @@ module cor_lsu
   mem_rsp_t [NUM_MEM-1:0] shadow_path_rsp;
   logic [NUM_MEM-1:0] main_wait;
   logic [NUM_MEM-1:0] shadow_wait;
+  logic [NUM_MEM-1:0] main_pend;
+  logic [NUM_MEM-1:0] shadow_pend;
   logic [NUM_MEM-1:0] main_await;
   logic [NUM_MEM-1:0] shadow_await;
   logic [NUM_MEM-1:0] fwd_bad;
@@ -201,27 +203,32 @@ module cor_lsu
 
   assign back_step = step_i && !init_busy;
 
-  // EX1
+  // Bank requests
 
-  // Request the bank once per load, again if either side has not taken the word
+  // Ask for the bank as the group leaves EX1, or from EX2 while the load waits for it
+  // A grant never holds EX1. A load that misses its bank moves on and waits in EX2, where the
+  // hold comes from a register, so the bank order stays off the path into the pipeline holds.
   for (genvar m = 0; m < NUM_MEM; m++) begin : gen_ex1
     assign ex1_bank[m] = ex1_req_i[m].addr[2+:BANK_W];
     assign ex1_load[m] = ex1_req_i[m].valid && ex1_req_i[m].load;
-    assign ex1_shadow_load[m] = ex1_shadow_req_i[m].valid && ex1_shadow_req_i[m].load;
     assign ex1_store[m] = ex1_req_i[m].valid && ex1_req_i[m].store;
     assign ex1_window[m] = addr_region(ex1_req_i[m].addr) == REGION_LRW;
     assign ex1_device[m] = addr_region(ex1_req_i[m].addr) == REGION_DEVICE;
-    assign ld_req[m] = ex1_load[m] && !ex1_window[m] && !ex1_device[m] && !kill_ex1_i
-                    && !(main_done[m] && (shadow_done[m] || !ex1_shadow_load[m]));
+    assign ex1_ld_req[m] = ex1_load[m] && !ex1_window[m] && !ex1_device[m] && !hold_ex1_i
+                        && !kill_ex1_i;
+
+    assign ex2_bank[m] = ex2_waddr[m][BANK_W-1:0];
+    assign ex2_ld_req[m] = (main_pend[m] || shadow_pend[m]) && !kill_ex2_i;
+
+    assign ld_bank[m] = ex2_ld_req[m] ? ex2_bank[m] : ex1_bank[m];
+    assign ld_waddr[m] = ex2_ld_req[m] ? ex2_waddr[m] : waddr_t'(ex1_req_i[m].addr[2+:WADDR_W]);
 
     for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : gen_bank_req
-      assign load_req[bank][m] = ld_req[m] && ex1_bank[m] == BANK_W'(bank);
+      assign load_req[bank][m] = (ex1_ld_req[m] || ex2_ld_req[m]) && ld_bank[m] == BANK_W'(bank);
     end
 
-    assign ld_gnt[m] = ld_req[m] && load_gnt[ex1_bank[m]][m];
+    assign ld_gnt[m] = (ex1_ld_req[m] || ex2_ld_req[m]) && load_gnt[ld_bank[m]][m];
   end
-
-  assign stall_ex1_o = |(ld_req & ~ld_gnt);
 
   // Keep device accesses out of the bank load paths, which would forward or merge by word address
   always_comb begin
@@ -255,7 +262,6 @@ module cor_lsu
       .kill_ex1_i    (kill_ex1_i),
       .hold_ex2_i    (hold_ex2_i),
       .kill_ex2_i    (kill_ex2_i),
-      .ex1_done_o    (main_done),
       .bank_req_i    (bank_req),
       .bank_we_i     (bank_we),
       .bank_waddr_i  (bank_waddr),
@@ -268,6 +274,7 @@ module cor_lsu
       .window_err_i  (window_err),
       .ex2_rsp_o     (path_rsp),
       .ld_wait_o     (main_wait),
+      .ld_pend_o     (main_pend),
       .await_o       (main_await),
       .fwd_bad_o     (fwd_bad),
       .fwd_idx_o     (fwd_idx),
@@ -296,7 +303,6 @@ module cor_lsu
       .kill_ex1_i    (kill_ex1_i),
       .hold_ex2_i    (hold_ex2_i),
       .kill_ex2_i    (kill_ex2_i),
-      .ex1_done_o    (shadow_done),
       .bank_req_i    (bank_req),
       .bank_we_i     (bank_we),
       .bank_waddr_i  (bank_waddr),
@@ -309,6 +315,7 @@ module cor_lsu
       .window_err_i  (window_err),
       .ex2_rsp_o     (shadow_path_rsp),
       .ld_wait_o     (shadow_wait),
+      .ld_pend_o     (shadow_pend),
       .await_o       (shadow_await),
       .fwd_bad_o     (),
       .fwd_idx_o     (),
@@ -362,8 +369,9 @@ module cor_lsu
 
   assign ex2_leave   = !hold_ex2_i && !kill_ex2_i;
 
-  // A partly covered load waits for the drain of the entries it overlaps
-  assign stall_ex2_o = |(main_wait | shadow_wait) || window_stall || dev_stall;
+  // Hold EX2 for a load without its bank or partly covered by the store buffer
+  assign stall_ex2_o = |(main_pend | shadow_pend | main_wait | shadow_wait) || window_stall
+                    || dev_stall;
   assign await       = |(main_await | shadow_await);
 
   // Read the local register window for both sides, its stores write at commit
@@ -666,7 +674,7 @@ module cor_lsu
         for (int unsigned m = 0; m < NUM_MEM; m++) begin
           if (load_gnt[bank][m]) begin
             bank_req[bank]   = 1'b1;
-            bank_waddr[bank] = waddr_t'(ex1_req_i[m].addr[2+:WADDR_W]);
+            bank_waddr[bank] = ld_waddr[m];
           end
         end
       end
@@ -710,10 +718,10 @@ module cor_lsu
 
   `COR_ASSERT(stall_ex2_bounded, stall_ex2_cycles_q != STALL_W'(STALL_BOUND))
 `endif
-  `COR_ASSERT(only_loads_stall_ex1, stall_ex1_o |-> |ex1_load)
+  `COR_ASSERT(one_load_request_per_port, (ex1_ld_req & ex2_ld_req) == '0)
+  `COR_ASSERT(waiting_load_holds_ex1, |ex2_ld_req |-> hold_ex1_i)
   `COR_ASSERT(no_load_off_step, !back_step |-> ld_gnt == '0)
   `COR_ASSERT(no_alloc_when_killed, kill_ex2_i |-> alloc == '0)
-  `COR_ASSERT_KNOWN(stall_ex1_known, stall_ex1_o)
   `COR_ASSERT_KNOWN(stall_ex2_known, stall_ex2_o)
 
 endmodule

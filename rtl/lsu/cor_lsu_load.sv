@@ -26,7 +26,6 @@ module cor_lsu_load
     input  logic                   kill_ex1_i,
     input  logic                   hold_ex2_i,
     input  logic                   kill_ex2_i,
-    output logic     [NUM_MEM-1:0] ex1_done_o,
 
     // Banks as read and written this cycle
     input logic   [NUM_BANKS-1:0] bank_req_i,
@@ -47,6 +46,7 @@ module cor_lsu_load
     // EX2 results
     output mem_rsp_t [NUM_MEM-1:0]            ex2_rsp_o,
     output logic     [NUM_MEM-1:0]            ld_wait_o,
+    output logic     [NUM_MEM-1:0]            ld_pend_o,
     output logic     [NUM_MEM-1:0]            await_o,
     output logic     [NUM_MEM-1:0]            fwd_bad_o,
     output logic     [NUM_MEM-1:0][IDX_W-1:0] fwd_idx_o,
@@ -61,13 +61,8 @@ module cor_lsu_load
 
   // EX1 state
   waddr_t [NUM_MEM-1:0] ex1_waddr;
-  logic [NUM_MEM-1:0] ex1_done_q;
-  logic [NUM_MEM-1:0] ex1_read_q;
-  cw32_t [NUM_MEM-1:0] ex1_cap_q;
-  cw32_t [NUM_MEM-1:0] ex1_image;
-  cw32_t [NUM_MEM-1:0] ex1_snooped;
+  logic [NUM_MEM-1:0] ex1_bank_load;
   logic ex1_leave;
-  logic ex1_stay;
 
   // EX2 register
   logic [NUM_MEM-1:0] ex2_valid_q;
@@ -86,6 +81,7 @@ module cor_lsu_load
   waddr_t [NUM_MEM-1:0] ex2_waddr_q;
   word_t ex2_slot0_data_q;
   logic [NUM_MEM-1:0] ex2_read_q;
+  logic [NUM_MEM-1:0] ex2_pend_q;
   cw32_t [NUM_MEM-1:0] ex2_cap_q;
   cw32_t [NUM_MEM-1:0] ex2_image;
   cw32_t [NUM_MEM-1:0] ex2_snooped;
@@ -105,9 +101,9 @@ module cor_lsu_load
   logic [NUM_MEM-1:0] fwd_lost;
 
   // Snoop a bank write into a held load word
-  // A load reads its bank once. While its group is held in EX1 or EX2, every later write to
-  // that word is copied into the held word, so the load sees the bank as it stands when the
-  // group moves on without taking the bank again.
+  // A load reads its bank once. While its group is held in EX2, every later write to that word
+  // is copied into the held word, so the load sees the bank as it stands when the group moves on
+  // without taking the bank again.
   function automatic cw32_t snoop(cw32_t image, waddr_t waddr, logic [NUM_BANKS-1:0] req,
                                   logic [NUM_BANKS-1:0] we, waddr_t [NUM_BANKS-1:0] wr_waddr,
                                   cw32_t [NUM_BANKS-1:0] wdata);
@@ -121,34 +117,31 @@ module cor_lsu_load
 
   // EX1
 
-  // Take the bank word in the cycle of the grant, then hold it
   for (genvar m = 0; m < NUM_MEM; m++) begin : gen_ex1
     assign ex1_waddr[m] = waddr_t'(ex1_req_i[m].addr[2+:WADDR_W]);
-    assign ex1_image[m] = ex1_read_q[m] ? bank_rdata_i[ex1_waddr[m][BANK_W-1:0]] : ex1_cap_q[m];
-    assign ex1_snooped[m] = snoop(
-        ex1_image[m], ex1_waddr[m], bank_req_i, bank_we_i, bank_waddr_i, bank_wdata_i
-    );
+    assign ex1_bank_load[m] = ex1_req_i[m].valid && ex1_req_i[m].load
+                           && addr_region(ex1_req_i[m].addr) != REGION_LRW;
   end
 
-  assign ex1_leave  = !hold_ex1_i && !kill_ex1_i;
-  assign ex1_stay   = hold_ex1_i && !kill_ex1_i;
-  assign ex1_done_o = ex1_done_q;
+  assign ex1_leave = !hold_ex1_i && !kill_ex1_i;
 
+  // EX2
+
+  // Wait in EX2 for a bank that was not granted as the group left EX1
+  // The load asks again from EX2 each step until granted, and its word arrives a cycle later.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ex1_done_q <= '0;
-      ex1_read_q <= '0;
+      ex2_pend_q <= '0;
+    end else if (kill_ex2_i) begin
+      ex2_pend_q <= '0;
+    end else if (!hold_ex2_i) begin
+      ex2_pend_q <= ex1_leave ? (ex1_bank_load & ~ld_gnt_i) : '0;
     end else begin
-      ex1_done_q <= ex1_stay ? (ex1_done_q | ld_gnt_i) : '0;
-      ex1_read_q <= ex1_stay ? ld_gnt_i : '0;
+      ex2_pend_q <= ex2_pend_q & ~ld_gnt_i;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    ex1_cap_q <= ex1_snooped;
-  end
-
-  // EX2
+  assign ld_pend_o = ex2_pend_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -172,7 +165,7 @@ module cor_lsu_load
         ex2_read_q[m]   <= ld_gnt_i[m];
       end
     end else begin
-      ex2_read_q <= '0;
+      ex2_read_q <= ex2_pend_q & ld_gnt_i;
     end
   end
 
@@ -188,10 +181,8 @@ module cor_lsu_load
         ex2_size_q[m]   <= ex1_req_i[m].size;
         ex2_offset_q[m] <= ex1_req_i[m].addr[1:0];
         ex2_waddr_q[m]  <= ex1_waddr[m];
-        ex2_cap_q[m]    <= ex1_snooped[m];
-      end else begin
-        ex2_cap_q[m] <= ex2_snooped[m];
       end
+      ex2_cap_q[m] <= ex2_snooped[m];
     end
   end
 
@@ -282,5 +273,7 @@ module cor_lsu_load
   assign ex2_image_o = ex2_word_cw;
 
   `COR_ASSERT(no_read_when_killed, kill_ex2_i |=> ex2_valid_q == '0)
+  `COR_ASSERT(pending_load_in_ex2, |ex2_pend_q |-> |(ex2_valid_q & ex2_load_q))
+  `COR_ASSERT(pending_load_holds_ex2, |ex2_pend_q |-> hold_ex2_i || kill_ex2_i)
 
 endmodule

@@ -170,7 +170,7 @@ module tb_axi_slave;
   mem_req_t [1:0] ex1_req;
   mem_rsp_t [1:0] ex2_rsp;
   mem_rsp_t [1:0] ex2_shadow_rsp;
-  logic stall_ex1, stall_ex2;
+  logic stall_ex2;
 
   cor_lsu #(
       .NUM_MEM   (2),
@@ -180,11 +180,10 @@ module tb_axi_slave;
       .rst_ni          (core_rst_n),
       .ex1_req_i       (ex1_req),
       .ex1_shadow_req_i(ex1_req),
-      .hold_ex1_i      (stall_ex1 || stall_ex2),
+      .hold_ex1_i      (stall_ex2),
       .kill_ex1_i      (1'b0),
       .hold_ex2_i      (stall_ex2),
       .kill_ex2_i      (1'b0),
-      .stall_ex1_o     (stall_ex1),
       .stall_ex2_o     (stall_ex2),
       .ex2_rsp_o       (ex2_rsp),
       .ex2_shadow_rsp_o(ex2_shadow_rsp),
@@ -241,7 +240,7 @@ module tb_axi_slave;
   always @(posedge clk) begin
     fetch_want <= traffic && ($urandom_range(0, 9) < 8);
     fetch_row  <= ITCM_ROW_W'($urandom);
-    if (!(stall_ex1 || stall_ex2)) begin
+    if (!stall_ex2) begin
       for (int m = 0; m < 2; m++) begin
         ex1_req[m]       <= '0;
         ex1_req[m].valid <= traffic && core_live && ($urandom_range(0, 9) < 6);

@@ -17,7 +17,7 @@ module tb_lrw;
   mem_req_t [1:0] ex1_req;
   mem_rsp_t [1:0] ex2_rsp;
   mem_rsp_t [1:0] ex2_shadow_rsp;
-  logic stall_ex1, stall_ex2;
+  logic stall_ex2;
   logic clear = 1'b0;
   logic lrw_rd, lrw_rd_gnt, lrw_rd_err;
   logic [REG_ADDR_W-1:0] lrw_rd_addr;
@@ -31,11 +31,10 @@ module tb_lrw;
       .rst_ni          (rst_n),
       .ex1_req_i       (ex1_req),
       .ex1_shadow_req_i(ex1_req),
-      .hold_ex1_i      (stall_ex1 || stall_ex2),
+      .hold_ex1_i      (stall_ex2),
       .kill_ex1_i      (1'b0),
       .hold_ex2_i      (stall_ex2),
       .kill_ex2_i      (1'b0),
-      .stall_ex1_o     (stall_ex1),
       .stall_ex2_o     (stall_ex2),
       .ex2_rsp_o       (ex2_rsp),
       .ex2_shadow_rsp_o(ex2_shadow_rsp),

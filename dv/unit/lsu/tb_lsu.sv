@@ -108,7 +108,6 @@ module tb_lsu;
   logic kill_ex1;
   logic hold_ex2;
   logic kill_ex2;
-  logic stall_ex1;
   logic stall_ex2;
   mem_rsp_t [NUM_MEM-1:0] ex2_rsp;
   mem_req_t [NUM_MEM-1:0] ex1_shadow_req;
@@ -148,7 +147,6 @@ module tb_lsu;
       .kill_ex1_i      (kill_ex1),
       .hold_ex2_i      (hold_ex2),
       .kill_ex2_i      (kill_ex2),
-      .stall_ex1_o     (stall_ex1),
       .stall_ex2_o     (stall_ex2),
       .ex2_rsp_o       (ex2_rsp),
       .ex2_shadow_rsp_o(ex2_shadow_rsp),
@@ -261,7 +259,7 @@ module tb_lsu;
   int directed_ex2_stalls = 0;
   bit watch_no_stall = 0;
   int fwd_errors = 0;
-  int ex1_stall_cycles = 0;
+  int bank_wait_cycles = 0;
 
   // Drain timing probe
   bit probe_on = 0;
@@ -426,7 +424,7 @@ module tb_lsu;
 
   // Control seen by the DUT
 
-  assign hold_ex1      = stall_ex1 || stall_ex2 || div_stall_q || stall_ck_q;
+  assign hold_ex1      = stall_ex2 || div_stall_q || stall_ck_q;
   assign hold_ex2      = stall_ex2 || stall_ck_q;
   assign flush         = wb_withholds(wb);
   assign commit_st     = wb_commits(wb);
@@ -492,7 +490,7 @@ module tb_lsu;
     hold_rr      = hold_ex1;
 
     if (stall_ex2) ex2_stall_cycles++;
-    if (stall_ex1) ex1_stall_cycles++;
+    if (|dut.main_pend) bank_wait_cycles++;
     if (sb_stall) sb_stall_cycles++;
     if (stall_ex2 && !step) step_low_in_wait++;
     if (watch_no_stall && stall_ex2) directed_ex2_stalls++;
@@ -651,8 +649,8 @@ module tb_lsu;
       cycle++;
       if (cycle > WATCHDOG) $fatal(1, "FAIL: watchdog after %0d cycles", cycle);
       if (cycle - last_progress > HANG_LIMIT) begin
-        $fatal(1, "FAIL: no group reached WB for %0d cycles (stall_ex1 %0b stall_ex2 %0b)",
-               HANG_LIMIT, stall_ex1, stall_ex2);
+        $fatal(1, "FAIL: no group reached WB for %0d cycles (stall_ex2 %0b)", HANG_LIMIT,
+               stall_ex2);
       end
       #1;
       if (p_inject > 0 && $urandom_range(999) < p_inject) begin
@@ -914,7 +912,7 @@ module tb_lsu;
     $display("case: two loads of one bundle, other banks and the same bank");
     if (NUM_MEM < 2) return;
     settle();
-    before_stalls = ex1_stall_cycles;
+    before_stalls = bank_wait_cycles;
     for (int i = 0; i < 8; i++) begin
       g = empty_group();
       set_op(g, 0, 0, SIZE_W, i, 0, '0);
@@ -922,7 +920,7 @@ module tb_lsu;
       issue_q.push_back(g);
     end
     settle();
-    expect_true(ex1_stall_cycles == before_stalls, "loads to two banks stalled EX1");
+    expect_true(bank_wait_cycles == before_stalls, "loads to two banks waited for a bank");
     for (int i = 0; i < 8; i++) begin
       g = empty_group();
       set_op(g, 0, 0, SIZE_W, i, 0, '0);
@@ -930,8 +928,8 @@ module tb_lsu;
       issue_q.push_back(g);
     end
     settle();
-    expect_true(ex1_stall_cycles - before_stalls == 8, $sformatf(
-                "%0d EX1 stall cycles for 8 bank conflicts", ex1_stall_cycles - before_stalls));
+    expect_true(bank_wait_cycles - before_stalls == 8, $sformatf(
+                "%0d bank wait cycles for 8 bank conflicts", bank_wait_cycles - before_stalls));
   endtask
 
   task automatic case_drain_timing();
