@@ -33,9 +33,8 @@ module cor_accfile
   logic  [  NUM_RD-1:0][NUM_ACCS-1:0] port_mark;
   logic  [NUM_ACCS-1:0]               scrub_sel;
   logic  [NUM_ACCS-1:0]               scrub_we;
-  cw64_t                              scrub_cw;
-  cw64_t                              scrub_flip;
-  logic                               scrub_fix;
+  cw64_t [NUM_ACCS-1:0]               entry_flip;
+  logic  [NUM_ACCS-1:0]               entry_fix;
   cw64_t [  NUM_WR-1:0]               port_wdata;
 
   // Read raw data and flag errors in parallel
@@ -95,17 +94,15 @@ module cor_accfile
     end
   end
 
-  // Correct the picked entry
-  always_comb begin
-    scrub_cw = '0;
-    for (int unsigned entry = 0; entry < NUM_ACCS; entry++) begin
-      scrub_cw |= {CW64_W{scrub_sel[entry]}} & accs_q[entry];
-    end
+  // Check every entry beside the pick
+  // A syndrome per entry keeps the pick out of the codeword path, so that the pending set only
+  // gates the write enables.
+  for (genvar entry = 0; entry < NUM_ACCS; entry++) begin : gen_scrub_check
+    assign entry_flip[entry] = secded72_flip(secded72_syndrome(accs_q[entry]));
+    assign entry_fix[entry]  = |entry_flip[entry];
   end
 
-  assign scrub_flip = secded72_flip(secded72_syndrome(scrub_cw));
-  assign scrub_fix  = |scrub_flip;
-  assign scrub_we   = scrub_sel & ~commit_we & {NUM_ACCS{scrub_fix}};
+  assign scrub_we = scrub_sel & ~commit_we & entry_fix;
 
   // Update the pending set, a write or a scrub clears a mark of the same cycle
   assign pending_d  = (pending_q | read_mark) & ~(commit_we | scrub_sel);
@@ -125,7 +122,7 @@ module cor_accfile
       if (commit_we[entry]) begin
         accs_d[entry] = commit_wdata[entry];
       end else if (scrub_we[entry]) begin
-        accs_d[entry] = scrub_cw ^ scrub_flip;
+        accs_d[entry] = accs_q[entry] ^ entry_flip[entry];
       end
     end
   end
