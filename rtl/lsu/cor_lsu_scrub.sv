@@ -71,6 +71,8 @@ module cor_lsu_scrub
   end
 
   // Pop the started word, then push new reports that are not already queued
+  // Reports are compared with the stack before the pop, which keeps the bank grant out of the
+  // compare. A report of the word that starts now is dropped, because that scrub reads it.
   always_comb begin
     logic dup;
     stack_valid_d = stack_valid_q;
@@ -87,7 +89,10 @@ module cor_lsu_scrub
     for (int unsigned m = 0; m < NUM_MEM; m++) begin
       dup = state_q != SCRUB_IDLE && waddr_q == report_waddr_i[m];
       for (int unsigned i = 0; i < DEPTH; i++) begin
-        dup |= stack_valid_d[i] && stack_waddr_d[i] == report_waddr_i[m];
+        dup |= stack_valid_q[i] && stack_waddr_q[i] == report_waddr_i[m];
+      end
+      for (int unsigned older = 0; older < m; older++) begin
+        dup |= report_i[older] && report_waddr_i[older] == report_waddr_i[m];
       end
       if (report_i[m] && !dup) begin
         for (int unsigned i = DEPTH - 1; i > 0; i--) begin
