@@ -241,7 +241,10 @@ module cor_div_unit
   assign ex2_div_o    = ex2_own_q;
   assign ex2_done_o   = ex2_done;
   // A divide behind an older slot's exception will not commit, so its group does not wait.
-  assign ex2_wait_o   = ex2_own_q && !ex2_skip_i && (!ex2_done || restart);
+  // The wait leaves out the kill, which flushes the group anyway, to keep the rollback's kill
+  // out of the pipeline holds.
+  assign ex2_wait_o   = ex2_own_q && !ex2_skip_i
+                        && (!ex2_done || lost || (compare_fail && !restarted_q));
   assign ex2_result_o = result[ex2_engine_q];
 
   `COR_ASSERT(a_div_unit_leave_started, ex1_div_i && ex1_leave_i |-> ex1_takes)

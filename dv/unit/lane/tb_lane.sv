@@ -799,6 +799,13 @@ module tb_lane;
       div_restarts++;
     end
     want_wait = div_ex2.active && cycle < div_ex2.done_at;
+
+    // A compare that fails in the cycle its group is killed keeps the wait up, which the kill
+    // overrides
+    if (div_ex2.active && div_ex2.faulted && cycle == div_ex2.done_at && kill_ex2 &&
+        u_lane_a.gen_div.u_div.compare_fail && !u_lane_a.gen_div.u_div.restarted_q) begin
+      want_wait = 1'b1;
+    end
     if (div_ex2_a !== div_ex2.active || div_ex2_c !== div_ex2.active || div_ex2_b !== 1'b0) begin
       fail($sformatf("EX2 divide owner got %b %b want %b", div_ex2_a, div_ex2_c, div_ex2.active));
     end
