@@ -833,7 +833,8 @@ A fetch is checked in F1 at the fetch address, which is the address of the first
 issues from the bundle, so a region that holds code should start and end on bundle
 boundaries. A denied fetch is an instruction access fault on that slot (``mtval`` is the slot
 address), and fetch stops until it is redirected, as for a fetch from an address that holds no
-code. A denied fetch never starts a refill. A load or
+code. A denied fetch never starts a refill. A denied fetch from the ITCM still reads the bundle,
+so the MPU check stays out of the ITCM address path, and the word it reads is dropped. A load or
 store is checked in EX1 at its address in the main and in the shadow lane, each with its own
 check, and a denied access is a load or store access fault on that slot with the address in
 ``mtval``. The regions are held in three copies with a voter, like the CSRs. A write to the

@@ -272,7 +272,7 @@ module cor_fetch
       .init_busy_o  (itcm_init_busy_o),
       .block_i      (tcm_block_i),
       .fetch_ready_o(itcm_ready),
-      .fetch_req_i  (f1_fire && f1_in_itcm && !mpu_deny_i),
+      .fetch_req_i  (f1_fire && f1_in_itcm),
       .fetch_row_i  (f1_pc[ITCM_ADDR_W-1:BUNDLE_SHIFT]),
       .rdata_o      (itcm_rdata),
       .fix_valid_i  (itcm_fix_valid_i),
