@@ -116,8 +116,8 @@ named here runs in ``make test`` unless the row says otherwise.
      - the maps and the group scan against a reference written from the specification in the
        decoder testbench (``dv/unit/decoder``), and a stuck result bit on every lane of the
        large build in every mode (``make test-faults``). Synthesis at the slow corner (``make
-       synth``) finds decode 456 ps short of the clock. Its worst path runs from the EX1 bypass
-       through the load-store unit's EX1 stall into the hold of decode's RR register
+       synth``) finds decode 185 ps short of the clock, from the shadow steering state into
+       decode's RR register, after the bank grant was taken out of the EX1 hold
        (``doc/timing.rst``).
    * - R11
      - A flip in lane 0's base operand of a TCM load reads a valid word from the wrong row

@@ -63,24 +63,22 @@ Missed targets and open results
 -------------------------------
 
 * Mandatory mode takes exactly one cycle more per split bundle than off mode on every program
-  but the three random programs listed above, which differ by one or two cycles (``make test``, which now fails any other program whose count differs). This is the
+  but the four random programs listed above, which differ by one or two cycles (``make test``, which now fails any other program whose count differs). This is the
   second attempt at the target: the first met it on 156 of 194 programs, and the divider rule,
   the held-group bypass and the step rule of this release brought the rest in. The cause of the
   remaining differences is not found.
-* Timing at 400 MHz is not met at the ASAP7 slow corner (``make synth``). The large build's
-  worst setup slack is -726 ps, with failing endpoints in ten units: fetch (-726 ps, the
-  registered CK verdict into an ITCM read-row register), the lanes (-682 ps), the load-store
-  unit (-545 ps), decode (-456 ps), the register read (-428 ps), the pipeline control
-  (-389 ps), rollback (-348 ps), the safety manager's counters behind the APB select (-217 ps),
-  the CSRs (-79 ps) and the accumulator file (-31 ps). ``doc/timing.rst`` lists the paths. This
-  is the first synthesis of the whole design. The decode, register-read, pipeline-control and
-  rollback paths all end on the EX1 hold behind the load-store unit's bank grant, and cannot be
-  met until that grant leaves the hold. A second run (see "Second run" in ``doc/timing.rst``)
-  gave -876 ps. The safety manager now meets the clock. The lanes' worst path, through the
-  operand bypass into the multiplier's partial products, is at -598 ps after a first attempt
-  that split each EX1 product in two. The fetch path reached -876 ps through the self-test's
-  marker, which has been taken out of that path since but not measured again. ``make pnr``
-  does not exist yet.
+* Timing at 400 MHz is not met at the ASAP7 slow corner (``make synth``). After the second
+  attempt at each failing path group, the large build's worst setup slack is -466 ps and its
+  total negative slack -447,479 ps, with failing endpoints in eight units: the load-store unit
+  (-466 ps, the bank grant into the snoop of the held load word), the lanes (-415 ps, the
+  operand bypass through an EX1 adder), fetch (-206 ps, the rollback redirect into an ITCM
+  read-row register), decode (-185 ps), the pipeline control (-128 ps, the branch compare into
+  the mispredict register), the CSRs (-55 ps), the register file (-35 ps, a debug read port into
+  the pending-correction set) and the safety manager's event register (-10 ps). The register
+  read, rollback and the accumulator file now meet the clock. Before the second attempt the
+  same run gave -676 ps. The bank grant no longer drives the EX1 hold, because a load that
+  misses its bank now waits in EX2. ``doc/timing.rst`` lists the paths and the changes.
+  ``make pnr`` does not exist yet.
 * The full campaign (``make fi-full``: 24,000 injections, of them 20,000 into pipeline and checker
   flops, on the large build in mandatory mode) did not finish on this release, because the shared
   machine ran it at a fraction of its usual speed. This is the second attempt at the target. The

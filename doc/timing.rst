@@ -80,91 +80,86 @@ picoseconds either way.
 Results
 -------
 
-The large build's figures were measured by ``make synth`` on this release. The small build's
-were measured by ``make synth-small`` on the earlier design, before the phase table,
-interrupts, MPU, re-pairing, bus interfaces and safety manager were added, and have not been
-measured again.
+The large build's figures were measured by ``make synth`` on this release, after the timing
+changes listed below. The small build's were measured by ``make synth-small`` on the earlier
+design, before the phase table, interrupts, MPU, re-pairing, bus interfaces and safety manager
+were added, and have not been measured again.
 
-=========================== ========================== ==========================
+=========================== ========================== ============================
 Figure                      Large (``make synth``)     Small (``make synth-small``)
-=========================== ========================== ==========================
-cells                       304,655                    159,738 (earlier design)
-registers                   37,901                     19,312 (earlier design)
-area                        203,289 um2                62,214 um2 (earlier design)
-worst setup slack           -726 ps                    -453 ps (earlier design)
-total negative slack        -2,241,321 ps              -54,933 ps (earlier design)
-layout estimate             met, 21 ps to spare        met, 22 ps to spare
-run time, 4 threads         733 s on a loaded machine  113 s to 116 s
-=========================== ========================== ==========================
+=========================== ========================== ============================
+cells                       396,948                    159,738 (earlier design)
+registers                   51,419                     19,312 (earlier design)
+area                        222,107 um2                62,214 um2 (earlier design)
+worst setup slack           -466 ps                    -453 ps (earlier design)
+total negative slack        -447,479 ps                -54,933 ps (earlier design)
+layout estimate             met, 7 ps to spare         met, 22 ps to spare
+run time                    209 s, 2 threads           113 s to 116 s, 4 threads
+=========================== ========================== ============================
 
 Paths that miss
 ---------------
 
 Every unit not listed meets the clock. Slack is the worst setup slack of the unit's endpoints in
-the large build (``make synth``). No path has been fixed in the RTL yet.
+the large build (``make synth``), measured after the changes below. Each of these path groups
+has now had two attempts in the RTL, and the figures are the best of the second attempt.
 
 ================ ========= ========= ===================================================================
 Unit             Slack     Failing   Worst path
                  (ps)      endpoints
 ================ ========= ========= ===================================================================
-fetch            -726      328       registered CK verdict into the read-row register of an ITCM
-                                     column (``ck_fail_q`` to ``u_itcm`` ``rd_row_q``)
-lanes            -682      4,527     CK payload of a shadow lane through the bypass into the EX2
-                                     record of lane 0 (``ck_payload_q`` to ``ex2_q``)
-load-store unit  -545      1,960     CK payload into the held load word (``ex2_cap_q``)
-decode           -456      2,366     CK payload into decode's RR register ``rr_q``
-register read    -428      2,324     CK payload into the EX1 operand register ``b_q``
-core pipeline    -389      553       CK payload into ``mispredict_q`` of the pipeline control
-rollback         -348      1         CK payload into the replay-window register
-other            -217      201       APB select into the safety manager's counters
-CSRs             -79       12        between the triplicated CSR copies
-accumulator file -31       33        pending correction into the accumulator words
+load-store unit  -466      2,045     EX1 record through the address add and the bank grant into the
+                                     snoop of the held load word (``ex2_cap_q`` of a load path)
+lanes            -415      1,338     EX1 record through the operand bypass and an EX1 adder, which
+                                     synthesis builds as a ripple chain, into the EX2 record of lane 7
+fetch            -206      41        WB record through the rollback redirect into an ITCM read-row
+                                     register (``rd_row_q``)
+decode           -185      958       shadow steering state (``more_q``) into decode's RR register
+core pipeline    -128      2         EX1 record through the branch compare into ``mispredict_q``
+CSRs             -55       9         between the triplicated CSR copies
+register file    -35       7         debug reset synchronizer through a read port into the pending
+                                     correction set (``pending_q``)
+other            -10       3         loop CSR copy into the safety manager's event register
 ================ ========= ========= ===================================================================
 
-The decode, register-read, core pipeline and rollback paths have one cause. Each runs from a CK
-payload register through the EX1 bypass and the address add into the load-store unit's bank
-request, whose missing grant stalls EX1. The EX1 hold that results reaches its driver about
-2.37 ns into the cycle and then enables several thousand RR, EX1 and EX2 registers, and its
-buffer tree adds 400 to 550 ps. Behind the hold these units add one to four gates, so no change
-inside them can meet the clock. The hold must arrive earlier, which means taking the bank grant
-of the EX1 load out of it, for example by finding bank conflicts in RR from the low address bits
-or by letting a load that misses its grant wait in EX2. That change lies in the load-store unit
-and has not been made, so these four paths have had no attempt in the RTL yet.
+The register read, rollback and the accumulator file now meet the clock. A parallel-prefix
+form of the EX1 adders was also tried for the lane path. Its ``make synth`` run gave -473 ps
+worst slack and -665,452 ps total negative slack, no better than without it, so it was not kept.
 
-Second run
-----------
+Changes for timing
+------------------
 
-A second ``make synth`` of the large build ran after the self-test, the registered events of the
-safety manager and a split of the EX1 multiply were added. It gave 353,917 cells, 41,177
-registers and 209,950 um2, a worst setup slack of -876 ps and a total negative slack of
--1,981,211 ps (run time 430 s with two threads). The layout estimate met the clock with 1 ps to
-spare.
+A ``make synth`` of the large build before these changes gave a worst setup slack of -676 ps
+and a total negative slack of -3,436,441 ps (403,982 cells, 223,261 um2). Its worst paths ran
+from the EX1 bypass through the load-store unit's bank grant into the EX1 hold, which enables
+several thousand RR, EX1 and EX2 registers. The changes below were made in the RTL. The clock,
+the constraints and the macros' timing are unchanged.
 
-================ ========= ========= ===================================================================
-Unit             Slack     Failing   Worst path
-                 (ps)      endpoints
-================ ========= ========= ===================================================================
-fetch            -876      475       self-test marker through the masked WB records into the fetch
-                                     redirect and an ITCM read-row register
-load-store unit  -762      2,999     EX1 record of register read into the scrub address stack
-lanes            -598      4,440     EX1 record through the operand bypass into the split partial
-                                     products of lane 0's multiplier (``pp_high_low_q``). The worst
-                                     lane endpoint outside the multiplier is at -464 ps.
-decode           -515      2,358     EX1 record into decode's RR register
-register-read    -418      2,268     EX1 record into the accumulator operand register
-core pipeline    -257      8         EX1 record into ``mispredict_q``
-CSRs             -77       27        WB record into the triplicated CSR copies
-rollback         -49       4         EX1 record into the rollback state
-regfile          -17       1         RR record into the pending-correction register
-other            75        0         met: the safety manager's counters take registered events
-================ ========= ========= ===================================================================
+=================================== ==========================================================
+Change                              Paths it shortens
+=================================== ==========================================================
+A load that misses its bank moves   the EX1 hold behind the bank grant, which ended the decode,
+on and waits in EX2, so the hold    register-read, pipeline-control, rollback and lane paths
+comes from a register. A load asks  (see "DTCM banks" in the specification)
+for its bank only as its group
+leaves EX1.
+The divide wait no longer depends   the rollback's kill into the pipeline holds
+on the kill of its group.
+Every accumulator is checked beside the pending set into the accumulator words
+the scrub pick.
+Scrub reports are compared with the the bank grant into the scrub stack
+stack as it stood before the pop.
+A fetch that the MPU denies still   the MPU region compare into the ITCM address and read-row
+reads the ITCM.                     registers
+=================================== ==========================================================
 
-The safety manager now meets the clock, 75 ps to spare, where the first run missed by 217 ps.
-The lanes improved from -682 ps to -598 ps, and their worst path moved into the multiplier,
-which the split did not shorten enough. This is the first attempt at that path. The fetch path
-got worse, because the self-test's marker cleared the valid bits of the WB records that the
-redirect logic reads. The RTL was changed after this run so that the marker no longer touches
-the WB records, and that change has not been measured.
+Earlier runs
+------------
+
+The first ``make synth`` of the whole design gave -726 ps. A second one, after the self-test,
+the registered events of the safety manager and a split of each EX1 product into two halves,
+gave -876 ps. The split was the first attempt at the lane multiplier. The first attempt at the
+fetch path took the self-test's marker out of the fetch redirect.
 
 Triplicated registers
 ---------------------
