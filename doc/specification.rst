@@ -1051,7 +1051,7 @@ its own lane's address and store data. A flip in one of them therefore makes the
 mismatch. When the shadow lane of slot 0 runs another slot (off and opportunistic mode), the
 shadow load path takes slot 0's store from the main lane. Slot 0's store is unchecked in that
 case anyway. Each lane checks its copy of the bank word against its own address beside its use,
-as for register reads. The bank is read again if either lane has not yet taken the word. A correctable error withholds the group and the rollback corrects the
+as for register reads. A correctable error withholds the group and the rollback corrects the
 word, so the replay reads it clean. An uncorrectable error is a load access fault.
 
 A load asks for its bank in the cycle its group leaves EX1 and reads it once. A load that is
@@ -1728,8 +1728,8 @@ On eight threads ``commit_replay`` explores 6,664 states in under a second, and
 ``lsu_pipeline`` explores 9,784,289 states in about four minutes. Both report no error. The
 models leave out several banks, DMA and scrub in the pipeline model, interrupts, more than one
 device load in flight and the I-cache. The pipeline model reads the bank in the cycle a load's
-group leaves EX1, where the design reads once and copies later writes into the held word. Both
-return the same data, and the model does not check the design's three-cycle read-modify-write.
+group leaves EX1, as the design does, but leaves out a refused grant and the load's wait in EX2
+for its bank. It does not check the design's three-cycle read-modify-write.
 
 Simulation hooks
 ----------------
