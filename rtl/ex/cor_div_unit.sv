@@ -238,8 +238,8 @@ module cor_div_unit
 
   // EX2 view
   // A partner that restarts holds the group through its own wait, because the hold is shared.
-  assign ex2_div_o    = ex2_own_q;
-  assign ex2_done_o   = ex2_done;
+  assign ex2_div_o = ex2_own_q;
+  assign ex2_done_o = ex2_done;
   // A divide behind an older slot's exception will not commit, so its group does not wait.
   // The wait leaves out the kill, which flushes the group anyway, to keep the rollback's kill
   // out of the pipeline holds.

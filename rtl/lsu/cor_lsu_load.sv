@@ -16,16 +16,16 @@ module cor_lsu_load
     /* verilator lint_on SYNCASYNCNET */
 
     // EX1 requests of this side and the shared bank grants
-    input  mem_req_t [NUM_MEM-1:0] ex1_req_i,
+    input mem_req_t [NUM_MEM-1:0] ex1_req_i,
     // Slot 0's request, whose store merges into slot 1's load of the same group
     /* verilator lint_off UNUSEDSIGNAL */
-    input  mem_req_t               ex1_slot0_i,
+    input mem_req_t               ex1_slot0_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic     [NUM_MEM-1:0] ld_gnt_i,
-    input  logic                   hold_ex1_i,
-    input  logic                   kill_ex1_i,
-    input  logic                   hold_ex2_i,
-    input  logic                   kill_ex2_i,
+    input logic     [NUM_MEM-1:0] ld_gnt_i,
+    input logic                   hold_ex1_i,
+    input logic                   kill_ex1_i,
+    input logic                   hold_ex2_i,
+    input logic                   kill_ex2_i,
 
     // Banks as read and written this cycle
     input logic   [NUM_BANKS-1:0] bank_req_i,
@@ -119,8 +119,9 @@ module cor_lsu_load
 
   for (genvar m = 0; m < NUM_MEM; m++) begin : gen_ex1
     assign ex1_waddr[m] = waddr_t'(ex1_req_i[m].addr[2+:WADDR_W]);
-    assign ex1_bank_load[m] = ex1_req_i[m].valid && ex1_req_i[m].load
-                           && addr_region(ex1_req_i[m].addr) != REGION_LRW;
+    assign ex1_bank_load[m] = ex1_req_i[m].valid && ex1_req_i[m].load && addr_region(
+        ex1_req_i[m].addr
+    ) != REGION_LRW;
   end
 
   assign ex1_leave = !hold_ex1_i && !kill_ex1_i;

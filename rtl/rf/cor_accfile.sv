@@ -102,10 +102,10 @@ module cor_accfile
     assign entry_fix[entry]  = |entry_flip[entry];
   end
 
-  assign scrub_we = scrub_sel & ~commit_we & entry_fix;
+  assign scrub_we  = scrub_sel & ~commit_we & entry_fix;
 
   // Update the pending set, a write or a scrub clears a mark of the same cycle
-  assign pending_d  = (pending_q | read_mark) & ~(commit_we | scrub_sel);
+  assign pending_d = (pending_q | read_mark) & ~(commit_we | scrub_sel);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
