@@ -81,7 +81,8 @@ Results
 -------
 
 The large build's figures were measured by ``make synth`` on this release, after the timing
-changes listed below. The small build's were measured by ``make synth-small`` on the earlier
+changes listed below and before the core was split into its front-end, execute,
+check-and-commit and system blocks. They have not been measured again after the split. The small build's were measured by ``make synth-small`` on the earlier
 design, before the phase table, interrupts, MPU, re-pairing, bus interfaces and safety manager
 were added, and have not been measured again.
 
