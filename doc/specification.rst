@@ -859,7 +859,8 @@ A fetch is checked in F1 at the fetch address, which is the address of the first
 issues from the bundle, so a region that holds code should start and end on bundle
 boundaries. A denied fetch is an instruction access fault on that slot (``mtval`` is the slot
 address), and fetch stops until it is redirected, as for a fetch from an address that holds no
-code. A denied fetch never starts a refill. A load or
+code. A denied fetch never starts a refill. A denied fetch from the ITCM still reads the bundle,
+so the MPU check stays out of the ITCM address path, and the word it reads is dropped. A load or
 store is checked in EX1 at its address in the main and in the shadow lane, each with its own
 check, and a denied access is a load or store access fault on that slot with the address in
 ``mtval``. The regions are held in three copies with a voter, like the CSRs. A write to the
@@ -1076,13 +1077,21 @@ its own lane's address and store data. A flip in one of them therefore makes the
 mismatch. When the shadow lane of slot 0 runs another slot (off and opportunistic mode), the
 shadow load path takes slot 0's store from the main lane. Slot 0's store is unchecked in that
 case anyway. Each lane checks its copy of the bank word against its own address beside its use,
-as for register reads. The bank is read again if either lane has not yet taken the word. A correctable error withholds the group and the rollback corrects the
+as for register reads. A correctable error withholds the group and the rollback corrects the
 word, so the replay reads it clean. An uncorrectable error is a load access fault.
 
-A load reads its bank once in EX1. While its group is held in EX1, every later write to that
-word (a drain, the write of a read-modify-write or a scrub) is copied into the held load word,
-so the load returns the word as it stands in the cycle its group leaves EX1. No write can then
-come between the value a load returns and its use.
+A load asks for its bank in the cycle its group leaves EX1 and reads it once. A load that is
+not granted then (another load of the group in the same bank, a bank held by a read-modify-write
+or an awaited drain, an aged DMA request, or a skipped step) moves on with its group and waits
+in EX2. It asks again on every step, and its word arrives in the cycle after the grant. A bank
+conflict therefore costs one cycle per refused request, as a hold in EX1 would, but the pipeline
+hold comes from a register and never from the bank grant. A load whose group is held in EX1
+asks for its bank only when the group moves on.
+
+While a load waits in EX2 after its read, every later write to that word (a drain, the write of
+a read-modify-write or a scrub) is copied into the held load word, so the load returns the word
+as it stands when its group leaves EX2. No write can then come between the value a load returns
+and its use.
 
 Store buffer
 ~~~~~~~~~~~~
@@ -1579,10 +1588,11 @@ Three rules make the split's extra cycle a pure delay:
 3. The memory back end (bank grants, drains, read-modify-writes, scrubs and the full-buffer
    check) advances in steps. A step is every cycle except the one in which a split bundle's
    second group leaves EX1. That is the second group's first EX1 cycle, unless the first group
-   waits in EX2. Drains therefore go on while a first group waits for one, at the times off
-   mode has, and the second group then trails the first group by the one cycle. A re-paired
-   second group that holds a load can then wait in EX1 for its bank, and every cycle of that
-   wait is a step. The third and fourth groups of a re-paired bundle skip no step. No step is
+   waits in EX2. Drains and bank grants therefore go on while a first group waits for a drain
+   or for its bank, at the times off mode has, and the second group then trails the first
+   group by the one cycle. A re-paired second group that holds a load and misses its bank in
+   the skipped step waits for it in EX2 like any other load. The third and fourth groups of a
+   re-paired bundle skip no step. No step is
    skipped when a trap or a serializing operation in EX2, CK or WB will flush the second
    group, because the split then costs nothing. A committed
    store becomes eligible to drain on the fourth step after its bundle left EX1.
@@ -1744,8 +1754,8 @@ On eight threads ``commit_replay`` explores 6,664 states in under a second, and
 ``lsu_pipeline`` explores 9,784,289 states in about four minutes. Both report no error. The
 models leave out several banks, DMA and scrub in the pipeline model, interrupts, more than one
 device load in flight and the I-cache. The pipeline model reads the bank in the cycle a load's
-group leaves EX1, where the design reads once and copies later writes into the held word. Both
-return the same data, and the model does not check the design's three-cycle read-modify-write.
+group leaves EX1, as the design does, but leaves out a refused grant and the load's wait in EX2
+for its bank. It does not check the design's three-cycle read-modify-write.
 
 Simulation hooks
 ----------------

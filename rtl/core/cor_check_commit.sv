@@ -40,7 +40,6 @@ module cor_check_commit
     input logic      [NUM_LANES-1:0] div_exc_i,
 
     // Load-store unit
-    input  logic lsu_stall_ex1_i,
     input  logic lsu_stall_ex2_i,
     input  logic sb_empty_i,
     input  logic sb_fatal_i,
@@ -479,7 +478,6 @@ module cor_check_commit
   ) u_pipe_ctrl (
       .clk_i                    (clk_i),
       .rst_ni                   (rst_ni),
-      .lsu_stall_ex1_i          (lsu_stall_ex1_i),
       .lsu_stall_ex2_i          (lsu_stall_ex2_i),
       .div_wait_i               (div_wait_i),
       .div_ex2_i                (div_ex2_i),

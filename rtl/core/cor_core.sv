@@ -157,7 +157,6 @@ module cor_core
   word_t [NUM_MEM-1:0] mem_pc;
   logic ex1_group_ecc;
   logic [MAX_SLOTS-1:0] ex2_exc_slots;
-  logic lsu_stall_ex1;
   logic lsu_stall_ex2;
   logic sb_stall;
   logic sb_empty;
@@ -377,7 +376,6 @@ module cor_core
       .kill_ex1_i      (kill_ex1),
       .hold_ex2_i      (hold_ex2),
       .kill_ex2_i      (kill_ex2),
-      .stall_ex1_o     (lsu_stall_ex1),
       .stall_ex2_o     (lsu_stall_ex2),
       .ex2_rsp_o       (mem_rsp),
       .ex2_shadow_rsp_o(mem_shadow_rsp),
@@ -467,7 +465,6 @@ module cor_core
       .div_wait_i               (div_wait),
       .div_ex2_i                (div_ex2),
       .div_exc_i                (div_exc),
-      .lsu_stall_ex1_i          (lsu_stall_ex1),
       .lsu_stall_ex2_i          (lsu_stall_ex2),
       .sb_empty_i               (sb_empty),
       .sb_fatal_i               (sb_fatal),
