@@ -185,6 +185,8 @@ void Model::coreReset(uint32_t bootAddress) {
   configRegs_[CFG_MODE] = MODE_MANDATORY;
   windowWrites_.clear();
   storeLog_.clear();
+  cutLoads_.clear();
+  cutFetches_.clear();
   sysReset();
 }
 
@@ -711,7 +713,7 @@ BundleResult Model::step() {
   ++mcycle_;
 
   // Fetch from the ITCM or through the I-cache, where the MPU allows it
-  if (!fetchable(pc_) || !mpuAllows(pc_, MPU_EXECUTE)) {
+  if (cutFetches_.erase(pc_) || !fetchable(pc_) || !mpuAllows(pc_, MPU_EXECUTE)) {
     enterTrap(result, CAUSE_INSTR_ACCESS, pc_, pc_);
     pc_ = result.nextPc;
     sysBundleDone();
@@ -807,6 +809,10 @@ BundleResult Model::step() {
 
       // A device load with an error response faults, a device store error is imprecise
       if (config_.deviceBus && deviceAddress(address)) {
+        if (!isStore && cutLoads_.erase(address)) {
+          enterTrap(result, CAUSE_LOAD_ACCESS, slotPc, address);
+          return false;
+        }
         if (isStore || deviceResponse(address) == AXI_OKAY) return true;
         enterTrap(result, CAUSE_LOAD_ACCESS, slotPc, address);
         result.busFault = true;

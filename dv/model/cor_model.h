@@ -161,6 +161,16 @@ class Model {
     config_.refillErrorLine = address & ~63u;
   }
 
+  // A bus reset completed a device load or a refill with an error, once
+  void cutDeviceLoad(uint32_t address) { cutLoads_.insert(address); }
+  void cutFetch(uint32_t address) { cutFetches_.insert(address); }
+
+  // A read popped the receive FIFO before a bus reset dropped its response
+  void fifoPopped() { ++fifoPops_; }
+
+  // Device RAM word that the harness found on the bus side
+  void setDeviceRamWord(uint32_t address, uint32_t value) { deviceRam_[address & ~3u] = value; }
+
   // A planted double upset: fetches of an ITCM word and loads of a DTCM word fault
   void plantUncorrectable(uint32_t address) {
     if (address - DTCM_BASE < config_.dtcmBytes) uncorrectableData_.insert(address & ~3u);
@@ -310,6 +320,8 @@ class Model {
   std::deque<StoreRecord> storeLog_;
   std::set<uint32_t> uncorrectableCode_;
   std::set<uint32_t> uncorrectableData_;
+  std::set<uint32_t> cutLoads_;
+  std::set<uint32_t> cutFetches_;
 
   uint64_t splits_ = 0;
   uint64_t bundles_ = 0;

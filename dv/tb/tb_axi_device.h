@@ -5,7 +5,6 @@
 #include <cstdio>
 #include <deque>
 #include <map>
-#include <random>
 #include <string>
 
 #include "Vtb_top.h"
@@ -38,6 +37,7 @@ struct AxiRequest {
 struct DeviceRead {
   AxiRequest request;
   uint64_t cycle = 0;
+  uint64_t requestCycle = 0;
   unsigned resp = cor::AXI_OKAY;
 };
 
@@ -47,17 +47,20 @@ struct DeviceWrite {
   uint16_t strobe = 0;
   uint8_t data[AXI_BYTES] = {};
   uint64_t cycle = 0;
+  uint64_t requestCycle = 0;
   unsigned resp = cor::AXI_OKAY;
 };
 
 class AxiDevice {
  public:
   AxiDevice(uint32_t seed, unsigned readyPercent, unsigned maxDelay)
-      : random_(seed * 2654435761u + 17u), readyPercent_(readyPercent), maxDelay_(maxDelay) {}
+      : seed_(seed), readyPercent_(readyPercent), maxDelay_(maxDelay) {}
 
   const std::string& error() const { return error_; }
   std::deque<DeviceRead>& reads() { return reads_; }
   std::deque<DeviceWrite>& writes() { return writes_; }
+  std::deque<DeviceRead>& cutReads() { return cutReads_; }
+  uint64_t cutWrites() const { return cutWrites_; }
   uint32_t fifoPops() const { return fifoPops_; }
   uint64_t transfers() const { return transfers_; }
 
@@ -99,9 +102,14 @@ class AxiDevice {
     if (wHeld_.valid && (!top.m_axi_wvalid_o || w != wHeld_.beat)) fail("W changed before its handshake");
 
     // Address and data handshakes
+    if (!awHeld_.valid) awSince_ = cycle;
+    if (!arHeld_.valid) arSince_ = cycle;
     if (top.m_axi_awvalid_o && top.m_axi_awready_i) acceptWrite(aw);
     if (top.m_axi_wvalid_o && top.m_axi_wready_i) acceptBeat(w);
     if (top.m_axi_arvalid_o && top.m_axi_arready_i) acceptRead(ar);
+    awWait_.advance(top.m_axi_awvalid_o, top.m_axi_awready_i);
+    wWait_.advance(top.m_axi_wvalid_o, top.m_axi_wready_i);
+    arWait_[ar.id & 1].advance(top.m_axi_arvalid_o, top.m_axi_arready_i);
     awHeld_.valid = top.m_axi_awvalid_o && !top.m_axi_awready_i;
     awHeld_.request = aw;
     arHeld_.valid = top.m_axi_arvalid_o && !top.m_axi_arready_i;
@@ -128,9 +136,10 @@ class AxiDevice {
 
   // Drive the device outputs for the next cycle
   void drive(Vtb_top& top) {
-    top.m_axi_awready_i = ready();
-    top.m_axi_wready_i = ready();
-    top.m_axi_arready_i = ready();
+    top.m_axi_awready_i = ready(awWait_, STREAM_AW, top.m_axi_awvalid_o);
+    top.m_axi_wready_i = ready(wWait_, STREAM_W, top.m_axi_wvalid_o);
+    unsigned readId = top.m_axi_arid_o & 1;
+    top.m_axi_arready_i = ready(arWait_[readId], STREAM_AR + readId, top.m_axi_arvalid_o);
 
     // Write response once its delay has passed
     if (!bActive_ && !responses_.empty() && cycle_ >= responses_.front().cycle) bActive_ = true;
@@ -178,6 +187,24 @@ class AxiDevice {
     Beat beat;
   };
 
+  // Ready wait of the request now on one channel, counted per handshake
+  struct ChannelWait {
+    uint64_t index = 0;
+    uint64_t waited = 0;
+
+    void advance(bool valid, bool ready) {
+      if (valid && ready) {
+        ++index;
+        waited = 0;
+      } else if (valid) {
+        ++waited;
+      }
+    }
+  };
+
+  // Random streams, one per channel and ID
+  enum Stream : unsigned { STREAM_AW, STREAM_W, STREAM_AR, STREAM_AR_DEVICE, STREAM_B, STREAM_R, STREAM_R_DEVICE };
+
   struct Pending {
     DeviceRead served;
     uint32_t data[256][AXI_BYTES / 4] = {};
@@ -189,14 +216,51 @@ class AxiDevice {
     if (error_.empty()) error_ = message;
   }
 
-  bool ready() { return random_() % 100 < readyPercent_; }
-  uint64_t delay() { return maxDelay_ ? random_() % (maxDelay_ + 1) : 0; }
+  // Draw a number from the seed, a stream, a transaction index and a step within it. Delays
+  // come from the transaction's own index rather than a per-cycle stream, so that every
+  // checking mode meets the same bus however its requests are timed.
+  uint64_t draw(unsigned stream, uint64_t index, uint64_t step) const {
+    uint64_t value = (static_cast<uint64_t>(seed_) << 32) ^ (static_cast<uint64_t>(stream) << 56) ^
+                     (index << 8) ^ step;
+    value += 0x9e3779b97f4a7c15ull;
+    value = (value ^ (value >> 30)) * 0xbf58476d1ce4e5b9ull;
+    value = (value ^ (value >> 27)) * 0x94d049bb133111ebull;
+    return value ^ (value >> 31);
+  }
 
+  // Keep ready low for as many cycles of valid as the transaction's draws miss the ready share
+  bool ready(const ChannelWait& channel, unsigned stream, bool valid) const {
+    if (!valid) return false;
+    uint64_t wait = 0;
+    while (wait < MAX_READY_WAIT && draw(stream, channel.index, wait) % 100 >= readyPercent_) ++wait;
+    return channel.waited >= wait;
+  }
+
+  uint64_t delay(unsigned stream, uint64_t index) const {
+    return maxDelay_ ? draw(stream, index, 0) % (maxDelay_ + 1) : 0;
+  }
+
+  // A bus reset drops every device read and write still open, and the core completes them with errors
   void reset() {
+    for (const Pending& pending : pendingReads_) {
+      if (pending.served.request.id != ID_DEVICE) continue;
+      for (auto read = reads_.begin(); read != reads_.end(); ++read) {
+        if (read->request.id == ID_DEVICE && read->cycle == pending.served.cycle) {
+          reads_.erase(read);
+          break;
+        }
+      }
+      cutReads_.push_back(pending.served);
+    }
+    cutWrites_ += writeRequests_.size() + responses_.size() + awHeld_.valid;
+    awWait_.waited = 0;
+    wWait_.waited = 0;
+    for (ChannelWait& channel : arWait_) channel.waited = 0;
     awHeld_ = HeldRequest();
     arHeld_ = HeldRequest();
     wHeld_ = HeldBeat();
     writeRequests_.clear();
+    writeSince_.clear();
     writeBeats_.clear();
     responses_.clear();
     pendingReads_.clear();
@@ -268,6 +332,7 @@ class AxiDevice {
     checkRequest("AW", request, true);
     if (writeRequests_.size() + responses_.size() >= 1) fail("a second device store was issued before the first returned");
     writeRequests_.push_back(request);
+    writeSince_.push_back(awSince_);
   }
 
   void acceptBeat(const Beat& beat) {
@@ -282,6 +347,8 @@ class AxiDevice {
       writeRequests_.pop_front();
       DeviceWrite write;
       write.request = request;
+      write.requestCycle = writeSince_.front();
+      writeSince_.pop_front();
       for (unsigned beat = 0; beat <= request.len; ++beat) {
         Beat data = writeBeats_.front();
         writeBeats_.pop_front();
@@ -298,7 +365,7 @@ class AxiDevice {
         storeBytes(request.address & ~(AXI_BYTES - 1), write);
       }
       write.resp = cor::deviceResponse(request.address);
-      write.cycle = cycle_ + 1 + delay();
+      write.cycle = cycle_ + 1 + delay(STREAM_B, writeIndex_++);
       responses_.push_back(write);
     }
   }
@@ -323,6 +390,7 @@ class AxiDevice {
     Pending read;
     read.served.request = request;
     read.served.cycle = cycle_;
+    read.served.requestCycle = arSince_;
     read.served.resp = cor::deviceResponse(request.address);
     if (request.id == ID_REFILL && refillError_ && (request.address & ~63u) == refillErrorLine_) {
       read.served.resp = cor::AXI_SLVERR;
@@ -339,7 +407,7 @@ class AxiDevice {
         read.data[beat][(request.address / 4) % (AXI_BYTES / 4)] = cor::deviceFifoWord(fifoPops_++);
       }
     }
-    read.due = cycle_ + 1 + delay();
+    read.due = cycle_ + 1 + delay(STREAM_R + (request.id & 1), readIndex_[request.id & 1]++);
     reads_.push_back(read.served);
     pendingReads_.push_back(read);
   }
@@ -350,16 +418,28 @@ class AxiDevice {
     return text;
   }
 
-  std::mt19937 random_;
+  static constexpr uint64_t MAX_READY_WAIT = 32;
+
+  uint32_t seed_;
   unsigned readyPercent_;
   unsigned maxDelay_;
   uint64_t cycle_ = 0;
   uint64_t transfers_ = 0;
   std::string error_;
+  ChannelWait awWait_;
+  ChannelWait wWait_;
+  ChannelWait arWait_[2];
+  uint64_t writeIndex_ = 0;
+  uint64_t readIndex_[2] = {};
   HeldRequest awHeld_;
   HeldRequest arHeld_;
   HeldBeat wHeld_;
   std::deque<AxiRequest> writeRequests_;
+  std::deque<uint64_t> writeSince_;
+  uint64_t awSince_ = 0;
+  uint64_t arSince_ = 0;
+  std::deque<DeviceRead> cutReads_;
+  uint64_t cutWrites_ = 0;
   std::deque<Beat> writeBeats_;
   std::deque<DeviceWrite> responses_;
   std::deque<Pending> pendingReads_;

@@ -48,6 +48,10 @@ constexpr unsigned MACRO_WORDS = 2048;
 constexpr unsigned DTCM_BANKS = 8;
 constexpr unsigned STORE_BUFFER_ENTRIES = 16;
 
+// Cycles after a bus reset pin rises in which a device access may still complete with its error
+constexpr uint64_t BUS_RESET_WINDOW = 32;
+constexpr uint32_t BUS_WRITE_CAUSE = 6;
+
 struct DutSlot {
   bool valid = false;
   unsigned rd = 0;
@@ -100,9 +104,21 @@ class Harness {
   uint64_t splitIssues() const { return splitIssues_; }
   void setCycle(uint64_t cycle) { cycle_ = cycle; }
   void setTrace(FILE* trace) { trace_ = trace; }
+  void setCommitLog(FILE* log) { commitLog_ = log; }
   void setQuiet(bool quiet) { quiet_ = quiet; }
   void setIrqBound(uint64_t bound) { irqBound_ = bound; }
   void setDevice(tb::AxiDevice* device) { device_ = device; }
+  bool busWriteCut() const { return cutStores_ != 0; }
+
+  // Bus reset pin edges, which open the window for device accesses completed with errors
+  void busReset(bool low) {
+    if (low) {
+      ++busResets_;
+      busWindowEnd_ = UINT64_MAX;
+    } else {
+      busWindowEnd_ = cycle_ + BUS_RESET_WINDOW;
+    }
+  }
   const std::string& message() const { return message_; }
   std::function<void(uint32_t)> onCommit;
 
@@ -141,6 +157,7 @@ class Harness {
       return;
     }
     if (!active_) {
+      if (dut.trap && busResets_ && cycle_ <= busWindowEnd_) busResetFault(dut);
       pending_ = model_.step();
       next_ = 0;
       active_ = true;
@@ -241,10 +258,16 @@ class Harness {
   unsigned faultyPairs() const { return faultyPairs_; }
   bool withheldAtEdge() const { return withheldAtEdge_; }
 
-  // Compare the GPRs rebuilt from the commit stream
+  // Compare the GPRs rebuilt from the commit stream. A run that ends between the groups of a
+  // split bundle leaves the model ahead by the slots still to commit, so their registers are skipped.
   bool compareGprs() {
+    std::set<unsigned> ahead;
+    for (size_t slot = next_; active_ && slot < pending_.slots.size(); ++slot) {
+      if (pending_.slots[slot].rdWrite) ahead.insert(pending_.slots[slot].rd);
+    }
     bool same = true;
     for (unsigned index = 1; index < config_.numRegs; ++index) {
+      if (ahead.count(index)) continue;
       if (dutGprs_[index] != model_.gpr(index)) {
         std::printf("harness: x%u expected %08x, seen %08x\n", index, model_.gpr(index),
                     dutGprs_[index]);
@@ -293,7 +316,13 @@ class Harness {
     retries_.fill(0);
     failingPairs_ = 0;
     faultyPairs_ = 0;
+    if (device_) {
+      for (const ExpectedStore& store : expectedStores_) {
+        model_.setDeviceRamWord(store.effect.address, device_->ramWord(store.effect.address));
+      }
+    }
     expectedStores_.clear();
+    coreRelease_ = cycle_;
     dutGprs_.assign(config_.numRegs, 0);
     model_.coreReset(0);
   }
@@ -315,25 +344,33 @@ class Harness {
   // Match the device writes whose responses returned with the committed device stores
   void deviceWrites() {
     if (!device_ || failed_) return;
+    deviceOrphans();
     std::deque<tb::DeviceWrite>& writes = device_->writes();
     while (!writes.empty() && !failed_) {
       tb::DeviceWrite write = writes.front();
       writes.pop_front();
       std::string seen = "device write [" + hex(write.request.address) + "] strobe " + hex(write.strobe, 4);
+
+      // A write requested before a core reset belongs to the run the reset ended
+      if (coreRelease_ && write.requestCycle < coreRelease_) {
+        model_.setDeviceRamWord(write.request.address, device_->ramWord(write.request.address));
+        ++orphanWrites_;
+        continue;
+      }
+
+      // Stores that a bus reset completed with an error never reach the bus
+      while (!expectedStores_.empty() && !sameWrite(expectedStores_.front().effect, write) &&
+             busResets_ && expectedStores_.front().cycle <= busWindowEnd_) {
+        cutStore();
+      }
       if (expectedStores_.empty()) {
         fail(seen + " with no committed store");
         return;
       }
-      const cor::SlotEffect& store = expectedStores_.front().second;
-      uint32_t lane = (store.address & ~3u) % tb::AXI_BYTES;
-      uint16_t strobe = static_cast<uint16_t>(store.storeStrobe << lane);
-      bool same = write.request.id == tb::ID_DEVICE && write.request.address == store.address &&
-                  (1u << write.request.size) == store.size && write.strobe == strobe;
-      for (unsigned byte = 0; byte < 4 && same; ++byte) {
-        if ((store.storeStrobe >> byte) & 1u) same = write.data[lane + byte] == ((store.storeData >> (8 * byte)) & 0xffu);
-      }
-      if (!same) {
-        fail(expectedStores_.front().first + ": expected device write [" + hex(store.address) + "]=" +
+      const cor::SlotEffect& store = expectedStores_.front().effect;
+      if (!sameWrite(store, write)) {
+        uint16_t strobe = static_cast<uint16_t>(store.storeStrobe << ((store.address & ~3u) % tb::AXI_BYTES));
+        fail(expectedStores_.front().at + ": expected device write [" + hex(store.address) + "]=" +
              hex(store.storeData) + " strobe " + hex(strobe, 4) + ", seen " + seen);
         return;
       }
@@ -352,8 +389,20 @@ class Harness {
       std::printf("harness: device: %s\n", device_->error().c_str());
       same = false;
     }
+    while (!expectedStores_.empty() && busResets_ && expectedStores_.front().cycle <= busWindowEnd_) cutStore();
     if (!expectedStores_.empty()) {
-      std::printf("harness: %s: committed device store never reached the bus\n", expectedStores_.front().first.c_str());
+      std::printf("harness: %s: committed device store never reached the bus\n", expectedStores_.front().at.c_str());
+      same = false;
+    }
+    if (busResets_ || coreRelease_) {
+      std::printf("harness: resets cut %u device reads and %u device stores, %u loads faulted and %u fetches\n",
+                  cutReads_, cutStores_, cutLoadFaults_, cutFetchFaults_);
+      std::printf("harness: %u device reads and %u device writes were requested before a core reset\n",
+                  orphanReads_, orphanWrites_);
+    }
+    if (cutReads_ > cutLoadFaults_) {
+      std::printf("harness: a bus reset cut %u device reads, but only %u loads took an access fault\n", cutReads_,
+                  cutLoadFaults_);
       same = false;
     }
     for (const tb::DeviceRead& read : device_->reads()) {
@@ -369,6 +418,7 @@ class Harness {
     }
     for (uint32_t offset = 0; offset < cor::DEVICE_RAM_BYTES; offset += 4) {
       uint32_t address = cor::DEVICE_RAM_BASE + offset;
+      if (cutWords_.count(address)) continue;
       if (device_->ramWord(address) != model_.deviceRamWord(address)) {
         std::printf("harness: device RAM %08x expected %08x, seen %08x\n", address, model_.deviceRamWord(address),
                     device_->ramWord(address));
@@ -454,7 +504,7 @@ class Harness {
     if ((expected.load || expected.store) && planted != plantedData_.end() && !planted->second) {
       planted->second = expected.load ? 2 : 1;
     }
-    if (expected.store && expected.device) expectedStores_.push_back({at, expected});
+    if (expected.store && expected.device) expectedStores_.push_back({at, expected, cycle_});
     uint32_t byteMask = 0;
     for (int byte = 0; byte < 4; ++byte) {
       if ((seen.strobe >> byte) & 1u) byteMask |= 0xffu << (8 * byte);
@@ -540,6 +590,60 @@ class Harness {
   uint64_t irqEntries() const { return irqEntries_; }
 
  private:
+  // A store and the write that reached the device agree in address, size, strobes and data
+  static bool sameWrite(const cor::SlotEffect& store, const tb::DeviceWrite& write) {
+    uint32_t lane = (store.address & ~3u) % tb::AXI_BYTES;
+    uint16_t strobe = static_cast<uint16_t>(store.storeStrobe << lane);
+    bool same = write.request.id == tb::ID_DEVICE && write.request.address == store.address &&
+                (1u << write.request.size) == store.size && write.strobe == strobe;
+    for (unsigned byte = 0; byte < 4 && same; ++byte) {
+      if ((store.storeStrobe >> byte) & 1u) same = write.data[lane + byte] == ((store.storeData >> (8 * byte)) & 0xffu);
+    }
+    return same;
+  }
+
+  // Drop a store that a bus reset cut, and accept either value of its word
+  void cutStore() {
+    std::printf("harness: %s: device store to %08x cut by the bus reset\n", expectedStores_.front().at.c_str(),
+                expectedStores_.front().effect.address);
+    cutWords_.insert(expectedStores_.front().effect.address & ~3u);
+    ++cutStores_;
+    expectedStores_.pop_front();
+  }
+
+  // Reads that a reset cut or whose response the core discarded, with the FIFO pops they made
+  void deviceOrphans() {
+    std::deque<tb::DeviceRead>& cut = device_->cutReads();
+    while (!cut.empty()) {
+      if (cor::deviceRegion(cut.front().request.address) == cor::DEVICE_FIFO) model_.fifoPopped();
+      ++cutReads_;
+      cut.pop_front();
+    }
+    if (!coreRelease_) return;
+    std::deque<tb::DeviceRead>& reads = device_->reads();
+    for (auto read = reads.begin(); read != reads.end();) {
+      if (read->request.id == tb::ID_DEVICE && read->requestCycle < coreRelease_) {
+        if (cor::deviceRegion(read->request.address) == cor::DEVICE_FIFO) model_.fifoPopped();
+        read = reads.erase(read);
+        ++orphanReads_;
+      } else {
+        ++read;
+      }
+    }
+  }
+
+  // A device load or refill that the bus reset completed with an error faults in the model too
+  void busResetFault(const DutCommit& dut) {
+    if (!cor::deviceAddress(dut.tval)) return;
+    if (dut.cause == cor::CAUSE_LOAD_ACCESS && cor::deviceResponse(dut.tval) == cor::AXI_OKAY) {
+      model_.cutDeviceLoad(dut.tval);
+      ++cutLoadFaults_;
+    } else if (dut.cause == cor::CAUSE_INSTR_ACCESS && dut.tval == model_.pc()) {
+      model_.cutFetch(dut.tval);
+      ++cutFetchFaults_;
+    }
+  }
+
   // A committed device load, or its bus fault, took exactly one read since the last one
   void deviceRead(const std::string& at, uint32_t address, unsigned size, bool fault) {
     if (!device_) return;
@@ -567,6 +671,7 @@ class Harness {
 
     // Older device stores must have their responses before the read goes out
     deviceWrites();
+    while (!expectedStores_.empty() && busResets_ && expectedStores_.front().cycle <= busWindowEnd_) cutStore();
     if (!expectedStores_.empty() || (lastStoreAck_ && lastStoreAck_ >= read.cycle)) {
       fail(at + ": device load of " + hex(address) + " went out before an older device store was acknowledged");
     }
@@ -574,6 +679,7 @@ class Harness {
 
   void finishBundle(const std::string& where, const DutCommit& dut) {
     active_ = false;
+    if (commitLog_) std::fprintf(commitLog_, "%" PRIu64 " %08x %d\n", cycle_, pending_.bundlePc, pending_.split ? 1 : 0);
     if (plantedCode_.count(pending_.bundlePc)) plantedCode_[pending_.bundlePc] = true;
     bool accessFault = pending_.trap && (pending_.cause == cor::CAUSE_INSTR_ACCESS || pending_.cause == cor::CAUSE_LOAD_ACCESS);
     if (accessFault && uncorrectable_.count(pending_.tval & ~3u)) uncorrectable_[pending_.tval & ~3u] = true;
@@ -637,9 +743,25 @@ class Harness {
   bool haltValid_ = false;
   uint32_t breakpoints_[4] = {};
   tb::AxiDevice* device_ = nullptr;
-  std::deque<std::pair<std::string, cor::SlotEffect>> expectedStores_;
+  struct ExpectedStore {
+    std::string at;
+    cor::SlotEffect effect;
+    uint64_t cycle = 0;
+  };
+  std::deque<ExpectedStore> expectedStores_;
   uint64_t lastStoreAck_ = 0;
+  uint64_t busResets_ = 0;
+  uint64_t busWindowEnd_ = 0;
+  uint64_t coreRelease_ = 0;
+  unsigned cutReads_ = 0;
+  unsigned cutStores_ = 0;
+  unsigned cutLoadFaults_ = 0;
+  unsigned cutFetchFaults_ = 0;
+  unsigned orphanReads_ = 0;
+  unsigned orphanWrites_ = 0;
+  std::set<uint32_t> cutWords_;
   FILE* trace_ = nullptr;
+  FILE* commitLog_ = nullptr;
 };
 
 Harness* harness = nullptr;
@@ -1244,7 +1366,7 @@ int main(int argc, char** argv) {
   config.icache = plusarg(argc, argv, "icache", "0") != "0";
   std::string units = plusarg(argc, argv, "units", "");
   if (!known || elfPath.empty() || mode > 2 || (!units.empty() && !cor::parseUnits(units, config.units))) {
-    std::printf("FAIL: usage: +elf=FILE [+mode=off|opp|mand] [+seed=N] [+max_cycles=N] [+trace=FILE] "
+    std::printf("FAIL: usage: +elf=FILE [+mode=off|opp|mand] [+seed=N] [+max_cycles=N] [+trace=FILE] [+commit_log=FILE] "
                 "[+cfg_file=FILE] [+flip_file=FILE] [+device_bus=1] [+local_window=1] [+bus_ready=PERCENT] [+bus_delay=N] [+dma=N] [+dma_mailbox=1] "
                 "[+safety=0] [+units=priv,irq,mpu,loop|all] [+irq_file=FILE] [+irq_random=N] [+irq_bound=N] "
                 "[+dbg_file=FILE] [+core_reset=WHEN:CYCLES,...] [+bus_reset=WHEN:CYCLES,...] "
@@ -1410,6 +1532,7 @@ int main(int argc, char** argv) {
   auto busResetEdge = [&](bool low, uint64_t now) {
     std::printf("harness: bus reset %s at cycle %" PRIu64 "\n", low ? "asserted" : "released", now);
     cfgTraffic.busReset(low, now);
+    checker.busReset(low);
     if (!low && dma) dma->probe();
   };
   auto debugResetEdge = [&](bool low, uint64_t now) {
@@ -1762,6 +1885,15 @@ int main(int argc, char** argv) {
     }
     checker.setTrace(trace);
   }
+
+  // Cycle of every commit record, to find where two modes part
+  std::string commitLogPath = plusarg(argc, argv, "commit_log", "");
+  FILE* commitLog = commitLogPath.empty() ? nullptr : std::fopen(commitLogPath.c_str(), "w");
+  if (!commitLogPath.empty() && !commitLog) {
+    std::printf("FAIL: cannot write %s\n", commitLogPath.c_str());
+    return 1;
+  }
+  checker.setCommitLog(commitLog);
   fi::Tracker goldenTracker(nullptr);
   if (!goldenOutPath.empty()) fiTracker = &goldenTracker;
   top->fetch_enable_i = 1;
@@ -1838,7 +1970,10 @@ int main(int argc, char** argv) {
   uint64_t quietEnd = cycle + 200;
   while (!stopped() && !cfgTraffic.idle() && cycle < quietEnd) tick();
   resetsLive = false;
+  checker.setTrace(nullptr);
   if (trace) std::fclose(trace);
+  checker.setCommitLog(nullptr);
+  if (commitLog) std::fclose(commitLog);
 
   // A run that expects the fatal fault ends there, with every commit before it checked
   if (expectFatal) {
@@ -1915,6 +2050,9 @@ int main(int argc, char** argv) {
           error) {
         std::printf("harness: safety register %03x %s\n", address, error ? "answered with an error" : "gave no response");
         pass = false;
+      } else if (checker.busWriteCut() && (seen >> 31) && (seen & 0xfu) == BUS_WRITE_CAUSE) {
+        // A device store cut by a bus reset records a bus write error at a time the trace does not give
+        std::printf("harness: safety syndrome %03x holds the bus write error of a cut store\n", address);
       } else if (((seen >> 31) != 0) != !fresh) {
         std::printf("harness: safety syndrome %03x is %s after %s\n", address, seen >> 31 ? "valid" : "empty",
                     fresh ? "a run with no withhold" : "withheld groups");
