@@ -31,10 +31,19 @@ it fails. ``make test`` reports them and does not fail on them.
 * ``rand_large_3``, ``rand_large_5`` (large build) and ``rand_p8_1`` (paired 8-slot), mandatory
   mode only: the cycle count differs from off mode plus one per split bundle by one or two
   cycles, see "Missed targets".
-* ``exc_mem_slot0``, ``exc_mem_slot1`` and ``store_device`` (every build and mode): they were
-  written when device accesses faulted, and use a device address as a faulting address. Device
-  loads and stores now reach the AXI master, so the traps they expect do not come. They must be
-  rewritten with a faulting address from the ITCM aperture, as the random generator now uses.
+* ``store_device`` (large and paired 8-slot builds, mandatory mode) takes one cycle fewer than
+  off mode plus one per split bundle. The device load at ``0xae0`` waits for the write response
+  of the device store before it, and that wait absorbs the split of the bundle in between, as
+  the specification's known deviations allow.
+* ``device_store_error`` (every build and mode): the device answers its stores with ``SLVERR``
+  and ``DECERR``, and the program waits for interrupt source 63, which this release does not
+  raise yet (see "Features not yet built").
+* ``reset_bus_device`` (small build, every mode): the bus reset asserted at cycle 1088 meets a
+  device access on the bus, and ``axi_valid_low_in_reset`` in ``cor_top.sv`` fires in that
+  cycle. The same assertion fires in ``reset_bus_dma`` in mandatory mode on the large build.
+* ``reset_bus_store`` (every build and mode): the first bus reset, asserted while a device store
+  is on the bus (cycle 162 in mandatory mode on the large build), fires
+  ``axi_valid_low_in_reset`` in the same way.
 * ``reset_bus_apb`` (every build and mode): a bus reset that cuts a configuration transfer fires
   the APB slave's ``a_setup_holds`` assertion in ``cor_cfg.sv``. The testbench's APB master
   shares the bus reset and drops PSEL with the raw pin, while the slave's synchronized reset
@@ -42,16 +51,30 @@ it fails. ``make test`` reports them and does not fail on them.
 * ``reset_bus_dma`` (every build and mode): a bus reset that cuts a DMA write burst fires the
   AXI slave's ``w_held`` assertion in ``cor_axi_slave.sv`` for the same reason, WVALID dropping
   with the raw pin before its handshake.
-* ``hwloop``, ``dbg_run`` and ``dbg_loop`` (paired 2-slot build, mandatory mode): ``x30`` ends at
-  ``0x5d`` where the model gives ``0x0b``. They passed on this build before the hardware loops
-  were merged with the self-test, the gate's lane-layout rule and the device port. The cause is
-  not found.
-* ``ext_calls``, ``ext_fence_i`` and ``ext_refill_error`` (large, paired 2-slot and paired
-  8-slot builds), ``device_fifo`` (large and paired 8-slot) and ``randdev_large_1``,
-  ``randdev_large_2``, ``randdev_p2_1`` and ``randdev_p8_1``, mandatory mode only: they give the
-  model's results, but miss the cycle rule by a few cycles. Their refills and device responses
-  come from the testbench's bus model, whose random delays are drawn per cycle, so each mode
-  meets other delays. A bus model that draws its delays per transfer would remove this.
+* Four programs with bus traffic give the model's results but miss the mandatory-mode cycle
+  rule, although every mode now meets the same bus delays. The table gives the first bundle
+  whose completion leaves off mode plus one cycle per split bundle (``+commit_log`` and
+  ``dv/tb/mode_compare.py``, seed 1).
+
+  ===================== ======= ========== ======================================================
+  Program               Build   Departure  First bundle that departs
+  ===================== ======= ========== ======================================================
+  ``ext_calls``         large   -3         ``0x800000C0`` at cycle 143 (off 135), in code outside
+                                           the ITCM
+  ``ext_calls``         p2      -3         ``0x80000030`` at cycle 137 (off 118)
+  ``randdev_large_2``   large   -4         ``0x1A80`` at cycle 1654 (off 1418), a device load in
+                                           slot 1 behind two device stores in ``0x1A60``
+  ``randdev_p2_1``      p2      +20        ``0x648`` at cycle 1127 (off 938), a device store in
+                                           slot 0 and a ``rem`` in slot 1, behind a device load
+  ``randdev_p8_1``      p8      +9         ``0x1780`` at cycle 1443 (off 1241), divides in slots
+                                           1 and 5, behind a device load in ``0x1760``
+  ===================== ======= ========== ======================================================
+
+  The ``ext_calls`` runs match the known deviation for refills, which start when F2 finds the
+  miss. The ``randdev_large_2`` run takes 4 cycles fewer over one bundle, more than the one
+  cycle per split that an AXI wait may absorb. In ``randdev_p2_1`` and ``randdev_p8_1`` a split
+  bundle with a divide right behind a device load takes 7 to 14 cycles more than off mode
+  each time it runs, and no deviation allows that. The causes are not found.
 * ``dma_mailbox`` does not assemble for the 2-slot builds (``.org`` moves backwards), so it runs
   on the large, small and paired 8-slot builds only.
 
@@ -59,7 +82,7 @@ Missed targets and open results
 -------------------------------
 
 * Mandatory mode takes exactly one cycle more per split bundle than off mode on every program
-  but the three random programs listed above, which differ by one or two cycles (``make test``, which now fails any other program whose count differs). This is the
+  but the three random programs and the programs with bus traffic listed above, which differ by one or two cycles and by the figures of their table (``make test``, which now fails any other program whose count differs). This is the
   second attempt at the target: the first met it on 156 of 194 programs, and the divider rule,
   the held-group bypass and the step rule of this release brought the rest in. The cause of the
   remaining differences is not found.
@@ -227,9 +250,14 @@ Weaknesses
   and ``dma_shared``, whose DMA rewrites words that the program loads, runs on the large and
   small builds only. No random program meets DMA writes into its own data, and
   no program stores to a word that DMA writes at the same time.
-* After a core reset the testbench drops the device stores that it still expected on the bus,
-  so a committed device store lost in the store buffer is not checked. The reset programs make
-  no device accesses.
+* After a core reset the testbench takes the device RAM words of the device stores that it still
+  expected, and of every write requested before the reset, as the device holds them, so a
+  committed device store lost at a core reset is not checked.
+* A device load or refill that a bus reset cuts is accepted as an access fault only when the
+  fault comes in the first commit record of its bundle and within 32 cycles after the pin
+  rises, so ``reset_bus_device`` places each device load alone in slot 0. A committed device
+  store that does not reach the bus by then is taken as cut without further check, because the
+  bus-error interrupt that would report it is not built.
 * The reference model alone (``make tests-model``) cannot run the reset programs, which wait
   for a reset that only the testbench gives, nor the programs that need ``+icache=1``,
   ``+device_bus=1`` or ``+refill_error``.

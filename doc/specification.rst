@@ -1788,10 +1788,16 @@ error region             ``0x8002_0000`` to   Every read and write answers ``SLV
 every other address      any other            Every read and write answers ``DECERR``.
 ======================== ==================== ================================================
 
-The device serves a read at its AR handshake, so the FIFO pops in bus order. Its ready
-outputs are high on a random share of cycles (``+bus_ready``, 70 percent by default) and each
+The device serves a read at its AR handshake, so the FIFO pops in bus order. The I-cache refill
+ID is served from the same map.
+
+Each transaction draws its delays from the run's seed and its own index on its channel (the
+n-th refill, the n-th device read, the n-th device write and the n-th write beat), so the three
+checking modes of a program meet the same delays however their requests are timed. A ready
+output stays low for a random number of the request's valid cycles, each cycle passing with a
+probability of ``+bus_ready`` percent (70 by default, and at most 32 cycles of wait), and each
 response follows its request after a random delay of 0 to ``+bus_delay`` cycles (6 by
-default), both drawn from the run's seed. The I-cache refill ID is served from the same map.
+default).
 
 The harness checks the following on every run:
 
@@ -1809,11 +1815,19 @@ The random program generator adds device loads and stores with ``--device`` (pro
 ``randdev_BUILD_SEED``): loads and stores of the device RAM and loads of both FIFO registers,
 through a base register that points 1 KiB below the FIFO.
 
-``+device_bus=1`` tells the reference model that device accesses reach the bus. It stays 0
-until the AXI master is built. With 0 the model predicts access faults for device accesses, as
-this release raises them, and the device must see no transfer at all. A device store that
-meets an error response is an imprecise bus error, which the model does not predict, so the
-test programs store only to the device RAM.
+``+device_bus=1`` tells the reference model that device accesses reach the bus, and every
+program that makes device accesses sets it in its ``.args`` sidecar. With 0 the model predicts
+access faults for device accesses, as the release before the AXI master raised them, and the
+device must see no transfer at all. A device store that meets an error response sets the
+bus-error flag of source 63 in the reference model at its write response, and the testbench then
+expects a syndrome with cause 6 whose PC field holds the store's address. The random programs
+store only to the device RAM. ``device_store_error`` stores to the error region and to an
+unmapped address, takes the interrupt for each, reads the syndrome and clears the flag through
+the local register window, and the testbench reads the syndromes over APB at the end.
+
+``+commit_log=FILE`` writes a line for every bundle that completes, with its cycle, its bundle
+PC and 1 where the model splits it in this mode, so that the runs of two modes can be compared
+bundle by bundle.
 
 Testbench DMA master
 ~~~~~~~~~~~~~~~~~~~~
@@ -1939,13 +1953,21 @@ Reset           What the testbench expects
                 stores undone, newest first, because undrained entries are lost and the
                 others drained in order. Every word must be a clean codeword. The model then
                 takes the DTCM as it stands and restarts at ``boot_addr_i`` (0) with every
-                register, CSR and configuration register at its reset value, and with the
-                TCMs and the testbench device unchanged. The expected safety counters and
-                syndromes start again from zero.
+                register, CSR and configuration register at its reset value, and with the                TCMs and the testbench device unchanged. The expected safety counters and
+                syndromes start again from zero. Device reads and writes requested before
+                the pin rose are not compared, and the model takes the device RAM words and
+                FIFO pops as they left the device.
 ``bus_rst_ni``  The program runs on and is compared as usual. The testbench's APB and DMA
                 masters share the reset and drop their open transfers. Each byte of a DMA
                 write burst cut by the reset must hold its old or its new value at the end
-                of the run.
+                of the run. A device load or a refill that the reset cuts must end in a
+                load or instruction access fault on its device address, committed no later
+                than 32 cycles after the pin rises, and every device read that the device
+                dropped at the reset must be answered by such a fault. A committed device
+                store that has not reached the bus by then is taken as cut. Its word may
+                hold its old or its new value, the syndromes may hold a bus write error
+                (cause 6), and the bus-error interrupt may be taken within the same
+                window plus the interrupt entry bound.
 ``dbg_rst_ni``  The program runs on and is compared as usual. A core that the debug port had
                 halted resumes at the PC where it halted.
 =============== ===========================================================================
@@ -1960,7 +1982,8 @@ burst of more than one beat that answers ``SLVERR`` may hold its old or its new 
 
 ``+cfg_traffic=1`` adds a write of IRQ_PRIO(7) and its read-back every 20 to 60 cycles, and
 ``+cfg_traffic=2`` runs them back to back, so that a bus reset meets a transfer. The sources of
-that register stay disabled, so the traffic does not change the program. Every read must return
+that register stay disabled unless a program enables them, and every write that takes effect is
+handed to the reference model. Every read must return
 the last value written, or, near a core reset, zero or a value written before the reset took
 effect.
 
@@ -1968,18 +1991,25 @@ Programs with pulses restart after each core reset. They keep a run count in the
 the core reset leaves alone, and check the stores of each run themselves once every pulse has
 happened. The directed reset programs are:
 
-==================== ==========================================================================
-Program              Resets
-==================== ==========================================================================
-``reset_core_drain`` four core resets 0 to 3 cycles after a burst of eight word stores begins
-                     to commit, with random DMA and configuration traffic
-``reset_core_rmw``   four core resets 1 to 4 cycles after a burst of eight byte stores begins
-                     to commit, so that their read-modify-writes are cut
-``reset_bus_apb``    four bus resets among back-to-back configuration transfers
-``reset_bus_dma``    five bus resets among random DMA bursts into both TCMs
-``reset_dbg_run``    two debug resets while the core runs
-``reset_dbg_halt``   a debug reset while the debug port holds the core halted
-==================== ==========================================================================
+===================== ==========================================================================
+Program               Resets
+===================== ==========================================================================
+``reset_core_drain``  four core resets 0 to 3 cycles after a burst of eight word stores begins
+                      to commit, with random DMA and configuration traffic
+``reset_core_rmw``    four core resets 1 to 4 cycles after a burst of eight byte stores begins
+                      to commit, so that their read-modify-writes are cut
+``reset_bus_apb``     four bus resets among back-to-back configuration transfers
+``reset_bus_dma``     five bus resets among random DMA bursts into both TCMs
+``reset_dbg_run``     two debug resets while the core runs
+``reset_dbg_halt``    a debug reset while the debug port holds the core halted
+``reset_bus_device``  ten bus resets among device loads, FIFO pops, word and byte device stores
+                      and I-cache refills
+``reset_core_device`` six core resets in the same traffic, with random DMA and configuration
+                      traffic
+``reset_dbg_device``  three debug resets in the same traffic, with random DMA traffic
+``reset_bus_store``   eight bus resets among word and halfword device stores, with source 63
+                      enabled
+===================== ==========================================================================
 
 Code outside the ITCM
 ~~~~~~~~~~~~~~~~~~~~~

@@ -165,6 +165,10 @@ class Model {
   void cutDeviceLoad(uint32_t address) { cutLoads_.insert(address); }
   void cutFetch(uint32_t address) { cutFetches_.insert(address); }
 
+  // Bus-error flag of the last interrupt source, set by a device store's error response
+  void busErrorSet(uint64_t cycle);
+  bool busError() const;
+
   // A read popped the receive FIFO before a bus reset dropped its response
   void fifoPopped() { ++fifoPops_; }
 

@@ -167,6 +167,13 @@ void Model::irqConfigure(uint32_t address, uint32_t data) {
       if (address == IRQ_PENDING0 + 4 * half && set && source.edge) source.pending = false;
     }
   }
+
+  // Writing 1 to the top pending bit clears the bus-error flag of the last source
+  if (address == IRQ_PENDING0 + 4 && (data >> 31) && sys_.busError) {
+    IrqSource& source = sys_.irqs[NUM_IRQS - 1];
+    sys_.busError = false;
+    source.pending = source.edge ? false : source.line;
+  }
   if (address >= IRQ_PRIO0 && address < IRQ_PRIO0 + 32 && (address & 3u) == 0) {
     unsigned first = 8 * ((address - IRQ_PRIO0) / 4);
     for (unsigned index = 0; index < 8; ++index) sys_.irqs[first + index].priority = (data >> (4 * index)) & 0xfu;
@@ -184,6 +191,7 @@ void Model::irqSample(uint64_t cycle, uint64_t lines) {
     } else {
       source.pending = line;
     }
+    if (index == NUM_IRQS - 1 && sys_.busError) source.pending = true;
     if (source.pending && !wasPending) source.pendingSince = cycle;
     if (source.pending) {
       source.lastPending = cycle;
@@ -192,6 +200,18 @@ void Model::irqSample(uint64_t cycle, uint64_t lines) {
     source.line = line;
   }
 }
+
+// A device store's error response sets the bus-error flag, which holds the last source pending
+void Model::busErrorSet(uint64_t cycle) {
+  IrqSource& source = sys_.irqs[NUM_IRQS - 1];
+  sys_.busError = true;
+  if (!source.pending) source.pendingSince = cycle;
+  source.pending = true;
+  source.lastPending = cycle;
+  source.everPending = true;
+}
+
+bool Model::busError() const { return sys_.busError; }
 
 // Entry needs mstatus.MIE in user mode too
 bool Model::irqEligible() const {
@@ -262,7 +282,7 @@ bool Model::irqEntry(unsigned source, uint64_t cycle, uint64_t bound, BundleResu
   result.nextPc = mtvec_ + source * bundleBytes;
   pc_ = result.nextPc;
   sys_.mintlevel = ((level << 4) | taken.priority) & 0xffu;
-  if (taken.edge) sys_.irqs[source].pending = false;
+  if (taken.edge && !(source == NUM_IRQS - 1 && sys_.busError)) sys_.irqs[source].pending = false;
   sys_.eligibleSince = cycle;
   sys_.eligibleKey = (irqEligible() ? 0x100u : 0u) | (sys_.mintlevel & 0xfu);
   return true;

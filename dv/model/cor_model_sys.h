@@ -89,6 +89,7 @@ struct SystemState {
   uint32_t mintlevel = 0;
   bool meie = false;
   std::array<IrqSource, NUM_IRQS> irqs{};
+  bool busError = false;
   uint64_t eligibleSince = 0;
   uint32_t eligibleKey = 0;
   uint64_t cycle = 0;

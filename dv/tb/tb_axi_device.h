@@ -60,7 +60,6 @@ class AxiDevice {
   std::deque<DeviceRead>& reads() { return reads_; }
   std::deque<DeviceWrite>& writes() { return writes_; }
   std::deque<DeviceRead>& cutReads() { return cutReads_; }
-  uint64_t cutWrites() const { return cutWrites_; }
   uint32_t fifoPops() const { return fifoPops_; }
   uint64_t transfers() const { return transfers_; }
 
@@ -240,7 +239,7 @@ class AxiDevice {
     return maxDelay_ ? draw(stream, index, 0) % (maxDelay_ + 1) : 0;
   }
 
-  // A bus reset drops every device read and write still open, and the core completes them with errors
+  // Drop every device read and write still open at a bus reset, which the core completes with errors
   void reset() {
     for (const Pending& pending : pendingReads_) {
       if (pending.served.request.id != ID_DEVICE) continue;
@@ -252,7 +251,6 @@ class AxiDevice {
       }
       cutReads_.push_back(pending.served);
     }
-    cutWrites_ += writeRequests_.size() + responses_.size() + awHeld_.valid;
     awWait_.waited = 0;
     wWait_.waited = 0;
     for (ChannelWait& channel : arWait_) channel.waited = 0;
@@ -439,7 +437,6 @@ class AxiDevice {
   uint64_t awSince_ = 0;
   uint64_t arSince_ = 0;
   std::deque<DeviceRead> cutReads_;
-  uint64_t cutWrites_ = 0;
   std::deque<Beat> writeBeats_;
   std::deque<DeviceWrite> responses_;
   std::deque<Pending> pendingReads_;

@@ -108,7 +108,8 @@ class Harness {
   void setQuiet(bool quiet) { quiet_ = quiet; }
   void setIrqBound(uint64_t bound) { irqBound_ = bound; }
   void setDevice(tb::AxiDevice* device) { device_ = device; }
-  bool busWriteCut() const { return cutStores_ != 0; }
+  bool busWriteCut() const { return cutStores_ != 0 || resetBusErrors_ != 0; }
+  unsigned busWriteErrors() const { return busWriteErrors_; }
 
   // Bus reset pin edges, which open the window for device accesses completed with errors
   void busReset(bool low) {
@@ -376,7 +377,20 @@ class Harness {
       }
       lastStoreAck_ = write.cycle;
       expectedStores_.pop_front();
+      if (write.resp != cor::AXI_OKAY) busWriteError(write.request.address);
     }
+  }
+
+  // A device store answered with an error sets the bus-error flag and records a syndrome
+  void busWriteError(uint32_t address) {
+    model_.busErrorSet(cycle_);
+    Syndrome syndrome;
+    syndrome.valid = true;
+    syndrome.cause = BUS_WRITE_CAUSE;
+    syndrome.bundlePc = address;
+    if (!firstSyndrome_.valid) firstSyndrome_ = syndrome;
+    lastSyndrome_ = syndrome;
+    ++busWriteErrors_;
   }
 
   // Device state and traffic left over at the end of a run
@@ -576,6 +590,11 @@ class Harness {
       fail(where + ": a withheld group has not committed yet");
       return;
     }
+    // A device store that a bus reset completed sets the flag at a time the bus does not show
+    if (source == cor::NUM_IRQS - 1 && !model_.busError() && busResets_ && cycle_ <= busWindowEnd_ + irqBound_) {
+      model_.busErrorSet(cycle_);
+      ++resetBusErrors_;
+    }
     cor::BundleResult entry;
     std::string error;
     if (!model_.irqEntry(source, cycle_, irqBound_, entry, error)) {
@@ -757,6 +776,8 @@ class Harness {
   unsigned cutStores_ = 0;
   unsigned cutLoadFaults_ = 0;
   unsigned cutFetchFaults_ = 0;
+  unsigned busWriteErrors_ = 0;
+  unsigned resetBusErrors_ = 0;
   unsigned orphanReads_ = 0;
   unsigned orphanWrites_ = 0;
   std::set<uint32_t> cutWords_;
@@ -1440,6 +1461,7 @@ int main(int argc, char** argv) {
       static_cast<unsigned>(std::strtoul(plusarg(argc, argv, "cfg_traffic", "0").c_str(), nullptr, 0));
   bool resetsAsked = corePulses.any() || busPulses.any() || debugPulses.any() || cfgBackground != 0;
   tb::CfgTraffic cfgTraffic(seed, cfgBackground);
+  cfgTraffic.onWrite = [&](uint32_t address, uint32_t data) { checker.model().configWrite(address, data); };
   tb::DebugProbe debugProbe;
   bool resetsLive = false;
   std::set<uint32_t> flippedWords;
@@ -2053,7 +2075,7 @@ int main(int argc, char** argv) {
       } else if (checker.busWriteCut() && (seen >> 31) && (seen & 0xfu) == BUS_WRITE_CAUSE) {
         // A device store cut by a bus reset records a bus write error at a time the trace does not give
         std::printf("harness: safety syndrome %03x holds the bus write error of a cut store\n", address);
-      } else if (((seen >> 31) != 0) != !fresh) {
+      } else if (((seen >> 31) != 0) != (!fresh || checker.busWriteErrors() != 0)) {
         std::printf("harness: safety syndrome %03x is %s after %s\n", address, seen >> 31 ? "valid" : "empty",
                     fresh ? "a run with no withhold" : "withheld groups");
         pass = false;

@@ -6,6 +6,7 @@
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
+#include <functional>
 #include <map>
 #include <random>
 #include <set>
@@ -108,8 +109,8 @@ class ResetPulses {
 
 // Configuration-port traffic during a run: a write of one register and its read-back at a time,
 // and one such pair in the first cycle after every reset ends. The register is IRQ_PRIO(7),
-// whose sources stay disabled, so the traffic never changes what the program sees. Level 1
-// leaves 20 to 60 cycles between pairs, level 2 none.
+// and every write that takes effect is handed to the reference model. Level 1 leaves 20 to 60
+// cycles between pairs, level 2 none.
 class CfgTraffic {
  public:
   static constexpr uint32_t REGISTER = 0x83c;
@@ -117,6 +118,8 @@ class CfgTraffic {
   CfgTraffic(uint32_t seed, unsigned background) : random_(seed * 7919u + 3u), background_(background) {
     candidates_.insert(0);
   }
+
+  std::function<void(uint32_t, uint32_t)> onWrite;
 
   const std::string& error() const { return error_; }
   bool idle() const { return state_ == IDLE && !probe_ && !readNext_; }
@@ -212,6 +215,7 @@ class CfgTraffic {
     if (writing_) {
       if (!coreLow_) candidates_.clear();
       candidates_.insert(value_);
+      if (onWrite) onWrite(REGISTER, value_);
       return;
     }
     if (!candidates_.count(data)) {

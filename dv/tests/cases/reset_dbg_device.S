@@ -1,0 +1,3 @@
+/* Device traffic in flight at each debug reset */
+
+#include "reset_device.inc"
