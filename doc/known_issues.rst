@@ -41,9 +41,10 @@ it fails. ``make test`` reports them and does not fail on them.
 * ``reset_bus_device`` (small build, every mode): the bus reset asserted at cycle 1088 meets a
   device access on the bus, and ``axi_valid_low_in_reset`` in ``cor_top.sv`` fires in that
   cycle. The same assertion fires in ``reset_bus_dma`` in mandatory mode on the large build.
-* ``reset_bus_store`` (every build and mode): the first bus reset, asserted while a device store
-  is on the bus (cycle 162 in mandatory mode on the large build), fires
-  ``axi_valid_low_in_reset`` in the same way.
+* ``reset_bus_store`` (every build and mode): a bus reset asserted while a device store is on the
+  bus (the third, at cycle 152 in mandatory mode on the large build) fires
+  ``axi_valid_low_in_reset`` in the same way. The two resets before it cut a device store each,
+  and the testbench accepted both.
 * ``reset_bus_apb`` (every build and mode): a bus reset that cuts a configuration transfer fires
   the APB slave's ``a_setup_holds`` assertion in ``cor_cfg.sv``. The testbench's APB master
   shares the bus reset and drops PSEL with the raw pin, while the slave's synchronized reset

@@ -1826,8 +1826,9 @@ unmapped address, takes the interrupt for each, reads the syndrome and clears th
 the local register window, and the testbench reads the syndromes over APB at the end.
 
 ``+commit_log=FILE`` writes a line for every bundle that completes, with its cycle, its bundle
-PC and 1 where the model splits it in this mode, so that the runs of two modes can be compared
-bundle by bundle.
+PC and 1 where the model splits it in this mode. ``dv/tb/mode_compare.py OFF MAND`` reads the
+logs of an off-mode and a mandatory-mode run and lists the first bundles whose completion departs
+from off mode plus one cycle per split bundle.
 
 Testbench DMA master
 ~~~~~~~~~~~~~~~~~~~~
