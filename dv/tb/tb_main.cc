@@ -504,7 +504,8 @@ class Harness {
   // A bundle at an enabled breakpoint must be preceded by a halt there
   bool breakpointMissed() {
     uint32_t bundlePc = model_.pc() & ~(config_.bundleBytes() - 1);
-    bool resumed = haltValid_ && haltPc_ == model_.pc();
+    // The replay of a withheld group commits before any halt, as it does before an interrupt
+    bool resumed = (haltValid_ && haltPc_ == model_.pc()) || afterWithhold_;
     haltValid_ = false;
     for (uint32_t breakpoint : breakpoints_) {
       if ((breakpoint & 1u) && (breakpoint & ~3u) == bundlePc && !resumed) {
@@ -1219,6 +1220,7 @@ int main(int argc, char** argv) {
   uint64_t maxCycles = std::strtoull(plusarg(argc, argv, "max_cycles", "200000").c_str(), nullptr, 0);
   bool allowMismatch = plusarg(argc, argv, "allow_mismatch", "0") != "0";
   bool expectFatal = plusarg(argc, argv, "expect_fatal", "0") != "0";
+  bool expectFatalHeld = plusarg(argc, argv, "expect_fatal_held", "0") != "0";
   bool stuckDetectMand = plusarg(argc, argv, "stuck_lane", "-1") != "-1" &&
                          plusarg(argc, argv, "stuck_detect_mand", "0") != "0";
   bool deviceBus = plusarg(argc, argv, "device_bus", "0") != "0";
@@ -1789,7 +1791,7 @@ int main(int argc, char** argv) {
     if (static_cast<bool>(top->fault_corrected_o) != checker.withheldAtEdge()) {
       checker.fail(std::string("fault_corrected_o is ") + (top->fault_corrected_o ? "high" : "low") + now +
                    (checker.withheldAtEdge() ? ", after a withheld group" : ", after no withheld group"));
-    } else if (top->fault_fatal_o) {
+    } else if (top->fault_fatal_o && !expectFatalHeld) {
       checker.fail("fault_fatal_o rose" + now + " with no fatal fault");
     } else if (top->fault_pairs_o & ~checker.faultyPairs()) {
       checker.fail("fault_pairs_o shows " + hex(top->fault_pairs_o, 1) + now + ", where the retry counts mark " +
@@ -1970,6 +1972,10 @@ int main(int argc, char** argv) {
   if (pass && dma && !dma->done()) {
     std::printf("harness: DMA finished %u of %u transfers%s\n", dma->completed(), dmaTransfers,
                 dma->mailboxDone() ? "" : ", mailbox not written");
+    pass = false;
+  }
+  if (pass && expectFatalHeld && !top->fault_fatal_o) {
+    std::printf("harness: fault_fatal_o is low at the end of a run that expects a fatal fault\n");
     pass = false;
   }
   if (pass && !checker.compareGprs()) pass = false;
