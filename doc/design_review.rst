@@ -32,7 +32,11 @@ named here runs in ``make test`` unless the row says otherwise.
      - high
      - The gate commits the slots before a device load, drains and acknowledges the store,
        then issues the load. Stores are never forwarded to device loads.
-     - ``device_fifo`` (a store then a device load in one bundle, to the device RAM and the FIFO) with ``+device_bus=1``, passed in every mode on the large and small builds, and the harness's check that a device load's read goes out only after every older device store's response. It is not in the test list yet (known issues).
+     - ``device_fifo`` (a store then a device load in one bundle, to the device RAM and the
+       FIFO) with ``+device_bus=1`` on the large, small, paired 8-slot and dedicated 2-slot
+       builds in every mode, whose mandatory cycle count on the large and paired 8-slot builds
+       is a listed known failure, and the harness's check that a device load's read goes out
+       only after every older device store's response
    * - R3
      - A correctable flip in a device load's base register gives both lanes the same wrong
        address, the read goes out with its side effect, and the replay commits the held
@@ -40,7 +44,7 @@ named here runs in ``make test`` unless the row says otherwise.
      - high
      - A device load issues only when no operand of its group has an ECC flag and no older
        slot raises an exception. The held response is tagged with PC, slot and address.
-     - ``device_fifo`` (a faulting slot 0 with a FIFO load in slot 1, and the pop count) as for R2, ``device_shadow`` (the shadow lane's address of a FIFO load forced wrong by the testbench: no bus read, a withhold, and one pop after the replay), the harness's check that every committed device load took exactly one bus read, and the device-port testbench (``make test-unit-lsu_device``: one bus read per load across replays, no read with a disagreeing shadow address, an operand ECC flag, an older exception or an older store of the same group, and none before older stores have drained). The register-file injection case is not yet covered.
+     - ``device_fifo`` (a faulting slot 0 with a FIFO load in slot 1, and the pop count) as for R2, ``device_shadow`` (the shadow lane's address of a FIFO load forced wrong by the testbench: no bus read, a withhold, and one pop after the replay), ``irq_device`` (a FIFO load whose group is withheld after the load has issued, on every third pass, where a bundle has a second memory slot), the harness's check that every committed device load took exactly one bus read, and the device-port testbench (``make test-unit-lsu_device``: one bus read per load across replays, no read with a disagreeing shadow address, an operand ECC flag, an older exception or an older store of the same group, and none before older stores have drained). The register-file injection case is not yet covered.
    * - R4
      - A hardware loop of count 4 has a mispredicted branch in its body. The EX1 redirect
        restores the count from the committed copy while the loop-end bundle is in flight,
@@ -50,7 +54,9 @@ named here runs in ``make test`` unless the row says otherwise.
        group's copy and WB redirects from the committed copy.
      - ``hwloop`` (a data-dependent branch in a body of count 9, nested loops, a split loop
        end), ``hwloop_irq`` (interrupts in the body) and ``hwloop_mpu``, every build and mode,
-       and the random restores of ``make test-unit-hwloop``
+       ``hwloop_mismatch`` in every mode (the loop-end bundle, and the first bundle of a nested
+       body, replayed on every third pass), and the random restores of ``make
+       test-unit-hwloop``
    * - R5
      - A slot-0 ``sb`` and a slot-1 ``lw`` of the same word stall forever, or a load waiting
        on an older partial store starves that store's drain or returns the old byte.
@@ -163,10 +169,14 @@ named here runs in ``make test`` unless the row says otherwise.
      - medium
      - The self-test drives every checker and gate input and reads the gate's enables back
        through a capture register.
-     - ``make test-unit-selftest`` (full pattern rounds pass on the clean checker and gate, and
-       stuck-at faults forced into two comparators and four points of the gate are reported),
-       ``make selftest-top`` (twelve programs in every mode with the self-test running)
-       and ``make selftest-coverage``
+     - ``selftest_run`` in every mode (a test every 40 cycles and then every 2
+       cycles beside loads, MACs, divides, stores, branches and CSR writes, with the model's
+       results and every test passed), ``selftest_stuck_compare`` and ``selftest_stuck_gate``
+       (the result comparator of pair 0 and the gate's control compare of pair 0 held at 0 for
+       the whole run, found by the self-test with a count, both syndromes and a held
+       ``fault_fatal_o``), ``make test-unit-selftest`` (stuck-at faults forced into two
+       comparators and four points of the gate) and ``make selftest-coverage`` (outside CI,
+       target missed, see known issues)
    * - R17
      - A bundle reads a device FIFO. Its read has been issued when an interrupt arrives, the
        trap discards the response, and after MRET the load pops the FIFO again. One word is
@@ -174,7 +184,11 @@ named here runs in ``make test`` unless the row says otherwise.
      - high
      - Once a device load's request is issued, interrupts and debug halts wait until its
        bundle commits, and the held response survives a replay in between.
-     - not yet covered by a test. The hold is built (the commit gate's hold input, driven from the issue of a device load until its held response is dropped), but no program raises an interrupt while a device load is outstanding.
+     - ``irq_device`` in every mode, which raises an interrupt every 197 cycles over a loop of
+       FIFO loads with ``+device_bus=1``, with one pop per committed load checked by the harness
+       and by the FIFO count. The harness's entry bound is widened to 64 cycles there, because
+       the hold lasts until the load's bundle commits, so the length of the hold is not
+       checked.
    * - R18
      - A correctable DTCM word is read by a load, a committed sub-word store to the same word
        drains, and the rollback then writes back the corrected old word. The store is lost.
@@ -192,8 +206,10 @@ named here runs in ``make test`` unless the row says otherwise.
      - high
      - The held response is dropped when its load's slot commits.
      - ``make model`` (``commit_replay`` checks that each device load commits its own
-       response). In the RTL the held response is dropped when the commit record shows its
-       slot's load. No directed program repeats a device load after a withhold.
+       response), and ``irq_device``, which repeats one FIFO load at the same PC, slot and
+       address with every third pass withheld after its load issued, so a held response kept
+       past its commit would leave a committed load without a bus read. No program withholds a
+       pass before its load issues, as the register-file flip of the case does.
    * - R20
      - A flip in fetch's speculative hardware-loop count ends a loop early. Both steering
        copies agree on the wrong exit and every commit check passes.

@@ -12,8 +12,6 @@ Features not yet built
 * The bus-error interrupt of a device write error. The error records a syndrome (cause 6) in
   the safety manager but raises no interrupt, because the interrupt controller has no internal
   source for it yet.
-* No test raises an interrupt while a device load is outstanding, so the hold of interrupts
-  behind an issued device load is covered only by the commit gate's interrupt assertions.
 * The rollback controller's triplicated retry state has no copy-disagreement output, so its
   repairs are not counted in ``CNT_COPY_FIX``. The flags of the CSRs, the interrupt controller,
   the MPU, the safety manager and the self-test are counted.
@@ -52,6 +50,18 @@ it fails. ``make test`` reports them and does not fail on them.
   model's results, but miss the cycle rule by a few cycles. Their refills and device responses
   come from the testbench's bus model, whose random delays are drawn per cycle, so each mode
   meets other delays. A bus model that draws its delays per transfer would remove this.
+* ``safety_clear_order`` (every build and mode): a window load of a counter or a syndrome in the
+  bundle right after a window store to ``SAFE_CLEAR`` reads the value from before the clear
+  (on the large build, ``CNT_DTCM_CORR`` read 1 at bundle ``0x720`` after the counter clear at
+  ``0x700``, where 0 is expected). The specification has a window load see every window store
+  before it, and the safety manager takes a clear one cycle after the write. Three bundles
+  between the store and the load hide it, which ``safety_counters`` does.
+* ``safety_rf_upset`` (large build, off and opportunistic mode): the testbench flips bit 9 of
+  ``x7`` and bit 40 of ``acc1`` one cycle after the program writes its mark, and the next reads
+  give the right values, but no group is withheld, ``fault_corrected_o`` does not pulse and no
+  syndrome is recorded, while ``CNT_GPR_CORR`` and ``CNT_ACC_CORR`` count 1. The commit gate's
+  condition 2 withholds every group with a correctable operand, as mandatory mode does (two
+  withholds, cause 2, at bundles ``0x5A0`` and ``0x7A0``). The cause is not found.
 * ``dma_mailbox`` does not assemble for the 2-slot builds (``.org`` moves backwards), so it runs
   on the large, small and paired 8-slot builds only.
 
@@ -107,8 +117,9 @@ Missed targets and open results
   outputs only, and the second added the checker's WB records. The gate's trap cause, EPC and
   value, CSR write address and data, BTB update, retired-operation count and next resume PC are
   not read by the self-test, and most undetected faults lie there.
-* Programs run with the self-test every 40 cycles only under ``make selftest-top``, which CI
-  does not call yet.
+* ``make selftest-top``, which runs twelve programs with the self-test every 40 cycles and
+  measures its cost, stays outside CI. In ``make test`` the self-test runs beside programs in
+  ``selftest_run`` only, in every mode.
 * CI time: a clean ``.ci/run`` took 2,190 s on 8 cores (lint, test and elab about 1,010 s, the
   mutants 1,180 s), against the requirements' aim of ten minutes for lint, test and elab and
   half an hour with the mutants. The run kept all 8 cores busy, so a 2-core machine would take
@@ -138,10 +149,20 @@ These events are not counted, or not counted where the register name says:
   ``SAFE_FAULTY`` at the end of every run. It bounds the ITCM and DTCM correction counters only
   from below after planted upsets, because they count flushed visits that the reference model
   cannot predict, and it does not compare the syndromes' field mask, which the trace does not
-  carry. Uncorrectable errors, phase-table parity errors, two errors of one kind in one cycle,
-  clears, saturation and writes of ``SAFE_LIMITS`` over the window are covered by the safety
-  manager's own testbench only (``make test-unit-safety``). Runs with forced lane faults
-  (``make test-faults``) skip the per-cycle checks.
+  carry. Phase-table parity errors and two errors of one kind in one cycle are covered by the
+  safety manager's own testbench only (``make test-unit-safety``). Runs with forced lane faults
+  (``make test-faults``) and with forced mismatches (``irq_mismatch``, ``dbg_mismatch``,
+  ``irq_device``, ``hwloop_mismatch``) skip the per-cycle checks.
+* Saturation is tested at the top level by ``safety_counters``, in which the testbench presets
+  every counter to ``0xFFFF_FFFE``. Only ``CNT_REPLAY`` and the four TCM counters receive events
+  there and saturate. The others are shown to hold the preset. The safety manager's own
+  testbench models saturation but its counts never reach it.
+* No top-level program produces a machine check, an I-cache parity error, a copy
+  disagreement or a re-pairing whose count is read back, so ``CNT_GPR_UNCORR``,
+  ``CNT_ICACHE_PARITY``, ``CNT_COPY_FIX`` and ``CNT_FAULTY_PAIRS`` are checked at the top level
+  only as zero (or as the preset) in runs without those events. ``CNT_GPR_CORR`` and
+  ``CNT_ACC_CORR`` are read after a testbench upset in ``safety_rf_upset``. ``fault_fatal_o`` is shown held until the end of a
+  run after a self-test failure, but no program resets the core after a fatal fault.
 
 Weaknesses
 ----------
@@ -244,10 +265,10 @@ Hardware loops and debug
   halted in user mode answers with the error bit.
 * EBREAK entry is covered by the debug unit's testbench only (``make test-unit-debug``). No
   top-level program enables it, and the reference model does not follow it.
-* A halt in the same cycle as a mismatch, a debug reset alone and an upset in the fetch copy of
-  a loop count are tested in the core-level testbench (``make test-unit-irqcore``) only. The
-  program harness has no command that pulses ``dbg_rst_ni`` and runs no injection together
-  with a debug sidecar.
+* An upset in the fetch copy of a loop count is tested in the core-level testbench (``make
+  test-unit-irqcore``) only. Halts and interrupts that meet a withheld group run at the top level
+  in ``dbg_mismatch`` and ``irq_mismatch``, where the testbench flips one result of a marked
+  group instead of injecting into a flop.
 
 Open points of the specification
 --------------------------------
@@ -268,3 +289,6 @@ question for the specification, and the model changes with its answer.
   bundle leaves the loop without counting.
 * Resuming from a breakpoint commits the bundle at the breakpoint before the breakpoint can
   halt again.
+* A breakpoint at the bundle of a withheld group does not halt before the replay, because a
+  halt follows the interrupt's boundary rule and the replay commits first. The testbench takes
+  this reading (``dbg_mismatch``).

@@ -1892,9 +1892,42 @@ the testbench bounds them from below instead: ``CNT_ITCM_CORR`` by the number of
 planted ITCM word that committed, and ``CNT_DTCM_CORR`` by the number of planted DTCM words whose
 first access was a load. ``CNT_ITCM_UNCORR`` and ``CNT_DTCM_UNCORR`` are bounded in the same way
 by the words with two flipped bits whose fetch or load faulted. Every other counter must then
-read zero. The saturation of the
-counters at ``0xFFFF_FFFF`` cannot be reached in a top-level run and is covered by the safety
-manager's own testbench (``make test-unit-safety``).
+read zero.
+
+Forced faults of the verification programs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A few programs need a fault that no sidecar can plant. The testbench binds small modules into
+the design for them, and each stays idle unless its plusarg is given in the program's ``.args``
+sidecar.
+
+=========================== ===================================================================
+Plusarg                     Effect
+=========================== ===================================================================
+``+mismatch_force=1``       Flips bit 0 of the shadow-lane result of pair 0 as the group leaves
+                            EX2, on every third pass of a group whose slot 0 computes
+                            ``0x7EC0_1000`` (``lui`` with ``0x7ec01``). The replay of a flipped
+                            pass is left alone, so the pair never reaches ``PAIR_FAIL_LIMIT``.
+                            The run needs ``+allow_mismatch=1``.
+``+selftest_stuck=1``       Holds the checker's result comparator of pair 0 at "equal" for the
+                            whole run.
+``+selftest_stuck=2``       Holds the commit gate's control compare of pair 0 at "equal" for the
+                            whole run.
+``+expect_fatal_held=1``    Expects ``fault_fatal_o`` high at the end of the run. Once it has
+                            risen it must stay high until the core reset, which the stuck-at
+                            module checks in every cycle.
+``+gpr_upset=1``            Flips bit 9 of the stored ``x7`` once, one cycle after a write of
+                            ``0x5AFE_0001`` to it. A write of another value arms it again.
+``+acc_upset=1``            Flips bit 40 of the stored ``acc1`` in the same way, after a write
+                            of ``0x5AFE_0002_5AFE_0002``.
+``+safety_preset=1``        Sets all three copies of every safety counter to ``0xFFFF_FFFE`` in
+                            the 16th cycle after the core reset, so that two events saturate a
+                            counter.
+=========================== ===================================================================
+
+The programs that use them read the safety and self-test registers through the local window
+and check them themselves, because a forced fault makes events that the trace does not fully
+show.
 
 Phase tables of test programs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
