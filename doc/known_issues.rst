@@ -56,11 +56,13 @@ it fails. ``make test`` reports them and does not fail on them.
   ``0x700``, where 0 is expected). The specification has a window load see every window store
   before it, and the safety manager takes a clear one cycle after the write. Three bundles
   between the store and the load hide it, which ``safety_counters`` does.
-* ``safety_rf_upset`` (large build, off and opportunistic mode): the testbench flips bit 9 of
-  ``x7`` and bit 40 of ``acc1`` one cycle after the program writes its mark, and the next reads
-  give the right values, but no group is withheld, ``fault_corrected_o`` does not pulse and no
-  syndrome is recorded, while ``CNT_GPR_CORR`` and ``CNT_ACC_CORR`` count 1. The commit gate's
-  condition 2 withholds every group with a correctable operand, as mandatory mode does (two
+* ``safety_rf_upset`` (large and paired builds in off and opportunistic mode, small
+  build in every mode): the
+  testbench flips bit 9 of ``x7`` and bit 40 of ``acc1`` one cycle after the program writes its
+  mark, and the next reads give the right values, but no group is withheld,
+  ``fault_corrected_o`` does not pulse and no syndrome is recorded, while ``CNT_GPR_CORR`` and
+  ``CNT_ACC_CORR`` count 1. The commit gate's condition 2 withholds every group with a
+  correctable operand, as mandatory mode on the paired builds does (on the large build two
   withholds, cause 2, at bundles ``0x5A0`` and ``0x7A0``). The cause is not found.
 * ``dma_mailbox`` does not assemble for the 2-slot builds (``.org`` moves backwards), so it runs
   on the large, small and paired 8-slot builds only.
@@ -161,8 +163,9 @@ These events are not counted, or not counted where the register name says:
   disagreement or a re-pairing whose count is read back, so ``CNT_GPR_UNCORR``,
   ``CNT_ICACHE_PARITY``, ``CNT_COPY_FIX`` and ``CNT_FAULTY_PAIRS`` are checked at the top level
   only as zero (or as the preset) in runs without those events. ``CNT_GPR_CORR`` and
-  ``CNT_ACC_CORR`` are read after a testbench upset in ``safety_rf_upset``. ``fault_fatal_o`` is shown held until the end of a
-  run after a self-test failure, but no program resets the core after a fatal fault.
+  ``CNT_ACC_CORR`` are read after a testbench upset in ``safety_rf_upset``. ``fault_fatal_o``
+  is shown held until the end of a run after a self-test failure, but no program resets the
+  core after a fatal fault.
 
 Weaknesses
 ----------

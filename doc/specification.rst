@@ -1905,10 +1905,10 @@ sidecar.
 Plusarg                     Effect
 =========================== ===================================================================
 ``+mismatch_force=1``       Flips bit 0 of the shadow-lane result of pair 0 as the group leaves
-                            EX2, on every third pass of a group whose slot 0 computes
-                            ``0x7EC0_1000`` (``lui`` with ``0x7ec01``). The replay of a flipped
-                            pass is left alone, so the pair never reaches ``PAIR_FAIL_LIMIT``.
-                            The run needs ``+allow_mismatch=1``.
+                            EX2, on every third pass of a group in which both lanes of pair 0
+                            compute ``0x7EC0_1000`` (``lui`` with ``0x7ec01`` in slot 0). The
+                            replay of a flipped pass is left alone, so the pair never reaches
+                            ``PAIR_FAIL_LIMIT``. The run needs ``+allow_mismatch=1``.
 ``+selftest_stuck=1``       Holds the checker's result comparator of pair 0 at "equal" for the
                             whole run.
 ``+selftest_stuck=2``       Holds the commit gate's control compare of pair 0 at "equal" for the
@@ -1927,7 +1927,8 @@ Plusarg                     Effect
 
 The programs that use them read the safety and self-test registers through the local window
 and check them themselves, because a forced fault makes events that the trace does not fully
-show.
+show. The replay of a withheld group commits before any halt, so the testbench does not expect
+a breakpoint to halt before it.
 
 Phase tables of test programs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -9,7 +9,9 @@ module tb_mismatch_force
     input logic rst_ni
 );
 
-  // A program marks a group by computing this value in slot 0 (lui with 0x7ec01)
+  // A program marks a group by computing this value in slot 0 (lui with 0x7ec01). Only a
+  // shadow lane that computes it too is flipped, so a lane that runs another slot in off
+  // mode is left alone.
   localparam word_t MARK = 32'h7ec0_1000;
   localparam int unsigned SHADOW_LANE = NUM_PAIRS;
 
@@ -18,10 +20,12 @@ module tb_mismatch_force
   bit          forcing;
   int unsigned passes;
   word_t       main_result;
+  word_t       shadow_result;
 
   initial enabled = $test$plusargs("mismatch_force=1");
 
   assign main_result = g_lane[0].u_lane.u_ex2.ck_d.result;
+  assign shadow_result = g_lane[SHADOW_LANE].u_lane.u_ex2.ck_d.result;
 
   // Flip bit 0 of the shadow copy on every third pass of the marked group through EX2. The
   // replay of a flipped pass is left alone, so the pair never reaches its failure limit, and
@@ -31,7 +35,7 @@ module tb_mismatch_force
       seen_q = 1'b0;
       if (forcing) release g_lane[SHADOW_LANE].u_lane.u_ex2.ck_d.result[0];
       forcing = 1'b0;
-    end else if (main_result == MARK && !seen_q) begin
+    end else if (main_result == MARK && shadow_result == MARK && !seen_q) begin
       seen_q = 1'b1;
       passes++;
       if (passes % 3 == 1) begin

@@ -5,5 +5,5 @@
   .text
   .globl test_main
 test_main:
-  selftest_expect_failure 20000, 0
+  selftest_expect_failure 20000
   test_pass
