@@ -56,10 +56,9 @@ it fails. ``make test`` reports them and does not fail on them.
   ``0x700``, where 0 is expected). The specification has a window load see every window store
   before it, and the safety manager takes a clear one cycle after the write. Three bundles
   between the store and the load hide it, which ``safety_counters`` does.
-* ``safety_rf_upset`` (large and paired builds in off and opportunistic mode, small
-  build in every mode): the
-  testbench flips bit 9 of ``x7`` and bit 40 of ``acc1`` one cycle after the program writes its
-  mark, and the next reads give the right values, but no group is withheld,
+* ``safety_rf_upset`` (paired builds in off and opportunistic mode, dedicated builds in every
+  mode): the testbench flips bit 9 of ``x7`` and bit 40 of ``acc1`` one cycle after the program
+  writes its mark, and the next reads give the right values, but no group is withheld,
   ``fault_corrected_o`` does not pulse and no syndrome is recorded, while ``CNT_GPR_CORR`` and
   ``CNT_ACC_CORR`` count 1. The commit gate's condition 2 withholds every group with a
   correctable operand, as mandatory mode on the paired builds does (on the large build two
