@@ -24,8 +24,8 @@ module tb_mismatch_force
 
   initial enabled = $test$plusargs("mismatch_force=1");
 
-  assign main_result = g_lane[0].u_lane.u_ex2.ck_d.result;
-  assign shadow_result = g_lane[SHADOW_LANE].u_lane.u_ex2.ck_d.result;
+  assign main_result = u_execute.g_lane[0].u_lane.u_ex2.ck_d.result;
+  assign shadow_result = u_execute.g_lane[SHADOW_LANE].u_lane.u_ex2.ck_d.result;
 
   // Flip bit 0 of the shadow copy on every third pass of the marked group through EX2. The
   // replay of a flipped pass is left alone, so the pair never reaches its failure limit, and
@@ -33,18 +33,18 @@ module tb_mismatch_force
   always @(negedge clk_i) begin
     if (!rst_ni || !enabled) begin
       seen_q = 1'b0;
-      if (forcing) release g_lane[SHADOW_LANE].u_lane.u_ex2.ck_d.result[0];
+      if (forcing) release u_execute.g_lane[SHADOW_LANE].u_lane.u_ex2.ck_d.result[0];
       forcing = 1'b0;
     end else if (main_result == MARK && shadow_result == MARK && !seen_q) begin
       seen_q = 1'b1;
       passes++;
       if (passes % 3 == 1) begin
-        force g_lane[SHADOW_LANE].u_lane.u_ex2.ck_d.result[0] = 1'b1;
+        force u_execute.g_lane[SHADOW_LANE].u_lane.u_ex2.ck_d.result[0] = 1'b1;
         forcing = 1'b1;
       end
     end else if (main_result != MARK) begin
       seen_q = 1'b0;
-      if (forcing) release g_lane[SHADOW_LANE].u_lane.u_ex2.ck_d.result[0];
+      if (forcing) release u_execute.g_lane[SHADOW_LANE].u_lane.u_ex2.ck_d.result[0];
       forcing = 1'b0;
     end
   end
