@@ -119,8 +119,9 @@ Missed targets and open results
   value, CSR write address and data, BTB update, retired-operation count and next resume PC are
   not read by the self-test, and most undetected faults lie there.
 * ``make selftest-top``, which runs twelve programs with the self-test every 40 cycles and
-  measures its cost, stays outside CI. In ``make test`` the self-test runs beside programs in
-  ``selftest_run`` only, in every mode.
+  measures its cost, stays outside CI. In ``make test`` the self-test runs beside the programs
+  ``selftest_run``, ``selftest_period0``, ``selftest_stuck_compare`` and
+  ``selftest_stuck_gate``, in every mode.
 * CI time: a clean ``.ci/run`` took 2,190 s on 8 cores (lint, test and elab about 1,010 s, the
   mutants 1,180 s), against the requirements' aim of ten minutes for lint, test and elab and
   half an hour with the mutants. The run kept all 8 cores busy, so a 2-core machine would take
