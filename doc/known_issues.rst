@@ -12,8 +12,6 @@ Features not yet built
 * The bus-error interrupt of a device write error. The error records a syndrome (cause 6) in
   the safety manager but raises no interrupt, because the interrupt controller has no internal
   source for it yet.
-* No test raises an interrupt while a device load is outstanding, so the hold of interrupts
-  behind an issued device load is covered only by the commit gate's interrupt assertions.
 * The rollback controller's triplicated retry state has no copy-disagreement output, so its
   repairs are not counted in ``CNT_COPY_FIX``. The flags of the CSRs, the interrupt controller,
   the MPU, the safety manager and the self-test are counted.
@@ -61,25 +59,19 @@ it fails. ``make test`` reports them and does not fail on them.
   whose completion leaves off mode plus one cycle per split bundle (``+commit_log`` and
   ``dv/tb/mode_compare.py``, seed 1).
 
-  ===================== ======= ========== ======================================================
-  Program               Build   Departure  First bundle that departs
-  ===================== ======= ========== ======================================================
-  ``ext_calls``         large   -3         ``0x800000C0`` at cycle 143 (off 135), in code outside
-                                           the ITCM
-  ``ext_calls``         p2      -3         ``0x80000030`` at cycle 137 (off 118)
-  ``randdev_large_2``   large   -4         ``0x1A80`` at cycle 1654 (off 1418), a device load in
-                                           slot 1 behind two device stores in ``0x1A60``
-  ``randdev_p2_1``      p2      +20        ``0x648`` at cycle 1127 (off 938), a device store in
-                                           slot 0 and a ``rem`` in slot 1, behind a device load
-  ``randdev_p8_1``      p8      +9         ``0x1780`` at cycle 1443 (off 1241), divides in slots
-                                           1 and 5, behind a device load in ``0x1760``
-  ===================== ======= ========== ======================================================
-
-  The ``ext_calls`` runs match the known deviation for refills, which start when F2 finds the
-  miss. The ``randdev_large_2`` run takes 4 cycles fewer over one bundle, more than the one
-  cycle per split that an AXI wait may absorb. In ``randdev_p2_1`` and ``randdev_p8_1`` a split
-  bundle with a divide right behind a device load takes 7 to 14 cycles more than off mode
-  each time it runs, and no deviation allows that. The causes are not found.
+  ===================== ======= ========== ===============================================* ``safety_clear_order`` (every build and mode): a window load of a counter or a syndrome in the
+  bundle right after a window store to ``SAFE_CLEAR`` reads the value from before the clear
+  (on the large build, ``CNT_DTCM_CORR`` read 1 at bundle ``0x720`` after the counter clear at
+  ``0x700``, where 0 is expected). The specification has a window load see every window store
+  before it, and the safety manager takes a clear one cycle after the write. Three bundles
+  between the store and the load hide it, which ``safety_counters`` does.
+* ``safety_rf_upset`` (paired builds in off and opportunistic mode, dedicated builds in every
+  mode): the testbench flips bit 9 of ``x7`` and bit 40 of ``acc1`` one cycle after the program
+  writes its mark, and the next reads give the right values, but no group is withheld,
+  ``fault_corrected_o`` does not pulse and no syndrome is recorded, while ``CNT_GPR_CORR`` and
+  ``CNT_ACC_CORR`` count 1. The commit gate's condition 2 withholds every group with a
+  correctable operand, as mandatory mode on the paired builds does (on the large build two
+  withholds, cause 2, at bundles ``0x5A0`` and ``0x7A0``). The cause is not found.
 * ``dma_mailbox`` does not assemble for the 2-slot builds (``.org`` moves backwards), so it runs
   on the large, small and paired 8-slot builds only.
 
@@ -168,10 +160,21 @@ These events are not counted, or not counted where the register name says:
   ``SAFE_FAULTY`` at the end of every run. It bounds the ITCM and DTCM correction counters only
   from below after planted upsets, because they count flushed visits that the reference model
   cannot predict, and it does not compare the syndromes' field mask, which the trace does not
-  carry. Uncorrectable errors, phase-table parity errors, two errors of one kind in one cycle,
-  clears, saturation and writes of ``SAFE_LIMITS`` over the window are covered by the safety
-  manager's own testbench only (``make test-unit-safety``). Runs with forced lane faults
-  (``make test-faults``) skip the per-cycle checks.
+  carry. Phase-table parity errors and two errors of one kind in one cycle are covered by the
+  safety manager's own testbench only (``make test-unit-safety``). Runs with forced lane faults
+  (``make test-faults``) and with forced mismatches (``irq_mismatch``, ``dbg_mismatch``,
+  ``irq_device``, ``hwloop_mismatch``) skip the per-cycle checks.
+* Saturation is tested at the top level by ``safety_counters``, in which the testbench presets
+  every counter to ``0xFFFF_FFFE``. Only ``CNT_REPLAY`` and the four TCM counters receive events
+  there and saturate. The others are shown to hold the preset. The safety manager's own
+  testbench models saturation but its counts never reach it.
+* No top-level program produces a machine check, an I-cache parity error, a copy
+  disagreement or a re-pairing whose count is read back, so ``CNT_GPR_UNCORR``,
+  ``CNT_ICACHE_PARITY``, ``CNT_COPY_FIX`` and ``CNT_FAULTY_PAIRS`` are checked at the top level
+  only as zero (or as the preset) in runs without those events. ``CNT_GPR_CORR`` and
+  ``CNT_ACC_CORR`` are read after a testbench upset in ``safety_rf_upset``. ``fault_fatal_o``
+  is shown held until the end of a run after a self-test failure, but no program resets the
+  core after a fatal fault.
 
 Weaknesses
 ----------
@@ -279,10 +282,10 @@ Hardware loops and debug
   halted in user mode answers with the error bit.
 * EBREAK entry is covered by the debug unit's testbench only (``make test-unit-debug``). No
   top-level program enables it, and the reference model does not follow it.
-* A halt in the same cycle as a mismatch, a debug reset alone and an upset in the fetch copy of
-  a loop count are tested in the core-level testbench (``make test-unit-irqcore``) only. The
-  program harness has no command that pulses ``dbg_rst_ni`` and runs no injection together
-  with a debug sidecar.
+* An upset in the fetch copy of a loop count is tested in the core-level testbench (``make
+  test-unit-irqcore``) only. Halts and interrupts that meet a withheld group run at the top level
+  in ``dbg_mismatch`` and ``irq_mismatch``, where the testbench flips one result of a marked
+  group instead of injecting into a flop.
 
 Open points of the specification
 --------------------------------
@@ -303,3 +306,6 @@ question for the specification, and the model changes with its answer.
   bundle leaves the loop without counting.
 * Resuming from a breakpoint commits the bundle at the breakpoint before the breakpoint can
   halt again.
+* A breakpoint at the bundle of a withheld group does not halt before the replay, because a
+  halt follows the interrupt's boundary rule and the replay commits first. The testbench takes
+  this reading (``dbg_mismatch``).
