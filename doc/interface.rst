@@ -107,11 +107,11 @@ ID 0 carries I-cache refills, each a 4-beat INCR burst of one 64-byte line, with
 outstanding. ID 1 carries device loads and stores as single beats of the access size, with the
 data on the byte lanes that the address selects. There is at most one device load and one
 device store outstanding. Stores are posted: a device store has left the core once its B
-response has returned, and an error response is reported as an imprecise bus error. A load's
-error response is a load access fault. A device load goes out only after every older store has
-been written or has its write response, and a device store goes out only after every older DTCM
-store has been written. A younger DTCM store may be written before an older device store
-reaches the bus. ``AxCACHE`` is ``0b0000`` for device accesses and
+response has returned. A load's error response is a load access fault. A device load goes out
+only after every older store has been written or has its write response. Stores leave the core
+in program order: a device store goes out only after every older DTCM store has been written,
+and a younger DTCM store is written only after the device store has been handed to the master.
+``AxCACHE`` is ``0b0000`` for device accesses and
 ``0b0010`` for refills. ``AxPROT`` bit 0 is set in machine mode and bit 2 for refills.
 
 ``RREADY`` and ``BREADY`` are always high. After a bus reset alone, every request that the
@@ -119,6 +119,12 @@ core had handed to the master completes toward the core with an error at once. A
 reset alone, the master drops the responses to requests made before the reset and takes no new
 request until all of them have returned. The valid outputs are low while ``bus_rst_ni`` is
 low.
+
+A device store's error response (``SLVERR`` or ``DECERR``) is an imprecise bus error. It sets
+the bus-error flag, which is interrupt source 63, and records a syndrome with cause 6 whose PC
+field holds the byte address of the store. A device store that the bus reset alone completes
+ends the same way. Clear the flag by writing 1 to bit 31 of IRQ_PENDING1. An entry does not
+clear it.
 
 Device loads and stores from the pipeline reach the master (see the specification's section on
 device accesses), and I-cache refills use ID 0.
@@ -258,6 +264,7 @@ Port                  Dir   Width  Description
 ===================== ===== ====== ==========================================================
 ``irq_i``             in    64     Interrupt sources, synchronous to ``clk_i`` and sampled
                                    at every rising edge. Bit ``n`` is source ``n``.
+                                   Source 63 is shared with the bus-error flag.
 ``fault_corrected_o`` out   1      One-cycle pulse in the cycle after every withheld group,
                                    whatever its cause.
 ``fault_fatal_o``     out   1      High from the first fatal event until the core reset: a
@@ -293,7 +300,9 @@ Offset    Name         Access Contents
 ``0x808`` IRQ_PENDING0 RW1C   Pending bits of sources 31:0. A level source reads its sampled
                               input. Writing 1 clears an edge source's bit, and a level
                               source ignores the write.
-``0x80C`` IRQ_PENDING1 RW1C   Pending bits of sources 63:32, as IRQ_PENDING0
+``0x80C`` IRQ_PENDING1 RW1C   Pending bits of sources 63:32, as IRQ_PENDING0. Bit 31 also
+                              reads 1 while the bus-error flag is set, and writing 1 to it
+                              clears the flag.
 ``0x810`` IRQ_EDGE0    RW     Trigger of sources 31:0, 1 for rising edge, 0 for level
 ``0x814`` IRQ_EDGE1    RW     Trigger of sources 63:32
 ``0x820`` IRQ_PRIO(k)  RW     ``0x820 + 4k`` for ``k`` from 0 to 7. Priorities of sources
@@ -362,7 +371,8 @@ when a syndrome is recorded.
    * - ``0xC14``, ``0xC1C``
      - SAFE_FIRST_PC, SAFE_LAST_PC
      - RO
-     - Bundle PC of the first and the latest syndrome
+     - Bundle PC of the first and the latest syndrome. For cause 6 it holds the byte address
+       of the device store, and for cause 7 the failing pattern.
    * - ``0xC40 + 4p``
      - CNT_MISMATCH(p)
      - RO

@@ -9,9 +9,6 @@ program runner without failing ``make test``. None of these is waived.
 Features not yet built
 ----------------------
 
-* The bus-error interrupt of a device write error. The error records a syndrome (cause 6) in
-  the safety manager but raises no interrupt, because the interrupt controller has no internal
-  source for it yet.
 * No test raises an interrupt while a device load is outstanding, so the hold of interrupts
   behind an issued device load is covered only by the commit gate's interrupt assertions.
 * The rollback controller's triplicated retry state has no copy-disagreement output, so its
@@ -131,8 +128,9 @@ These events are not counted, or not counted where the register name says:
 * Phase-table parity errors have no counter. They record a syndrome (cause 8), except in a
   cycle that already records a withhold or a machine check. ``PH_CTRL`` bit 8 still shows the
   error.
-* Bus write errors have no counter. They record a syndrome (cause 6) only, and only in a cycle
-  that records no withhold, machine check or phase-table parity error.
+* Bus write errors have no counter. Each sets the bus-error flag and records a syndrome
+  (cause 6), but a second error that arrives while the first waits for its record leaves no
+  syndrome.
 * The testbench checks the corrected pulse, the fatal level and the faulty-pair vector in every
   cycle, and the syndromes' cause, pair and bundle PC, the replay and mismatch counters and
   ``SAFE_FAULTY`` at the end of every run. It bounds the ITCM and DTCM correction counters only
@@ -151,8 +149,9 @@ Weaknesses
   response and read the device a second time. A flipped mask bit can let a device store reach
   the bus before an older DTCM store is written.
 * Device stores wait in a two-entry queue of their own beside the store buffer, where the
-  specification's plan has them drain through the store buffer. A younger DTCM store may
-  therefore be written before an older device store reaches the bus.
+  architecture has them drain through the store buffer. The queue keeps program order with the
+  buffer (see the specification's section "Device accesses"), but a group with a third device
+  store in flight waits in EX2 where a buffer entry would be free.
 * A device that never answers holds the oldest group in EX2 for good, and with it every
   interrupt and halt. The master has no time-out.
 * The I-cache's F2 path (tag compare, parity check, way select and SECDED encoding ahead of

@@ -778,6 +778,16 @@ pipeline, and while a replay completes. The controller's part of this latency is
 split and single-group bundles in mandatory mode and measured 4 to 5 cycles to the entry and 8
 cycles from the entry to the commit of the handler's first bundle.
 
+Source 63 is shared by ``irq_i[63]`` and the core's bus-error flag. The flag is set at the end
+of the cycle in which a device store completes with an error response, or is completed with an
+error by a bus reset alone (see "Device accesses"). While the flag is set, source 63 reads
+pending in IRQ_PENDING1 bit 31 and competes with its own enable and priority, whatever its
+trigger type. An entry does not clear the flag. Software clears it by writing 1 to bit 31 of
+IRQ_PENDING1, which also clears a pending edge of ``irq_i[63]``. A bus error in the cycle of the
+clear sets the flag again. The flag is held in three copies with a voter and is reset by the
+core reset. A handler tells a bus error from an ``irq_i[63]`` event by the syndrome that the
+safety manager recorded.
+
 Once the request of a device load has been issued on the bus, interrupts and debug halts are
 held off until the load's slot has committed, and the held response is kept through any replay
 in between (see "Device accesses").
@@ -1149,11 +1159,27 @@ make the load's side effect happen twice.
 
 Device stores are allocated in EX2 into a two-entry device store queue beside the store buffer,
 in program order, as address and data in one (72,64) codeword with triplicated valid, commit,
-size and privilege bits. The commit gate marks them committed, a rollback removes the
-uncommitted ones, and the committed head goes to the master as a posted write once every
-store-buffer entry that was valid at its allocation has drained. A full queue holds the group in
-EX2. A write error response is imprecise. It records a syndrome with cause 6 (bus write error)
-in the safety manager. The bus-error interrupt is not built yet.
+size and privilege bits. The commit gate marks them committed, and a rollback removes the
+uncommitted ones. A full queue holds the group in EX2. The order between the two structures is
+kept as follows:
+
+* The committed head of the queue goes to the master as a posted write once every store-buffer
+  entry older than it has drained.
+* A store-buffer entry younger than a queued device store does not drain until that device
+  store has been handed to the master.
+* At most one device store is outstanding on the bus.
+
+Stores therefore leave the core in program order, whether they go to the DTCM or to the bus. A
+DTCM store younger than a device store may be written before that device store's write
+response returns.
+
+A device store's write response is imprecise. An error response (``SLVERR`` or ``DECERR``) sets
+the bus-error flag of interrupt source 63 (see "Interrupts") and records a syndrome with
+cause 6 in the safety manager, whose PC field holds the byte address of the store (see
+"Syndromes"). A device store that has been handed to the master and has no response when the
+bus reset is asserted alone is completed the same way. A queued device store whose codeword is
+uncorrectable is dropped without a bus access and is a fatal fault, as for a store-buffer
+entry.
 
 DMA through the AXI slave
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1293,12 +1319,17 @@ Machine check                   5 uncorrectable ECC        pair 0, mask 0, the g
 Self-test failure               7 self-test failure        pair 0, mask 0, and in the PC field the
                                                            failing pattern: its class in bits 18:16
                                                            and its position in bits 15:0
+Bus write error                 6 bus write error          pair 0, mask 0, and in the PC field the
+                                                           byte address of the device store
 Phase-table parity error        8 phase-table parity       pair 0, mask 0, PC 0
 =============================== ========================== ===========================================
 
 A phase-table parity error in the cycle of a withhold, a machine check or a self-test failure
 leaves no syndrome, and a self-test failure in the cycle of a withhold or a machine check is
-counted but leaves no syndrome. Cause 6 (bus write error) has no source yet.
+counted but leaves no syndrome. A bus write error in the cycle of a withhold, a machine check or
+a self-test failure is kept and recorded in the first later cycle that records none of these. A
+second bus write error that arrives while one is kept leaves no syndrome, but still sets the
+bus-error flag.
 
 SAFE_FIRST and SAFE_FIRST_PC take the first syndrome after reset or after a clear, and keep it.
 SAFE_LAST and SAFE_LAST_PC take every syndrome. Bit 31 of SAFE_FIRST and SAFE_LAST is set once
@@ -1496,7 +1527,8 @@ Reset           Effect when asserted alone
 ``bus_rst_ni``  Resets the AXI master and slave boundary logic and the configuration APB
                 boundary logic. The core keeps running. A device access outstanding at the
                 reset completes toward the core with an error (a load access fault for a
-                load, a bus-error record for a store).
+                load, an instruction access fault for a refill, and the bus-error flag and
+                syndrome for a store).
 ``dbg_rst_ni``  Resets the debug port and the debug registers (breakpoints, halt-on-reset).
                 A halted core resumes at the PC where it halted.
 =============== ===========================================================================
