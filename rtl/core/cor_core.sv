@@ -247,6 +247,7 @@ module cor_core
   logic [MAX_SLOTS-1:0] ex2_exc_slots;
   logic older_clear;
   logic dev_write_err;
+  word_t dev_err_addr;
   logic lrw_clear;
   logic replay_window;
 
@@ -795,6 +796,7 @@ module cor_core
       .trap_i          (trap_valid),
       .dev_hold_irq_o  (irq_hold),
       .dev_write_err_o (dev_write_err),
+      .dev_err_addr_o  (dev_err_addr),
       .dev_req_o       (dev_req_o),
       .dev_rsp_i       (dev_rsp_i)
   );
@@ -947,6 +949,7 @@ module cor_core
       .level_i      (irq_level),
       .take_i       (irq_take),
       .take_source_i(irq_source),
+      .bus_err_i    (dev_write_err),
       .req_valid_o  (irq_valid),
       .req_source_o (irq_source),
       .req_prio_o   (irq_prio),
@@ -1328,10 +1331,6 @@ module cor_core
     end else if (phase_parity_o) begin
       safety_ev_o.syndrome.valid = 1'b1;
       safety_ev_o.syndrome.cause = SYN_PHASE_PARITY;
-    end else if (dev_write_err) begin
-      safety_ev_o.syndrome.valid = 1'b1;
-      safety_ev_o.syndrome.cause = SYN_BUS_WRITE;
-      safety_ev_o.syndrome.pc = arch_pc;
     end
 
     // Count the events
@@ -1346,6 +1345,7 @@ module cor_core
     safety_ev_o.dtcm_uncorr = load_uncorr;
     safety_ev_o.phase_parity = phase_parity_o;
     safety_ev_o.bus_write_err = dev_write_err;
+    safety_ev_o.bus_write_addr = dev_err_addr;
     safety_ev_o.icache_parity = icache_parity;
     safety_ev_o.selftest_fail = st_fail;
   end

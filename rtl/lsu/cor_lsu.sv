@@ -77,6 +77,7 @@ module cor_lsu
     input  logic                                 trap_i,
     output logic                                 dev_hold_irq_o,
     output logic                                 dev_write_err_o,
+    output word_t                                dev_err_addr_o,
     output cor_bus_pkg::dev_req_t                dev_req_o,
     input  cor_bus_pkg::dev_rsp_t                dev_rsp_i
 );
@@ -452,6 +453,7 @@ module cor_lsu
   mem_rsp_t [NUM_MEM-1:0] dev_rsp;
   mem_rsp_t [NUM_MEM-1:0] dev_shadow_rsp;
   logic [SB_ENTRIES-1:0] sb_valid;
+  logic dev_drain_block;
 
   always_comb begin
     for (int unsigned i = 0; i < SB_ENTRIES; i++) begin
@@ -479,6 +481,7 @@ module cor_lsu
       .sb_valid_i         (sb_valid),
       .sb_tail_i          (sb_tail),
       .sb_alloc_i         (alloc),
+      .sb_drain_block_o   (dev_drain_block),
       .commit_st_i        (commit_dev_st_i),
       .flush_i            (flush_i),
       .commit_i           (commit_i),
@@ -491,6 +494,7 @@ module cor_lsu
       .empty_o            (dev_empty),
       .hold_irq_o         (dev_hold_irq_o),
       .write_err_o        (dev_write_err_o),
+      .write_err_addr_o   (dev_err_addr_o),
       .lost_o             (dev_lost),
       .ld_valid_o         (dev_req_o.ld_valid),
       .ld_addr_o          (dev_req_o.ld_addr),
@@ -525,7 +529,7 @@ module cor_lsu
       .rst_ni      (rst_ni),
       .step_i      (back_step),
       .await_i     (await),
-      .head_ready_i(head_ready),
+      .head_ready_i(head_ready && !dev_drain_block),
       .head_lost_i (head_lost),
       .head_waddr_i(head_waddr),
       .head_strb_i (head_strb),

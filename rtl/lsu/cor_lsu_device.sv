@@ -29,10 +29,11 @@ module cor_lsu_device
     input logic [MAX_SLOTS-1:0] ex2_exc_slots_i,
     input logic                 older_clear_i,
 
-    // Store buffer, for the order of device stores behind TCM stores
-    input logic [SB_ENTRIES-1:0] sb_valid_i,
-    input logic [     IDX_W-1:0] sb_tail_i,
-    input logic [   NUM_MEM-1:0] sb_alloc_i,
+    // Store buffer, for the order of device stores against TCM stores
+    input  logic [SB_ENTRIES-1:0] sb_valid_i,
+    input  logic [     IDX_W-1:0] sb_tail_i,
+    input  logic [   NUM_MEM-1:0] sb_alloc_i,
+    output logic                  sb_drain_block_o,
 
     // Commit and flush
     input logic    [NUM_MEM-1:0] commit_st_i,
@@ -52,9 +53,10 @@ module cor_lsu_device
     output logic                   empty_o,
 
     // Reports
-    output logic hold_irq_o,
-    output logic write_err_o,
-    output logic lost_o,
+    output logic  hold_irq_o,
+    output logic  write_err_o,
+    output word_t write_err_addr_o,
+    output logic  lost_o,
 
     // Device load toward the AXI master
     output logic      ld_valid_o,
@@ -135,7 +137,11 @@ module cor_lsu_device
   logic [$clog2(QUEUE+1)-1:0] wanted;
   logic queue_full;
   logic st_take;
+  logic st_pop;
+  logic head_ready;
   logic st_out;
+  word_t out_addr_q;
+  logic [QUEUE-1:0] has_older;
   logic ex2_leave;
   // A corrected head word goes out clean, so only the data and the fatal flag are read
   /* verilator lint_off UNUSEDSIGNAL */
@@ -365,7 +371,7 @@ module cor_lsu_device
       older_d[e] = older_q[e] & sb_valid_i;
     end
 
-    if (st_take) begin
+    if (st_pop) begin
       for (int unsigned e = 0; e + 1 < QUEUE; e++) begin
         ctl_d[e] = ctl_d[e+1];
         payload_d[e] = payload_d[e+1];
@@ -436,13 +442,17 @@ module cor_lsu_device
 
   // Drain the head as a posted write after every older TCM store has left the buffer
   assign head_res = cor_secded_pkg::secded72_check(payload_q[0]);
-  assign st_valid_o = ctl_q[0].valid && ctl_q[0].committed && older_q[0] == '0 && !st_out;
+  assign head_ready = ctl_q[0].valid && ctl_q[0].committed && older_q[0] == '0 && !st_out;
+  assign st_valid_o = head_ready && !head_res.fatal;
   assign st_addr_o = head_res.data[XLEN-1:0];
   assign st_data_o = head_res.data[2*XLEN-1:XLEN];
   assign st_size_o = ctl_q[0].size;
   assign st_machine_o = ctl_q[0].machine;
   assign st_take = st_valid_o && st_ready_i;
-  assign lost_o = st_take && head_res.fatal;
+
+  // Drop an uncorrectable head without a bus access, since its address cannot be trusted
+  assign lost_o = head_ready && head_res.fatal;
+  assign st_pop = st_take || lost_o;
 
   cor_tmr_hold #(
       .WIDTH(1)
@@ -454,6 +464,34 @@ module cor_lsu_device
       .q_o   (st_out)
   );
 
+  // Keep the address of the store on the bus for its error record
+  always_ff @(posedge clk_i) begin
+    if (st_take) begin
+      out_addr_q <= st_addr_o;
+    end
+  end
+
+  assign write_err_addr_o = out_addr_q;
+
+  // Hold back TCM drains younger than a queued device store
+  // The buffer head is its oldest entry, so it is younger than a device store exactly when no
+  // entry older than that store is still valid. The valid vector masks the older bits because
+  // they clear a cycle after the drain.
+  always_comb begin
+    for (int unsigned e = 0; e < QUEUE; e++) begin
+      has_older[e] = (older_q[e] & sb_valid_i) != '0;
+    end
+  end
+
+  always_comb begin
+    sb_drain_block_o = 1'b0;
+    for (int unsigned e = 0; e < QUEUE; e++) begin
+      if (ctl_q[e].valid && !has_older[e]) begin
+        sb_drain_block_o = 1'b1;
+      end
+    end
+  end
+
   assign write_err_o = st_out && st_done_i && st_err_i;
 
   // Checks
@@ -464,6 +502,7 @@ module cor_lsu_device
   `COR_ASSERT(no_issue_when_disagreeing, ld_valid_o |-> (want & ~agree) == '0)
   `COR_ASSERT(held_until_commit, held && !drop && !ld_take |=> held)
   `COR_ASSERT(queue_in_order, !ctl_q[0].valid |-> !ctl_q[QUEUE-1].valid)
+  `COR_ASSERT(device_store_after_older_drains, st_valid_o |-> !has_older[0])
   `COR_ASSERT(committed_before_uncommitted,
               ctl_q[QUEUE-1].valid && ctl_q[QUEUE-1].committed |-> ctl_q[0].committed)
   `COR_ASSERT_KNOWN(load_valid_known, ld_valid_o)

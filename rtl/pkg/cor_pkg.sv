@@ -586,6 +586,7 @@ package cor_pkg;
     logic pair_faulty;
     logic selftest_fail;
     logic bus_write_err;
+    word_t bus_write_addr;
     logic phase_parity;
   } safety_ev_t;
 

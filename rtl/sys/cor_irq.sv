@@ -25,6 +25,9 @@ module cor_irq
     input logic    take_i,
     input irq_id_t take_source_i,
 
+    // Device store answered with an error, or cut by a bus reset
+    input logic bus_err_i,
+
     // Winner above the current level
     output logic    req_valid_o,
     output irq_id_t req_source_o,
@@ -39,6 +42,7 @@ module cor_irq
   localparam int unsigned NUM_SELECT = 2;
   localparam int unsigned WORD_SOURCES = XLEN;
   localparam int unsigned PRIO_PER_WORD = XLEN / PRIO_W;
+  localparam int unsigned BUS_ERR_SOURCE = NUM_IRQS - 1;
 
   // Register offsets within the page
   localparam logic [7:0] OFS_ENABLE = 8'h00;
@@ -52,7 +56,7 @@ module cor_irq
   logic [NUM_IRQS-1:0] sample_q;
   logic cfg_err, sample_err;
 
-  logic [NUM_IRQS-1:0] rise, pending, eligible, sw_clear, take_clear;
+  logic [NUM_IRQS-1:0] rise, pending, eligible, sw_clear, take_clear, bus_err_flag;
   logic [7:0] offset;
   logic page_ok, hit_enable, hit_pending, hit_edge, hit_prio;
   logic word_sel;
@@ -86,9 +90,11 @@ module cor_irq
     end
   end
 
-  // Pending state of every source
+  // Pending state of every source, with the bus-error flag on the last one
   assign rise = irq_i & ~sample_q;
-  assign pending = (cfg_q.trigger_edge & cfg_q.edge_pending) | (~cfg_q.trigger_edge & sample_q);
+  assign bus_err_flag = NUM_IRQS'(cfg_q.bus_err) << BUS_ERR_SOURCE;
+  assign pending = (cfg_q.trigger_edge & cfg_q.edge_pending) | (~cfg_q.trigger_edge & sample_q)
+                   | bus_err_flag;
 
   // Answer reads and flag unmapped offsets
   always_comb begin
@@ -135,6 +141,9 @@ module cor_irq
           | (reg_req_i.wdata & byte_mask);
     end
     cfg_d.edge_pending = cfg_q.trigger_edge & ((cfg_q.edge_pending & ~sw_clear & ~take_clear) | rise);
+
+    // Keep the bus-error flag through an entry, until software clears it
+    cfg_d.bus_err = (cfg_q.bus_err && !sw_clear[BUS_ERR_SOURCE]) || bus_err_i;
   end
 
   cor_tmr_reg #(
@@ -230,6 +239,9 @@ module cor_irq
   `COR_ASSERT(a_commit_needs_select, reg_req_i.commit |-> reg_req_i.sel && reg_req_i.write)
   `COR_ASSERT(a_request_above_level, req_valid_o |-> req_prio_o != '0)
   `COR_ASSERT(a_no_request_after_take, take_i |=> !req_valid_o)
+  `COR_ASSERT(a_bus_err_sets, bus_err_i |=> pending[BUS_ERR_SOURCE])
+  `COR_ASSERT(a_bus_err_kept, cfg_q.bus_err && !sw_clear[BUS_ERR_SOURCE] |=> cfg_q.bus_err)
   `COR_ASSERT_KNOWN(a_request_known, {req_valid_o, reg_rsp_o.err})
+  `COR_ASSERT_KNOWN(a_bus_err_known, bus_err_i)
 
 endmodule

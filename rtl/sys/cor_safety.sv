@@ -21,7 +21,8 @@ module cor_safety
     output reg_rsp_t reg_rsp_o,
 
     // Events and state from the core. Bus write errors and phase-table parity errors have no
-    // counter of their own and reach the registers through the syndrome only.
+    // counter of their own and reach the registers through the syndrome only. The core reports
+    // a bus write error beside its syndrome, and this unit records it.
     /* verilator lint_off UNUSEDSIGNAL */
     input safety_ev_t                 events_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -128,7 +129,7 @@ module cor_safety
   assign clear_counters = reg_req_i.commit && hit_clear && reg_req_i.strb[0] && reg_req_i.wdata[1];
 
   // Copy disagreements of this unit's own registers
-  localparam int unsigned NUM_COPIES_ERR = 6;
+  localparam int unsigned NUM_COPIES_ERR = 7;
 
   logic [NUM_COPIES_ERR-1:0] own_copy_err;
 
@@ -228,7 +229,36 @@ module cor_safety
 
   assign own_copy_err[5] = |counter_err;
 
+  // Bus write error, kept while a withhold, machine check or self-test failure takes the cycle
+  logic  core_syndrome;
+  logic  bus_pending;
+  logic  bus_record;
+  word_t bus_addr;
+  logic  bus_held_q;
+  word_t bus_held_addr_q;
+  logic  bus_held_d;
+  word_t bus_held_addr_d;
+
+  assign core_syndrome = events_q.syndrome.valid && events_q.syndrome.cause != SYN_PHASE_PARITY;
+  assign bus_pending = bus_held_q || events_q.bus_write_err;
+  assign bus_addr = bus_held_q ? bus_held_addr_q : events_q.bus_write_addr;
+  assign bus_record = bus_pending && !core_syndrome;
+  assign bus_held_d = bus_pending && core_syndrome;
+  assign bus_held_addr_d = bus_addr;
+
+  cor_tmr_reg #(
+      .WIDTH(1 + XLEN)
+  ) u_bus_held (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   ({bus_held_d, bus_held_addr_d}),
+      .q_o   ({bus_held_q, bus_held_addr_q}),
+      .err_o (own_copy_err[6])
+  );
+
   // First and latest syndrome
+  logic record;
+  word_t record_pc;
   syndrome_word_t event_word;
   syndrome_word_t first_d;
   syndrome_word_t first_q;
@@ -242,21 +272,29 @@ module cor_safety
   always_comb begin
     event_word = '0;
     event_word.valid = 1'b1;
-    event_word.mask = events_q.syndrome.mask;
-    event_word.pair = events_q.syndrome.pair;
-    event_word.cause = events_q.syndrome.cause;
+    record = events_q.syndrome.valid;
+    record_pc = events_q.syndrome.pc;
+    if (bus_record) begin
+      event_word.cause = SYN_BUS_WRITE;
+      record = 1'b1;
+      record_pc = bus_addr;
+    end else begin
+      event_word.mask  = events_q.syndrome.mask;
+      event_word.pair  = events_q.syndrome.pair;
+      event_word.cause = events_q.syndrome.cause;
+    end
 
     first_d = clear_syndromes_q ? '0 : first_q;
     first_pc_d = clear_syndromes_q ? '0 : first_pc_q;
     last_d = clear_syndromes_q ? '0 : last_q;
     last_pc_d = clear_syndromes_q ? '0 : last_pc_q;
-    if (events_q.syndrome.valid) begin
+    if (record) begin
       if (!first_d.valid) begin
         first_d = event_word;
-        first_pc_d = events_q.syndrome.pc;
+        first_pc_d = record_pc;
       end
       last_d = event_word;
-      last_pc_d = events_q.syndrome.pc;
+      last_pc_d = record_pc;
     end
   end
 
@@ -323,6 +361,8 @@ module cor_safety
 
   `COR_ASSERT(a_fatal_sticky, fatal_q |=> fatal_q)
   `COR_ASSERT(a_pairs_sticky, 1'b1 |=> (pairs_q & $past(pairs_q)) == $past(pairs_q))
+  `COR_ASSERT(a_bus_error_recorded,
+              bus_record |=> last_q.cause == SYN_BUS_WRITE && last_pc_q == $past(bus_addr))
   `COR_ASSERT(a_first_kept, first_q.valid && !clear_syndromes_q |=> $stable(first_q))
   `COR_ASSERT_KNOWN(a_outputs_known, {fault_corrected_o, fault_fatal_o, fault_pairs_o})
 

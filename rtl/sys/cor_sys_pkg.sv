@@ -139,6 +139,7 @@ package cor_sys_pkg;
     logic [NUM_IRQS-1:0]  trigger_edge;
     logic [NUM_IRQS-1:0]  edge_pending;
     prio_t [NUM_IRQS-1:0] prio;
+    logic                 bus_err;
   } irq_cfg_t;
 
   // Candidate of the priority select

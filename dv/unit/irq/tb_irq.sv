@@ -21,6 +21,7 @@ module tb_irq;
   prio_t level;
   logic take;
   irq_id_t take_source;
+  logic bus_err;
   logic req_valid;
   irq_id_t req_source;
   prio_t req_prio;
@@ -35,6 +36,7 @@ module tb_irq;
       .level_i      (level),
       .take_i       (take),
       .take_source_i(take_source),
+      .bus_err_i    (bus_err),
       .req_valid_o  (req_valid),
       .req_source_o (req_source),
       .req_prio_o   (req_prio),
@@ -43,6 +45,7 @@ module tb_irq;
 
   // Reference state, written from the register map
   logic [NUM_IRQS-1:0] ref_enable, ref_edge, ref_edge_pending, ref_sample;
+  logic ref_bus_err;
   prio_t [NUM_IRQS-1:0] ref_prio;
   irq_cand_t ref_group, ref_winner, ref_result;
   logic check_on = 1'b0;
@@ -53,6 +56,7 @@ module tb_irq;
     for (int i = 0; i < NUM_IRQS; i++) begin
       logic pending;
       pending = ref_edge[i] ? ref_edge_pending[i] : ref_sample[i];
+      if (i == NUM_IRQS - 1 && ref_bus_err) pending = 1'b1;
       if (ref_enable[i] && pending && ref_prio[i] != 0 && (!best.valid || ref_prio[i] > best.prio))
       begin
         best = '{valid: 1'b1, prio: ref_prio[i], source: irq_id_t'(i)};
@@ -124,6 +128,7 @@ module tb_irq;
     if (!rst_n) begin
       ref_sample <= '0;
       ref_edge_pending <= '0;
+      ref_bus_err <= 1'b0;
       ref_group <= '0;
       ref_winner <= '0;
       ref_result <= '0;
@@ -137,6 +142,7 @@ module tb_irq;
           end
         end
       end
+      ref_bus_err <= (ref_bus_err && !clear[NUM_IRQS-1]) || bus_err;
       if (take) begin
         clear[take_source] = 1'b1;
       end
@@ -210,6 +216,7 @@ module tb_irq;
     level = '0;
     take = 1'b0;
     take_source = '0;
+    bus_err = 1'b0;
     ref_enable = '0;
     ref_edge = '0;
     ref_prio = '0;
@@ -301,6 +308,42 @@ module tb_irq;
     check(!req_valid, "entry clears the edge bit while the input stays high");
     irq[63] = 1'b0;
 
+    $display("IRQ: bus-error flag on source 63");
+    @(negedge clk);
+    bus_err = 1'b1;
+    @(negedge clk);
+    bus_err = 1'b0;
+    repeat (4) @(negedge clk);
+    check(req_valid && req_source == 63, "bus error not requested on source 63");
+    reg_read(12'h80c, data, error);
+    check(data == 32'h8000_0000, "bus-error flag does not read in IRQ_PENDING1");
+    take = 1'b1;
+    take_source = req_source;
+    @(negedge clk);
+    take = 1'b0;
+    repeat (5) @(negedge clk);
+    check(req_valid && req_source == 63, "an entry cleared the bus-error flag");
+    reg_write(12'h814, 32'h0, 4'hf);
+    repeat (4) @(negedge clk);
+    check(req_valid && req_source == 63, "the flag depends on the trigger type");
+    fork
+      reg_write(12'h80c, 32'h8000_0000, 4'h8);
+      begin
+        @(negedge clk);
+        bus_err = 1'b1;
+        @(negedge clk);
+        bus_err = 1'b0;
+      end
+    join
+    reg_read(12'h80c, data, error);
+    check(data == 32'h8000_0000, "a bus error in the cycle of the clear was lost");
+    reg_write(12'h80c, 32'h8000_0000, 4'h8);
+    reg_read(12'h80c, data, error);
+    check(data == '0, "write of one does not clear the bus-error flag");
+    repeat (4) @(negedge clk);
+    check(!req_valid, "request after the bus-error flag was cleared");
+    reg_write(12'h814, 32'h8000_0000, 4'hf);
+
     $display("IRQ: a flip in one register copy or one select copy");
     check_on = 1'b0;
     for (int trial = 0; trial < 100; trial++) begin
@@ -342,6 +385,7 @@ module tb_irq;
       if ($urandom_range(99) < 2) begin
         level = prio_t'($urandom_range(15));
       end
+      bus_err = $urandom_range(199) == 0;
       if (req_valid) begin
         requests++;
         if ($urandom_range(99) < 30) begin
@@ -370,6 +414,7 @@ module tb_irq;
     @(negedge clk);
     reg_req = '0;
     take = 1'b0;
+    bus_err = 1'b0;
     $display("IRQ: %0d request cycles, %0d entries", requests, takes);
     check(takes > 100, "too few entries in the random phase");
 

@@ -185,6 +185,7 @@ module tb_lsu;
       .trap_i          (1'b0),
       .dev_hold_irq_o  (),
       .dev_write_err_o (),
+      .dev_err_addr_o  (),
       .dev_req_o       (),
       .dev_rsp_i       ('0)
   );

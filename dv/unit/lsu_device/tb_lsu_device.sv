@@ -42,6 +42,8 @@ module tb_lsu_device;
   logic empty;
   logic hold_irq;
   logic write_err;
+  word_t write_err_addr;
+  logic drain_block;
   logic lost;
   logic [NUM_MEM-1:0] dev_main;
   logic [NUM_MEM-1:0] dev_shadow;
@@ -76,6 +78,7 @@ module tb_lsu_device;
       .sb_valid_i         (sb_valid),
       .sb_tail_i          ('0),
       .sb_alloc_i         ('0),
+      .sb_drain_block_o   (drain_block),
       .commit_st_i        (commit_st),
       .flush_i            (flush),
       .commit_i           (commit),
@@ -88,6 +91,7 @@ module tb_lsu_device;
       .empty_o            (empty),
       .hold_irq_o         (hold_irq),
       .write_err_o        (write_err),
+      .write_err_addr_o   (write_err_addr),
       .lost_o             (lost),
       .ld_valid_o         (ld_valid),
       .ld_addr_o          (ld_addr),
@@ -276,10 +280,49 @@ module tb_lsu_device;
       seen = 1'b0;
       repeat (10) begin
         @(posedge clk);
-        if (write_err) seen = 1'b1;
+        if (write_err) begin
+          seen = 1'b1;
+          check(write_err_addr == RAM + 8, $sformatf(
+                "write error reported at %h, store was at %h", write_err_addr, RAM + 8));
+        end
       end
       check(seen && writes == 2, "a write error response was not reported");
     end
+
+    $display("phase: younger TCM drains wait for a queued device store");
+    next_write_err = 1'b0;
+    st_ready = 1'b0;
+    run_group(access (1'b0, RAM + 12, 0, 32'h5555_6666), '0, '0, got, shadow_got);
+    check(drain_block, "an uncommitted device store with no older entry let TCM drains pass");
+    #1 commit_st = 2'b01;
+    @(posedge clk);
+    #1 commit_st = '0;
+    repeat (4) @(posedge clk);
+    check(st_valid && drain_block, "a committed device store did not hold younger drains back");
+    #1 st_ready = 1'b1;
+    @(posedge clk);
+    #1;
+    check(!drain_block, "drains still held after the device store was handed over");
+    repeat (6) @(posedge clk);
+    check(writes == 3 && empty, "the device store did not reach the bus");
+
+    $display("phase: a device store waits for older TCM entries and lets them drain");
+    sb_valid = 16'h0030;
+    run_group(access (1'b0, RAM + 16, 0, 32'h7777_8888), '0, '0, got, shadow_got);
+    #1 commit_st = 2'b01;
+    @(posedge clk);
+    #1 commit_st = '0;
+    repeat (4) @(posedge clk);
+    check(!st_valid && !drain_block, "a device store passed older TCM entries, or held them");
+    #1 sb_valid = 16'h0020;
+    repeat (3) @(posedge clk);
+    check(!st_valid && !drain_block, "a device store went out with an older entry still valid");
+    #1 sb_valid = 16'h0000;
+    @(posedge clk);
+    #1;
+    check(drain_block, "drains younger than the device store were not held");
+    repeat (8) @(posedge clk);
+    check(writes == 4 && empty && !drain_block, "the device store did not drain after the buffer");
 
     $display("phase: a load waits for older stores to drain");
     next_write_err = 1'b0;

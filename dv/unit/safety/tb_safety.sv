@@ -138,6 +138,34 @@ module tb_safety;
 
   logic [31:0] rdata;
   logic err;
+
+  task automatic check_reg(string what, logic [11:0] offset, logic [31:0] expected);
+    logic [31:0] data;
+    logic error;
+    access (1'b0, BASE + offset, '0, data, error);
+    check(what, data, expected);
+    @(negedge clk);
+    req = '0;
+  endtask
+
+  // Clear the syndromes, then raise one bus write error beside an optional core syndrome
+  task automatic bus_error_case(logic with_syndrome, syn_cause_e cause, logic [31:0] addr);
+    logic [31:0] data;
+    logic error;
+    @(negedge clk);
+    access (1'b1, BASE + 12'h008, 32'h1, data, error);
+    @(negedge clk);
+    req = '0;
+    events = '0;
+    events.bus_write_err = 1'b1;
+    events.bus_write_addr = addr;
+    events.syndrome.valid = with_syndrome;
+    events.syndrome.cause = cause;
+    events.syndrome.pc = 32'h0000_0460;
+    @(negedge clk);
+    events = '0;
+    repeat (4) @(negedge clk);
+  endtask
   safety_ev_t prev_events;
   logic prev_copy;
   logic prev_clear_syn;
@@ -273,6 +301,21 @@ module tb_safety;
       check("CNT_COPY_FIX after the flipped copy", rdata, ref_count[16][31:0] + 1);
     end
     req = '0;
+
+    // Bus write errors: recorded alone, kept behind a withhold, ahead of a phase-table error
+    $display("tb_safety: bus write error records");
+    bus_error_case(1'b0, SYN_NONE, 32'h8000_0104);
+    check_reg("SAFE_FIRST after a bus error", 12'h010, 32'h8000_0006);
+    check_reg("SAFE_FIRST_PC after a bus error", 12'h014, 32'h8000_0104);
+    bus_error_case(1'b1, SYN_MISMATCH, 32'h8000_0208);
+    check_reg("SAFE_FIRST with a withhold in the same cycle", 12'h010, 32'h8000_0001);
+    check_reg("SAFE_FIRST_PC with a withhold in the same cycle", 12'h014, 32'h0000_0460);
+    check_reg("SAFE_LAST after the kept bus error", 12'h018, 32'h8000_0006);
+    check_reg("SAFE_LAST_PC after the kept bus error", 12'h01c, 32'h8000_0208);
+    bus_error_case(1'b1, SYN_PHASE_PARITY, 32'h8000_030c);
+    check_reg("SAFE_FIRST with a phase-table error in the same cycle", 12'h010, 32'h8000_0006);
+    check_reg("SAFE_FIRST_PC with a phase-table error in the same cycle", 12'h014, 32'h8000_030c);
+    check_reg("SAFE_LAST with a phase-table error in the same cycle", 12'h018, 32'h8000_0006);
 
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
