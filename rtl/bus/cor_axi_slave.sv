@@ -282,12 +282,13 @@ module cor_axi_slave
   assign done_valid = flush_q ? '0 : done_valid_i;
 
   // Take a write burst once the previous one has all its data, and nothing in the cycle before
-  // the bus reset
-  assign awready_o = !aw_open_q && !flush_q && !bus_block_i;
+  // the bus reset. Every READY drops with the reset pin, like the VALIDs, so a master that is
+  // cut by the pin completes no handshake in the edges before the synchronized reset.
+  assign awready_o = !aw_open_q && !flush_q && !bus_block_i && raw_rst_ni;
   assign aw_take = awvalid_i && awready_o;
 
   // Take write data into the beat queue
-  assign wready_o = aw_open_q && !wq_full && !bus_block_i;
+  assign wready_o = aw_open_q && !wq_full && !bus_block_i && raw_rst_ni;
   assign w_take = wvalid_i && wready_o;
   assign w_strb = wstrb_i & lane_mask(aw_q.addr, aw_q.size);
 
@@ -450,7 +451,7 @@ module cor_axi_slave
   assign bresp_o = b_head.resp;
 
   // Take a read burst once the previous one has returned all its beats
-  assign arready_o = !ar_open_q && !flush_q && !bus_block_i;
+  assign arready_o = !ar_open_q && !flush_q && !bus_block_i && raw_rst_ni;
   assign ar_take = arvalid_i && arready_o;
 
   // Issue reads only with room for their data
@@ -584,14 +585,20 @@ module cor_axi_slave
   end
 
   // Protocol on the port
+  // A handshake cut by the reset pin is legal, so these checks stop at the pin rather than at
+  // the synchronized reset two or three edges later.
   `COR_ASSERT(aw_held, awvalid_i && !awready_o |=> awvalid_i && $stable
-                       ({awid_i, awaddr_i, awlen_i, awsize_i, awburst_i}))
-  `COR_ASSERT(w_held, wvalid_i && !wready_o |=> wvalid_i && $stable({wdata_i, wstrb_i, wlast_i}))
+                       ({awid_i, awaddr_i, awlen_i, awsize_i, awburst_i}), clk_i,
+              rst_ni && raw_rst_ni)
+  `COR_ASSERT(w_held, wvalid_i && !wready_o |=> wvalid_i && $stable({wdata_i, wstrb_i, wlast_i}),
+              clk_i, rst_ni && raw_rst_ni)
   `COR_ASSERT(ar_held, arvalid_i && !arready_o |=> arvalid_i && $stable
-                       ({arid_i, araddr_i, arlen_i, arsize_i, arburst_i}))
-  `COR_ASSERT(b_held, bvalid_o && !bready_i |=> bvalid_o && $stable({bid_o, bresp_o}))
+                       ({arid_i, araddr_i, arlen_i, arsize_i, arburst_i}), clk_i,
+              rst_ni && raw_rst_ni)
+  `COR_ASSERT(b_held, bvalid_o && !bready_i |=> bvalid_o && $stable({bid_o, bresp_o}), clk_i,
+              rst_ni && raw_rst_ni)
   `COR_ASSERT(r_held, rvalid_o && !rready_i |=> rvalid_o && $stable
-                      ({rid_o, rresp_o, rlast_o, rdata_o}))
+                      ({rid_o, rresp_o, rlast_o, rdata_o}), clk_i, rst_ni && raw_rst_ni)
   `COR_ASSERT(wlast_counts_beats, w_take |-> wlast_i == (aw_q.count == aw_q.len))
   `COR_ASSERT(wrap_length,
               aw_take && awburst_i == BURST_WRAP |-> awlen_i inside {8'd1, 8'd3, 8'd7, 8'd15})
@@ -612,5 +619,13 @@ module cor_axi_slave
   `COR_ASSERT(reads_in_flight_bounded, 32'(r_inflight_q) + 32'(r_count) <= R_DEPTH)
   `COR_ASSERT(no_b_before_last_beat, b_push |-> w_complete_last)
   `COR_ASSERT_KNOWN(valids_known, {awready_o, wready_o, bvalid_o, arready_o, rvalid_o})
+
+  // Check the pin-forced outputs on the falling edge, because the pin may change with the
+  // rising edge and the sampled values would then mix the two sides of the change
+  `COR_ASSERT(valids_low_at_pin, !raw_rst_ni |-> !(bvalid_o || rvalid_o), !clk_i, 1'b1)
+  `COR_ASSERT(nothing_taken_at_pin, !raw_rst_ni |-> !(awready_o || wready_o || arready_o), !clk_i,
+              1'b1)
+  `COR_ASSERT_KNOWN(requests_known, {awvalid_i, wvalid_i, arvalid_i, bready_i, rready_i}, clk_i,
+                    rst_ni && raw_rst_ni)
 
 endmodule

@@ -16,6 +16,7 @@ module cor_cfg
 ) (
     input logic clk_i,
     input logic bus_rst_ni,
+    input logic raw_bus_rst_ni,
     input logic rst_ni,
     input logic bus_block_i,
     input logic core_block_i,
@@ -252,12 +253,15 @@ module cor_cfg
   assign default_mode_o = (mode_q == 2'd3) ? MODE_MANDATORY : mode_e'(mode_q);
 
   // Protocol
+  // A master drops PSEL with the reset pin, two or three edges before this slave's reset, and the
+  // transfer it cuts has no access phase and so no effect. The transfer checks stop at the pin.
   `COR_ASSERT(a_enable_needs_select, penable_i |-> psel_i, clk_i, bus_rst_ni)
-  `COR_ASSERT(a_access_follows_setup, access |-> $past(setup), clk_i, bus_rst_ni)
+  `COR_ASSERT(a_access_follows_setup, access |-> $past(setup), clk_i, bus_rst_ni && raw_bus_rst_ni)
   `COR_ASSERT(a_setup_holds, setup |=> access && $stable({paddr_i, pwrite_i, pwdata_i}), clk_i,
-              bus_rst_ni)
-  `COR_ASSERT(a_setup_strobes_hold, setup |=> $stable(pstrb_i), clk_i, bus_rst_ni)
+              bus_rst_ni && raw_bus_rst_ni)
+  `COR_ASSERT(a_setup_strobes_hold, setup |=> $stable(pstrb_i), clk_i, bus_rst_ni && raw_bus_rst_ni)
   `COR_ASSERT(a_transfer_ends, access && pready_o |=> !access, clk_i, bus_rst_ni)
+  `COR_ASSERT(a_no_write_at_pin, !raw_bus_rst_ni |-> !(port_commit && !core_wr_go), !clk_i, 1'b1)
   `COR_ASSERT(a_error_only_on_ready, pslverr_o && access |-> pready_o, clk_i, bus_rst_ni)
   `COR_ASSERT_KNOWN(a_read_data_known, access && pready_o && !pwrite_i ? prdata_o : '0, clk_i,
                     bus_rst_ni)

@@ -213,6 +213,7 @@ module cor_top
   ) u_cfg (
       .clk_i         (clk_i),
       .bus_rst_ni    (bus_rst_n),
+      .raw_bus_rst_ni(bus_rst_ni),
       .rst_ni        (core_rst_n),
       .bus_block_i   (bus_block),
       .core_block_i  (core_block),
@@ -546,11 +547,12 @@ module cor_top
   `COR_STATIC_ASSERT(g_check_phase, PHASE_ENTRIES >= 8 && PHASE_ENTRIES <= 64,
                      "PHASE_ENTRIES must be from 8 to 64")
 
-  // Check the VALID outputs against the pin
+  // Check the VALID outputs against the pin on the falling edge, since the pin may change with
+  // the rising edge
   `COR_ASSERT(
       axi_valid_low_in_reset,
       !bus_rst_ni |-> !(m_axi_awvalid_o || m_axi_wvalid_o || m_axi_arvalid_o || s_axi_bvalid_o || s_axi_rvalid_o),
-      clk_i, 1'b1)
+      !clk_i, 1'b1)
   // Fault outputs are known out of reset
   `COR_ASSERT_KNOWN(fault_outputs_known, {fault_corrected_o, fault_fatal_o}, clk_i, core_rst_n)
 

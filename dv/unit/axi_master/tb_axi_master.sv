@@ -48,15 +48,41 @@ module tb_axi_master;
   logic [127:0] wdata, rdata = '0;
   logic [15:0] wstrb;
 
+  // Synchronize both resets as the top level does, so each pin leads its domain's reset. The
+  // synchronizer flops start unknown, so the first reset also reaches the master directly.
+  logic bus_rst_sync_n, bus_block, core_rst_sync_n, core_block;
+  logic bus_sync_n, core_sync_n;
+  logic bus_down;
+  logic powered = 1'b0;
+
+  cor_rst_sync u_bus_rst_sync (
+      .clk_i  (clk),
+      .rst_ni (bus_rst_n),
+      .rst_no (bus_sync_n),
+      .block_o(bus_block)
+  );
+
+  cor_rst_sync u_core_rst_sync (
+      .clk_i  (clk),
+      .rst_ni (core_rst_n),
+      .rst_no (core_sync_n),
+      .block_o(core_block)
+  );
+
+  assign bus_rst_sync_n = bus_sync_n && powered;
+  assign core_rst_sync_n = core_sync_n && powered;
+
+  assign bus_down = bus_block || !bus_rst_sync_n;
+
   cor_axi_master #(
       .ID_W(ID_W)
   ) u_master (
       .clk_i         (clk),
-      .bus_rst_ni    (bus_rst_n),
+      .bus_rst_ni    (bus_rst_sync_n),
       .raw_bus_rst_ni(bus_rst_n),
-      .core_rst_ni   (core_rst_n),
-      .bus_block_i   (1'b0),
-      .core_block_i  (1'b0),
+      .core_rst_ni   (core_rst_sync_n),
+      .bus_block_i   (bus_block),
+      .core_block_i  (core_block),
       .ld_valid_i    (ld_valid),
       .ld_addr_i     (ld_addr),
       .ld_size_i     (ld_size),
@@ -307,42 +333,45 @@ module tb_axi_master;
   endtask
 
   // A refill, a device load and a device store outstanding at a bus reset all end in errors,
-  // and a load in the first cycle after the reset goes out normally
+  // and a load in the first cycle after the reset goes out normally. A request that the device
+  // answers before the block reaches the master ends normally.
   task automatic bus_reset_all();
     word_t refill_addr;
-    int unsigned loads, stores, refills, load_errs, store_errs, refill_errs;
+    int unsigned loads, stores, refills, clean_late;
     int unsigned pops;
     start_all(refill_addr);
     loads = 0;
     stores = 0;
     refills = 0;
-    load_errs = 0;
-    store_errs = 0;
-    refill_errs = 0;
+    clean_late = 0;
     bus_rst_n = 1'b0;
     device_reset = 1'b1;
-    for (int n = 0; n < 4; n++) begin
+    #1;
+    check(!arvalid && !awvalid && !wvalid, "master valid high after the bus reset pin fell");
+    for (int n = 0; n < 5; n++) begin
       @(posedge clk);
       loads += ld_done;
       stores += st_done;
       refills += rf_beat && rf_last;
-      load_errs += ld_done && ld_err;
-      store_errs += st_done && st_err;
-      refill_errs += rf_beat && rf_last && rf_err;
+      clean_late += bus_down && ((ld_done && !ld_err) || (st_done && !st_err)
+                                 || (rf_beat && !rf_err));
       #1;
       check(!arvalid && !awvalid && !wvalid, "master valid high during the bus reset");
-      check(!ld_ready && !st_ready && !rf_ready, "master took a request during the bus reset");
+      check(!bus_down || !(ld_ready || st_ready || rf_ready),
+            "master took a request during the bus reset");
     end
     check(loads == 1 && stores == 1 && refills == 1, $sformatf(
-          "bus reset answered %0d loads, %0d stores, %0d refills, expected one each", loads,
-          stores, refills));
-    check(load_errs == 1 && store_errs == 1 && refill_errs == 1,
-          "a request answered at a bus reset had no error");
+          "bus reset answered %0d loads, %0d stores, %0d refills, expected one each",
+          loads,
+          stores,
+          refills
+          ));
+    check(clean_late == 0, "a request answered after the bus block had no error");
     device_reset = 1'b0;
     pops = fifo_pops;
 
     // Load in the first cycle after the reset ends
-    ld_addr  = FIFO_ADDR;
+    ld_addr = FIFO_ADDR;
     ld_valid = 1'b1;
     bus_rst_n = 1'b1;
     do @(posedge clk); while (!ld_ready);
@@ -361,10 +390,10 @@ module tb_axi_master;
     int unsigned waited;
     start_all(refill_addr);
     core_rst_n = 1'b0;
-    repeat (2) @(posedge clk);
+    repeat (4) @(posedge clk);
     answered = ld_answered + st_answered + rf_answered;
     #1;
-    ld_addr  = FIFO_ADDR;
+    ld_addr = FIFO_ADDR;
     ld_valid = 1'b1;
     core_rst_n = 1'b1;
     waited = 0;
@@ -391,17 +420,25 @@ module tb_axi_master;
   end
 
   initial begin
-    repeat (3) @(posedge clk);
+    repeat (4) @(posedge clk);
     #1;
     bus_rst_n  = 1'b1;
     core_rst_n = 1'b1;
+    powered    = 1'b1;
 
     $display("phase: random loads, stores and refills with errors");
     for (int n = 0; n < REQUESTS; n++) one_request();
     repeat (2) @(posedge clk);
     check(ld_answered == ld_issued && st_answered == st_issued && rf_answered == rf_issued,
-          $sformatf("answers: loads %0d of %0d, stores %0d of %0d, refills %0d of %0d",
-                    ld_answered, ld_issued, st_answered, st_issued, rf_answered, rf_issued));
+          $sformatf(
+          "answers: loads %0d of %0d, stores %0d of %0d, refills %0d of %0d",
+          ld_answered,
+          ld_issued,
+          st_answered,
+          st_issued,
+          rf_answered,
+          rf_issued
+          ));
     check(fifo_pops == fifo_next - 1, "FIFO count mismatch");
     $display("loads %0d (%0d errors), stores %0d (%0d errors), refills %0d", ld_issued, ld_errors,
              st_issued, st_errors, rf_issued);
@@ -415,8 +452,8 @@ module tb_axi_master;
     #1 ld_valid = 1'b0;
     bus_rst_n = 1'b0;
     device_reset = 1'b1;
-    while (!ld_done) @(posedge clk);
-    check(ld_err, "load outstanding at a bus reset answered without an error");
+    do @(posedge clk); while (!ld_done);
+    check(ld_err || !bus_down, "load outstanding at a bus reset answered without an error");
     repeat (3) @(posedge clk);
     #1;
     bus_rst_n = 1'b1;
@@ -432,7 +469,7 @@ module tb_axi_master;
     #1;
     ld_valid   = 1'b0;
     core_rst_n = 1'b0;
-    repeat (2) @(posedge clk);
+    repeat (4) @(posedge clk);
     #1 core_rst_n = 1'b1;
     // Nothing new issues until the old response is back, and the core never sees it
     begin

@@ -63,15 +63,39 @@ module tb_axi_slave;
 
   assign core_live = core_rst_n && !itcm_busy && !dtcm_busy;
 
+  // Synchronize the bus reset as the top level does, so the pin leads the slave's reset. The
+  // synchronizer flops start unknown, so the first reset also reaches the slave directly.
+  logic bus_rst_sync_n;
+  logic sync_rst_n;
+  logic bus_block;
+  logic powered = 1'b0;
+
+  cor_rst_sync u_bus_rst_sync (
+      .clk_i  (clk),
+      .rst_ni (bus_rst_n),
+      .rst_no (sync_rst_n),
+      .block_o(bus_block)
+  );
+
+  assign bus_rst_sync_n = sync_rst_n && powered;
+
+  // Check that no handshake completes while the pin is low
+  always @(posedge clk) begin
+    if (!bus_rst_n && (awready || wready || arready)) begin
+      $error("a READY output is high while the bus reset pin is low");
+      errors++;
+    end
+  end
+
   cor_axi_slave #(
       .ID_W      (ID_W),
       .ITCM_BYTES(ITCM_BYTES),
       .DTCM_BYTES(DTCM_BYTES)
   ) u_slave (
       .clk_i       (clk),
-      .rst_ni      (bus_rst_n),
+      .rst_ni      (bus_rst_sync_n),
       .raw_rst_ni  (bus_rst_n),
-      .bus_block_i (1'b0),
+      .bus_block_i (bus_block),
       .core_live_i (core_live),
       .awid_i      (awid),
       .awaddr_i    (awaddr),
@@ -221,6 +245,7 @@ module tb_axi_slave;
       .trap_i          (1'b0),
       .dev_hold_irq_o  (),
       .dev_write_err_o (),
+      .dev_err_addr_o  (),
       .dev_req_o       (),
       .dev_rsp_i       ('0)
   );
@@ -868,6 +893,48 @@ module tb_axi_slave;
     end
   endtask
 
+  // Cut a W beat and a read address that wait for READY, and R beats that wait for RREADY, with
+  // the reset pin. The master drops its VALIDs with the pin, two edges before the slave's reset.
+  task automatic bus_reset_cut_case();
+    logic [  1:0] resp;
+    logic [127:0] value;
+    #1;
+    arid = '0;
+    araddr = DTCM_BASE;
+    arlen = 8'd15;
+    arsize = 3'd4;
+    arburst = BURST_INCR;
+    arvalid = 1'b1;
+    rready = 1'b0;
+    do @(posedge clk); while (!arready);
+    #1;
+    araddr = DTCM_BASE + 32'h100;
+    wdata  = {4{32'hbad0_0001}};
+    wstrb  = 16'hffff;
+    wlast  = 1'b1;
+    wvalid = 1'b1;
+    repeat (8) @(posedge clk);
+    if (arready || wready || !rvalid) begin
+      $error("cut case: the handshakes are not waiting before the reset");
+      errors++;
+    end
+    #1;
+    bus_rst_n = 1'b0;
+    arvalid = 1'b0;
+    wvalid = 1'b0;
+    repeat (4) @(posedge clk);
+    #1 bus_rst_n = 1'b1;
+    @(posedge clk iff bus_rst_sync_n && !bus_block);
+    write_word(DTCM_BASE + 32'h0c10, 4, 32'h600d_0006, resp);
+    expect_resp("first write after a cut handshake", resp, RESP_OKAY);
+    read_beat(DTCM_BASE + 32'h0c10, value, resp);
+    expect_resp("first read after a cut handshake", resp, RESP_OKAY);
+    if (value != {4{32'h600d_0006}}) begin
+      $error("beat written after a cut handshake reads %h", value);
+      errors++;
+    end
+  endtask
+
   // Watchdog
   // A one-byte DMA write in flight at a reset of one domain. An OKAY answer means the byte was
   // written. After a bus reset a write follows in its first cycle.
@@ -905,7 +972,7 @@ module tb_axi_slave;
 
     // Reset right behind the beat, for four cycles
     if (core) begin
-      tcm_init = 1'b0;
+      tcm_init   = 1'b0;
       core_rst_n = 1'b0;
     end else begin
       bus_rst_n = 1'b0;
@@ -986,6 +1053,7 @@ module tb_axi_slave;
     #1;
     bus_rst_n  = 1'b1;
     core_rst_n = 1'b1;
+    powered    = 1'b1;
 
     // The TCMs are zeroed after the first reset
     @(posedge clk iff core_live);
@@ -1017,6 +1085,9 @@ module tb_axi_slave;
 
     $display("phase: bus reset in mid-traffic");
     bus_reset_case();
+
+    $display("phase: bus reset pin cuts waiting handshakes");
+    bus_reset_cut_case();
 
     $display("phase: narrow write at each reset");
     narrow_reset_case(1'b1);

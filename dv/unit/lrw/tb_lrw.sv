@@ -72,6 +72,7 @@ module tb_lrw;
       .trap_i          (1'b0),
       .dev_hold_irq_o  (),
       .dev_write_err_o (),
+      .dev_err_addr_o  (),
       .dev_req_o       (),
       .dev_rsp_i       ('0)
   );
@@ -105,6 +106,7 @@ module tb_lrw;
   cor_cfg u_cfg (
       .clk_i         (clk),
       .bus_rst_ni    (rst_n),
+      .raw_bus_rst_ni(rst_n),
       .rst_ni        (rst_n),
       .bus_block_i   (1'b0),
       .core_block_i  (1'b0),

@@ -107,6 +107,7 @@ module tb_sys;
   ) u_cfg (
       .clk_i         (clk),
       .bus_rst_ni    (bus_rst_n),
+      .raw_bus_rst_ni(bus_rst_n),
       .rst_ni        (rst_n),
       .bus_block_i   (1'b0),
       .core_block_i  (1'b0),
