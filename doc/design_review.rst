@@ -272,7 +272,11 @@ named here runs in ``make test`` unless the row says otherwise.
        where an ``OKAY`` answer must find the byte written and a write follows in the first
        cycle after the bus reset. The master half is covered by the bus-reset cases of
        its own testbench (``make test-unit-axi_master``), where an outstanding refill, device
-       load and device store each complete with an error. The pipeline issues no refills yet.
+       load and device store each complete with an error once the synchronized bus block
+       reaches the master. The store's error sets the bus-error flag of interrupt source 63
+       and records a cause-6 syndrome, which ``make test-unit-irq`` and
+       ``make test-unit-safety`` check at the unit level. No top-level program resets the bus
+       with a device store outstanding yet.
    * - R27
      - With synchronized assertion the AXI VALID outputs stay high for two or three edges after
        the reset pin falls, and are unknown for those edges at power-on, against the AXI rule
@@ -281,7 +285,13 @@ named here runs in ``make test`` unless the row says otherwise.
      - The VALID outputs of both AXI ports are forced low straight from the bus reset pin at
        the top level.
      - ``axi_valid_low_in_reset`` assertion of the top level in every top-level run, from the
-       random start state, and the master's own protocol assertions in every run. The TCM
+       random start state, the master's ``valids_low_at_pin`` and the slave's
+       ``valids_low_at_pin`` and ``nothing_taken_at_pin`` assertions in every run. The AXI
+       testbenches (``make test-unit-axi_master``, ``make test-unit-axi_slave``) drive each
+       reset through the synchronizer, so the pin leads the domain's reset as at the top
+       level. The slave's testbench cuts a waiting W beat, a waiting read address and R beats
+       that wait for RREADY with the pin, and checks that no READY is high while the pin is
+       low. The TCM
        enables are shown low in the cycle the core domain enters reset by
        ``block_leads_reset`` and ``block_covers_reset`` of the synchronizer with
        ``no_enable_before_reset`` of both TCMs, and the bus-domain block by

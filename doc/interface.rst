@@ -31,7 +31,10 @@ Port               Dir   Width  Description
 
 The reset inputs may come from any source. The specification's section "Resets" gives how they
 are synchronized, their minimum length and what each does alone. The VALID outputs of both AXI
-ports are low whenever ``bus_rst_ni`` is low, in the same cycle and without a clock edge.
+ports and the address and write data READY outputs of the AXI slave are low whenever
+``bus_rst_ni`` is low, in the same cycle and without a clock edge. You may drop the VALID inputs
+of the AXI slave and ``cfg_psel_i`` as soon as the pin falls. The transfer that this cuts has no
+effect.
 
 Each reset is sampled at the rising edges of ``clk_i``. Count the edges from the first edge at
 which the reset input is seen low (assertion) or high (release). Hold a reset low for at least

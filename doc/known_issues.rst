@@ -154,6 +154,12 @@ Weaknesses
   store in flight waits in EX2 where a buffer entry would be free.
 * A device that never answers holds the oldest group in EX2 for good, and with it every
   interrupt and halt. The master has no time-out.
+* The address of the device store on the bus, which a bus write error records in its syndrome,
+  is a single copy without parity. A flip there records a wrong address but changes no
+  architectural state.
+* The load-store unit testbench (``make test-unit-lsu``) makes no device accesses, so the hold
+  of TCM drains behind a queued device store is tested in the device port's own testbench
+  (``make test-unit-lsu_device``) and by the top-level device programs only.
 * The I-cache's F2 path (tag compare, parity check, way select and SECDED encoding ahead of
   predecode) has not been through synthesis, so its timing at 400 MHz is not measured.
 * The BTB holds only branches in the ITCM, so every taken branch in cached code costs the

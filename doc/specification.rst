@@ -1078,7 +1078,8 @@ are triplicated. Entries are handled as follows:
 * They are allocated in program order in EX2. A full buffer stalls issue.
 * The commit gate marks the entries of committed slots in WB.
 * Committed entries drain in order. An entry becomes eligible to drain on the fourth step (see
-  "Cycle-count rules") after its bundle left EX1.
+  "Cycle-count rules") after its bundle left EX1. An entry younger than a queued device store
+  waits until that store has been handed to the AXI master (see "Device accesses").
 * A rollback removes every entry that is not committed. Committed entries stay and drain.
 
 A load forwards from the youngest older entry that writes one of its bytes, when that entry
@@ -1210,6 +1211,35 @@ except into the ITCM of the paired 2-slot build, which takes two cycles per beat
 write burst then takes 20 cycles from the AW handshake to the B response, and a 16-beat read
 burst 19 cycles from the AR handshake to its last R beat (``make test-unit-axi_slave``).
 
+Bus protocol checks
+~~~~~~~~~~~~~~~~~~~
+
+Every run of the RTL checks the port protocols with concurrent assertions in the port modules.
+Checks on a handshake end when the bus reset pin falls, because a master may drop VALID or
+PSEL then. Checks of outputs against the pin are taken on the falling clock edge, because the
+pin may change with the rising edge.
+
+==================== =========================================================================
+Port                 Checks
+==================== =========================================================================
+AXI master           AR, AW and W held until their handshake with a stable payload. Refills
+                     are 4-beat full-width INCR bursts of an aligned line, device reads and
+                     writes one beat, every W beat has WLAST. RLAST on the fourth refill beat
+                     and on every device beat. At most one load, one store and one refill
+                     outstanding, R and B only for an outstanding request, W and AW only for
+                     an outstanding store, nothing new while an old response is awaited. Every
+                     request answered once toward the core. VALIDs low while the pin is low.
+AXI slave            AW, W and AR held by the master with a stable payload, B and R held by the
+                     slave with a stable payload. WLAST on the last beat of the burst, RLAST on
+                     the last read beat, WRAP lengths of 2, 4, 8 or 16. One write and one read
+                     burst open, reads in flight within the R buffer, B only after the last
+                     beat and with room for it, completions only for beats handed to a TCM,
+                     nothing taken while blocked. VALIDs and READYs low while the pin is low.
+APB configuration    PENABLE only with PSEL, an access phase after each setup phase with
+                     stable address, data, direction and strobes, one access per transfer,
+                     PSLVERR only with PREADY, no write while blocked or while the pin is low.
+==================== =========================================================================
+
 Error-correcting codes
 ----------------------
 
@@ -1324,8 +1354,8 @@ Bus write error                 6 bus write error          pair 0, mask 0, and i
 Phase-table parity error        8 phase-table parity       pair 0, mask 0, PC 0
 =============================== ========================== ===========================================
 
-A phase-table parity error in the cycle of a withhold, a machine check or a self-test failure
-leaves no syndrome, and a self-test failure in the cycle of a withhold or a machine check is
+A phase-table parity error in the cycle of a withhold, a machine check, a self-test failure or
+a recorded bus write error leaves no syndrome, and a self-test failure in the cycle of a withhold or a machine check is
 counted but leaves no syndrome. A bus write error in the cycle of a withhold, a machine check or
 a self-test failure is kept and recorded in the first later cycle that records none of these. A
 second bus write error that arrives while one is kept leaves no syndrome, but still sets the
@@ -1515,7 +1545,17 @@ DMA, or by the testbench's loader three edges into reset).
 
 The AXI VALID outputs of both ports (``m_axi_awvalid_o``, ``m_axi_wvalid_o``,
 ``m_axi_arvalid_o``, ``s_axi_bvalid_o`` and ``s_axi_rvalid_o``) are forced low straight from
-``bus_rst_ni``, so they are low for the whole reset, power-on included.
+``bus_rst_ni``, so they are low for the whole reset, power-on included. The address and write
+data READY outputs of the AXI slave (``s_axi_awready_o``, ``s_axi_wready_o`` and
+``s_axi_arready_o``) are forced low the same way, so the slave completes no handshake while the
+pin is low.
+
+A master on either AXI port or on the configuration APB may drop its VALID or PSEL as soon as
+the bus reset pin falls, two or three edges before the bus domain is reset. The transfer that
+this cuts has no effect of its own: an APB transfer without its access phase writes nothing, and
+an AXI beat or address without its handshake is not taken. Beats that the AXI slave took before
+the pin fell may still be written, as the list below gives, and their responses are lost with
+the reset. The slaves' protocol assertions end at the pin for this reason.
 
 =============== ===========================================================================
 Reset           Effect when asserted alone
