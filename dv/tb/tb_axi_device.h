@@ -82,13 +82,17 @@ class AxiDevice {
   // Take the handshakes of the coming clock edge
   void sample(const Vtb_top& top, uint64_t cycle) {
     cycle_ = cycle;
+    // The outputs seen here are those of the cycle before, so they are checked from the second
+    // cycle of the reset on
     if (!top.bus_rst_ni) {
-      if (top.m_axi_awvalid_o || top.m_axi_wvalid_o || top.m_axi_arvalid_o) {
+      if (inReset_ && (top.m_axi_awvalid_o || top.m_axi_wvalid_o || top.m_axi_arvalid_o)) {
         fail("a master valid is high while the bus reset is asserted");
       }
+      inReset_ = true;
       reset();
       return;
     }
+    inReset_ = false;
 
     // Requests hold their payload until taken
     AxiRequest aw = writeRequest(top);
@@ -371,6 +375,7 @@ class AxiDevice {
   uint32_t fifoPops_ = 0;
   bool refillError_ = false;
   uint32_t refillErrorLine_ = 0;
+  bool inReset_ = false;
 };
 
 }  // namespace tb

@@ -84,12 +84,17 @@ class DmaMaster {
   void sample(const Vtb_top& top, uint64_t cycle) {
     cycle_ = cycle;
 
-    // The master shares the bus reset, so it drops its open transfers
+    // The master shares the bus reset, so it drops its open transfers. The outputs seen here
+    // are those of the cycle before, so they are checked from the second cycle of the reset on.
     if (!top.bus_rst_ni) {
-      if (top.s_axi_bvalid_o || top.s_axi_rvalid_o) fail("a slave valid is high while the bus reset is asserted");
+      if (inReset_ && (top.s_axi_bvalid_o || top.s_axi_rvalid_o)) {
+        fail("a slave valid is high while the bus reset is asserted");
+      }
+      inReset_ = true;
       abandon();
       return;
     }
+    inReset_ = false;
 
     // Transfers that meet the core reset may end with SLVERR
     if (!top.rst_ni) {
@@ -457,6 +462,7 @@ class DmaMaster {
   unsigned probes_ = 0;
   DmaArea shared_{0, 0};
   bool sharing_ = false;
+  bool inReset_ = false;
 };
 
 }  // namespace tb
