@@ -9,9 +9,6 @@ program runner without failing ``make test``. None of these is waived.
 Features not yet built
 ----------------------
 
-* The bus-error interrupt of a device write error. The error records a syndrome (cause 6) in
-  the safety manager but raises no interrupt, because the interrupt controller has no internal
-  source for it yet.
 * The rollback controller's triplicated retry state has no copy-disagreement output, so its
   repairs are not counted in ``CNT_COPY_FIX``. The flags of the CSRs, the interrupt controller,
   the MPU, the safety manager and the self-test are counted.
@@ -153,8 +150,9 @@ These events are not counted, or not counted where the register name says:
 * Phase-table parity errors have no counter. They record a syndrome (cause 8), except in a
   cycle that already records a withhold or a machine check. ``PH_CTRL`` bit 8 still shows the
   error.
-* Bus write errors have no counter. They record a syndrome (cause 6) only, and only in a cycle
-  that records no withhold, machine check or phase-table parity error.
+* Bus write errors have no counter. Each sets the bus-error flag and records a syndrome
+  (cause 6), but a second error that arrives while the first waits for its record leaves no
+  syndrome.
 * The testbench checks the corrected pulse, the fatal level and the faulty-pair vector in every
   cycle, and the syndromes' cause, pair and bundle PC, the replay and mismatch counters and
   ``SAFE_FAULTY`` at the end of every run. It bounds the ITCM and DTCM correction counters only
@@ -184,10 +182,17 @@ Weaknesses
   response and read the device a second time. A flipped mask bit can let a device store reach
   the bus before an older DTCM store is written.
 * Device stores wait in a two-entry queue of their own beside the store buffer, where the
-  specification's plan has them drain through the store buffer. A younger DTCM store may
-  therefore be written before an older device store reaches the bus.
+  architecture has them drain through the store buffer. The queue keeps program order with the
+  buffer (see the specification's section "Device accesses"), but a group with a third device
+  store in flight waits in EX2 where a buffer entry would be free.
 * A device that never answers holds the oldest group in EX2 for good, and with it every
   interrupt and halt. The master has no time-out.
+* The address of the device store on the bus, which a bus write error records in its syndrome,
+  is a single copy without parity. A flip there records a wrong address but changes no
+  architectural state.
+* The load-store unit testbench (``make test-unit-lsu``) makes no device accesses, so the hold
+  of TCM drains behind a queued device store is tested in the device port's own testbench
+  (``make test-unit-lsu_device``) and by the top-level device programs only.
 * The I-cache's F2 path (tag compare, parity check, way select and SECDED encoding ahead of
   predecode) has not been through synthesis, so its timing at 400 MHz is not measured.
 * The BTB holds only branches in the ITCM, so every taken branch in cached code costs the

@@ -804,6 +804,16 @@ pipeline, and while a replay completes. The controller's part of this latency is
 split and single-group bundles in mandatory mode and measured 4 to 5 cycles to the entry and 8
 cycles from the entry to the commit of the handler's first bundle.
 
+Source 63 is shared by ``irq_i[63]`` and the core's bus-error flag. The flag is set at the end
+of the cycle in which a device store completes with an error response, or is completed with an
+error by a bus reset alone (see "Device accesses"). While the flag is set, source 63 reads
+pending in IRQ_PENDING1 bit 31 and competes with its own enable and priority, whatever its
+trigger type. An entry does not clear the flag. Software clears it by writing 1 to bit 31 of
+IRQ_PENDING1, which also clears a pending edge of ``irq_i[63]``. A bus error in the cycle of the
+clear sets the flag again. The flag is held in three copies with a voter and is reset by the
+core reset. A handler tells a bus error from an ``irq_i[63]`` event by the syndrome that the
+safety manager recorded.
+
 Once the request of a device load has been issued on the bus, interrupts and debug halts are
 held off until the load's slot has committed, and the held response is kept through any replay
 in between (see "Device accesses").
@@ -1103,7 +1113,8 @@ are triplicated. Entries are handled as follows:
 * They are allocated in program order in EX2. A full buffer stalls issue.
 * The commit gate marks the entries of committed slots in WB.
 * Committed entries drain in order. An entry becomes eligible to drain on the fourth step (see
-  "Cycle-count rules") after its bundle left EX1.
+  "Cycle-count rules") after its bundle left EX1. An entry younger than a queued device store
+  waits until that store has been handed to the AXI master (see "Device accesses").
 * A rollback removes every entry that is not committed. Committed entries stay and drain.
 
 A load forwards from the youngest older entry that writes one of its bytes, when that entry
@@ -1184,11 +1195,27 @@ make the load's side effect happen twice.
 
 Device stores are allocated in EX2 into a two-entry device store queue beside the store buffer,
 in program order, as address and data in one (72,64) codeword with triplicated valid, commit,
-size and privilege bits. The commit gate marks them committed, a rollback removes the
-uncommitted ones, and the committed head goes to the master as a posted write once every
-store-buffer entry that was valid at its allocation has drained. A full queue holds the group in
-EX2. A write error response is imprecise. It records a syndrome with cause 6 (bus write error)
-in the safety manager. The bus-error interrupt is not built yet.
+size and privilege bits. The commit gate marks them committed, and a rollback removes the
+uncommitted ones. A full queue holds the group in EX2. The order between the two structures is
+kept as follows:
+
+* The committed head of the queue goes to the master as a posted write once every store-buffer
+  entry older than it has drained.
+* A store-buffer entry younger than a queued device store does not drain until that device
+  store has been handed to the master.
+* At most one device store is outstanding on the bus.
+
+Stores therefore leave the core in program order, whether they go to the DTCM or to the bus. A
+DTCM store younger than a device store may be written before that device store's write
+response returns.
+
+A device store's write response is imprecise. An error response (``SLVERR`` or ``DECERR``) sets
+the bus-error flag of interrupt source 63 (see "Interrupts") and records a syndrome with
+cause 6 in the safety manager, whose PC field holds the byte address of the store (see
+"Syndromes"). A device store that has been handed to the master and has no response when the
+bus reset is asserted alone is completed the same way. A queued device store whose codeword is
+uncorrectable is dropped without a bus access and is a fatal fault, as for a store-buffer
+entry.
 
 DMA through the AXI slave
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1218,6 +1245,35 @@ A full-width INCR burst into an idle TCM moves one beat per clock cycle in both 
 except into the ITCM of the paired 2-slot build, which takes two cycles per beat. A 16-beat
 write burst then takes 20 cycles from the AW handshake to the B response, and a 16-beat read
 burst 19 cycles from the AR handshake to its last R beat (``make test-unit-axi_slave``).
+
+Bus protocol checks
+~~~~~~~~~~~~~~~~~~~
+
+Every run of the RTL checks the port protocols with concurrent assertions in the port modules.
+Checks on a handshake end when the bus reset pin falls, because a master may drop VALID or
+PSEL then. Checks of outputs against the pin are taken on the falling clock edge, because the
+pin may change with the rising edge.
+
+==================== =========================================================================
+Port                 Checks
+==================== =========================================================================
+AXI master           AR, AW and W held until their handshake with a stable payload. Refills
+                     are 4-beat full-width INCR bursts of an aligned line, device reads and
+                     writes one beat, every W beat has WLAST. RLAST on the fourth refill beat
+                     and on every device beat. At most one load, one store and one refill
+                     outstanding, R and B only for an outstanding request, W and AW only for
+                     an outstanding store, nothing new while an old response is awaited. Every
+                     request answered once toward the core. VALIDs low while the pin is low.
+AXI slave            AW, W and AR held by the master with a stable payload, B and R held by the
+                     slave with a stable payload. WLAST on the last beat of the burst, RLAST on
+                     the last read beat, WRAP lengths of 2, 4, 8 or 16. One write and one read
+                     burst open, reads in flight within the R buffer, B only after the last
+                     beat and with room for it, completions only for beats handed to a TCM,
+                     nothing taken while blocked. VALIDs and READYs low while the pin is low.
+APB configuration    PENABLE only with PSEL, an access phase after each setup phase with
+                     stable address, data, direction and strobes, one access per transfer,
+                     PSLVERR only with PREADY, no write while blocked or while the pin is low.
+==================== =========================================================================
 
 Error-correcting codes
 ----------------------
@@ -1328,12 +1384,17 @@ Machine check                   5 uncorrectable ECC        pair 0, mask 0, the g
 Self-test failure               7 self-test failure        pair 0, mask 0, and in the PC field the
                                                            failing pattern: its class in bits 18:16
                                                            and its position in bits 15:0
+Bus write error                 6 bus write error          pair 0, mask 0, and in the PC field the
+                                                           byte address of the device store
 Phase-table parity error        8 phase-table parity       pair 0, mask 0, PC 0
 =============================== ========================== ===========================================
 
-A phase-table parity error in the cycle of a withhold, a machine check or a self-test failure
-leaves no syndrome, and a self-test failure in the cycle of a withhold or a machine check is
-counted but leaves no syndrome. Cause 6 (bus write error) has no source yet.
+A phase-table parity error in the cycle of a withhold, a machine check, a self-test failure or
+a recorded bus write error leaves no syndrome, and a self-test failure in the cycle of a withhold or a machine check is
+counted but leaves no syndrome. A bus write error in the cycle of a withhold, a machine check or
+a self-test failure is kept and recorded in the first later cycle that records none of these. A
+second bus write error that arrives while one is kept leaves no syndrome, but still sets the
+bus-error flag.
 
 SAFE_FIRST and SAFE_FIRST_PC take the first syndrome after reset or after a clear, and keep it.
 SAFE_LAST and SAFE_LAST_PC take every syndrome. Bit 31 of SAFE_FIRST and SAFE_LAST is set once
@@ -1519,7 +1580,17 @@ DMA, or by the testbench's loader three edges into reset).
 
 The AXI VALID outputs of both ports (``m_axi_awvalid_o``, ``m_axi_wvalid_o``,
 ``m_axi_arvalid_o``, ``s_axi_bvalid_o`` and ``s_axi_rvalid_o``) are forced low straight from
-``bus_rst_ni``, so they are low for the whole reset, power-on included.
+``bus_rst_ni``, so they are low for the whole reset, power-on included. The address and write
+data READY outputs of the AXI slave (``s_axi_awready_o``, ``s_axi_wready_o`` and
+``s_axi_arready_o``) are forced low the same way, so the slave completes no handshake while the
+pin is low.
+
+A master on either AXI port or on the configuration APB may drop its VALID or PSEL as soon as
+the bus reset pin falls, two or three edges before the bus domain is reset. The transfer that
+this cuts has no effect of its own: an APB transfer without its access phase writes nothing, and
+an AXI beat or address without its handshake is not taken. Beats that the AXI slave took before
+the pin fell may still be written, as the list below gives, and their responses are lost with
+the reset. The slaves' protocol assertions end at the pin for this reason.
 
 =============== ===========================================================================
 Reset           Effect when asserted alone
@@ -1531,7 +1602,8 @@ Reset           Effect when asserted alone
 ``bus_rst_ni``  Resets the AXI master and slave boundary logic and the configuration APB
                 boundary logic. The core keeps running. A device access outstanding at the
                 reset completes toward the core with an error (a load access fault for a
-                load, a bus-error record for a store).
+                load, an instruction access fault for a refill, and the bus-error flag and
+                syndrome for a store).
 ``dbg_rst_ni``  Resets the debug port and the debug registers (breakpoints, halt-on-reset).
                 A halted core resumes at the PC where it halted.
 =============== ===========================================================================

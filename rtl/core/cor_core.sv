@@ -170,6 +170,7 @@ module cor_core
   word_t [NUM_MEM-1:0] wb_st_data;
   logic older_clear;
   logic dev_write_err;
+  word_t dev_err_addr;
   logic lrw_clear;
   logic replay_window;
 
@@ -414,6 +415,7 @@ module cor_core
       .trap_i          (trap.valid),
       .dev_hold_irq_o  (irq_hold),
       .dev_write_err_o (dev_write_err),
+      .dev_err_addr_o  (dev_err_addr),
       .dev_req_o       (dev_req_o),
       .dev_rsp_i       (dev_rsp_i)
   );
@@ -583,7 +585,6 @@ module cor_core
       .mismatch_mask_i  (mismatch_mask),
       .wb_valid_i       (wb_rec[0].valid),
       .wb_pc_i          (wb_rec[0].grp.bundle_pc),
-      .arch_pc_i        (arch_pc),
       .faulty_pairs_i   (faulty_pairs),
       .fatal_i          (fatal),
       .st_fail_i        (st_fail),
@@ -598,6 +599,7 @@ module cor_core
       .load_corr_i      (load_corr),
       .load_uncorr_i    (load_uncorr),
       .dev_write_err_i  (dev_write_err),
+      .dev_err_addr_i   (dev_err_addr),
       .split_second_i   (split_second),
       .dbg_halted_i     (dbg_halted_i),
       .copy_err_o       (copy_err_o),

@@ -58,7 +58,6 @@ module cor_system
     input field_mask_t [NUM_PAIRS-1:0] mismatch_mask_i,
     input logic                        wb_valid_i,
     input word_t                       wb_pc_i,
-    input word_t                       arch_pc_i,
     input logic        [NUM_PAIRS-1:0] faulty_pairs_i,
     input logic                        fatal_i,
     input logic                        st_fail_i,
@@ -73,6 +72,7 @@ module cor_system
     input logic                        load_corr_i,
     input logic                        load_uncorr_i,
     input logic                        dev_write_err_i,
+    input word_t                       dev_err_addr_i,
     input logic                        split_second_i,
     input logic                        dbg_halted_i,
 
@@ -170,6 +170,7 @@ module cor_system
       .level_i      (irq_level),
       .take_i       (irq_take_i),
       .take_source_i(irq_source_o),
+      .bus_err_i    (dev_write_err_i),
       .req_valid_o  (irq_valid_o),
       .req_source_o (irq_source_o),
       .req_prio_o   (irq_prio),
@@ -227,10 +228,6 @@ module cor_system
     end else if (phase_parity_i) begin
       safety_ev_o.syndrome.valid = 1'b1;
       safety_ev_o.syndrome.cause = SYN_PHASE_PARITY;
-    end else if (dev_write_err_i) begin
-      safety_ev_o.syndrome.valid = 1'b1;
-      safety_ev_o.syndrome.cause = SYN_BUS_WRITE;
-      safety_ev_o.syndrome.pc = arch_pc_i;
     end
 
     // Count the events
@@ -245,6 +242,7 @@ module cor_system
     safety_ev_o.dtcm_uncorr = load_uncorr_i;
     safety_ev_o.phase_parity = phase_parity_i;
     safety_ev_o.bus_write_err = dev_write_err_i;
+    safety_ev_o.bus_write_addr = dev_err_addr_i;
     safety_ev_o.icache_parity = icache_parity_i;
     safety_ev_o.selftest_fail = st_fail_i;
   end
