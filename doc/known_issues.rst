@@ -42,10 +42,6 @@ it fails. ``make test`` reports them and does not fail on them.
 * ``reset_bus_dma`` (every build and mode): a bus reset that cuts a DMA write burst fires the
   AXI slave's ``w_held`` assertion in ``cor_axi_slave.sv`` for the same reason, WVALID dropping
   with the raw pin before its handshake.
-* ``hwloop``, ``dbg_run`` and ``dbg_loop`` (paired 2-slot build, mandatory mode): ``x30`` ends at
-  ``0x5d`` where the model gives ``0x0b``. They passed on this build before the hardware loops
-  were merged with the self-test, the gate's lane-layout rule and the device port. The cause is
-  not found.
 * ``ext_calls``, ``ext_fence_i`` and ``ext_refill_error`` (large, paired 2-slot and paired
   8-slot builds), ``device_fifo`` (large and paired 8-slot) and ``randdev_large_1``,
   ``randdev_large_2``, ``randdev_p2_1`` and ``randdev_p8_1``, mandatory mode only: they give the

@@ -1972,6 +1972,10 @@ int main(int argc, char** argv) {
                 dma->mailboxDone() ? "" : ", mailbox not written");
     pass = false;
   }
+  // The model steps a whole bundle at its first group, and the register reads above let the core
+  // run on, so finish a half-committed split bundle before the registers are compared
+  uint64_t closeEnd = cycle + 100;
+  while (pass && checker.bundleOpen() && !stopped() && cycle < closeEnd) tick();
   if (pass && !checker.compareGprs()) pass = false;
 
   // Bytes that a reset cut from a DMA write hold their old or their new value
