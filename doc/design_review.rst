@@ -64,10 +64,13 @@ named here runs in ``make test`` unless the row says otherwise.
      - high
      - Main and shadow copies travel to WB, and shadow lanes bypass from shadow copies. The
        GPR and accumulator write ports correct the codeword they are given, so a WB flip costs
-       one replay.
+       one replay. The store data kept in WB for the memory slots is a codeword, its strobes
+       are held in three copies, and the gate compares the pair's load and store address.
      - the injection campaigns, which list every injected flop (``make fi-smoke`` in CI,
-       ``make fi-ci``), and the write-port correction cases of the register-file testbench
-       (``dv/unit/regfile``)
+       ``make fi-ci``), the directed upsets ``wb_store_data`` and ``wb_store_strobe`` in every
+       cycle of ``load_store`` (``make fi-directed``), the WB flips of the address and size in
+       the commit testbench (``make test-unit-commit``), and the write-port correction cases of
+       the register-file testbench (``dv/unit/regfile``)
    * - R7
      - A flip in shared group-end state makes the gate commit half a split bundle and skip
        slots, or end a group early and run slots twice.

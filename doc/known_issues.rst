@@ -89,10 +89,10 @@ Missed targets and open results
   divides again on the replay instead of reusing its kept result, and so does one divide behind a
   flip of the WB register's valid bit. The run before, on the release before the CSRs were
   triplicated, gave 44 failures (0.22 %) and a worst replay of 12 cycles without a divide.
-* ``make fi-ci`` (1,000 injections, part of ``make test``) passes its allowance with one data
-  failure: a flip of bit 21 of the checker's WB store-data register (``st_data_q``) in
-  ``mem_same_bundle`` committed a store with that bit set. The WB store data is held once for
-  both lanes of a pair after the compare. The worst replay took 8 cycles, divides included.
+* ``make fi-ci`` (1,000 injections, part of ``make test``) gives no data or flow failure (854
+  masked, 146 corrected), and its worst replay took 8 cycles, divides included. The partial
+  full campaign above ran before the checker held its WB store data as a codeword and its
+  strobes in three copies, and before the gate compared the load and store address of a pair.
 * Two of the mutant rows survive and are waived in the table with their reasons (``m09``, a
   double-error flag that no unit testbench reaches, and ``m18``, a read enable that is argued to
   be redundant but not proved so). Rows m10, m19, m28, m14 and m36 left the table because

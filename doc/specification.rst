@@ -560,16 +560,22 @@ so a flip in the WB register reaches the register file clean. A consumer that to
 value through the WB bypass mismatches its shadow and replays once, and the replay reads a
 clean word. The commit record shows the corrected value.
 
+Only the main lane's store data and strobes are kept in WB, because the store buffer already
+holds its own SECDED copy from EX2. The store data is held as a SECDED codeword and corrected
+on its way out of the checker, and the strobes are held in three copies with a voter, so a
+flip in WB reaches neither a window store nor the commit record.
+
 Commit gate
 ~~~~~~~~~~~
 
-The commit gate in WB commits a group only when all four conditions hold:
+The commit gate in WB commits a group only when all five conditions hold:
 
 1. Every checked pair had a clean registered verdict.
 2. No operand of the group carried a correctable ECC error.
 3. The main and shadow copies of the write controls agree in this cycle. The write controls
-   are the destination and its write enables, the load and store enables, branch taken and
-   target, the CSR write, the exception, the uncorrectable-operand flag and the group record.
+   are the destination and its write enables, the load and store enables, the load or store
+   address and size, branch taken and target, the CSR write, the exception, the
+   uncorrectable-operand flag and the group record.
    The gate also recomputes the registered verdict and requires it to agree.
 4. The group's bundle PC and first slot equal the architectural resume PC.
 5. Every required pair of the group was compared, and both steering copies give the same mode
@@ -1398,8 +1404,8 @@ record flip, verdict        455        The same flips with the mismatch vector a
 forced clean (1)                       verdict forced to zero at the gate. A flip in a field
                                        that the gate compares, or in the group fields, is
                                        withheld for the write controls. A flip in the result,
-                                       accumulator result, memory address and size, or store
-                                       data and strobes commits. An ECC flag withholds for ECC,
+                                       accumulator result, or store data and strobes commits.
+                                       An ECC flag withholds for ECC,
                                        and an uncorrectable flag for the write controls.
 resume PC (2)               35         One bit of the bundle PC or the first slot flipped in
                                        every record. Withheld for the resume PC.
@@ -1636,7 +1642,8 @@ Directed upsets
 Three corner cases of the requirements run as directed upsets on the program
 ``fi_branch_store``, whose loop bundles each hold a store in slot 0 and a taken branch in the
 last slot. A fourth runs on ``fi_serial_store``, whose loop bundles split into a first group
-with a byte store and a second group that reads a CSR. Each case sweeps the upset over every
+with a byte store and a second group that reads a CSR. Two more flip the store data and
+strobes that the checker keeps in WB, on ``load_store``. Each case sweeps the upset over every
 cycle of its program in mandatory mode.
 
 ======================== ==================================================================
@@ -1654,7 +1661,7 @@ serial_after_store       Bit 0 of the exception value in lane 0's CK record on
 ======================== ==================================================================
 
 A case passes when every run is masked or corrected, at least one run shows a withhold (two for
-the second upset), and no replay takes more than 10 cycles. With a second upset the time from
+the second upset, none for the two WB store cases), and no replay takes more than 10 cycles. With a second upset the time from
 the first mismatch to the commit may reach 20 cycles, one replay budget for each upset.
 
 Permanent faults
@@ -1662,6 +1669,10 @@ Permanent faults
 
 ``make test-faults`` holds one result bit of one lane at a fixed value for a whole run of
 ``repair_mix``, whose bundles use every lane, both memory slots and the multiply slots, and
+wb_store_data            Bit 21 of the checker's WB store-data codeword of slot 0, which is
+                         corrected on its way out without a withhold.
+wb_store_strobe          Bit 1 of one of the three copies of the checker's WB store strobes,
+                         which the vote hides.
 write one register from two slots whose re-paired lanes can run in the other order. On the
 large build each of the eight lanes is stuck in each mode, and in mandatory mode bit 2 is also
 held at 0 on lanes 0 and 5. A run passes when the stuck lane's pair is marked faulty, every

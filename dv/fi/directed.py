@@ -21,6 +21,10 @@ CASES = (
     # The same mismatch in split bundles whose second group reads a CSR, so a replay of that
     # group serializes behind the byte store its first group committed.
     ("serial_after_store", "fi_serial_store", "dut.u_core.g_lane[0].u_lane.u_ex2.ck_payload_q", 2, None, 1),
+    # A data bit of the checker's WB store-data codeword and a bit of one strobe copy, held after
+    # the compare for slot 0's store. Both are corrected without a withhold.
+    ("wb_store_data", "load_store", "dut.u_core.u_checker.st_cw_q", 21, None, 0),
+    ("wb_store_strobe", "load_store", "dut.u_core.u_checker.u_st_strb.copy_q", 1, None, 0),
 )
 REPLAY_LIMIT = 10
 

@@ -46,8 +46,8 @@ module cor_checker
                      "memory port count does not match the build")
 
   wb_rec_t [NUM_LANES-1:0] wb_d, wb_q;
-  word_t [NUM_MEM-1:0] st_data_d, st_data_q;
-  logic [NUM_MEM-1:0][3:0] st_strb_d, st_strb_q;
+  cw32_t [NUM_MEM-1:0] st_cw_d, st_cw_q;
+  logic [NUM_MEM-1:0][3:0] st_strb_d;
   logic [NUM_PAIRS-1:0] compared_d, compared_q;
   field_mask_t [NUM_PAIRS-1:0] mask_d, mask_q;
   logic ck_fail_d, ck_fail_q;
@@ -133,10 +133,12 @@ module cor_checker
     end
   end
 
-  // Carry store data of the memory lanes for the commit record
+  // Keep the store data of the memory lanes
+  // Only the main lane's copy goes on past the compare, so the data is held as a codeword and the
+  // strobes in three copies. A flip in WB is then corrected before a window store uses it.
   always_comb begin
     for (int m = 0; m < NUM_MEM; m++) begin
-      st_data_d[m] = ck_i[m].st_data;
+      st_cw_d[m]   = secded39_encode(ck_i[m].st_data);
       st_strb_d[m] = ck_i[m].st_strb;
     end
   end
@@ -163,15 +165,13 @@ module cor_checker
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wb_q <= '0;
-      st_data_q <= '0;
-      st_strb_q <= '0;
+      st_cw_q <= '0;
       compared_q <= '0;
       mask_q <= '0;
       ck_fail_q <= 1'b0;
     end else begin
       wb_q <= wb_d;
-      st_data_q <= st_data_d;
-      st_strb_q <= st_strb_d;
+      st_cw_q <= st_cw_d;
       compared_q <= compared_d;
       mask_q <= mask_d;
       ck_fail_q <= ck_fail_d;
@@ -179,12 +179,28 @@ module cor_checker
   end
 
   assign wb_o = wb_q;
-  assign wb_st_data_o = st_data_q;
-  assign wb_st_strb_o = st_strb_q;
   assign compared_o = compared_q;
   assign mask_o = mask_q;
   assign mismatch_o = diff_any(mask_q);
   assign ck_fail_o = ck_fail_q;
+
+  // Correct the store data
+  always_comb begin
+    for (int m = 0; m < NUM_MEM; m++) begin
+      wb_st_data_o[m] = secded39_check(st_cw_q[m]).data;
+    end
+  end
+
+  // Triplicate the strobes
+  cor_tmr_reg #(
+      .WIDTH(NUM_MEM * 4)
+  ) u_st_strb (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (st_strb_d),
+      .q_o   (wb_st_strb_o),
+      .err_o ()
+  );
 
   // Bypass views of the WB results
   always_comb begin

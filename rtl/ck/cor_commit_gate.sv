@@ -198,6 +198,7 @@ module cor_commit_gate
             || wb_i[p].rd != wb_i[S].rd || wb_i[p].rd_we != wb_i[S].rd_we
             || wb_i[p].acc != wb_i[S].acc || wb_i[p].acc_we != wb_i[S].acc_we
             || wb_i[p].ld_en != wb_i[S].ld_en || wb_i[p].st_en != wb_i[S].st_en
+            || wb_i[p].mem_addr != wb_i[S].mem_addr || wb_i[p].mem_size != wb_i[S].mem_size
             || wb_i[p].br_taken != wb_i[S].br_taken
             || wb_i[p].br_target != wb_i[S].br_target
             || wb_i[p].csr_we != wb_i[S].csr_we || wb_i[p].csr != wb_i[S].csr

@@ -164,8 +164,6 @@ module cor_selftest
     mask = '0;
     mask.result = '1;
     mask.acc_result = '1;
-    mask.mem_addr = '1;
-    mask.mem_size = mem_size_e'('1);
     mask.st_data = '1;
     mask.st_strb = '1;
     return mask;

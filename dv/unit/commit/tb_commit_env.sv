@@ -547,11 +547,13 @@ module tb_commit_env
       10: r.slot[bit_pick%3] ^= 1'b1;
       11: r.csr_wdata[bit_pick%32] ^= 1'b1;
       12: r.exc_cause = (r.exc_cause == EXC_ILLEGAL) ? EXC_BREAKPOINT : EXC_ILLEGAL;
+      13: r.mem_addr[bit_pick%32] ^= 1'b1;
+      14: r.mem_size = (r.mem_size == SIZE_W) ? SIZE_H : SIZE_W;
       default: r.op = (r.op == OP_MRET) ? OP_ADD : OP_MRET;
     endcase
   endfunction
 
-  localparam int NUM_WB_FIELDS = 14;
+  localparam int NUM_WB_FIELDS = 16;
 
   // Reference state
 
@@ -674,12 +676,12 @@ module tb_commit_env
         if (!(a.valid && b.valid && a.role == ROLE_MAIN && b.role == ROLE_SHADOW && a.checked
               && b.checked))
           control_bad = 1'b1;
-        if ({a.slot, a.op, a.rd, a.rd_we, a.acc, a.acc_we, a.ld_en, a.st_en, a.br_taken,
-             a.br_target, a.csr_we, a.csr, a.csr_wdata, a.exc_valid, a.exc_cause, a.exc_tval,
-             a.ecc_fatal}
-            != {b.slot, b.op, b.rd, b.rd_we, b.acc, b.acc_we, b.ld_en, b.st_en, b.br_taken,
-                b.br_target, b.csr_we, b.csr, b.csr_wdata, b.exc_valid, b.exc_cause,
-                b.exc_tval, b.ecc_fatal})
+        if ({a.slot, a.op, a.rd, a.rd_we, a.acc, a.acc_we, a.ld_en, a.st_en, a.mem_addr,
+             a.mem_size, a.br_taken, a.br_target, a.csr_we, a.csr, a.csr_wdata, a.exc_valid,
+             a.exc_cause, a.exc_tval, a.ecc_fatal}
+            != {b.slot, b.op, b.rd, b.rd_we, b.acc, b.acc_we, b.ld_en, b.st_en, b.mem_addr,
+                b.mem_size, b.br_taken, b.br_target, b.csr_we, b.csr, b.csr_wdata, b.exc_valid,
+                b.exc_cause, b.exc_tval, b.ecc_fatal})
           control_bad = 1'b1;
       end
     end
