@@ -165,7 +165,8 @@ named here runs in ``make test`` unless the row says otherwise.
        never driven and its write enables never observed.
      - medium
      - The self-test drives every checker and gate input and reads the gate's enables back
-       through a capture register.
+       through a capture register. Its groups carry the committed loop state and a lane layout
+       that the gate's lane-layout and loop rules accept, so those rules apply to them too.
      - ``make test-unit-selftest`` (full pattern rounds pass on the clean checker and gate, and
        stuck-at faults forced into two comparators and four points of the gate are reported),
        ``make selftest-top`` (twelve programs in every mode with the self-test running)

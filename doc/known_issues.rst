@@ -14,13 +14,11 @@ Features not yet built
   source for it yet.
 * No test raises an interrupt while a device load is outstanding, so the hold of interrupts
   behind an issued device load is covered only by the commit gate's interrupt assertions.
-* The rollback controller's triplicated retry state has no copy-disagreement output, so its
-  repairs are not counted in ``CNT_COPY_FIX``. The flags of the CSRs, the interrupt controller,
-  the MPU, the safety manager and the self-test are counted.
-* The commit gate's lane-layout rule (every busy lane of a mandatory group in a required pair,
-  every main lane's slot inside its group and used once) and its loop-state compare are not
-  applied to self-test groups, whose layout comes from the test pattern, so the self-test does
-  not cover them.
+* The rollback controller's triplicated retry state and the checker's triplicated WB store
+  strobes have no copy-disagreement output, so their repairs are not counted in
+  ``CNT_COPY_FIX``. A correction of the checker's WB store-data codeword is not counted either.
+  The flags of the CSRs, the interrupt controller, the MPU, the safety manager and the self-test
+  are counted.
 
 Failing tests
 -------------

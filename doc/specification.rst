@@ -1384,11 +1384,19 @@ Every test applies one pattern, and the patterns run in the order of the table, 
 again. One round takes 956 + 2P tests, where P is the number of pairs (964 in the large
 build). The lane records of a pattern are built from
 a 32-bit LFSR (polynomial x^32 + x^22 + x^2 + x + 1, ``0x5EEDC0DE`` after reset) that steps
-after every test. Both lanes of every pair are valid, checked, of the main and shadow role and
-on the slot of the pair's number, and every lane carries the same group fields. These hold the
-bundle PC and first slot of the resume PC, and no required pair in off mode. The ECC flags and
-the exception flag are clear, and every other field comes from the LFSR. A pattern that flips a
-bit flips it in the pairs whose LFSR bit is set (bit ``p`` for pair ``p``, at least one pair),
+after every test. Every lane carries the same group fields, which hold the bundle PC and first
+slot of the resume PC. Pair ``p`` sits on the slot ``p`` places after the first slot, with both
+lanes valid, checked and of the main and shadow role. A pair that would run past the end of the
+bundle is idle in both lanes and is not compared. This happens when the resume PC lies inside
+a bundle. The last slot is no lower than that of the highest pair. Off mode requires no pair,
+mandatory mode (always used in the dedicated scheme) requires every pair that is not idle, and
+opportunistic mode requires a random subset of them. The loop counts are those of the
+committed loop registers, and the counted loops and, at a bundle end, the next resume PC are
+those that the loop registers give for the bundle PC. A test group therefore meets the gate's
+lane-layout and loop rules, and the gate applies them to test groups as to any other group.
+The ECC flags and the exception flag are clear, and every other field comes from the LFSR. A
+pattern that flips a bit flips it in the pairs whose LFSR bit is set (bit ``p`` for pair
+``p``, idle pairs left out, at least one pair),
 in the main lane when LFSR bit 31 is set and in the shadow lane otherwise.
 
 =========================== ========== ========================================================
@@ -1408,7 +1416,9 @@ forced clean (1)                       verdict forced to zero at the gate. A fli
                                        An ECC flag withholds for ECC,
                                        and an uncorrectable flag for the write controls.
 resume PC (2)               35         One bit of the bundle PC or the first slot flipped in
-                                       every record. Withheld for the resume PC.
+                                       every record. Withheld for the resume PC, or for the
+                                       write controls when the first slot is raised above a
+                                       pair's slot.
 verdict (3)                 2P + 1     A compared bit flipped, a mismatch bit set, or the fast
                                        verdict flipped, on clean records. A flipped compared
                                        bit or fast verdict is withheld for the write controls,
@@ -1427,10 +1437,11 @@ A committing pattern writes every GPR and accumulator whose lane commits and who
 its write enable set, and every store and CSR write likewise. The compare covers the GPR,
 accumulator, store and CSR write enables, the commit, withhold and its cause, the trap, the
 machine check, the interrupt entry, the checker's mismatch vector and fast verdict, and a data
-check. The data check requires every pair to have been compared, the checker's WB record of
-every lane and the store data and strobes of the memory lanes to equal the pattern (results
-and accumulator results in their SECDED encoding), and the codeword and register number at
-every GPR and accumulator write port to equal those of the lane behind the port.
+check. The data check requires every pair that is not idle to have been compared, the
+checker's WB record of every lane and the store data and strobes of the memory lanes to equal
+the pattern (results and accumulator results in their SECDED encoding), and the codeword and
+register number at every GPR and accumulator write port to equal those of the lane behind the
+port.
 
 A test whose outcome differs clears bit 0 of ``ST_STATUS``, counts in ``CNT_SELFTEST_FAIL``,
 records syndrome cause 7 and raises ``fault_fatal_o``. The core goes on running, and the later
@@ -1658,6 +1669,10 @@ ecc_on_one_port          Lane 0's operand ECC flag in RR, so only one read port 
 serial_after_store       Bit 0 of the exception value in lane 0's CK record on
                          ``fi_serial_store``. A replay of a second group serializes behind the
                          byte store of its first group and waits for its read-modify-write.
+wb_store_data            Bit 21 of the checker's WB store-data codeword of slot 0, which is
+                         corrected on its way out without a withhold.
+wb_store_strobe          Bit 1 of one of the three copies of the checker's WB store strobes,
+                         which the vote hides.
 ======================== ==================================================================
 
 A case passes when every run is masked or corrected, at least one run shows a withhold (two for
@@ -1669,10 +1684,6 @@ Permanent faults
 
 ``make test-faults`` holds one result bit of one lane at a fixed value for a whole run of
 ``repair_mix``, whose bundles use every lane, both memory slots and the multiply slots, and
-wb_store_data            Bit 21 of the checker's WB store-data codeword of slot 0, which is
-                         corrected on its way out without a withhold.
-wb_store_strobe          Bit 1 of one of the three copies of the checker's WB store strobes,
-                         which the vote hides.
 write one register from two slots whose re-paired lanes can run in the other order. On the
 large build each of the eight lanes is stuck in each mode, and in mandatory mode bit 2 is also
 held at 0 on lanes 0 and 5. A run passes when the stuck lane's pair is marked faulty, every

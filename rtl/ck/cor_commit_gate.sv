@@ -280,10 +280,8 @@ module cor_commit_gate
   assign loop_differs = grp.loop.count != loop_i.count
       || (grp.bundle_end && (grp.loop.counted != loop_expect.counted || grp.next_pc != loop_next));
 
-  // A self-test group is laid out by its pattern rather than by steering and fetch, so the lane
-  // layout and loop rules apply to real groups only
   assign control_differs = valid_differs || grp_differs || (|pair_differs) || verdict_differs
-      || steer_differs || pair_unchecked || ((lane_stray || loop_differs) && !test_i);
+      || steer_differs || pair_unchecked || lane_stray || loop_differs;
 
   // Match the first slot against the resume PC
   assign pc_match = grp.bundle_pc[OFFSET_W-1:0] == '0

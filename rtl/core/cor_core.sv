@@ -1058,6 +1058,7 @@ module cor_core
       .reg_rsp_o       (st_reg_rsp_o),
       .fetch_enable_i  (fetch_enable_i && !dtcm_init_busy),
       .arch_pc_i       (arch_pc),
+      .loop_i          (loop_regs),
       .gap_o           (st_gap),
       .ck_i            (ck_rec),
       .wb_valid_i      (wb_valid),

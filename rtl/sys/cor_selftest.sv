@@ -27,9 +27,10 @@ module cor_selftest
     /* verilator lint_on UNUSEDSIGNAL */
     output reg_rsp_t reg_rsp_o,
 
-    // Start of fetch and the resume PC of the commit gate
-    input logic  fetch_enable_i,
-    input word_t arch_pc_i,
+    // Start of fetch, and the resume PC and loop registers of the commit gate
+    input logic       fetch_enable_i,
+    input word_t      arch_pc_i,
+    input loop_regs_t loop_i,
 
     // Test group request to D
     output logic gap_o,
@@ -326,11 +327,29 @@ module cor_selftest
   assign test_wb_d = fire;
   assign check_d   = test_wb_q;
 
+  // Place pair p on slot p of the group that starts at the resume PC. The pairs that run past
+  // the bundle are left idle.
+  slot_t arch_slot;
+  slot_t top_slot;
+  logic [NUM_PAIRS-1:0] active;
+
+  assign arch_slot = slot_t'(arch_pc_i[OFFSET_W-1:2]);
+
+  always_comb begin
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      active[p] = 32'(arch_slot) + 32'(p) < NUM_SLOTS;
+    end
+    top_slot = (32'(arch_slot) + NUM_PAIRS <= NUM_SLOTS) ? slot_t'(32'(arch_slot) + NUM_PAIRS - 1)
+                                                          : slot_t'(NUM_SLOTS - 1);
+  end
+
   // Build the common group fields from the resume PC
   logic [NUM_PAIRS-1:0] pick;
   logic flip_main;
   logic [REC_W-1:0] flip_bits;
   grp_t group;
+  loop_step_t loop_expect;
+  logic stray;
   logic [NUM_PAIRS-1:0] trap_pairs;
   logic irq_class;
   logic forced;
@@ -339,6 +358,10 @@ module cor_selftest
     pick = pattern_q.seed[NUM_PAIRS-1:0];
     if (pick == '0) begin
       pick[32'(pattern_q.pos)%NUM_PAIRS] = 1'b1;
+    end
+    pick = pick & active;
+    if (pick == '0) begin
+      pick[0] = 1'b1;
     end
     flip_main = pattern_q.seed[XLEN-1];
     flip_bits = REC_W'(1) << pattern_q.pos;
@@ -350,16 +373,38 @@ module cor_selftest
   always_comb begin
     group = spread_group(pattern_q.seed ^ 32'h3c3c_a5a5);
     group.bundle_pc = {arch_pc_i[XLEN-1:OFFSET_W], OFFSET_W'(0)};
-    group.first_slot = slot_t'(arch_pc_i[OFFSET_W-1:2]);
-    group.req_pairs = group.req_pairs & MAX_PAIRS'((1 << NUM_PAIRS) - 1);
-    if (group.mode == MODE_OFF) begin
-      group.req_pairs = '0;
+    group.first_slot = arch_slot;
+    if (group.last_slot < top_slot) begin
+      group.last_slot = top_slot;
     end
+
+    // Require every pair of a mandatory group, as steering does
+    if (SCHEME == SCHEME_DEDICATED) begin
+      group.mode = MODE_MANDATORY;
+    end
+    unique case (group.mode)
+      MODE_OFF: group.req_pairs = '0;
+      MODE_MANDATORY: group.req_pairs = MAX_PAIRS'(active);
+      default: group.req_pairs = group.req_pairs & MAX_PAIRS'(active);
+    endcase
+
     if (pattern_q.kind == CLASS_RESUME_PC) begin
       {group.bundle_pc, group.first_slot} = {group.bundle_pc, group.first_slot}
           ^ PC_FLIPS'(PC_FLIPS'(1) << pattern_q.pos);
     end
+
+    // Carry the committed loop counts, and the count-down and next PC of a loop end
+    loop_expect = loop_step(group.bundle_pc, loop_i.count, loop_i.start, loop_i.last);
+    group.loop.count = loop_i.count;
+    group.loop.counted = loop_expect.counted;
+    if (group.bundle_end) begin
+      group.next_pc = loop_expect.back ? loop_expect.target
+                                       : group.bundle_pc + word_t'(4 * NUM_SLOTS);
+    end
   end
+
+  // A first slot flipped upwards leaves pair 0 ahead of its group
+  assign stray = group.first_slot > arch_slot;
 
   // Lay out both records of every pair, then flip the chosen bit
   ck_rec_t [NUM_LANES-1:0] test_rec;
@@ -369,16 +414,16 @@ module cor_selftest
       ck_rec_t base;
       base = spread(pattern_q.seed, 37 * p);
       base.valid = 1'b1;
-      base.slot = slot_t'(p);
-      base.checked = 1'b1;
+      base.slot = active[p] ? slot_t'(32'(arch_slot) + 32'(p)) : '0;
+      base.checked = active[p];
       base.grp = group;
       base.exc_valid = trap_pairs[p];
       base.ecc_err = 1'b0;
       base.ecc_fatal = 1'b0;
       test_rec[p] = base;
-      test_rec[p].role = ROLE_MAIN;
+      test_rec[p].role = active[p] ? ROLE_MAIN : ROLE_IDLE;
       test_rec[p+NUM_PAIRS] = base;
-      test_rec[p+NUM_PAIRS].role = ROLE_SHADOW;
+      test_rec[p+NUM_PAIRS].role = active[p] ? ROLE_SHADOW : ROLE_IDLE;
       if ((pattern_q.kind == CLASS_FLIP || forced) && pick[p]) begin
         if (flip_main) begin
           test_rec[p] = test_rec[p] ^ flip_bits;
@@ -477,7 +522,7 @@ module cor_selftest
   always_comb begin
     lane_commit = '0;
     for (int l = 0; l < NUM_PAIRS; l++) begin
-      lane_commit[l] = l < stop;
+      lane_commit[l] = l < stop && active[l];
     end
   end
 
@@ -521,7 +566,8 @@ module cor_selftest
       commit_view.store[m] = lane_commit[m] && test_rec[m].st_en;
     end
     for (int l = 0; l < NUM_PAIRS; l++) begin
-      commit_view.csr_we = commit_view.csr_we || (lane_commit[l] && test_rec[l].csr_we);
+      commit_view.csr_we = commit_view.csr_we
+          || (lane_commit[l] && test_rec[l].csr_we && test_rec[l].op != OP_LPSETUP);
     end
 
     expected_d = commit_view;
@@ -563,6 +609,13 @@ module cor_selftest
       end
       default: ;
     endcase
+
+    // The gate ranks the lane layout below a mismatch and an ECC flag only
+    if (stray && !(expected_d.withhold && expected_d.cause inside {WH_MISMATCH, WH_ECC})) begin
+      expected_d = '0;
+      expected_d.withhold = 1'b1;
+      expected_d.cause = WH_CONTROL;
+    end
 
     // The checker's own verdict, read before the gate inputs are forced
     expected_d.data_ok = 1'b1;
@@ -613,7 +666,7 @@ module cor_selftest
   logic data_ok;
 
   always_comb begin
-    data_ok = compared_i == NUM_PAIRS'((1 << NUM_PAIRS) - 1) && wb_i == want;
+    data_ok = compared_i == active && wb_i == want;
     for (int m = 0; m < NUM_MEM; m++) begin
       data_ok = data_ok && wb_st_data_i[m] == test_rec[m].st_data
           && wb_st_strb_i[m] == test_rec[m].st_strb;

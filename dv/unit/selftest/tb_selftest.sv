@@ -69,6 +69,19 @@ module tb_selftest
 
   assign ck_idle = '0;
 
+  // Give loop 0 its end on the first resume PC's bundle and loop 1 on the last one's
+  loop_regs_t loop_regs;
+
+  always_comb begin
+    loop_regs = '0;
+    loop_regs.start[0] = 32'h0000_0f00;
+    loop_regs.last[0] = 32'h0000_1000;
+    loop_regs.count[0] = 32'd3;
+    loop_regs.start[1] = 32'h0003_fe00;
+    loop_regs.last[1] = 32'h0003_ffe0 & ~word_t'(4 * NUM_SLOTS - 1);
+    loop_regs.count[1] = 32'd1;
+  end
+
   always_comb begin
     for (int l = 0; l < NUM_LANES; l++) begin
       wb_valid[l] = wb_rec[l].valid;
@@ -117,7 +130,7 @@ module tb_selftest
       .irq_enable_i    (irq_enable),
       .irq_hold_i      (irq_hold),
       .test_i          (test_wb),
-      .loop_i            ('0),
+      .loop_i            (loop_regs),
       .loop_setup_o      (),
       .loop_setup_field_o(),
       .loop_setup_count_o(),
@@ -167,6 +180,7 @@ module tb_selftest
       .reg_rsp_o       (rsp),
       .fetch_enable_i  (1'b1),
       .arch_pc_i       (arch_pc),
+      .loop_i          (loop_regs),
       .gap_o           (gap),
       .ck_i            (ck_idle),
       .wb_valid_i      (wb_valid),
