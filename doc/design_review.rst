@@ -169,8 +169,8 @@ named here runs in ``make test`` unless the row says otherwise.
        that the gate's lane-layout and loop rules accept, so those rules apply to them too.
      - ``make test-unit-selftest`` (full pattern rounds pass on the clean checker and gate, and
        stuck-at faults forced into two comparators and four points of the gate are reported),
-       ``make selftest-top`` (twelve programs in every mode with the self-test running)
-       and ``make selftest-coverage``
+       ``make selftest-top`` (thirteen programs in every mode with the self-test running,
+       ``hwloop`` among them) and ``make selftest-coverage``
    * - R17
      - A bundle reads a device FIFO. Its read has been issued when an interrupt arrives, the
        trap discards the response, and after MRET the load pops the FIFO again. One word is

@@ -6,7 +6,7 @@ harness=${1:-build/tb/large/Vtb_top}
 elf_dir=${2:-build/tests/8}
 cases=dv/tests/cases
 programs="alu_rv32i branches bypass_distance mac_chain_split div_split div_replay load_store
-  mem_same_bundle dsp_acc exc_mem_slot1 csr_access ecc_meet"
+  mem_same_bundle dsp_acc exc_mem_slot1 csr_access ecc_meet hwloop"
 
 test -x "$harness" || { echo "selftest: harness $harness not built"; exit 1; }
 failed=0
