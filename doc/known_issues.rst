@@ -85,8 +85,11 @@ Missed targets and open results
   bundles took 39 or 40 cycles, over the target: a divide whose operand was read with a
   correctable error (five register-file flips), or whose decode record carried a flip (three),
   divides again on the replay instead of reusing its kept result, and so does one divide behind a
-  flip of the WB register's valid bit. The run before, on the release before the CSRs were
-  triplicated, gave 44 failures (0.22 %) and a worst replay of 12 cycles without a divide.
+  flip of the WB register's valid bit. In the first two cases the kept result was computed from
+  the flipped operand or operation, so its tag rightly misses on the replay. Meeting the target
+  there needs the divide to start from corrected operands, which the divider does not do. The
+  run before, on the release before the CSRs were triplicated, gave 44 failures (0.22 %) and a
+  worst replay of 12 cycles without a divide.
 * ``make fi-ci`` (1,000 injections, part of ``make test``) gives no data or flow failure (854
   masked, 146 corrected), and its worst replay took 8 cycles, divides included. The partial
   full campaign above ran before the checker held its WB store data as a codeword and its
