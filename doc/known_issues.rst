@@ -90,8 +90,10 @@ Missed targets and open results
   there needs the divide to start from corrected operands, which the divider does not do. The
   run before, on the release before the CSRs were triplicated, gave 44 failures (0.22 %) and a
   worst replay of 12 cycles without a divide.
-* ``make fi-ci`` (1,000 injections, part of ``make test``) gives no data or flow failure (854
-  masked, 146 corrected), and its worst replay took 8 cycles, divides included. The partial
+* ``make fi-ci`` (1,000 injections, part of ``make test``) passes its allowance with 832 masked,
+  167 corrected, no data failure and one flow failure: a flip of bit 1 of a divider engine's
+  state register (lane 4, engine 0) in ``rand_large_2`` kept the program from ending. The worst
+  replay took 8 cycles, divides included. The partial
   full campaign above ran before the checker held its WB store data as a codeword and its
   strobes in three copies, and before the gate compared the load and store address of a pair.
 * Two of the mutant rows survive and are waived in the table with their reasons (``m09``, a
