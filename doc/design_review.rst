@@ -70,10 +70,13 @@ named here runs in ``make test`` unless the row says otherwise.
      - high
      - Main and shadow copies travel to WB, and shadow lanes bypass from shadow copies. The
        GPR and accumulator write ports correct the codeword they are given, so a WB flip costs
-       one replay.
+       one replay. The store data kept in WB for the memory slots is a codeword, its strobes
+       are held in three copies, and the gate compares the pair's load and store address.
      - the injection campaigns, which list every injected flop (``make fi-smoke`` in CI,
-       ``make fi-ci``), and the write-port correction cases of the register-file testbench
-       (``dv/unit/regfile``)
+       ``make fi-ci``), the directed upsets ``wb_store_data`` and ``wb_store_strobe`` in every
+       cycle of ``load_store`` (``make fi-directed``), the WB flips of the address and size in
+       the commit testbench (``make test-unit-commit``), and the write-port correction cases of
+       the register-file testbench (``dv/unit/regfile``)
    * - R7
      - A flip in shared group-end state makes the gate commit half a split bundle and skip
        slots, or end a group early and run slots twice.
@@ -168,15 +171,17 @@ named here runs in ``make test`` unless the row says otherwise.
        never driven and its write enables never observed.
      - medium
      - The self-test drives every checker and gate input and reads the gate's enables back
-       through a capture register.
-     - ``selftest_run`` in every mode (a test every 40 cycles and then every 2
-       cycles beside loads, MACs, divides, stores, branches and CSR writes, with the model's
-       results and every test passed), ``selftest_stuck_compare`` and ``selftest_stuck_gate``
-       (the result comparator of pair 0 and the gate's control compare of pair 0 held at 0 for
-       the whole run, found by the self-test with a count, both syndromes and a held
-       ``fault_fatal_o``), ``make test-unit-selftest`` (stuck-at faults forced into two
-       comparators and four points of the gate) and ``make selftest-coverage`` (outside CI,
-       target missed, see known issues)
+       through a capture register. Its groups carry the committed loop state and a lane layout
+       that the gate's lane-layout and loop rules accept, so those rules apply to them too.
+     - ``make test-unit-selftest`` (full pattern rounds pass on the clean checker and gate, and
+       stuck-at faults forced into two comparators and four points of the gate are reported),
+       ``make selftest-top`` (thirteen programs in every mode with the self-test running,
+       ``hwloop`` among them), ``selftest_run`` in every mode (the self-test beside loads, MACs,
+       divides, stores, branches and CSR writes, with the model's results), ``selftest_stuck_compare``
+       and ``selftest_stuck_gate`` (a comparator and a gate compare of pair 0 held at 0 for the
+       whole run, found by the self-test with a count, both syndromes and a held
+       ``fault_fatal_o``) and ``make selftest-coverage`` (outside CI, target missed, see known
+       issues)
    * - R17
      - A bundle reads a device FIFO. Its read has been issued when an interrupt arrives, the
        trap discards the response, and after MRET the load pops the FIFO again. One word is

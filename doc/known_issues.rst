@@ -9,13 +9,11 @@ program runner without failing ``make test``. None of these is waived.
 Features not yet built
 ----------------------
 
-* The rollback controller's triplicated retry state has no copy-disagreement output, so its
-  repairs are not counted in ``CNT_COPY_FIX``. The flags of the CSRs, the interrupt controller,
-  the MPU, the safety manager and the self-test are counted.
-* The commit gate's lane-layout rule (every busy lane of a mandatory group in a required pair,
-  every main lane's slot inside its group and used once) and its loop-state compare are not
-  applied to self-test groups, whose layout comes from the test pattern, so the self-test does
-  not cover them.
+* The rollback controller's triplicated retry state and the checker's triplicated WB store
+  strobes have no copy-disagreement output, so their repairs are not counted in
+  ``CNT_COPY_FIX``. A correction of the checker's WB store-data codeword is not counted either.
+  The flags of the CSRs, the interrupt controller, the MPU, the safety manager and the self-test
+  are counted.
 
 Failing tests
 -------------
@@ -56,7 +54,26 @@ it fails. ``make test`` reports them and does not fail on them.
   whose completion leaves off mode plus one cycle per split bundle (``+commit_log`` and
   ``dv/tb/mode_compare.py``, seed 1).
 
-  ===================== ======= ========== ===============================================* ``safety_clear_order`` (every build and mode): a window load of a counter or a syndrome in the
+  ===================== ======= ========== ======================================================
+  Program               Build   Departure  First bundle that departs
+  ===================== ======= ========== ======================================================
+  ``ext_calls``         large   -3         ``0x800000C0`` at cycle 143 (off 135), in code outside
+                                           the ITCM
+  ``ext_calls``         p2      -3         ``0x80000030`` at cycle 137 (off 118)
+  ``randdev_large_2``   large   -4         ``0x1A80`` at cycle 1654 (off 1418), a device load in
+                                           slot 1 behind two device stores in ``0x1A60``
+  ``randdev_p2_1``      p2      +20        ``0x648`` at cycle 1127 (off 938), a device store in
+                                           slot 0 and a ``rem`` in slot 1, behind a device load
+  ``randdev_p8_1``      p8      +9         ``0x1780`` at cycle 1443 (off 1241), divides in slots
+                                           1 and 5, behind a device load in ``0x1760``
+  ===================== ======= ========== ======================================================
+
+  The ``ext_calls`` runs match the known deviation for refills, which start when F2 finds the
+  miss. The ``randdev_large_2`` run takes 4 cycles fewer over one bundle, more than the one
+  cycle per split that an AXI wait may absorb. In ``randdev_p2_1`` and ``randdev_p8_1`` a split
+  bundle with a divide right behind a device load takes 7 to 14 cycles more than off mode
+  each time it runs, and no deviation allows that. The causes are not found.
+* ``safety_clear_order`` (every build and mode): a window load of a counter or a syndrome in the
   bundle right after a window store to ``SAFE_CLEAR`` reads the value from before the clear
   (on the large build, ``CNT_DTCM_CORR`` read 1 at bundle ``0x720`` after the counter clear at
   ``0x700``, where 0 is expected). The specification has a window load see every window store
@@ -106,12 +123,17 @@ Missed targets and open results
   bundles took 39 or 40 cycles, over the target: a divide whose operand was read with a
   correctable error (five register-file flips), or whose decode record carried a flip (three),
   divides again on the replay instead of reusing its kept result, and so does one divide behind a
-  flip of the WB register's valid bit. The run before, on the release before the CSRs were
-  triplicated, gave 44 failures (0.22 %) and a worst replay of 12 cycles without a divide.
-* ``make fi-ci`` (1,000 injections, part of ``make test``) passes its allowance with one data
-  failure: a flip of bit 21 of the checker's WB store-data register (``st_data_q``) in
-  ``mem_same_bundle`` committed a store with that bit set. The WB store data is held once for
-  both lanes of a pair after the compare. The worst replay took 8 cycles, divides included.
+  flip of the WB register's valid bit. In the first two cases the kept result was computed from
+  the flipped operand or operation, so its tag rightly misses on the replay. Meeting the target
+  there needs the divide to start from corrected operands, which the divider does not do. The
+  run before, on the release before the CSRs were triplicated, gave 44 failures (0.22 %) and a
+  worst replay of 12 cycles without a divide.
+* ``make fi-ci`` (1,000 injections, part of ``make test``) passes its allowance with 832 masked,
+  167 corrected, no data failure and one flow failure: a flip of bit 1 of a divider engine's
+  state register (lane 4, engine 0) in ``rand_large_2`` kept the program from ending. The worst
+  replay took 8 cycles, divides included. The partial
+  full campaign above ran before the checker held its WB store data as a codeword and its
+  strobes in three copies, and before the gate compared the load and store address of a pair.
 * Two of the mutant rows survive and are waived in the table with their reasons (``m09``, a
   double-error flag that no unit testbench reaches, and ``m18``, a read enable that is argued to
   be redundant but not proved so). Rows m10, m19, m28, m14 and m36 left the table because

@@ -586,16 +586,22 @@ so a flip in the WB register reaches the register file clean. A consumer that to
 value through the WB bypass mismatches its shadow and replays once, and the replay reads a
 clean word. The commit record shows the corrected value.
 
+Only the main lane's store data and strobes are kept in WB, because the store buffer already
+holds its own SECDED copy from EX2. The store data is held as a SECDED codeword and corrected
+on its way out of the checker, and the strobes are held in three copies with a voter, so a
+flip in WB reaches neither a window store nor the commit record.
+
 Commit gate
 ~~~~~~~~~~~
 
-The commit gate in WB commits a group only when all four conditions hold:
+The commit gate in WB commits a group only when all five conditions hold:
 
 1. Every checked pair had a clean registered verdict.
 2. No operand of the group carried a correctable ECC error.
 3. The main and shadow copies of the write controls agree in this cycle. The write controls
-   are the destination and its write enables, the load and store enables, branch taken and
-   target, the CSR write, the exception, the uncorrectable-operand flag and the group record.
+   are the destination and its write enables, the load and store enables, the load or store
+   address and size, branch taken and target, the CSR write, the exception, the
+   uncorrectable-operand flag and the group record.
    The gate also recomputes the registered verdict and requires it to agree.
 4. The group's bundle PC and first slot equal the architectural resume PC.
 5. Every required pair of the group was compared, and both steering copies give the same mode
@@ -1474,11 +1480,19 @@ Every test applies one pattern, and the patterns run in the order of the table, 
 again. One round takes 956 + 2P tests, where P is the number of pairs (964 in the large
 build). The lane records of a pattern are built from
 a 32-bit LFSR (polynomial x^32 + x^22 + x^2 + x + 1, ``0x5EEDC0DE`` after reset) that steps
-after every test. Both lanes of every pair are valid, checked, of the main and shadow role and
-on the slot of the pair's number, and every lane carries the same group fields. These hold the
-bundle PC and first slot of the resume PC, and no required pair in off mode. The ECC flags and
-the exception flag are clear, and every other field comes from the LFSR. A pattern that flips a
-bit flips it in the pairs whose LFSR bit is set (bit ``p`` for pair ``p``, at least one pair),
+after every test. Every lane carries the same group fields, which hold the bundle PC and first
+slot of the resume PC. Pair ``p`` sits on the slot ``p`` places after the first slot, with both
+lanes valid, checked and of the main and shadow role. A pair that would run past the end of the
+bundle is idle in both lanes and is not compared. This happens when the resume PC lies inside
+a bundle. The last slot is no lower than that of the highest pair. Off mode requires no pair,
+mandatory mode (always used in the dedicated scheme) requires every pair that is not idle, and
+opportunistic mode requires a random subset of them. The loop counts are those of the
+committed loop registers, and the counted loops and, at a bundle end, the next resume PC are
+those that the loop registers give for the bundle PC. A test group therefore meets the gate's
+lane-layout and loop rules, and the gate applies them to test groups as to any other group.
+The ECC flags and the exception flag are clear, and every other field comes from the LFSR. A
+pattern that flips a bit flips it in the pairs whose LFSR bit is set (bit ``p`` for pair
+``p``, idle pairs left out, at least one pair),
 in the main lane when LFSR bit 31 is set and in the shadow lane otherwise.
 
 =========================== ========== ========================================================
@@ -1494,11 +1508,13 @@ record flip, verdict        455        The same flips with the mismatch vector a
 forced clean (1)                       verdict forced to zero at the gate. A flip in a field
                                        that the gate compares, or in the group fields, is
                                        withheld for the write controls. A flip in the result,
-                                       accumulator result, memory address and size, or store
-                                       data and strobes commits. An ECC flag withholds for ECC,
+                                       accumulator result, or store data and strobes commits.
+                                       An ECC flag withholds for ECC,
                                        and an uncorrectable flag for the write controls.
 resume PC (2)               35         One bit of the bundle PC or the first slot flipped in
-                                       every record. Withheld for the resume PC.
+                                       every record. Withheld for the resume PC, or for the
+                                       write controls when the first slot is raised above a
+                                       pair's slot.
 verdict (3)                 2P + 1     A compared bit flipped, a mismatch bit set, or the fast
                                        verdict flipped, on clean records. A flipped compared
                                        bit or fast verdict is withheld for the write controls,
@@ -1517,10 +1533,11 @@ A committing pattern writes every GPR and accumulator whose lane commits and who
 its write enable set, and every store and CSR write likewise. The compare covers the GPR,
 accumulator, store and CSR write enables, the commit, withhold and its cause, the trap, the
 machine check, the interrupt entry, the checker's mismatch vector and fast verdict, and a data
-check. The data check requires every pair to have been compared, the checker's WB record of
-every lane and the store data and strobes of the memory lanes to equal the pattern (results
-and accumulator results in their SECDED encoding), and the codeword and register number at
-every GPR and accumulator write port to equal those of the lane behind the port.
+check. The data check requires every pair that is not idle to have been compared, the
+checker's WB record of every lane and the store data and strobes of the memory lanes to equal
+the pattern (results and accumulator results in their SECDED encoding), and the codeword and
+register number at every GPR and accumulator write port to equal those of the lane behind the
+port.
 
 A test whose outcome differs clears bit 0 of ``ST_STATUS``, counts in ``CNT_SELFTEST_FAIL``,
 records syndrome cause 7 and raises ``fault_fatal_o``. The core goes on running, and the later
@@ -1744,7 +1761,8 @@ Directed upsets
 Three corner cases of the requirements run as directed upsets on the program
 ``fi_branch_store``, whose loop bundles each hold a store in slot 0 and a taken branch in the
 last slot. A fourth runs on ``fi_serial_store``, whose loop bundles split into a first group
-with a byte store and a second group that reads a CSR. Each case sweeps the upset over every
+with a byte store and a second group that reads a CSR. Two more flip the store data and
+strobes that the checker keeps in WB, on ``load_store``. Each case sweeps the upset over every
 cycle of its program in mandatory mode.
 
 ======================== ==================================================================
@@ -1759,10 +1777,14 @@ ecc_on_one_port          Lane 0's operand ECC flag in RR, so only one read port 
 serial_after_store       Bit 0 of the exception value in lane 0's CK record on
                          ``fi_serial_store``. A replay of a second group serializes behind the
                          byte store of its first group and waits for its read-modify-write.
+wb_store_data            Bit 21 of the checker's WB store-data codeword of slot 0, which is
+                         corrected on its way out without a withhold.
+wb_store_strobe          Bit 1 of one of the three copies of the checker's WB store strobes,
+                         which the vote hides.
 ======================== ==================================================================
 
 A case passes when every run is masked or corrected, at least one run shows a withhold (two for
-the second upset), and no replay takes more than 10 cycles. With a second upset the time from
+the second upset, none for the two WB store cases), and no replay takes more than 10 cycles. With a second upset the time from
 the first mismatch to the commit may reach 20 cycles, one replay budget for each upset.
 
 Permanent faults

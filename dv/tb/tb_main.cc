@@ -2134,6 +2134,10 @@ int main(int argc, char** argv) {
                 dma->mailboxDone() ? "" : ", mailbox not written");
     pass = false;
   }
+  // The model steps a whole bundle at its first group, and the register reads above let the core
+  // run on, so finish a half-committed split bundle before the registers are compared
+  uint64_t closeEnd = cycle + 100;
+  while (pass && checker.bundleOpen() && !stopped() && cycle < closeEnd) tick();
   if (pass && expectFatalHeld && !top->fault_fatal_o) {
     std::printf("harness: fault_fatal_o is low at the end of a run that expects a fatal fault\n");
     pass = false;

@@ -198,6 +198,7 @@ module cor_commit_gate
             || wb_i[p].rd != wb_i[S].rd || wb_i[p].rd_we != wb_i[S].rd_we
             || wb_i[p].acc != wb_i[S].acc || wb_i[p].acc_we != wb_i[S].acc_we
             || wb_i[p].ld_en != wb_i[S].ld_en || wb_i[p].st_en != wb_i[S].st_en
+            || wb_i[p].mem_addr != wb_i[S].mem_addr || wb_i[p].mem_size != wb_i[S].mem_size
             || wb_i[p].br_taken != wb_i[S].br_taken
             || wb_i[p].br_target != wb_i[S].br_target
             || wb_i[p].csr_we != wb_i[S].csr_we || wb_i[p].csr != wb_i[S].csr
@@ -279,10 +280,8 @@ module cor_commit_gate
   assign loop_differs = grp.loop.count != loop_i.count
       || (grp.bundle_end && (grp.loop.counted != loop_expect.counted || grp.next_pc != loop_next));
 
-  // A self-test group is laid out by its pattern rather than by steering and fetch, so the lane
-  // layout and loop rules apply to real groups only
   assign control_differs = valid_differs || grp_differs || (|pair_differs) || verdict_differs
-      || steer_differs || pair_unchecked || ((lane_stray || loop_differs) && !test_i);
+      || steer_differs || pair_unchecked || lane_stray || loop_differs;
 
   // Match the first slot against the resume PC
   assign pc_match = grp.bundle_pc[OFFSET_W-1:0] == '0

@@ -293,6 +293,7 @@ module cor_check_commit
       .reg_rsp_o       (st_reg_rsp_o),
       .fetch_enable_i  (fetch_enable_i),
       .arch_pc_i       (arch_pc_o),
+      .loop_i          (loop_regs_i),
       .gap_o           (st_gap_o),
       .ck_i            (ck_rec_i),
       .wb_valid_i      (wb_valid),
