@@ -17,6 +17,11 @@ for name in $programs; do
   test -f "$elf" || { echo "selftest: $elf missing"; failed=$((failed + 1)); continue; }
   extra=""
   test -f "$cases/$name.flip" && extra="+flip_file=$cases/$name.flip"
+
+  # Pass the plusargs of the program's sidecar
+  if [ -f "$cases/$name.args" ]; then
+    extra="$extra $(grep -v '^#' "$cases/$name.args" | tr '\n' ' ' | sed 's/no-cycle-rule//g')"
+  fi
   for mode in off opp mand; do
     log=$(mktemp)
     status=0
