@@ -1103,7 +1103,8 @@ are triplicated. Entries are handled as follows:
 * They are allocated in program order in EX2. A full buffer stalls issue.
 * The commit gate marks the entries of committed slots in WB.
 * Committed entries drain in order. An entry becomes eligible to drain on the fourth step (see
-  "Cycle-count rules") after its bundle left EX1.
+  "Cycle-count rules") counted from the cycle its group leaves EX2, that cycle included when it
+  is a step. For a group that does not wait in EX2 this is the fourth step after it left EX1.
 * A rollback removes every entry that is not committed. Committed entries stay and drain.
 
 A load forwards from the youngest older entry that writes one of its bytes, when that entry
@@ -1595,7 +1596,11 @@ Three rules make the split's extra cycle a pure delay:
    re-paired bundle skip no step. No step is
    skipped when a trap or a serializing operation in EX2, CK or WB will flush the second
    group, because the split then costs nothing. A committed
-   store becomes eligible to drain on the fourth step after its bundle left EX1.
+   store becomes eligible to drain on the fourth step counted from the cycle its group leaves
+   EX2, that cycle included when it is a step. Steps that the group waits in EX2 do not count,
+   because in off mode its store is committed only three cycles after it leaves EX2. A first
+   group always leaves EX2 in the skipped step, so counting its wait would let its stores drain
+   one step early in mandatory mode.
 
 The divider engines follow the same timeline because a bundle's divides start only after every
 older divide has left EX2 (see "Latencies"), and branches redirect as described under
@@ -1750,8 +1755,9 @@ two models, which ``make model`` runs outside CI.
        the store order, the buffer bound and the absence of deadlock.
      - three bundles, one bank of two 2-byte words, two store-buffer entries, one upset
 
-On eight threads ``commit_replay`` explores 6,664 states in under a second, and
-``lsu_pipeline`` explores 9,784,289 states in about four minutes. Both report no error. The
+On eight threads ``commit_replay`` explores 6,664 states in under a second. ``lsu_pipeline``
+explores 9,710,689 states in about five minutes when its checker (as ``make model`` builds it)
+is generated for two threads. Both report no error. The
 models leave out several banks, DMA and scrub in the pipeline model, interrupts, more than one
 device load in flight and the I-cache. The pipeline model reads the bank in the cycle a load's
 group leaves EX1, as the design does, but leaves out a refused grant and the load's wait in EX2

@@ -227,7 +227,6 @@ begin
         sb[i].steps := sb[i].steps + 1;
       endif;
     endfor;
-    if ex2.valid & ex2.steps < DRAIN_STEPS then ex2.steps := ex2.steps + 1; endif;
     if ck.valid & ck.steps < DRAIN_STEPS then ck.steps := ck.steps + 1; endif;
     if wb.valid & wb.steps < DRAIN_STEPS then wb.steps := wb.steps + 1; endif;
   endif;
@@ -377,7 +376,8 @@ begin
         sb[tail].id := ex2.id;
         sb[tail].word := prog[ex2.id].store_word;
         sb[tail].mask := mask_of(prog[ex2.id].store);
-        sb[tail].steps := ex2.steps;
+        -- steps the group waited in EX2 do not count toward drain eligibility
+        if step then sb[tail].steps := 1; else sb[tail].steps := 0; endif;
         sb_count := sb_count + 1;
       endif;
       if stall_ex1 then

@@ -148,7 +148,6 @@ module cor_lsu
   logic [NUM_MEM-1:0][REG_ADDR_W-1:0] ex2_reg_addr_q;
   cw32_t [NUM_MEM-1:0] ex2_data_q;
   cw32_t [NUM_MEM-1:0] ex2_meta_q;
-  logic [1:0] ex2_steps_q;
   logic ex2_leave;
 
   // Load paths of both sides
@@ -182,7 +181,6 @@ module cor_lsu
   strb_t head_strb;
   cw32_t head_data;
   logic [NUM_MEM-1:0] alloc;
-  logic [1:0] alloc_steps;
   logic [CNT_W-1:0] inflight;
   logic fix_q;
   logic [IDX_W-1:0] fix_idx_q;
@@ -334,7 +332,6 @@ module cor_lsu
       ex2_load_q   <= '0;
       ex2_window_q <= '0;
       ex2_device_q <= '0;
-      ex2_steps_q  <= '0;
     end else if (kill_ex2_i) begin
       ex2_valid_q <= '0;
     end else if (!hold_ex2_i) begin
@@ -345,9 +342,6 @@ module cor_lsu
         ex2_window_q[m] <= ex1_window[m];
         ex2_device_q[m] <= ex1_device[m];
       end
-      ex2_steps_q <= '0;
-    end else if (step_i && ex2_steps_q != 2'd3) begin
-      ex2_steps_q <= ex2_steps_q + 1'b1;
     end
   end
 
@@ -407,7 +401,6 @@ module cor_lsu
 
   assign alloc       = (ex2_leave && !flush_i)
                      ? (ex2_valid_q & ex2_store_q & ~ex2_window_q & ~ex2_device_q) : '0;
-  assign alloc_steps = (ex2_steps_q == 2'd3) ? 2'd3 : ex2_steps_q + 2'(step_i);
 
   // Correct a forwarded entry in place in the next cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -430,7 +423,7 @@ module cor_lsu
       .alloc_i      (alloc),
       .alloc_meta_i (ex2_meta_q),
       .alloc_data_i (ex2_data_q),
-      .alloc_steps_i(alloc_steps),
+      .alloc_step_i (step_i),
       .commit_i     (commit_st_i),
       .flush_i      (flush_i),
       .inflight_i   (inflight),

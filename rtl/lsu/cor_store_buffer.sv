@@ -20,7 +20,7 @@ module cor_store_buffer
     input logic  [NUM_MEM-1:0] alloc_i,
     input cw32_t [NUM_MEM-1:0] alloc_meta_i,
     input cw32_t [NUM_MEM-1:0] alloc_data_i,
-    input logic  [        1:0] alloc_steps_i,
+    input logic                alloc_step_i,
 
     // Commit and flush from WB
     input logic [NUM_MEM-1:0] commit_i,
@@ -186,7 +186,10 @@ module cor_store_buffer
     end
   end
 
-  // Count steps since the store left EX1
+  // Count steps from the cycle the store left EX2
+  // Steps its group waited in EX2 do not count. In off mode such a store is committed only
+  // three cycles after EX2 anyway, and counting the wait would let the first group of a split
+  // bundle drain one step early in mandatory mode.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned i = 0; i < ENTRIES; i++) begin
@@ -200,7 +203,7 @@ module cor_store_buffer
       end
       for (int unsigned m = 0; m < NUM_MEM; m++) begin
         if (alloc_i[m]) begin
-          steps_q[alloc_idx[m]] <= alloc_steps_i;
+          steps_q[alloc_idx[m]] <= 2'(alloc_step_i);
         end
       end
     end
@@ -217,7 +220,7 @@ module cor_store_buffer
   assign tail_o = tail[IDX_W-1:0];
   assign meta_err_o = |meta_fix;
 
-  // Head, eligible on the fourth step after its bundle left EX1
+  // Head, eligible on the fourth step counted from its EX2 leave
   assign head_ready_o = valid[head_idx] && committed[head_idx]
                      && steps_q[head_idx] == STEPS_ELIGIBLE && !meta_fix[head_idx];
   assign head_lost_o = meta_fatal[head_idx];
