@@ -28,13 +28,9 @@ Failing tests
 Each program below is listed in ``dv/tests/known_fail.txt`` with the builds and modes in which
 it fails. ``make test`` reports them and does not fail on them.
 
-* ``rand_large_3``, ``rand_large_5`` (large build) and ``rand_p8_1`` (paired 8-slot), mandatory
-  mode only: the cycle count differs from off mode plus one per split bundle by one or two
-  cycles, see "Missed targets".
-* ``rand_large_4`` (large build), mandatory mode only: it takes one cycle fewer than off mode
-  plus one per split bundle. It met the rule before a load that misses its bank was made to wait
-  in EX2 instead of holding EX1. In off mode one more slot-1 load of its inner loop finds its bank
-  busy than in mandatory mode. The cause is not found.
+* ``rand_large_3`` (large build) and ``rand_p8_1`` (paired 8-slot), mandatory mode only: the
+  cycle count differs from off mode plus one per split bundle by one or two cycles, see "Missed
+  targets".
 * ``exc_mem_slot0``, ``exc_mem_slot1`` and ``store_device`` (every build and mode): they were
   written when device accesses faulted, and use a device address as a faulting address. Device
   loads and stores now reach the AXI master, so the traps they expect do not come. They must be
@@ -63,10 +59,11 @@ Missed targets and open results
 -------------------------------
 
 * Mandatory mode takes exactly one cycle more per split bundle than off mode on every program
-  but the four random programs listed above, which differ by one or two cycles (``make test``, which now fails any other program whose count differs). This is the
+  but the two random programs listed above, which differ by one or two cycles (``make test``, which now fails any other program whose count differs). This is the
   second attempt at the target: the first met it on 156 of 194 programs, and the divider rule,
-  the held-group bypass and the step rule of this release brought the rest in. The cause of the
-  remaining differences is not found.
+  the held-group bypass and the step rule of this release brought the rest in. Counting a
+  store's drain steps from the cycle its group leaves EX2 brought ``rand_large_4`` and
+  ``rand_large_5`` in. The cause of the remaining differences is not found.
 * Timing at 400 MHz is not met at the ASAP7 slow corner (``make synth``). After the second
   attempt at each failing path group, the large build's worst setup slack is -466 ps and its
   total negative slack -447,479 ps, with failing endpoints in eight units: the load-store unit
