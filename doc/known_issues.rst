@@ -21,27 +21,20 @@ Failing tests
 Each program below is listed in ``dv/tests/known_fail.txt`` with the builds and modes in which
 it fails. ``make test`` reports them and does not fail on them.
 
-* ``rand_large_3``, ``rand_large_5`` (large build) and ``rand_p8_1`` (paired 8-slot), mandatory
-  mode only: the cycle count differs from off mode plus one per split bundle by one or two
-  cycles, see "Missed targets".
-* ``rand_large_4`` (large build), mandatory mode only: it takes one cycle fewer than off mode
-  plus one per split bundle. It met the rule before a load that misses its bank was made to wait
-  in EX2 instead of holding EX1. In off mode one more slot-1 load of its inner loop finds its bank
-  busy than in mandatory mode. The cause is not found.
+* ``rand_large_3`` (large build) and ``rand_p8_1`` (paired 8-slot), mandatory mode only: the
+  cycle count differs from off mode plus one per split bundle by one or two cycles, see "Missed
+  targets".
 * ``store_device`` (large and paired 8-slot builds, mandatory mode) takes one cycle fewer than
   off mode plus one per split bundle. The device load at ``0xae0`` waits for the write response
   of the device store before it, and that wait absorbs the split of the bundle in between, as
   the specification's known deviations allow.
 * ``device_store_error`` (every build and mode): the device answers its stores with ``SLVERR``
-  and ``DECERR``, and the program waits for interrupt source 63, which this release does not
-  raise yet (see "Features not yet built").
-* ``reset_bus_device`` (small build, every mode): the bus reset asserted at cycle 1088 meets a
-  device access on the bus, and ``axi_valid_low_in_reset`` in ``cor_top.sv`` fires in that
-  cycle. The same assertion fires in ``reset_bus_dma`` in mandatory mode on the large build.
-* ``reset_bus_store`` (every build and mode): a bus reset asserted while a device store is on the
-  bus (the third, at cycle 152 in mandatory mode on the large build) fires
-  ``axi_valid_low_in_reset`` in the same way. The two resets before it cut a device store each,
-  and the testbench accepted both.
+  and ``DECERR`` and the bus-error interrupt is built, but the program stops at its check 3
+  (exit code 3). The cause is not found.
+* ``reset_bus_store`` (every build and mode): a bus reset asserted while a device store waits on
+  the AXI master's write address channel fires the master's ``aw_held`` assertion in
+  ``cor_axi_master.sv`` (cycle 193 on the paired 2-slot build in off mode). The cause is not
+  found.
 * ``reset_bus_apb`` (every build and mode): a bus reset that cuts a configuration transfer fires
   the APB slave's ``a_setup_holds`` assertion in ``cor_cfg.sv``. The testbench's APB master
   shares the bus reset and drops PSEL with the raw pin, while the slave's synchronized reset
@@ -93,10 +86,11 @@ Missed targets and open results
 -------------------------------
 
 * Mandatory mode takes exactly one cycle more per split bundle than off mode on every program
-  but the four random programs and the programs with bus traffic listed above, which differ by one or two cycles and by the figures of their table (``make test``, which now fails any other program whose count differs). This is the
+  but the two random programs and the programs with bus traffic listed above, which differ by one or two cycles and by the figures of their table (``make test``, which now fails any other program whose count differs). This is the
   second attempt at the target: the first met it on 156 of 194 programs, and the divider rule,
-  the held-group bypass and the step rule of this release brought the rest in. The cause of the
-  remaining differences is not found.
+  the held-group bypass and the step rule of this release brought the rest in. Counting a
+  store's drain steps from the cycle its group leaves EX2 brought ``rand_large_4`` and
+  ``rand_large_5`` in. The cause of the remaining differences is not found.
 * Timing at 400 MHz is not met at the ASAP7 slow corner (``make synth``). After the second
   attempt at each failing path group, the large build's worst setup slack is -466 ps and its
   total negative slack -447,479 ps, with failing endpoints in eight units: the load-store unit
