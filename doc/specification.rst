@@ -291,6 +291,12 @@ Block                Instance           Contains
                                         (``u_irq``), safety events and the trace
 ==================== ================== ============================================================
 
+Inside the self-test, ``u_test_group`` builds the test records and verdict changes of the
+current pattern, with the lane layout taken from the resume PC and the loop state from the
+committed loop registers. ``u_expect`` derives the expected outcome from the pattern alone, and
+``u_readback`` captures the gate outputs and checks the WB records. The self-test's registers
+stay in ``u_selftest`` itself.
+
 Latencies
 ~~~~~~~~~
 

@@ -8,7 +8,7 @@
 module cor_selftest
   import cor_pkg::*;
   import cor_sys_pkg::*;
-  import cor_secded_pkg::*;
+  import cor_selftest_pkg::*;
 #(
     parameter int unsigned NUM_SLOTS = 8,
     parameter scheme_e SCHEME = SCHEME_PAIRED,
@@ -92,10 +92,6 @@ module cor_selftest
     output logic  copy_err_o
 );
 
-  localparam int unsigned OFFSET_W = $clog2(4 * NUM_SLOTS);
-  localparam int unsigned REC_W = $bits(ck_rec_t);
-  localparam int unsigned POS_W = $clog2(REC_W);
-  localparam int unsigned PC_FLIPS = XLEN + SLOT_W;
   localparam int unsigned NUM_VERDICT = 2 * NUM_PAIRS + 1;
   localparam int unsigned NUM_TRAP = 4;
   localparam int unsigned NUM_IRQ = 2;
@@ -109,75 +105,6 @@ module cor_selftest
   localparam logic [8:0] OFF_STATUS = 9'h008;
   localparam logic [8:0] OFF_CAPTURE = 9'h00c;
 
-  // Pattern classes, run in this order
-  typedef enum logic [2:0] {
-    CLASS_FLIP = 3'd0,
-    CLASS_FLIP_FORCED = 3'd1,
-    CLASS_RESUME_PC = 3'd2,
-    CLASS_VERDICT = 3'd3,
-    CLASS_TRAP = 3'd4,
-    CLASS_IRQ = 3'd5,
-    CLASS_CLEAN = 3'd6
-  } class_e;
-
-  // What the self-test reads back, laid out as ST_CAPTURE
-  typedef struct packed {
-    logic [2:0] zero;
-    logic       ck_fail;
-    logic [3:0] mismatch;
-    logic       data_ok;
-    logic       irq_take;
-    logic       fatal;
-    logic       trap;
-    logic       commit;
-    logic       withhold;
-    withhold_e  cause;
-    logic       csr_we;
-    logic [1:0] store;
-    logic [3:0] acc_we;
-    logic [7:0] gpr_we;
-  } capture_t;
-
-  typedef struct packed {
-    class_e           kind;
-    logic [POS_W-1:0] pos;
-    word_t            seed;
-  } pattern_t;
-
-  // Field classes of the lane record, one mask each
-  function automatic ck_rec_t ecc_err_field();
-    ck_rec_t mask;
-    mask = '0;
-    mask.ecc_err = 1'b1;
-    return mask;
-  endfunction
-
-  function automatic ck_rec_t ecc_fatal_field();
-    ck_rec_t mask;
-    mask = '0;
-    mask.ecc_fatal = 1'b1;
-    return mask;
-  endfunction
-
-  // Fields that the checker compares but the gate does not
-  function automatic ck_rec_t data_fields();
-    ck_rec_t mask;
-    mask = '0;
-    mask.result = '1;
-    mask.acc_result = '1;
-    mask.st_data = '1;
-    mask.st_strb = '1;
-    return mask;
-  endfunction
-
-  localparam logic [REC_W-1:0] ECC_ERR_BITS = ecc_err_field();
-  localparam logic [REC_W-1:0] ECC_FATAL_BITS = ecc_fatal_field();
-  localparam logic [REC_W-1:0] DATA_BITS = data_fields();
-
-  function automatic int unsigned mac_lane(int unsigned k);
-    return (k < 2) ? k : NUM_PAIRS + k - 2;
-  endfunction
-
   function automatic int unsigned class_length(class_e kind);
     unique case (kind)
       CLASS_FLIP, CLASS_FLIP_FORCED: return REC_W;
@@ -187,27 +114,6 @@ module cor_selftest
       CLASS_IRQ: return NUM_IRQ;
       default: return NUM_CLEAN;
     endcase
-  endfunction
-
-  // Spread the seed over a whole lane record
-  function automatic logic spread_bit(word_t seed, int unsigned k);
-    return seed[k%XLEN] ^ seed[(7*k+3)%XLEN] ^ seed[(k/XLEN+11)%XLEN];
-  endfunction
-
-  function automatic logic [REC_W-1:0] spread(word_t seed, int unsigned amount);
-    logic [REC_W-1:0] bits;
-    for (int unsigned k = 0; k < REC_W; k++) begin
-      bits[k] = spread_bit(seed, (k + amount) % REC_W);
-    end
-    return bits;
-  endfunction
-
-  function automatic grp_t spread_group(word_t seed);
-    logic [$bits(grp_t)-1:0] bits;
-    for (int unsigned k = 0; k < $bits(grp_t); k++) begin
-      bits[k] = spread_bit(seed, k);
-    end
-    return bits;
   endfunction
 
   // Registers
@@ -327,140 +233,44 @@ module cor_selftest
   assign test_wb_d = fire;
   assign check_d   = test_wb_q;
 
-  // Place pair p on slot p of the group that starts at the resume PC. The pairs that run past
-  // the bundle are left idle.
-  slot_t arch_slot;
-  slot_t top_slot;
-  logic [NUM_PAIRS-1:0] active;
-
-  assign arch_slot = slot_t'(arch_pc_i[OFFSET_W-1:2]);
-
-  always_comb begin
-    for (int p = 0; p < NUM_PAIRS; p++) begin
-      active[p] = 32'(arch_slot) + 32'(p) < NUM_SLOTS;
-    end
-    top_slot = (32'(arch_slot) + NUM_PAIRS <= NUM_SLOTS) ? slot_t'(32'(arch_slot) + NUM_PAIRS - 1)
-                                                          : slot_t'(NUM_SLOTS - 1);
-  end
-
-  // Build the common group fields from the resume PC
-  logic [NUM_PAIRS-1:0] pick;
-  logic flip_main;
-  logic [REC_W-1:0] flip_bits;
-  grp_t group;
-  loop_step_t loop_expect;
-  logic stray;
-  logic [NUM_PAIRS-1:0] trap_pairs;
-  logic irq_class;
-  logic forced;
-
-  always_comb begin
-    pick = pattern_q.seed[NUM_PAIRS-1:0];
-    if (pick == '0) begin
-      pick[32'(pattern_q.pos)%NUM_PAIRS] = 1'b1;
-    end
-    pick = pick & active;
-    if (pick == '0) begin
-      pick[0] = 1'b1;
-    end
-    flip_main = pattern_q.seed[XLEN-1];
-    flip_bits = REC_W'(1) << pattern_q.pos;
-    forced = pattern_q.kind == CLASS_FLIP_FORCED;
-    irq_class = pattern_q.kind == CLASS_IRQ;
-    trap_pairs = (pattern_q.kind == CLASS_TRAP) ? pick : '0;
-  end
-
-  always_comb begin
-    group = spread_group(pattern_q.seed ^ 32'h3c3c_a5a5);
-    group.bundle_pc = {arch_pc_i[XLEN-1:OFFSET_W], OFFSET_W'(0)};
-    group.first_slot = arch_slot;
-    if (group.last_slot < top_slot) begin
-      group.last_slot = top_slot;
-    end
-
-    // Require every pair of a mandatory group, as steering does
-    if (SCHEME == SCHEME_DEDICATED) begin
-      group.mode = MODE_MANDATORY;
-    end
-    unique case (group.mode)
-      MODE_OFF: group.req_pairs = '0;
-      MODE_MANDATORY: group.req_pairs = MAX_PAIRS'(active);
-      default: group.req_pairs = group.req_pairs & MAX_PAIRS'(active);
-    endcase
-
-    if (pattern_q.kind == CLASS_RESUME_PC) begin
-      {group.bundle_pc, group.first_slot} = {group.bundle_pc, group.first_slot}
-          ^ PC_FLIPS'(PC_FLIPS'(1) << pattern_q.pos);
-    end
-
-    // Carry the committed loop counts, and the count-down and next PC of a loop end
-    loop_expect = loop_step(group.bundle_pc, loop_i.count, loop_i.start, loop_i.last);
-    group.loop.count = loop_i.count;
-    group.loop.counted = loop_expect.counted;
-    if (group.bundle_end) begin
-      group.next_pc = loop_expect.back ? loop_expect.target
-                                       : group.bundle_pc + word_t'(4 * NUM_SLOTS);
-    end
-  end
-
-  // A first slot flipped upwards leaves pair 0 ahead of its group
-  assign stray = group.first_slot > arch_slot;
-
-  // Lay out both records of every pair, then flip the chosen bit
+  // Lay out the test group and the verdict changes of the pattern
   ck_rec_t [NUM_LANES-1:0] test_rec;
+  logic [NUM_PAIRS-1:0] active;
+  logic stray;
+  logic [NUM_PAIRS-1:0] pick;
+  logic [NUM_PAIRS-1:0] trap_pairs;
+  logic forced;
+  logic irq_class;
+  logic [NUM_PAIRS-1:0] compared_flip;
+  logic [NUM_PAIRS-1:0] mismatch_set;
+  logic ck_fail_flip;
 
-  always_comb begin
-    for (int p = 0; p < NUM_PAIRS; p++) begin
-      ck_rec_t base;
-      base = spread(pattern_q.seed, 37 * p);
-      base.valid = 1'b1;
-      base.slot = active[p] ? slot_t'(32'(arch_slot) + 32'(p)) : '0;
-      base.checked = active[p];
-      base.grp = group;
-      base.exc_valid = trap_pairs[p];
-      base.ecc_err = 1'b0;
-      base.ecc_fatal = 1'b0;
-      test_rec[p] = base;
-      test_rec[p].role = active[p] ? ROLE_MAIN : ROLE_IDLE;
-      test_rec[p+NUM_PAIRS] = base;
-      test_rec[p+NUM_PAIRS].role = active[p] ? ROLE_SHADOW : ROLE_IDLE;
-      if ((pattern_q.kind == CLASS_FLIP || forced) && pick[p]) begin
-        if (flip_main) begin
-          test_rec[p] = test_rec[p] ^ flip_bits;
-        end else begin
-          test_rec[p+NUM_PAIRS] = test_rec[p+NUM_PAIRS] ^ flip_bits;
-        end
-      end
-    end
-  end
+  cor_selftest_pattern #(
+      .NUM_SLOTS(NUM_SLOTS),
+      .SCHEME   (SCHEME),
+      .NUM_LANES(NUM_LANES),
+      .NUM_PAIRS(NUM_PAIRS)
+  ) u_test_group (
+      .pattern_i      (pattern_q),
+      .arch_pc_i      (arch_pc_i),
+      .loop_i         (loop_i),
+      .test_rec_o     (test_rec),
+      .active_o       (active),
+      .stray_o        (stray),
+      .pick_o         (pick),
+      .trap_pairs_o   (trap_pairs),
+      .forced_o       (forced),
+      .irq_class_o    (irq_class),
+      .compared_flip_o(compared_flip),
+      .mismatch_set_o (mismatch_set),
+      .ck_fail_flip_o (ck_fail_flip)
+  );
 
   // Drive the checker in the test cycle
   assign test_ck_o = fire;
   assign ck_o = fire ? test_rec : ck_i;
 
   // Drive the gate while the test group is in WB
-  logic [NUM_PAIRS-1:0] verdict_bit;
-  logic [NUM_PAIRS-1:0] compared_flip;
-  logic [NUM_PAIRS-1:0] mismatch_set;
-  logic ck_fail_flip;
-
-  always_comb begin
-    verdict_bit = '0;
-    verdict_bit[32'(pattern_q.pos)%NUM_PAIRS] = 1'b1;
-    compared_flip = '0;
-    mismatch_set = '0;
-    ck_fail_flip = 1'b0;
-    if (pattern_q.kind == CLASS_VERDICT) begin
-      if (32'(pattern_q.pos) < NUM_PAIRS) begin
-        compared_flip = verdict_bit;
-      end else if (32'(pattern_q.pos) < 2 * NUM_PAIRS) begin
-        mismatch_set = verdict_bit;
-      end else begin
-        ck_fail_flip = 1'b1;
-      end
-    end
-  end
-
   assign test_wb_o = test_wb_q;
 
   always_comb begin
@@ -489,220 +299,59 @@ module cor_selftest
   end
 
   // Expected outcome, from the pattern alone
-  logic flip_class;
-  logic ecc_err_bit;
-  logic ecc_fatal_bit;
-  logic data_bit;
-  logic [NUM_PAIRS:0] stop_scan;
-  int unsigned stop;
-  logic [NUM_LANES-1:0] lane_commit;
-  logic at_boundary;
-
-  assign flip_class = pattern_q.kind == CLASS_FLIP || forced;
-  assign ecc_err_bit = ECC_ERR_BITS[pattern_q.pos];
-  assign ecc_fatal_bit = ECC_FATAL_BITS[pattern_q.pos];
-  assign data_bit = DATA_BITS[pattern_q.pos];
-  assign at_boundary = arch_pc_i[OFFSET_W-1:0] == '0;
-
-  // Find the first slot that stops the group, from a trap or a fatal ECC flag
-  always_comb begin
-    stop_scan = '0;
-    for (int p = 0; p < NUM_PAIRS; p++) begin
-      stop_scan[p] = trap_pairs[p] || (flip_class && !forced && ecc_fatal_bit && pick[p]);
-    end
-    stop_scan[NUM_PAIRS] = 1'b1;
-    stop = NUM_PAIRS;
-    for (int p = NUM_PAIRS; p >= 0; p--) begin
-      if (stop_scan[p]) begin
-        stop = p;
-      end
-    end
-  end
-
-  always_comb begin
-    lane_commit = '0;
-    for (int l = 0; l < NUM_PAIRS; l++) begin
-      lane_commit[l] = l < stop && active[l];
-    end
-  end
-
-  always_comb begin
-    capture_t commit_view;
-    commit_view = '0;
-    commit_view.commit = 1'b1;
-    commit_view.trap = stop < NUM_PAIRS;
-    commit_view.fatal = flip_class && !forced && ecc_fatal_bit;
-    for (int w = 0; w < NUM_WR; w++) begin
-      commit_view.gpr_we[w] = lane_commit[w] && test_rec[w].rd_we;
-      // A higher slot that writes the same register takes the write
-      for (int v = 0; v < NUM_WR; v++) begin
-        if (v != w && lane_commit[v] && test_rec[v].rd_we && test_rec[v].rd == test_rec[w].rd
-            && test_rec[v].slot > test_rec[w].slot) begin
-          commit_view.gpr_we[w] = 1'b0;
-        end
-      end
-    end
-    for (int k = 0; k < NUM_MAC; k++) begin
-      commit_view.acc_we[k] = lane_commit[mac_lane(k)] && test_rec[mac_lane(k)].acc_we;
-      for (int j = 0; j < NUM_MAC; j++) begin
-        if (j != k && lane_commit[mac_lane(
-                j
-            )] && test_rec[mac_lane(
-                j
-            )].acc_we && test_rec[mac_lane(
-                j
-            )].acc == test_rec[mac_lane(
-                k
-            )].acc && test_rec[mac_lane(
-                j
-            )].slot > test_rec[mac_lane(
-                k
-            )].slot) begin
-          commit_view.acc_we[k] = 1'b0;
-        end
-      end
-    end
-    for (int m = 0; m < NUM_MEM; m++) begin
-      commit_view.store[m] = lane_commit[m] && test_rec[m].st_en;
-    end
-    for (int l = 0; l < NUM_PAIRS; l++) begin
-      commit_view.csr_we = commit_view.csr_we
-          || (lane_commit[l] && test_rec[l].csr_we && test_rec[l].op != OP_LPSETUP);
-    end
-
-    expected_d = commit_view;
-    irq_ok_d   = 1'b0;
-    unique case (pattern_q.kind)
-      CLASS_FLIP, CLASS_FLIP_FORCED: begin
-        if (ecc_err_bit) begin
-          expected_d = '0;
-          expected_d.withhold = 1'b1;
-          expected_d.cause = WH_ECC;
-        end else if (ecc_fatal_bit) begin
-          // The two lanes of the pair disagree on the uncorrectable flag, which the gate
-          // withholds as a control difference
-          expected_d = '0;
-          expected_d.withhold = 1'b1;
-          expected_d.cause = WH_CONTROL;
-        end else if (!ecc_fatal_bit && !forced) begin
-          expected_d = '0;
-          expected_d.withhold = 1'b1;
-          expected_d.cause = WH_MISMATCH;
-        end else if (!ecc_fatal_bit && !data_bit) begin
-          expected_d = '0;
-          expected_d.withhold = 1'b1;
-          expected_d.cause = WH_CONTROL;
-        end
-      end
-      CLASS_RESUME_PC: begin
-        expected_d = '0;
-        expected_d.withhold = 1'b1;
-        expected_d.cause = WH_RESUME_PC;
-      end
-      CLASS_VERDICT: begin
-        expected_d = '0;
-        expected_d.withhold = 1'b1;
-        expected_d.cause = (mismatch_set != '0) ? WH_MISMATCH : WH_CONTROL;
-      end
-      CLASS_IRQ: begin
-        irq_ok_d = at_boundary && !pattern_q.pos[0];
-      end
-      default: ;
-    endcase
-
-    // The gate ranks the lane layout below a mismatch and an ECC flag only
-    if (stray && !(expected_d.withhold && expected_d.cause inside {WH_MISMATCH, WH_ECC})) begin
-      expected_d = '0;
-      expected_d.withhold = 1'b1;
-      expected_d.cause = WH_CONTROL;
-    end
-
-    // The checker's own verdict, read before the gate inputs are forced
-    expected_d.data_ok = 1'b1;
-    expected_d.ck_fail = flip_class;
-    expected_d.mismatch = (flip_class && !ecc_err_bit && !ecc_fatal_bit) ? 4'(pick) : '0;
-
-    // Entering an interrupt commits nothing. It is skipped while a replay is pending.
-    expected_irq_d = '0;
-    expected_irq_d.irq_take = 1'b1;
-    expected_irq_d.data_ok = 1'b1;
-  end
-
-  // Build the WB records that the checker must have registered
-  wb_rec_t [NUM_LANES-1:0] want;
-
-  always_comb begin
-    for (int l = 0; l < NUM_LANES; l++) begin
-      want[l].valid = test_rec[l].valid;
-      want[l].role = test_rec[l].role;
-      want[l].slot = test_rec[l].slot;
-      want[l].checked = test_rec[l].checked;
-      want[l].grp = test_rec[l].grp;
-      want[l].op = test_rec[l].op;
-      want[l].result_cw = secded39_encode(test_rec[l].result);
-      want[l].rd = test_rec[l].rd;
-      want[l].rd_we = test_rec[l].rd_we;
-      want[l].acc_cw = secded72_encode(test_rec[l].acc_result);
-      want[l].acc = test_rec[l].acc;
-      want[l].acc_we = test_rec[l].acc_we;
-      want[l].ld_en = test_rec[l].ld_en;
-      want[l].st_en = test_rec[l].st_en;
-      want[l].mem_addr = test_rec[l].mem_addr;
-      want[l].mem_size = test_rec[l].mem_size;
-      want[l].br_taken = test_rec[l].br_taken;
-      want[l].br_target = test_rec[l].br_target;
-      want[l].csr_we = test_rec[l].csr_we;
-      want[l].csr = test_rec[l].csr;
-      want[l].csr_wdata = test_rec[l].csr_wdata;
-      want[l].exc_valid = test_rec[l].exc_valid;
-      want[l].exc_cause = test_rec[l].exc_cause;
-      want[l].exc_tval = test_rec[l].exc_tval;
-      want[l].ecc_err = test_rec[l].ecc_err;
-      want[l].ecc_fatal = test_rec[l].ecc_fatal;
-    end
-  end
+  cor_selftest_expect #(
+      .NUM_SLOTS(NUM_SLOTS),
+      .NUM_LANES(NUM_LANES),
+      .NUM_PAIRS(NUM_PAIRS),
+      .NUM_MEM  (NUM_MEM),
+      .NUM_WR   (NUM_WR),
+      .NUM_MAC  (NUM_MAC)
+  ) u_expect (
+      .kind_i        (pattern_q.kind),
+      .pos_i         (pattern_q.pos),
+      .arch_pc_i     (arch_pc_i),
+      .test_rec_i    (test_rec),
+      .active_i      (active),
+      .stray_i       (stray),
+      .pick_i        (pick),
+      .trap_pairs_i  (trap_pairs),
+      .forced_i      (forced),
+      .mismatch_set_i(mismatch_set),
+      .expected_o    (expected_d),
+      .expected_irq_o(expected_irq_d),
+      .irq_ok_o      (irq_ok_d)
+  );
 
   // Capture the gate outputs and check the WB records and the written data against the pattern
-  logic data_ok;
-
-  always_comb begin
-    data_ok = compared_i == active && wb_i == want;
-    for (int m = 0; m < NUM_MEM; m++) begin
-      data_ok = data_ok && wb_st_data_i[m] == test_rec[m].st_data
-          && wb_st_strb_i[m] == test_rec[m].st_strb;
-    end
-    for (int w = 0; w < NUM_WR; w++) begin
-      data_ok = data_ok && gpr_wr_i[w].data == want[w].result_cw && gpr_wr_i[w].addr == want[w].rd;
-    end
-    for (int k = 0; k < NUM_MAC; k++) begin
-      data_ok = data_ok && acc_wr_i[k].data == want[mac_lane(k)].acc_cw &&
-          acc_wr_i[k].addr == want[mac_lane(k)].acc;
-    end
-  end
-
-  always_comb begin
-    capture_d = capture_q;
-    if (test_wb_q) begin
-      capture_d = '0;
-      for (int w = 0; w < NUM_WR; w++) begin
-        capture_d.gpr_we[w] = gpr_wr_i[w].en;
-      end
-      for (int k = 0; k < NUM_MAC; k++) begin
-        capture_d.acc_we[k] = acc_wr_i[k].en;
-      end
-      capture_d.store[NUM_MEM-1:0] = commit_st_i;
-      capture_d.csr_we = csr_we_i;
-      capture_d.cause = withhold_cause_i;
-      capture_d.withhold = withhold_i;
-      capture_d.commit = commit_i;
-      capture_d.trap = trap_i;
-      capture_d.fatal = fatal_i;
-      capture_d.irq_take = irq_take_i;
-      capture_d.data_ok = data_ok;
-      capture_d.mismatch[NUM_PAIRS-1:0] = mismatch_i;
-      capture_d.ck_fail = ck_fail_i;
-    end
-  end
+  cor_selftest_capture #(
+      .NUM_LANES(NUM_LANES),
+      .NUM_PAIRS(NUM_PAIRS),
+      .NUM_MEM  (NUM_MEM),
+      .NUM_WR   (NUM_WR),
+      .NUM_MAC  (NUM_MAC)
+  ) u_readback (
+      .test_wb_i       (test_wb_q),
+      .test_rec_i      (test_rec),
+      .active_i        (active),
+      .compared_i      (compared_i),
+      .mismatch_i      (mismatch_i),
+      .ck_fail_i       (ck_fail_i),
+      .wb_i            (wb_i),
+      .wb_st_data_i    (wb_st_data_i),
+      .wb_st_strb_i    (wb_st_strb_i),
+      .gpr_wr_i        (gpr_wr_i),
+      .acc_wr_i        (acc_wr_i),
+      .commit_st_i     (commit_st_i),
+      .csr_we_i        (csr_we_i),
+      .trap_i          (trap_i),
+      .fatal_i         (fatal_i),
+      .commit_i        (commit_i),
+      .withhold_i      (withhold_i),
+      .withhold_cause_i(withhold_cause_i),
+      .irq_take_i      (irq_take_i),
+      .capture_i       (capture_q),
+      .capture_o       (capture_d)
+  );
 
   // Compare in the cycle after the capture
   logic pass;

@@ -1,0 +1,216 @@
+// Checker self-test expected outcome
+
+`include "cor_assert.svh"
+
+module cor_selftest_expect
+  import cor_pkg::*;
+  import cor_selftest_pkg::*;
+#(
+    parameter int unsigned NUM_SLOTS = 8,
+    parameter int unsigned NUM_LANES = 8,
+    parameter int unsigned NUM_PAIRS = 4,
+    parameter int unsigned NUM_MEM = 2,
+    parameter int unsigned NUM_WR = 8,
+    parameter int unsigned NUM_MAC = 4
+) (
+    input class_e             kind_i,
+    input logic   [POS_W-1:0] pos_i,
+
+    // Resume PC. Only its offset inside the bundle is read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input word_t arch_pc_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Test group from the pattern. Only the fields that decide a commit are read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input ck_rec_t [NUM_LANES-1:0] test_rec_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic    [NUM_PAIRS-1:0] active_i,
+    input logic                    stray_i,
+    input logic    [NUM_PAIRS-1:0] pick_i,
+    input logic    [NUM_PAIRS-1:0] trap_pairs_i,
+    input logic                    forced_i,
+    input logic    [NUM_PAIRS-1:0] mismatch_set_i,
+
+    // Outcome for the capture, and for an interrupt entry in its place
+    output capture_t expected_o,
+    output capture_t expected_irq_o,
+    output logic     irq_ok_o
+);
+
+  localparam int unsigned OFFSET_W = $clog2(4 * NUM_SLOTS);
+
+  // Field classes of the lane record, one mask each
+  function automatic ck_rec_t ecc_err_field();
+    ck_rec_t mask;
+    mask = '0;
+    mask.ecc_err = 1'b1;
+    return mask;
+  endfunction
+
+  function automatic ck_rec_t ecc_fatal_field();
+    ck_rec_t mask;
+    mask = '0;
+    mask.ecc_fatal = 1'b1;
+    return mask;
+  endfunction
+
+  // Fields that the checker compares but the gate does not
+  function automatic ck_rec_t data_fields();
+    ck_rec_t mask;
+    mask = '0;
+    mask.result = '1;
+    mask.acc_result = '1;
+    mask.st_data = '1;
+    mask.st_strb = '1;
+    return mask;
+  endfunction
+
+  localparam logic [REC_W-1:0] ECC_ERR_BITS = ecc_err_field();
+  localparam logic [REC_W-1:0] ECC_FATAL_BITS = ecc_fatal_field();
+  localparam logic [REC_W-1:0] DATA_BITS = data_fields();
+
+  logic flip_class;
+  logic ecc_err_bit;
+  logic ecc_fatal_bit;
+  logic data_bit;
+  logic [NUM_PAIRS:0] stop_scan;
+  int unsigned stop;
+  logic [NUM_LANES-1:0] lane_commit;
+  logic at_boundary;
+
+  assign flip_class = kind_i == CLASS_FLIP || forced_i;
+  assign ecc_err_bit = ECC_ERR_BITS[pos_i];
+  assign ecc_fatal_bit = ECC_FATAL_BITS[pos_i];
+  assign data_bit = DATA_BITS[pos_i];
+  assign at_boundary = arch_pc_i[OFFSET_W-1:0] == '0;
+
+  // Find the first slot that stops the group, from a trap or a fatal ECC flag
+  always_comb begin
+    stop_scan = '0;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      stop_scan[p] = trap_pairs_i[p] || (flip_class && !forced_i && ecc_fatal_bit && pick_i[p]);
+    end
+    stop_scan[NUM_PAIRS] = 1'b1;
+    stop = NUM_PAIRS;
+    for (int p = NUM_PAIRS; p >= 0; p--) begin
+      if (stop_scan[p]) begin
+        stop = p;
+      end
+    end
+  end
+
+  always_comb begin
+    lane_commit = '0;
+    for (int l = 0; l < NUM_PAIRS; l++) begin
+      lane_commit[l] = l < stop && active_i[l];
+    end
+  end
+
+  always_comb begin
+    capture_t commit_view;
+    commit_view = '0;
+    commit_view.commit = 1'b1;
+    commit_view.trap = stop < NUM_PAIRS;
+    commit_view.fatal = flip_class && !forced_i && ecc_fatal_bit;
+    for (int w = 0; w < NUM_WR; w++) begin
+      commit_view.gpr_we[w] = lane_commit[w] && test_rec_i[w].rd_we;
+      // A higher slot that writes the same register takes the write
+      for (int v = 0; v < NUM_WR; v++) begin
+        if (v != w && lane_commit[v] && test_rec_i[v].rd_we && test_rec_i[v].rd == test_rec_i[w].rd
+            && test_rec_i[v].slot > test_rec_i[w].slot) begin
+          commit_view.gpr_we[w] = 1'b0;
+        end
+      end
+    end
+    for (int k = 0; k < NUM_MAC; k++) begin
+      commit_view.acc_we[k] = lane_commit[mac_lane(k, NUM_PAIRS)] &&
+          test_rec_i[mac_lane(k, NUM_PAIRS)].acc_we;
+      for (int j = 0; j < NUM_MAC; j++) begin
+        if (j != k && lane_commit[mac_lane(
+                j, NUM_PAIRS
+            )] && test_rec_i[mac_lane(
+                j, NUM_PAIRS
+            )].acc_we && test_rec_i[mac_lane(
+                j, NUM_PAIRS
+            )].acc == test_rec_i[mac_lane(
+                k, NUM_PAIRS
+            )].acc && test_rec_i[mac_lane(
+                j, NUM_PAIRS
+            )].slot > test_rec_i[mac_lane(
+                k, NUM_PAIRS
+            )].slot) begin
+          commit_view.acc_we[k] = 1'b0;
+        end
+      end
+    end
+    for (int m = 0; m < NUM_MEM; m++) begin
+      commit_view.store[m] = lane_commit[m] && test_rec_i[m].st_en;
+    end
+    for (int l = 0; l < NUM_PAIRS; l++) begin
+      commit_view.csr_we = commit_view.csr_we
+          || (lane_commit[l] && test_rec_i[l].csr_we && test_rec_i[l].op != OP_LPSETUP);
+    end
+
+    expected_o = commit_view;
+    irq_ok_o   = 1'b0;
+    unique case (kind_i)
+      CLASS_FLIP, CLASS_FLIP_FORCED: begin
+        if (ecc_err_bit) begin
+          expected_o = '0;
+          expected_o.withhold = 1'b1;
+          expected_o.cause = WH_ECC;
+        end else if (ecc_fatal_bit) begin
+          // The two lanes of the pair disagree on the uncorrectable flag, which the gate
+          // withholds as a control difference
+          expected_o = '0;
+          expected_o.withhold = 1'b1;
+          expected_o.cause = WH_CONTROL;
+        end else if (!ecc_fatal_bit && !forced_i) begin
+          expected_o = '0;
+          expected_o.withhold = 1'b1;
+          expected_o.cause = WH_MISMATCH;
+        end else if (!ecc_fatal_bit && !data_bit) begin
+          expected_o = '0;
+          expected_o.withhold = 1'b1;
+          expected_o.cause = WH_CONTROL;
+        end
+      end
+      CLASS_RESUME_PC: begin
+        expected_o = '0;
+        expected_o.withhold = 1'b1;
+        expected_o.cause = WH_RESUME_PC;
+      end
+      CLASS_VERDICT: begin
+        expected_o = '0;
+        expected_o.withhold = 1'b1;
+        expected_o.cause = (mismatch_set_i != '0) ? WH_MISMATCH : WH_CONTROL;
+      end
+      CLASS_IRQ: begin
+        irq_ok_o = at_boundary && !pos_i[0];
+      end
+      default: ;
+    endcase
+
+    // The gate ranks the lane layout below a mismatch and an ECC flag only
+    if (stray_i && !(expected_o.withhold && expected_o.cause inside {WH_MISMATCH, WH_ECC})) begin
+      expected_o = '0;
+      expected_o.withhold = 1'b1;
+      expected_o.cause = WH_CONTROL;
+    end
+
+    // The checker's own verdict, read before the gate inputs are forced
+    expected_o.data_ok = 1'b1;
+    expected_o.ck_fail = flip_class;
+    expected_o.mismatch = (flip_class && !ecc_err_bit && !ecc_fatal_bit) ? 4'(pick_i) : '0;
+
+    // Entering an interrupt commits nothing. It is skipped while a replay is pending.
+    expected_irq_o = '0;
+    expected_irq_o.irq_take = 1'b1;
+    expected_irq_o.data_ok = 1'b1;
+  end
+
+  `COR_STATIC_ASSERT(g_capture_fits, NUM_WR <= 8 && NUM_MAC <= 4 && NUM_MEM <= 2,
+                     "self-test: the capture holds 8 GPR, 4 accumulator and 2 store ports")
+
+endmodule
