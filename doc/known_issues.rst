@@ -101,7 +101,11 @@ Missed targets and open results
   the pending-correction set) and the safety manager's event register (-10 ps). The register
   read, rollback and the accumulator file now meet the clock. Before the second attempt the
   same run gave -676 ps. The bank grant no longer drives the EX1 hold, because a load that
-  misses its bank now waits in EX2. ``doc/timing.rst`` lists the paths and the changes.
+  misses its bank now waits in EX2. On the merged release the same target gives -333 ps worst
+  slack and -373,307 ps total negative slack: the lanes (-333 ps), the load-store unit
+  (-323 ps), the pipeline control (-174 ps), decode (-172 ps), the accumulator file (-158 ps)
+  and the register file (-58 ps) behind the checker's WB record, and fetch (-48 ps).
+  ``doc/timing.rst`` lists the paths and the changes.
   ``make pnr`` does not exist yet.
 * The full campaign (``make fi-full``: 24,000 injections, of them 20,000 into pipeline and checker
   flops, on the large build in mandatory mode) did not finish on this release, because the shared

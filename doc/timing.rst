@@ -98,6 +98,35 @@ layout estimate             met, 7 ps to spare         met, 22 ps to spare
 run time                    209 s, 2 threads           113 s to 116 s, 4 threads
 =========================== ========================== ============================
 
+Merged release
+--------------
+
+The table above and the paths below were measured on the timing branch before the core split.
+``make synth`` on the merged release (core split, self-test split, the store-drain count from
+EX2 and the checker's WB store-data codeword included) gives the figures below. The worst
+path is now in the lanes.
+
+======================== ========= ========= ===========================================================
+Unit                     Slack     Failing   Worst path
+                         (ps)      endpoints
+======================== ========= ========= ===========================================================
+lanes                    -333      1,777     EX2 record of lane 2 through the bypass into a partial
+                                             product register of lane 5's multiplier
+load-store unit          -323      1,189     EX1 record into the snoop of the held load word
+                                             (``ex2_cap_q`` of the shadow load path)
+core pipeline            -174      1,456     EX1 record through the branch compare into ``mispredict_q``
+decode                   -172      659       shadow steering state (``more_q``) into decode's RR register
+accumulator file         -158      72        checker WB record into the accumulator write
+register file            -58       69        checker WB record into a GPR write
+fetch                    -48       26        checker WB record through the rollback redirect into an ITCM
+                                             read-row register
+======================== ========= ========= ===========================================================
+
+The run reported 397,033 cells, 51,676 registers, 222,228 um2, a worst setup slack of -333 ps
+and a total negative slack of -373,307 ps, and every triplicated copy kept its own flops. The
+accumulator and register file paths start at the checker's WB record, which now carries the
+store data as a codeword, and are new in this run.
+
 Paths that miss
 ---------------
 

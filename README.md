@@ -66,6 +66,7 @@ and dedicated 2-slot are linted and tested as well. Each build has a file list
   refills, from device memory.
 - Device loads and stores through an AXI4 master: a device load issues only as the oldest
   group with a clean shadow address, and its response is held, tagged and reused by a replay.
+  A device write error raises the bus-error interrupt (source 63) with a safety record.
 - Two nested zero-overhead hardware loops, with the loop state carried by every group and
   compared with the committed copy at the gate.
 - Debug run control over APB: halt, resume, single step, halt on reset, four bundle
@@ -91,6 +92,7 @@ What is missing or misses its target is listed in `doc/known_issues.rst`.
 - `doc/design_review.rst`: review findings and their covering tests.
 - `doc/known_issues.rst`: what is missing, failing or open.
 - `doc/timing.rst`: synthesis constraints and timing results.
+- `doc/ci.rst`: how CI runs and what each stage costs.
 - `sw/include/cor_regs.h`: the registers that software sees.
 
 ## Running
@@ -98,13 +100,13 @@ What is missing or misses its target is listed in `doc/known_issues.rst`.
 | command | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every build |
-| `make test` | unit testbenches, every top-level program on every build in every mode, stuck-lane fault tests, the smoke, directed and 1,000-injection campaigns |
+| `make test` | unit testbenches, every top-level program on every build in every mode, the programs with the self-test running, stuck-lane fault tests, the smoke, directed and 1,000-injection campaigns |
 | `make elab` | synthesis lint of every build |
 | `make mutants` | the deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each run against its test |
 | `make ci` | lint, test and elab side by side (`JOBS` targets at a time), then the mutants, as CI runs them (`.ci/run`) |
 | `make fi-ci` | the 1,000-injection subset (also part of `make test`) |
 | `make fi-full` | the full injection campaign (outside CI) |
-| `make selftest-top` | programs with the periodic checker self-test running (outside CI) |
+| `make selftest-top` | programs with the periodic checker self-test running (also part of `make test`) |
 | `make selftest-coverage` | stuck-at coverage of the self-test patterns on the synthesized checker and gate (outside CI, needs kyupy in `build/venv`) |
 | `make model` | the two protocol models (outside CI, needs the rumur package) |
 | `make synth`, `make synth-small` | synthesis and timing of a build at 400 MHz at the ASAP7 slow corner, with the worst paths by unit |
@@ -124,24 +126,24 @@ unless the row says otherwise.
 | lint, Verilator `-Wall` and slang, five builds | clean | `make lint` |
 | synthesis lint, five builds | no latch, loop, undriven or multiply driven net | `make elab` |
 | unit testbenches (24, among them two that run the whole core) | 24 of 24 pass | `make test-unit` |
-| directed and random programs against the reference model, three modes each | large 80 of 93, small 75 of 80, paired 2-slot 67 of 77, paired 8-slot 75 of 86, dedicated 2-slot 72 of 77 pass; the others are listed known failures, see `doc/known_issues.rst` | `make test-top` |
+| directed and random programs against the reference model, three modes each | large 101 of 109, small 92 of 96, paired 2-slot 87 of 93, paired 8-slot 94 of 102, dedicated 2-slot 89 of 93 pass; the others are listed known failures, see `doc/known_issues.rst` | `make test-top` |
 | programs free of DSP operations against `qemu-riscv32`, commit by commit | 123 of 123 match | `make tests-iss-compare` |
 | opportunistic mode cycles equal to off mode | on every program that finishes | `make test-top` |
-| mandatory mode cycles equal to off mode plus one per split bundle | on every program but three random programs (one or two cycles off) and the programs whose refills or device responses meet random bus delays, listed | `make test-top` |
+| mandatory mode cycles equal to off mode plus one per split bundle | on every program but two random programs (one or two cycles off), four programs with refills or device traffic and `store_device` (one cycle, a stated deviation), listed | `make test-top` |
 | stuck result bit on every lane of the large build, re-paired | 26 of 26 runs finish with the model's state | `make test-faults` |
 | stuck result bit on a lane of the small build | 2 of 2 runs reach the fatal fault with the pair marked | `make test-faults` |
 | smoke injection campaign, large build, mandatory mode | 140 injections: 115 masked, 25 corrected, no data or flow failure, worst replay 8 cycles | `make fi-smoke` |
 | smoke injection campaign, small build | 100 injections: 75 masked, 25 corrected, no failure, worst replay 8 cycles | `make fi-smoke` |
-| directed upsets: a mismatch in a bundle with a taken branch and a store, a second upset during replay, an ECC flag on one read port, a replay behind a sub-word store | no failure; worst replay 7, 14 (two withholds), 7 and 9 cycles | `make fi-smoke` |
+| directed upsets: a mismatch in a bundle with a taken branch and a store, a second upset during replay, an ECC flag on one read port, a replay behind a sub-word store, the checker's WB store data and strobes | no failure; worst replay 7, 14 (two withholds), 7 and 9 cycles, and every WB store-data and strobe flip masked | `make fi-smoke` |
 | directed upsets of a split divide bundle (CK result of lane 0, every cycle) | 406 injections: 334 masked, 72 corrected, no failure, worst divide replay 7 cycles | `make fi-div-replay` |
-| 1,000-injection subset, large build | 848 masked, 151 corrected, 1 data failure (allowance met), worst replay 8 cycles | `make fi-ci` |
+| 1,000-injection subset, large build | 830 masked, 170 corrected, no data or flow failure, worst replay 8 cycles | `make fi-ci` |
 | full campaign, large build, mandatory mode | not finished: 20,368 of 24,000 runs, 5 pipeline failures (0.03 %), none from register-file or TCM flips, worst replay 10 cycles without a divide and 40 with one (measured before the final merge) | `make fi-full` |
 | I-cache miss to decode with a memory that never waits | 9 cycles | `make test-unit-icache` |
 | full-width DMA burst into an idle TCM | one beat per cycle (two on the paired 2-slot ITCM); 16-beat write 20 cycles from AW to B, 16-beat read 19 cycles from AR to the last beat | `make test-unit-axi_slave` |
 | interrupt latency | 4 cycles from `irq_i` to the request; entry 4 to 5 cycles after the input, first handler commit 8 cycles later | `make test-unit-irq`, `make test-unit-irqcore` |
-| checker self-test cost with a test every 40 cycles | 1.1 to 6.7 cycles per test (measured before the final merge) | `make selftest-top` |
+| checker self-test beside 13 programs in three modes, a test every 40 cycles | 39 of 39 runs pass with the model's results; 0.6 to 6.7 cycles per test | `make selftest-top` |
 | checker self-test stuck-at coverage of the checker and gate netlist | 64.0 % (plus or minus 3.0 %) against the target of 95 % (measured before the final merge) | `make selftest-coverage` |
-| synthesis of the large build at 400 MHz, ASAP7 slow corner | worst setup slack -876 ps in the last run, before the final merge (missed, see `doc/timing.rst`) | `make synth` |
+| synthesis of the large build at 400 MHz, ASAP7 slow corner | 397,033 cells, 222,228 um2, worst setup slack -333 ps, total negative slack -373,307 ps (missed after two attempts at each path, see `doc/timing.rst`) | `make synth` |
 | protocol models | no error: 6,664 and 9,784,289 states (not run again on this release) | `make model` |
 | deliberate RTL faults (mutants) | 54 rows: 12 new rows for the I-cache, hardware loops, debug unit, self-test, device port, fetch and safety manager, all killed when run on their own; m03, m21 and m30 killed; m09 and m18 waived, m12 and m38 proved equivalent; m14 and m36 left the table because their lines are gone | `make mutants` |
 | CI run time, clean clone, cold compiler cache, 8 cores | 2,190 s: lint, test and elab about 1,010 s, mutants 1,180 s (measured with the 44 rows of the units listed before this release; the 12 new rows come on top). On 2 cores this comes to about twice the 120-minute limit by core-seconds, see known issues | `.ci/run` |
