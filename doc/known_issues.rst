@@ -233,10 +233,10 @@ Weaknesses
   whose word offset differs in an odd number of bits, in two bits or in one run of adjacent
   bits always show as uncorrectable, and 1 in 64 of the other differences reads clean (see the
   specification's chapter on error-correcting codes).
-* The top-level harness starts every build from random flop values and asserts the reset pins a
-  cycle later, so assertions in the reset synchronizers, the AXI slave's FIFOs, the commit gate
-  and the rollback controller fire at times 0 and 2 of every run. The harness ignores what
-  fires before reset, so a real fault in those first two cycles would go unseen.
+* In every top-level run, assertions in the reset synchronizers, the AXI slave's FIFOs and
+  read count and the commit gate fire at simulation times 0 and 2, from the random flop values
+  before reset has taken effect. The harness does not count them, so a real fault in those
+  first cycles would go unseen. The assertions' reset conditions should cover that window.
 * In a run of ``rand_p8_2`` (paired 8-slot build, opportunistic mode) in which pair 1 had been
   marked faulty by a shadow-load mismatch that is fixed since, ``csrr minstret`` at bundle
   ``0x2280`` read one less than the model expects. The cause is not found, and no stuck-lane
