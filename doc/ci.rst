@@ -103,8 +103,8 @@ and the other two top-level rows as m31. This gives about 5,000 CPU seconds for 
 elab and about 4,100 for the mutants, 9,100 in all. On two cores that are kept busy 90 % of
 the time, ``make ci`` should then take about 9,100 / 1.8 = 5,100 s (85 minutes). This is
 within the 120-minute limit of CI, but not within the requirements' aim of ten minutes for
-lint, test and elab and half an hour in all. The run time of a clean ``.ci/run`` is given in
-the README.
+lint, test and elab and half an hour in all. A clean ``.ci/run`` of the release took 1,446 s
+on 8 cores, and its mutant stage 555 s and 4,007 CPU seconds, close to the estimate.
 
 The same sum before the change, with the five unit testbenches that were only measured after
 it scaled back by the same ratio and four builds of the original decoder testbench, is about

@@ -145,5 +145,5 @@ unless the row says otherwise.
 | checker self-test stuck-at coverage of the checker and gate netlist | 64.0 % (plus or minus 3.0 %) against the target of 95 % (measured before the final merge) | `make selftest-coverage` |
 | synthesis of the large build at 400 MHz, ASAP7 slow corner | 397,033 cells, 222,228 um2, worst setup slack -333 ps, total negative slack -373,307 ps (missed after two attempts at each path, see `doc/timing.rst`) | `make synth` |
 | protocol models | no error: 6,664 and 9,784,289 states (not run again on this release) | `make model` |
-| deliberate RTL faults (mutants) | 54 rows: 12 new rows for the I-cache, hardware loops, debug unit, self-test, device port, fetch and safety manager, all killed when run on their own; m03, m21 and m30 killed; m09 and m18 waived, m12 and m38 proved equivalent; m14 and m36 left the table because their lines are gone | `make mutants` |
-| CI run time, clean clone, cold compiler cache, 8 cores | 2,190 s: lint, test and elab about 1,010 s, mutants 1,180 s (measured with the 44 rows of the units listed before this release; the 12 new rows come on top). On 2 cores this comes to about twice the 120-minute limit by core-seconds, see known issues | `.ci/run` |
+| deliberate RTL faults (mutants) | 54 rows: 50 killed, m12 and m38 proved equivalent, m09 and m18 waived; m18, m31 and m51 follow their lines into the split blocks | `make mutants` |
+| CI run time, clean clone, empty HOME, cold compiler cache, 8 cores | 1,446 s in all, of them 555 s for the mutants (4,007 CPU seconds). About 9,100 CPU seconds in all by the phase estimate of `doc/ci.rst`, which is about 85 minutes on 2 cores | `.ci/run` |
