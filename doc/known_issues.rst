@@ -35,13 +35,6 @@ it fails. ``make test`` reports them and does not fail on them.
   the AXI master's write address channel fires the master's ``aw_held`` assertion in
   ``cor_axi_master.sv`` (cycle 193 on the paired 2-slot build in off mode). The cause is not
   found.
-* ``reset_bus_apb`` (every build and mode): a bus reset that cuts a configuration transfer fires
-  the APB slave's ``a_setup_holds`` assertion in ``cor_cfg.sv``. The testbench's APB master
-  shares the bus reset and drops PSEL with the raw pin, while the slave's synchronized reset
-  arrives three edges later, so the slave sees a setup phase without its access phase.
-* ``reset_bus_dma`` (every build and mode): a bus reset that cuts a DMA write burst fires the
-  AXI slave's ``w_held`` assertion in ``cor_axi_slave.sv`` for the same reason, WVALID dropping
-  with the raw pin before its handshake.
 * Four programs with bus traffic give the model's results but miss the mandatory-mode cycle
   rule, although every mode now meets the same bus delays. The table gives the first bundle
   whose completion leaves off mode plus one cycle per split bundle (``+commit_log`` and
@@ -92,21 +85,13 @@ Missed targets and open results
   store's drain steps from the cycle its group leaves EX2 brought ``rand_large_4`` and
   ``rand_large_5`` in. The cause of the remaining differences is not found.
 * Timing at 400 MHz is not met at the ASAP7 slow corner (``make synth``). After the second
-  attempt at each failing path group, the large build's worst setup slack is -466 ps and its
-  total negative slack -447,479 ps, with failing endpoints in eight units: the load-store unit
-  (-466 ps, the bank grant into the snoop of the held load word), the lanes (-415 ps, the
-  operand bypass through an EX1 adder), fetch (-206 ps, the rollback redirect into an ITCM
-  read-row register), decode (-185 ps), the pipeline control (-128 ps, the branch compare into
-  the mispredict register), the CSRs (-55 ps), the register file (-35 ps, a debug read port into
-  the pending-correction set) and the safety manager's event register (-10 ps). The register
-  read, rollback and the accumulator file now meet the clock. Before the second attempt the
-  same run gave -676 ps. The bank grant no longer drives the EX1 hold, because a load that
-  misses its bank now waits in EX2. On the merged release the same target gives -333 ps worst
-  slack and -373,307 ps total negative slack: the lanes (-333 ps), the load-store unit
-  (-323 ps), the pipeline control (-174 ps), decode (-172 ps), the accumulator file (-158 ps)
-  and the register file (-58 ps) behind the checker's WB record, and fetch (-48 ps).
-  ``doc/timing.rst`` lists the paths and the changes.
-  ``make pnr`` does not exist yet.
+  attempt at each failing path group, the large build's worst setup slack is -333 ps and its
+  total negative slack -373,307 ps, with failing endpoints in seven units: the lanes (-333 ps,
+  the operand bypass through an EX1 adder), the load-store unit (-323 ps), the pipeline control
+  (-174 ps), decode (-172 ps), the accumulator file (-158 ps) and the register file (-58 ps)
+  behind the checker's WB record, and fetch (-48 ps). Register read and rollback meet the
+  clock. Before the second attempt the same target gave -876 ps. ``doc/timing.rst`` lists the
+  paths and the changes. ``make pnr`` does not exist yet.
 * The full campaign (``make fi-full``: 24,000 injections, of them 20,000 into pipeline and checker
   flops, on the large build in mandatory mode) did not finish on this release, because the shared
   machine ran it at a fraction of its usual speed. This is the second attempt at the target. The
@@ -126,12 +111,11 @@ Missed targets and open results
   there needs the divide to start from corrected operands, which the divider does not do. The
   run before, on the release before the CSRs were triplicated, gave 44 failures (0.22 %) and a
   worst replay of 12 cycles without a divide.
-* ``make fi-ci`` (1,000 injections, part of ``make test``) passes its allowance with 832 masked,
-  167 corrected, no data failure and one flow failure: a flip of bit 1 of a divider engine's
-  state register (lane 4, engine 0) in ``rand_large_2`` kept the program from ending. The worst
-  replay took 8 cycles, divides included. The partial
-  full campaign above ran before the checker held its WB store data as a codeword and its
-  strobes in three copies, and before the gate compared the load and store address of a pair.
+* ``make fi-ci`` (1,000 injections, part of ``make test``) passes its allowance with 830 masked,
+  170 corrected and no data or flow failure. The worst replay took 8 cycles, divides included.
+  The partial full campaign above ran before the checker held its WB store data as a codeword
+  and its strobes in three copies, and before the gate compared the load and store address of a
+  pair.
 * Two of the mutant rows survive and are waived in the table with their reasons (``m09``, a
   double-error flag that no unit testbench reaches, and ``m18``, a read enable that is argued to
   be redundant but not proved so). Rows m10, m19, m28, m14 and m36 left the table because
