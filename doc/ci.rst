@@ -36,23 +36,50 @@ function at every call, and with a copy of the model in each case the five decod
 came to 220 MB of C++. They now come to 27 MB, which verilates in about 25 CPU seconds and
 compiles in about 160.
 
-Note that the cache helps a mutant row less than its one-line change suggests. Verilator puts
-the whole design into one root class, whose header every generated file includes. A change
-that adds or drops a variable changes that header, so the generated files of the row miss the
-cache. Only the C++ harness, the reference model and the Verilator library are taken from it.
+Note that the cache helps a model build less than a small change suggests. Verilator puts
+the whole design into one root class, whose header every generated file includes through the
+precompiled header. A change that adds or drops a variable changes that header, so every
+generated file misses the cache. Only the C++ harness, the reference model and the Verilator
+library are taken from it.
 
 Mutant runner
 -------------
 
-``dv/mutants/run.py`` copies the RTL of each row into ``build/mutants/<id>/``, applies the
-row's change and builds and runs the named test there. Rows run about three for every four
-cores, and the builds in flight share half of the machine's memory (``MUTANTS_PARALLEL`` and
-``MUTANTS_MEMORY``). When a row's result is known, its logs are copied to
-``build/mutants/logs/`` and its folder is deleted. Use ``--keep`` to keep the folders.
+``dv/mutants/run.py`` gives the rows of one test a single shared build. It copies the RTL into
+``build/mutants/shared-<test>/``, puts each row's change behind a run-time choice, builds the
+test once and runs it once per row with ``+mutant=<row number>``. The choice is a package
+variable (``cor_mutant_pkg::selected``) that the copy reads from the plusarg before time zero,
+and each changed statement keeps its old form for every other value, as in these examples:
+
+.. code-block:: systemverilog
+
+   assign sum = (cor_mutant_pkg::selected == 16) ? '1 : (a_i + b_i);
+   begin if (cor_mutant_pkg::selected == 8) started_d[c] = '1; else started_d[c] = fetch_enable_i; end
+   if ((cor_mutant_pkg::selected == 6) ? (!(commit_we[entry])) : (commit_we[entry])) begin
+
+A case label that a row changes becomes a conditional expression in the same way. Before the
+shared build, every row is also applied alone to a copy of its own, which must pass
+``verilator --lint-only`` with the options of its test, so that a row that would not build
+alone is still reported as not run. The shared copy must then pass its test unchanged
+(``+mutant=0``) before any row is run on it.
+
+A row is built alone, as before, when the runner cannot express its change as a run-time
+choice, when the shared build reports an error at the row's line (a change inside a function
+that sets a parameter, such as ``m31``), and for every row of a test whose shared build fails
+or whose unchanged run fails. Rows with a proof script (``m12``, ``m38``) run their proof as
+before. ``--alone`` builds every row on its own.
+
+A top-level row builds the plain harness of its build, without the public flops of the
+injection harness, and compiles its evaluation code at ``-O0`` (``--top-opt``), because each row
+runs one short program. Rows run about three for every four cores, and the builds in flight
+share half of the machine's memory (``MUTANTS_PARALLEL`` and ``MUTANTS_MEMORY``). When a result
+is known, its logs are copied to ``build/mutants/logs/`` and its folder is deleted. Use
+``--keep`` to keep the folders.
 
 The runner prints the wall-clock and CPU seconds of every row and writes both to
-``build/mutants/results.tsv``. A build error and a wall-clock time-out are never a kill. Such
-a row is reported as not run, and a row that did not run fails CI.
+``build/mutants/results.tsv``. The rows of a shared build each carry an equal share of it. A
+build error and a wall-clock time-out are never a kill. Such a row is reported as not run, and
+a row that did not run fails CI.
 
 CPU time
 --------

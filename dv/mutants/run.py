@@ -3,7 +3,6 @@
 
 import argparse
 import contextlib
-import functools
 import os
 import re
 import shutil
@@ -30,6 +29,23 @@ FAILURE = re.compile(r"TEST FAILED|^FAIL|Assertion failed|%Error|%Fatal|watchdog
 
 # Peak memory of one build in GB
 MEMORY = {"top": 2, "proof": 2}
+
+# Selector of the shared build, set once from +mutant=<row number>
+SELECTOR = """// Mutant selector
+package cor_mutant_pkg;
+  function automatic int unsigned pick();
+    int unsigned value = 0;
+    void'($value$plusargs("mutant=%d", value));
+    return value;
+  endfunction
+  int unsigned selected = pick();
+endpackage
+"""
+SELECTOR_FILE = "rtl/cor_mutant_pkg.sv"
+
+IF_LINE = re.compile(r"^(?P<head>(end\s+)?(else\s+)?((unique0?|priority)\s+)?if\s*)\((?P<cond>.*)\)"
+                     r"(?P<tail>\s*begin(\s*:\s*\w+)?)$")
+TARGET = re.compile(r"^(assign\s+)?[A-Za-z_]\w*(\s*(\.\s*\w+|\[.*\]))*$")
 
 
 def log(message):
@@ -73,23 +89,6 @@ def unit_flags(unit):
     return make_value("$(call unit_vflags,%s)" % unit)
 
 
-@functools.lru_cache(maxsize=None)
-def harness_of(build):
-    """Harness of a build at the path and with the options that the top-level tests use, so that
-    a row's build finds every object its change leaves alone in the compiler cache."""
-    harness = make_value("$(call tb_harness,%s)" % build)[0]
-    out = str(Path(harness).parent)
-    options = ["BUILD=" + build, "TB_OUT=" + out]
-    if build in make_value("$(TB_FI_BUILDS)"):
-        options.append("TB_EXTRA=%s/%s/flops.vlt" % (make_value("$(FI_OUT)")[0], build))
-    return harness, options
-
-
-def harness_options(row):
-    test = row["test"].split(":")
-    return harness_of(test[1])[1] if test[0] == "top" else []
-
-
 def memory_of(row):
     if (ROOT / "dv" / "mutants" / (row["id"] + ".eqy")).exists():
         return MEMORY["proof"]
@@ -98,37 +97,178 @@ def memory_of(row):
 
 def prepare(row, folder):
     """Copy the RTL and apply the row's change, or say why it cannot be applied."""
-    if folder.exists():
-        shutil.rmtree(folder)
-    folder.mkdir(parents=True)
-    shutil.copytree(ROOT / "rtl", folder / "rtl")
-    for name in LINKS:
-        os.symlink(os.path.relpath(ROOT / name, folder), folder / name)
-    for option in harness_options(row):
-        if option.startswith("TB_EXTRA="):
-            extra = option.split("=", 1)[1]
-            (folder / extra).parent.mkdir(parents=True, exist_ok=True)
-            shutil.copy(ROOT / extra, folder / extra)
+    copy_rtl(folder)
     if row["id"].startswith("baseline"):
         return None
 
-    # Find the old text at its line, or at the nearest line that holds it
     path = folder / row["file"]
-    if not path.exists():
+    lines = path.read_text().splitlines(keepends=True) if path.exists() else []
+    number = locate(lines, row)
+    if number is None:
         return "line gone"
-    lines = path.read_text().splitlines(keepends=True)
-    wanted = int(row["line"])
-    matches = [index for index, text in enumerate(lines, 1)
-               if draw.strip_comment(text).strip() == row["old"]]
-    if not matches:
-        return "line gone"
-    number = min(matches, key=lambda index: abs(index - wanted))
     text = lines[number - 1]
     indent = text[:len(text) - len(text.lstrip())]
     comment = text[text.find("//"):].rstrip("\n") if "//" in text else ""
     lines[number - 1] = indent + row["new"] + (" " + comment if comment else "") + "\n"
     path.write_text("".join(lines))
     return None
+
+
+def locate(lines, row):
+    """Line number of the row's old text at its line, or at the nearest line that holds it."""
+    wanted = int(row["line"])
+    matches = [index for index, text in enumerate(lines, 1)
+               if draw.strip_comment(text).strip() == row["old"]]
+    return min(matches, key=lambda index: abs(index - wanted)) if matches else None
+
+
+def copy_rtl(folder):
+    if folder.exists():
+        shutil.rmtree(folder)
+    folder.mkdir(parents=True)
+    shutil.copytree(ROOT / "rtl", folder / "rtl")
+    for name in LINKS:
+        os.symlink(os.path.relpath(ROOT / name, folder), folder / name)
+
+
+def top_level(text):
+    """Yield the index and character of every character outside brackets."""
+    depth = 0
+    for index, char in enumerate(text):
+        if char in "([{":
+            depth += 1
+        elif char in ")]}":
+            depth -= 1
+        elif depth == 0:
+            yield index, char
+
+
+def split_label(text):
+    for index, char in top_level(text):
+        if char in "?=;":
+            break
+        if char == ":" and text[index - 1:index] != ":" and text[index + 1:index + 2] != ":":
+            return text[:index].strip(), text[index + 1:].strip()
+    return "", text.strip()
+
+
+def split_items(text):
+    items = []
+    start = 0
+    for index, char in top_level(text):
+        if char == ",":
+            items.append(text[start:index].strip())
+            start = index + 1
+    items.append(text[start:].strip())
+    return items
+
+
+def split_assignment(text):
+    """Target, operator and value of a plain assignment, or None for any other statement."""
+    if not text.endswith(";"):
+        return None
+    for index, char in top_level(text):
+        if char in "?;":
+            return None
+        if char != "=":
+            continue
+        before = text[index - 1:index]
+        if text[index + 1:index + 2] == "=" or before in "=!>+-*/|&^%" and before:
+            return None
+        start = index
+        if before == "<":
+            if text[index - 2:index - 1] == "<":
+                return None
+            start = index - 1
+        target = text[:start].strip()
+        if not TARGET.match(target):
+            return None
+        return target, text[start:index + 1], text[index + 1:-1].strip()
+    return None
+
+
+def select(old, new, number):
+    """The statement old with new in its place while +mutant=number, or None where the two
+    differ in a way that a run-time choice cannot express."""
+    chosen = "cor_mutant_pkg::selected == %d" % number
+    old_if = IF_LINE.match(old)
+    new_if = IF_LINE.match(new)
+    if old_if or new_if:
+        if not (old_if and new_if) or (old_if["head"], old_if["tail"]) != (new_if["head"], new_if["tail"]):
+            return None
+        return "%s((%s) ? (%s) : (%s))%s" % (old_if["head"], chosen, new_if["cond"], old_if["cond"],
+                                              old_if["tail"])
+
+    old_label, old_body = split_label(old)
+    new_label, new_body = split_label(new)
+    if old_label != new_label:
+        old_items = split_items(old_label)
+        new_items = split_items(new_label)
+        if old_body != new_body or len(old_items) != len(new_items):
+            return None
+        items = [item if item == other else "((%s) ? (%s) : (%s))" % (chosen, other, item)
+                 for item, other in zip(old_items, new_items)]
+        return "%s: %s" % (", ".join(items), old_body)
+
+    old_parts = split_assignment(old_body)
+    new_parts = split_assignment(new_body)
+    if not old_parts or not new_parts:
+        return None
+    label = old_label + ": " if old_label else ""
+    if old_parts[0].startswith("assign") or new_parts[0].startswith("assign"):
+        if label or old_parts[:2] != new_parts[:2]:
+            return None
+        value = new_parts[2] if re.fullmatch(r"'[01]", new_parts[2]) else "(%s)" % new_parts[2]
+        return "%s %s (%s) ? %s : (%s);" % (old_parts[0], old_parts[1], chosen, value, old_parts[2])
+    return "%sbegin if (%s) %s else %s end" % (label, chosen, new_body, old_body)
+
+
+def statement_span(lines, index):
+    """First and last line index of the statement that holds line index."""
+    start = index
+    while start > 0:
+        previous = draw.strip_comment(lines[start - 1]).strip()
+        if (not previous or previous.startswith(("`", "/*", "*"))
+                or re.search(r"(;|\bbegin(\s*:\s*\w+)?|\bend|:)$", previous)):
+            break
+        start -= 1
+    end = index
+    while end < len(lines) - 1 and not re.search(r"(;|\bbegin(\s*:\s*\w+)?)$",
+                                                 draw.strip_comment(lines[end]).strip()):
+        end += 1
+    return start, end
+
+
+def joined(lines):
+    return " ".join(draw.strip_comment(line).strip() for line in lines).strip()
+
+
+def prepare_shared(rows, folder):
+    """Copy the RTL once with every row's change behind the selector. Return the rows that the
+    copy holds, each with the place of its change."""
+    copy_rtl(folder)
+    held = []
+    for row in rows:
+        path = folder / row["file"]
+        lines = path.read_text().splitlines(keepends=True) if path.exists() else []
+        number = locate(lines, row)
+        if number is None:
+            continue
+        start, end = statement_span(lines, number - 1)
+        changed = list(lines)
+        changed[number - 1] = row["new"]
+        text = select(joined(lines[start:end + 1]), joined(changed[start:end + 1]), int(row["id"][1:]))
+        if text is None:
+            continue
+        first = lines[start]
+        lines[start] = first[:len(first) - len(first.lstrip())] + text + "\n"
+        for index in range(start + 1, end + 1):
+            lines[index] = "\n"
+        path.write_text("".join(lines))
+        held.append(row)
+        row["place"] = "%s:%d:" % (row["file"], start + 1)
+    (folder / SELECTOR_FILE).write_text(SELECTOR)
+    return held
 
 
 def run_logged(command, folder, log_path, timeout):
@@ -168,6 +308,58 @@ def run_row(row, args):
         return dict(row, result="not-run", detail=str(error), seconds="0", cpu="0")
 
 
+def run_group(rows, args):
+    try:
+        return run_shared(rows, args)
+    except (OSError, subprocess.SubprocessError) as error:
+        log("%s not-run (%s)" % (", ".join(row["id"] for row in rows), error))
+        return [dict(row, result="not-run", detail=str(error), seconds="0", cpu="0") for row in rows]
+
+
+def commands(row, args, shared=False):
+    """Build, run and lint commands of the row's test, run in the row's folder. The shared copy
+    adds the selector to the sources."""
+    test = row["test"].split(":")
+    sources = [SELECTOR_FILE] if shared else []
+    if test[0] == "unit":
+        unit = test[1]
+        verilate = ["verilator"] + args.unit_flags[unit] + sources + ["-f", "dv/unit/%s/files.f" % unit,
+                                                                     "--top-module", "tb_" + unit,
+                                                                     "-Mdir", "obj", "-o", "sim"]
+        compile_ = ["make", "-s", "-j%d" % args.jobs, "-C", "obj", "-f", "Vtb_%s.mk" % unit]
+        build = ["sh", "-c", '"$@" && exec %s' % " ".join(compile_), "verilate"] + verilate
+        run = ["obj/sim", "+verilator+rand+reset+2", "+verilator+seed+%d" % args.seed]
+        lint = ["verilator", "--lint-only"] + args.unit_flags[unit] + ["-f", "dv/unit/%s/files.f" % unit,
+                                                                      "--top-module", "tb_" + unit]
+    else:
+        _, build_name, program, mode = test
+        options = ["BUILD=" + build_name, "TB_OUT=obj"] + ["TB_EXTRA=" + name for name in sources]
+        build = ["make", "-s", "-j%d" % args.jobs, "--no-print-directory", "tb-build",
+                 "TB_OPT_FAST=" + args.top_opt] + options
+        run = ["obj/Vtb_top", "+elf=%s" % args.elfs[(program, build_name)], "+mode=" + mode,
+               "+seed=%d" % args.seed]
+        lint = ["make", "-s", "--no-print-directory", "tb-lint"] + options
+    return build, run, lint
+
+
+def outcome_of(code, output):
+    if code is None:
+        return "not-run", "run time-out"
+    if code == 0 and re.search(r"TEST PASSED|^PASS$", output, re.M):
+        return "survived", "test passed"
+    if FAILURE.search(output):
+        return "killed", FAILURE.search(output).group(0).strip()
+    return "not-run", "ended with code %d and no check message" % code
+
+
+def keep_logs(name, folder, args):
+    if not args.keep and not args.prepare and folder.exists():
+        LOGS.mkdir(parents=True, exist_ok=True)
+        for path in folder.glob("*.log"):
+            shutil.copy(path, LOGS / ("%s.%s" % (name, path.name)))
+        shutil.rmtree(folder, ignore_errors=True)
+
+
 def run_one(row, args):
     folder = OUT / row["id"]
     start = time.monotonic()
@@ -179,13 +371,7 @@ def run_one(row, args):
                       cpu="%.0f" % cpu)
         log("%s %s (%s) %ss, %s CPU s" % (row["id"], outcome, detail, result["seconds"],
                                           result["cpu"]))
-
-        # Keep the logs and free the disk
-        if not args.keep and not args.prepare and folder.exists():
-            LOGS.mkdir(parents=True, exist_ok=True)
-            for path in folder.glob("*.log"):
-                shutil.copy(path, LOGS / ("%s.%s" % (row["id"], path.name)))
-            shutil.rmtree(folder, ignore_errors=True)
+        keep_logs(row["id"], folder, args)
         return result
 
     problem = prepare(row, folder)
@@ -209,29 +395,12 @@ def run_one(row, args):
                         else ("survived", "proof failed with code %d" % code)))
 
     # Build the named test on the copy
-    test = row["test"].split(":")
-    build_log = folder / "build.log"
-    run_log = folder / "run.log"
-    if test[0] == "unit":
-        unit = test[1]
-        verilate = ["verilator"] + args.unit_flags[unit] + ["-f", "dv/unit/%s/files.f" % unit,
-                                                            "--top-module", "tb_" + unit,
-                                                            "-Mdir", "obj", "-o", "sim"]
-        compile_ = ["make", "-s", "-j%d" % args.jobs, "-C", "obj", "-f", "Vtb_%s.mk" % unit]
-        command = ["sh", "-c", '"$@" && exec %s' % " ".join(compile_), "verilate"] + verilate
-        run = ["obj/sim", "+verilator+rand+reset+2", "+verilator+seed+%d" % args.seed]
-    elif test[0] == "top":
-        _, build, program, mode = test
-        elf = args.elfs[(program, build)]
-        harness, options = harness_of(build)
-        command = ["make", "-s", "-j%d" % args.jobs, "--no-print-directory", "tb-build"] + options
-        run = [harness, "+elf=%s" % elf, "+mode=" + mode, "+seed=%d" % args.seed]
-    else:
+    if row["test"].split(":")[0] not in ("unit", "top"):
         return finish("not-run", "unknown test " + row["test"])
-
+    build, run, _ = commands(row, args)
     log("%s building %s" % (row["id"], row["test"]))
     with args.budget.held(memory_of(row)):
-        code, cpu = run_logged(command, folder, build_log, args.build_timeout)
+        code, cpu = run_logged(build, folder, folder / "build.log", args.build_timeout)
     if code is None:
         return finish("not-run", "build time-out")
     if code != 0:
@@ -239,21 +408,92 @@ def run_one(row, args):
 
     # Run it and read how it ended
     log("%s running %s" % (row["id"], row["test"]))
-    code, run_cpu = run_logged(run, folder, run_log, args.run_timeout)
+    code, run_cpu = run_logged(run, folder, folder / "run.log", args.run_timeout)
     cpu += run_cpu
-    output = run_log.read_text(errors="replace")
-    if code is None:
-        return finish("not-run", "run time-out")
-    passed = code == 0 and re.search(r"TEST PASSED|^PASS$", output, re.M)
-    if passed:
-        outcome = ("survived", "test passed")
-    elif FAILURE.search(output):
-        outcome = ("killed", FAILURE.search(output).group(0).strip())
-    else:
-        outcome = ("not-run", "ended with code %d and no check message" % code)
+    outcome = outcome_of(code, (folder / "run.log").read_text(errors="replace"))
     if row["id"].startswith("baseline"):
         outcome = ({"survived": "passed", "killed": "failed"}.get(outcome[0], outcome[0]), outcome[1])
     return finish(*outcome)
+
+
+def run_shared(rows, args):
+    """Build the rows of one test into one copy, each change chosen at run time by +mutant, and
+    run the test once for each row. Every row must also build alone, which a lint pass shows.
+    A row that the copy cannot hold or that stops it from building is built alone, and so is
+    every row if the unchanged run on the copy fails."""
+    name = "shared-" + rows[0]["test"].split(":")[1]
+    folder = OUT / name
+    start = time.monotonic()
+    held = prepare_shared(rows, folder)
+    results = {}
+    cpu = 0.0
+
+    # Show that each row builds alone
+    for row in list(held) if len(held) > 1 else []:
+        single = OUT / row["id"]
+        problem = prepare(row, single)
+        code, lint_cpu = (None, 0.0) if problem else run_logged(commands(row, args)[2], single,
+                                                                single / "lint.log", args.build_timeout)
+        cpu += lint_cpu
+        if code != 0:
+            detail = problem or ("build time-out" if code is None else "build error")
+            results[row["id"]] = dict(row, result="not-run", detail=detail, seconds="0", cpu="%.0f" % lint_cpu)
+            log("%s not-run (%s)" % (row["id"], detail))
+            held.remove(row)
+        keep_logs(row["id"], single, args)
+
+    # Build the shared copy, leaving out any row that its messages point at
+    built = False
+    while len(held) > 1 and not built:
+        log("%s building %s for %s" % (name, rows[0]["test"], " ".join(row["id"] for row in held)))
+        with args.budget.held(memory_of(held[0])):
+            code, build_cpu = run_logged(commands(held[0], args, True)[0], folder, folder / "build.log",
+                                         args.build_timeout)
+        cpu += build_cpu
+        built = code == 0
+        if not built:
+            output = (folder / "build.log").read_text(errors="replace")
+            blamed = [row for row in held if row["place"] in output]
+            log("%s did not build, %s" % (name, "leaving out " + " ".join(row["id"] for row in blamed)
+                                          if blamed else "building its rows alone"))
+            held = [row for row in held if row not in blamed] if blamed else []
+            if len(held) > 1:
+                prepare_shared(held, folder)
+
+    # Run the unchanged design on it, once for each program
+    problem = None if built else "no shared build"
+    baselines = set()
+    for row in held if built else []:
+        run = commands(row, args, True)[1]
+        if tuple(run) in baselines:
+            continue
+        baselines.add(tuple(run))
+        log("%s running %s unchanged" % (name, row["test"]))
+        code, run_cpu = run_logged(run + ["+mutant=0"], folder, folder / "baseline.log", args.run_timeout)
+        cpu += run_cpu
+        if outcome_of(code, (folder / "baseline.log").read_text(errors="replace"))[0] != "survived":
+            problem = "unchanged run failed"
+            log("%s %s, building its rows alone" % (name, problem))
+            break
+    if problem:
+        held = []
+
+    # Run the test once for each row
+    for row in held:
+        log_path = folder / ("run-%s.log" % row["id"])
+        code, run_cpu = run_logged(commands(row, args, True)[1] + ["+mutant=%d" % int(row["id"][1:])], folder,
+                                   log_path, args.run_timeout)
+        cpu += run_cpu
+        outcome = outcome_of(code, log_path.read_text(errors="replace"))
+        results[row["id"]] = dict(row, result=outcome[0], detail=outcome[1])
+        log("%s %s (%s) on %s" % (row["id"], outcome[0], outcome[1], name))
+    seconds = time.monotonic() - start
+    if held:
+        log("%s done in %.0f s, %.0f CPU s" % (name, seconds, cpu))
+    for row in held:
+        results[row["id"]].update(seconds="%.0f" % (seconds / len(held)), cpu="%.0f" % (cpu / len(held)))
+    keep_logs(name, folder, args)
+    return list(results.values()) + [run_one(row, args) for row in rows if row["id"] not in results]
 
 
 def record(results):
@@ -288,6 +528,8 @@ def main():
     parser.add_argument("--run-timeout", type=int, default=600)
     parser.add_argument("--keep", action="store_true", help="keep the build of every mutant")
     parser.add_argument("--prepare", action="store_true", help="only make the changed copies")
+    parser.add_argument("--alone", action="store_true", help="build every row on its own")
+    parser.add_argument("--top-opt", default="-O0", help="optimization of the shared top-level harness")
     parser.add_argument("--record", action="store_true",
                         help="keep the result of each row that ran in dv/mutants/results.tsv")
     parser.add_argument("--check", action="store_true",
@@ -308,7 +550,7 @@ def main():
     if len(waived) > 2:
         sys.exit("mutants: %d rows are waived, at most two may be" % len(waived))
 
-    # Build the programs and the flop lists of the injection harnesses first, once each
+    # Build the programs first, once each
     OUT.mkdir(parents=True, exist_ok=True)
     args.elfs = {}
     for row in rows:
@@ -316,11 +558,6 @@ def main():
         if test[0] == "top" and not args.prepare and (test[2], test[1]) not in args.elfs:
             log("building program %s for %s" % (test[2], test[1]))
             args.elfs[(test[2], test[1])] = elf_for(test[2], test[1], args.jobs)
-    for option in sorted({option for row in rows for option in harness_options(row)}):
-        if option.startswith("TB_EXTRA="):
-            log("listing the flops for %s" % option.split("=", 1)[1])
-            subprocess.run(["make", "-s", "--no-print-directory", option.split("=", 1)[1]], cwd=ROOT,
-                           check=True, stdout=subprocess.DEVNULL)
     args.unit_flags = {row["test"].split(":")[1]: None for row in rows if row["test"].startswith("unit:")}
     for unit in args.unit_flags:
         args.unit_flags[unit] = unit_flags(unit)
@@ -333,13 +570,24 @@ def main():
             fields = line.split("\t")
             if len(fields) > 9 and fields[9].isdigit():
                 cost[fields[6]] = max(cost.get(fields[6], 0), int(fields[9]))
-    rows.sort(key=lambda row: -cost.get(row["test"], 60))
+    # Share one build among the rows of each test, except proofs, baselines and single rows
+    groups = {}
+    for row in rows:
+        test = row["test"].split(":")
+        alone = (args.alone or args.prepare or not row["id"].startswith("m")
+                 or (ROOT / "dv" / "mutants" / (row["id"] + ".eqy")).exists() or len(test) < 2)
+        groups.setdefault(row["id"] if alone else ":".join(test[:2]), []).append(row)
+    jobs = sorted(groups.values(), key=lambda group: -sum(cost.get(row["test"], 60) for row in group))
 
-    log("%d rows, %d at a time, %g GB for builds" % (len(rows), args.parallel, args.memory))
+    log("%d rows in %d builds, %d at a time, %g GB for builds" % (len(rows), len(jobs), args.parallel,
+                                                                  args.memory))
     start = time.monotonic()
     with ThreadPoolExecutor(max_workers=args.parallel) as pool:
-        results = list(pool.map(lambda row: run_row(row, args), rows))
+        done = list(pool.map(lambda group: run_group(group, args) if len(group) > 1 else [run_row(group[0], args)],
+                             jobs))
     elapsed = time.monotonic() - start
+    order = {row["id"]: index for index, row in enumerate(rows)}
+    results = sorted((result for group in done for result in group), key=lambda result: order[result["id"]])
 
     # Report the table
     columns = ["id", "unit", "kind", "operator", "file", "line", "test", "result", "detail", "seconds", "waiver",

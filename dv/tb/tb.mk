@@ -21,17 +21,25 @@ TB_VERILATOR_ARGS := --cc --exe --top-module tb_top --assert +define+COR_RAM_HOO
 	-CFLAGS "$(TB_CXXFLAGS)" \
 	-f $(TB_FILELIST) $(TB_SOURCES) $(TB_CXX_SOURCES) $(TB_EXTRA)
 
-.PHONY: tb-build tb-run tb-modes tb-test model-build
+.PHONY: tb-build tb-lint tb-run tb-modes tb-test model-build
 
 # Build the harness for one build. Leave the code that runs once (constructors and initial
 # settling) unoptimized, because the programs and injection runs spend their time elsewhere.
+TB_OPT_FAST ?= -O2
+TB_OPT_SLOW ?= -O0
+TB_OPT_GLOBAL ?= -O2
+
 tb-build: $(TB_OUT)/Vtb_top
 
 $(TB_OUT)/Vtb_top: $(TB_FILELIST) $(TB_SOURCES) $(TB_CXX_SOURCES) $(TB_HEADERS) $(filter %.sv %.svh %.v,$(shell cat $(TB_FILELIST) rtl/cor_rtl.f 2>/dev/null))
 	@mkdir -p $(TB_OUT)
 	verilator $(TB_VERILATOR_ARGS) --output-groups 0 --Mdir $(TB_OUT)/obj -o ../Vtb_top
 	$(MAKE) --no-print-directory $(model_jobs) -C $(TB_OUT)/obj -f Vtb_top.mk \
-		OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2
+		OPT_FAST=$(TB_OPT_FAST) OPT_SLOW=$(TB_OPT_SLOW) OPT_GLOBAL=$(TB_OPT_GLOBAL)
+
+# Check that the harness sources elaborate, without building them
+tb-lint:
+	verilator --lint-only $(TB_VERILATOR_ARGS)
 
 # Run one ELF in one mode
 tb-run: $(TB_OUT)/Vtb_top
