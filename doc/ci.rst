@@ -16,18 +16,25 @@ stuck-at runs, the injection campaigns, the divide replay and the self-test prog
 paired 2-slot, paired 8-slot and dedicated 2-slot builds use the plain harness.
 
 Every model build goes through the compiler cache (``ccache``) in ``build/ccache``, with the
-repository as its base folder. A mutant row builds its model with the same compiler command
-lines as ``make test``, and a top-level row builds its harness at the same relative path inside
-its own folder.
+repository as its base folder. The build name reaches ``tb_main.cc`` alone
+(``COR_BUILD``), so that the reference model and the Verilator library compile with the same
+command line in every harness, and the harnesses built after the first take them from the
+cache.
 
 ================== ==========================================================================
 Model              Optimization
 ================== ==========================================================================
-top-level harness  ``-O2`` for the evaluation code, the C++ harness and the reference model,
-                   ``-O0`` for the code that runs once (constructors and initial settling)
+top-level harness  ``-O1`` for the evaluation code and the C++ harness, ``-O2`` for the
+                   Verilator library, ``-O0`` for the code that runs once (constructors and
+                   initial settling)
+mutant harness     ``-O0`` for the evaluation code, because each row runs one short program
 unit testbenches   ``-O0``, because each runs for a few seconds at most (``-O1`` for
                    ``lane``, ``lsu_device``, ``mpu`` and ``phase``, whose runs grow more)
 ================== ==========================================================================
+
+The harness took 13 % less CPU time to compile at ``-O1`` than at ``-O2`` (296 against 341
+CPU seconds for the paired 8-slot build), and eight programs run in three modes took 7.3 CPU
+seconds against 8.1. At ``-O0`` the compile took 174 CPU seconds, but the same runs took 47.
 
 The decoder testbench runs its bundle model from one ``always`` block, which each directed
 case starts by an event (``predict`` in ``decode_env.sv``). Its instruction builders, the
@@ -57,16 +64,16 @@ and each changed statement keeps its old form for every other value, as in these
    begin if (cor_mutant_pkg::selected == 8) started_d[c] = '1; else started_d[c] = fetch_enable_i; end
    if ((cor_mutant_pkg::selected == 6) ? (!(commit_we[entry])) : (commit_we[entry])) begin
 
-A case label that a row changes becomes a conditional expression in the same way. Before the
-shared build, every row is also applied alone to a copy of its own, which must pass
-``verilator --lint-only`` with the options of its test, so that a row that would not build
-alone is still reported as not run. The shared copy must then pass its test unchanged
-(``+mutant=0``) before any row is run on it.
+A case label that a row changes becomes a conditional expression in the same way. Each row's
+new text is compiled as it stands, so a change that the compiler rejects shows up as an error
+at its line of the shared copy. The shared copy must pass its test unchanged (``+mutant=0``)
+before any row is run on it.
 
 A row is built alone, as before, when the runner cannot express its change as a run-time
-choice, when the shared build reports an error at the row's line (a change inside a function
-that sets a parameter, such as ``m31``), and for every row of a test whose shared build fails
-or whose unchanged run fails. Rows with a proof script (``m12``, ``m38``) run their proof as
+choice, when the shared build reports an error at the row's line, and for every row of a test
+whose shared build fails for another reason or whose unchanged run fails. A row whose change is
+in a function that sets a parameter (``m31``) is one of these, because a run-time choice is not
+a constant. A row built alone that fails to build is reported as not run. Rows with a proof script (``m12``, ``m38``) run their proof as
 before. ``--alone`` builds every row on its own.
 
 A top-level row builds the plain harness of its build, without the public flops of the

@@ -317,8 +317,8 @@ def run_group(rows, args):
 
 
 def commands(row, args, shared=False):
-    """Build, run and lint commands of the row's test, run in the row's folder. The shared copy
-    adds the selector to the sources."""
+    """Build and run commands of the row's test, run in the row's folder. The shared copy adds
+    the selector to the sources."""
     test = row["test"].split(":")
     sources = [SELECTOR_FILE] if shared else []
     if test[0] == "unit":
@@ -329,8 +329,6 @@ def commands(row, args, shared=False):
         compile_ = ["make", "-s", "-j%d" % args.jobs, "-C", "obj", "-f", "Vtb_%s.mk" % unit]
         build = ["sh", "-c", '"$@" && exec %s' % " ".join(compile_), "verilate"] + verilate
         run = ["obj/sim", "+verilator+rand+reset+2", "+verilator+seed+%d" % args.seed]
-        lint = ["verilator", "--lint-only"] + args.unit_flags[unit] + ["-f", "dv/unit/%s/files.f" % unit,
-                                                                      "--top-module", "tb_" + unit]
     else:
         _, build_name, program, mode = test
         options = ["BUILD=" + build_name, "TB_OUT=obj"] + ["TB_EXTRA=" + name for name in sources]
@@ -338,8 +336,7 @@ def commands(row, args, shared=False):
                  "TB_OPT_FAST=" + args.top_opt] + options
         run = ["obj/Vtb_top", "+elf=%s" % args.elfs[(program, build_name)], "+mode=" + mode,
                "+seed=%d" % args.seed]
-        lint = ["make", "-s", "--no-print-directory", "tb-lint"] + options
-    return build, run, lint
+    return build, run
 
 
 def outcome_of(code, output):
@@ -397,7 +394,7 @@ def run_one(row, args):
     # Build the named test on the copy
     if row["test"].split(":")[0] not in ("unit", "top"):
         return finish("not-run", "unknown test " + row["test"])
-    build, run, _ = commands(row, args)
+    build, run = commands(row, args)
     log("%s building %s" % (row["id"], row["test"]))
     with args.budget.held(memory_of(row)):
         code, cpu = run_logged(build, folder, folder / "build.log", args.build_timeout)
@@ -418,29 +415,14 @@ def run_one(row, args):
 
 def run_shared(rows, args):
     """Build the rows of one test into one copy, each change chosen at run time by +mutant, and
-    run the test once for each row. Every row must also build alone, which a lint pass shows.
-    A row that the copy cannot hold or that stops it from building is built alone, and so is
-    every row if the unchanged run on the copy fails."""
+    run the test once for each row. A row that the copy cannot hold or that stops it from
+    building is built alone, and so is every row if the unchanged run on the copy fails."""
     name = "shared-" + rows[0]["test"].split(":")[1]
     folder = OUT / name
     start = time.monotonic()
     held = prepare_shared(rows, folder)
     results = {}
     cpu = 0.0
-
-    # Show that each row builds alone
-    for row in list(held) if len(held) > 1 else []:
-        single = OUT / row["id"]
-        problem = prepare(row, single)
-        code, lint_cpu = (None, 0.0) if problem else run_logged(commands(row, args)[2], single,
-                                                                single / "lint.log", args.build_timeout)
-        cpu += lint_cpu
-        if code != 0:
-            detail = problem or ("build time-out" if code is None else "build error")
-            results[row["id"]] = dict(row, result="not-run", detail=detail, seconds="0", cpu="%.0f" % lint_cpu)
-            log("%s not-run (%s)" % (row["id"], detail))
-            held.remove(row)
-        keep_logs(row["id"], single, args)
 
     # Build the shared copy, leaving out any row that its messages point at
     built = False
@@ -490,6 +472,9 @@ def run_shared(rows, args):
     seconds = time.monotonic() - start
     if held:
         log("%s done in %.0f s, %.0f CPU s" % (name, seconds, cpu))
+    elif cpu:
+        log("%s given up after %.0f s, %.0f CPU s" % (name, seconds, cpu))
+        args.lost.append(cpu)
     for row in held:
         results[row["id"]].update(seconds="%.0f" % (seconds / len(held)), cpu="%.0f" % (cpu / len(held)))
     keep_logs(name, folder, args)
@@ -562,6 +547,7 @@ def main():
     for unit in args.unit_flags:
         args.unit_flags[unit] = unit_flags(unit)
     args.budget = Budget(args.memory)
+    args.lost = []
 
     # Start the slowest tests first, as timed by the last run
     cost = {}
@@ -610,7 +596,7 @@ def main():
               for outcome in ("killed", "equivalent", "survived", "not-run")}
     print("mutants: %d killed, %d equivalent, %d survived, %d not run in %.0f s, %.0f CPU s"
           % (counts["killed"], counts["equivalent"], counts["survived"], counts["not-run"], elapsed,
-             sum(float(result["cpu"]) for result in results)))
+             sum(float(result["cpu"]) for result in results) + sum(args.lost)))
 
     failing = [result for result in results if result["id"].startswith("m")
                and (result["result"] == "not-run"

@@ -8,24 +8,28 @@ TB_SEED ?= 1
 TB_MODE ?= mand
 TB_MAX_CYCLES ?= 200000
 TB_EXTRA ?=
-TB_CXXFLAGS := -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/fi -DCOR_BUILD=\\\"$(BUILD)\\\"
+TB_CXXFLAGS := -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/fi
 
 TB_SOURCES := dv/tb/tb_faults.sv dv/tb/tb_top.sv dv/tb/tb_steer_force.sv dv/tb/tb_device_force.sv dv/tb/tb_selftest_force.sv dv/tb/tb_gate_stuck.sv dv/tb/tb_safety_preset.sv dv/tb/tb_mismatch_force.sv dv/tb/tb_gpr_upset.sv dv/tb/tb_acc_upset.sv
 TB_CXX_SOURCES := $(CURDIR)/dv/tb/tb_main.cc $(CURDIR)/dv/model/cor_model.cc \
 	$(CURDIR)/dv/model/cor_model_sys.cc $(CURDIR)/dv/model/cor_elf.cc
 TB_HEADERS := $(wildcard dv/model/*.h dv/fi/*.h dv/tb/*.h)
 
-# Options shared by both simulators
-TB_VERILATOR_ARGS := --cc --exe --top-module tb_top --assert +define+COR_RAM_HOOKS rtl/lint/cor_lint.vlt \
+# Options shared by both simulators. The harness build below gives the build name to tb_main.cc
+# alone, so that the reference model and the Verilator library compile the same for every build
+# and come from the compiler cache after the first.
+TB_VERILATOR_COMMON := --cc --exe --top-module tb_top --assert +define+COR_RAM_HOOKS rtl/lint/cor_lint.vlt \
 	--x-assign unique --x-initial unique -Wno-fatal -O2 \
 	-CFLAGS "$(TB_CXXFLAGS)" \
 	-f $(TB_FILELIST) $(TB_SOURCES) $(TB_CXX_SOURCES) $(TB_EXTRA)
+TB_VERILATOR_ARGS := $(TB_VERILATOR_COMMON) -CFLAGS "-DCOR_BUILD=\\\"$(BUILD)\\\""
 
-.PHONY: tb-build tb-lint tb-run tb-modes tb-test model-build
+.PHONY: tb-build tb-run tb-modes tb-test model-build
 
 # Build the harness for one build. Leave the code that runs once (constructors and initial
 # settling) unoptimized, because the programs and injection runs spend their time elsewhere.
-TB_OPT_FAST ?= -O2
+# The evaluation code takes -O1, which compiles faster than -O2 and ran the programs no slower.
+TB_OPT_FAST ?= -O1
 TB_OPT_SLOW ?= -O0
 TB_OPT_GLOBAL ?= -O2
 
@@ -33,13 +37,10 @@ tb-build: $(TB_OUT)/Vtb_top
 
 $(TB_OUT)/Vtb_top: $(TB_FILELIST) $(TB_SOURCES) $(TB_CXX_SOURCES) $(TB_HEADERS) $(filter %.sv %.svh %.v,$(shell cat $(TB_FILELIST) rtl/cor_rtl.f 2>/dev/null))
 	@mkdir -p $(TB_OUT)
-	verilator $(TB_VERILATOR_ARGS) --output-groups 0 --Mdir $(TB_OUT)/obj -o ../Vtb_top
+	verilator $(TB_VERILATOR_COMMON) --output-groups 0 --Mdir $(TB_OUT)/obj -o ../Vtb_top
 	$(MAKE) --no-print-directory $(model_jobs) -C $(TB_OUT)/obj -f Vtb_top.mk \
-		OPT_FAST=$(TB_OPT_FAST) OPT_SLOW=$(TB_OPT_SLOW) OPT_GLOBAL=$(TB_OPT_GLOBAL)
-
-# Check that the harness sources elaborate, without building them
-tb-lint:
-	verilator --lint-only $(TB_VERILATOR_ARGS)
+		OPT_FAST=$(TB_OPT_FAST) OPT_SLOW=$(TB_OPT_SLOW) OPT_GLOBAL=$(TB_OPT_GLOBAL) \
+		--eval 'tb_main.o: CPPFLAGS += -DCOR_BUILD=\"$(BUILD)\"'
 
 # Run one ELF in one mode
 tb-run: $(TB_OUT)/Vtb_top
