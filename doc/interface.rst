@@ -551,7 +551,10 @@ CSRs and local register window
 
 The CSRs are listed in the specification's section "Control and status registers". Core loads
 and stores of aligned words at ``0x0020_0000`` plus the offset reach the configuration
-registers, as the specification's section "Local register window" gives. The C header
+registers, as the specification's section "Local register window" gives. A window access
+that the APB would answer with ``PSLVERR`` raises an exception instead and has no effect: a
+load of an offset that no register decodes is a load access fault, and a store to such an
+offset or to a read-only register is a store access fault. The C header
 ``sw/include/cor_regs.h`` lists every configuration register with its offset and its address
 in the window.
 
@@ -597,6 +600,12 @@ Requests that meet
        register ends holding the core's value.
    * - APB read against a core store to one configuration register
      - The APB read returns the value the register held in its setup phase.
+   * - Slot-0 window store with slot-1 window load
+     - Slot 0 commits and its store writes its register, and then the load reads. The load
+       sees the store and its effects, a clear of SAFE_CLEAR included.
+   * - Window store followed by a window load in a later bundle
+     - The load reads after the store has written its register and the write's effects have
+       settled, so it sees both.
    * - Core window load against an APB write to one register
      - The order is free. The load returns the register either wholly before or wholly after
        the write.

@@ -14,6 +14,9 @@ Features not yet built
   ``CNT_COPY_FIX``. A correction of the checker's WB store-data codeword is not counted either.
   The flags of the CSRs, the interrupt controller, the MPU, the safety manager and the self-test
   are counted.
+* The window access faults of the specification's section "Window access faults" are not
+  built. A window store to an undecoded offset or a read-only register is dropped without an
+  exception or a record.
 
 Failing tests
 -------------
@@ -247,8 +250,6 @@ Weaknesses
   full campaign).
 * A flip of bit 41 of a phase-table entry ended in a flow failure in the partial full
   campaign, although each entry carries parity. The cause is not found.
-* A window store to an unmapped or read-only configuration register is dropped without an
-  exception or a record, unlike an APB write, which answers ``PSLVERR``.
 * The MPU checks a fetch at the address of the first slot that issues, so a region boundary
   inside a bundle is not checked for the later slots of that bundle.
 * The MPU data check sits in EX1 between the address add and the bank request, one of the long

@@ -751,7 +751,9 @@ Cause Exception                          mtval
 ===== ================================== =================================================
 
 An uncorrectable ITCM error is an instruction access fault on that slot, and an uncorrectable
-DTCM error on a load is a load access fault. A machine check also raises the fatal fault
+DTCM error on a load is a load access fault. A window access to an offset that no register
+decodes, or a window store to a read-only register, is a load or store access fault (see
+"Window access faults"). A machine check also raises the fatal fault
 output. ECALL raises cause 8 in user mode and cause 11 in machine mode. An illegal MRET has
 the MRET word (``0x30200073``) as ``mtval``.
 
@@ -986,17 +988,39 @@ included. Only aligned word loads and stores reach them. A narrower access, or a
 rest of the 64 KiB window, raises a load or store access fault.
 
 A group with a window access waits in EX2 until every older group has committed and every
-earlier window store has reached its register, so a window load always sees the stores before
-it in program order. A window load then reads its register in EX2. When both memory slots hold
-window loads, slot 0 reads first and slot 1 one cycle later. The word reaches both lanes of the
-pair as a codeword, like DTCM data. A load of an offset that no register decodes raises a load
-access fault.
+earlier window store has written its register. It then waits one more cycle, because the
+safety manager takes a write to SAFE_CLEAR one cycle after the write, so a window load always
+sees the stores before it in program order and their effects. Each window access of the group
+then uses the register port for one cycle. A load reads its register, and a store looks up its
+register's decode without writing it. When both memory slots hold window accesses, slot 0 goes
+first and slot 1 one cycle later. The word of a load reaches both lanes of the pair as a
+codeword, like DTCM data.
+
+A window load in slot 1 behind a window store in slot 0 of the same group does not read. It
+leaves EX2 with the internal retry cause of a device load (see "Device accesses"), the commit
+gate commits slot 0, and fetch resumes at the load's slot, so the load reads after the store
+has written its register.
 
 A window store never enters the store buffer. It writes its register when its slot commits,
 through a two-entry queue that gives way to APB transfers, and a store in slot 1 writes after
-the store in slot 0. A store to an offset that no register decodes, or to a read-only
-register, has no effect and raises no exception. Configuration registers have no read side
-effects, so a window load that is replayed simply reads again.
+the store in slot 0. Configuration registers have no read side effects, so a window load that
+is replayed simply reads again.
+
+Window access faults
+^^^^^^^^^^^^^^^^^^^^
+
+A window access that an APB transfer of the same direction would answer with ``PSLVERR``
+raises an exception, with ``mtval`` holding the address:
+
+* a load of an offset that no register decodes is a load access fault (cause 5),
+* a store to an offset that no register decodes, or to a read-only register, is a store
+  access fault (cause 7).
+
+The decode is looked up in EX2, before the slot reaches the commit gate, so a faulting store
+writes nothing and is never queued. The slots before it commit and the fault is taken at its
+slot like any other exception. The offsets that no register decodes include the registers a
+build leaves out, for example the phase table in the dedicated scheme. SAFE_CLEAR is write-only
+and reads zero, so a load of it does not fault.
 
 ITCM
 ~~~~
