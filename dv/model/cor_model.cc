@@ -637,6 +637,25 @@ void Model::setVolatile(uint32_t address) {
   if (dtcmAccess(address & ~3u, 4)) volatile_[address & ~3u] = load(address & ~3u, 4);
 }
 
+// Offsets a register decodes, as the APB would answer them without PSLVERR
+static bool windowDecodes(const Config& config, uint32_t offset, bool isStore) {
+  if (offset == CFG_MODE) return true;
+  if (offset == CFG_ID) return !isStore;
+  if (offset >= PH_BASE && offset < 0x800u) {
+    uint32_t entry = (offset - PH_BASE) / PH_STRIDE;
+    return config.paired && entry < config.phaseEntries && (offset & 0xc) != 0xc;
+  }
+  if (offset >= 0x800u && offset < 0xc00u) return offset <= 0x814u || (offset >= 0x820u && offset <= 0x83cu);
+  if (offset >= 0xc00u && offset < 0xe00u) {
+    if (offset == 0xc00u || offset == 0xc08u) return true;
+    bool readOnly = offset == 0xc04u || (offset >= 0xc10u && offset <= 0xc1cu) ||
+                    (offset >= 0xc40u && offset <= 0xc88u);
+    return readOnly && !isStore;
+  }
+  if (offset == 0xe00u || offset == 0xe04u) return true;
+  return (offset == 0xe08u || offset == 0xe0cu) && !isStore;
+}
+
 // Registers whose value the model knows, as a window load reads them
 bool Model::configKnown(uint32_t offset) const {
   if (offset == CFG_MODE || offset == CFG_ID) return true;
@@ -804,8 +823,13 @@ BundleResult Model::step() {
         return false;
       }
 
-      // Aligned word accesses reach the configuration registers through the window
-      if (config_.localWindow && address - LRW_BASE < LRW_REGISTERS && size == 4) return true;
+      // Aligned word accesses reach the configuration registers through the window, and an
+      // offset that no register takes in this direction faults
+      if (config_.localWindow && address - LRW_BASE < LRW_REGISTERS && size == 4) {
+        if (windowDecodes(config_, address - LRW_BASE, isStore)) return true;
+        enterTrap(result, isStore ? CAUSE_STORE_ACCESS : CAUSE_LOAD_ACCESS, slotPc, address);
+        return false;
+      }
 
       // A device load with an error response faults, a device store error is imprecise
       if (config_.deviceBus && deviceAddress(address)) {

@@ -86,6 +86,7 @@ module cor_core
 
     // Local register window
     output logic                                      lrw_rd_o,
+    output logic                                      lrw_rd_write_o,
     output logic  [   REG_ADDR_W-1:0]                 lrw_rd_addr_o,
     input  logic                                      lrw_rd_gnt_i,
     input  word_t                                     lrw_rd_data_i,
@@ -401,6 +402,7 @@ module cor_core
       .dma_idle_o      (dma_idle_o[cor_bus_pkg::DMA_DTCM]),
       .lrw_clear_i     (lrw_clear),
       .lrw_rd_o        (lrw_rd_o),
+      .lrw_rd_write_o  (lrw_rd_write_o),
       .lrw_rd_addr_o   (lrw_rd_addr_o),
       .lrw_rd_gnt_i    (lrw_rd_gnt_i),
       .lrw_rd_data_i   (lrw_rd_data_i),

@@ -118,6 +118,14 @@ module cor_lane_ex2
         live.exc_tval  = ex2_i.mem_addr;
       end
     end
+
+    // Raise store faults found in EX2
+    if (HAS_MEM_PATH && work && ex2_i.st_en && !ex2_i.exc_valid && mem_rsp_i.valid
+        && mem_rsp_i.exc_valid) begin
+      live.exc_valid = 1'b1;
+      live.exc_cause = mem_rsp_i.exc_cause;
+      live.exc_tval  = ex2_i.mem_addr;
+    end
   end
 
   // Keep the first results of a group that waits

@@ -60,6 +60,7 @@ module cor_lsu
     // Local register window
     input  logic                   lrw_clear_i,
     output logic                   lrw_rd_o,
+    output logic                   lrw_rd_write_o,
     output logic  [REG_ADDR_W-1:0] lrw_rd_addr_o,
     input  logic                   lrw_rd_gnt_i,
     input  word_t                  lrw_rd_data_i,
@@ -169,7 +170,8 @@ module cor_lsu
   // Local register window
   logic window_stall;
   cw32_t [NUM_MEM-1:0] window_rdata;
-  logic [NUM_MEM-1:0] window_err;
+  logic [NUM_MEM-1:0] window_exc;
+  exc_e [NUM_MEM-1:0] window_cause;
 
   // Store buffer
   sb_view_t [SB_ENTRIES-1:0] sb_view;
@@ -270,7 +272,6 @@ module cor_lsu
       .sb_tail_i     (sb_tail),
       .sb_meta_err_i (sb_meta_err),
       .window_rdata_i(window_rdata),
-      .window_err_i  (window_err),
       .ex2_rsp_o     (path_rsp),
       .ld_wait_o     (main_wait),
       .ld_pend_o     (main_pend),
@@ -311,7 +312,6 @@ module cor_lsu
       .sb_tail_i     (sb_tail),
       .sb_meta_err_i (sb_meta_err),
       .window_rdata_i(window_rdata),
-      .window_err_i  (window_err),
       .ex2_rsp_o     (shadow_path_rsp),
       .ld_wait_o     (shadow_wait),
       .ld_pend_o     (shadow_pend),
@@ -373,22 +373,24 @@ module cor_lsu
   cor_lsu_window #(
       .NUM_MEM(NUM_MEM)
   ) u_window (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .access_i  (ex2_valid_q & ex2_window_q & (ex2_load_q | ex2_store_q)),
-      .load_i    (ex2_load_q),
-      .offset_i  (ex2_reg_addr_q),
-      .hold_ex2_i(hold_ex2_i),
-      .kill_ex2_i(kill_ex2_i),
-      .clear_i   (lrw_clear_i),
-      .stall_o   (window_stall),
-      .rdata_o   (window_rdata),
-      .err_o     (window_err),
-      .rd_o      (lrw_rd_o),
-      .rd_addr_o (lrw_rd_addr_o),
-      .rd_gnt_i  (lrw_rd_gnt_i),
-      .rd_data_i (lrw_rd_data_i),
-      .rd_err_i  (lrw_rd_err_i)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .access_i   (ex2_valid_q & ex2_window_q & (ex2_load_q | ex2_store_q)),
+      .load_i     (ex2_load_q),
+      .offset_i   (ex2_reg_addr_q),
+      .hold_ex2_i (hold_ex2_i),
+      .kill_ex2_i (kill_ex2_i),
+      .clear_i    (lrw_clear_i),
+      .stall_o    (window_stall),
+      .rdata_o    (window_rdata),
+      .exc_o      (window_exc),
+      .exc_cause_o(window_cause),
+      .rd_o       (lrw_rd_o),
+      .rd_write_o (lrw_rd_write_o),
+      .rd_addr_o  (lrw_rd_addr_o),
+      .rd_gnt_i   (lrw_rd_gnt_i),
+      .rd_data_i  (lrw_rd_data_i),
+      .rd_err_i   (lrw_rd_err_i)
   );
 
   // Store buffer
@@ -520,6 +522,16 @@ module cor_lsu
     for (int unsigned m = 0; m < NUM_MEM; m++) begin
       ex2_rsp_o[m] = dev_ex2[m] ? dev_rsp[m] : path_rsp[m];
       ex2_shadow_rsp_o[m] = dev_shadow_ex2[m] ? dev_shadow_rsp[m] : shadow_path_rsp[m];
+
+      // Raise the faults and retries of window accesses, stores included, on both sides
+      if (ex2_valid_q[m] && ex2_window_q[m]) begin
+        ex2_rsp_o[m].valid = 1'b1;
+        ex2_rsp_o[m].exc_valid = window_exc[m];
+        ex2_rsp_o[m].exc_cause = window_cause[m];
+        ex2_shadow_rsp_o[m].valid = 1'b1;
+        ex2_shadow_rsp_o[m].exc_valid = window_exc[m];
+        ex2_shadow_rsp_o[m].exc_cause = window_cause[m];
+      end
     end
   end
 

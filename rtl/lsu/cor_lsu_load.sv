@@ -41,7 +41,6 @@ module cor_lsu_load
 
     // Local register window words held for EX2
     input cw32_t [NUM_MEM-1:0] window_rdata_i,
-    input logic  [NUM_MEM-1:0] window_err_i,
 
     // EX2 results
     output mem_rsp_t [NUM_MEM-1:0]            ex2_rsp_o,
@@ -264,7 +263,7 @@ module cor_lsu_load
         ex2_rsp_o[m].bank_cw   = ex2_word_cw[m];
         ex2_rsp_o[m].word      = merged;
         ex2_rsp_o[m].fwd_err   = fwd_bad_o[m];
-        ex2_rsp_o[m].exc_valid = fwd_lost[m] || (ex2_window_q[m] && window_err_i[m]);
+        ex2_rsp_o[m].exc_valid = fwd_lost[m];
       end
     end
   end

@@ -40,6 +40,7 @@ module cor_cfg
 
     // Core accesses through the local register window
     input  logic                                      core_rd_i,
+    input  logic                                      core_rd_write_i,
     input  logic  [   REG_ADDR_W-1:0]                 core_rd_addr_i,
     output logic                                      core_rd_gnt_o,
     output word_t                                     core_rd_data_o,
@@ -47,7 +48,10 @@ module cor_cfg
     input  logic  [NUM_MEM_PORTS-1:0]                 core_wr_i,
     input  logic  [NUM_MEM_PORTS-1:0][REG_ADDR_W-1:0] core_wr_addr_i,
     input  word_t [NUM_MEM_PORTS-1:0]                 core_wr_data_i,
-    output logic                                      core_wr_busy_o
+    output logic                                      core_wr_busy_o,
+
+    // Copy disagreement of the triplicated core-side state
+    output logic copy_err_o
 );
 
   localparam logic [11:0] CFG_MODE = 12'h000;
@@ -70,6 +74,7 @@ module cor_cfg
   localparam int unsigned WQ_CNT_W = $clog2(WQ_DEPTH + 1);
 
   logic [1:0] mode_d, mode_q;
+  logic settle_d, settle_q;
   logic core_ready_q;
   logic apb_live;
   logic setup, access;
@@ -105,6 +110,16 @@ module cor_cfg
     word_t data;
   } wq_entry_t;
 
+  // Core-side state, triplicated as one register
+  typedef struct packed {
+    logic [1:0] mode;
+    logic settle;
+    logic [WQ_CNT_W-1:0] count;
+    wq_entry_t [WQ_DEPTH-1:0] entries;
+  } core_state_t;
+
+  localparam core_state_t CORE_STATE_RESET = '{mode: MODE_RESET, default: '0};
+
   wq_entry_t [WQ_DEPTH-1:0] wq_q;
   logic [WQ_CNT_W-1:0] wq_count_q;
   wq_entry_t [WQ_DEPTH-1:0] wq_d;
@@ -128,7 +143,7 @@ module cor_cfg
     port_commit = access && pwrite_i && !error_q && core_ready_q && apb_live;
     if (core_rd_gnt_o) begin
       port_sel    = 1'b1;
-      port_write  = 1'b0;
+      port_write  = core_rd_write_i;
       port_addr   = core_rd_addr_i;
       port_commit = 1'b0;
     end else if (core_wr_go) begin
@@ -217,19 +232,11 @@ module cor_cfg
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wq_count_q <= '0;
-    end else begin
-      wq_count_q <= wq_count_d;
-    end
-  end
+  // Keep the port busy for one cycle after each core write, because the safety manager takes a
+  // clear one cycle late and a window load right behind it would read the old counters
+  assign settle_d = core_wr_go;
 
-  always_ff @(posedge clk_i) begin
-    wq_q <= wq_d;
-  end
-
-  assign core_wr_busy_o = wq_count_q != '0;
+  assign core_wr_busy_o = wq_count_q != '0 || settle_q;
 
   // Write the mode register at the end of a good access
   always_comb begin
@@ -241,13 +248,32 @@ module cor_cfg
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mode_q <= MODE_RESET;
-    end else if (core_ready_q) begin
-      mode_q <= mode_d;
-    end
-  end
+  // Triplicate the mode, the settle cycle and the write queue
+  core_state_t core_state_d;
+  core_state_t core_state_q;
+
+  assign core_state_d = '{
+          mode: core_ready_q ? mode_d : mode_q,
+          settle: settle_d,
+          count: wq_count_d,
+          entries: wq_d
+      };
+
+  cor_tmr_reg #(
+      .WIDTH      ($bits(core_state_t)),
+      .RESET_VALUE(CORE_STATE_RESET)
+  ) u_core_state (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (core_state_d),
+      .q_o   (core_state_q),
+      .err_o (copy_err_o)
+  );
+
+  assign mode_q         = core_state_q.mode;
+  assign settle_q       = core_state_q.settle;
+  assign wq_count_q     = core_state_q.count;
+  assign wq_q           = core_state_q.entries;
 
   // Treat the reserved mode as mandatory
   assign default_mode_o = (mode_q == 2'd3) ? MODE_MANDATORY : mode_e'(mode_q);
@@ -272,7 +298,8 @@ module cor_cfg
   // Core port
   `COR_ASSERT(a_queue_room, 32'(wq_count_q) + 32'($countones(core_wr_i)
               ) - 32'(core_wr_go) <= WQ_DEPTH)
-  `COR_ASSERT(a_read_after_writes, core_rd_i |-> wq_count_q == '0)
+  `COR_ASSERT(a_read_after_writes, core_rd_i |-> wq_count_q == '0 && !settle_q)
+  `COR_ASSERT(a_probe_commits_nothing, core_rd_gnt_o |-> !port_commit)
   `COR_ASSERT_KNOWN(a_core_port_known, {core_rd_gnt_o, core_wr_busy_o})
 
 endmodule

@@ -170,7 +170,9 @@ module cor_top
   cor_bus_pkg::dma_done_t [cor_bus_pkg::NUM_DMA_TCMS-1:0] dma_done;
   logic [cor_bus_pkg::NUM_DMA_TCMS-1:0] dma_idle;
   logic lrw_rd;
+  logic lrw_rd_write;
   logic [REG_ADDR_W-1:0] lrw_rd_addr;
+  logic cfg_copy_err;
   logic lrw_rd_gnt;
   word_t lrw_rd_data;
   logic lrw_rd_err;
@@ -230,6 +232,7 @@ module cor_top
       .reg_req_o     (reg_req),
       .reg_rsp_i     (reg_rsp),
       .core_rd_i     (lrw_rd),
+      .core_rd_write_i(lrw_rd_write),
       .core_rd_addr_i(lrw_rd_addr),
       .core_rd_gnt_o (lrw_rd_gnt),
       .core_rd_data_o(lrw_rd_data),
@@ -237,7 +240,8 @@ module cor_top
       .core_wr_i     (lrw_wr),
       .core_wr_addr_i(lrw_wr_addr),
       .core_wr_data_i(lrw_wr_data),
-      .core_wr_busy_o(lrw_wr_busy)
+      .core_wr_busy_o(lrw_wr_busy),
+      .copy_err_o    (cfg_copy_err)
   );
 
   // Register targets not built yet answer with an error
@@ -332,6 +336,7 @@ module cor_top
       .rf_last_i        (refill_last),
       .rf_err_i         (refill_err),
       .lrw_rd_o         (lrw_rd),
+      .lrw_rd_write_o   (lrw_rd_write),
       .lrw_rd_addr_o    (lrw_rd_addr),
       .lrw_rd_gnt_i     (lrw_rd_gnt),
       .lrw_rd_data_i    (lrw_rd_data),
@@ -353,7 +358,7 @@ module cor_top
       .reg_req_i        (reg_req[RT_SAFETY]),
       .reg_rsp_o        (reg_rsp[RT_SAFETY]),
       .events_i         (safety_events),
-      .copy_err_i       (core_copy_err),
+      .copy_err_i       (core_copy_err || cfg_copy_err),
       .fatal_i          (core_fatal),
       .faulty_pairs_i   (core_pairs),
       .pair_fail_limit_o(pair_fail_limit),

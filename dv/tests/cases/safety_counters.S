@@ -136,7 +136,7 @@ test_main:
   op1 lw a1, SAFE_LAST_PC(s9)
   chka a1, .Lload4
 
-  /* The limits read back what was written, and a store to SAFE_FAULTY has no effect */
+  /* The limits read back what was written, and a store to SAFE_FAULTY faults with no effect */
   safety_chk SAFE_LIMITS, 0x803
   li32 a2, 0x502
   op1 sw a2, SAFE_LIMITS(s9)
@@ -146,8 +146,11 @@ test_main:
   safety_chk SAFE_LIMITS, 0x803
   li32 a2, 0xf
   op1 sw a2, SAFE_FAULTY(s9)
+  chk s11, 6
+  chk t3, CAUSE_STORE_ACCESS
+  op1 addi a3, s9, SAFE_FAULTY
+  chkr gp, a3
   safety_chk SAFE_FAULTY, 0
-  chk s11, 5
   test_pass
 
   trap_record_handler

@@ -230,6 +230,7 @@ module tb_axi_slave;
       .dma_idle_o      (idle[DMA_DTCM]),
       .lrw_clear_i     (1'b1),
       .lrw_rd_o        (),
+      .lrw_rd_write_o  (),
       .lrw_rd_addr_o   (),
       .lrw_rd_gnt_i    (1'b1),
       .lrw_rd_data_i   ('0),

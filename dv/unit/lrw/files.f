@@ -19,6 +19,7 @@ rtl/lsu/cor_lsu_dma.sv
 rtl/lsu/cor_lsu_window.sv
 rtl/lsu/cor_lsu_device.sv
 rtl/lsu/cor_lsu.sv
+rtl/sys/cor_tmr_reg.sv
 rtl/sys/cor_cfg.sv
 dv/unit/lrw/tb_lrw_dpi.cpp
 dv/unit/lrw/tb_lrw.sv

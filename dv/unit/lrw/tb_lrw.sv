@@ -19,7 +19,7 @@ module tb_lrw;
   mem_rsp_t [1:0] ex2_shadow_rsp;
   logic stall_ex2;
   logic clear = 1'b0;
-  logic lrw_rd, lrw_rd_gnt, lrw_rd_err;
+  logic lrw_rd, lrw_rd_write, lrw_rd_gnt, lrw_rd_err;
   logic [REG_ADDR_W-1:0] lrw_rd_addr;
   word_t lrw_rd_data;
 
@@ -55,8 +55,9 @@ module tb_lrw;
       .dma_done_valid_o(),
       .dma_done_o      (),
       .dma_idle_o      (),
-      .lrw_clear_i     (clear),
+      .lrw_clear_i     (clear && !core_wr_busy),
       .lrw_rd_o        (lrw_rd),
+      .lrw_rd_write_o  (lrw_rd_write),
       .lrw_rd_addr_o   (lrw_rd_addr),
       .lrw_rd_gnt_i    (lrw_rd_gnt),
       .lrw_rd_data_i   (lrw_rd_data),
@@ -89,6 +90,7 @@ module tb_lrw;
   end
 
   // Configuration registers with a model of one register target
+  logic core_wr_busy;
   logic psel = 1'b0, penable = 1'b0, pwrite = 1'b0;
   logic [11:0] paddr = '0;
   word_t pwdata = '0, prdata;
@@ -99,8 +101,10 @@ module tb_lrw;
   logic [NUM_MEM_PORTS-1:0] core_wr = '0;
   logic [NUM_MEM_PORTS-1:0][REG_ADDR_W-1:0] core_wr_addr = '0;
   word_t [NUM_MEM_PORTS-1:0] core_wr_data = '0;
-  logic core_wr_busy;
+  logic copy_err;
   word_t safe_limits = 32'h0000_0803;
+  word_t replays = 32'd5;
+  logic clear_q = 1'b0;
 
   cor_cfg u_cfg (
       .clk_i         (clk),
@@ -122,6 +126,7 @@ module tb_lrw;
       .reg_req_o     (reg_req),
       .reg_rsp_i     (reg_rsp),
       .core_rd_i     (lrw_rd),
+      .core_rd_write_i(lrw_rd_write),
       .core_rd_addr_i(lrw_rd_addr),
       .core_rd_gnt_o (lrw_rd_gnt),
       .core_rd_data_o(lrw_rd_data),
@@ -129,20 +134,43 @@ module tb_lrw;
       .core_wr_i     (core_wr),
       .core_wr_addr_i(core_wr_addr),
       .core_wr_data_i(core_wr_data),
-      .core_wr_busy_o(core_wr_busy)
+      .core_wr_busy_o(core_wr_busy),
+      .copy_err_o    (copy_err)
   );
 
-  // The safety target holds SAFE_LIMITS and decodes nothing else
+  // The safety target holds SAFE_LIMITS, SAFE_CLEAR and CNT_REPLAY
+  // Its clear lands one cycle after the write, as in the safety manager.
   always_comb begin
+    logic [11:0] addr;
+    addr = reg_req[RT_SAFETY].addr;
     reg_rsp = '0;
     for (int t = 0; t < NUM_REG_TARGETS; t++) reg_rsp[t].err = 1'b1;
-    reg_rsp[RT_SAFETY].err   = reg_req[RT_SAFETY].addr != 12'hc00;
-    reg_rsp[RT_SAFETY].rdata = reg_req[RT_SAFETY].addr == 12'hc00 ? safe_limits : '0;
+    reg_rsp[RT_SAFETY].err = !(addr inside {12'hc00, 12'hc08, 12'hc50})
+        || (reg_req[RT_SAFETY].write && addr == 12'hc50);
+    if (!reg_req[RT_SAFETY].write) begin
+      if (addr == 12'hc00) reg_rsp[RT_SAFETY].rdata = safe_limits;
+      if (addr == 12'hc50) reg_rsp[RT_SAFETY].rdata = replays;
+    end
   end
 
   always @(posedge clk) begin
+    clear_q <= reg_req[RT_SAFETY].commit && reg_req[RT_SAFETY].addr == 12'hc08
+        && reg_req[RT_SAFETY].wdata[1];
+    if (clear_q) replays <= '0;
     if (reg_req[RT_SAFETY].commit && reg_req[RT_SAFETY].addr == 12'hc00) begin
       safe_limits <= reg_req[RT_SAFETY].wdata;
+    end
+  end
+
+  // Check that the window never writes a register before commit
+  always @(posedge clk) begin
+    if (rst_n && lrw_rd_gnt && lrw_rd_write) begin
+      for (int t = 0; t < NUM_REG_TARGETS; t++) begin
+        if (reg_req[t].commit) begin
+          $error("a window store wrote its register from EX2");
+          errors++;
+        end
+      end
     end
   end
 
@@ -153,15 +181,17 @@ module tb_lrw;
     end
   endtask
 
-  // Issue one group of window loads and wait for it to leave EX2
-  task automatic window_loads(logic [1:0] ports, logic [11:0] off0, logic [11:0] off1,
-                              int clear_after, output word_t data[2], output logic [1:0] fault);
+  // Issue one group of window accesses and wait for it to leave EX2
+  task automatic window_group(logic [1:0] ports, logic [1:0] stores, logic [11:0] off0,
+                              logic [11:0] off1, int clear_after, output word_t data[2],
+                              output logic [1:0] fault, output exc_e cause[2]);
     int held = 0;
     #1;
     for (int m = 0; m < 2; m++) begin
       ex1_req[m]       = '0;
       ex1_req[m].valid = ports[m];
-      ex1_req[m].load  = 1'b1;
+      ex1_req[m].load  = !stores[m];
+      ex1_req[m].store = stores[m];
       ex1_req[m].size  = SIZE_W;
       ex1_req[m].addr  = LRW_BASE + word_t'(m == 0 ? off0 : off1);
     end
@@ -177,16 +207,42 @@ module tb_lrw;
     for (int m = 0; m < 2; m++) begin
       data[m]  = ex2_rsp[m].word;
       fault[m] = ex2_rsp[m].exc_valid;
+      cause[m] = ex2_rsp[m].exc_cause;
       if (ports[m]) begin
-        check(ex2_rsp[m].valid, "window load gives no response");
+        check(ex2_rsp[m].valid, "window access gives no response");
+      end
+      if (ports[m] && !stores[m]) begin
         // The word carries the check bits of its word offset, as a DTCM word would
         check(ex2_rsp[m].bank_cw == cor_secded_pkg::dtcm_encode(
               ex2_rsp[m].word, cor_secded_pkg::dtcm_addr_t'((m == 0 ? off0 : off1) >> 2)),
               "window word is not a clean codeword");
       end
     end
-    check(held > clear_after, "window load left EX2 before the pipe ahead was clear");
+    check(held > clear_after, "window access left EX2 before the pipe ahead was clear");
     #1 clear = 1'b0;
+  endtask
+
+  task automatic window_loads(logic [1:0] ports, logic [11:0] off0, logic [11:0] off1,
+                              int clear_after, output word_t data[2], output logic [1:0] fault);
+    exc_e cause[2];
+    window_group(ports, 2'b00, off0, off1, clear_after, data, fault, cause);
+    for (int m = 0; m < 2; m++) begin
+      check(!(ports[m] && fault[m]) || cause[m] == EXC_LOAD_ACCESS, $sformatf(
+            "window load fault on port %0d has cause %0d", m, cause[m]));
+    end
+  endtask
+
+  // Commit window stores on the given ports
+  task automatic core_write(logic [1:0] ports, logic [11:0] off0, word_t data0,
+                            logic [11:0] off1, word_t data1);
+    #1;
+    core_wr = ports;
+    core_wr_addr[0] = off0;
+    core_wr_data[0] = data0;
+    core_wr_addr[1] = off1;
+    core_wr_data[1] = data1;
+    @(posedge clk);
+    #1 core_wr = '0;
   endtask
 
   // One APB transfer
@@ -266,7 +322,7 @@ module tb_lrw;
     check(default_mode == MODE_OPPORTUNISTIC, $sformatf(
           "CFG_MODE is %0d, the core wrote 1", default_mode));
 
-    // A write to a read-only register is dropped
+    // A committed write to a read-only register, which EX2 would have refused, is dropped
     #1;
     core_wr = 2'b01;
     core_wr_addr[0] = 12'h004;
@@ -281,6 +337,50 @@ module tb_lrw;
     apb(1'b1, 12'hc00, 32'h0000_0707, rdata, err);
     window_loads(2'b01, 12'hc00, 12'h000, 0, data, fault);
     check(data[0] == 32'h0707, $sformatf("window reads %h after an APB write", data[0]));
+
+    $display("phase: window store faults");
+    begin
+      exc_e cause[2];
+      word_t limits_before;
+      limits_before = safe_limits;
+      window_group(2'b11, 2'b11, 12'hc00, 12'h004, 0, data, fault, cause);
+      check(fault == 2'b10 && cause[1] == EXC_STORE_ACCESS, $sformatf(
+            "stores to SAFE_LIMITS and CFG_ID raise faults %b, cause %0d", fault, cause[1]));
+      check(safe_limits == limits_before, "window store wrote SAFE_LIMITS in EX2");
+      window_group(2'b01, 2'b01, 12'h0c4, 12'h000, 1, data, fault, cause);
+      check(fault[0] && cause[0] == EXC_STORE_ACCESS, "store to an undecoded offset raises no fault");
+      window_group(2'b01, 2'b01, 12'hc50, 12'h000, 0, data, fault, cause);
+      check(fault[0] && cause[0] == EXC_STORE_ACCESS, "store to CNT_REPLAY raises no fault");
+      window_group(2'b11, 2'b10, 12'hc08, 12'hc00, 0, data, fault, cause);
+      check(fault == 2'b00, "load of SAFE_CLEAR or store to SAFE_LIMITS raises a fault");
+      check(data[0] == 32'd0, $sformatf("SAFE_CLEAR reads %h", data[0]));
+
+      $display("phase: window load behind a window store of its group");
+      window_group(2'b11, 2'b01, 12'hc08, 12'hc50, 0, data, fault, cause);
+      check(fault == 2'b10 && cause[1] == EXC_DEVICE_RETRY, $sformatf(
+            "load behind a store gives faults %b, cause %0d", fault, cause[1]));
+
+      $display("phase: window load right behind a clear");
+      check(replays == 32'd5, "CNT_REPLAY model lost its start value");
+      fork
+        core_write(2'b01, 12'hc08, 32'd2, 12'h000, 32'd0);
+        window_loads(2'b01, 12'hc50, 12'h000, 0, data, fault);
+      join
+      check(!fault[0] && data[0] == 32'd0, $sformatf(
+            "window load after the clear reads CNT_REPLAY %h", data[0]));
+    end
+
+    $display("phase: copy disagreement in the core-side state");
+    @(negedge clk);
+    force u_cfg.u_core_state.copy_q[1][0] = !u_cfg.u_core_state.copy_q[1][0];
+    #1;
+    check(copy_err, "flipped copy raises no copy error");
+    check(default_mode == MODE_OPPORTUNISTIC, "flipped copy changed the mode");
+    @(posedge clk);
+    #1 release u_cfg.u_core_state.copy_q[1][0];
+    @(posedge clk);
+    #1;
+    check(!copy_err, "flipped copy is not rewritten");
 
     repeat (5) @(posedge clk);
     if (errors == 0) $display("TEST PASSED");

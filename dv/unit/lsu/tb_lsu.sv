@@ -169,6 +169,7 @@ module tb_lsu;
       .dma_idle_o      (dma_idle),
       .lrw_clear_i     (1'b1),
       .lrw_rd_o        (lrw_rd),
+      .lrw_rd_write_o  (),
       .lrw_rd_addr_o   (lrw_rd_addr),
       .lrw_rd_gnt_i    (1'b1),
       .lrw_rd_data_i   ('0),

@@ -124,6 +124,7 @@ module tb_sys;
       .reg_req_o     (reg_req),
       .reg_rsp_i     (reg_rsp),
       .core_rd_i     (core_rd),
+      .core_rd_write_i(1'b0),
       .core_rd_addr_i(core_rd_addr),
       .core_rd_gnt_o (core_rd_gnt),
       .core_rd_data_o(core_rd_data),
@@ -131,7 +132,8 @@ module tb_sys;
       .core_wr_i     ('0),
       .core_wr_addr_i('0),
       .core_wr_data_i('0),
-      .core_wr_busy_o()
+      .core_wr_busy_o(),
+      .copy_err_o    ()
   );
 
   task automatic check(input bit ok, input string what);
@@ -229,7 +231,7 @@ module tb_sys;
 
   always @(posedge clk) begin
     for (int target = 0; target < NUM_REG_TARGETS; target++) begin
-      if (reg_req[target].commit === 1'b1) begin
+      if (rst_n && reg_req[target].commit === 1'b1) begin
         target_commits[target]++;
         check(reg_req[target].sel && reg_req[target].write && psel && penable && pwrite, $sformatf(
               "target %0d written outside the access phase of its APB write", target));
