@@ -339,7 +339,7 @@ every bundle fetched after that edge. The specification's section on table write
 order between a write and the bundles already in flight, for writes over this port and for
 stores from the core.
 
-The safety registers below are at ``0xC00`` to ``0xC83``. Every counter is 32 bits wide,
+The safety registers below are at ``0xC00`` to ``0xC8B``. Every counter is 32 bits wide,
 saturates and is cleared by the core reset and by SAFE_CLEAR. A write to a read-only register
 and an access to an offset that the table does not list answer ``PSLVERR`` with no effect. The
 specification's section "Safety manager and fault outputs" gives what each counter counts and
@@ -384,14 +384,22 @@ when a syndrome is recorded.
      - CNT_REPLAY
      - RO
      - Replays
-   * - ``0xC54``, ``0xC58``
-     - CNT_GPR_CORR, CNT_GPR_UNCORR
+   * - ``0xC54``
+     - CNT_GPR_CORR
      - RO
-     - Corrected and uncorrectable GPR errors
-   * - ``0xC5C``, ``0xC60``
-     - CNT_ACC_CORR, CNT_ACC_UNCORR
+     - Corrected GPR errors
+   * - ``0xC58``
+     - CNT_GPR_UNCORR
      - RO
-     - Corrected and uncorrectable accumulator errors
+     - Machine checks, which are uncorrectable GPR or accumulator errors
+   * - ``0xC5C``
+     - CNT_ACC_CORR
+     - RO
+     - Corrected accumulator errors
+   * - ``0xC60``
+     - CNT_ACC_UNCORR
+     - RO
+     - Reads zero. Uncorrectable accumulator errors count in CNT_GPR_UNCORR.
    * - ``0xC64``, ``0xC68``
      - CNT_ITCM_CORR, CNT_ITCM_UNCORR
      - RO
@@ -416,6 +424,14 @@ when a syndrome is recorded.
      - CNT_COPY_FIX
      - RO
      - Cycles in which a copy of a triplicated register differed from the other two
+   * - ``0xC84``
+     - CNT_PHASE_PARITY
+     - RO
+     - Phase-table parity errors
+   * - ``0xC88``
+     - CNT_BUS_WRITE
+     - RO
+     - Bus write errors of device stores
 
 Self-test registers
 ~~~~~~~~~~~~~~~~~~~

@@ -14,9 +14,6 @@ Features not yet built
   ``CNT_COPY_FIX``. A correction of the checker's WB store-data codeword is not counted either.
   The flags of the CSRs, the interrupt controller, the MPU, the safety manager and the self-test
   are counted.
-* The window access faults of the specification's section "Window access faults" are not
-  built. A window store to an undecoded offset or a read-only register is dropped without an
-  exception or a record.
 
 Failing tests
 -------------
@@ -62,12 +59,6 @@ it fails. ``make test`` reports them and does not fail on them.
   cycle per split that an AXI wait may absorb. In ``randdev_p2_1`` and ``randdev_p8_1`` a split
   bundle with a divide right behind a device load takes 7 to 14 cycles more than off mode
   each time it runs, and no deviation allows that. The causes are not found.
-* ``safety_clear_order`` (every build and mode): a window load of a counter or a syndrome in the
-  bundle right after a window store to ``SAFE_CLEAR`` reads the value from before the clear
-  (on the large build, ``CNT_DTCM_CORR`` read 1 at bundle ``0x720`` after the counter clear at
-  ``0x700``, where 0 is expected). The specification has a window load see every window store
-  before it, and the safety manager takes a clear one cycle after the write. Three bundles
-  between the store and the load hide it, which ``safety_counters`` does.
 * ``safety_rf_upset`` (paired builds in off and opportunistic mode, dedicated builds in every
   mode): the testbench flips bit 9 of ``x7`` and bit 40 of ``acc1`` one cycle after the program
   writes its mark, and the next reads give the right values, but no group is withheld,
@@ -149,17 +140,16 @@ These events are not counted, or not counted where the register name says:
 
 * ``CNT_ACC_UNCORR`` never counts. The lanes carry one flag for an uncorrectable operand, so
   every machine check counts in ``CNT_GPR_UNCORR``, accumulator errors included.
+* A second bus write error that arrives while the first waits for its syndrome record is
+  counted in ``CNT_BUS_WRITE`` but leaves no syndrome.
+* ``CNT_PHASE_PARITY`` and ``CNT_BUS_WRITE`` are read back by the safety manager's own
+  testbench only. No top-level program reads them, and the saturation preset of
+  ``safety_counters`` covers the other seventeen counters.
 * ``CNT_ITCM_CORR`` and ``CNT_ITCM_UNCORR`` count bundles in D, and ``CNT_DTCM_CORR`` and
   ``CNT_DTCM_UNCORR`` count loads as they leave EX2, including bundles and loads that are
   flushed later, for example behind a mispredicted branch. Errors that DMA reads correct, and
   store-buffer entries that the drain finds uncorrectable, are not counted (the latter raise
   ``fault_fatal_o``).
-* Phase-table parity errors have no counter. They record a syndrome (cause 8), except in a
-  cycle that already records a withhold or a machine check. ``PH_CTRL`` bit 8 still shows the
-  error.
-* Bus write errors have no counter. Each sets the bus-error flag and records a syndrome
-  (cause 6), but a second error that arrives while the first waits for its record leaves no
-  syndrome.
 * The testbench checks the corrected pulse, the fatal level and the faulty-pair vector in every
   cycle, and the syndromes' cause, pair and bundle PC, the replay and mismatch counters and
   ``SAFE_FAULTY`` at the end of every run. It bounds the ITCM and DTCM correction counters only
@@ -215,7 +205,9 @@ Weaknesses
   the cause was a transient wrong-address read, so such an upset is a flow failure rather than
   a replay.
 * A window load is read once through the shared register port and held as a codeword for both
-  lanes of a pair, so a fault in that read before the encoder is seen by both lanes alike.
+  lanes of a pair, so a fault in that read before the encoder is seen by both lanes alike. The
+  access-fault decision of a window access is held once for both lanes too, so a flip of it
+  raises or hides a window access fault on both lanes alike.
 * The DTCM address fold cannot detect every wrong-address read with seven check bits. Reads
   whose word offset differs in an odd number of bits, in two bits or in one run of adjacent
   bits always show as uncorrectable, and 1 in 64 of the other differences reads clean (see the
@@ -245,9 +237,6 @@ Weaknesses
   address, so such a write reads back as clean.
 * A correctable error that a DMA read finds is corrected in the returned data but not in the
   TCM.
-* The configuration port's queue of core window writes is a single copy without parity. A flip
-  there writes a wrong value into a configuration register (one flow failure in the partial
-  full campaign).
 * A flip of bit 41 of a phase-table entry ended in a flow failure in the partial full
   campaign, although each entry carries parity. The cause is not found.
 * The MPU checks a fetch at the address of the first slot that issues, so a region boundary

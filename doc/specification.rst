@@ -1358,8 +1358,8 @@ Safety manager and fault outputs
 --------------------------------
 
 The safety manager sits beside the core on the configuration port, at offsets ``0xC00`` to
-``0xC7F`` (see the interface guide). It takes one record of events from the core in every
-cycle and keeps the limits of the rollback controller, seventeen event counters, the first and
+``0xC8B`` (see the interface guide). It takes one record of events from the core in every
+cycle and keeps the limits of the rollback controller, nineteen event counters, the first and
 the latest error syndrome and the three fault outputs. All of this state is triplicated with a
 voter and is reset by the core reset.
 
@@ -1395,8 +1395,13 @@ CNT_FAULTY_PAIRS      never, until re-pairing is built
 CNT_SELFTEST_FAIL     the periodic self-test finds a test group whose outcome differs from the
                       expected one (see "Self-test")
 CNT_COPY_FIX          a triplicated register of the CSRs, the interrupt controller, the MPU, the
-                      safety manager or the self-test holds a copy that differs from the other
-                      two. The voter masks the copy and the next clock edge rewrites it.
+                      safety manager, the self-test or the configuration port holds a copy that
+                      differs from the other two. The voter masks the copy and the next clock
+                      edge rewrites it.
+CNT_PHASE_PARITY      an entry of the phase table first shows a parity error (the event that
+                      records its syndrome)
+CNT_BUS_WRITE         a device store completes with a write error, from an error response or
+                      from a bus reset alone (the events that set the bus-error flag)
 ===================== ==========================================================================
 
 The lanes carry one flag for an uncorrectable operand error and do not tell the GPR file from

@@ -20,9 +20,8 @@ module cor_safety
     /* verilator lint_on UNUSEDSIGNAL */
     output reg_rsp_t reg_rsp_o,
 
-    // Events and state from the core. Bus write errors and phase-table parity errors have no
-    // counter of their own and reach the registers through the syndrome only. The core reports
-    // a bus write error beside its syndrome, and this unit records it.
+    // Events and state from the core. The core reports a bus write error beside its syndrome,
+    // and this unit records it.
     /* verilator lint_off UNUSEDSIGNAL */
     input safety_ev_t                 events_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -40,7 +39,7 @@ module cor_safety
     output logic [MAX_PAIRS-1:0] fault_pairs_o
 );
 
-  localparam int unsigned NUM_COUNTERS = 17;
+  localparam int unsigned NUM_COUNTERS = 19;
   localparam int unsigned COUNTER_W = 32;
   localparam logic [3:0] PAIR_FAIL_RESET = 4'd3;
   localparam logic [3:0] REPLAY_RESET = 4'd8;
@@ -54,7 +53,7 @@ module cor_safety
   localparam logic [8:0] OFF_LAST = 9'h018;
   localparam logic [8:0] OFF_LAST_PC = 9'h01c;
   localparam logic [8:0] OFF_COUNTERS = 9'h040;
-  localparam logic [8:0] OFF_COPY_FIX = 9'h080;
+  localparam logic [8:0] OFF_COUNTERS_END = OFF_COUNTERS + 9'(4 * NUM_COUNTERS);
 
   // Counter order, one word each from OFF_COUNTERS
   typedef enum logic [4:0] {
@@ -74,7 +73,9 @@ module cor_safety
     CNT_ICACHE_PARITY = 5'd13,
     CNT_FAULTY_PAIRS = 5'd14,
     CNT_SELFTEST_FAIL = 5'd15,
-    CNT_COPY_FIX = 5'd16
+    CNT_COPY_FIX = 5'd16,
+    CNT_PHASE_PARITY = 5'd17,
+    CNT_BUS_WRITE = 5'd18
   } counter_e;
 
   // Syndrome register layout
@@ -98,7 +99,6 @@ module cor_safety
   logic hit_last;
   logic hit_last_pc;
   logic hit_counter;
-  logic hit_copy_fix;
   logic mapped;
   logic read_only;
   counter_e counter_index;
@@ -111,13 +111,12 @@ module cor_safety
   assign hit_first_pc = offset == OFF_FIRST_PC;
   assign hit_last = offset == OFF_LAST;
   assign hit_last_pc = offset == OFF_LAST_PC;
-  assign hit_counter = offset[8:6] == OFF_COUNTERS[8:6] && offset[1:0] == 2'b00;
-  assign hit_copy_fix = offset == OFF_COPY_FIX;
-  assign counter_index = counter_e'({1'b0, offset[5:2]});
+  assign hit_counter = offset >= OFF_COUNTERS && offset < OFF_COUNTERS_END && offset[1:0] == 2'b00;
+  assign counter_index = counter_e'(offset[7:2] - OFF_COUNTERS[7:2]);
   assign mapped = hit_limits || hit_faulty || hit_clear || hit_first || hit_first_pc || hit_last
-                  || hit_last_pc || hit_counter || hit_copy_fix;
+                  || hit_last_pc || hit_counter;
   assign read_only = hit_faulty || hit_first || hit_first_pc || hit_last || hit_last_pc
-                     || hit_counter || hit_copy_fix;
+                     || hit_counter;
 
   // Write strobes
   logic write_limits;
@@ -164,7 +163,7 @@ module cor_safety
   // Register the events and the clears, so that the counters see neither the core's decision
   // paths nor the configuration port's decode in the same cycle. Both move one cycle together,
   // so an event in the cycle of a clear is still recorded after it.
-  // Bus write errors and phase-table parity errors reach the registers through the syndrome only
+  // Mismatch bits of pairs the build does not have are never read
   /* verilator lint_off UNUSEDSIGNAL */
   safety_ev_t events_q;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -203,6 +202,8 @@ module cor_safety
     count_event[CNT_FAULTY_PAIRS] = events_q.pair_faulty;
     count_event[CNT_SELFTEST_FAIL] = events_q.selftest_fail;
     count_event[CNT_COPY_FIX] = copy_err_q;
+    count_event[CNT_PHASE_PARITY] = events_q.phase_parity;
+    count_event[CNT_BUS_WRITE] = events_q.bus_write_err;
   end
 
   // Saturating counters, cleared before the same cycle's event is added
@@ -331,7 +332,6 @@ module cor_safety
         hit_last: reg_rsp_o.rdata = last_q;
         hit_last_pc: reg_rsp_o.rdata = last_pc_q;
         hit_counter: reg_rsp_o.rdata = counter_q[counter_index];
-        hit_copy_fix: reg_rsp_o.rdata = counter_q[CNT_COPY_FIX];
         default: reg_rsp_o.rdata = '0;
       endcase
     end

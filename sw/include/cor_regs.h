@@ -48,6 +48,8 @@
 #define COR_CNT_FAULTY_PAIRS      0xc78u
 #define COR_CNT_SELFTEST_FAIL     0xc7cu
 #define COR_CNT_COPY_FIX          0xc80u
+#define COR_CNT_PHASE_PARITY      0xc84u
+#define COR_CNT_BUS_WRITE         0xc88u
 
 #define COR_ST_CTRL    0xe00u
 #define COR_ST_PERIOD  0xe04u

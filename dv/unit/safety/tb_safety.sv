@@ -8,6 +8,8 @@ module tb_safety;
   localparam int unsigned NUM_PAIRS = 4;
   localparam int unsigned CYCLES = 20000;
   localparam logic [11:0] BASE = 12'hc00;
+  localparam int unsigned NUM_COUNTERS = 19;
+  localparam int unsigned BUS_WRITE_INDEX = 18;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -45,7 +47,7 @@ module tb_safety;
   always #5 clk = ~clk;
 
   // Reference state, kept from the register descriptions
-  longint unsigned ref_count[17];
+  longint unsigned ref_count[NUM_COUNTERS];
   logic [31:0] ref_first;
   logic [31:0] ref_first_pc;
   logic [31:0] ref_last;
@@ -63,9 +65,11 @@ module tb_safety;
 
   // Apply one cycle's events to the reference
   function automatic void ref_events(safety_ev_t ev, logic copy, logic clear_syn, logic clear_cnt);
-    logic [16:0] hits;
+    logic [NUM_COUNTERS-1:0] hits;
     logic [31:0] word;
     hits = {
+      ev.bus_write_err,
+      ev.phase_parity,
       copy,
       ev.selftest_fail,
       ev.pair_faulty,
@@ -81,7 +85,7 @@ module tb_safety;
       ev.replay,
       ev.mismatch
     };
-    for (int index = 0; index < 17; index++) begin
+    for (int index = 0; index < NUM_COUNTERS; index++) begin
       if (clear_cnt) ref_count[index] = 0;
       if (hits[index] && ref_count[index] != 64'hffff_ffff) ref_count[index]++;
     end
@@ -111,7 +115,7 @@ module tb_safety;
       ev.replay = $urandom_range(0, 1);
       {ev.gpr_corr, ev.gpr_uncorr, ev.acc_corr, ev.acc_uncorr} = 4'($urandom);
       {ev.itcm_corr, ev.itcm_uncorr, ev.dtcm_corr, ev.dtcm_uncorr} = 4'($urandom);
-      {ev.icache_parity, ev.pair_faulty, ev.selftest_fail} = 3'($urandom);
+      {ev.icache_parity, ev.pair_faulty, ev.selftest_fail, ev.phase_parity} = 4'($urandom);
       ev.syndrome.valid = $urandom_range(0, 1);
       ev.syndrome.cause = syn_cause_e'($urandom_range(1, 8));
       ev.syndrome.pair = 2'($urandom);
@@ -163,6 +167,7 @@ module tb_safety;
     events.syndrome.cause = cause;
     events.syndrome.pc = 32'h0000_0460;
     @(negedge clk);
+    ref_count[BUS_WRITE_INDEX]++;
     events = '0;
     repeat (4) @(negedge clk);
   endtask
@@ -217,7 +222,7 @@ module tb_safety;
       pick = $urandom_range(0, 99);
       if (pick < 10) begin
         int unsigned index;
-        index = $urandom_range(0, 16);
+        index = $urandom_range(0, NUM_COUNTERS - 1);
         access (1'b0, BASE + 12'h040 + 12'(4 * index), '0, rdata, err);
         check($sformatf("counter %0d", index), rdata, ref_count[index][31:0]);
         check("counter read error", {31'd0, err}, 0);
@@ -316,6 +321,8 @@ module tb_safety;
     check_reg("SAFE_FIRST with a phase-table error in the same cycle", 12'h010, 32'h8000_0006);
     check_reg("SAFE_FIRST_PC with a phase-table error in the same cycle", 12'h014, 32'h8000_030c);
     check_reg("SAFE_LAST with a phase-table error in the same cycle", 12'h018, 32'h8000_0006);
+    check_reg("CNT_BUS_WRITE after three bus errors", 12'h088, ref_count[BUS_WRITE_INDEX][31:0]);
+    check("three bus errors counted", ref_count[BUS_WRITE_INDEX][31:0], 32'd3);
 
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
