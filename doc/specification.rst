@@ -484,8 +484,9 @@ An entry changes one register at a time, so between the writes to its start, end
 it can hold a range that you did not intend. To move a valid entry, clear its valid bit first,
 write the range, and write the control register with the valid bit and the mode last.
 
-A store from the core through the local register window drains from the store buffer after its
-bundle commits, so the bundles that follow it are normally fetched before the table changes.
+A store from the core through the local register window writes its register from the window
+queue after its bundle commits, so the bundles that follow it are normally fetched before the
+table changes.
 To make a store apply from a known bundle, place a serializing operation (FENCE, FENCE.I or a
 CSR access) in the bundle directly after the store's bundle. The serializing bundle waits in D
 until the store buffer is empty, and the bundles after it are fetched again once it commits.
