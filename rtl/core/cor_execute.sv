@@ -136,10 +136,12 @@ module cor_execute
   word_t [2*NUM_LANES-1:0] gpr_rdata;
   logic [2*NUM_LANES-1:0] gpr_rerr;
   logic [2*NUM_LANES-1:0] gpr_rfatal;
+  logic [2*NUM_LANES-1:0] gpr_rtaken;
   acc_t [NUM_LANES-1:0] acc_raddr;
   dword_t [NUM_LANES-1:0] acc_rdata;
   logic [NUM_LANES-1:0] acc_rerr;
   logic [NUM_LANES-1:0] acc_rfatal;
+  logic [NUM_LANES-1:0] acc_rtaken;
   reg_t [2*NUM_LANES-1:0] gpr_raddr_port;
   gpr_wr_t [NUM_GPR_WR-1:0] gpr_wr_port;
   acc_t [NUM_LANES-1:0] acc_raddr_port;
@@ -181,6 +183,7 @@ module cor_execute
       .rdata_o     (gpr_rdata),
       .rerr_o      (gpr_rerr),
       .rfatal_o    (gpr_rfatal),
+      .rtaken_i    (gpr_rtaken),
       .wr_i        (gpr_wr_port),
       .scrub_busy_o(),
       .fix_o       (gpr_fix_o)
@@ -196,6 +199,7 @@ module cor_execute
       .rdata_o     (acc_rdata),
       .rerr_o      (acc_rerr),
       .rfatal_o    (acc_rfatal),
+      .rtaken_i    (acc_rtaken),
       .wr_i        (acc_wr_port),
       .scrub_busy_o(),
       .fix_o       (acc_fix_o)
@@ -214,10 +218,12 @@ module cor_execute
       .gpr_rdata_i    (gpr_rdata),
       .gpr_rerr_i     (gpr_rerr),
       .gpr_rfatal_i   (gpr_rfatal),
+      .gpr_rtaken_o   (gpr_rtaken),
       .acc_raddr_o    (acc_raddr),
       .acc_rdata_i    (acc_rdata),
       .acc_rerr_i     (acc_rerr),
       .acc_rfatal_i   (acc_rfatal),
+      .acc_rtaken_o   (acc_rtaken),
       .ex2_fwd_i      (ex2_fwd),
       .ck_fwd_i       (ck_fwd),
       .wb_fwd_i       (wb_fwd_i),

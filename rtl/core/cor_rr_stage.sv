@@ -21,6 +21,7 @@ module cor_rr_stage
     input  word_t [2*NUM_LANES-1:0] gpr_rdata_i,
     input  logic  [2*NUM_LANES-1:0] gpr_rerr_i,
     input  logic  [2*NUM_LANES-1:0] gpr_rfatal_i,
+    output logic  [2*NUM_LANES-1:0] gpr_rtaken_o,
 
     // Accumulator read port, one per lane, read only on the multiply lanes
     output acc_t   [NUM_LANES-1:0] acc_raddr_o,
@@ -29,6 +30,7 @@ module cor_rr_stage
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic   [NUM_LANES-1:0] acc_rerr_i,
     input  logic   [NUM_LANES-1:0] acc_rfatal_i,
+    output logic   [NUM_LANES-1:0] acc_rtaken_o,
 
     // Bypass views
     input fwd_t     [NUM_LANES-1:0] ex2_fwd_i,
@@ -69,6 +71,7 @@ module cor_rr_stage
   logic [NUM_LANES-1:0] rr_acc_hit;
   logic [NUM_LANES-1:0] rr_ecc_err;
   logic [NUM_LANES-1:0] rr_ecc_fatal;
+  logic rr_taken;
 
   word_t [NUM_LANES-1:0] ex1_a;
   word_t [NUM_LANES-1:0] ex1_b;
@@ -79,6 +82,9 @@ module cor_rr_stage
   fwd_t [1:0][NUM_LANES-1:0] rr_views;
   fwd_t [1:0][NUM_LANES-1:0] ex1_views;
   acc_fwd_t [1:0][NUM_LANES-1:0] acc_views;
+
+  // Move the RR group into EX1 this cycle
+  assign rr_taken  = !kill_rr_i && !kill_ex1_i && !hold_ex1_i;
 
   // Order the sources youngest first
   assign rr_views  = {wb_fwd_i, ck_fwd_i};
@@ -123,6 +129,14 @@ module cor_rr_stage
         .hit_o        (rr_b_hit[lane]),
         .stale_o      ()
     );
+
+    // Report the file reads that enter EX1 with their flags
+    assign gpr_rtaken_o[2*lane] = rr_taken && rr_i[lane].valid && rr_i[lane].dec.rs1_re
+        && !rr_a_hit[lane];
+    assign gpr_rtaken_o[2*lane+1] = rr_taken && rr_i[lane].valid && rr_i[lane].dec.rs2_re
+        && !rr_b_hit[lane];
+    assign acc_rtaken_o[lane] = MAC_LANES[lane] && rr_taken && rr_i[lane].valid
+        && rr_i[lane].dec.acc_re && !rr_acc_hit[lane];
 
     // Flag read errors of operands that came from the file
     assign rr_ecc_err[lane] =

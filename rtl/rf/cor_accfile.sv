@@ -16,6 +16,7 @@ module cor_accfile
     output dword_t  [NUM_RD-1:0] rdata_o,
     output logic    [NUM_RD-1:0] rerr_o,
     output logic    [NUM_RD-1:0] rfatal_o,
+    input  logic    [NUM_RD-1:0] rtaken_i,
     input  acc_wr_t [NUM_WR-1:0] wr_i,
     output logic                 scrub_busy_o,
     output logic                 fix_o
@@ -51,10 +52,10 @@ module cor_accfile
     assign rerr_o[port]   = fixable;
     assign rfatal_o[port] = (syndrome != '0) && !fixable;
 
-    // Mark the entry for a scrub
+    // Mark the entry for a scrub once its flagged operand enters EX1
     always_comb begin
       port_mark[port] = '0;
-      port_mark[port][raddr_i[port]] = fixable;
+      port_mark[port][raddr_i[port]] = fixable && rtaken_i[port];
     end
   end
 

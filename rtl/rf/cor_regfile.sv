@@ -17,6 +17,7 @@ module cor_regfile
     output word_t   [NUM_RD-1:0] rdata_o,
     output logic    [NUM_RD-1:0] rerr_o,
     output logic    [NUM_RD-1:0] rfatal_o,
+    input  logic    [NUM_RD-1:0] rtaken_i,
     input  gpr_wr_t [NUM_WR-1:0] wr_i,
     output logic                 scrub_busy_o,
     output logic                 fix_o
@@ -73,10 +74,13 @@ module cor_regfile
     assign rerr_o[port]   = fixable;
     assign rfatal_o[port] = (syndrome != '0) && !fixable;
 
-    // Mark the entry for a scrub
+    // Mark the entry for a scrub once its flagged operand enters EX1
+    // A read that is killed or held in RR must leave the entry alone. A scrub ahead of the
+    // operand's final read would hand it a clean word, and the group would commit without the
+    // withhold and the report that the error needs.
     always_comb begin
       port_mark[port] = '0;
-      port_mark[port][idx] = fixable;
+      port_mark[port][idx] = fixable && rtaken_i[port];
     end
   end
 

@@ -17,6 +17,7 @@ module tb_accfile_env
   dword_t  [NUM_RD-1:0] rdata;
   logic    [NUM_RD-1:0] rerr;
   logic    [NUM_RD-1:0] rfatal;
+  logic    [NUM_RD-1:0] rtaken;
   acc_wr_t [NUM_WR-1:0] wr;
   logic                 scrub_busy;
 
@@ -30,6 +31,7 @@ module tb_accfile_env
       .rdata_o     (rdata),
       .rerr_o      (rerr),
       .rfatal_o    (rfatal),
+      .rtaken_i    (rtaken),
       .wr_i        (wr),
       .scrub_busy_o(scrub_busy)
   );
@@ -117,7 +119,7 @@ module tb_accfile_env
   // Mark entries whose read showed a correctable error
   task automatic mark_model();
     for (int unsigned port = 0; port < NUM_RD; port++) begin
-      if (nflips[raddr[port]] == 1) begin
+      if (rtaken[port] && nflips[raddr[port]] == 1) begin
         uncertain[raddr[port]] = 1;
       end
     end
@@ -149,6 +151,7 @@ module tb_accfile_env
   // Clear the inputs
   task automatic idle_inputs();
     raddr    = '0;
+    rtaken   = '1;
     wr       = '0;
     wr_clean = '0;
   endtask
@@ -229,6 +232,7 @@ module tb_accfile_env
       idle_inputs();
       for (int unsigned port = 0; port < NUM_RD; port++) begin
         raddr[port] = acc_t'($urandom());
+        rtaken[port] = $urandom_range(3) != 0;
       end
       for (int unsigned port = 0; port < NUM_WR; port++) begin
         if ($urandom_range(3) == 0) begin
@@ -376,6 +380,33 @@ module tb_accfile_env
     $display("tb_regfile %s: unknown read addresses", NAME);
   endtask
 
+  // A flagged read that does not enter EX1 leaves the entry for a later read
+  task automatic untaken_read_test();
+    inject(2, 1, 1);
+    for (int unsigned round = 0; round < 3; round++) begin
+      idle_inputs();
+      rtaken = '0;
+      for (int unsigned port = 0; port < NUM_RD; port++) begin
+        raddr[port] = acc_t'(2);
+      end
+      run_cycle();
+    end
+    idle_inputs();
+    #2;
+    if (scrub_busy || nflips[2] != 1) begin
+      fail("an untaken read set a scrub");
+    end
+    raddr[NUM_RD-1] = acc_t'(2);
+    run_cycle();
+    idle_inputs();
+    #2;
+    if (!scrub_busy) begin
+      fail("a taken read set no scrub");
+    end
+    drain();
+    $display("tb_regfile %s: only taken reads set a scrub", NAME);
+  endtask
+
   initial begin
     done_o      = 1'b0;
     checks      = 0;
@@ -402,6 +433,7 @@ module tb_accfile_env
     write_port_corrects_test();
     write_beats_scrub_test();
     double_error_test();
+    untaken_read_test();
     fill();
     drain();
     scrub_rate_test();

@@ -18,6 +18,7 @@ module tb_regfile_env
   word_t   [NUM_RD-1:0] rdata;
   logic    [NUM_RD-1:0] rerr;
   logic    [NUM_RD-1:0] rfatal;
+  logic    [NUM_RD-1:0] rtaken;
   gpr_wr_t [NUM_WR-1:0] wr;
   logic                 scrub_busy;
 
@@ -32,6 +33,7 @@ module tb_regfile_env
       .rdata_o     (rdata),
       .rerr_o      (rerr),
       .rfatal_o    (rfatal),
+      .rtaken_i    (rtaken),
       .wr_i        (wr),
       .scrub_busy_o(scrub_busy)
   );
@@ -129,7 +131,7 @@ module tb_regfile_env
     for (int unsigned port = 0; port < NUM_RD; port++) begin
       int unsigned entry;
       entry = int'(raddr[port]);
-      if (entry < NUM_REGS && entry != 0 && nflips[entry] == 1) begin
+      if (rtaken[port] && entry < NUM_REGS && entry != 0 && nflips[entry] == 1) begin
         uncertain[entry] = 1;
       end
     end
@@ -163,6 +165,7 @@ module tb_regfile_env
   // Clear the inputs
   task automatic idle_inputs();
     raddr    = '0;
+    rtaken   = '1;
     wr       = '0;
     wr_clean = '0;
   endtask
@@ -247,6 +250,7 @@ module tb_regfile_env
       for (int unsigned port = 0; port < NUM_RD; port++) begin
         raddr[port] = ($urandom_range(7) == 0) ? reg_t'($urandom()) :
             reg_t'($urandom_range(NUM_REGS - 1));
+        rtaken[port] = $urandom_range(3) != 0;
       end
       for (int unsigned port = 0; port < NUM_WR; port++) begin
         if ($urandom_range(2) == 0) begin
@@ -399,6 +403,33 @@ module tb_regfile_env
     $display("tb_regfile %s: unknown read addresses", NAME);
   endtask
 
+  // A flagged read that does not enter EX1 leaves the entry for a later read
+  task automatic untaken_read_test();
+    inject(2, 1, 1);
+    for (int unsigned round = 0; round < 3; round++) begin
+      idle_inputs();
+      rtaken = '0;
+      for (int unsigned port = 0; port < NUM_RD; port++) begin
+        raddr[port] = reg_t'(2);
+      end
+      run_cycle();
+    end
+    idle_inputs();
+    #2;
+    if (scrub_busy || nflips[2] != 1) begin
+      fail("an untaken read set a scrub");
+    end
+    raddr[NUM_RD-1] = reg_t'(2);
+    run_cycle();
+    idle_inputs();
+    #2;
+    if (!scrub_busy) begin
+      fail("a taken read set no scrub");
+    end
+    drain();
+    $display("tb_regfile %s: only taken reads set a scrub", NAME);
+  endtask
+
   initial begin
     done_o      = 1'b0;
     checks      = 0;
@@ -424,6 +455,7 @@ module tb_regfile_env
     write_port_corrects_test();
     write_beats_scrub_test();
     double_error_test();
+    untaken_read_test();
     fill();
     drain();
     scrub_rate_test();
