@@ -32,6 +32,9 @@ module cor_checker
     output field_mask_t [NUM_PAIRS-1:0]      mask_o,
     output logic                             ck_fail_o,
 
+    // Corrected store data or a repaired strobe copy
+    output logic copy_err_o,
+
     // WB views for the bypass network
     output fwd_t     [NUM_LANES-1:0] wb_fwd_o,
     output acc_fwd_t [NUM_LANES-1:0] wb_acc_fwd_o
@@ -185,13 +188,18 @@ module cor_checker
   assign ck_fail_o = ck_fail_q;
 
   // Correct the store data
+  logic [NUM_MEM-1:0] st_data_fix;
+
   always_comb begin
     for (int m = 0; m < NUM_MEM; m++) begin
       wb_st_data_o[m] = secded39_check(st_cw_q[m]).data;
+      st_data_fix[m]  = secded39_check(st_cw_q[m]).err;
     end
   end
 
   // Triplicate the strobes
+  logic st_strb_fix;
+
   cor_tmr_reg #(
       .WIDTH(NUM_MEM * 4)
   ) u_st_strb (
@@ -199,8 +207,10 @@ module cor_checker
       .rst_ni(rst_ni),
       .d_i   (st_strb_d),
       .q_o   (wb_st_strb_o),
-      .err_o ()
+      .err_o (st_strb_fix)
   );
+
+  assign copy_err_o = st_strb_fix || (|st_data_fix);
 
   // Bypass views of the WB results
   always_comb begin

@@ -99,7 +99,10 @@ module cor_commit_gate
 
     // Resume PC and commit record
     output word_t   arch_pc_o,
-    output commit_t commit_o
+    output commit_t commit_o,
+
+    // A copy of the resume PC or its flags differs and is rewritten from the vote
+    output logic copy_err_o
 );
 
   // Derived sizes must match the build
@@ -155,6 +158,9 @@ module cor_commit_gate
     replay_pending = (replay_q[0] & replay_q[1]) | (replay_q[0] & replay_q[2])
         | (replay_q[1] & replay_q[2]);
   end
+
+  assign copy_err_o = pc_q[0] != pc_q[1] || pc_q[0] != pc_q[2]
+      || (&started_q) != (|started_q) || (&replay_q) != (|replay_q);
 
   // Classify lanes
   always_comb begin
@@ -239,9 +245,10 @@ module cor_commit_gate
   assign pair_unchecked = |((req_main | req_shadow) & ~compared_all);
 
   // Require every busy lane of a mandatory group to sit in a required pair, and every main lane
-  // to hold its own slot of the group
+  // to hold its own slot of the group and an operation
   // An idle lane carries slot 0 and no operation, so a role flip there would otherwise commit
-  // slot 0 a second time, or outside the group, with no pair to compare it against.
+  // slot 0 a second time, or outside the group, or as an empty slot that counts in minstret.
+  // Only an illegal operation reaches WB as OP_NONE, and it always carries its exception.
   logic                 checks_all;
   logic [NUM_LANES-1:0] lane_owner;
   logic                 lane_stray;
@@ -256,6 +263,9 @@ module cor_commit_gate
         lane_stray = 1'b1;
       end
       if (lane_owner[l] && (wb_i[l].slot < grp.first_slot || wb_i[l].slot > grp.last_slot)) begin
+        lane_stray = 1'b1;
+      end
+      if (lane_owner[l] && wb_i[l].op == OP_NONE && !wb_i[l].exc_valid) begin
         lane_stray = 1'b1;
       end
     end

@@ -61,7 +61,10 @@ module cor_rollback
     output logic [NUM_PAIRS-1:0] faulty_pairs_o,
     output logic                 pair_marked_o,
     output logic                 fatal_o,
-    output logic                 halt_o
+    output logic                 halt_o,
+
+    // A copy of the triplicated state differs and is rewritten from the vote
+    output logic copy_err_o
 );
 
   // Derived sizes must match the build
@@ -91,6 +94,7 @@ module cor_rollback
   // Vote the triplicated record, counters and fault flags
   assign state = vote_t'((state_q[0] & state_q[1]) | (state_q[0] & state_q[2])
                          | (state_q[1] & state_q[2]));
+  assign copy_err_o = state_q[0] != state_q[1] || state_q[0] != state_q[2];
 
   // Take the slow path one cycle after any event that the fast verdict did not cover
   assign slow_d = (withhold_i && !withhold_fast_i) || trap_i || mret_i || serialize_i;

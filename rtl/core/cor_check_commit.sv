@@ -122,7 +122,8 @@ module cor_check_commit
     output logic                        st_gap_o,
     output logic                        st_fail_o,
     output word_t                       st_fail_pattern_o,
-    output logic                        st_copy_err_o
+    output logic                        st_copy_err_o,
+    output logic                        ck_copy_err_o
 );
 
   // Checker and gate
@@ -169,6 +170,11 @@ module cor_check_commit
   logic [CSR_W-1:0] loop_setup_field;
   word_t loop_setup_count;
 
+  // Repaired copies of the checker, gate and rollback state
+  logic checker_copy_err;
+  logic gate_copy_err;
+  logic rollback_copy_err;
+
   // Rollback and pipeline control
   logic kill_all;
   word_t rollback_redirect_pc;
@@ -205,6 +211,7 @@ module cor_check_commit
       .mismatch_o  (checker_mismatch),
       .mask_o      (checker_mask),
       .ck_fail_o   (checker_fail),
+      .copy_err_o  (checker_copy_err),
       .wb_fwd_o    (wb_fwd_o),
       .wb_acc_fwd_o(wb_acc_fwd_o)
   );
@@ -268,7 +275,8 @@ module cor_check_commit
       .arch_pc_o         (arch_pc_o),
       .commit_o          (gate_commit),
       .fatal_o           (gate_fatal_raw),
-      .commit_valid_o    (gate_commit_valid)
+      .commit_valid_o    (gate_commit_valid),
+      .copy_err_o        (gate_copy_err)
   );
 
   // Periodic checker self-test
@@ -442,8 +450,11 @@ module cor_check_commit
       .faulty_pairs_o   (faulty_pairs_o),
       .pair_marked_o    (),
       .fatal_o          (fatal_o),
-      .halt_o           (halt_o)
+      .halt_o           (halt_o),
+      .copy_err_o       (rollback_copy_err)
   );
+
+  assign ck_copy_err_o = checker_copy_err || gate_copy_err || rollback_copy_err;
 
   // Find an older group that will flush the groups behind it
   logic flush_ahead;

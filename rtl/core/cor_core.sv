@@ -227,6 +227,7 @@ module cor_core
   logic st_fail;
   word_t st_fail_pattern;
   logic st_copy_err;
+  logic ck_copy_err;
 
   // Debug
   logic dbg_restart;
@@ -535,7 +536,8 @@ module cor_core
       .st_gap_o                 (st_gap),
       .st_fail_o                (st_fail),
       .st_fail_pattern_o        (st_fail_pattern),
-      .st_copy_err_o            (st_copy_err)
+      .st_copy_err_o            (st_copy_err),
+      .ck_copy_err_o            (ck_copy_err)
   );
 
   assign dbg_commit_o  = commit_valid;
@@ -590,6 +592,7 @@ module cor_core
       .st_fail_i        (st_fail),
       .st_fail_pattern_i(st_fail_pattern),
       .st_copy_err_i    (st_copy_err),
+      .ck_copy_err_i    (ck_copy_err),
       .phase_parity_i   (phase_parity_o),
       .icache_parity_i  (icache_parity),
       .itcm_fix_i       (itcm_fix),

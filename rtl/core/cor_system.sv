@@ -63,6 +63,7 @@ module cor_system
     input logic                        st_fail_i,
     input word_t                       st_fail_pattern_i,
     input logic                        st_copy_err_i,
+    input logic                        ck_copy_err_i,
     input logic                        phase_parity_i,
     input logic                        icache_parity_i,
     input logic                        itcm_fix_i,
@@ -178,7 +179,8 @@ module cor_system
   );
 
   // Faults and trace
-  assign copy_err_o = csr_copy_err || mpu_copy_err || irq_copy_err || st_copy_err_i;
+  assign copy_err_o = csr_copy_err || mpu_copy_err || irq_copy_err || st_copy_err_i
+      || ck_copy_err_i;
   assign fault_corrected_o = withhold_i && withhold_cause_i == WH_ECC;
   assign fault_fatal_o = fatal_i || st_fail_i;
   assign fault_pairs_o = MAX_PAIRS'(faulty_pairs_i);

@@ -137,6 +137,7 @@ module cor_selftest_pattern
       ck_rec_t base;
       base = spread(pattern_i.seed, 37 * p);
       base.valid = 1'b1;
+      base.op = (base.op == OP_NONE) ? OP_ADD : base.op;
       base.slot = active_o[p] ? slot_t'(32'(arch_slot) + 32'(p)) : '0;
       base.checked = active_o[p];
       base.grp = group;

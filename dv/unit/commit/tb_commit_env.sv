@@ -105,6 +105,9 @@ module tb_commit_env
   logic [NUM_PAIRS-1:0] faulty;
   logic pair_marked, rb_fatal, rb_halt;
 
+  // Repairs of the triplicated and encoded flops
+  logic checker_copy_err, gate_copy_err, rb_copy_err;
+
   cor_checker #(
       .NUM_SLOTS(NUM_SLOTS),
       .SCHEME   (SCHEME)
@@ -121,6 +124,7 @@ module tb_commit_env
       .mismatch_o  (mismatch),
       .mask_o      (mask),
       .ck_fail_o   (ck_fail),
+      .copy_err_o  (checker_copy_err),
       .wb_fwd_o    (wb_fwd),
       .wb_acc_fwd_o(wb_acc_fwd)
   );
@@ -183,7 +187,8 @@ module tb_commit_env
       .btb_upd_taken_o (btb_taken),
       .btb_upd_target_o(btb_target),
       .arch_pc_o       (arch_pc),
-      .commit_o        (commit)
+      .commit_o        (commit),
+      .copy_err_o      (gate_copy_err)
   );
 
   cor_rollback #(
@@ -221,7 +226,8 @@ module tb_commit_env
       .faulty_pairs_o   (faulty),
       .pair_marked_o    (pair_marked),
       .fatal_o          (rb_fatal),
-      .halt_o           (rb_halt)
+      .halt_o           (rb_halt),
+      .copy_err_o       (rb_copy_err)
   );
 
   // Reference helpers
@@ -602,7 +608,7 @@ module tb_commit_env
   int unsigned cov_field[NUM_FIELDS];
   int unsigned cov_trap_slot[MAX_SLOTS];
   int unsigned cov_partial, cov_split, cov_unchecked_flip, cov_wb_data_flip, cov_retry;
-  int unsigned cov_marked, cov_replay_limit, cov_halt;
+  int unsigned cov_marked, cov_replay_limit, cov_halt, cov_idle_flip;
 
   function automatic int lane_pair(int l);
     return (l < int'(H)) ? l : l - int'(H);
@@ -695,6 +701,7 @@ module tb_commit_env
         control_bad = 1'b1;
       if (owner && (g[l].slot < g[0].grp.first_slot || g[l].slot > g[0].grp.last_slot))
         control_bad = 1'b1;
+      if (owner && g[l].op == OP_NONE && !g[l].exc_valid) control_bad = 1'b1;
       for (int o = l + 1; o < int'(NUM_LANES); o++) begin
         if (owner && g[o].valid && g[o].role == ROLE_MAIN && g[o].slot == g[l].slot)
           control_bad = 1'b1;
@@ -892,6 +899,7 @@ module tb_commit_env
     if (rb_halt != ref_no_pair_left(ref_faulty)) fail("halt");
     if (pair_marked != ((ref_limit_pairs() & ~ref_faulty) != '0)) fail("pair marked pulse");
     if (rb_halt) cov_halt++;
+    if (checker_copy_err || gate_copy_err || rb_copy_err) fail("copy repair without an upset");
 
     // No write of a failing group may leave the gate
     if (exp_withhold) begin
@@ -1130,7 +1138,7 @@ module tb_commit_env
   // Flip one control, data or verdict flop
   task automatic pick_wb_flip();
     unique case (rand_below(
-        8
+        9
     ))
       0, 1, 2: begin
         int p = int'(rand_below(H));
@@ -1156,8 +1164,68 @@ module tb_commit_env
       end
       5: mismatch_flip[rand_below(H)] = 1'b1;
       6: compared_flip[rand_below(H)] = 1'b1;
+      7: begin
+        // Turn an idle lane busy, which no pair compares
+        int l = int'(rand_below(NUM_LANES));
+        wb_rec_t r = ref_wb[l];
+        if (r.valid && r.role == ROLE_IDLE) begin
+          r.role = ROLE_MAIN;
+          wb_flip[l] = r ^ ref_wb[l];
+          cov_idle_flip++;
+        end
+      end
       default: ck_fail_flip = 1'b1;
     endcase
+  endtask
+
+  // Flip one copy of each triplicated or encoded flop and expect one cycle of repair
+  task automatic copy_repair_one(input string what, input int unsigned target);
+    logic value;
+    ck = '0;
+    hold_ck = 1'b0;
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    if (checker_copy_err || gate_copy_err || rb_copy_err) fail({what, ": repair flag before the upset"});
+    unique case (target)
+      0: begin
+        value = u_rollback.state_q[1][0];
+        force u_rollback.state_q[1][0] = !value;
+      end
+      1: begin
+        value = u_checker.u_st_strb.copy_q[2][0];
+        force u_checker.u_st_strb.copy_q[2][0] = !value;
+      end
+      2: begin
+        value = u_checker.st_cw_q[0][3];
+        force u_checker.st_cw_q[0][3] = !value;
+      end
+      default: begin
+        value = u_gate.pc_q[1][5];
+        force u_gate.pc_q[1][5] = !value;
+      end
+    endcase
+    #1;
+    unique case (target)
+      0: release u_rollback.state_q[1][0];
+      1: release u_checker.u_st_strb.copy_q[2][0];
+      2: release u_checker.st_cw_q[0][3];
+      default: release u_gate.pc_q[1][5];
+    endcase
+    #1;
+    if (!(target == 0 ? rb_copy_err : (target == 3 ? gate_copy_err : checker_copy_err))) begin
+      fail({what, ": upset not reported"});
+    end
+    @(posedge clk);
+    #1;
+    if (checker_copy_err || gate_copy_err || rb_copy_err) fail({what, ": copy not rewritten"});
+    $display("[%s] %s repaired and reported", NAME, what);
+  endtask
+
+  task automatic copy_repair_test();
+    copy_repair_one("rollback state copy", 0);
+    copy_repair_one("store strobe copy", 1);
+    copy_repair_one("store data codeword", 2);
+    copy_repair_one("resume PC copy", 3);
   endtask
 
   // Main loop
@@ -1188,6 +1256,7 @@ module tb_commit_env
     cov_marked = 0;
     cov_replay_limit = 0;
     cov_halt = 0;
+    cov_idle_flip = 0;
     pair_limit = 4'd3;
     replay_limit = 4'd8;
     foreach (cov_cause[i]) cov_cause[i] = 0;
@@ -1347,6 +1416,9 @@ module tb_commit_env
     if (cov_marked == 0) fail("no pair reached the failure limit");
     if (cov_replay_limit == 0) fail("no bundle reached the replay limit");
     if (cov_halt == 0) fail("no halt for a missing operation class");
+    if (cov_idle_flip == 0) fail("no idle lane turned busy");
+
+    copy_repair_test();
 
     errors_o = errors;
     done_o   = 1'b1;
