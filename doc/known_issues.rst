@@ -239,10 +239,6 @@ Weaknesses
   TCM.
 * A flip of bit 41 of a phase-table entry ended in a flow failure in the partial full
   campaign, although each entry carries parity. The cause is not found.
-* A serializing bundle waits for the store buffer to empty but not for the window queue. A
-  window store normally lands a cycle or two after its commit, well before the serializing
-  bundle commits, but APB writes in every cycle hold the queue back, and the store can then
-  land after the bundles that the serializing operation was meant to order.
 * The MPU checks a fetch at the address of the first slot that issues, so a region boundary
   inside a bundle is not checked for the later slots of that bundle.
 * The MPU data check sits in EX1 between the address add and the bank request, one of the long

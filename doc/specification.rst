@@ -348,8 +348,8 @@ leaves EX2, so an upset inside a divider costs ``DIV_CYCLES`` cycles and no repl
 difference after the restart lets the group go on, and the checker then withholds it.
 
 CSR accesses and the other system operations serialize. Their bundle waits in D until every
-older group has committed and the store buffer is empty, and the bundles after it are
-refetched once it has committed.
+older group has committed and the store buffer and the window queue are empty, and the
+bundles after it are refetched once it has committed.
 
 Branches
 ~~~~~~~~
@@ -489,8 +489,8 @@ queue after its bundle commits, so the bundles that follow it are normally fetch
 table changes.
 To make a store apply from a known bundle, place a serializing operation (FENCE, FENCE.I or a
 CSR access) in the bundle directly after the store's bundle. The serializing bundle waits in D
-until the store buffer is empty, and the bundles after it are fetched again once it commits.
-The result is exact:
+until the store buffer and the window queue are empty, and the bundles after it are fetched
+again once it commits. The result is exact:
 
 * the store's bundle and the serializing bundle run in the mode they had before the store,
 * every bundle after the serializing bundle is looked up in the new table.

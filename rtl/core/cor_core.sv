@@ -440,6 +440,10 @@ module cor_core
   // A window access waits in EX2 until every older group has committed
   assign lrw_clear  = !lrw_wr_busy_i && older_clear;
 
+  // Hold a serializing bundle until window stores have landed as well as buffered ones
+  logic stores_empty;
+  assign stores_empty = sb_empty && !lrw_wr_busy_i;
+
   assign tcm_busy_o = itcm_init_busy || dtcm_init_busy;
 
   // Checker, commit gate and pipeline control
@@ -471,7 +475,7 @@ module cor_core
       .div_ex2_i                (div_ex2),
       .div_exc_i                (div_exc),
       .lsu_stall_ex2_i          (lsu_stall_ex2),
-      .sb_empty_i               (sb_empty),
+      .sb_empty_i               (stores_empty),
       .sb_fatal_i               (sb_fatal),
       .sb_flush_o               (sb_flush),
       .replay_window_o          (replay_window),
