@@ -143,8 +143,7 @@ These events are not counted, or not counted where the register name says:
 * A second bus write error that arrives while the first waits for its syndrome record is
   counted in ``CNT_BUS_WRITE`` but leaves no syndrome.
 * ``CNT_PHASE_PARITY`` and ``CNT_BUS_WRITE`` are read back by the safety manager's own
-  testbench only. No top-level program reads them, and the saturation preset of
-  ``safety_counters`` covers the other seventeen counters.
+  testbench only. No top-level program reads them, and the saturation preset leaves them out.
 * ``CNT_ITCM_CORR`` and ``CNT_ITCM_UNCORR`` count bundles in D, and ``CNT_DTCM_CORR`` and
   ``CNT_DTCM_UNCORR`` count loads as they leave EX2, including bundles and loads that are
   flushed later, for example behind a mispredicted branch. Errors that DMA reads correct, and
@@ -160,7 +159,7 @@ These events are not counted, or not counted where the register name says:
   (``make test-faults``) and with forced mismatches (``irq_mismatch``, ``dbg_mismatch``,
   ``irq_device``, ``hwloop_mismatch``) skip the per-cycle checks.
 * Saturation is tested at the top level by ``safety_counters``, in which the testbench presets
-  every counter to ``0xFFFF_FFFE``. Only ``CNT_REPLAY`` and the four TCM counters receive events
+  every counter up to ``CNT_COPY_FIX`` to ``0xFFFF_FFFE``. Only ``CNT_REPLAY`` and the four TCM counters receive events
   there and saturate. The others are shown to hold the preset. The safety manager's own
   testbench models saturation but its counts never reach it.
 * No top-level program produces a machine check, an I-cache parity error, a copy
