@@ -415,7 +415,8 @@ when a syndrome is recorded.
    * - ``0xC80``
      - CNT_COPY_FIX
      - RO
-     - Cycles in which a copy of a triplicated register differed from the other two
+     - Cycles in which a copy of a triplicated register differed from the other two, or the
+       checker corrected its WB store-data codeword
 
 Self-test registers
 ~~~~~~~~~~~~~~~~~~~

@@ -6,15 +6,6 @@ weakness found by a test, a model or by reasoning. Each line gives the reason. T
 stay in the suite, are listed here and in ``dv/tests/known_fail.txt``, and are reported by the
 program runner without failing ``make test``. None of these is waived.
 
-Features not yet built
-----------------------
-
-* The rollback controller's triplicated retry state and the checker's triplicated WB store
-  strobes have no copy-disagreement output, so their repairs are not counted in
-  ``CNT_COPY_FIX``. A correction of the checker's WB store-data codeword is not counted either.
-  The flags of the CSRs, the interrupt controller, the MPU, the safety manager and the self-test
-  are counted.
-
 Failing tests
 -------------
 
@@ -173,7 +164,9 @@ These events are not counted, or not counted where the register name says:
 * No top-level program produces a machine check, an I-cache parity error, a copy
   disagreement or a re-pairing whose count is read back, so ``CNT_GPR_UNCORR``,
   ``CNT_ICACHE_PARITY``, ``CNT_COPY_FIX`` and ``CNT_FAULTY_PAIRS`` are checked at the top level
-  only as zero (or as the preset) in runs without those events. ``CNT_GPR_CORR`` and
+  only as zero (or as the preset) in runs without those events. The copy repairs of the
+  checker, the commit gate and the rollback controller are checked in the commit testbench
+  (``make test-unit-commit``) at their outputs, not at the counter. ``CNT_GPR_CORR`` and
   ``CNT_ACC_CORR`` are read after a testbench upset in ``safety_rf_upset``. ``fault_fatal_o``
   is shown held until the end of a run after a self-test failure, but no program resets the
   core after a fatal fault.
@@ -225,12 +218,13 @@ Weaknesses
   marked faulty by a shadow-load mismatch that is fixed since, ``csrr minstret`` at bundle
   ``0x2280`` read one less than the model expects. The cause is not found, and no stuck-lane
   run reads ``minstret`` after re-pairing.
-* In off and opportunistic mode, a flip that makes an idle lane busy is caught only when the
-  slot it carries lies outside its group or repeats another main lane's slot. An idle lane
-  carries slot 0 and no operation, so such a flip in a group that does not issue slot 0
-  commits an empty slot 0 and counts one operation too many in ``minstret``.
-* A fetch fault flag that fails its parity withholds the group with the ECC cause, so it
-  pulses ``fault_corrected_o`` and counts as a corrected error although no TCM word changed.
+* A fetch fault flag that fails its parity withholds the group with the ECC cause (2), so its
+  syndrome reads as a corrected ECC error although no TCM word changed. The flag reaches the
+  gate as the lanes' fetch ECC flag, and a cause of its own would need a new field carried from
+  D through EX1, EX2 and CK in every lane record.
+* A flagged register read whose group is flushed by an older group after the operand entered
+  EX1 still has its entry rewritten and counted in ``CNT_GPR_CORR`` or ``CNT_ACC_CORR``. The
+  replay reads a clean word, so no syndrome records that bundle.
 * A stuck lane is found only by a checked pair. In off mode, and in opportunistic mode for a
   slot whose shadow slot is live, its wrong results commit unseen. The stuck-at runs of
   ``make test-faults`` therefore run mandatory mode until the pair is marked before they test

@@ -627,9 +627,11 @@ is withheld (cause 3), so one flip of the flag never raises the fatal fault.
 An idle lane carries slot 0 and no operation, and no pair compares it. In a mandatory group
 (and in every group of the dedicated scheme) the gate therefore also withholds the group, with
 cause 3, when a lane that is not idle sits outside the required pairs. In every mode it does so
-when a main lane's slot lies outside the group's slots or two main lanes hold the same slot. A
-flip of an idle lane's role between D and WB thus cannot commit a slot twice or outside its
-group.
+when a main lane's slot lies outside the group's slots, when two main lanes hold the same slot,
+and when a main lane carries no operation (``OP_NONE``) without an exception. Only an illegal
+operation reaches WB as ``OP_NONE``, and it always carries its exception. A flip of an idle
+lane's role between D and WB thus cannot commit a slot twice, outside its group or as an empty
+slot that counts in ``minstret``.
 
 Commit is slot precise. A group whose slot ``j`` raises an exception commits its slots before
 ``j`` and none from ``j`` on. The architectural resume PC is the address of the next slot to
@@ -647,7 +649,10 @@ On a withheld group the rollback controller does all of the following:
 * It flushes every younger group in F1 to CK.
 * It removes every uncommitted store-buffer entry.
 * It lets the register file rewrite, with corrected values, every entry that a read found with
-  a correctable error.
+  a correctable error. The file marks an entry when the flagged operand enters EX1, so the
+  rewrite is done before the replay reads it. A read that is killed or held in RR marks
+  nothing, because the read that finally takes the operand into EX1 must still find the error
+  and carry its flag to the gate.
 * It lets the TCMs correct every word that a load or fetch found with a correctable error
   (see "Memory corrections").
 * It redirects fetch to the resume PC. When the cause is a mismatch or an ECC error, the
@@ -1356,7 +1361,7 @@ CNT_MISMATCH(p)       a valid group is in WB and the checker's registered verdic
                       ``p``
 CNT_REPLAY            the commit gate withholds a group, whatever the cause
 CNT_GPR_CORR          the GPR file writes a corrected word back (its self-scrub after a read
-                      that found a correctable error)
+                      that took a flagged operand into EX1)
 CNT_GPR_UNCORR        the commit gate raises a machine check, which is an uncorrectable GPR
                       or accumulator operand error
 CNT_ACC_CORR          the accumulator file writes a corrected word back
@@ -1371,14 +1376,18 @@ CNT_FAULTY_PAIRS      never, until re-pairing is built
 CNT_SELFTEST_FAIL     the periodic self-test finds a test group whose outcome differs from the
                       expected one (see "Self-test")
 CNT_COPY_FIX          a triplicated register of the CSRs, the interrupt controller, the MPU, the
-                      safety manager or the self-test holds a copy that differs from the other
-                      two. The voter masks the copy and the next clock edge rewrites it.
+                      safety manager, the self-test, the commit gate (resume PC and its flags),
+                      the rollback controller or the checker's WB store strobes holds a copy
+                      that differs from the other two, or the checker corrects its WB store-data
+                      codeword. The voter masks the copy and the next clock edge rewrites it.
 ===================== ==========================================================================
 
 The lanes carry one flag for an uncorrectable operand error and do not tell the GPR file from
 the accumulator file, so every machine check counts in CNT_GPR_UNCORR and CNT_ACC_UNCORR stays
 zero. The ITCM counters count once per visit of a bundle to D, and the DTCM counters count
-loads as they leave EX2, so a bundle or a load that is later flushed still counts. Corrections
+loads as they leave EX2, so a bundle or a load that is later flushed still counts. In the same
+way a register-file rewrite counts when the group that read the entry is flushed by an older
+group after its operand entered EX1. The replay then reads a clean word and is not withheld. Corrections
 made by DMA reads are not counted.
 
 Syndromes
