@@ -28,9 +28,12 @@ it fails. ``make test`` reports them and does not fail on them.
   off mode plus one per split bundle. The device load at ``0xae0`` waits for the write response
   of the device store before it, and that wait absorbs the split of the bundle in between, as
   the specification's known deviations allow.
-* ``device_store_error`` (every build and mode): the device answers its stores with ``SLVERR``
-  and ``DECERR`` and the bus-error interrupt is built, but the program stops at its check 3
-  (exit code 3). The cause is not found.
+* ``device_store_error`` (every build and mode) stops at its check 8 (exit code 17). The
+  program is wrong there, not the design. Its ``chk_log`` macro loads ``a1`` with the address
+  of a log entry, so the third store writes that address (``0x0010000C`` on the large build)
+  to the device RAM in place of ``0x600D0001``, which check 8 expects to read back. With
+  ``a1`` reloaded before that store, the program passes in every mode on the large build,
+  both interrupts and both syndromes included.
 * ``reset_bus_store`` (every build and mode): a bus reset asserted while a device store waits on
   the AXI master's write address channel fires the master's ``aw_held`` assertion in
   ``cor_axi_master.sv`` (cycle 193 on the paired 2-slot build in off mode). The cause is not
@@ -181,22 +184,12 @@ These events are not counted, or not counted where the register name says:
 Weaknesses
 ----------
 
-* The tags of the held device response (slot address and address) and the older-store masks
-  of the device store queue are single copies. A flipped tag makes the replay miss its held
-  response and read the device a second time. A flipped mask bit can let a device store reach
-  the bus before an older DTCM store is written.
-* Device stores wait in a two-entry queue of their own beside the store buffer, where the
-  architecture has them drain through the store buffer. The queue keeps program order with the
-  buffer (see the specification's section "Device accesses"), but a group with a third device
-  store in flight waits in EX2 where a buffer entry would be free.
 * A device that never answers holds the oldest group in EX2 for good, and with it every
   interrupt and halt. The master has no time-out.
-* The address of the device store on the bus, which a bus write error records in its syndrome,
-  is a single copy without parity. A flip there records a wrong address but changes no
-  architectural state.
-* The load-store unit testbench (``make test-unit-lsu``) makes no device accesses, so the hold
-  of TCM drains behind a queued device store is tested in the device port's own testbench
-  (``make test-unit-lsu_device``) and by the top-level device programs only.
+* The load-store unit testbench (``make test-unit-lsu``) makes no device accesses, so the
+  order of device and DTCM stores in the store buffer is tested by the top-level device
+  programs only. The device port's testbench (``make test-unit-lsu_device``) drives the
+  buffer head from a model.
 * The I-cache's F2 path (tag compare, parity check, way select and SECDED encoding ahead of
   predecode) has not been through synthesis, so its timing at 400 MHz is not measured.
 * The BTB holds only branches in the ITCM, so every taken branch in cached code costs the

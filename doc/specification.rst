@@ -1118,21 +1118,26 @@ and its use.
 Store buffer
 ~~~~~~~~~~~~
 
-Stores reach the DTCM through a store buffer of at least 8 entries (16 as built). An entry
-holds the word address, byte strobes and data in SECDED form, and its pointers and valid bits
-are triplicated. Entries are handled as follows:
+Every store except a window store goes through a store buffer of at least 8 entries (16 as
+built). A DTCM entry holds the word address with the byte strobes, and the data, each as a
+(39,32) codeword. A device entry holds the byte address and the data as the same two
+codewords. The pointers, the valid and committed bits, and each entry's kind (device or DTCM,
+access size and privilege) are triplicated. Entries are handled as follows:
 
 * They are allocated in program order in EX2. A full buffer stalls issue.
 * The commit gate marks the entries of committed slots in WB.
-* Committed entries drain in order. An entry becomes eligible to drain on the fourth step (see
-  "Cycle-count rules") counted from the cycle its group leaves EX2, that cycle included when it
-  is a step. For a group that does not wait in EX2 this is the fourth step after it left EX1.
-  An entry younger than a queued device store waits until that store has been handed to the
-  AXI master (see "Device accesses").
+* Committed entries leave in order. A DTCM entry becomes eligible to drain on the fourth step
+  (see "Cycle-count rules") counted from the cycle its group leaves EX2, that cycle included
+  when it is a step. For a group that does not wait in EX2 this is the fourth step after it
+  left EX1. A device entry is eligible as soon as it is committed and goes to the AXI master
+  (see "Device accesses").
 * A rollback removes every entry that is not committed. Committed entries stay and drain.
 
-A load forwards from the youngest older entry that writes one of its bytes, when that entry
-covers every byte the load reads. When that entry covers only part of them, the load waits in
+An entry whose address codeword has a correctable error is corrected in place, and the head
+leaves only with a clean address.
+
+A load forwards from the youngest older DTCM entry that writes one of its bytes, when that
+entry covers every byte the load reads. Device entries are never forwarded. When that entry covers only part of them, the load waits in
 EX2. The drains up to and including the awaited entry take the bank ahead of the core's loads.
 Each drained word is copied into the waiting load's word as it is written, and after the awaited
 drain the load forwards and merges as in its first cycle.
@@ -1199,37 +1204,32 @@ The response is held as a codeword, tagged with the load's slot address (bundle 
 its address, and given to both lanes of the pair with each lane's own address folded into the
 check bits, as for a DTCM word. A replay of the same uncommitted load reuses it when both tags
 match and the two lanes' addresses agree. A correctable error in the held word is corrected in
-place, because every replay reads the same word. The held response is dropped when its slot
-commits and when a trap is taken. An error response is a precise load access fault on the
-load's slot.
+place, because every replay reads the same word. The two tags are held together in one (72,64)
+codeword. A correctable error in it is corrected in place while the load waits one cycle in
+EX2, so a flipped tag never sends the load to the bus a second time. The held response is
+dropped when its slot commits, when a trap is taken and when its tag has an uncorrectable error.
+An error response is a precise load access fault on the load's slot.
 
 From the cycle the request is handed to the master until the held response is dropped,
 interrupts and debug halts are held off (the commit gate's hold input), so an interrupt cannot
 make the load's side effect happen twice.
 
-Device stores are allocated in EX2 into a two-entry device store queue beside the store buffer,
-in program order, as address and data in one (72,64) codeword with triplicated valid, commit,
-size and privilege bits. The commit gate marks them committed, and a rollback removes the
-uncommitted ones. A full queue holds the group in EX2. The order between the two structures is
-kept as follows:
-
-* The committed head of the queue goes to the master as a posted write once every store-buffer
-  entry older than it has drained.
-* A store-buffer entry younger than a queued device store does not drain until that device
-  store has been handed to the master.
-* At most one device store is outstanding on the bus.
-
-Stores therefore leave the core in program order, whether they go to the DTCM or to the bus. A
-DTCM store younger than a device store may be written before that device store's write
-response returns.
+Device stores are allocated in the store buffer in program order with the DTCM stores, marked
+committed by the commit gate and removed by a rollback like them (see "Store buffer"). When a
+committed device store reaches the head of the buffer, it is corrected and handed to the master
+as a posted write, and its entry is freed in the cycle the master takes it. At most one device
+store is outstanding on the bus, so a device store at the head waits for the write response of
+the one before it. Stores therefore leave the core in program order, whether they go to the
+DTCM or to the bus. A DTCM store younger than a device store may be written before that device
+store's write response returns.
 
 A device store's write response is imprecise. An error response (``SLVERR`` or ``DECERR``) sets
 the bus-error flag of interrupt source 63 (see "Interrupts") and records a syndrome with
 cause 6 in the safety manager, whose PC field holds the byte address of the store (see
 "Syndromes"). A device store that has been handed to the master and has no response when the
-bus reset is asserted alone is completed the same way. A queued device store whose codeword is
-uncorrectable is dropped without a bus access and is a fatal fault, as for a store-buffer
-entry.
+bus reset is asserted alone is completed the same way. The address of the store on the bus is
+kept as a (39,32) codeword for this record. A device entry whose address or data codeword is
+uncorrectable is dropped without a bus access and is a fatal fault.
 
 DMA through the AXI slave
 ~~~~~~~~~~~~~~~~~~~~~~~~~

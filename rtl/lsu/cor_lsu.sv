@@ -145,7 +145,8 @@ module cor_lsu
   logic [NUM_MEM-1:0] ex2_store_q;
   logic [NUM_MEM-1:0] ex2_load_q;
   logic [NUM_MEM-1:0] ex2_window_q;
-  logic [NUM_MEM-1:0] ex2_device_q;
+  logic [NUM_MEM-1:0] ex2_device;
+  mem_size_e [NUM_MEM-1:0] ex2_size;
   logic [NUM_MEM-1:0][REG_ADDR_W-1:0] ex2_reg_addr_q;
   cw32_t [NUM_MEM-1:0] ex2_data_q;
   cw32_t [NUM_MEM-1:0] ex2_meta_q;
@@ -177,11 +178,18 @@ module cor_lsu
   logic buffer_empty;
   logic sb_meta_err;
   logic head_ready;
+  logic head_device;
   logic head_lost;
   waddr_t head_waddr;
   strb_t head_strb;
+  cw32_t head_meta;
   cw32_t head_data;
+  mem_size_e head_size;
+  logic head_machine;
   logic [NUM_MEM-1:0] alloc;
+  sb_kind_t [NUM_MEM-1:0] alloc_kind;
+  logic [NUM_MEM-1:0] sb_commit;
+  logic sb_pop;
   logic [CNT_W-1:0] inflight;
   logic fix_q;
   logic [IDX_W-1:0] fix_idx_q;
@@ -197,8 +205,8 @@ module cor_lsu
 
   // Device port
   logic dev_stall;
-  logic dev_empty;
   logic dev_lost;
+  logic dev_pop;
 
   assign back_step = step_i && !init_busy;
 
@@ -332,7 +340,6 @@ module cor_lsu
       ex2_store_q  <= '0;
       ex2_load_q   <= '0;
       ex2_window_q <= '0;
-      ex2_device_q <= '0;
     end else if (kill_ex2_i) begin
       ex2_valid_q <= '0;
     end else if (!hold_ex2_i) begin
@@ -341,7 +348,6 @@ module cor_lsu
         ex2_store_q[m]  <= ex1_req_i[m].store;
         ex2_load_q[m]   <= ex1_req_i[m].load;
         ex2_window_q[m] <= ex1_window[m];
-        ex2_device_q[m] <= ex1_device[m];
       end
     end
   end
@@ -352,7 +358,7 @@ module cor_lsu
         ex2_reg_addr_q[m] <= ex1_req_i[m].addr[REG_ADDR_W-1:0];
         ex2_data_q[m] <= cor_secded_pkg::secded39_encode(ex1_req_i[m].st_data);
         ex2_meta_q[m] <= cor_secded_pkg::secded39_encode(
-            meta_word(
+            ex1_device[m] ? ex1_req_i[m].addr : meta_word(
                 size_strb(
                     ex1_req_i[m].size, ex1_req_i[m].addr[1:0]
                 ),
@@ -360,6 +366,19 @@ module cor_lsu
         );
       end
     end
+  end
+
+  // Hold the device flag and size in three copies, since they send a store to the bus
+  for (genvar m = 0; m < NUM_MEM; m++) begin : gen_ex2_kind
+    cor_tmr_hold #(
+        .WIDTH($bits(sb_kind_t) - 1)
+    ) u_kind (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .en_i  (!hold_ex2_i),
+        .d_i   ({ex1_device[m], ex1_req_i[m].size}),
+        .q_o   ({ex2_device[m], ex2_size[m]})
+    );
   end
 
   assign ex2_leave   = !hold_ex2_i && !kill_ex2_i;
@@ -400,8 +419,17 @@ module cor_lsu
     end
   end
 
-  assign alloc       = (ex2_leave && !flush_i)
-                     ? (ex2_valid_q & ex2_store_q & ~ex2_window_q & ~ex2_device_q) : '0;
+  assign alloc       = (ex2_leave && !flush_i) ? (ex2_valid_q & ex2_store_q & ~ex2_window_q) : '0;
+
+  always_comb begin
+    for (int unsigned m = 0; m < NUM_MEM; m++) begin
+      alloc_kind[m].device  = ex2_device[m];
+      alloc_kind[m].machine = machine_i;
+      alloc_kind[m].size    = ex2_size[m];
+    end
+  end
+
+  assign sb_commit   = commit_st_i | commit_dev_st_i;
 
   // Correct a forwarded entry in place in the next cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -418,34 +446,40 @@ module cor_lsu
       .NUM_MEM(NUM_MEM),
       .ENTRIES(SB_ENTRIES)
   ) u_store_buffer (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .step_i       (back_step),
-      .alloc_i      (alloc),
-      .alloc_meta_i (ex2_meta_q),
-      .alloc_data_i (ex2_data_q),
-      .alloc_step_i (step_i),
-      .commit_i     (commit_st_i),
-      .flush_i      (flush_i),
-      .inflight_i   (inflight),
-      .sb_stall_o   (sb_stall_o),
-      .empty_o      (buffer_empty),
-      .uncommitted_o(sb_uncommitted_o),
-      .view_o       (sb_view),
-      .tail_o       (sb_tail),
-      .meta_err_o   (sb_meta_err),
-      .head_ready_o (head_ready),
-      .head_waddr_o (head_waddr),
-      .head_strb_o  (head_strb),
-      .head_data_o  (head_data),
-      .head_lost_o  (head_lost),
-      .pop_i        (drain_pop),
-      .fix_i        (fix_q),
-      .fix_idx_i    (fix_idx_q)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .step_i        (back_step),
+      .alloc_i       (alloc),
+      .alloc_kind_i  (alloc_kind),
+      .alloc_meta_i  (ex2_meta_q),
+      .alloc_data_i  (ex2_data_q),
+      .alloc_step_i  (step_i),
+      .commit_i      (sb_commit),
+      .flush_i       (flush_i),
+      .inflight_i    (inflight),
+      .sb_stall_o    (sb_stall_o),
+      .empty_o       (buffer_empty),
+      .uncommitted_o (sb_uncommitted_o),
+      .view_o        (sb_view),
+      .tail_o        (sb_tail),
+      .meta_err_o    (sb_meta_err),
+      .head_ready_o  (head_ready),
+      .head_device_o (head_device),
+      .head_waddr_o  (head_waddr),
+      .head_strb_o   (head_strb),
+      .head_meta_o   (head_meta),
+      .head_data_o   (head_data),
+      .head_size_o   (head_size),
+      .head_machine_o(head_machine),
+      .head_lost_o   (head_lost),
+      .pop_i         (sb_pop),
+      .fix_i         (fix_q),
+      .fix_idx_i     (fix_idx_q)
   );
 
+  assign sb_pop     = drain_pop || dev_pop;
   assign sb_fatal_o = (drain_pop && head_lost) || dev_lost;
-  assign sb_empty_o = buffer_empty && dev_empty;
+  assign sb_empty_o = buffer_empty;
 
   // Device accesses
 
@@ -453,19 +487,10 @@ module cor_lsu
   logic [NUM_MEM-1:0] dev_shadow_ex2;
   mem_rsp_t [NUM_MEM-1:0] dev_rsp;
   mem_rsp_t [NUM_MEM-1:0] dev_shadow_rsp;
-  logic [SB_ENTRIES-1:0] sb_valid;
-  logic dev_drain_block;
-
-  always_comb begin
-    for (int unsigned i = 0; i < SB_ENTRIES; i++) begin
-      sb_valid[i] = sb_view[i].valid;
-    end
-  end
 
   cor_lsu_device #(
-      .NUM_MEM   (NUM_MEM),
-      .NUM_SLOTS (NUM_SLOTS),
-      .SB_ENTRIES(SB_ENTRIES)
+      .NUM_MEM  (NUM_MEM),
+      .NUM_SLOTS(NUM_SLOTS)
   ) u_device (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
@@ -479,12 +504,13 @@ module cor_lsu
       .machine_i          (machine_i),
       .ex2_exc_slots_i    (ex2_exc_slots_i),
       .older_clear_i      (older_clear_i),
-      .sb_valid_i         (sb_valid),
-      .sb_tail_i          (sb_tail),
-      .sb_alloc_i         (alloc),
-      .sb_drain_block_o   (dev_drain_block),
-      .commit_st_i        (commit_dev_st_i),
-      .flush_i            (flush_i),
+      .sb_empty_i         (buffer_empty),
+      .head_valid_i       (head_ready && head_device),
+      .head_addr_i        (head_meta),
+      .head_data_i        (head_data),
+      .head_size_i        (head_size),
+      .head_machine_i     (head_machine),
+      .head_pop_o         (dev_pop),
       .commit_i           (commit_i),
       .trap_i             (trap_i),
       .ex2_device_o       (dev_ex2),
@@ -492,7 +518,6 @@ module cor_lsu
       .ex2_rsp_o          (dev_rsp),
       .ex2_shadow_rsp_o   (dev_shadow_rsp),
       .stall_o            (dev_stall),
-      .empty_o            (dev_empty),
       .hold_irq_o         (dev_hold_irq_o),
       .write_err_o        (dev_write_err_o),
       .write_err_addr_o   (dev_err_addr_o),
@@ -530,7 +555,7 @@ module cor_lsu
       .rst_ni      (rst_ni),
       .step_i      (back_step),
       .await_i     (await),
-      .head_ready_i(head_ready && !dev_drain_block),
+      .head_ready_i(head_ready && !head_device),
       .head_lost_i (head_lost),
       .head_waddr_i(head_waddr),
       .head_strb_i (head_strb),
@@ -719,6 +744,7 @@ module cor_lsu
   `COR_ASSERT(waiting_load_holds_ex1, |ex2_ld_req |-> hold_ex1_i)
   `COR_ASSERT(no_load_off_step, !back_step |-> ld_gnt == '0)
   `COR_ASSERT(no_alloc_when_killed, kill_ex2_i |-> alloc == '0)
+  `COR_ASSERT(one_pop_per_cycle, !(drain_pop && dev_pop))
   `COR_ASSERT_KNOWN(stall_ex2_known, stall_ex2_o)
 
 endmodule

@@ -4,10 +4,8 @@ module cor_lsu_device
   import cor_pkg::*;
   import cor_lsu_pkg::*;
 #(
-    parameter  int unsigned NUM_MEM    = 2,
-    parameter  int unsigned NUM_SLOTS  = 8,
-    parameter  int unsigned SB_ENTRIES = 16,
-    localparam int unsigned IDX_W      = $clog2(SB_ENTRIES)
+    parameter int unsigned NUM_MEM   = 2,
+    parameter int unsigned NUM_SLOTS = 8
 ) (
     input logic clk_i,
     // Assertions use the reset in their disable clause, which the linter counts as a synchronous use.
@@ -29,20 +27,21 @@ module cor_lsu_device
     input logic [MAX_SLOTS-1:0] ex2_exc_slots_i,
     input logic                 older_clear_i,
 
-    // Store buffer, for the order of device stores against TCM stores
-    input  logic [SB_ENTRIES-1:0] sb_valid_i,
-    input  logic [     IDX_W-1:0] sb_tail_i,
-    input  logic [   NUM_MEM-1:0] sb_alloc_i,
-    output logic                  sb_drain_block_o,
+    // Device store at the head of the store buffer
+    input  logic      sb_empty_i,
+    input  logic      head_valid_i,
+    input  cw32_t     head_addr_i,
+    input  cw32_t     head_data_i,
+    input  mem_size_e head_size_i,
+    input  logic      head_machine_i,
+    output logic      head_pop_o,
 
-    // Commit and flush
-    input logic    [NUM_MEM-1:0] commit_st_i,
-    input logic                  flush_i,
+    // Commit and trap
     // Only the bundle PC and the load flags of the record are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input commit_t               commit_i,
+    input commit_t commit_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                  trap_i,
+    input logic    trap_i,
 
     // EX2 results of both sides
     output logic     [NUM_MEM-1:0] ex2_device_o,
@@ -50,7 +49,6 @@ module cor_lsu_device
     output mem_rsp_t [NUM_MEM-1:0] ex2_rsp_o,
     output mem_rsp_t [NUM_MEM-1:0] ex2_shadow_rsp_o,
     output logic                   stall_o,
-    output logic                   empty_o,
 
     // Reports
     output logic  hold_irq_o,
@@ -81,7 +79,6 @@ module cor_lsu_device
 
   `include "cor_assert.svh"
 
-  localparam int unsigned QUEUE = 2;
   localparam int unsigned OFFSET_W = $clog2(4 * NUM_SLOTS);
   localparam int unsigned DTCM_WORD_W = cor_secded_pkg::DTCM_ADDR_W;
 
@@ -101,13 +98,17 @@ module cor_lsu_device
   logic held_err;
   logic [2:0] state_d;
   logic state_en;
-  word_t tag_pc_q;
-  word_t tag_addr_q;
+  cw64_t tag_cw_q;
+  word_t tag_pc;
+  word_t tag_addr;
+  logic [XLEN-1:2] tag_fixed_pc;
+  logic tag_fix;
+  logic tag_lost;
   cw32_t held_cw_q;
+  cor_secded_pkg::secded64_res_t tag_res;
 
   // Per port decisions
   logic [NUM_MEM-1:0] dev_load;
-  logic [NUM_MEM-1:0] dev_store;
   logic [NUM_MEM-1:0] agree;
   logic [NUM_MEM-1:0] defer;
   logic [NUM_MEM-1:0] hit;
@@ -119,36 +120,17 @@ module cor_lsu_device
   mem_size_e issue_size;
   word_t issue_pc;
 
-  // Store queue
-  typedef struct packed {
-    logic valid;
-    logic committed;
-    logic machine;
-    mem_size_e size;
-  } entry_ctl_t;
-
-  entry_ctl_t [QUEUE-1:0] ctl_q;
-  entry_ctl_t [QUEUE-1:0] ctl_d;
-  cw64_t [QUEUE-1:0] payload_q;
-  cw64_t [QUEUE-1:0] payload_d;
-  logic [QUEUE-1:0][SB_ENTRIES-1:0] older_q;
-  logic [QUEUE-1:0][SB_ENTRIES-1:0] older_d;
-  logic [$clog2(QUEUE+1)-1:0] used;
-  logic [$clog2(QUEUE+1)-1:0] wanted;
-  logic queue_full;
-  logic st_take;
-  logic st_pop;
-  logic head_ready;
+  // Device store
   logic st_out;
-  word_t out_addr_q;
-  logic [QUEUE-1:0] has_older;
-  logic ex2_leave;
-  // A corrected head word goes out clean, so only the data and the fatal flag are read
+  logic st_take;
+  logic head_bad;
+  cw32_t out_addr_q;
+  // Only the corrected data and the fatal flags are read
   /* verilator lint_off UNUSEDSIGNAL */
-  cor_secded_pkg::secded64_res_t head_res;
+  cor_secded_pkg::secded32_res_t head_addr_res;
+  cor_secded_pkg::secded32_res_t head_data_res;
+  cor_secded_pkg::secded32_res_t out_addr_res;
   /* verilator lint_on UNUSEDSIGNAL */
-
-  assign ex2_leave = !hold_ex2_i && !kill_ex2_i;
 
   // EX2 register
 
@@ -180,15 +162,24 @@ module cor_lsu_device
     end
   end
 
-  // Classify the EX2 accesses
+  // Check the held tag
+  // A single flip is corrected in place while the load waits a cycle, so a flipped tag never
+  // sends the same load to the bus twice. A double error drops the held response.
+  assign tag_res = cor_secded_pkg::secded72_check(tag_cw_q);
+  assign tag_pc = tag_cw_q[2*XLEN-1:XLEN];
+  assign tag_addr = tag_cw_q[XLEN-1:0];
+  assign tag_fixed_pc = tag_res.data[2*XLEN-1:XLEN+2];
+  assign tag_fix = (issued || held) && tag_res.err && !tag_res.fatal;
+  assign tag_lost = held && tag_res.fatal;
+
+  // Classify the EX2 loads
   always_comb begin
     for (int unsigned m = 0; m < NUM_MEM; m++) begin
       dev_load[m] = main_valid_q[m] && main_device_q[m] && main_q[m].load;
-      dev_store[m] = main_valid_q[m] && main_device_q[m] && main_q[m].store;
       agree[m] = !shadow_valid_q[m] || (shadow_q[m].addr == main_q[m].addr
                                          && shadow_q[m].size == main_q[m].size
                                          && shadow_q[m].load == main_q[m].load);
-      hit[m] = held && tag_pc_q == pc_q[m] && tag_addr_q == main_q[m].addr && agree[m];
+      hit[m] = held && !tag_res.err && tag_pc == pc_q[m] && tag_addr == main_q[m].addr && agree[m];
     end
   end
 
@@ -214,13 +205,14 @@ module cor_lsu_device
           older_exc = 1'b1;
         end
       end
-      defer[m] = dev_load[m] && !hit[m] && (older_access || older_exc || ecc_q || !agree[m]);
-      want[m]  = dev_load[m] && !defer[m] && !hit[m];
+      defer[m] = dev_load[m] && !hit[m] && !tag_fix
+              && (older_access || older_exc || ecc_q || !agree[m]);
+      want[m] = dev_load[m] && !defer[m] && !hit[m] && !tag_fix;
     end
   end
 
-  // Issue the oldest group's load once every older store has been acknowledged
-  assign issue_clear = older_clear_i && (sb_valid_i == '0) && empty_o && !st_out;
+  // Issue the oldest group's load once every older store has left the buffer and been answered
+  assign issue_clear = older_clear_i && sb_empty_i && !st_out;
 
   always_comb begin
     issue_addr = '0;
@@ -243,11 +235,11 @@ module cor_lsu_device
 
   // Drop the held response when its slot commits or a trap is taken
   always_comb begin
-    drop = trap_i;
+    drop = trap_i || tag_lost;
     if (commit_i.valid
-        && commit_i.bundle_pc[XLEN-1:OFFSET_W] == tag_pc_q[XLEN-1:OFFSET_W]
-        && commit_i.slot[tag_pc_q[OFFSET_W-1:2]].valid
-        && commit_i.slot[tag_pc_q[OFFSET_W-1:2]].ld_en) begin
+        && commit_i.bundle_pc[XLEN-1:OFFSET_W] == tag_fixed_pc[XLEN-1:OFFSET_W]
+        && commit_i.slot[tag_fixed_pc[OFFSET_W-1:2]].valid
+        && commit_i.slot[tag_fixed_pc[OFFSET_W-1:2]].ld_en) begin
       drop = 1'b1;
     end
   end
@@ -286,8 +278,9 @@ module cor_lsu_device
 
   always_ff @(posedge clk_i) begin
     if (ld_take) begin
-      tag_pc_q   <= issue_pc;
-      tag_addr_q <= issue_addr;
+      tag_cw_q <= cor_secded_pkg::secded72_encode({issue_pc, issue_addr});
+    end else if (tag_fix) begin
+      tag_cw_q <= cor_secded_pkg::secded72_encode(tag_res.data);
     end
     if (issued && ld_done_i) begin
       held_cw_q <= ld_data_i;
@@ -340,119 +333,26 @@ module cor_lsu_device
 
   assign ex2_device_o = main_valid_q & main_device_q;
   assign ex2_shadow_device_o = shadow_valid_q & shadow_device_q;
+  assign stall_o = |(dev_load & ~defer & ~hit);
 
-  // Store queue
+  // Device stores
 
-  always_comb begin
-    used   = '0;
-    wanted = '0;
-    for (int unsigned e = 0; e < QUEUE; e++) begin
-      used = used + ctl_q[e].valid;
-    end
-    for (int unsigned m = 0; m < NUM_MEM; m++) begin
-      wanted = wanted + dev_store[m];
-    end
-  end
+  // Check the head of the store buffer, a corrected word goes out clean
+  assign head_addr_res = cor_secded_pkg::secded39_check(head_addr_i);
+  assign head_data_res = cor_secded_pkg::secded39_check(head_data_i);
+  assign head_bad = head_addr_res.fatal || head_data_res.fatal;
 
-  assign queue_full = 32'(used) + 32'(wanted) > QUEUE;
-  assign stall_o = (|(dev_load & ~defer & ~hit)) || queue_full;
-  assign empty_o = used == '0;
-
-  // Pop the head once the master takes it, mark commits in order, drop the rest on a flush,
-  // then append the group's device stores in slot order
-  always_comb begin
-    logic [$clog2(NUM_MEM+1)-1:0] commits;
-    int unsigned count;
-    ctl_d = ctl_q;
-    payload_d = payload_q;
-    older_d = older_q;
-
-    for (int unsigned e = 0; e < QUEUE; e++) begin
-      older_d[e] = older_q[e] & sb_valid_i;
-    end
-
-    if (st_pop) begin
-      for (int unsigned e = 0; e + 1 < QUEUE; e++) begin
-        ctl_d[e] = ctl_d[e+1];
-        payload_d[e] = payload_d[e+1];
-        older_d[e] = older_d[e+1];
-      end
-      ctl_d[QUEUE-1] = '0;
-    end
-
-    commits = '0;
-    for (int unsigned m = 0; m < NUM_MEM; m++) begin
-      commits = commits + commit_st_i[m];
-    end
-    for (int unsigned e = 0; e < QUEUE; e++) begin
-      if (ctl_d[e].valid && !ctl_d[e].committed && commits != '0) begin
-        ctl_d[e].committed = 1'b1;
-        commits = commits - 1'b1;
-      end
-    end
-
-    if (flush_i) begin
-      for (int unsigned e = 0; e < QUEUE; e++) begin
-        if (!ctl_d[e].committed) begin
-          ctl_d[e].valid = 1'b0;
-        end
-      end
-    end
-
-    count = 0;
-    for (int unsigned e = 0; e < QUEUE; e++) begin
-      count = count + 32'(ctl_d[e].valid);
-    end
-    if (ex2_leave && !flush_i) begin
-      for (int unsigned m = 0; m < NUM_MEM; m++) begin
-        if (dev_store[m] && count < QUEUE) begin
-          ctl_d[count].valid = 1'b1;
-          ctl_d[count].committed = 1'b0;
-          ctl_d[count].machine = machine_i;
-          ctl_d[count].size = main_q[m].size;
-          payload_d[count] = cor_secded_pkg::secded72_encode({main_q[m].st_data, main_q[m].addr});
-          older_d[count] = sb_valid_i;
-          for (int unsigned other = 0; other < m; other++) begin
-            if (sb_alloc_i[other]) begin
-              older_d[count][sb_tail_i] = 1'b1;
-            end
-          end
-          count = count + 1;
-        end
-      end
-    end
-  end
-
-  for (genvar e = 0; e < QUEUE; e++) begin : gen_entry
-    cor_tmr_hold #(
-        .WIDTH($bits(entry_ctl_t))
-    ) u_ctl (
-        .clk_i (clk_i),
-        .rst_ni(rst_ni),
-        .en_i  (1'b1),
-        .d_i   (ctl_d[e]),
-        .q_o   (ctl_q[e])
-    );
-  end
-
-  always_ff @(posedge clk_i) begin
-    payload_q <= payload_d;
-    older_q   <= older_d;
-  end
-
-  // Drain the head as a posted write after every older TCM store has left the buffer
-  assign head_res = cor_secded_pkg::secded72_check(payload_q[0]);
-  assign head_ready = ctl_q[0].valid && ctl_q[0].committed && older_q[0] == '0 && !st_out;
-  assign st_valid_o = head_ready && !head_res.fatal;
-  assign st_addr_o = head_res.data[XLEN-1:0];
-  assign st_data_o = head_res.data[2*XLEN-1:XLEN];
-  assign st_size_o = ctl_q[0].size;
-  assign st_machine_o = ctl_q[0].machine;
+  // Hand the head to the master as a posted write, one at a time
+  assign st_valid_o = head_valid_i && !st_out && !head_bad;
+  assign st_addr_o = head_addr_res.data;
+  assign st_data_o = head_data_res.data;
+  assign st_size_o = head_size_i;
+  assign st_machine_o = head_machine_i;
   assign st_take = st_valid_o && st_ready_i;
 
-  // Drop an uncorrectable head without a bus access, since its address cannot be trusted
-  assign lost_o = head_ready && head_res.fatal;
-  assign st_pop = st_take || lost_o;
+  // Drop an uncorrectable head without a bus access, since its address or data cannot be trusted
+  assign lost_o = head_valid_i && head_bad;
+  assign head_pop_o = st_take || lost_o;
 
   cor_tmr_hold #(
       .WIDTH(1)
@@ -464,47 +364,27 @@ module cor_lsu_device
       .q_o   (st_out)
   );
 
-  // Keep the address of the store on the bus for its error record
+  // Keep the address of the store on the bus as a codeword for its error record
   always_ff @(posedge clk_i) begin
     if (st_take) begin
-      out_addr_q <= st_addr_o;
+      out_addr_q <= head_addr_i;
     end
   end
 
-  assign write_err_addr_o = out_addr_q;
-
-  // Hold back TCM drains younger than a queued device store
-  // The buffer head is its oldest entry, so it is younger than a device store exactly when no
-  // entry older than that store is still valid. The valid vector masks the older bits because
-  // they clear a cycle after the drain.
-  always_comb begin
-    for (int unsigned e = 0; e < QUEUE; e++) begin
-      has_older[e] = (older_q[e] & sb_valid_i) != '0;
-    end
-  end
-
-  always_comb begin
-    sb_drain_block_o = 1'b0;
-    for (int unsigned e = 0; e < QUEUE; e++) begin
-      if (ctl_q[e].valid && !has_older[e]) begin
-        sb_drain_block_o = 1'b1;
-      end
-    end
-  end
-
+  assign out_addr_res = cor_secded_pkg::secded39_check(out_addr_q);
+  assign write_err_addr_o = out_addr_res.data;
   assign write_err_o = st_out && st_done_i && st_err_i;
 
   // Checks
   `COR_ASSERT(one_load_wants_bus, $onehot0(want))
   `COR_ASSERT(response_only_when_issued, ld_done_i |-> issued)
   `COR_ASSERT(store_done_only_when_out, st_done_i |-> st_out)
-  `COR_ASSERT(no_issue_behind_stores, ld_valid_o |-> empty_o && !st_out && sb_valid_i == '0)
+  `COR_ASSERT(no_issue_behind_stores, ld_valid_o |-> sb_empty_i && !st_out)
   `COR_ASSERT(no_issue_when_disagreeing, ld_valid_o |-> (want & ~agree) == '0)
+  `COR_ASSERT(no_issue_with_tag_error, ld_valid_o |-> !tag_fix)
   `COR_ASSERT(held_until_commit, held && !drop && !ld_take |=> held)
-  `COR_ASSERT(queue_in_order, !ctl_q[0].valid |-> !ctl_q[QUEUE-1].valid)
-  `COR_ASSERT(device_store_after_older_drains, st_valid_o |-> !has_older[0])
-  `COR_ASSERT(committed_before_uncommitted,
-              ctl_q[QUEUE-1].valid && ctl_q[QUEUE-1].committed |-> ctl_q[0].committed)
+  `COR_ASSERT(one_store_on_bus, st_valid_o |-> !st_out)
+  `COR_ASSERT(store_head_clean, head_pop_o && !lost_o |-> !head_addr_res.err)
   `COR_ASSERT_KNOWN(load_valid_known, ld_valid_o)
   `COR_ASSERT_KNOWN(store_valid_known, st_valid_o)
   `COR_ASSERT_KNOWN(stall_known, stall_o)

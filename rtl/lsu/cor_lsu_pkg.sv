@@ -38,6 +38,13 @@ package cor_lsu_pkg;
     cw32_t  data_cw;
   } sb_view_t;
 
+  // Kind of a store-buffer entry, held in three copies
+  typedef struct packed {
+    logic      device;
+    logic      machine;
+    mem_size_e size;
+  } sb_kind_t;
+
   // Address and strobes packed into one protected word
   localparam int unsigned META_PAD = XLEN - MAX_WADDR_W - BYTES;
 

@@ -17,10 +17,11 @@ module cor_store_buffer
     input logic step_i,
 
     // Allocation from EX2, port order is program order
-    input logic  [NUM_MEM-1:0] alloc_i,
-    input cw32_t [NUM_MEM-1:0] alloc_meta_i,
-    input cw32_t [NUM_MEM-1:0] alloc_data_i,
-    input logic                alloc_step_i,
+    input logic     [NUM_MEM-1:0] alloc_i,
+    input sb_kind_t [NUM_MEM-1:0] alloc_kind_i,
+    input cw32_t    [NUM_MEM-1:0] alloc_meta_i,
+    input cw32_t    [NUM_MEM-1:0] alloc_data_i,
+    input logic                   alloc_step_i,
 
     // Commit and flush from WB
     input logic [NUM_MEM-1:0] commit_i,
@@ -37,13 +38,17 @@ module cor_store_buffer
     output logic     [  IDX_W-1:0] tail_o,
     output logic                   meta_err_o,
 
-    // Head for the drain sequencer
-    output logic   head_ready_o,
-    output waddr_t head_waddr_o,
-    output strb_t  head_strb_o,
-    output cw32_t  head_data_o,
-    output logic   head_lost_o,
-    input  logic   pop_i,
+    // Head for the drain sequencer, or for the device port when it is a device store
+    output logic      head_ready_o,
+    output logic      head_device_o,
+    output waddr_t    head_waddr_o,
+    output strb_t     head_strb_o,
+    output cw32_t     head_meta_o,
+    output cw32_t     head_data_o,
+    output mem_size_e head_size_o,
+    output logic      head_machine_o,
+    output logic      head_lost_o,
+    input  logic      pop_i,
 
     // In-place data correction
     input logic             fix_i,
@@ -61,16 +66,20 @@ module cor_store_buffer
   logic [COPIES-1:0][CNT_W-1:0] cmt_q;
   logic [COPIES-1:0][ENTRIES-1:0] valid_q;
   logic [COPIES-1:0][ENTRIES-1:0] committed_q;
+  sb_kind_t [COPIES-1:0][ENTRIES-1:0] kind_q;
   logic [CNT_W-1:0] head;
   logic [CNT_W-1:0] tail;
   logic [CNT_W-1:0] cmt;
   logic [ENTRIES-1:0] valid;
   logic [ENTRIES-1:0] committed;
+  sb_kind_t [ENTRIES-1:0] kind;
   logic [CNT_W-1:0] head_d;
   logic [CNT_W-1:0] tail_d;
   logic [CNT_W-1:0] cmt_d;
   logic [ENTRIES-1:0] valid_d;
   logic [ENTRIES-1:0] committed_d;
+  sb_kind_t [ENTRIES-1:0] kind_d;
+  logic [ENTRIES-1:0] device;
 
   // Entries
   cw32_t meta_q[ENTRIES];
@@ -100,6 +109,11 @@ module cor_store_buffer
   assign valid = (valid_q[0] & valid_q[1]) | (valid_q[0] & valid_q[2]) | (valid_q[1] & valid_q[2]);
   assign committed = (committed_q[0] & committed_q[1]) | (committed_q[0] & committed_q[2])
                    | (committed_q[1] & committed_q[2]);
+  assign kind = (kind_q[0] & kind_q[1]) | (kind_q[0] & kind_q[2]) | (kind_q[1] & kind_q[2]);
+
+  for (genvar i = 0; i < ENTRIES; i++) begin : gen_device
+    assign device[i] = kind[i].device;
+  end
 
   assign head_idx = head[IDX_W-1:0];
   assign used = tail - head;
@@ -122,6 +136,7 @@ module cor_store_buffer
     tail_d      = flush_i ? cmt_d : tail + num_alloc;
     valid_d     = valid;
     committed_d = committed;
+    kind_d      = kind;
     for (int unsigned k = 0; k < NUM_MEM; k++) begin
       if (CNT_W'(k) < num_commit) begin
         committed_d[cmt[IDX_W-1:0]+IDX_W'(k)] = 1'b1;
@@ -137,6 +152,7 @@ module cor_store_buffer
     for (int unsigned m = 0; m < NUM_MEM; m++) begin
       if (alloc_i[m]) begin
         valid_d[alloc_idx[m]] = 1'b1;
+        kind_d[alloc_idx[m]]  = alloc_kind_i[m];
       end
     end
   end
@@ -148,12 +164,14 @@ module cor_store_buffer
       cmt_q       <= '0;
       valid_q     <= '0;
       committed_q <= '0;
+      kind_q      <= '0;
     end else begin
       head_q      <= {COPIES{head_d}};
       tail_q      <= {COPIES{tail_d}};
       cmt_q       <= {COPIES{cmt_d}};
       valid_q     <= {COPIES{valid_d}};
       committed_q <= {COPIES{committed_d}};
+      kind_q      <= {COPIES{kind_d}};
     end
   end
 
@@ -209,9 +227,9 @@ module cor_store_buffer
     end
   end
 
-  // Forwarding view with raw fields
+  // Forwarding view with raw fields, device stores never forward
   for (genvar i = 0; i < ENTRIES; i++) begin : gen_view
-    assign view_o[i].valid   = valid[i];
+    assign view_o[i].valid   = valid[i] && !device[i];
     assign view_o[i].waddr   = meta_q[i][MAX_WADDR_W-1:0];
     assign view_o[i].strb    = meta_q[i][MAX_WADDR_W+:BYTES];
     assign view_o[i].data_cw = data_q[i];
@@ -221,12 +239,18 @@ module cor_store_buffer
   assign meta_err_o = |meta_fix;
 
   // Head, eligible on the fourth step counted from its EX2 leave
-  assign head_ready_o = valid[head_idx] && committed[head_idx]
-                     && steps_q[head_idx] == STEPS_ELIGIBLE && !meta_fix[head_idx];
+  // A device store is handed to the bus as soon as it is committed, because the step rule only
+  // orders bank accesses.
+  assign head_ready_o = valid[head_idx] && committed[head_idx] && !meta_fix[head_idx]
+                     && (device[head_idx] || steps_q[head_idx] == STEPS_ELIGIBLE);
+  assign head_device_o = device[head_idx];
   assign head_lost_o = meta_fatal[head_idx];
   assign head_waddr_o = meta_q[head_idx][MAX_WADDR_W-1:0];
   assign head_strb_o = meta_q[head_idx][MAX_WADDR_W+:BYTES];
+  assign head_meta_o = meta_q[head_idx];
   assign head_data_o = data_q[head_idx];
+  assign head_size_o = kind[head_idx].size;
+  assign head_machine_o = kind[head_idx].machine;
 
   // Stall issue while the stores that may still arrive could overflow
   assign demand = (CNT_W + 2)'(used) + (CNT_W + 2)'(inflight_i) + (CNT_W + 2)'(2 * NUM_MEM);

@@ -5,7 +5,6 @@ module tb_lsu_device;
   import cor_pkg::*;
 
   localparam int unsigned NUM_MEM = 2;
-  localparam int unsigned SB_ENTRIES = 16;
   localparam word_t FIFO = 32'h8001_0000;
   localparam word_t RAM = 32'h8000_0100;
   localparam word_t PC = 32'h0000_0460;
@@ -33,18 +32,28 @@ module tb_lsu_device;
   logic kill = 1'b0;
   logic [MAX_SLOTS-1:0] exc_slots = '0;
   logic older_clear = 1'b1;
-  logic [SB_ENTRIES-1:0] sb_valid = '0;
-  logic [NUM_MEM-1:0] commit_st = '0;
-  logic flush = 1'b0;
   commit_t commit = '0;
   logic trap = 1'b0;
   logic stall;
-  logic empty;
   logic hold_irq;
   logic write_err;
   word_t write_err_addr;
-  logic drain_block;
   logic lost;
+
+  // Head of the store buffer: older TCM entries and committed device stores in order
+  typedef struct {
+    bit    device;
+    cw32_t addr_cw;
+    cw32_t data_cw;
+  } entry_t;
+
+  entry_t buffer[$];
+  logic sb_empty;
+  logic head_valid;
+  cw32_t head_addr;
+  cw32_t head_data;
+  logic head_pop;
+  int unsigned tcm_drains = 0;
   logic [NUM_MEM-1:0] dev_main;
   logic [NUM_MEM-1:0] dev_shadow;
   mem_rsp_t [NUM_MEM-1:0] rsp;
@@ -59,9 +68,8 @@ module tb_lsu_device;
   logic st_ready = 1'b1, st_done = 1'b0, st_err = 1'b0;
 
   cor_lsu_device #(
-      .NUM_MEM   (NUM_MEM),
-      .NUM_SLOTS (8),
-      .SB_ENTRIES(SB_ENTRIES)
+      .NUM_MEM  (NUM_MEM),
+      .NUM_SLOTS(8)
   ) u_dut (
       .clk_i              (clk),
       .rst_ni             (rst_n),
@@ -75,12 +83,13 @@ module tb_lsu_device;
       .machine_i          (1'b1),
       .ex2_exc_slots_i    (exc_slots),
       .older_clear_i      (older_clear),
-      .sb_valid_i         (sb_valid),
-      .sb_tail_i          ('0),
-      .sb_alloc_i         ('0),
-      .sb_drain_block_o   (drain_block),
-      .commit_st_i        (commit_st),
-      .flush_i            (flush),
+      .sb_empty_i         (sb_empty),
+      .head_valid_i       (head_valid),
+      .head_addr_i        (head_addr),
+      .head_data_i        (head_data),
+      .head_size_i        (SIZE_W),
+      .head_machine_i     (1'b1),
+      .head_pop_o         (head_pop),
       .commit_i           (commit),
       .trap_i             (trap),
       .ex2_device_o       (dev_main),
@@ -88,7 +97,6 @@ module tb_lsu_device;
       .ex2_rsp_o          (rsp),
       .ex2_shadow_rsp_o   (shadow_rsp),
       .stall_o            (stall),
-      .empty_o            (empty),
       .hold_irq_o         (hold_irq),
       .write_err_o        (write_err),
       .write_err_addr_o   (write_err_addr),
@@ -118,6 +126,7 @@ module tb_lsu_device;
   word_t last_write_addr;
   word_t last_write_data;
   logic next_write_err = 1'b0;
+  bit store_open = 1'b0;
 
   // Sample each handshake before its edge, so the port's own update cannot hide it
   initial begin
@@ -143,6 +152,7 @@ module tb_lsu_device;
       @(negedge clk);
       if (st_valid && st_ready) begin
         writes++;
+        store_open = 1'b1;
         last_write_addr = st_addr;
         last_write_data = st_data;
         repeat (3) @(posedge clk);
@@ -151,9 +161,92 @@ module tb_lsu_device;
         st_err  = next_write_err;
         @(posedge clk);
         #1 st_done = 1'b0;
+        store_open = 1'b0;
       end
     end
   end
+
+  // Store-buffer head: a TCM entry drains after a few cycles, a device store waits for its pop
+  int unsigned bus_events = 0;
+  int unsigned write_event = 0;
+  int unsigned read_event = 0;
+
+  function automatic void offer();
+    sb_empty   = buffer.size() == 0;
+    head_valid = 1'b0;
+    head_addr  = '0;
+    head_data  = '0;
+    if (buffer.size() != 0 && buffer[0].device) begin
+      head_valid = 1'b1;
+      head_addr  = buffer[0].addr_cw;
+      head_data  = buffer[0].data_cw;
+    end
+  endfunction
+
+  initial begin
+    int unsigned age;
+    bit pop;
+    age = 0;
+    offer();
+    forever begin
+      @(negedge clk);
+      pop = head_pop;
+      if (st_valid && st_ready) begin
+        bus_events++;
+        write_event = bus_events;
+      end
+      if (ld_valid && ld_ready) begin
+        bus_events++;
+        read_event = bus_events;
+      end
+      @(posedge clk);
+      #1;
+      if (pop) begin
+        void'(buffer.pop_front());
+        age = 0;
+      end else if (buffer.size() != 0 && !buffer[0].device) begin
+        age++;
+        if (age == 6) begin
+          void'(buffer.pop_front());
+          tcm_drains++;
+          age = 0;
+        end
+      end
+      offer();
+    end
+  end
+
+  // Push right after an edge, as the buffer would, so the samplers see every handshake
+  task automatic push_device(word_t addr, word_t data, cw32_t addr_flip, cw32_t data_flip);
+    entry_t entry;
+    @(posedge clk);
+    #1;
+    entry.device  = 1'b1;
+    entry.addr_cw = cor_secded_pkg::secded39_encode(addr) ^ addr_flip;
+    entry.data_cw = cor_secded_pkg::secded39_encode(data) ^ data_flip;
+    buffer.push_back(entry);
+    offer();
+  endtask
+
+  task automatic push_tcm();
+    entry_t entry;
+    @(posedge clk);
+    #1;
+    entry.device  = 1'b0;
+    entry.addr_cw = '0;
+    entry.data_cw = '0;
+    buffer.push_back(entry);
+    offer();
+  endtask
+
+  // Wait until the buffer is empty and the last write has its response
+  task automatic wait_idle(int unsigned limit);
+    repeat (limit) begin
+      if (buffer.size() == 0 && !store_open) break;
+      @(posedge clk);
+    end
+    #1;
+  endtask
 
   // Put one group through EX1 and EX2: slot 0 and 1 requests, the shadow copy optionally wrong
   function automatic mem_req_t access (bit load, word_t addr, slot_t slot, word_t data);
@@ -203,7 +296,6 @@ module tb_lsu_device;
     @(posedge clk);
     #1 commit = '0;
   endtask
-
   initial begin
     repeat (WATCHDOG) @(posedge clk);
     $fatal(1, "TEST FAILED: watchdog expired");
@@ -225,16 +317,33 @@ module tb_lsu_device;
     check(hold_irq, "interrupts not held while the response is held");
     run_group(access (1'b1, FIFO, 0, '0), '0, '0, got, shadow_got);
     check(reads == 1 && got.word == 32'h1234_5678, "a replay of the same load read the bus again");
+
+    $display("phase: a flipped tag bit is corrected and the replay still reuses the response");
+    u_dut.tag_cw_q[37] = !u_dut.tag_cw_q[37];
+    run_group(access (1'b1, FIFO, 0, '0), '0, '0, got, shadow_got);
+    check(reads == 1 && got.word == 32'h1234_5678,
+          "a replay after a tag flip read the device again or got the wrong word");
+    u_dut.tag_cw_q[3] = !u_dut.tag_cw_q[3];
+    @(posedge clk);
+    #1;
     commit_load(0);
     check(!hold_irq, "interrupts still held after the load committed");
 
+    $display("phase: a double tag error drops the held response");
+    run_group(access (1'b1, FIFO, 0, '0), '0, '0, got, shadow_got);
+    check(reads == 2 && pops == 2 && got.word == 32'h1234_5679, "second load not read once");
+    u_dut.tag_cw_q[1:0] = ~u_dut.tag_cw_q[1:0];
+    @(posedge clk);
+    #1;
+    check(!hold_irq, "a held response with a double tag error was kept");
+
     $display("phase: shadow address disagrees");
     run_group(access (1'b1, FIFO, 0, '0), '0, 32'h100, got, shadow_got);
-    check(reads == 1, "a load with a disagreeing shadow address reached the bus");
+    check(reads == 2, "a load with a disagreeing shadow address reached the bus");
     check(got.exc_valid && got.exc_cause == EXC_DEVICE_RETRY && shadow_got.exc_valid,
           "a disagreeing load did not leave with the retry cause");
     run_group(access (1'b1, FIFO, 0, '0), '0, '0, got, shadow_got);
-    check(reads == 2 && pops == 2 && got.word == 32'h1234_5679,
+    check(reads == 3 && pops == 3 && got.word == 32'h1234_567a,
           "the replay of the disagreeing load did not read the FIFO exactly once");
     commit_load(0);
 
@@ -242,100 +351,77 @@ module tb_lsu_device;
     ecc = 1'b1;
     run_group(access (1'b1, FIFO, 0, '0), '0, '0, got, shadow_got);
     ecc = 1'b0;
-    check(reads == 2 && got.exc_cause == EXC_DEVICE_RETRY, "a load with an ECC flag issued");
+    check(reads == 3 && got.exc_cause == EXC_DEVICE_RETRY, "a load with an ECC flag issued");
     exc_slots = 8'b0000_0001;
     run_group('0, access (1'b1, FIFO, 1, '0), '0, got, shadow_got);
     exc_slots = '0;
-    check(reads == 2, "a load behind an older exception issued");
+    check(reads == 3, "a load behind an older exception issued");
 
     $display("phase: older store of the same group defers the load");
     run_group(access (1'b0, RAM, 0, 32'hcafe_f00d), access (1'b1, FIFO, 1, '0), '0, got,
               shadow_got);
-    check(reads == 2, "a load behind a store of its own group issued");
-    check(!empty, "the device store was not queued");
+    check(reads == 3, "a load behind a store of its own group issued");
 
-    $display("phase: device store drains after commit");
-    #1 commit_st = 2'b01;
-    @(posedge clk);
-    #1 commit_st = '0;
-    repeat (8) @(posedge clk);
+    $display("phase: device stores leave in order, one on the bus at a time");
+    push_device(RAM, 32'hcafe_f00d, '0, '0);
+    push_device(RAM + 4, 32'h1111_2222, '0, '0);
+    repeat (2) @(posedge clk);
     check(writes == 1 && last_write_addr == RAM && last_write_data == 32'hcafe_f00d, $sformatf(
-          "store wrote %h to %h", last_write_data, last_write_addr));
-    check(empty, "the store queue did not drain");
+          "first store wrote %h to %h", last_write_data, last_write_addr));
+    wait_idle(20);
+    check(writes == 2 && last_write_addr == RAM + 4 && last_write_data == 32'h1111_2222, $sformatf(
+          "second store wrote %h to %h", last_write_data, last_write_addr));
 
-    $display("phase: a flush drops uncommitted stores and a write error is reported");
-    run_group(access (1'b0, RAM + 4, 0, 32'h1111_2222), '0, '0, got, shadow_got);
-    #1 flush = 1'b1;
-    @(posedge clk);
-    #1 flush = 1'b0;
-    repeat (6) @(posedge clk);
-    check(writes == 1 && empty, "a flushed store reached the bus");
+    $display("phase: a write error reports the store address despite a flipped record bit");
     next_write_err = 1'b1;
-    run_group(access (1'b0, RAM + 8, 0, 32'h3333_4444), '0, '0, got, shadow_got);
-    #1 commit_st = 2'b01;
-    @(posedge clk);
-    #1 commit_st = '0;
+    push_device(RAM + 8, 32'h3333_4444, '0, '0);
+    while (!store_open) @(posedge clk);
+    #1 u_dut.out_addr_q[6] = !u_dut.out_addr_q[6];
     begin
       bit seen;
       seen = 1'b0;
       repeat (10) begin
-        @(posedge clk);
+        @(negedge clk);
         if (write_err) begin
           seen = 1'b1;
           check(write_err_addr == RAM + 8, $sformatf(
                 "write error reported at %h, store was at %h", write_err_addr, RAM + 8));
         end
       end
-      check(seen && writes == 2, "a write error response was not reported");
+      check(seen && writes == 3, "a write error response was not reported");
+    end
+    next_write_err = 1'b0;
+
+    $display("phase: a corrected head goes out clean, an uncorrectable one is dropped");
+    push_device(RAM + 12, 32'h5555_6666, '0, cw32_t'(1) << 9);
+    wait_idle(20);
+    check(writes == 4 && last_write_data == 32'h5555_6666, $sformatf(
+          "corrected store wrote %h", last_write_data));
+    push_device(RAM + 16, 32'h7777_8888, '0, cw32_t'(3) << 20);
+    begin
+      bit seen;
+      seen = 1'b0;
+      repeat (6) begin
+        @(negedge clk);
+        if (lost) seen = 1'b1;
+      end
+      check(seen && writes == 4 && buffer.size() == 0,
+            "an uncorrectable device store was not dropped without a bus access");
     end
 
-    $display("phase: younger TCM drains wait for a queued device store");
-    next_write_err = 1'b0;
-    st_ready = 1'b0;
-    run_group(access (1'b0, RAM + 12, 0, 32'h5555_6666), '0, '0, got, shadow_got);
-    check(drain_block, "an uncommitted device store with no older entry let TCM drains pass");
-    #1 commit_st = 2'b01;
-    @(posedge clk);
-    #1 commit_st = '0;
-    repeat (4) @(posedge clk);
-    check(st_valid && drain_block, "a committed device store did not hold younger drains back");
-    #1 st_ready = 1'b1;
-    @(posedge clk);
-    #1;
-    check(!drain_block, "drains still held after the device store was handed over");
-    repeat (6) @(posedge clk);
-    check(writes == 3 && empty, "the device store did not reach the bus");
-
-    $display("phase: a device store waits for older TCM entries and lets them drain");
-    sb_valid = 16'h0030;
-    run_group(access (1'b0, RAM + 16, 0, 32'h7777_8888), '0, '0, got, shadow_got);
-    #1 commit_st = 2'b01;
-    @(posedge clk);
-    #1 commit_st = '0;
-    repeat (4) @(posedge clk);
-    check(!st_valid && !drain_block, "a device store passed older TCM entries, or held them");
-    #1 sb_valid = 16'h0020;
-    repeat (3) @(posedge clk);
-    check(!st_valid && !drain_block, "a device store went out with an older entry still valid");
-    #1 sb_valid = 16'h0000;
-    @(posedge clk);
-    #1;
-    check(drain_block, "drains younger than the device store were not held");
-    repeat (8) @(posedge clk);
-    check(writes == 4 && empty && !drain_block, "the device store did not drain after the buffer");
-
-    $display("phase: a load waits for older stores to drain");
-    next_write_err = 1'b0;
-    sb_valid = 16'h0001;
+    $display("phase: a load waits for older TCM stores and for the last write response");
+    push_tcm();
+    push_device(RAM + 20, 32'h9999_aaaa, '0, '0);
     fork
       run_group(access (1'b1, FIFO, 0, '0), '0, '0, got, shadow_got);
       begin
-        repeat (5) @(posedge clk);
-        check(reads == 2, "a load issued with a store-buffer entry valid");
-        #1 sb_valid = '0;
+        repeat (3) @(posedge clk);
+        check(reads == 3 && writes == 4, "the load or the store passed an older TCM entry");
       end
     join
-    check(reads == 3 && pops == 3, "the load did not issue after the buffer drained");
+    check(reads == 4 && writes == 5 && tcm_drains == 1, "the load or the store did not go out");
+    check(read_event > write_event, "the load reached the bus before the older device store");
+    check(got.word == 32'h1234_567b, $sformatf("load behind stores returned %h", got.word));
     #1 trap = 1'b1;
     @(posedge clk);
     #1 trap = 1'b0;
