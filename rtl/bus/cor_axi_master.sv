@@ -286,14 +286,16 @@ module cor_axi_master
   end
 
   // Valid held until ready, with a stable payload
+  // The reset pin may cut a pending handshake, so these checks stop at the pin rather than at
+  // the synchronized reset two or three edges later.
   `COR_ASSERT(ar_held, arvalid_o && !arready_i |=> arvalid_o && $stable
                        ({arid_o, araddr_o, arlen_o, arsize_o, arburst_o, arcache_o, arprot_o}),
-              clk_i, bus_rst_ni)
+              clk_i, bus_rst_ni && raw_bus_rst_ni)
   `COR_ASSERT(aw_held, awvalid_o && !awready_i |=> awvalid_o && $stable
                        ({awid_o, awaddr_o, awlen_o, awsize_o, awburst_o, awcache_o, awprot_o}),
-              clk_i, bus_rst_ni)
+              clk_i, bus_rst_ni && raw_bus_rst_ni)
   `COR_ASSERT(w_held, wvalid_o && !wready_i |=> wvalid_o && $stable({wdata_o, wstrb_o, wlast_o}),
-              clk_i, bus_rst_ni)
+              clk_i, bus_rst_ni && raw_bus_rst_ni)
 
   // Burst lengths
   `COR_ASSERT(refill_line_burst, arvalid_o && arid_o == ID_REFILL |-> arlen_o == 8'(LINE_BEATS - 1),
