@@ -178,6 +178,26 @@ foreach {match endpoint start} [regexp -all -inline -line {^Endpoint (\S+), slac
   set unit_start([unit_of $endpoint]) $start
 }
 
+# Paths from the I-cache arrays, which run through the F2 tag compare, parity check, way select
+# and predecode
+set icache_macros {}
+foreach cell [get_cells -quiet -filter is_macro==1 *] {
+  if {[regexp {u_icache[./]} [get_full_name $cell]]} { lappend icache_macros $cell }
+}
+if {[llength $icache_macros] == 0} {
+  puts stderr "synth: no I-cache macro found"
+  exit 1
+}
+report_checks -from $icache_macros -path_count 4 > $out_dir/icache_f2.rpt
+report_checks -from $icache_macros -path_count 20000 -format end > $out_dir/icache_f2_end.rpt
+set channel [open $out_dir/icache_f2.rpt]
+set text [read $channel]
+close $channel
+if {![regexp {slack (-?[0-9.]+)} $text -> icache_worst]} {
+  puts stderr "synth: no slack in $out_dir/icache_f2.rpt"
+  exit 1
+}
+
 # Read the totals back
 set channel [open $out_dir/results.rpt]
 set results [read $channel]
@@ -197,6 +217,7 @@ foreach stream [list stdout $channel] {
   puts $stream [format "cells %s, registers %s, area %.0f um2" $total(cells) $total(registers) $total(area)]
   puts $stream [format "worst setup slack %.0f ps, total negative slack %.0f ps" \
     $total(worst slack) $total(total negative slack)]
+  puts $stream [format "I-cache F2 paths: worst setup slack %.0f ps (icache_f2.rpt)" $icache_worst]
   puts $stream [format "%-14s %10s %8s %8s  %s" unit "worst ps" misses endpoints "worst path"]
   foreach unit [lsort [array names unit_count]] {
     set start [expr {[info exists unit_start($unit)] ? $unit_start($unit) : "?"}]
