@@ -157,6 +157,7 @@ module tb_axi_master;
   int unsigned aw_seen = 0, w_seen = 0;
   int unsigned error_percent = 5;
   logic device_reset = 1'b0;
+  logic hold_aw = 1'b0;
 
   function automatic logic [127:0] line_word(word_t addr, int beat);
     logic [127:0] value;
@@ -177,7 +178,7 @@ module tb_axi_master;
       bvalid  <= 1'b0;
     end else begin
       arready <= $urandom_range(0, 2) != 0;
-      awready <= $urandom_range(0, 2) != 0;
+      awready <= !hold_aw && $urandom_range(0, 2) != 0;
       wready  <= $urandom_range(0, 2) != 0;
       if (arvalid && arready) begin
         reads.push_back('{id: arid, addr: araddr, beats: int'(arlen) + 1});
@@ -195,7 +196,8 @@ module tb_axi_master;
         check(wlast, "device write without WLAST");
         for (int b = 0; b < 16; b++) begin
           if (wstrb[b]) begin
-            word_t a = (awaddr & ~word_t'(15)) + word_t'(b);
+            word_t a;
+            a = (awaddr & ~word_t'(15)) + word_t'(b);
             device_mem[a&~word_t'(3)][8*(a%4)+:8] = wdata[8*b+:8];
           end
         end
@@ -311,6 +313,65 @@ module tb_axi_master;
     end
   endtask
 
+  // Hand over a refill, a device load and a device store in the same cycle, each checked clean
+  task automatic refill_once(output bit ok);
+    word_t addr = 32'h8000_0000 + word_t'($urandom_range(0, 255) * 64);
+    int beats = 0;
+    ok = 1'b1;
+    rf_addr = addr;
+    rf_valid = 1'b1;
+    do @(posedge clk); while (!rf_ready);
+    #1 rf_valid = 1'b0;
+    do begin
+      @(posedge clk);
+      if (rf_beat) begin
+        if (rf_err || rf_data != line_word(addr, beats)) ok = 1'b0;
+        beats++;
+      end
+    end while (!(rf_beat && rf_last));
+    ok = ok && beats == 4;
+  endtask
+
+  task automatic load_once(output bit ok);
+    int unsigned pops;
+    int unsigned expected;
+    cor_secded_pkg::secded32_res_t result;
+    ld_addr  = FIFO_ADDR;
+    ld_size  = SIZE_W;
+    ld_valid = 1'b1;
+    do @(posedge clk); while (!ld_ready);
+    pops = fifo_pops;
+    expected = fifo_next;
+    #1 ld_valid = 1'b0;
+    while (!ld_done) @(posedge clk);
+    result = cor_secded_pkg::secded39_check(ld_data);
+    ok = !ld_err && fifo_pops == pops + 1 && result.data == word_t'(expected);
+    fifo_expected = fifo_next;
+  endtask
+
+  task automatic store_once(output bit ok);
+    st_addr  = 32'h4000_0108;
+    st_data  = $urandom;
+    st_size  = SIZE_W;
+    st_valid = 1'b1;
+    do @(posedge clk); while (!st_ready);
+    #1 st_valid = 1'b0;
+    while (!st_done) @(posedge clk);
+    ok = !st_err && device_mem[st_addr] == st_data;
+  endtask
+
+  task automatic all_three(string after);
+    bit rf_ok, ld_ok, st_ok;
+    fork
+      refill_once(rf_ok);
+      load_once(ld_ok);
+      store_once(st_ok);
+    join
+    check(rf_ok, {"refill requested in the first cycle after the ", after, " failed"});
+    check(ld_ok, {"load requested in the first cycle after the ", after, " failed"});
+    check(st_ok, {"store requested in the first cycle after the ", after, " failed"});
+  endtask
+
   // Hand the master a refill, a device load and a device store, and leave them outstanding
   task automatic start_all(output word_t refill_addr);
     #1;
@@ -337,13 +398,15 @@ module tb_axi_master;
   // answers before the block reaches the master ends normally.
   task automatic bus_reset_all();
     word_t refill_addr;
-    int unsigned loads, stores, refills, clean_late;
-    int unsigned pops;
+    int unsigned loads, stores, refills, clean_late, store_errors;
+    hold_aw = 1'b1;
     start_all(refill_addr);
+    check(awvalid, "store not waiting on the write address channel");
     loads = 0;
     stores = 0;
     refills = 0;
     clean_late = 0;
+    store_errors = 0;
     bus_rst_n = 1'b0;
     device_reset = 1'b1;
     #1;
@@ -352,6 +415,7 @@ module tb_axi_master;
       @(posedge clk);
       loads += ld_done;
       stores += st_done;
+      store_errors += st_done && st_err;
       refills += rf_beat && rf_last;
       clean_late += bus_down && ((ld_done && !ld_err) || (st_done && !st_err)
                                  || (rf_beat && !rf_err));
@@ -367,19 +431,14 @@ module tb_axi_master;
           refills
           ));
     check(clean_late == 0, "a request answered after the bus block had no error");
+    check(store_errors == 1, "store cut on the write address channel not answered with an error");
     device_reset = 1'b0;
-    pops = fifo_pops;
+    hold_aw = 1'b0;
 
-    // Load in the first cycle after the reset ends
-    ld_addr = FIFO_ADDR;
-    ld_valid = 1'b1;
+    // Requests in the first cycle after the reset ends
     bus_rst_n = 1'b1;
-    do @(posedge clk); while (!ld_ready);
-    #1 ld_valid = 1'b0;
-    while (!ld_done) @(posedge clk);
-    check(!ld_err && fifo_pops == pops + 1, "first load after the bus reset failed");
-    fifo_expected = fifo_next;
-    $display("bus reset: refill, load and store answered with errors, first load after it clean");
+    all_three("bus reset");
+    $display("bus reset: refill, load and store answered with errors, the next three clean");
   endtask
 
   // After a core reset with all three outstanding, the master drops their responses and takes
@@ -393,25 +452,22 @@ module tb_axi_master;
     repeat (4) @(posedge clk);
     answered = ld_answered + st_answered + rf_answered;
     #1;
-    ld_addr = FIFO_ADDR;
-    ld_valid = 1'b1;
     core_rst_n = 1'b1;
     waited = 0;
-    do begin
-      @(posedge clk);
-      waited++;
-      if (ld_ready) begin
-        check(reads.size() == 0 && writes.size() == 0,
-              "master took a request before the old ones returned");
-      end
-    end while (!ld_ready);
-    #1 ld_valid = 1'b0;
-    check(ld_answered + st_answered + rf_answered == answered,
-          "the core saw a response from before its reset");
-    while (!ld_done) @(posedge clk);
-    check(!ld_err, "first load after the core reset failed");
-    fifo_expected = fifo_next;
-    $display("core reset: old responses dropped, first load taken after %0d cycles", waited);
+    fork
+      all_three("core reset");
+      do begin
+        @(posedge clk);
+        waited++;
+        if (rf_ready || ld_ready || st_ready) begin
+          check(reads.size() == 0 && writes.size() == 0 && !rvalid && !bvalid,
+                "master took a request before the old ones returned");
+          check(ld_answered + st_answered + rf_answered == answered,
+                "the core saw a response from before its reset");
+        end
+      end while (!(rf_ready || ld_ready || st_ready));
+    join
+    $display("core reset: old responses dropped, first request taken after %0d cycles", waited);
   endtask
 
   initial begin
