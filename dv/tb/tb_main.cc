@@ -1891,6 +1891,7 @@ int main(int argc, char** argv) {
         return 1;
       }
       checker.model().configWrite(addr, data);
+      if (addr == tb::CfgTraffic::REGISTER) cfgTraffic.preset(data);
       top->cfg_req_i = 0;
       tick();
       tick();

@@ -126,6 +126,9 @@ class CfgTraffic {
   unsigned transfers() const { return transfers_; }
   void stop() { background_ = 0; }
 
+  // Start from the value that the program's own configuration file wrote
+  void preset(uint32_t value) { candidates_ = {value}; }
+
   void coreReset(bool low, uint64_t now) {
     if (low) {
       coreLow_ = true;
