@@ -1048,25 +1048,33 @@ on every kept refill the way is marked as the most recently used of its set.
 
 On a miss the bundle is held back, the bundle fetched behind it is dropped, and fetch waits at
 the missed PC. The refill goes to an invalid way (way 0 first), or else to the least recently
-used way, which is invalidated as the refill starts. It reads the whole line as one 4-beat
-INCR burst on AXI ID 0. One refill is outstanding at a time, and no lookup is made while it
-runs, so a redirect to cached code waits for it while ITCM code runs on. Each beat's parity is
-taken as it arrives, and each entry is written after its second beat. The last write sets the
-tag and the valid bit, and the missed PC is then fetched again.
+used way. It is released only when every bundle ahead of the missed one has left D and no
+branch is left in RR or EX1. The missed bundle is then the next one that D would take, and no
+older branch can still send fetch elsewhere. Because the release follows D and the branches,
+it falls at the same point of the bundle stream in every checking mode (see "Cycle-count
+rules"). A redirect or FENCE.I before the release drops the miss and leaves the cache as it
+was. A
+released refill invalidates its way as its request goes out and reads the whole line as one
+4-beat INCR burst on AXI ID 0. One refill is outstanding at a time, and no lookup is made from
+the miss until the refill ends, so a redirect to cached code waits for it while ITCM code runs
+on. Each beat's parity is taken as it arrives, and each entry is written after its second
+beat. The last write sets the tag and the valid bit, and the missed PC is then fetched again.
 
 ==================================================== =========================================
 Event                                                Cycle
 ==================================================== =========================================
 F2 finds the miss                                    ``t``
-refill request taken by the AXI master               ``t + 1``
-``ARVALID`` high                                     ``t + 2`` at the earliest
-first R beat                                         ``r``, at least ``t + 3``
+refill released                                      ``s``, at least ``t``
+refill request taken by the AXI master               ``s + 1``
+``ARVALID`` high                                     ``s + 2`` at the earliest
+first R beat                                         ``r``, at least ``s + 3``
 bundle offered to D, beats back to back              ``r + 6``
 ==================================================== =========================================
 
-With a memory that accepts the address at once and returns the four beats back to back from
-the next cycle, the missed bundle reaches D 9 cycles after the miss (``MISS_CYCLES`` in
-``make test-unit-icache``). A beat gap delays it by the length of the gap.
+With nothing ahead of the miss (``s = t``) and a memory that accepts the address at once and
+returns the four beats back to back from the next cycle, the missed bundle reaches D 9 cycles
+after the miss (``MISS_CYCLES`` in ``make test-unit-icache``). A beat gap, or a release
+``n`` cycles after the miss, delays it by the same number of cycles.
 
 An error response on any beat, or a burst that ends before its fourth beat, keeps the line
 invalid and records its address. The missed bundle then reaches D as a precise instruction
@@ -1680,8 +1688,9 @@ Three rules make the split's extra cycle a pure delay:
 
 1. Interlocks are evaluated per bundle (see "Latencies").
 2. D takes no new bundle while it issues a second group, so fetch only fills its skid buffer
-   and ITCM code reaches D one cycle later. An I-cache miss is found in F2 whatever D does, so
-   refills are not delayed (see "Known deviations and limits").
+   and ITCM code reaches D one cycle later. An I-cache refill is released only when the
+   bundles ahead of the miss have left D and their branches have resolved, so it starts one
+   cycle later for every split bundle ahead of it, like the code around it (see "I-cache").
 3. The memory back end (bank grants, drains, read-modify-writes, scrubs and the full-buffer
    check) advances in steps. A step is every cycle except the one in which a split bundle's
    second group leaves EX1. That is the second group's first EX1 cycle, unless the first group
@@ -2221,11 +2230,6 @@ Known deviations and limits
 * A split cycle that falls inside a wait for an AXI response is absorbed by the wait, so in
   mandatory mode code that waits on the bus may take up to one cycle less per such split than
   off mode plus one cycle per split bundle.
-* An I-cache refill starts when F2 finds the miss, whatever D does, so in mandatory mode it can
-  start earlier relative to D than in off mode. With a bus whose delays vary from cycle to
-  cycle the refill then takes a different time, and the mandatory-mode rule holds only
-  approximately for code outside the ITCM. Opportunistic mode still takes exactly the cycles
-  of off mode there, because it never splits a bundle.
 * A divide whose two engines' quotients still differ after one restart is passed to the
   checker, which withholds it, and its replay divides again. Two upsets in one divide are
   needed for this.

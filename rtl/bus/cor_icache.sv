@@ -26,6 +26,10 @@ module cor_icache
     output logic                  fault_o,
     output cw32_t [NUM_SLOTS-1:0] cw_o,
 
+    // Refill start once the bundles ahead have issued, and its cancel by a redirect
+    input logic refill_go_i,
+    input logic refill_drop_i,
+
     // Invalidation and parity report
     input  logic flush_i,
     output logic parity_err_o,
@@ -111,6 +115,8 @@ module cor_icache
       .start_i      (miss_start),
       .start_line_i (check_line),
       .start_way_i  (victim),
+      .go_i         (refill_go_i),
+      .drop_i       (refill_drop_i),
       .flush_i      (flush_i),
       .busy_o       (refill_busy),
       .line_o       (refill_line),
@@ -235,15 +241,20 @@ module cor_icache
     end
   end
 
-  // Update the valid bits: flush, parity errors, the victim at a miss, the line at the end
+  // Update the valid bits: flush, parity errors, the victim once its request is out, the line at
+  // the end. The victim stays valid while its refill waits, because a dropped miss must leave the
+  // cache as it was. No lookup runs while the sequencer is busy.
   always_comb begin
     valid_d = valid;
     if (check_i) begin
       for (int unsigned way = 0; way < IC_WAYS; way++) begin
-        if (way_error[way] || (miss_start && victim == 1'(way))) begin
+        if (way_error[way]) begin
           valid_d[check_set][way] = 1'b0;
         end
       end
+    end
+    if (rf_valid_o) begin
+      valid_d[refill_line[IC_TAG_LSB-1:IC_LINE_SHIFT]][refill_way] = 1'b0;
     end
     if (refill_keep) begin
       valid_d[refill_line[IC_TAG_LSB-1:IC_LINE_SHIFT]][refill_way] = 1'b1;

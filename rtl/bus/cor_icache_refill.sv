@@ -15,6 +15,8 @@ module cor_icache_refill
     input  logic     start_i,
     input  ic_line_t start_line_i,
     input  logic     start_way_i,
+    input  logic     go_i,
+    input  logic     drop_i,
     input  logic     flush_i,
     output logic     busy_o,
     output ic_line_t line_o,
@@ -44,8 +46,9 @@ module cor_icache_refill
 
   localparam int unsigned HALF_WORDS = IC_ENTRY_WORDS / 2;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     RF_IDLE,
+    RF_WAIT,
     RF_ADDRESS,
     RF_BEATS,
     RF_FINISH
@@ -83,7 +86,10 @@ module cor_icache_refill
       .q_o   (ctrl)
   );
 
-  // Step through address, beats and the last write
+  // Step through the wait, address, beats and the last write
+  // The request waits until every bundle ahead of the miss has left D, so that the refill
+  // starts at the same point of the bundle stream in every checking mode. A redirect or a flush
+  // in that wait drops the miss before anything reaches the bus.
   // A burst that ends early counts as an error, so a short line is never kept.
   always_comb begin
     ctrl_d = ctrl;
@@ -95,12 +101,19 @@ module cor_icache_refill
     unique case (ctrl.state)
       RF_IDLE: begin
         if (start_i) begin
-          ctrl_d.state  = RF_ADDRESS;
+          ctrl_d.state  = go_i ? RF_ADDRESS : RF_WAIT;
           ctrl_d.line   = start_line_i;
           ctrl_d.way    = start_way_i;
           ctrl_d.beats  = '0;
           ctrl_d.err    = 1'b0;
           ctrl_d.cancel = 1'b0;
+        end
+      end
+      RF_WAIT: begin
+        if (drop_i || flush_i) begin
+          ctrl_d.state = RF_IDLE;
+        end else if (go_i) begin
+          ctrl_d.state = RF_ADDRESS;
         end
       end
       RF_ADDRESS: begin
@@ -160,6 +173,7 @@ module cor_icache_refill
   `COR_ASSERT(beat_expected, rf_beat_i |-> ctrl.state == RF_BEATS)
   `COR_ASSERT(four_beats_at_most, rf_beat_i && !rf_last_i |-> ctrl.beats != 2'd3)
   `COR_ASSERT(start_when_idle, start_i |-> ctrl.state == RF_IDLE)
+  `COR_ASSERT(wait_leaves_bus_idle, ctrl.state == RF_WAIT |-> !rf_valid_o)
   `COR_ASSERT(kept_line_complete, done_keep_o |-> ctrl.beats == 2'd0 && write_o)
   `COR_ASSERT_KNOWN(control_known, {busy_o, rf_valid_o, write_o, done_o})
 

@@ -89,6 +89,8 @@ module cor_front
   logic                       fe_valid;
   fe_bundle_t                 fe_bundle;
   logic                       de_ready;
+  logic                       de_drained;
+  logic                       branch_ahead;
   word_t                      itcm_fix_addr;
   word_t      [NUM_LOOPS-1:0] loop_ex1_count_q;
   word_t      [NUM_LOOPS-1:0] loop_ex1_through_q;
@@ -121,6 +123,17 @@ module cor_front
     end
   end
 
+  // Find a branch in RR or EX1, which the I-cache waits for before it refills
+  always_comb begin
+    branch_ahead = 1'b0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if ((rr_rec_o[lane].valid && rr_rec_o[lane].dec.fu == FU_BRANCH)
+          || (ex1_rec_i[lane].valid && ex1_rec_i[lane].dec.fu == FU_BRANCH)) begin
+        branch_ahead = 1'b1;
+      end
+    end
+  end
+
   cor_fetch #(
       .NUM_SLOTS    (NUM_SLOTS),
       .SCHEME       (SCHEME),
@@ -140,6 +153,7 @@ module cor_front
       .fe_valid_o        (fe_valid),
       .fe_bundle_o       (fe_bundle),
       .de_ready_i        (de_ready),
+      .ahead_done_i      (de_drained && !branch_ahead),
       .btb_upd_valid_i   (btb_upd_i.valid),
       .btb_upd_pc_i      (btb_upd_i.pc),
       .btb_upd_taken_i   (btb_upd_i.taken),
@@ -185,6 +199,7 @@ module cor_front
       .fe_valid_i      (fe_valid),
       .fe_bundle_i     (fe_bundle),
       .de_ready_o      (de_ready),
+      .drained_o       (de_drained),
       .kill_d_i        (kill_d_i),
       .hold_rr_i       (hold_rr_i),
       .kill_rr_i       (kill_rr_i),

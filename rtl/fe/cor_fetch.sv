@@ -33,6 +33,7 @@ module cor_fetch
     output logic       fe_valid_o,
     output fe_bundle_t fe_bundle_o,
     input  logic       de_ready_i,
+    input  logic       ahead_done_i,
 
     // BTB update at commit
     input logic  btb_upd_valid_i,
@@ -294,29 +295,38 @@ module cor_fetch
   assign f2_check = f2_valid && f2_in_cache && !f2_fault_q && !redirect_valid_i && cache_ready;
   assign f2_stop = cache_miss || cache_fault;
 
+  // Start a refill only once every bundle ahead of the miss has issued and its branches have
+  // resolved. A refill that starts earlier, or on a wrong path, would hide the cycles that
+  // mandatory mode adds for the bundles around it.
+  logic refill_go;
+
+  assign refill_go = skid_count == count_t'(0) && ahead_done_i;
+
   cor_icache #(
       .NUM_SLOTS(NUM_SLOTS)
   ) u_icache (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .lookup_i    (f1_fire && f1_in_cache && !mpu_deny_i),
-      .lookup_pc_i (f1_pc),
-      .ready_o     (cache_ready),
-      .check_i     (f2_check),
-      .check_pc_i  (f2_pc_q),
-      .hit_o       (cache_hit),
-      .miss_o      (cache_miss),
-      .fault_o     (cache_fault),
-      .cw_o        (cache_cw),
-      .flush_i     (icache_flush_i),
-      .parity_err_o(icache_parity_o),
-      .rf_valid_o  (rf_valid_o),
-      .rf_addr_o   (rf_addr_o),
-      .rf_ready_i  (rf_ready_i),
-      .rf_beat_i   (rf_beat_i),
-      .rf_data_i   (rf_data_i),
-      .rf_last_i   (rf_last_i),
-      .rf_err_i    (rf_err_i)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .lookup_i     (f1_fire && f1_in_cache && !mpu_deny_i),
+      .lookup_pc_i  (f1_pc),
+      .ready_o      (cache_ready),
+      .check_i      (f2_check),
+      .check_pc_i   (f2_pc_q),
+      .hit_o        (cache_hit),
+      .miss_o       (cache_miss),
+      .fault_o      (cache_fault),
+      .cw_o         (cache_cw),
+      .refill_go_i  (refill_go),
+      .refill_drop_i(redirect_valid_i),
+      .flush_i      (icache_flush_i),
+      .parity_err_o (icache_parity_o),
+      .rf_valid_o   (rf_valid_o),
+      .rf_addr_o    (rf_addr_o),
+      .rf_ready_i   (rf_ready_i),
+      .rf_beat_i    (rf_beat_i),
+      .rf_data_i    (rf_data_i),
+      .rf_last_i    (rf_last_i),
+      .rf_err_i     (rf_err_i)
   );
 
   // DMA beats into ITCM rows

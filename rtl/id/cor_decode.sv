@@ -20,6 +20,7 @@ module cor_decode
     input  logic                       fe_valid_i,
     input  fe_bundle_t                 fe_bundle_i,
     output logic                       de_ready_o,
+    output logic                       drained_o,
     input  logic                       kill_d_i,
     input  logic                       hold_rr_i,
     input  logic                       kill_rr_i,
@@ -247,6 +248,7 @@ module cor_decode
 
   // Collect bundle and group properties
   logic [MAX_SLOTS-1:0] slot_system;
+  logic [MAX_SLOTS-1:0] slot_branch;
   logic [MAX_SLOTS-1:0] slot_store;
   logic [MAX_SLOTS-1:0] slot_late;
   logic [MAX_SLOTS-1:0] slot_reads_late;
@@ -256,6 +258,7 @@ module cor_decode
 
   for (genvar s = 0; s < MAX_SLOTS; s++) begin : gen_props
     assign slot_system[s] = slot_live[s] && slot_dec[s].fu == FU_SYS;
+    assign slot_branch[s] = slot_dec[s].fu == FU_BRANCH;
     assign slot_store[s] = slot_live[s] && slot_dec[s].op inside {OP_SB, OP_SH, OP_SW};
     assign slot_late[s] = slot_live[s] && slot_dec[s].rd_we
                           && slot_dec[s].op inside {OP_LB, OP_LH, OP_LW, OP_LBU, OP_LHU,
@@ -331,6 +334,13 @@ module cor_decode
   end
 
   assign de_ready_o = ready_q;
+
+  // Tell fetch when D holds no bundle after this cycle, counting a bundle with a branch until
+  // it reaches RR, where fetch sees the branch itself
+  logic bundle_branch;
+
+  assign bundle_branch = |(slot_live & slot_branch);
+  assign drained_o = !skid_valid_q && (!d_valid_q || (bundle_done && !bundle_branch));
 
   // Request one ITCM correction per bundle
   logic  [MAX_SLOTS-1:0] fix_slots;

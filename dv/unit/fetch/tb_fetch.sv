@@ -91,6 +91,7 @@ module tb_fetch;
       .fe_valid_o      (fe_valid),
       .fe_bundle_o     (fe_bundle),
       .de_ready_i      (de_ready),
+      .ahead_done_i    (1'b1),
       .btb_upd_valid_i (btb_upd_valid),
       .btb_upd_pc_i    (btb_upd_pc),
       .btb_upd_taken_i (btb_upd_taken),

@@ -18,6 +18,7 @@ module tb_icache;
   localparam int unsigned HOT_SETS = 6;
   localparam int unsigned HOT_TAGS = 4;
   localparam int unsigned MISS_CYCLES = 9;
+  localparam int unsigned HELD_CYCLES = 5;
 
   // Clock, reset and the cache ports
   logic clk = 1'b0;
@@ -34,6 +35,8 @@ module tb_icache;
   cw32_t [NUM_SLOTS-1:0] cw;
   logic flush = 1'b0;
   logic parity_err;
+  logic refill_go = 1'b1;
+  logic refill_drop = 1'b0;
 
   // Refill port between the cache and the master
   logic rf_valid;
@@ -64,26 +67,28 @@ module tb_icache;
   cor_icache #(
       .NUM_SLOTS(NUM_SLOTS)
   ) dut (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .lookup_i    (lookup),
-      .lookup_pc_i (lookup_pc),
-      .ready_o     (ready),
-      .check_i     (check),
-      .check_pc_i  (check_pc),
-      .hit_o       (hit),
-      .miss_o      (miss),
-      .fault_o     (fault),
-      .cw_o        (cw),
-      .flush_i     (flush),
-      .parity_err_o(parity_err),
-      .rf_valid_o  (rf_valid),
-      .rf_addr_o   (rf_addr),
-      .rf_ready_i  (rf_ready),
-      .rf_beat_i   (rf_beat),
-      .rf_data_i   (rf_data),
-      .rf_last_i   (rf_last),
-      .rf_err_i    (rf_err)
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .lookup_i     (lookup),
+      .lookup_pc_i  (lookup_pc),
+      .ready_o      (ready),
+      .check_i      (check),
+      .check_pc_i   (check_pc),
+      .hit_o        (hit),
+      .miss_o       (miss),
+      .fault_o      (fault),
+      .cw_o         (cw),
+      .refill_go_i  (refill_go),
+      .refill_drop_i(refill_drop),
+      .flush_i      (flush),
+      .parity_err_o (parity_err),
+      .rf_valid_o   (rf_valid),
+      .rf_addr_o    (rf_addr),
+      .rf_ready_i   (rf_ready),
+      .rf_beat_i    (rf_beat),
+      .rf_data_i    (rf_data),
+      .rf_last_i    (rf_last),
+      .rf_err_i     (rf_err)
   );
 
   cor_axi_master #(
@@ -193,6 +198,7 @@ module tb_icache;
   way_model_t ways[IC_SETS][IC_WAYS];
   bit lru[IC_SETS];
   bit pending;
+  bit pending_waiting;
   word_t pending_line;
   int unsigned pending_way;
   bit pending_cancel;
@@ -215,6 +221,8 @@ module tb_icache;
   int unsigned cancelled;
   int unsigned copy_flips;
   int unsigned kills;
+  int unsigned waits;
+  int unsigned dropped;
   int unsigned refills;
   int unsigned max_refill_cycles;
   int unsigned miss_cycle;
@@ -241,6 +249,7 @@ module tb_icache;
     end
     foreach (lru[set]) lru[set] = 1'b0;
     pending = 1'b0;
+    pending_waiting = 1'b0;
     fault_valid = 1'b0;
   endtask
 
@@ -253,10 +262,6 @@ module tb_icache;
     int unsigned victim;
     parity  = 1'b0;
     hit_way = 0;
-    if (fault_valid && fault_line == line_of(pc)) begin
-      fault_valid = 1'b0;
-      return 2;
-    end
 
     for (int way = 0; way < int'(IC_WAYS); way++) begin
       way_model_t entry = ways[set][way];
@@ -269,6 +274,12 @@ module tb_icache;
         else parity_data++;
         ways[set][way].valid = 1'b0;
       end
+    end
+
+    // A recorded refill error answers first, but the parity check above still runs
+    if (fault_valid && fault_line == line_of(pc)) begin
+      fault_valid = 1'b0;
+      return 2;
     end
 
     for (int way = 0; way < int'(IC_WAYS); way++) begin
@@ -286,8 +297,8 @@ module tb_icache;
       victim = int'(lru[set]);
       evictions++;
     end
-    ways[set][victim].valid = 1'b0;
     pending = 1'b1;
+    pending_waiting = 1'b1;
     pending_line = line_of(pc);
     pending_way = victim;
     pending_cancel = 1'b0;
@@ -295,6 +306,19 @@ module tb_icache;
     fault_valid = 1'b0;
     return 1;
   endfunction
+
+  // Let the pending refill onto the bus, which gives up the victim's line
+  task automatic release_refill();
+    ways[set_of(pending_line)][pending_way].valid = 1'b0;
+    pending_waiting = 1'b0;
+  endtask
+
+  // Drop a refill that still waits, leaving the victim as it was
+  task automatic drop_refill();
+    pending = 1'b0;
+    pending_waiting = 1'b0;
+    dropped++;
+  endtask
 
   // Finish the pending refill once the cache is ready again
   task automatic complete_refill(int unsigned refill_cycles);
@@ -361,6 +385,9 @@ module tb_icache;
   task automatic sample_bus();
     if (arvalid && arready) begin
       if (burst_active) fail("second refill address while one is outstanding");
+      if (!pending || pending_waiting || araddr != pending_line) begin
+        fail($sformatf("refill address %08x with no released refill", araddr));
+      end
       if (arid != '0 || arlen != 8'd3 || arsize != 3'd4 || arburst != BURST_INCR) begin
         fail($sformatf(
              "refill request id %0d len %0d size %0d burst %0d", arid, arlen, arsize, arburst));
@@ -400,6 +427,8 @@ module tb_icache;
   word_t next_pc;
   bit flush_request;
   int unsigned kill_percent;
+  int unsigned go_percent;
+  int unsigned drop_percent;
   int unsigned wait_cycles;
   bit fetch_hold;
 
@@ -469,8 +498,14 @@ module tb_icache;
   // One clock cycle: inputs after the falling edge, checks just before the rising edge
   task automatic step();
     bit outcome_kill;
+    bit wait_drop;
     drive_bus();
     if (pending && ready) complete_refill(wait_cycles);
+
+    // Hold the refill as decode would while older bundles issue, and redirect some waits
+    refill_go = $urandom_range(0, 99) < go_percent;
+    wait_drop = pending && pending_waiting && $urandom_range(0, 99) < drop_percent;
+    refill_drop = wait_drop;
 
     // Decide the F2 check, the F1 lookup and the flush
     outcome_kill = f2_valid && $urandom_range(0, 99) < kill_percent;
@@ -488,6 +523,16 @@ module tb_icache;
     #3;
     cycle++;
     if (check) check_result();
+    if (pending && pending_waiting) begin
+      if (wait_drop || (flush && !(check && miss))) begin
+        drop_refill();
+        next_pc = random_pc();
+      end else if (refill_go) begin
+        release_refill();
+      end else if (check && miss) begin
+        waits++;
+      end
+    end
     if (flush) begin
       if (pending && !(check && miss)) pending_cancel = 1'b1;
       model_flush();
@@ -607,6 +652,8 @@ module tb_icache;
     r_gap_max = 2;
     first_delay_max = 6;
     kill_percent = 0;
+    go_percent = 100;
+    drop_percent = 0;
     fetch_hold = 1'b1;
     flush_request = 1'b0;
     f2_valid = 1'b0;
@@ -639,6 +686,45 @@ module tb_icache;
              hit_cycle - miss_cycle);
     if (hit_cycle - miss_cycle != MISS_CYCLES)
       fail("refill latency differs from the specification");
+
+    // A refill held back while older bundles issue starts when released, no earlier
+    $display("[%0d] refill held until the bundles ahead have issued", cycle);
+    go_percent = 0;
+    next_pc = line_a + 2 * LINE_BYTES;
+    fetch_hold = 1'b0;
+    while (!pending) step();
+    fetch_hold  = 1'b1;
+    start_count = misses;
+    repeat (HELD_CYCLES) begin
+      if (arvalid) fail("refill request before its release");
+      step();
+    end
+    go_percent = 100;
+    access (line_a + 2 * LINE_BYTES);
+    $display("[%0d] held miss to hit in %0d cycles", cycle, hit_cycle - miss_cycle);
+    if (hit_cycle - miss_cycle != MISS_CYCLES + HELD_CYCLES + 1)
+      fail("held refill latency is wrong");
+
+    // A redirect during the hold drops the miss and keeps the victim line
+    $display("[%0d] redirect while a refill is held", cycle);
+    access (line_a + 2 * LINE_BYTES + WAY_BYTES);
+    go_percent = 0;
+    next_pc = line_a + 2 * LINE_BYTES + 2 * WAY_BYTES;
+    fetch_hold = 1'b0;
+    while (!pending) step();
+    fetch_hold   = 1'b1;
+    drop_percent = 100;
+    step();
+    drop_percent = 0;
+    go_percent   = 100;
+    if (pending || dropped != 1) fail("held refill not dropped by the redirect");
+    repeat (3) step();
+    if (!ready || arvalid) fail("dropped refill left the cache busy or reached the bus");
+    start_count = misses;
+    access (line_a + 2 * LINE_BYTES);
+    access (line_a + 2 * LINE_BYTES + WAY_BYTES);
+    if (misses != start_count) fail("a dropped refill evicted its victim");
+
     ar_ready_percent = 60;
     r_gap_max = 2;
     first_delay_max = 6;
@@ -722,8 +808,11 @@ module tb_icache;
     access (CODE_BASE + 40 * LINE_BYTES);
     if (misses != start_count + 2) fail("a refill from before the core reset was kept");
 
-    // Bus reset alone with a refill on the bus: the bundle faults, and the next fetch refills
+    // Bus reset alone with a refill on the bus: the bundle faults, and the next fetch refills.
+    // Both ways of the set hold lines first, so the victim must not keep its old data.
     $display("[%0d] bus reset during a refill", cycle);
+    access (CODE_BASE + 44 * LINE_BYTES + WAY_BYTES);
+    access (CODE_BASE + 44 * LINE_BYTES + 2 * WAY_BYTES);
     next_pc = CODE_BASE + 44 * LINE_BYTES;
     fetch_hold = 1'b0;
     while (!burst_active) step();
@@ -736,13 +825,21 @@ module tb_icache;
     access (CODE_BASE + 44 * LINE_BYTES);
     if (faults != start_count + 1) fail("bus reset did not end the refill in a fault");
     access (CODE_BASE + 44 * LINE_BYTES);
+    start_count = misses;
+    access (CODE_BASE + 44 * LINE_BYTES + 2 * WAY_BYTES);
+    access (CODE_BASE + 44 * LINE_BYTES + WAY_BYTES);
+    if (misses != start_count + 1) fail("the cut refill's victim was kept");
 
     // Random traffic with redirects, flushes, flips and copy upsets
     $display("[%0d] random traffic", cycle);
     kill_percent = 5;
+    go_percent = 60;
+    drop_percent = 5;
     next_pc = random_pc();
     run_random(RANDOM_CYCLES);
     kill_percent = 0;
+    go_percent   = 100;
+    drop_percent = 0;
     fetch_hold   = 1'b1;
     repeat (50) step();
 
@@ -753,8 +850,10 @@ module tb_icache;
     $display("[%0d] totals: %0d refills (%0d cancelled, longest %0d cycles), %0d killed checks",
              cycle, refills, cancelled, max_refill_cycles, kills);
     $display("[%0d] totals: %0d single-copy upsets of the valid bits", cycle, copy_flips);
+    $display("[%0d] totals: %0d held refills, %0d dropped in the hold", cycle, waits, dropped);
     if (hits < 3000 || misses < 1000 || evictions < 200 || parity_tag < 20 || parity_data < 20
-        || faults < 20 || flushes < 30 || cancelled < 5 || kills < 200 || copy_flips < 100) begin
+        || faults < 20 || flushes < 30 || cancelled < 5 || kills < 200 || copy_flips < 100
+        || waits < 200 || dropped < 20) begin
       fail("a corner of the test was not reached");
     end
 
