@@ -365,6 +365,12 @@ D and RR are frozen for that cycle, because the refetched bundle has caught up w
 while off mode keeps it one cycle further back. The BTB is trained when the last group of
 the branch's bundle commits.
 
+The BTB has 64 entries, indexed by the bundle address bits above the bundle offset and tagged
+with the rest of the bundle PC. Its targets are full word addresses, so it predicts branches in
+the ITCM and in cached code alike. A bundle that commits with a taken branch allocates its
+entry, and one that commits without clears the entry that holds its tag. A flip in the BTB can only cause a mispredict, which EX1
+corrects, so its entries have one copy each.
+
 Bypass
 ~~~~~~
 
@@ -1037,8 +1043,7 @@ the bundle's PC, checks the parity of both tags and of both entries, encodes the
 bundle in SECDED form and selects the way that hits. A hit therefore delivers one bundle per
 cycle with the timing of the ITCM, and from D on a cached bundle is handled exactly as an
 ITCM bundle. The MPU fetch check and the phase-table lookup take the fetch address in F1 in
-the same way for both. The BTB predicts only branches in the ITCM, so a taken branch in cached
-code costs the mispredict penalty.
+the same way for both, and so does the BTB (see "Branches").
 
 A way hits when it is valid, its tag has good parity and matches, and its entry has good
 parity. A valid way whose tag fails parity, or whose tag matches while its entry fails parity,

@@ -3,9 +3,8 @@
 module cor_btb
   import cor_pkg::*;
 #(
-    parameter int unsigned NUM_SLOTS  = 8,
-    parameter int unsigned ITCM_BYTES = 128 * 1024,
-    parameter int unsigned ENTRIES    = 64
+    parameter int unsigned NUM_SLOTS = 8,
+    parameter int unsigned ENTRIES   = 64
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -23,25 +22,17 @@ module cor_btb
   `include "cor_assert.svh"
 
   localparam int unsigned BUNDLE_SHIFT = $clog2(4 * NUM_SLOTS);
-  localparam int unsigned ITCM_ADDR_W = $clog2(ITCM_BYTES);
   localparam int unsigned INDEX_W = $clog2(ENTRIES);
   localparam int unsigned TAG_LSB = BUNDLE_SHIFT + INDEX_W;
-  localparam int unsigned TAG_W = ITCM_ADDR_W - TAG_LSB;
-  localparam int unsigned TARGET_W = ITCM_ADDR_W - 2;
+  localparam int unsigned TAG_W = XLEN - TAG_LSB;
+  localparam int unsigned TARGET_W = XLEN - 2;
 
   `COR_STATIC_ASSERT(gen_entries_check, (ENTRIES & (ENTRIES - 1)) == 0,
                      "BTB entries must be a power of two")
-  `COR_STATIC_ASSERT(gen_tag_check, ITCM_ADDR_W > TAG_LSB,
-                     "ITCM must hold more bundles than the BTB has entries")
 
   typedef logic [INDEX_W-1:0] index_t;
   typedef logic [TAG_W-1:0] tag_t;
   typedef logic [TARGET_W-1:0] target_t;
-
-  // Tags and targets cover only the ITCM because fetch faults everywhere else.
-  function automatic logic in_itcm(logic [XLEN-1:ITCM_ADDR_W] upper);
-    return upper == ITCM_BASE[XLEN-1:ITCM_ADDR_W];
-  endfunction
 
   // Ignore the offset within a bundle
   /* verilator lint_off UNUSEDSIGNAL */
@@ -62,19 +53,14 @@ module cor_btb
 
   // Look up the fetch PC
   assign lookup_index = lookup_pc_i[TAG_LSB-1:BUNDLE_SHIFT];
-  assign hit_o = valid_q[lookup_index] && in_itcm(
-      lookup_pc_i[XLEN-1:ITCM_ADDR_W]
-  ) && tag_q[lookup_index] == lookup_pc_i[ITCM_ADDR_W-1:TAG_LSB];
-  assign target_o = {ITCM_BASE[XLEN-1:ITCM_ADDR_W], target_q[lookup_index], 2'b00};
+  assign hit_o = valid_q[lookup_index] && tag_q[lookup_index] == lookup_pc_i[XLEN-1:TAG_LSB];
+  assign target_o = {target_q[lookup_index], 2'b00};
 
-  // Allocate taken branches, drop an entry whose branch fell through
+  // Allocate taken branches in the ITCM and in cached code, drop an entry whose branch fell
+  // through. The tag is the whole bundle PC, so no two regions alias.
   assign upd_index = upd_pc_i[TAG_LSB-1:BUNDLE_SHIFT];
-  assign upd_tag = upd_pc_i[ITCM_ADDR_W-1:TAG_LSB];
-  assign upd_alloc = upd_valid_i && upd_taken_i && in_itcm(
-      upd_pc_i[XLEN-1:ITCM_ADDR_W]
-  ) && in_itcm(
-      upd_target_i[XLEN-1:ITCM_ADDR_W]
-  );
+  assign upd_tag = upd_pc_i[XLEN-1:TAG_LSB];
+  assign upd_alloc = upd_valid_i && upd_taken_i;
   assign upd_clear = upd_valid_i && !upd_alloc && valid_q[upd_index] && tag_q[upd_index] == upd_tag;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -90,11 +76,10 @@ module cor_btb
   always_ff @(posedge clk_i) begin
     if (upd_alloc) begin
       tag_q[upd_index]    <= upd_tag;
-      target_q[upd_index] <= upd_target_i[ITCM_ADDR_W-1:2];
+      target_q[upd_index] <= upd_target_i[XLEN-1:2];
     end
   end
 
-  `COR_ASSERT(hit_inside_itcm, hit_o |-> in_itcm(lookup_pc_i[XLEN-1:ITCM_ADDR_W]))
   `COR_ASSERT(update_known, !$isunknown(upd_valid_i))
 
 endmodule

@@ -248,8 +248,7 @@ module cor_fetch
 
   // Branch target buffer
   cor_btb #(
-      .NUM_SLOTS (NUM_SLOTS),
-      .ITCM_BYTES(ITCM_BYTES)
+      .NUM_SLOTS(NUM_SLOTS)
   ) u_btb (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),

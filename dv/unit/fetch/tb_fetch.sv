@@ -201,6 +201,7 @@ module tb_fetch;
   int unsigned redirects;
   int unsigned inner_entries;
   int unsigned btb_hits;
+  int unsigned btb_cache_hits;
   int unsigned faults;
   int unsigned fixes_checked;
   int unsigned stall_cycles;
@@ -405,6 +406,7 @@ module tb_fetch;
     if (!fault && in_cache(expected_pc)) cached_bundles++;
     if (expected_pc != bundle_base(expected_pc)) inner_entries++;
     if (hit) btb_hits++;
+    if (hit && in_cache(expected_pc)) btb_cache_hits++;
     if (fault) begin
       faults++;
       if (in_cache(expected_pc)) refill_faults++;
@@ -470,7 +472,7 @@ module tb_fetch;
     // Apply the BTB update of this cycle
     if (btb_upd_valid) begin
       int entry = int'((btb_upd_pc / BUNDLE_BYTES) % BTB_ENTRIES);
-      if (btb_upd_taken && in_itcm(btb_upd_target)) begin
+      if (btb_upd_taken) begin
         btb_valid[entry]  = 1'b1;
         btb_bundle[entry] = bundle_base(btb_upd_pc);
         btb_target[entry] = btb_upd_target;
@@ -717,6 +719,7 @@ module tb_fetch;
     end else if ($urandom_range(0, 99) < 3 && !force_redirect) begin
       btb_upd_valid = 1'b1;
       btb_upd_pc = ITCM_BASE + BUNDLE_BYTES * $urandom_range(0, REGION_BUNDLES - 1);
+      if ($urandom_range(0, 3) == 0) btb_upd_pc = CODE_BASE + BUNDLE_BYTES * $urandom_range(0, 31);
       btb_upd_taken = $urandom_range(0, 9) < 8;
       btb_upd_target = random_target();
       if ($urandom_range(0, 1) != 0) begin
@@ -864,13 +867,14 @@ module tb_fetch;
     $display(
         "[%0d] totals: %0d BTB hits, %0d faults, %0d fixes, %0d stall cycles, %0d full-skid cycles",
         cycle, btb_hits, faults, fixes_checked, stall_cycles, skid_full_cycles);
+    $display("[%0d] totals: %0d BTB hits in cached code", cycle, btb_cache_hits);
     $display("[%0d] totals: %0d redirects while the ITCM port was taken, %0d flipped NOP words",
              cycle, redirects_while_busy, flipped_nops);
     $display("[%0d] totals: %0d single-copy upsets of the fetch state", cycle, upsets);
     $display("[%0d] totals: %0d cached bundles, %0d refills, %0d refill faults, %0d flushes",
              cycle, cached_bundles, refills, refill_faults, flushes);
     if (redirects < 100 || redirects_with_skid < 10 || redirects_while_busy < 5 || flipped_nops < 5
-        || upsets < 100 || inner_entries < 50 || btb_hits < 100
+        || upsets < 100 || inner_entries < 50 || btb_hits < 100 || btb_cache_hits < 20
         || faults < 20 || fixes_checked < 10 || stall_cycles < 1000 || skid_full_cycles < 100
         || cached_bundles < 500 || refills < 200 || refill_faults < 5 || flushes < 10) begin
       fail("a corner of the test was not reached");
