@@ -191,6 +191,34 @@ the registered events of the safety manager and a split of each EX1 product into
 gave -876 ps. The split was the first attempt at the lane multiplier. The first attempt at the
 fetch path took the self-test's marker out of the fetch redirect.
 
+I-cache F2 path
+---------------
+
+The I-cache's F2 path runs from the tag and data macros through the tag compare, the parity
+check of both entries, the way select and the SECDED encoding, then through predecode and the
+fetch skid select into D's bundle register. Each ``make synth`` reports the paths that start at
+the I-cache macros in ``icache_f2.rpt`` (the four worst, cell by cell) and ``icache_f2_end.rpt``
+(every endpoint), and prints their worst slack in the summary.
+
+``make synth`` on the large build gave the figures below. The run had the refill wait for the
+bundles ahead of a miss, but not yet for the branches in RR and EX1, and the BTB still held
+ITCM branches only. Neither change is on the F2 path. The path meets the clock, so F2 is not
+pipelined.
+
+========================================= ====================================================
+Figure                                    Value (``make synth``)
+========================================= ====================================================
+worst setup slack of the I-cache paths    +471 ps
+arrival at the endpoint                   1,986 ps, of which 218 ps is the macro's read
+worst endpoint                            a bit of D's bundle register (``d_q``), from a data
+                                          macro of way 0
+endpoints reached from the I-cache macros 3,111, none failing
+========================================= ====================================================
+
+The same run gave 399,757 cells, 51,656 registers, 222,444 um2, a worst setup slack of
+-391 ps and a total negative slack of -402,973 ps for the whole design. Its worst path is the
+fetch unit's ITCM read-row register (``rd_row_q``), fed from the loop CSR copies.
+
 Triplicated registers
 ---------------------
 
