@@ -21,9 +21,6 @@ Failing tests
 Each program below is listed in ``dv/tests/known_fail.txt`` with the builds and modes in which
 it fails. ``make test`` reports them and does not fail on them.
 
-* ``rand_large_3`` (large build) and ``rand_p8_1`` (paired 8-slot), mandatory mode only: the
-  cycle count differs from off mode plus one per split bundle by one or two cycles, see "Missed
-  targets".
 * ``store_device`` (large and paired 8-slot builds, mandatory mode) takes one cycle fewer than
   off mode plus one per split bundle. The device load at ``0xae0`` waits for the write response
   of the device store before it, and that wait absorbs the split of the bundle in between, as
@@ -35,9 +32,9 @@ it fails. ``make test`` reports them and does not fail on them.
   the AXI master's write address channel fires the master's ``aw_held`` assertion in
   ``cor_axi_master.sv`` (cycle 193 on the paired 2-slot build in off mode). The cause is not
   found.
-* Four programs with bus traffic give the model's results but miss the mandatory-mode cycle
-  rule, although every mode now meets the same bus delays. The table gives the first bundle
-  whose completion leaves off mode plus one cycle per split bundle (``+commit_log`` and
+* Two programs with bus traffic give the model's results but miss the mandatory-mode cycle
+  rule, although every mode meets the same bus delays. The table gives the first bundle whose
+  completion leaves off mode plus one cycle per split bundle (``+commit_log`` and
   ``dv/tb/mode_compare.py``, seed 1).
 
   ===================== ======= ========== ======================================================
@@ -46,19 +43,14 @@ it fails. ``make test`` reports them and does not fail on them.
   ``ext_calls``         large   -3         ``0x800000C0`` at cycle 143 (off 135), in code outside
                                            the ITCM
   ``ext_calls``         p2      -3         ``0x80000030`` at cycle 137 (off 118)
-  ``randdev_large_2``   large   -4         ``0x1A80`` at cycle 1654 (off 1418), a device load in
-                                           slot 1 behind two device stores in ``0x1A60``
-  ``randdev_p2_1``      p2      +20        ``0x648`` at cycle 1127 (off 938), a device store in
-                                           slot 0 and a ``rem`` in slot 1, behind a device load
-  ``randdev_p8_1``      p8      +9         ``0x1780`` at cycle 1443 (off 1241), divides in slots
-                                           1 and 5, behind a device load in ``0x1760``
+  ``randdev_p8_1``      p8      -2         ``0x1160`` at cycle 670 (off 575), a device load
+                                           behind the device store of ``0x10E0``
   ===================== ======= ========== ======================================================
 
   The ``ext_calls`` runs match the known deviation for refills, which start when F2 finds the
-  miss. The ``randdev_large_2`` run takes 4 cycles fewer over one bundle, more than the one
-  cycle per split that an AXI wait may absorb. In ``randdev_p2_1`` and ``randdev_p8_1`` a split
-  bundle with a divide right behind a device load takes 7 to 14 cycles more than off mode
-  each time it runs, and no deviation allows that. The causes are not found.
+  miss. In ``randdev_p8_1`` the device load waits for the write response of the store before
+  it, and that wait absorbs the splits of the two bundles in between, as the known deviation
+  for AXI waits allows.
 * ``safety_clear_order`` (every build and mode): a window load of a counter or a syndrome in the
   bundle right after a window store to ``SAFE_CLEAR`` reads the value from before the clear
   (on the large build, ``CNT_DTCM_CORR`` read 1 at bundle ``0x720`` after the counter clear at
@@ -79,11 +71,19 @@ Missed targets and open results
 -------------------------------
 
 * Mandatory mode takes exactly one cycle more per split bundle than off mode on every program
-  but the two random programs and the programs with bus traffic listed above, which differ by one or two cycles and by the figures of their table (``make test``, which now fails any other program whose count differs). This is the
-  second attempt at the target: the first met it on 156 of 194 programs, and the divider rule,
-  the held-group bypass and the step rule of this release brought the rest in. Counting a
-  store's drain steps from the cycle its group leaves EX2 brought ``rand_large_4`` and
-  ``rand_large_5`` in. The cause of the remaining differences is not found.
+  of the large, paired 2-slot and paired 8-slot builds but ``store_device`` and the programs
+  with bus traffic listed above (``make tb-test-large``, ``make tb-test-p2`` and
+  ``make tb-test-p8``, which fail any other program whose count differs). Two causes were found
+  in this release. A divide in an upper slot started while an older group waited in EX2 in off
+  mode, but only after that wait in mandatory mode, where its slot runs in the second group.
+  The stores of a first group also counted their drain steps while the second group waited for
+  a quotient. The fixes brought ``rand_large_3``, ``rand_p8_1``, ``randdev_large_2`` and
+  ``randdev_p2_1`` in.
+* An upper-slot divide now waits in every mode while the group in EX2 is held, so it no longer
+  overlaps a device access or a bank wait of the bundle before it. This costs off mode cycles
+  where a program has such a divide right behind a device load: ``randdev_p2_1`` takes 1463
+  cycles in off mode instead of 1443 and ``randdev_p8_1`` 2649 instead of 2628
+  (``make tb-test-p2`` and ``make tb-test-p8``).
 * Timing at 400 MHz is not met at the ASAP7 slow corner (``make synth``). After the second
   attempt at each failing path group, the large build's worst setup slack is -333 ps and its
   total negative slack -373,307 ps, with failing endpoints in seven units: the lanes (-333 ps,

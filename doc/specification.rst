@@ -339,6 +339,14 @@ bundle is in flight, which is the case once the older divide's group leaves EX2.
 every mode, so the engines' timeline in mandatory mode is that of off mode with the split
 cycles inserted.
 
+A divide in slot ``H`` or above also waits while the group in EX2 is held for any other reason
+(a bank, a drain or a device access), and starts in the cycle its group leaves EX1. Mandatory
+mode runs that slot in the second group, which waits in RR behind its first group until EX2
+moves, so off and opportunistic mode start it no earlier. This does not apply to a second
+group, whose divides start in its first EX1 cycle as described above, or to the dedicated
+scheme, which has no such slots. Note that an upper-slot divide right behind a device load
+therefore does not overlap the load's bus access in any mode.
+
 A divide in a later slot than an exception of its own group is not waited for, because it
 will not commit. Its engine is released as the group leaves EX2.
 
@@ -1696,11 +1704,13 @@ Three rules make the split's extra cycle a pure delay:
    EX2, that cycle included when it is a step. Steps that the group waits in EX2 do not count,
    because in off mode its store is committed only three cycles after it leaves EX2. A first
    group always leaves EX2 in the skipped step, so counting its wait would let its stores drain
-   one step early in mandatory mode.
+   one step early in mandatory mode. For the same reason the stores of a first group do not
+   count the steps in which their second group waits in EX2 for a quotient, because off mode
+   allocates them only when the whole bundle leaves EX2.
 
 The divider engines follow the same timeline because a bundle's divides start only after every
-older divide has left EX2 (see "Latencies"), and branches redirect as described under
-"Branches".
+older divide has left EX2, and an upper-slot divide only once EX2 moves (see "Latencies").
+Branches redirect as described under "Branches".
 
 These figures hold with the self-test off and the bus idle. A split cycle that falls inside a
 wait for an AXI response is absorbed by the wait (see "Known deviations and limits").

@@ -62,6 +62,7 @@ module cor_check_commit
     output word_t redirect_pc_o,
     output logic  rollback_redirect_valid_o,
     output logic  step_o,
+    output logic  drain_pause_o,
     output logic  pipe_empty_o,
 
     // Machine state and interrupts from the system block
@@ -509,6 +510,7 @@ module cor_check_commit
       .stage_busy_i             (stage_busy),
       .sb_empty_i               (sb_empty_i),
       .step_o                   (step_o),
+      .drain_pause_o            (drain_pause_o),
       .pipe_empty_o             (pipe_empty_o)
   );
 

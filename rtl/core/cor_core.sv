@@ -125,6 +125,7 @@ module cor_core
   word_t redirect_pc;
   logic rollback_redirect_valid;
   logic step;
+  logic drain_pause;
   logic pipe_empty;
   logic [NUM_PAIRS-1:0] faulty_pairs;
   logic fatal;
@@ -383,6 +384,7 @@ module cor_core
       .commit_st_i     (commit_dtcm_st),
       .flush_i         (sb_flush),
       .step_i          (step),
+      .drain_pause_i   (drain_pause),
       .replay_window_i (replay_window),
       .sb_stall_o      (sb_stall),
       .sb_empty_o      (sb_empty),
@@ -487,6 +489,7 @@ module cor_core
       .redirect_pc_o            (redirect_pc),
       .rollback_redirect_valid_o(rollback_redirect_valid),
       .step_o                   (step),
+      .drain_pause_o            (drain_pause),
       .pipe_empty_o             (pipe_empty),
       .irq_valid_i              (irq_valid),
       .irq_source_i             (irq_source),

@@ -54,6 +54,7 @@ module cor_pipe_ctrl
     input  logic stage_busy_i,
     input  logic sb_empty_i,
     output logic step_o,
+    output logic drain_pause_o,
     output logic pipe_empty_o
 );
 
@@ -63,6 +64,7 @@ module cor_pipe_ctrl
   logic  stall_ck;
   logic  resolve;
   logic  second_leave;
+  logic  ex2_second_q;
   logic  redirect_held_q;
   logic  refetch_freeze;
   logic  mispredict_q;
@@ -159,6 +161,20 @@ module cor_pipe_ctrl
                         && !kill_ex1_o && !flush_ahead_i;
   assign step_o = !second_leave;
 
+  // Pause the drain count of a first group's stores while its second group waits for a quotient
+  // Off mode allocates those stores only when the whole bundle leaves EX2.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ex2_second_q <= 1'b0;
+    end else if (kill_ex2_o) begin
+      ex2_second_q <= 1'b0;
+    end else if (!hold_ex2_o) begin
+      ex2_second_q <= ex1_leave_o && ex1_rec_i[0].grp.second;
+    end
+  end
+
+  assign drain_pause_o = ex2_second_q && |div_wait_i;
+
   // Freeze D and RR for one cycle when a second group that redirected fetch while held leaves
   // EX1. The refetched bundle has waited in D meanwhile, and would otherwise make up the split
   // cycle that off mode spends with the whole bundle in EX2.
@@ -205,6 +221,7 @@ module cor_pipe_ctrl
   `COR_ASSERT(held_branch_group_kept, mispredict_q && !mispredict_left_q |-> ex1_rec_i[0].valid)
   `COR_ASSERT(one_step_skipped_per_split, !step_o |=> step_o)
   `COR_ASSERT(freeze_over_empty_rr, refetch_freeze |-> !rr_valid_i)
+  `COR_ASSERT(second_group_in_ex2, ex2_second_q |-> ex2_busy_i)
   `COR_ASSERT(divide_waits_in_ex2, |div_wait_i |-> hold_ex2_o && |div_ex2_i)
   `COR_ASSERT(divide_wait_bounded, div_wait_cycles_q != WAIT_W'(WAIT_BOUND))
 `endif

@@ -117,6 +117,7 @@ module cor_lane
   logic            branch_misaligned;
   logic            div_valid;
   logic            div_leave;
+  logic            div_block;
 
   // Address generation
   word_t           mem_addr;
@@ -298,15 +299,21 @@ module cor_lane
   end
 
   // Report the branch
-  assign br_valid_o  = work && is_branch && !ex1_rec_i.exc_valid;
-  assign br_taken_o  = branch_taken;
+  assign br_valid_o = work && is_branch && !ex1_rec_i.exc_valid;
+  assign br_taken_o = branch_taken;
   assign br_target_o = branch_target;
 
   // Run the divider
   // A divide starts in EX1 and its group waits for the quotient in EX2. The second group of a
   // split bundle takes the second engine, so it can start while the first group waits.
-  assign div_valid   = work && is_div && !ex1_rec_i.exc_valid && !ex1_ecc_fatal_i;
-  assign div_leave   = ex1_rec_i.valid && !hold_ex1_i && !kill_ex1_i;
+  assign div_valid = work && is_div && !ex1_rec_i.exc_valid && !ex1_ecc_fatal_i;
+  assign div_leave = ex1_rec_i.valid && !hold_ex1_i && !kill_ex1_i;
+
+  // Hold back a divide in an upper slot while EX2 is held
+  // Mandatory mode runs that slot in the second group, which waits in RR until the first group
+  // leaves EX1, so off mode must not start it any earlier.
+  assign div_block = !ex1_rec_i.grp.second
+                     && (div_block_i || (hold_ex2_i && 32'(ex1_rec_i.slot) >= NUM_PAIRS));
 
   if (HAS_MAC) begin : gen_div
     cor_div_unit u_div (
@@ -318,7 +325,7 @@ module cor_lane
         .ex1_b_i      (ex1_b_i),
         .ex1_where_i  (slot_pc),
         .ex1_second_i (ex1_rec_i.grp.second),
-        .ex1_block_i  (div_block_i && !ex1_rec_i.grp.second),
+        .ex1_block_i  (div_block),
         .ex1_leave_i  (div_leave),
         .kill_ex1_i   (kill_ex1_i),
         .hold_ex2_i   (hold_ex2_i),
@@ -339,7 +346,7 @@ module cor_lane
     // Unused without a divider
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_div;
-    assign unused_div = div_valid ^ div_leave ^ div_block_i ^ withhold_i ^ div_peer_done_i
+    assign unused_div = div_valid ^ div_leave ^ div_block ^ withhold_i ^ div_peer_done_i
                         ^ (^div_peer_result_i) ^ ex2_work ^ div_skip_i;
     /* verilator lint_on UNUSEDSIGNAL */
     assign ex2_div = 1'b0;

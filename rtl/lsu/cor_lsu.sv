@@ -32,6 +32,7 @@ module cor_lsu
     input logic [NUM_MEM-1:0] commit_st_i,
     input logic               flush_i,
     input logic               step_i,
+    input logic               drain_pause_i,
     input logic               replay_window_i,
 
     // Store-buffer state
@@ -421,6 +422,7 @@ module cor_lsu
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .step_i       (back_step),
+      .pause_i      (drain_pause_i),
       .alloc_i      (alloc),
       .alloc_meta_i (ex2_meta_q),
       .alloc_data_i (ex2_data_q),

@@ -15,6 +15,7 @@ module cor_store_buffer
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     input logic step_i,
+    input logic pause_i,
 
     // Allocation from EX2, port order is program order
     input logic  [NUM_MEM-1:0] alloc_i,
@@ -189,7 +190,9 @@ module cor_store_buffer
   // Count steps from the cycle the store left EX2
   // Steps its group waited in EX2 do not count. In off mode such a store is committed only
   // three cycles after EX2 anyway, and counting the wait would let the first group of a split
-  // bundle drain one step early in mandatory mode.
+  // bundle drain one step early in mandatory mode. A first group leaves EX2 in the skipped step,
+  // so its entries are the ones still at zero, and they wait there while the pause marks that
+  // the second group waits for a quotient.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned i = 0; i < ENTRIES; i++) begin
@@ -197,7 +200,7 @@ module cor_store_buffer
       end
     end else begin
       for (int unsigned i = 0; i < ENTRIES; i++) begin
-        if (step_i && steps_q[i] != STEPS_ELIGIBLE) begin
+        if (step_i && steps_q[i] != STEPS_ELIGIBLE && !(pause_i && steps_q[i] == '0)) begin
           steps_q[i] <= steps_q[i] + 1'b1;
         end
       end

@@ -214,6 +214,7 @@ module tb_axi_slave;
       .commit_st_i     ('0),
       .flush_i         (1'b0),
       .step_i          (step),
+      .drain_pause_i   (1'b0),
       .replay_window_i (replay_window),
       .sb_stall_o      (),
       .sb_empty_o      (),

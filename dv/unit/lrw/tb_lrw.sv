@@ -41,6 +41,7 @@ module tb_lrw;
       .commit_st_i     ('0),
       .flush_i         (1'b0),
       .step_i          (1'b1),
+      .drain_pause_i   (1'b0),
       .replay_window_i (1'b0),
       .sb_stall_o      (),
       .sb_empty_o      (),

@@ -153,6 +153,7 @@ module tb_lsu;
       .commit_st_i     (commit_st),
       .flush_i         (flush),
       .step_i          (step),
+      .drain_pause_i   (1'b0),
       .replay_window_i (replay_window),
       .sb_stall_o      (sb_stall),
       .sb_empty_o      (sb_empty),
