@@ -78,7 +78,7 @@ class Bundle:
 
 
 class Generator:
-    def __init__(self, build, seed, iss, bundles, exceptions, device=False):
+    def __init__(self, build, seed, iss, bundles, exceptions, device=False, dma_window=False):
         self.slots, self.mem_slots, self.mul_slots, self.num_regs = BUILDS[build]
         self.build = build
         self.rng = random.Random(f"{build}-{seed}")
@@ -88,6 +88,7 @@ class Generator:
         self.target_bundles = bundles
         self.last = self.slots - 1
         self.device = device and exceptions and not iss
+        self.dma_window = dma_window
         self.pool = [f"x{n}" for n in POOL_LOW if not (self.device and f"x{n}" == DEVICE)]
         self.upper = [f"x{n}" for n in range(32, self.num_regs)] if self.dsp else []
         self.lines = []
@@ -264,6 +265,12 @@ class Generator:
             base, offset = self.device_address(size, store)
         if not bundle.can_read(base):
             base = BASE
+
+        # DMA owns the upper halfword of every window word, so keep to the lower one
+        if self.dma_window and not fault and base in (BASE, POINTER):
+            if size == 4:
+                op, size = ("sh", 2) if store else self.rng.choice([("lh", 2), ("lhu", 2)])
+            offset = offset - offset % 4 + self.rng.randrange(0, 2, size)
         if store:
             data = data or self.source(bundle)
             bundle.place(slot, f"{op} {data}, {offset}({base})", (data, base), ())
@@ -639,12 +646,15 @@ def main():
     parser.add_argument("--no-exceptions", action="store_true")
     parser.add_argument("--device", action="store_true",
                         help="also load and store the testbench device (needs exceptions, not --iss)")
+    parser.add_argument("--dma-window", action="store_true",
+                        help="access only the lower halfword of each window word, for DMA into the upper one")
     parser.add_argument("-o", "--output", required=True)
     parser.add_argument("--cfg", help="also write a random phase table here (paired builds)")
     parser.add_argument("--stats", action="store_true", help="print the operation counts")
     args = parser.parse_args()
 
-    generator = Generator(args.build, args.seed, args.iss, args.bundles, not args.no_exceptions, args.device)
+    generator = Generator(args.build, args.seed, args.iss, args.bundles, not args.no_exceptions, args.device,
+                          args.dma_window)
     text = generator.text()
     with open(args.output, "w") as handle:
         handle.write(text)

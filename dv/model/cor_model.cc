@@ -157,6 +157,7 @@ void Model::reset(uint32_t bootAddress) {
 void Model::coreReset(uint32_t bootAddress) {
   pc_ = bootAddress;
   gprs_.assign(config_.numRegs, 0);
+  uncorrectableGprs_.clear();
   accs_.fill(0);
 
   // Every CSR resets to zero
@@ -233,7 +234,11 @@ uint32_t Model::fetchWord(uint32_t address) const {
 }
 
 void Model::setGpr(unsigned index, uint32_t value) {
-  if (index != 0 && index < gprs_.size()) gprs_[index] = value;
+  if (index == 0 || index >= gprs_.size()) return;
+  gprs_[index] = value;
+  auto upset = gprUpsets_.find(index);
+  if (upset != gprUpsets_.end() && upset->second == value) uncorrectableGprs_.insert(index);
+  else uncorrectableGprs_.erase(index);
 }
 
 uint32_t Model::dtcmWord(uint32_t wordOffset) const {
@@ -637,6 +642,33 @@ void Model::setVolatile(uint32_t address) {
   if (dtcmAccess(address & ~3u, 4)) volatile_[address & ~3u] = load(address & ~3u, 4);
 }
 
+bool Model::windowDecodes(uint32_t offset, bool isStore) const {
+  constexpr uint32_t PH_OFFSETS = PH_STRIDE * 64;
+
+  // Interface and phase-table registers
+  if (offset == CFG_MODE) return true;
+  if (offset == CFG_ID) return !isStore;
+  if (offset >= PH_BASE && offset < PH_BASE + PH_OFFSETS) {
+    uint32_t entry = (offset - PH_BASE) / PH_STRIDE;
+    return config_.paired && entry < config_.phaseEntries && (offset & 0xc) != 0xc;
+  }
+  if (offset == 0x800 || offset == 0x804 || offset == 0x808 || offset == 0x80c || offset == 0x810 ||
+      offset == 0x814) {
+    return true;
+  }
+  if (offset >= 0x820 && offset <= 0x83c) return true;
+
+  // Safety registers, where SAFE_CLEAR is write-only and reads zero
+  if (offset == 0xc00 || offset == 0xc08) return true;
+  bool safetyReadOnly = offset == 0xc04 || (offset >= 0xc10 && offset <= 0xc1c) || (offset >= 0xc40 && offset <= 0xc80);
+  if (safetyReadOnly) return !isStore;
+
+  // Self-test registers
+  if (offset == 0xe00 || offset == 0xe04) return true;
+  if (offset == 0xe08 || offset == 0xe0c) return !isStore;
+  return false;
+}
+
 // Registers whose value the model knows, as a window load reads them
 bool Model::configKnown(uint32_t offset) const {
   if (offset == CFG_MODE || offset == CFG_ID) return true;
@@ -780,6 +812,10 @@ BundleResult Model::step() {
       break;
     }
     const Decoded& d = decoded[slot];
+    if ((d.readsRs1 && uncorrectableGprs_.count(d.rs1)) || (d.readsRs2 && uncorrectableGprs_.count(d.rs2))) {
+      enterTrap(result, CAUSE_MACHINE_CHECK, slotPc, 0);
+      break;
+    }
     const uint32_t a = gpr(d.rs1);
     const uint32_t b = gpr(d.rs2);
     const uint32_t immediate = static_cast<uint32_t>(d.imm);
@@ -804,8 +840,13 @@ BundleResult Model::step() {
         return false;
       }
 
-      // Aligned word accesses reach the configuration registers through the window
-      if (config_.localWindow && address - LRW_BASE < LRW_REGISTERS && size == 4) return true;
+      // Aligned word accesses reach the configuration registers through the window, unless the
+      // APB would refuse them
+      if (config_.localWindow && address - LRW_BASE < LRW_REGISTERS && size == 4) {
+        if (!config_.windowFaults || windowDecodes(address - LRW_BASE, isStore)) return true;
+        enterTrap(result, isStore ? CAUSE_STORE_ACCESS : CAUSE_LOAD_ACCESS, slotPc, address);
+        return false;
+      }
 
       // A device load with an error response faults, a device store error is imprecise
       if (config_.deviceBus && deviceAddress(address)) {

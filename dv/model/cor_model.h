@@ -29,6 +29,9 @@ struct Config {
   // Word accesses to the local register window reach the configuration registers
   bool localWindow = false;
 
+  // A window access that the APB would refuse raises a load or store access fault
+  bool windowFaults = false;
+
   // Code in the testbench device RAM is fetched through the I-cache
   bool icache = false;
 
@@ -181,6 +184,10 @@ class Model {
     else uncorrectableCode_.insert(address & ~3u);
   }
 
+  // A double upset of a GPR that the testbench plants when the register is written with mark.
+  // Every read of it then raises a machine check until the register is written again.
+  void armGprUpset(unsigned index, uint32_t mark) { gprUpsets_[index] = mark; }
+
   // Configuration register write over the configuration port
   void configWrite(uint32_t address, uint32_t data) {
     configRegs_[address & 0xfffu] = data;
@@ -190,6 +197,9 @@ class Model {
     auto found = configRegs_.find(address & 0xfffu);
     return found == configRegs_.end() ? 0 : found->second;
   }
+
+  // Whether a window access of the offset reaches a register, as an APB transfer would
+  bool windowDecodes(uint32_t offset, bool isStore) const;
 
   // Checking mode of a bundle, from the phase table or CFG_MODE
   unsigned bundleMode(uint32_t bundlePc, bool* fromTable = nullptr) const;
@@ -322,6 +332,8 @@ class Model {
   std::set<uint32_t> volatileWritten_;
 
   std::deque<StoreRecord> storeLog_;
+  std::map<unsigned, uint32_t> gprUpsets_;
+  std::set<unsigned> uncorrectableGprs_;
   std::set<uint32_t> uncorrectableCode_;
   std::set<uint32_t> uncorrectableData_;
   std::set<uint32_t> cutLoads_;

@@ -17,7 +17,7 @@ namespace {
 
 void usage() {
   std::fprintf(stderr,
-               "usage: run_model [--build=large|small|p2|p8|d2] [--mode=off|opp|mand] [--cfg=FILE] [--device-bus] [--local-window] [--icache] [--refill-error=ADDR] "
+               "usage: run_model [--build=large|small|p2|p8|d2] [--mode=off|opp|mand] [--cfg=FILE] [--device-bus] [--local-window] [--window-faults] [--icache] [--refill-error=ADDR] "
                "[--trace[=FILE]] [--max-bundles=N] [--units=priv,irq,mpu,loop|all] [--irq-file=FILE] "
                "[--verbose] PROGRAM.elf\n");
 }
@@ -32,6 +32,7 @@ int main(int argc, char** argv) {
   std::string cfgPath;
   bool deviceBus = false;
   bool localWindow = false;
+  bool windowFaults = false;
   uint64_t maxBundles = 2000000;
   bool verbose = false;
   bool icache = false;
@@ -54,6 +55,7 @@ int main(int argc, char** argv) {
     else if (argument == "--verbose") verbose = true;
     else if (argument == "--device-bus") deviceBus = true;
     else if (argument == "--local-window") localWindow = true;
+    else if (argument == "--window-faults") windowFaults = true;
     else if (argument == "--icache") icache = true;
     else if (argument.rfind("--refill-error=", 0) == 0) refillError = argument.substr(15);
     else if (argument.rfind("--units=", 0) == 0) units = argument.substr(8);
@@ -68,6 +70,7 @@ int main(int argc, char** argv) {
   bool known = cor::configForBuild(build, config);
   config.deviceBus = deviceBus;
   config.localWindow = localWindow;
+  config.windowFaults = windowFaults;
   config.icache = icache;
   unsigned mode = modeName == "off" ? 0 : modeName == "opp" ? 1 : modeName == "mand" ? 2 : 99;
   if (elfPath.empty() || !known || mode > 2 || (!units.empty() && !cor::parseUnits(units, config.units))) {

@@ -1,6 +1,7 @@
 // DMA master on the AXI slave
 #pragma once
 
+#include <algorithm>
 #include <cinttypes>
 #include <cstdint>
 #include <cstdio>
@@ -24,6 +25,10 @@ constexpr uint32_t DMA_UNMAPPED = 0x00300000u;
 // Words that a program loads while DMA writes them
 constexpr uint32_t SHARED_DATA = 0x00102400u;
 constexpr uint32_t SHARED_BYTES = 256;
+
+// Words whose upper halfwords DMA writes while the program stores to their lower halfwords
+constexpr uint32_t RACE_BYTES = 256;
+constexpr uint16_t RACE_LANES = 0xcccc;
 
 inline uint32_t mailboxWord(unsigned index) { return 0x5eed0000u + index * 0x01010101u; }
 
@@ -73,11 +78,32 @@ class DmaMaster {
   }
   std::function<void(uint32_t, uint8_t)> onSharedBeat;
 
+  // Words of the program whose byte lanes DMA shares with core stores. Every other write burst
+  // goes there, strobed on the given lanes only, and is given to the model at its response.
+  void race(const DmaArea& area, uint16_t lanes) {
+    race_ = area;
+    raceLanes_ = lanes;
+    racing_ = true;
+  }
+
   const std::string& error() const { return error_; }
   unsigned completed() const { return completed_; }
   bool mailboxDone() const { return !mailbox_ || mailboxStep_ >= 2; }
   bool done() const {
     return completed_ >= transfers_ && !write_.open && !read_.open && mailboxDone() && !probeWrite_ && !probeRead_;
+  }
+
+  // Whether the coming clock edge takes a write beat into a TCM that covers part of a word, so
+  // that the bank must read, merge and write it
+  bool narrowBeat(const Vtb_top& top) const {
+    if (!write_.open || write_.beat > write_.len || write_.expectResp != cor::AXI_OKAY) return false;
+    if (!top.s_axi_wvalid_i || !top.s_axi_wready_o) return false;
+    uint16_t strobes = write_.strobes[write_.beat];
+    for (unsigned word = 0; word < BYTES / 4; ++word) {
+      unsigned nibble = (strobes >> (4 * word)) & 0xfu;
+      if (nibble != 0 && nibble != 0xfu) return true;
+    }
+    return false;
   }
 
   // Take the handshakes of the coming clock edge
@@ -275,6 +301,7 @@ class DmaMaster {
     if (completed_ + (read_.open ? 1 : 0) >= transfers_ || !pick(write_)) return;
     fillData(write_, true);
     if (sharing_ && random_() % 2 == 0) pickShared(write_);
+    else if (racing_ && random_() % 2 == 0) pickRace(write_);
     open(write_);
   }
 
@@ -289,6 +316,22 @@ class DmaMaster {
     transfer.address = shared_.base + (random_() % slots) * (1u << transfer.size);
     transfer.expectResp = cor::AXI_OKAY;
     fillData(transfer, false);
+  }
+
+  // Full-width INCR burst inside the race words, strobed on the race lanes
+  void pickRace(Transfer& transfer) {
+    unsigned beats = race_.bytes / BYTES;
+    transfer.burst = BURST_INCR;
+    transfer.size = 4;
+    transfer.len = std::min<unsigned>(random_() % 4, beats - 1);
+    transfer.address = race_.base + (random_() % (beats - transfer.len)) * BYTES;
+    transfer.id = random_() % 16;
+    transfer.expectResp = cor::AXI_OKAY;
+    fillData(transfer, false);
+    for (uint16_t& strobes : transfer.strobes) {
+      strobes = static_cast<uint16_t>(raceLanes_ & random_());
+      if (strobes == 0) strobes = raceLanes_;
+    }
   }
 
   void sharedBeat(const Transfer& transfer, unsigned beat) {
@@ -462,6 +505,9 @@ class DmaMaster {
   unsigned probes_ = 0;
   DmaArea shared_{0, 0};
   bool sharing_ = false;
+  DmaArea race_{0, 0};
+  uint16_t raceLanes_ = 0;
+  bool racing_ = false;
   bool inReset_ = false;
 };
 

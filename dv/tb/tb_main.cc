@@ -1364,6 +1364,8 @@ int main(int argc, char** argv) {
   bool allowMismatch = plusarg(argc, argv, "allow_mismatch", "0") != "0";
   bool expectFatal = plusarg(argc, argv, "expect_fatal", "0") != "0";
   bool expectFatalHeld = plusarg(argc, argv, "expect_fatal_held", "0") != "0";
+  bool expectFatalReset = plusarg(argc, argv, "expect_fatal_reset", "0") != "0";
+  bool gprDoubleUpset = plusarg(argc, argv, "gpr_upset", "0") == "2";
   bool stuckDetectMand = plusarg(argc, argv, "stuck_lane", "-1") != "-1" &&
                          plusarg(argc, argv, "stuck_detect_mand", "0") != "0";
   bool deviceBus = plusarg(argc, argv, "device_bus", "0") != "0";
@@ -1373,6 +1375,10 @@ int main(int argc, char** argv) {
   unsigned dmaTransfers = static_cast<unsigned>(std::strtoul(plusarg(argc, argv, "dma", "0").c_str(), nullptr, 0));
   bool dmaMailbox = plusarg(argc, argv, "dma_mailbox", "0") != "0";
   bool dmaShared = plusarg(argc, argv, "dma_data", "0") != "0";
+  std::string dmaRace = plusarg(argc, argv, "dma_race", "");
+  std::string flopFlipText = plusarg(argc, argv, "flop_flip", "");
+  unsigned icacheParity =
+      static_cast<unsigned>(std::strtoul(plusarg(argc, argv, "icache_parity", "0").c_str(), nullptr, 0));
   bool safety = plusarg(argc, argv, "safety", "1") != "0";
   std::string flopListPath = plusarg(argc, argv, "fi_flops", "");
   std::string goldenOutPath = plusarg(argc, argv, "fi_golden_out", "");
@@ -1386,13 +1392,14 @@ int main(int argc, char** argv) {
   bool known = cor::configForBuild(build, config);
   config.deviceBus = deviceBus;
   config.localWindow = localWindow;
+  config.windowFaults = plusarg(argc, argv, "window_faults", "0") != "0";
   config.icache = plusarg(argc, argv, "icache", "0") != "0";
   std::string units = plusarg(argc, argv, "units", "");
   if (!known || elfPath.empty() || mode > 2 || (!units.empty() && !cor::parseUnits(units, config.units))) {
     std::printf("FAIL: usage: +elf=FILE [+mode=off|opp|mand] [+seed=N] [+max_cycles=N] [+trace=FILE] [+commit_log=FILE] "
                 "[+cfg_file=FILE] [+flip_file=FILE] [+device_bus=1] [+local_window=1] [+bus_ready=PERCENT] [+bus_delay=N] [+dma=N] [+dma_mailbox=1] "
                 "[+safety=0] [+units=priv,irq,mpu,loop|all] [+irq_file=FILE] [+irq_random=N] [+irq_bound=N] "
-                "[+dbg_file=FILE] [+core_reset=WHEN:CYCLES,...] [+bus_reset=WHEN:CYCLES,...] "
+                "[+dbg_file=FILE] [+core_reset=WHEN:CYCLES,...] [+bus_reset=WHEN:CYCLES,...] [+dma_race=SYMBOL] [+window_faults=1] "
                 "[+dbg_reset=WHEN:CYCLES,...] [+cfg_traffic=1|2] [+dma_data=1] [+icache=1] [+refill_error=ADDR]\n");
     return 1;
   }
@@ -1408,6 +1415,7 @@ int main(int argc, char** argv) {
   auto top = std::make_unique<Vtb_top>(context.get(), "tb");
   Harness checker(config);
   harness = &checker;
+  if (gprDoubleUpset) checker.model().armGprUpset(7, 0x5afe0003u);
 
   // Interrupt stimulus from the program's sidecar or at random
   std::string irqPath = plusarg(argc, argv, "irq_file", "");
@@ -1475,6 +1483,38 @@ int main(int argc, char** argv) {
   uint32_t debugData = 0;
   tb::AxiDevice device(seed, busReady, busDelay);
   checker.setDevice(&device);
+
+  // A public flop of an injection build flipped once, NAME:BIT@SYMBOL+DELAY, DELAY cycles after
+  // the bundle at SYMBOL first commits
+  struct FlopFlip {
+    std::string target;
+    unsigned bit = 0;
+    uint32_t bundlePc = 0;
+    uint64_t delay = 0;
+    uint64_t at = UINT64_MAX;
+    bool done = false;
+  } flopFlip;
+  if (!flopFlipText.empty()) {
+    size_t marker = flopFlipText.rfind('@');
+    size_t colon = flopFlipText.rfind(':', marker);
+    std::string symbol = marker == std::string::npos ? "" : flopFlipText.substr(marker + 1);
+    size_t plus = symbol.find('+');
+    if (plus != std::string::npos) {
+      flopFlip.delay = std::strtoull(symbol.c_str() + plus + 1, nullptr, 0);
+      symbol.resize(plus);
+    }
+    if (symbols.empty()) cor::elfSymbols(elfPath, symbols);
+    if (colon == std::string::npos || !symbols.count(symbol)) {
+      std::printf("FAIL: +flop_flip=%s needs NAME:BIT@SYMBOL+DELAY with a symbol of the program\n",
+                  flopFlipText.c_str());
+      return 1;
+    }
+    flopFlip.target = flopFlipText.substr(0, colon);
+    flopFlip.bit = static_cast<unsigned>(std::strtoul(flopFlipText.c_str() + colon + 1, nullptr, 0));
+    flopFlip.bundlePc = symbols[symbol] & ~(config.bundleBytes() - 1);
+  }
+  fi::Flops flipFlops;
+  if (!flopFlip.target.empty()) flipFlops.scan(context.get(), "tb.tb_top.");
 
   // A code line whose refills answer with an error, by address or symbol
   std::string refillText = plusarg(argc, argv, "refill_error", "");
@@ -1593,6 +1633,14 @@ int main(int argc, char** argv) {
       cfgTraffic.cycle(*top, now);
       debugProbe.cycle(*top, now);
     }
+    if (resetsLive) {
+      bool refill = top->m_axi_arvalid_o && top->m_axi_arready_i && top->m_axi_arid_o == 0;
+      bool narrow = dma && dma->narrowBeat(*top);
+      for (tb::ResetPulses* pulses : {&corePulses, &busPulses, &debugPulses}) {
+        if (refill) pulses->event("refill", now);
+        if (narrow) pulses->event("dma_narrow", now);
+      }
+    }
     device.sample(*top, cycle);
     if (dma) dma->sample(*top, cycle);
     top->clk_i = 1;
@@ -1615,6 +1663,24 @@ int main(int argc, char** argv) {
   // Symbol-timed reset pulses count from the commits
   checker.onCommit = [&](uint32_t bundlePc) {
     for (tb::ResetPulses* pulses : {&corePulses, &busPulses, &debugPulses}) pulses->commit(bundlePc, cycle - irqOrigin);
+    if (!flopFlip.target.empty() && flopFlip.at == UINT64_MAX && bundlePc == flopFlip.bundlePc) {
+      flopFlip.at = cycle + flopFlip.delay;
+    }
+  };
+
+  // The flip of the planted flop, once it is due
+  auto flopUpset = [&]() -> std::function<void()> {
+    if (flopFlip.done || cycle < flopFlip.at) return nullptr;
+    flopFlip.done = true;
+    return [&]() {
+      std::string error;
+      if (!flipFlops.flip(flopFlip.target, flopFlip.bit, error)) {
+        checker.fail("flop flip: " + error);
+        return;
+      }
+      std::printf("harness: bit %u of %s flipped at cycle %" PRIu64 "\n", flopFlip.bit, flopFlip.target.c_str(),
+                  cycle - irqOrigin);
+    };
   };
 
   // One configuration-port transfer, false when it got no response
@@ -1762,7 +1828,7 @@ int main(int argc, char** argv) {
 
   // DMA into TCM space that the program leaves alone: the DTCM above the 16 KiB that programs
   // link into, and the top 8 KiB of the ITCM
-  if (dmaTransfers || dmaMailbox || resetsAsked) {
+  if (dmaTransfers || dmaMailbox || resetsAsked || !dmaRace.empty()) {
     uint32_t textEnd = 0;
     for (const cor::ElfSegment& segment : segments) {
       if (segment.address < config.itcmBytes) {
@@ -1804,6 +1870,19 @@ int main(int argc, char** argv) {
         checker.model().setVolatile(address);
       }
       dma->onSharedBeat = [&](uint32_t address, uint8_t byte) { checker.model().dmaWrite(address, byte); };
+    }
+
+    // The program stores to the lower halfword of each race word, and DMA writes the upper one
+    if (!dmaRace.empty()) {
+      if (symbols.empty()) cor::elfSymbols(elfPath, symbols);
+      auto found = symbols.find(dmaRace);
+      if (found == symbols.end() || (found->second & (tb::DmaMaster::BYTES - 1)) != 0) {
+        std::printf("FAIL: +dma_race names %s, which is no 16-byte aligned symbol\n", dmaRace.c_str());
+        return 1;
+      }
+      dma->race({found->second, tb::RACE_BYTES}, tb::RACE_LANES);
+      std::printf("harness: half of the DMA writes go to the upper halfwords of %s at %08x\n", dmaRace.c_str(),
+                  found->second);
     }
 
     // Flip one bit in a few DTCM words of the area, which DMA reads must return corrected
@@ -1939,17 +2018,45 @@ int main(int argc, char** argv) {
   // Fault outputs in every cycle: the corrected pulse follows each withheld group, and neither a
   // fatal fault nor a faulty pair appears that the events do not explain. Runs with forced lane
   // faults end at the fatal fault or look only for the marked pair, so they skip this.
+  unsigned parityPulses = 0;
   auto faultOutputs = [&]() {
     if (checker.failed() || expectFatal || allowMismatch) return;
     std::string now = " at cycle " + std::to_string(cycle - startCycle);
-    if (static_cast<bool>(top->fault_corrected_o) != checker.withheldAtEdge()) {
+    if (top->fault_corrected_o && !checker.withheldAtEdge() && parityPulses < icacheParity) {
+      std::printf("harness: fault_corrected_o pulsed%s with no withheld group, taken for an I-cache parity error\n",
+                  now.c_str());
+      ++parityPulses;
+    } else if (static_cast<bool>(top->fault_corrected_o) != checker.withheldAtEdge()) {
       checker.fail(std::string("fault_corrected_o is ") + (top->fault_corrected_o ? "high" : "low") + now +
                    (checker.withheldAtEdge() ? ", after a withheld group" : ", after no withheld group"));
-    } else if (top->fault_fatal_o && !expectFatalHeld) {
+    } else if (top->fault_fatal_o && !expectFatalHeld && !expectFatalReset) {
       checker.fail("fault_fatal_o rose" + now + " with no fatal fault");
     } else if (top->fault_pairs_o & ~checker.faultyPairs()) {
       checker.fail("fault_pairs_o shows " + hex(top->fault_pairs_o, 1) + now + ", where the retry counts mark " +
                    hex(checker.faultyPairs(), 1));
+    }
+  };
+
+  // A fatal fault that must hold until the next core reset and stay clear after it
+  enum FatalPhase { FATAL_LOW, FATAL_HIGH, FATAL_CLEARED };
+  FatalPhase fatalPhase = FATAL_LOW;
+  bool coreResetSinceFatal = false;
+  auto fatalAcrossReset = [&]() {
+    if (!expectFatalReset || checker.failed()) return;
+    std::string now = " at cycle " + std::to_string(cycle - startCycle);
+    if (fatalPhase == FATAL_HIGH && !top->rst_ni) coreResetSinceFatal = true;
+    if (fatalPhase == FATAL_LOW && top->fault_fatal_o) {
+      std::printf("harness: fault_fatal_o rose%s\n", now.c_str());
+      fatalPhase = FATAL_HIGH;
+    } else if (fatalPhase == FATAL_HIGH && !top->fault_fatal_o) {
+      if (!coreResetSinceFatal) {
+        checker.fail("fault_fatal_o fell" + now + " before a core reset");
+        return;
+      }
+      std::printf("harness: fault_fatal_o cleared by the core reset%s\n", now.c_str());
+      fatalPhase = FATAL_CLEARED;
+    } else if (fatalPhase == FATAL_CLEARED && top->fault_fatal_o) {
+      checker.fail("fault_fatal_o rose again" + now + " after the core reset");
     }
   };
 
@@ -1961,7 +2068,7 @@ int main(int argc, char** argv) {
                   cycle - startCycle, checker.bundles());
       break;
     }
-    tick();
+    tick(flopUpset());
     if (stuckDetectMand && startMode != mode && top->fault_pairs_o != 0) {
       uint32_t unused = 0;
       bool error = false;
@@ -1975,6 +2082,7 @@ int main(int argc, char** argv) {
       std::printf("harness: CFG_MODE set to %s at cycle %" PRIu64 "\n", modeName.c_str(), cycle - startCycle);
     }
     faultOutputs();
+    fatalAcrossReset();
     if ((cycle - startCycle) % 20000 == 0) {
       std::printf("harness: cycle %" PRIu64 ", %" PRIu64 " bundles\n", cycle - startCycle, checker.bundles());
       std::fflush(stdout);
@@ -1987,6 +2095,7 @@ int main(int argc, char** argv) {
          cycle < drainEnd + 1000) {
     tick();
     faultOutputs();
+    fatalAcrossReset();
   }
   uint64_t dmaEnd = cycle + 50000;
   while (dma && !stopped() && !dma->done() && dma->error().empty() && cycle < dmaEnd) tick();
@@ -2043,7 +2152,7 @@ int main(int argc, char** argv) {
   if (pass && safety) {
     std::vector<std::pair<uint32_t, uint64_t>> expected = {
         {0xc04, allowMismatch ? top->fault_pairs_o : checker.faultyPairs()}, {0xc50, checker.withholds()}, {0xc54, 0}, {0xc58, 0}, {0xc5c, 0}, {0xc60, 0},
-        {0xc64, 0}, {0xc68, 0}, {0xc6c, 0},       {0xc70, 0},          {0xc74, 0}, {0xc78, 0}, {0xc7c, 0}};
+        {0xc64, 0}, {0xc68, 0}, {0xc6c, 0},       {0xc70, 0},          {0xc74, icacheParity}, {0xc78, 0}, {0xc7c, 0}};
     for (unsigned pair = 0; pair < 4; ++pair) expected.push_back({0xc40 + 4 * pair, checker.pairMismatches(pair)});
     uint32_t limits = checker.model().configReg(0xc00);
     expected.push_back({0xc00, limits ? limits : 0x0803u});
@@ -2138,6 +2247,19 @@ int main(int argc, char** argv) {
   // run on, so finish a half-committed split bundle before the registers are compared
   uint64_t closeEnd = cycle + 100;
   while (pass && checker.bundleOpen() && !stopped() && cycle < closeEnd) tick();
+  if (pass && !flopFlip.target.empty() && !flopFlip.done) {
+    std::printf("harness: the flip of %s never came due\n", flopFlip.target.c_str());
+    pass = false;
+  }
+  if (pass && parityPulses != icacheParity) {
+    std::printf("harness: %u fault_corrected_o pulses without a withheld group, expected %u for I-cache parity errors\n",
+                parityPulses, icacheParity);
+    pass = false;
+  }
+  if (pass && expectFatalReset && fatalPhase != FATAL_CLEARED) {
+    std::printf("harness: fault_fatal_o %s\n", fatalPhase == FATAL_LOW ? "never rose" : "was not cleared by a core reset");
+    pass = false;
+  }
   if (pass && expectFatalHeld && !top->fault_fatal_o) {
     std::printf("harness: fault_fatal_o is low at the end of a run that expects a fatal fault\n");
     pass = false;

@@ -20,8 +20,9 @@ namespace tb {
 // Cycles after a reset pin rises in which a port may still answer with an error
 constexpr uint64_t RESET_MARGIN = 8;
 
-// Pulses of one reset input, each WHEN:CYCLES. WHEN is a cycle after fetch enable, or
-// SYMBOL+DELAY for DELAY cycles after the bundle at SYMBOL commits once the previous pulse is over.
+// Pulses of one reset input, each WHEN:CYCLES. WHEN is a cycle after fetch enable,
+// SYMBOL+DELAY for DELAY cycles after the bundle at SYMBOL commits, or @EVENT+DELAY for DELAY
+// cycles after a bus event of the testbench, each counted once the previous pulse is over.
 class ResetPulses {
  public:
   explicit ResetPulses(const std::string& name) : name_(name) {}
@@ -49,6 +50,14 @@ class ResetPulses {
       std::string when = item.substr(0, colon);
       if (!when.empty() && std::isdigit(static_cast<unsigned char>(when[0]))) {
         pulse.at = std::strtoull(when.c_str(), nullptr, 0);
+      } else if (!when.empty() && when[0] == '@') {
+        size_t plus = when.find('+');
+        pulse.event = when.substr(1, plus == std::string::npos ? std::string::npos : plus - 1);
+        if (pulse.event != "refill" && pulse.event != "dma_narrow") {
+          error = "+" + name_ + "_reset names the unknown event " + pulse.event;
+          return false;
+        }
+        pulse.at = plus == std::string::npos ? 0 : std::strtoull(when.c_str() + plus + 1, nullptr, 0);
       } else {
         size_t plus = when.find('+');
         std::string symbol = when.substr(0, plus);
@@ -80,12 +89,23 @@ class ResetPulses {
     }
   }
 
+  // A bus event that arms the next pulse
+  void event(const std::string& name, uint64_t now) {
+    if (finished() || triggered_) return;
+    const Pulse& pulse = pulses_[next_];
+    if (pulse.event != name) return;
+    triggered_ = true;
+    start_ = now + pulse.at;
+    std::printf("harness: %s reset armed by a %s event at cycle %" PRIu64 "\n", name_.c_str(), name.c_str(), now);
+  }
+
   // Whether the pin is low in this cycle
   bool low(uint64_t now) {
     if (finished()) return false;
     const Pulse& pulse = pulses_[next_];
-    if (!pulse.symbolic) start_ = pulse.at;
-    if ((pulse.symbolic && !triggered_) || now < start_) return false;
+    bool armed = pulse.symbolic || !pulse.event.empty();
+    if (!armed) start_ = pulse.at;
+    if ((armed && !triggered_) || now < start_) return false;
     if (now < start_ + pulse.length) return true;
     ++next_;
     triggered_ = false;
@@ -95,6 +115,7 @@ class ResetPulses {
  private:
   struct Pulse {
     bool symbolic = false;
+    std::string event;
     uint32_t bundlePc = 0;
     uint64_t at = 0;
     uint64_t length = 0;

@@ -77,6 +77,10 @@ $(TESTS_BUILD)/gen/randiss_$(1)_%.S: $(TESTS_GEN)
 $(TESTS_BUILD)/gen/randdev_$(1)_%.S: $(TESTS_GEN)
 	@mkdir -p $$(@D)
 	$(TESTS_PYTHON) $(TESTS_GEN) --build $(1) --seed $$* --device -o $$@
+
+$(TESTS_BUILD)/gen/randdma_$(1)_%.S: $(TESTS_GEN)
+	@mkdir -p $$(@D)
+	$(TESTS_PYTHON) $(TESTS_GEN) --build $(1) --seed $$* --dma-window -o $$@
 endef
 
 $(foreach build,$(TESTS_BUILDS),$(eval $(call tests_gen_rules,$(build))))

@@ -1,0 +1,3 @@
+/* Narrow DMA writes in flight at each bus reset */
+
+#include "reset_bus_dma.S"

@@ -1,0 +1,3 @@
+/* Refills in flight at each bus reset */
+
+#include "reset_refill.inc"

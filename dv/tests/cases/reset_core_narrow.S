@@ -1,0 +1,3 @@
+/* Narrow DMA writes in flight at each core reset */
+
+#include "reset_bus_dma.S"

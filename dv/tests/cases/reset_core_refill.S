@@ -1,0 +1,3 @@
+/* Refills in flight at each core reset */
+
+#include "reset_refill.inc"
