@@ -102,7 +102,10 @@ named here runs in ``make test`` unless the row says otherwise.
        with a DMA and a configuration access in the first cycle after the reset. The I-cache
        testbench (``make test-unit-icache``) resets the core alone while a refill is on the bus
        and checks that the old beats are not kept, and resets the bus alone while a refill is on
-       the bus and checks that the bundle faults and the next fetch refills.
+       the bus and checks that the bundle faults and the next fetch refills. At the top level
+       ``reset_core_refill`` and ``reset_bus_refill`` assert each reset 0 to 5 cycles after a
+       refill's address is taken, and ``reset_core_narrow`` 0 to 3 cycles after DMA hands over a
+       partial-word beat (``make test``).
    * - R9
      - The replay budget is used to the last cycle. An ITCM correction write, a backlog of
        sub-word read-modify-writes or a DMA burst pushes the commit past 10 cycles.
@@ -296,8 +299,11 @@ named here runs in ``make test`` unless the row says otherwise.
        load and device store each complete with an error once the synchronized bus block
        reaches the master. The store's error sets the bus-error flag of interrupt source 63
        and records a cause-6 syndrome, which ``make test-unit-irq`` and
-       ``make test-unit-safety`` check at the unit level. No top-level program resets the bus
-       with a device store outstanding yet.
+       ``make test-unit-safety`` check at the unit level. At the top level ``reset_bus_device``
+       and ``reset_bus_refill`` cut device loads and refills with a bus reset, and
+       ``reset_bus_narrow`` and ``reset_core_narrow`` assert each reset 0 to 3 cycles after DMA
+       hands over a beat that writes part of a word (``make test``). ``reset_bus_store`` resets
+       the bus with a device store outstanding and is a known failure.
    * - R27
      - With synchronized assertion the AXI VALID outputs stay high for two or three edges after
        the reset pin falls, and are unknown for those edges at power-on, against the AXI rule

@@ -72,8 +72,15 @@ it fails. ``make test`` reports them and does not fail on them.
   ``CNT_ACC_CORR`` count 1. The commit gate's condition 2 withholds every group with a
   correctable operand, as mandatory mode on the paired builds does (on the large build two
   withholds, cause 2, at bundles ``0x5A0`` and ``0x7A0``). The cause is not found.
-* ``dma_mailbox`` does not assemble for the 2-slot builds (``.org`` moves backwards), so it runs
-  on the large, small and paired 8-slot builds only.
+* ``window_access_fault`` (every build and mode): the window store to the undecoded offset
+  ``0x008`` commits, where the specification's section "Window access faults" gives a store
+  access fault with ``mtval`` ``0x0020_0008`` (large build, off mode, bundle ``0x740`` at cycle
+  178). The load of the same offset faults as expected. The faults are not built yet.
+* ``safety_repair_count`` (large and paired 8-slot builds, every mode): the testbench holds
+  result bit 0 of lane 6 at 1, pair 2 is marked faulty after three withheld groups and re-paired,
+  and ``SAFE_FAULTY`` reads ``0x4``, but ``CNT_FAULTY_PAIRS`` reads 0 where the interface guide
+  ("Pairs marked faulty") gives 1. The specification's counter table still says the counter
+  never counts until re-pairing is built, and re-pairing is built.
 
 Missed targets and open results
 -------------------------------
@@ -170,13 +177,13 @@ These events are not counted, or not counted where the register name says:
   every counter to ``0xFFFF_FFFE``. Only ``CNT_REPLAY`` and the four TCM counters receive events
   there and saturate. The others are shown to hold the preset. The safety manager's own
   testbench models saturation but its counts never reach it.
-* No top-level program produces a machine check, an I-cache parity error, a copy
-  disagreement or a re-pairing whose count is read back, so ``CNT_GPR_UNCORR``,
-  ``CNT_ICACHE_PARITY``, ``CNT_COPY_FIX`` and ``CNT_FAULTY_PAIRS`` are checked at the top level
-  only as zero (or as the preset) in runs without those events. ``CNT_GPR_CORR`` and
-  ``CNT_ACC_CORR`` are read after a testbench upset in ``safety_rf_upset``. ``fault_fatal_o``
-  is shown held until the end of a run after a self-test failure, but no program resets the
-  core after a fatal fault.
+* No top-level program produces a copy disagreement whose count is read back, so
+  ``CNT_COPY_FIX`` is checked at the top level only as zero (or as the preset).
+  ``safety_machine_check`` reads ``CNT_GPR_UNCORR`` and both syndromes after a machine check on
+  an uncorrectable ``x7``, and then resets the core after the fatal fault. ``safety_repair_count``
+  reads ``CNT_FAULTY_PAIRS`` after a re-pairing. ``CNT_GPR_CORR`` and ``CNT_ACC_CORR`` are read
+  after a testbench upset in ``safety_rf_upset``. The machine check is only made from the GPR
+  file, so an uncorrectable accumulator is not run at the top level.
 
 Weaknesses
 ----------
@@ -270,8 +277,12 @@ Weaknesses
 * The core-reset programs and the random programs with DMA traffic (``rand_BUILD_9``) do not
   run on the paired 8-slot build, the core-reset programs not on the paired 2-slot build either,
   and ``dma_shared``, whose DMA rewrites words that the program loads, runs on the large and
-  small builds only. No random program meets DMA writes into its own data, and
-  no program stores to a word that DMA writes at the same time.
+  small builds only. In ``dma_store_race`` and the ``randdma_*`` programs DMA and the core write
+  the same words at the same time but never the same bytes (DMA the upper halfword, the core the
+  lower one), so the free order of a DMA write and a core store to one byte is not run.
+* The first request of the AXI master after a reset is the program's next device access or
+  refill, a few cycles after the pin rises, because only the core makes requests on that port.
+  The master's own testbench (``make test-unit-axi_master``) makes one in the first cycle.
 * After a core reset the testbench takes the device RAM words of the device stores that it still
   expected, and of every write requested before the reset, as the device holds them, so a
   committed device store lost at a core reset is not checked.

@@ -2002,6 +2002,15 @@ testbench gives each beat to the reference model at its W handshake, before the 
 it, and the model accepts either the word's value before that beat or after it for every word
 load there. Programs must only load these words with word loads, never store to them.
 
+With ``+dma_race=SYMBOL`` every other random write burst is a full-width INCR burst of one to
+four beats into the 256 bytes at the program symbol, which must be 16-byte aligned. Its strobes
+cover only the upper halfword of each word (a random subset of the lanes ``0xCCCC``), and the
+program loads and stores only the lower halfwords there. A DMA write and a core store then meet
+in one word without either deciding the other's bytes, so the order is free and the expected
+DTCM holds both. Each write is given to the reference model at its write response, and the
+final DTCM comparison finds any byte that one of them lost. ``dma_store_race`` runs this with a
+directed loop of halfword and byte stores and loads.
+
 Safety registers and fault outputs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2078,6 +2087,19 @@ Plusarg                     Effect
                             ``0x5AFE_0001`` to it. A write of another value arms it again.
 ``+acc_upset=1``            Flips bit 40 of the stored ``acc1`` in the same way, after a write
                             of ``0x5AFE_0002_5AFE_0002``.
+``+gpr_upset=2``            Flips bits 9 and 10 of the stored ``x7`` once, one cycle after a
+                            write of ``0x5AFE_0003``. The reference model then raises a machine
+                            check on the first slot that reads ``x7`` until it is written
+                            again.
+``+expect_fatal_reset=1``   Expects ``fault_fatal_o`` to rise, to stay high until the core
+                            reset pin falls, and to stay low after the reset.
+``+flop_flip=F:B@S+D``      Inverts bit ``B`` of the public flop ``F`` (``NAME[ELEMENT]`` as
+                            the injection harness lists it) ``D`` cycles after the bundle at
+                            symbol ``S`` first commits. Only the injection builds of the
+                            large and small harness have public flops.
+``+icache_parity=N``        Takes exactly ``N`` pulses of ``fault_corrected_o`` without a
+                            withheld group for I-cache parity errors, and expects
+                            CNT_ICACHE_PARITY to read ``N`` at the end.
 ``+safety_preset=1``        Sets all three copies of every safety counter to ``0xFFFF_FFFE`` in
                             the 16th cycle after the core reset, so that two events saturate a
                             counter.
@@ -2085,7 +2107,13 @@ Plusarg                     Effect
 
 The programs that use them read the safety and self-test registers through the local window
 and check them themselves, because a forced fault makes events that the trace does not fully
-show. The replay of a withheld group commits before any halt, so the testbench does not expect
+show. ``safety_machine_check`` reads ``x7`` after the double upset, expects the machine check
+(``mcause`` 24, ``mtval`` 0), one count in CNT_GPR_UNCORR and a cause-5 syndrome at the bundle,
+and is then reset by the testbench, after which it finds the counters and syndromes empty.
+``safety_icache_parity`` flips the parity flop of the first word of a cached line after the line
+has run once, and expects one count in CNT_ICACHE_PARITY, no replay and no syndrome.
+``safety_repair_count`` holds result bit 0 of lane 6 at 1 until pair 2 is marked, and expects
+``SAFE_FAULTY`` to read ``0x4`` and CNT_FAULTY_PAIRS 1. The replay of a withheld group commits before any halt, so the testbench does not expect
 a breakpoint to halt before it.
 
 Phase tables of test programs
@@ -2105,7 +2133,11 @@ accesses. It stays 0 until the window is built. A window store changes the model
 when the next serializing bundle after the store's bundle commits, which is the exact case of
 the phase-table rules, and a window load sees every older window store. Registers whose value
 the model does not hold (interrupt, safety and self-test registers) are taken as the core
-read them.
+read them. With ``+window_faults=1`` a window load of an offset that no register decodes, and a
+window store to such an offset or to a read-only register, is a load or store access fault in
+the model, from the register tables of the interface guide. ``window_access_fault`` sets it and
+makes one of each. It stays off by default until the design raises these faults, because
+``safety_counters`` still stores to SAFE_FAULTY and expects no effect.
 
 Bundles that a table entry holds split in all three runs of a program, so the split count
 that the testbench reports (``splits=`` on its summary line) counts only the split bundles
@@ -2117,11 +2149,20 @@ Resets in mid-run
 
 The testbench can pulse each reset input alone while a program runs. ``+core_reset``,
 ``+bus_reset`` and ``+dbg_reset`` each take a comma-separated list of pulses ``WHEN:CYCLES``.
-``WHEN`` is either a cycle count from fetch enable, or ``SYMBOL+DELAY``, which asserts the reset
-``DELAY`` cycles after the bundle that holds the program symbol commits. The pulses of one input
-run in order, and a symbol-timed pulse waits for a commit after the previous pulse has ended. A
-run fails when a pulse that it asked for has not ended by the end of the program. The reference
-model and the checks follow the table in "Resets":
+``WHEN`` takes one of three forms:
+
+* a cycle count from fetch enable,
+* ``SYMBOL+DELAY``, which asserts the reset ``DELAY`` cycles after the bundle that holds the
+  program symbol commits,
+* ``@refill+DELAY`` or ``@dma_narrow+DELAY``, which assert it ``DELAY`` cycles after the next
+  bus event of that kind. A refill event is the address handshake of a read with ID 0 on the
+  AXI master. A narrow DMA event is the handshake of a DMA write beat into a TCM whose strobes
+  cover part of a 32-bit word, so that the bank must read, merge and write the word. With
+  ``DELAY`` 0 the pin falls in the cycle after the handshake.
+
+The pulses of one input run in order, and a symbol or event pulse waits for its commit or event
+after the previous pulse has ended. A run fails when a pulse that it asked for has not ended by
+the end of the program. The reference model and the checks follow the table in "Resets":
 
 =============== ===========================================================================
 Reset           What the testbench expects
@@ -2187,7 +2228,47 @@ Program               Resets
 ``reset_dbg_device``  three debug resets in the same traffic, with random DMA traffic
 ``reset_bus_store``   eight bus resets among word and halfword device stores, with source 63
                       enabled
+``reset_bus_refill``  six bus resets 0 to 5 cycles after the address of a refill is taken
+``reset_core_refill`` five core resets 0 to 5 cycles after the address of a refill is taken,
+                      with configuration traffic
+``reset_bus_narrow``  six bus resets 0 to 3 cycles after DMA hands over a beat that writes part
+                      of a word, among random DMA bursts
+``reset_core_narrow`` five core resets in the same way, with configuration traffic
 ===================== ==========================================================================
+
+The table below gives what each reset meets in the programs above. Every program with
+pulses also makes the accesses of the first cycle after each reset ends (the configuration
+probe and the DMA probe after a core or bus reset, and the debug probe after a debug reset).
+The first request of the AXI master after a reset is the program's next device access or
+refill, which comes a few cycles after the pin rises and not in its first cycle, because only
+the core makes requests on that port.
+
+========================= ======================== ======================== ====================
+In flight at the reset    Bus reset                Core reset               Debug reset
+========================= ======================== ======================== ====================
+device load               ``reset_bus_device``     ``reset_core_device``    ``reset_dbg_device``
+device store              ``reset_bus_device``,    ``reset_core_device``    ``reset_dbg_device``
+                          ``reset_bus_store``
+refill                    ``reset_bus_refill``,    ``reset_core_refill``,   ``reset_dbg_device``
+                          ``reset_bus_device``     ``reset_core_device``
+narrow DMA write          ``reset_bus_narrow``     ``reset_core_narrow``    random, in
+                                                                            ``reset_dbg_device``
+DMA bursts                ``reset_bus_dma``        ``reset_core_drain``,    ``reset_dbg_device``
+                                                   ``reset_core_device``
+configuration transfer    ``reset_bus_apb``        random, in every core    not concerned
+                                                   reset program
+store-buffer drain        not concerned            ``reset_core_drain``,    not concerned
+                                                   ``reset_core_rmw``
+halted core               not concerned            not run                  ``reset_dbg_halt``
+========================= ======================== ======================== ====================
+
+A refill that a bus reset cuts ends in an instruction access fault on its bundle, as for a
+device load, and the program's handler resumes one word further. After a core reset the refill's
+beats are discarded, the core restarts at ``boot_addr_i``, and the first refill after the reset
+must wait for the old beats (the device accepts one refill at a time). A narrow DMA write that a
+bus reset cuts may or may not land, and each of its bytes must end with its old or its new value
+while the other bytes of the word keep theirs. One that a core reset cuts must answer ``SLVERR``
+and leave the word unchanged, or answer ``OKAY`` with the bytes written.
 
 Code outside the ITCM
 ~~~~~~~~~~~~~~~~~~~~~
@@ -2213,7 +2294,11 @@ Random programs with DMA
 The random programs ``rand_BUILD_SEED`` run with random interrupts (``+irq_random=16``), and
 those of seed 9 (``rand_large_9``, ``rand_small_9``, ``rand_p2_9`` and ``rand_d2_9``) also with
 32 random DMA transfers beside the program (``+dma=32`` in their ``.args`` sidecars). The device programs ``device_fifo`` and
-``randdev_*`` run with ``+device_bus=1``.
+``randdev_*`` run with ``+device_bus=1``. The programs ``randdma_BUILD_SEED`` come from the
+generator's ``--dma-window`` option, which keeps every load and store of the program's data
+window on the lower halfword of its word (a word access becomes a halfword access). They run
+with 48 random DMA transfers, half of them into the upper halfwords of that window
+(``+dma_race=rand_window``), and with random interrupts.
 
 Known deviations and limits
 ---------------------------
