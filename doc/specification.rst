@@ -484,8 +484,9 @@ An entry changes one register at a time, so between the writes to its start, end
 it can hold a range that you did not intend. To move a valid entry, clear its valid bit first,
 write the range, and write the control register with the valid bit and the mode last.
 
-A store from the core through the local register window drains from the store buffer after its
-bundle commits, so the bundles that follow it are normally fetched before the table changes.
+A store from the core through the local register window writes its register from the window
+queue after its bundle commits, so the bundles that follow it are normally fetched before the
+table changes.
 To make a store apply from a known bundle, place a serializing operation (FENCE, FENCE.I or a
 CSR access) in the bundle directly after the store's bundle. The serializing bundle waits in D
 until the store buffer is empty, and the bundles after it are fetched again once it commits.
@@ -751,7 +752,9 @@ Cause Exception                          mtval
 ===== ================================== =================================================
 
 An uncorrectable ITCM error is an instruction access fault on that slot, and an uncorrectable
-DTCM error on a load is a load access fault. A machine check also raises the fatal fault
+DTCM error on a load is a load access fault. A window access to an offset that no register
+decodes, or a window store to a read-only register, is a load or store access fault (see
+"Window access faults"). A machine check also raises the fatal fault
 output. ECALL raises cause 8 in user mode and cause 11 in machine mode. An illegal MRET has
 the MRET word (``0x30200073``) as ``mtval``.
 
@@ -986,17 +989,39 @@ included. Only aligned word loads and stores reach them. A narrower access, or a
 rest of the 64 KiB window, raises a load or store access fault.
 
 A group with a window access waits in EX2 until every older group has committed and every
-earlier window store has reached its register, so a window load always sees the stores before
-it in program order. A window load then reads its register in EX2. When both memory slots hold
-window loads, slot 0 reads first and slot 1 one cycle later. The word reaches both lanes of the
-pair as a codeword, like DTCM data. A load of an offset that no register decodes raises a load
-access fault.
+earlier window store has written its register. It then waits one more cycle, because the
+safety manager takes a write to SAFE_CLEAR one cycle after the write, so a window load always
+sees the stores before it in program order and their effects. Each window access of the group
+then uses the register port for one cycle. A load reads its register, and a store looks up its
+register's decode without writing it. When both memory slots hold window accesses, slot 0 goes
+first and slot 1 one cycle later. The word of a load reaches both lanes of the pair as a
+codeword, like DTCM data.
+
+A window load in slot 1 behind a window store in slot 0 of the same group does not read. It
+leaves EX2 with the internal retry cause of a device load (see "Device accesses"), the commit
+gate commits slot 0, and fetch resumes at the load's slot, so the load reads after the store
+has written its register.
 
 A window store never enters the store buffer. It writes its register when its slot commits,
 through a two-entry queue that gives way to APB transfers, and a store in slot 1 writes after
-the store in slot 0. A store to an offset that no register decodes, or to a read-only
-register, has no effect and raises no exception. Configuration registers have no read side
-effects, so a window load that is replayed simply reads again.
+the store in slot 0. Configuration registers have no read side effects, so a window load that
+is replayed simply reads again.
+
+Window access faults
+^^^^^^^^^^^^^^^^^^^^
+
+A window access that an APB transfer of the same direction would answer with ``PSLVERR``
+raises an exception, with ``mtval`` holding the address:
+
+* a load of an offset that no register decodes is a load access fault (cause 5),
+* a store to an offset that no register decodes, or to a read-only register, is a store
+  access fault (cause 7).
+
+The decode is looked up in EX2, before the slot reaches the commit gate, so a faulting store
+writes nothing and is never queued. The slots before it commit and the fault is taken at its
+slot like any other exception. The offsets that no register decodes include the registers a
+build leaves out, for example the phase table in the dedicated scheme. SAFE_CLEAR is write-only
+and reads zero, so a load of it does not fault.
 
 ITCM
 ~~~~
@@ -1334,8 +1359,8 @@ Safety manager and fault outputs
 --------------------------------
 
 The safety manager sits beside the core on the configuration port, at offsets ``0xC00`` to
-``0xC7F`` (see the interface guide). It takes one record of events from the core in every
-cycle and keeps the limits of the rollback controller, seventeen event counters, the first and
+``0xC8B`` (see the interface guide). It takes one record of events from the core in every
+cycle and keeps the limits of the rollback controller, nineteen event counters, the first and
 the latest error syndrome and the three fault outputs. All of this state is triplicated with a
 voter and is reset by the core reset.
 
@@ -1371,8 +1396,13 @@ CNT_FAULTY_PAIRS      never, until re-pairing is built
 CNT_SELFTEST_FAIL     the periodic self-test finds a test group whose outcome differs from the
                       expected one (see "Self-test")
 CNT_COPY_FIX          a triplicated register of the CSRs, the interrupt controller, the MPU, the
-                      safety manager or the self-test holds a copy that differs from the other
-                      two. The voter masks the copy and the next clock edge rewrites it.
+                      safety manager, the self-test or the configuration port holds a copy that
+                      differs from the other two. The voter masks the copy and the next clock
+                      edge rewrites it.
+CNT_PHASE_PARITY      an entry of the phase table first shows a parity error (the event that
+                      records its syndrome)
+CNT_BUS_WRITE         a device store completes with a write error, from an error response or
+                      from a bus reset alone (the events that set the bus-error flag)
 ===================== ==========================================================================
 
 The lanes carry one flag for an uncorrectable operand error and do not tell the GPR file from
@@ -2133,11 +2163,10 @@ accesses. It stays 0 until the window is built. A window store changes the model
 when the next serializing bundle after the store's bundle commits, which is the exact case of
 the phase-table rules, and a window load sees every older window store. Registers whose value
 the model does not hold (interrupt, safety and self-test registers) are taken as the core
-read them. With ``+window_faults=1`` a window load of an offset that no register decodes, and a
-window store to such an offset or to a read-only register, is a load or store access fault in
-the model, from the register tables of the interface guide. ``window_access_fault`` sets it and
-makes one of each. It stays off by default until the design raises these faults, because
-``safety_counters`` still stores to SAFE_FAULTY and expects no effect.
+read them. A window load of an offset that no register decodes, and a window store to such an
+offset or to a read-only register, is a load or store access fault in the model, from the
+register tables of the interface guide. ``window_fault`` and ``window_access_fault`` make such
+accesses.
 
 Bundles that a table entry holds split in all three runs of a program, so the split count
 that the testbench reports (``splits=`` on its summary line) counts only the split bundles

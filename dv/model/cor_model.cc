@@ -642,31 +642,23 @@ void Model::setVolatile(uint32_t address) {
   if (dtcmAccess(address & ~3u, 4)) volatile_[address & ~3u] = load(address & ~3u, 4);
 }
 
-bool Model::windowDecodes(uint32_t offset, bool isStore) const {
-  constexpr uint32_t PH_OFFSETS = PH_STRIDE * 64;
-
-  // Interface and phase-table registers
+// Offsets a register decodes, as the APB would answer them without PSLVERR
+static bool windowDecodes(const Config& config, uint32_t offset, bool isStore) {
   if (offset == CFG_MODE) return true;
   if (offset == CFG_ID) return !isStore;
-  if (offset >= PH_BASE && offset < PH_BASE + PH_OFFSETS) {
+  if (offset >= PH_BASE && offset < 0x800u) {
     uint32_t entry = (offset - PH_BASE) / PH_STRIDE;
-    return config_.paired && entry < config_.phaseEntries && (offset & 0xc) != 0xc;
+    return config.paired && entry < config.phaseEntries && (offset & 0xc) != 0xc;
   }
-  if (offset == 0x800 || offset == 0x804 || offset == 0x808 || offset == 0x80c || offset == 0x810 ||
-      offset == 0x814) {
-    return true;
+  if (offset >= 0x800u && offset < 0xc00u) return offset <= 0x814u || (offset >= 0x820u && offset <= 0x83cu);
+  if (offset >= 0xc00u && offset < 0xe00u) {
+    if (offset == 0xc00u || offset == 0xc08u) return true;
+    bool readOnly = offset == 0xc04u || (offset >= 0xc10u && offset <= 0xc1cu) ||
+                    (offset >= 0xc40u && offset <= 0xc88u);
+    return readOnly && !isStore;
   }
-  if (offset >= 0x820 && offset <= 0x83c) return true;
-
-  // Safety registers, where SAFE_CLEAR is write-only and reads zero
-  if (offset == 0xc00 || offset == 0xc08) return true;
-  bool safetyReadOnly = offset == 0xc04 || (offset >= 0xc10 && offset <= 0xc1c) || (offset >= 0xc40 && offset <= 0xc80);
-  if (safetyReadOnly) return !isStore;
-
-  // Self-test registers
-  if (offset == 0xe00 || offset == 0xe04) return true;
-  if (offset == 0xe08 || offset == 0xe0c) return !isStore;
-  return false;
+  if (offset == 0xe00u || offset == 0xe04u) return true;
+  return (offset == 0xe08u || offset == 0xe0cu) && !isStore;
 }
 
 // Registers whose value the model knows, as a window load reads them
@@ -840,10 +832,10 @@ BundleResult Model::step() {
         return false;
       }
 
-      // Aligned word accesses reach the configuration registers through the window, unless the
-      // APB would refuse them
+      // Aligned word accesses reach the configuration registers through the window, and an
+      // offset that no register takes in this direction faults
       if (config_.localWindow && address - LRW_BASE < LRW_REGISTERS && size == 4) {
-        if (!config_.windowFaults || windowDecodes(address - LRW_BASE, isStore)) return true;
+        if (windowDecodes(config_, address - LRW_BASE, isStore)) return true;
         enterTrap(result, isStore ? CAUSE_STORE_ACCESS : CAUSE_LOAD_ACCESS, slotPc, address);
         return false;
       }

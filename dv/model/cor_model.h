@@ -29,9 +29,6 @@ struct Config {
   // Word accesses to the local register window reach the configuration registers
   bool localWindow = false;
 
-  // A window access that the APB would refuse raises a load or store access fault
-  bool windowFaults = false;
-
   // Code in the testbench device RAM is fetched through the I-cache
   bool icache = false;
 
@@ -197,9 +194,6 @@ class Model {
     auto found = configRegs_.find(address & 0xfffu);
     return found == configRegs_.end() ? 0 : found->second;
   }
-
-  // Whether a window access of the offset reaches a register, as an APB transfer would
-  bool windowDecodes(uint32_t offset, bool isStore) const;
 
   // Checking mode of a bundle, from the phase table or CFG_MODE
   unsigned bundleMode(uint32_t bundlePc, bool* fromTable = nullptr) const;

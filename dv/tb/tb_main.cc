@@ -1392,14 +1392,13 @@ int main(int argc, char** argv) {
   bool known = cor::configForBuild(build, config);
   config.deviceBus = deviceBus;
   config.localWindow = localWindow;
-  config.windowFaults = plusarg(argc, argv, "window_faults", "0") != "0";
   config.icache = plusarg(argc, argv, "icache", "0") != "0";
   std::string units = plusarg(argc, argv, "units", "");
   if (!known || elfPath.empty() || mode > 2 || (!units.empty() && !cor::parseUnits(units, config.units))) {
     std::printf("FAIL: usage: +elf=FILE [+mode=off|opp|mand] [+seed=N] [+max_cycles=N] [+trace=FILE] [+commit_log=FILE] "
                 "[+cfg_file=FILE] [+flip_file=FILE] [+device_bus=1] [+local_window=1] [+bus_ready=PERCENT] [+bus_delay=N] [+dma=N] [+dma_mailbox=1] "
                 "[+safety=0] [+units=priv,irq,mpu,loop|all] [+irq_file=FILE] [+irq_random=N] [+irq_bound=N] "
-                "[+dbg_file=FILE] [+core_reset=WHEN:CYCLES,...] [+bus_reset=WHEN:CYCLES,...] [+dma_race=SYMBOL] [+window_faults=1] "
+                "[+dbg_file=FILE] [+core_reset=WHEN:CYCLES,...] [+bus_reset=WHEN:CYCLES,...] [+dma_race=SYMBOL] "
                 "[+dbg_reset=WHEN:CYCLES,...] [+cfg_traffic=1|2] [+dma_data=1] [+icache=1] [+refill_error=ADDR]\n");
     return 1;
   }

@@ -86,6 +86,7 @@ module cor_core
 
     // Local register window
     output logic                                      lrw_rd_o,
+    output logic                                      lrw_rd_write_o,
     output logic  [   REG_ADDR_W-1:0]                 lrw_rd_addr_o,
     input  logic                                      lrw_rd_gnt_i,
     input  word_t                                     lrw_rd_data_i,
@@ -227,6 +228,7 @@ module cor_core
   logic st_fail;
   word_t st_fail_pattern;
   logic st_copy_err;
+  logic ck_copy_err;
 
   // Debug
   logic dbg_restart;
@@ -401,6 +403,7 @@ module cor_core
       .dma_idle_o      (dma_idle_o[cor_bus_pkg::DMA_DTCM]),
       .lrw_clear_i     (lrw_clear),
       .lrw_rd_o        (lrw_rd_o),
+      .lrw_rd_write_o  (lrw_rd_write_o),
       .lrw_rd_addr_o   (lrw_rd_addr_o),
       .lrw_rd_gnt_i    (lrw_rd_gnt_i),
       .lrw_rd_data_i   (lrw_rd_data_i),
@@ -535,7 +538,8 @@ module cor_core
       .st_gap_o                 (st_gap),
       .st_fail_o                (st_fail),
       .st_fail_pattern_o        (st_fail_pattern),
-      .st_copy_err_o            (st_copy_err)
+      .st_copy_err_o            (st_copy_err),
+      .ck_copy_err_o            (ck_copy_err)
   );
 
   assign dbg_commit_o  = commit_valid;
@@ -590,6 +594,7 @@ module cor_core
       .st_fail_i        (st_fail),
       .st_fail_pattern_i(st_fail_pattern),
       .st_copy_err_i    (st_copy_err),
+      .ck_copy_err_i    (ck_copy_err),
       .phase_parity_i   (phase_parity_o),
       .icache_parity_i  (icache_parity),
       .itcm_fix_i       (itcm_fix),

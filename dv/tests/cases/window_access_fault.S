@@ -12,7 +12,7 @@
 #define SAFE_FAULTY 0xc04
 #define SAFE_CLEAR 0xc08
 #define CNT_REPLAY 0xc50
-#define SAFE_SPARE 0xc84
+#define SAFE_SPARE 0xc8c
 #define ST_STATUS 0xe08
 
   /* One window access in slot 0 that must fault with the given cause at base plus offset */
