@@ -157,6 +157,7 @@ void Model::reset(uint32_t bootAddress) {
 void Model::coreReset(uint32_t bootAddress) {
   pc_ = bootAddress;
   gprs_.assign(config_.numRegs, 0);
+  uncorrectableGprs_.clear();
   accs_.fill(0);
 
   // Every CSR resets to zero
@@ -233,7 +234,11 @@ uint32_t Model::fetchWord(uint32_t address) const {
 }
 
 void Model::setGpr(unsigned index, uint32_t value) {
-  if (index != 0 && index < gprs_.size()) gprs_[index] = value;
+  if (index == 0 || index >= gprs_.size()) return;
+  gprs_[index] = value;
+  auto upset = gprUpsets_.find(index);
+  if (upset != gprUpsets_.end() && upset->second == value) uncorrectableGprs_.insert(index);
+  else uncorrectableGprs_.erase(index);
 }
 
 uint32_t Model::dtcmWord(uint32_t wordOffset) const {
@@ -799,6 +804,10 @@ BundleResult Model::step() {
       break;
     }
     const Decoded& d = decoded[slot];
+    if ((d.readsRs1 && uncorrectableGprs_.count(d.rs1)) || (d.readsRs2 && uncorrectableGprs_.count(d.rs2))) {
+      enterTrap(result, CAUSE_MACHINE_CHECK, slotPc, 0);
+      break;
+    }
     const uint32_t a = gpr(d.rs1);
     const uint32_t b = gpr(d.rs2);
     const uint32_t immediate = static_cast<uint32_t>(d.imm);

@@ -181,6 +181,10 @@ class Model {
     else uncorrectableCode_.insert(address & ~3u);
   }
 
+  // A double upset of a GPR that the testbench plants when the register is written with mark.
+  // Every read of it then raises a machine check until the register is written again.
+  void armGprUpset(unsigned index, uint32_t mark) { gprUpsets_[index] = mark; }
+
   // Configuration register write over the configuration port
   void configWrite(uint32_t address, uint32_t data) {
     configRegs_[address & 0xfffu] = data;
@@ -322,6 +326,8 @@ class Model {
   std::set<uint32_t> volatileWritten_;
 
   std::deque<StoreRecord> storeLog_;
+  std::map<unsigned, uint32_t> gprUpsets_;
+  std::set<unsigned> uncorrectableGprs_;
   std::set<uint32_t> uncorrectableCode_;
   std::set<uint32_t> uncorrectableData_;
   std::set<uint32_t> cutLoads_;
