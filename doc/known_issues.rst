@@ -166,8 +166,7 @@ These events are not counted, or not counted where the register name says:
 * No top-level program produces a copy disagreement whose count is read back, so
   ``CNT_COPY_FIX`` is checked at the top level only as zero (or as the preset). The copy repairs
   of the checker, the commit gate and the rollback controller are checked in the commit
-  testbench (``make test-unit-commit``) at their outputs, not at the counter. No top-level
-  program makes an I-cache parity error, so ``CNT_ICACHE_PARITY`` is checked only as zero.
+  testbench (``make test-unit-commit``) at their outputs, not at the counter.
   ``safety_machine_check`` reads ``CNT_GPR_UNCORR`` and both syndromes after a machine check on
   an uncorrectable ``x7``, and then resets the core after the fatal fault. ``safety_repair_count``
   reads ``CNT_FAULTY_PAIRS`` after a re-pairing. ``CNT_GPR_CORR`` and ``CNT_ACC_CORR`` are read
