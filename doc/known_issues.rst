@@ -6,38 +6,29 @@ weakness found by a test, a model or by reasoning. Each line gives the reason. T
 stay in the suite, are listed here and in ``dv/tests/known_fail.txt``, and are reported by the
 program runner without failing ``make test``. None of these is waived.
 
-Features not yet built
-----------------------
-
-* The rollback controller's triplicated retry state and the checker's triplicated WB store
-  strobes have no copy-disagreement output, so their repairs are not counted in
-  ``CNT_COPY_FIX``. A correction of the checker's WB store-data codeword is not counted either.
-  The flags of the CSRs, the interrupt controller, the MPU, the safety manager and the self-test
-  are counted.
-
 Failing tests
 -------------
 
 Each program below is listed in ``dv/tests/known_fail.txt`` with the builds and modes in which
 it fails. ``make test`` reports them and does not fail on them.
 
-* ``rand_large_3`` (large build) and ``rand_p8_1`` (paired 8-slot), mandatory mode only: the
-  cycle count differs from off mode plus one per split bundle by one or two cycles, see "Missed
-  targets".
 * ``store_device`` (large and paired 8-slot builds, mandatory mode) takes one cycle fewer than
   off mode plus one per split bundle. The device load at ``0xae0`` waits for the write response
   of the device store before it, and that wait absorbs the split of the bundle in between, as
   the specification's known deviations allow.
-* ``device_store_error`` (every build and mode): the device answers its stores with ``SLVERR``
-  and ``DECERR`` and the bus-error interrupt is built, but the program stops at its check 3
-  (exit code 3). The cause is not found.
+* ``device_store_error`` (every build and mode) stops at its check 8 (exit code 17). The
+  program is wrong there, not the design. Its ``chk_log`` macro loads ``a1`` with the address
+  of a log entry, so the third store writes that address (``0x0010000C`` on the large build)
+  to the device RAM in place of ``0x600D0001``, which check 8 expects to read back. With
+  ``a1`` reloaded before that store, the program passes in every mode on the large build,
+  both interrupts and both syndromes included.
 * ``reset_bus_store`` (every build and mode): a bus reset asserted while a device store waits on
   the AXI master's write address channel fires the master's ``aw_held`` assertion in
   ``cor_axi_master.sv`` (cycle 193 on the paired 2-slot build in off mode). The cause is not
   found.
-* Four programs with bus traffic give the model's results but miss the mandatory-mode cycle
-  rule, although every mode now meets the same bus delays. The table gives the first bundle
-  whose completion leaves off mode plus one cycle per split bundle (``+commit_log`` and
+* Two programs with bus traffic give the model's results but miss the mandatory-mode cycle
+  rule, although every mode meets the same bus delays. The table gives the first bundle whose
+  completion leaves off mode plus one cycle per split bundle (``+commit_log`` and
   ``dv/tb/mode_compare.py``, seed 1).
 
   ===================== ======= ========== ======================================================
@@ -46,25 +37,14 @@ it fails. ``make test`` reports them and does not fail on them.
   ``ext_calls``         large   -3         ``0x800000C0`` at cycle 143 (off 135), in code outside
                                            the ITCM
   ``ext_calls``         p2      -3         ``0x80000030`` at cycle 137 (off 118)
-  ``randdev_large_2``   large   -4         ``0x1A80`` at cycle 1654 (off 1418), a device load in
-                                           slot 1 behind two device stores in ``0x1A60``
-  ``randdev_p2_1``      p2      +20        ``0x648`` at cycle 1127 (off 938), a device store in
-                                           slot 0 and a ``rem`` in slot 1, behind a device load
-  ``randdev_p8_1``      p8      +9         ``0x1780`` at cycle 1443 (off 1241), divides in slots
-                                           1 and 5, behind a device load in ``0x1760``
+  ``randdev_p8_1``      p8      -2         ``0x1160`` at cycle 670 (off 575), a device load
+                                           behind the device store of ``0x10E0``
   ===================== ======= ========== ======================================================
 
   The ``ext_calls`` runs match the known deviation for refills, which start when F2 finds the
-  miss. The ``randdev_large_2`` run takes 4 cycles fewer over one bundle, more than the one
-  cycle per split that an AXI wait may absorb. In ``randdev_p2_1`` and ``randdev_p8_1`` a split
-  bundle with a divide right behind a device load takes 7 to 14 cycles more than off mode
-  each time it runs, and no deviation allows that. The causes are not found.
-* ``safety_clear_order`` (every build and mode): a window load of a counter or a syndrome in the
-  bundle right after a window store to ``SAFE_CLEAR`` reads the value from before the clear
-  (on the large build, ``CNT_DTCM_CORR`` read 1 at bundle ``0x720`` after the counter clear at
-  ``0x700``, where 0 is expected). The specification has a window load see every window store
-  before it, and the safety manager takes a clear one cycle after the write. Three bundles
-  between the store and the load hide it, which ``safety_counters`` does.
+  miss. In ``randdev_p8_1`` the device load waits for the write response of the store before
+  it, and that wait absorbs the splits of the two bundles in between, as the known deviation
+  for AXI waits allows.
 * ``safety_rf_upset`` (paired builds in off and opportunistic mode, dedicated builds in every
   mode): the testbench flips bit 9 of ``x7`` and bit 40 of ``acc1`` one cycle after the program
   writes its mark, and the next reads give the right values, but no group is withheld,
@@ -72,18 +52,33 @@ it fails. ``make test`` reports them and does not fail on them.
   ``CNT_ACC_CORR`` count 1. The commit gate's condition 2 withholds every group with a
   correctable operand, as mandatory mode on the paired builds does (on the large build two
   withholds, cause 2, at bundles ``0x5A0`` and ``0x7A0``). The cause is not found.
-* ``dma_mailbox`` does not assemble for the 2-slot builds (``.org`` moves backwards), so it runs
-  on the large, small and paired 8-slot builds only.
+* ``window_access_fault`` (every build and mode): the window store to the undecoded offset
+  ``0x008`` commits, where the specification's section "Window access faults" gives a store
+  access fault with ``mtval`` ``0x0020_0008`` (large build, off mode, bundle ``0x740`` at cycle
+  178). The load of the same offset faults as expected. The faults are not built yet.
+* ``safety_repair_count`` (large and paired 8-slot builds, every mode): the testbench holds
+  result bit 0 of lane 6 at 1, pair 2 is marked faulty after three withheld groups and re-paired,
+  and ``SAFE_FAULTY`` reads ``0x4``, but ``CNT_FAULTY_PAIRS`` reads 0 where the interface guide
+  ("Pairs marked faulty") gives 1. The specification's counter table still says the counter
+  never counts until re-pairing is built, and re-pairing is built.
 
 Missed targets and open results
 -------------------------------
 
 * Mandatory mode takes exactly one cycle more per split bundle than off mode on every program
-  but the two random programs and the programs with bus traffic listed above, which differ by one or two cycles and by the figures of their table (``make test``, which now fails any other program whose count differs). This is the
-  second attempt at the target: the first met it on 156 of 194 programs, and the divider rule,
-  the held-group bypass and the step rule of this release brought the rest in. Counting a
-  store's drain steps from the cycle its group leaves EX2 brought ``rand_large_4`` and
-  ``rand_large_5`` in. The cause of the remaining differences is not found.
+  of the large, paired 2-slot and paired 8-slot builds but ``store_device`` and the programs
+  with bus traffic listed above (``make tb-test-large``, ``make tb-test-p2`` and
+  ``make tb-test-p8``, which fail any other program whose count differs). Two causes were found
+  in this release. A divide in an upper slot started while an older group waited in EX2 in off
+  mode, but only after that wait in mandatory mode, where its slot runs in the second group.
+  The stores of a first group also counted their drain steps while the second group waited for
+  a quotient. The fixes brought ``rand_large_3``, ``rand_p8_1``, ``randdev_large_2`` and
+  ``randdev_p2_1`` in.
+* An upper-slot divide now waits in every mode while the group in EX2 is held, so it no longer
+  overlaps a device access or a bank wait of the bundle before it. This costs off mode cycles
+  where a program has such a divide right behind a device load: ``randdev_p2_1`` takes 1463
+  cycles in off mode instead of 1443 and ``randdev_p8_1`` 2649 instead of 2628
+  (``make tb-test-p2`` and ``make tb-test-p8``).
 * Timing at 400 MHz is not met at the ASAP7 slow corner (``make synth``). After the second
   attempt at each failing path group, the large build's worst setup slack is -333 ps and its
   total negative slack -373,307 ps, with failing endpoints in seven units: the lanes (-333 ps,
@@ -146,17 +141,15 @@ These events are not counted, or not counted where the register name says:
 
 * ``CNT_ACC_UNCORR`` never counts. The lanes carry one flag for an uncorrectable operand, so
   every machine check counts in ``CNT_GPR_UNCORR``, accumulator errors included.
+* A second bus write error that arrives while the first waits for its syndrome record is
+  counted in ``CNT_BUS_WRITE`` but leaves no syndrome.
+* ``CNT_PHASE_PARITY`` and ``CNT_BUS_WRITE`` are read back by the safety manager's own
+  testbench only. No top-level program reads them, and the saturation preset leaves them out.
 * ``CNT_ITCM_CORR`` and ``CNT_ITCM_UNCORR`` count bundles in D, and ``CNT_DTCM_CORR`` and
   ``CNT_DTCM_UNCORR`` count loads as they leave EX2, including bundles and loads that are
   flushed later, for example behind a mispredicted branch. Errors that DMA reads correct, and
   store-buffer entries that the drain finds uncorrectable, are not counted (the latter raise
   ``fault_fatal_o``).
-* Phase-table parity errors have no counter. They record a syndrome (cause 8), except in a
-  cycle that already records a withhold or a machine check. ``PH_CTRL`` bit 8 still shows the
-  error.
-* Bus write errors have no counter. Each sets the bus-error flag and records a syndrome
-  (cause 6), but a second error that arrives while the first waits for its record leaves no
-  syndrome.
 * The testbench checks the corrected pulse, the fatal level and the faulty-pair vector in every
   cycle, and the syndromes' cause, pair and bundle PC, the replay and mismatch counters and
   ``SAFE_FAULTY`` at the end of every run. It bounds the ITCM and DTCM correction counters only
@@ -167,36 +160,28 @@ These events are not counted, or not counted where the register name says:
   (``make test-faults``) and with forced mismatches (``irq_mismatch``, ``dbg_mismatch``,
   ``irq_device``, ``hwloop_mismatch``) skip the per-cycle checks.
 * Saturation is tested at the top level by ``safety_counters``, in which the testbench presets
-  every counter to ``0xFFFF_FFFE``. Only ``CNT_REPLAY`` and the four TCM counters receive events
+  every counter up to ``CNT_COPY_FIX`` to ``0xFFFF_FFFE``. Only ``CNT_REPLAY`` and the four TCM counters receive events
   there and saturate. The others are shown to hold the preset. The safety manager's own
   testbench models saturation but its counts never reach it.
-* No top-level program produces a machine check, an I-cache parity error, a copy
-  disagreement or a re-pairing whose count is read back, so ``CNT_GPR_UNCORR``,
-  ``CNT_ICACHE_PARITY``, ``CNT_COPY_FIX`` and ``CNT_FAULTY_PAIRS`` are checked at the top level
-  only as zero (or as the preset) in runs without those events. ``CNT_GPR_CORR`` and
-  ``CNT_ACC_CORR`` are read after a testbench upset in ``safety_rf_upset``. ``fault_fatal_o``
-  is shown held until the end of a run after a self-test failure, but no program resets the
-  core after a fatal fault.
+* No top-level program produces a copy disagreement whose count is read back, so
+  ``CNT_COPY_FIX`` is checked at the top level only as zero (or as the preset). The copy repairs
+  of the checker, the commit gate and the rollback controller are checked in the commit
+  testbench (``make test-unit-commit``) at their outputs, not at the counter.
+  ``safety_machine_check`` reads ``CNT_GPR_UNCORR`` and both syndromes after a machine check on
+  an uncorrectable ``x7``, and then resets the core after the fatal fault. ``safety_repair_count``
+  reads ``CNT_FAULTY_PAIRS`` after a re-pairing. ``CNT_GPR_CORR`` and ``CNT_ACC_CORR`` are read
+  after a testbench upset in ``safety_rf_upset``. The machine check is only made from the GPR
+  file, so an uncorrectable accumulator is not run at the top level.
 
 Weaknesses
 ----------
 
-* The tags of the held device response (slot address and address) and the older-store masks
-  of the device store queue are single copies. A flipped tag makes the replay miss its held
-  response and read the device a second time. A flipped mask bit can let a device store reach
-  the bus before an older DTCM store is written.
-* Device stores wait in a two-entry queue of their own beside the store buffer, where the
-  architecture has them drain through the store buffer. The queue keeps program order with the
-  buffer (see the specification's section "Device accesses"), but a group with a third device
-  store in flight waits in EX2 where a buffer entry would be free.
 * A device that never answers holds the oldest group in EX2 for good, and with it every
   interrupt and halt. The master has no time-out.
-* The address of the device store on the bus, which a bus write error records in its syndrome,
-  is a single copy without parity. A flip there records a wrong address but changes no
-  architectural state.
-* The load-store unit testbench (``make test-unit-lsu``) makes no device accesses, so the hold
-  of TCM drains behind a queued device store is tested in the device port's own testbench
-  (``make test-unit-lsu_device``) and by the top-level device programs only.
+* The load-store unit testbench (``make test-unit-lsu``) makes no device accesses, so the
+  order of device and DTCM stores in the store buffer is tested by the top-level device
+  programs only. The device port's testbench (``make test-unit-lsu_device``) drives the
+  buffer head from a model.
 * The I-cache's F2 path (tag compare, parity check, way select and SECDED encoding ahead of
   predecode) has not been through synthesis, so its timing at 400 MHz is not measured.
 * The BTB holds only branches in the ITCM, so every taken branch in cached code costs the
@@ -212,7 +197,9 @@ Weaknesses
   the cause was a transient wrong-address read, so such an upset is a flow failure rather than
   a replay.
 * A window load is read once through the shared register port and held as a codeword for both
-  lanes of a pair, so a fault in that read before the encoder is seen by both lanes alike.
+  lanes of a pair, so a fault in that read before the encoder is seen by both lanes alike. The
+  access-fault decision of a window access is held once for both lanes too, so a flip of it
+  raises or hides a window access fault on both lanes alike.
 * The DTCM address fold cannot detect every wrong-address read with seven check bits. Reads
   whose word offset differs in an odd number of bits, in two bits or in one run of adjacent
   bits always show as uncorrectable, and 1 in 64 of the other differences reads clean (see the
@@ -225,12 +212,13 @@ Weaknesses
   marked faulty by a shadow-load mismatch that is fixed since, ``csrr minstret`` at bundle
   ``0x2280`` read one less than the model expects. The cause is not found, and no stuck-lane
   run reads ``minstret`` after re-pairing.
-* In off and opportunistic mode, a flip that makes an idle lane busy is caught only when the
-  slot it carries lies outside its group or repeats another main lane's slot. An idle lane
-  carries slot 0 and no operation, so such a flip in a group that does not issue slot 0
-  commits an empty slot 0 and counts one operation too many in ``minstret``.
-* A fetch fault flag that fails its parity withholds the group with the ECC cause, so it
-  pulses ``fault_corrected_o`` and counts as a corrected error although no TCM word changed.
+* A fetch fault flag that fails its parity withholds the group with the ECC cause (2), so its
+  syndrome reads as a corrected ECC error although no TCM word changed. The flag reaches the
+  gate as the lanes' fetch ECC flag, and a cause of its own would need a new field carried from
+  D through EX1, EX2 and CK in every lane record.
+* A flagged register read whose group is flushed by an older group after the operand entered
+  EX1 still has its entry rewritten and counted in ``CNT_GPR_CORR`` or ``CNT_ACC_CORR``. The
+  replay reads a clean word, so no syndrome records that bundle.
 * A stuck lane is found only by a checked pair. In off mode, and in opportunistic mode for a
   slot whose shadow slot is live, its wrong results commit unseen. The stuck-at runs of
   ``make test-faults`` therefore run mandatory mode until the pair is marked before they test
@@ -242,13 +230,8 @@ Weaknesses
   address, so such a write reads back as clean.
 * A correctable error that a DMA read finds is corrected in the returned data but not in the
   TCM.
-* The configuration port's queue of core window writes is a single copy without parity. A flip
-  there writes a wrong value into a configuration register (one flow failure in the partial
-  full campaign).
 * A flip of bit 41 of a phase-table entry ended in a flow failure in the partial full
   campaign, although each entry carries parity. The cause is not found.
-* A window store to an unmapped or read-only configuration register is dropped without an
-  exception or a record, unlike an APB write, which answers ``PSLVERR``.
 * The MPU checks a fetch at the address of the first slot that issues, so a region boundary
   inside a bundle is not checked for the later slots of that bundle.
 * The MPU data check sits in EX1 between the address add and the bank request, one of the long
@@ -270,8 +253,12 @@ Weaknesses
 * The core-reset programs and the random programs with DMA traffic (``rand_BUILD_9``) do not
   run on the paired 8-slot build, the core-reset programs not on the paired 2-slot build either,
   and ``dma_shared``, whose DMA rewrites words that the program loads, runs on the large and
-  small builds only. No random program meets DMA writes into its own data, and
-  no program stores to a word that DMA writes at the same time.
+  small builds only. In ``dma_store_race`` and the ``randdma_*`` programs DMA and the core write
+  the same words at the same time but never the same bytes (DMA the upper halfword, the core the
+  lower one), so the free order of a DMA write and a core store to one byte is not run.
+* The first request of the AXI master after a reset is the program's next device access or
+  refill, a few cycles after the pin rises, because only the core makes requests on that port.
+  The master's own testbench (``make test-unit-axi_master``) makes one in the first cycle.
 * After a core reset the testbench takes the device RAM words of the device stores that it still
   expected, and of every write requested before the reset, as the device holds them, so a
   committed device store lost at a core reset is not checked.

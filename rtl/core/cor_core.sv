@@ -86,6 +86,7 @@ module cor_core
 
     // Local register window
     output logic                                      lrw_rd_o,
+    output logic                                      lrw_rd_write_o,
     output logic  [   REG_ADDR_W-1:0]                 lrw_rd_addr_o,
     input  logic                                      lrw_rd_gnt_i,
     input  word_t                                     lrw_rd_data_i,
@@ -125,6 +126,7 @@ module cor_core
   word_t redirect_pc;
   logic rollback_redirect_valid;
   logic step;
+  logic drain_pause;
   logic pipe_empty;
   logic [NUM_PAIRS-1:0] faulty_pairs;
   logic fatal;
@@ -227,6 +229,7 @@ module cor_core
   logic st_fail;
   word_t st_fail_pattern;
   logic st_copy_err;
+  logic ck_copy_err;
 
   // Debug
   logic dbg_restart;
@@ -383,6 +386,7 @@ module cor_core
       .commit_st_i     (commit_dtcm_st),
       .flush_i         (sb_flush),
       .step_i          (step),
+      .drain_pause_i   (drain_pause),
       .replay_window_i (replay_window),
       .sb_stall_o      (sb_stall),
       .sb_empty_o      (sb_empty),
@@ -401,6 +405,7 @@ module cor_core
       .dma_idle_o      (dma_idle_o[cor_bus_pkg::DMA_DTCM]),
       .lrw_clear_i     (lrw_clear),
       .lrw_rd_o        (lrw_rd_o),
+      .lrw_rd_write_o  (lrw_rd_write_o),
       .lrw_rd_addr_o   (lrw_rd_addr_o),
       .lrw_rd_gnt_i    (lrw_rd_gnt_i),
       .lrw_rd_data_i   (lrw_rd_data_i),
@@ -437,6 +442,10 @@ module cor_core
   // A window access waits in EX2 until every older group has committed
   assign lrw_clear  = !lrw_wr_busy_i && older_clear;
 
+  // Hold a serializing bundle until window stores have landed as well as buffered ones
+  logic stores_empty;
+  assign stores_empty = sb_empty && !lrw_wr_busy_i;
+
   assign tcm_busy_o = itcm_init_busy || dtcm_init_busy;
 
   // Checker, commit gate and pipeline control
@@ -468,7 +477,7 @@ module cor_core
       .div_ex2_i                (div_ex2),
       .div_exc_i                (div_exc),
       .lsu_stall_ex2_i          (lsu_stall_ex2),
-      .sb_empty_i               (sb_empty),
+      .sb_empty_i               (stores_empty),
       .sb_fatal_i               (sb_fatal),
       .sb_flush_o               (sb_flush),
       .replay_window_o          (replay_window),
@@ -487,6 +496,7 @@ module cor_core
       .redirect_pc_o            (redirect_pc),
       .rollback_redirect_valid_o(rollback_redirect_valid),
       .step_o                   (step),
+      .drain_pause_o            (drain_pause),
       .pipe_empty_o             (pipe_empty),
       .irq_valid_i              (irq_valid),
       .irq_source_i             (irq_source),
@@ -535,7 +545,8 @@ module cor_core
       .st_gap_o                 (st_gap),
       .st_fail_o                (st_fail),
       .st_fail_pattern_o        (st_fail_pattern),
-      .st_copy_err_o            (st_copy_err)
+      .st_copy_err_o            (st_copy_err),
+      .ck_copy_err_o            (ck_copy_err)
   );
 
   assign dbg_commit_o  = commit_valid;
@@ -590,6 +601,7 @@ module cor_core
       .st_fail_i        (st_fail),
       .st_fail_pattern_i(st_fail_pattern),
       .st_copy_err_i    (st_copy_err),
+      .ck_copy_err_i    (ck_copy_err),
       .phase_parity_i   (phase_parity_o),
       .icache_parity_i  (icache_parity),
       .itcm_fix_i       (itcm_fix),
