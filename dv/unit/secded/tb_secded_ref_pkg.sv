@@ -5,6 +5,7 @@ package tb_secded_ref;
   // Return the n-th value of a given width and weight, in ascending order
   function automatic int unsigned nth_of_weight(int unsigned width, int unsigned weight,
                                                 int unsigned n);
+    /*verilator no_inline_task*/
     int unsigned seen;
     seen = 0;
     for (int unsigned value = 0; value < (1 << width); value++) begin
@@ -21,11 +22,13 @@ package tb_secded_ref;
 
   // Return the column of data bit j of the (39,32) code
   function automatic int unsigned col39(int unsigned j);
+    /*verilator no_inline_task*/
     return nth_of_weight(7, 3, j);
   endfunction
 
   // Return the column of data bit j of the (72,64) code
   function automatic int unsigned col72(int unsigned j);
+    /*verilator no_inline_task*/
     if (j < 56) begin
       return nth_of_weight(8, 3, j);
     end
@@ -34,6 +37,7 @@ package tb_secded_ref;
 
   // Return the column of word-address bit k of a DTCM word, from the specification's table
   function automatic int unsigned col_addr(int unsigned k);
+    /*verilator no_inline_task*/
     int unsigned table_addr[17] = '{
         'h6a,
         'h56,
