@@ -33,7 +33,7 @@ unit testbenches   ``-O0``, because each runs for a few seconds at most (``-O1``
 ================== ==========================================================================
 
 The harness took 13 % less CPU time to compile at ``-O1`` than at ``-O2`` (296 against 341
-CPU seconds for the paired 8-slot build), and eight programs run in three modes took 7.3 CPU
+CPU seconds for the paired 8-slot build, ``tb-harness-p8``), and eight programs run in three modes took 7.3 CPU
 seconds against 8.1. At ``-O0`` the compile took 174 CPU seconds, but the same runs took 47.
 
 The decoder testbench runs its bundle model from one ``always`` block, which each directed
@@ -92,56 +92,69 @@ CPU time
 --------
 
 The figures are CPU seconds (user and system), measured phase by phase with
-``/usr/bin/time`` on a shared 8-core machine with ``JOBS=3``. Each side used a clean build
-folder and an empty compiler cache of its own, except the large harness and m31 after the
-change, which were built with a cache that other builds had filled. Phases that this change
-does not touch were measured once and are given in both columns.
+``/usr/bin/time`` on the shared 8-core machine with ``JOBS=3``, each side in a clean clone with
+an empty compiler cache of its own. The machine was busy with other builds throughout, which
+moves the figures, as the notes below the table show. The before column is the release. The after column is this
+change merged with the RTL of the same day. The mutants ran in a clone of their own, so they
+took nothing from the cache of the harness builds. The unit testbenches were not measured again
+as a whole: the after figure repeats the before figure of each testbench except ``regfile`` and
+``secded``, whose build changed and which were measured again. The before figure of the
+mutants is the runner's total in the clean CI run of the release, and lint and synthesis lint
+were measured once.
 
-============================================================ ========= =========
-Phase (make target)                                          Before    After
-============================================================ ========= =========
-lint, five builds (``lint``)                                 134       134
-program builds and checks (``tests``, ``tests-iss-compare``) 91        91
-harness builds (``tb-harness-<build>``, five builds)         2,268     2,268
-programs in three modes (``tb-test-<build>``, five builds)   348       348
-stuck-at lane runs (``test-faults``)                         7         7
-smoke campaign (``fi-smoke``)                                107       107
-divide replay (``fi-div-replay``)                            34        34
-1,000-injection campaign (``fi-ci``)                         224       224
-self-test programs (``selftest-top``)                        not in CI 29
-synthesis lint (``elab``, five builds)                       8         8
-17 unit testbenches (``test-unit-<name>``)                   1,424     1,077
-decoder unit testbench (``test-unit-decoder``)               1,100     137
-mutant rows of 19 units, 48 rows (``mutants``)               3,086     not run
-mutant rows at top level, 3 rows (``mutants``)               1,385     465 (m31)
-============================================================ ========= =========
+============================================================== ======== ========
+Phase (make target)                                            Before   After
+============================================================== ======== ========
+lint, five builds (``lint``)                                   122      122
+program builds and checks (``tests``, ``tests-iss-compare``)   99       78
+harness builds (``tb-harness-<build>``, five builds)           2,231    1,437
+programs in three modes (``tb-test-<build>``, five builds)     607      949
+stuck-at lane runs (``test-faults``)                           6        10
+smoke campaign (``fi-smoke``)                                  206      239
+divide replay (``fi-div-replay``)                              39       45
+1,000-injection campaign (``fi-ci``)                           221      278
+self-test programs (``selftest-top``)                          28       39
+synthesis lint (``elab``, five builds)                         7        7
+24 unit testbenches (``test-unit-<name>``)                     1,557    1,525
+mutant rows (``mutants``)                                      4,007    2,217
+total                                                          9,130    6,946
+============================================================== ======== ========
 
-The 17 unit testbenches are those measured on both sides, all but ``lsu``, ``regfile``,
-``safety``, ``secded``, ``selftest``, ``sys`` and ``decoder``. At ``-O0`` four of them
-(``lane``, ``lsu_device``, ``mpu`` and ``phase``) took more CPU time than at ``-O1``, and
-they stay at ``-O1``, so their ``-O1`` figure is in both columns. The large injection
-harness alone went from 677 to 647 CPU seconds with its
-run-once code at ``-O0``. The other harnesses were not built again, so the table repeats
-their earlier figure. The original decoder testbench came to 220 MB of C++. It verilated in
-275 CPU seconds and 1.6 GB, and its compile was stopped after the first 74 MB had taken 305
-CPU seconds, so its figure is extrapolated from that rate. Its three mutant rows build the same testbench. Only
-one top-level mutant row was run after the change.
+The runner's own total for the mutants fell from 4,007 to 2,201 CPU seconds. Its 54 rows took
+19 shared builds, three builds of a single row (``m31``, and ``m41`` and ``m45``, each the only
+row of its test that ran) and the two proofs. The three top-level rows took 474 CPU
+seconds in all, against 1,385 before, and the decoder rows 205 against about 420. Three rows
+(``m04``, ``m34`` and ``m48``) did not run because their lines are gone from the merged RTL, so
+``make mutants`` fails until the table is brought up to date. They would add little to the
+figure, because each would run on a shared build that is already counted.
+
+The harness builds fell by 36 %. Part of that is ``-O1`` and the shared model objects, and part
+may be the load of the machine, which differed between the two runs. The phases that only run
+the harnesses (programs, stuck-at runs, campaigns and self-test) went up by 10 % to 55 %,
+because the merged RTL has about 10 % more programs and because the machine was more loaded
+during the after run (a load average of 25 against 15 on 8 cores), which makes each thread
+slower. Run side by side under the same load, the large injection harness of the after column
+ran 27 program runs (nine programs in three modes) in 16.8 CPU seconds, and that of the before
+column in 21.7.
 
 Run time on two cores
 ---------------------
 
-The after column does not cover every phase, so the total is an estimate. The unit
-testbench not run again (``lsu``) and the mutant unit rows are scaled by the ratio of the 17
-unit testbenches (1,077 to 1,424), the three decoder rows are taken as three decoder builds,
-and the other two top-level rows as m31. This gives about 5,000 CPU seconds for lint, test and
-elab and about 4,100 for the mutants, 9,100 in all. On two cores that are kept busy 90 % of
-the time, ``make ci`` should then take about 9,100 / 1.8 = 5,100 s (85 minutes). This is
-within the 120-minute limit of CI, but not within the requirements' aim of ten minutes for
-lint, test and elab and half an hour in all. A clean ``.ci/run`` of the release took 1,446 s
-on 8 cores, and its mutant stage 555 s and 4,007 CPU seconds, close to the estimate.
+The estimate divides the total by 1.8, for two cores kept busy 90 % of the time. The after
+column gives about 6,946 / 1.8 = 3,860 s (64 minutes), against 9,130 / 1.8 = 5,070 s (85 minutes)
+before. This is within the 120-minute limit of CI, with more margin than before, but it does
+not reach the 6,000 CPU seconds (56 minutes on two cores) that were aimed at, and the
+harness-run phases were measured under a heavier load than the before column. The
+integrator's clean CI run gives the time that the README quotes.
 
-The same sum before the change, with the five unit testbenches that were only measured after
-it scaled back by the same ratio and four builds of the original decoder testbench, is about
-14,100 CPU seconds. The change therefore cuts the CPU time of ``make ci`` by about a third,
-short of half. The harness builds, the mutant unit rows and the top-level rows, which each
-rebuild a whole model, are what remains.
+What remains is mostly model compiles. Verilator inlines a function at every call, and the
+unit testbenches of ``lsu``, ``icache``, ``icache_small``, ``fetch``, ``lane`` and ``commit``
+call reference functions that read tables held in module variables (``ref_check_bits``,
+``encode``, ``reference``). Such a function cannot carry ``no_inline_task``, because Verilator
+refuses a function kept out of line that reads a module variable. Passing the table in, or
+computing it in a constant function, would let each of them shrink as the decoder testbench
+did. Marking the SECDED correction functions of ``cor_secded_pkg`` the same way shrank the
+C++ of the paired 8-slot harness from 55 to 44 MB, but it did not make the build faster, and
+``secded39_parity`` cannot be marked because a parameter is computed from it. The
+``irqcore`` and ``privcore`` testbenches each compile the whole large build at ``-O0`` (173
+and 142 CPU seconds).

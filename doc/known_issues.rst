@@ -117,17 +117,17 @@ Missed targets and open results
   outputs only, and the second added the checker's WB records. The gate's trap cause, EPC and
   value, CSR write address and data, BTB update, retired-operation count and next resume PC are
   not read by the self-test, and most undetected faults lie there.
-* CI time: measured phase by phase, ``make ci`` comes to about 9,100 CPU seconds after the
-  build changes of ``doc/ci.rst``, which is about 85 minutes on two cores. This is within the
-  120-minute limit of CI but not within the requirements' aim of ten minutes for lint, test and
-  elab and half an hour with the mutants. The five harness builds (2,300 CPU seconds) and the
-  mutant builds (4,100) dominate. The figure is an estimate from a partial measurement, and
-  the README gives the time of a clean run. The cut against the 14,100 CPU seconds before the
-  change is about a third, short of the half that was aimed at.
-* A mutant row takes little from the compiler cache. Verilator puts the design into one root
-  class, and a one-line change that adds or drops a variable changes its header, which every
-  generated file includes. A top-level row therefore costs a full harness build (465 CPU
-  seconds for m31).
+* CI time: measured phase by phase, ``make ci`` comes to about 6,900 CPU seconds, against
+  9,100 for the release (``doc/ci.rst``). That is about 64 minutes on two cores, within the
+  120-minute limit of CI but short of the 6,000 CPU seconds that were aimed at, and not within
+  the requirements' aim of ten minutes for lint, test and elab and half an hour with the
+  mutants. The mutants (2,200), the unit testbenches (1,500) and the harness builds (1,400)
+  dominate. The README gives the time of a clean run.
+* A model build takes little from the compiler cache. Verilator puts the design into one root
+  class, and a change that adds or drops a variable changes its header, which every generated
+  file includes. The mutant runner therefore builds the rows of one test together, and a row
+  whose change sits in a function that sets a parameter (``m31``) still costs a build of its
+  own (222 CPU seconds).
 * Line and branch coverage and the formal proofs do not run yet.
 
 Safety counting
