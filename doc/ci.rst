@@ -32,16 +32,19 @@ unit testbenches   ``-O0``, because each runs for a few seconds at most (``-O1``
                    ``lane``, ``lsu_device``, ``mpu`` and ``phase``, whose runs grow more)
 ================== ==========================================================================
 
-The harness took 13 % less CPU time to compile at ``-O1`` than at ``-O2`` (296 against 341
-CPU seconds for the paired 8-slot build, ``tb-harness-p8``), and eight programs run in three modes took 7.3 CPU
-seconds against 8.1. At ``-O0`` the compile took 174 CPU seconds, but the same runs took 47.
+The harness took 13 % less CPU time to compile at ``-O1`` than at ``-O2`` (296 against 341 CPU
+seconds for the paired 8-slot build, ``tb-harness-p8``), and eight programs run in three modes
+took 7.3 CPU seconds against 8.1. At ``-O0`` the compile took 174 CPU seconds, but the same
+runs took 47.
 
 The decoder testbench runs its bundle model from one ``always`` block, which each directed
 case starts by an event (``predict`` in ``decode_env.sv``). Its instruction builders, the
 codeword encoder and the random bundle builders carry ``no_inline_task``. Verilator inlines a
 function at every call, and with a copy of the model in each case the five decode environments
 came to 220 MB of C++. They now come to 27 MB, which verilates in about 25 CPU seconds and
-compiles in about 160.
+compiles in about 160. The column functions of the SECDED reference (``tb_secded_ref_pkg.sv``)
+carry ``no_inline_task`` for the same reason, which took the ``regfile`` testbench from 53 to
+25 MB of C++ and the ``regfile`` and ``secded`` builds together from 201 to 169 CPU seconds.
 
 Note that the cache helps a model build less than a small change suggests. Verilator puts
 the whole design into one root class, whose header every generated file includes through the
@@ -91,16 +94,16 @@ a row that did not run fails CI.
 CPU time
 --------
 
-The figures are CPU seconds (user and system), measured phase by phase with
-``/usr/bin/time`` on the shared 8-core machine with ``JOBS=3``, each side in a clean clone with
-an empty compiler cache of its own. The machine was busy with other builds throughout, which
-moves the figures, as the notes below the table show. The before column is the release. The after column is this
+The figures are CPU seconds (user and system), measured phase by phase with ``/usr/bin/time`` on
+the shared 8-core machine with ``JOBS=3``, each side in a clean clone with an empty compiler
+cache of its own. The machine was busy with other builds throughout, which moves the figures, as
+the notes below the table show. The before column is the release. The after column is this
 change merged with the RTL of the same day. The mutants ran in a clone of their own, so they
 took nothing from the cache of the harness builds. The unit testbenches were not measured again
 as a whole: the after figure repeats the before figure of each testbench except ``regfile`` and
-``secded``, whose build changed and which were measured again. The before figure of the
-mutants is the runner's total in the clean CI run of the release, and lint and synthesis lint
-were measured once.
+``secded``, whose build changed and which were measured again. The before figure of the mutants
+is the runner's total in the clean CI run of the release, and lint and synthesis lint were
+measured once.
 
 ============================================================== ======== ========
 Phase (make target)                                            Before   After
@@ -141,11 +144,11 @@ Run time on two cores
 ---------------------
 
 The estimate divides the total by 1.8, for two cores kept busy 90 % of the time. The after
-column gives about 6,946 / 1.8 = 3,860 s (64 minutes), against 9,130 / 1.8 = 5,070 s (85 minutes)
-before. This is within the 120-minute limit of CI, with more margin than before, but it does
-not reach the 6,000 CPU seconds (56 minutes on two cores) that were aimed at, and the
-harness-run phases were measured under a heavier load than the before column. The
-integrator's clean CI run gives the time that the README quotes.
+column gives about 6,946 / 1.8 = 3,860 s (64 minutes), against 9,130 / 1.8 = 5,070 s (85
+minutes) before. This is within the 120-minute limit of CI, with more margin than before, but it
+does not reach the 6,000 CPU seconds (56 minutes on two cores) that were aimed at, and the
+harness-run phases were measured under a heavier load than the before column. The integrator's
+clean CI run gives the time that the README quotes.
 
 What remains is mostly model compiles. Verilator inlines a function at every call, and the
 unit testbenches of ``lsu``, ``icache``, ``icache_small``, ``fetch``, ``lane`` and ``commit``
