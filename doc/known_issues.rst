@@ -12,10 +12,6 @@ Failing tests
 Each program below is listed in ``dv/tests/known_fail.txt`` with the builds and modes in which
 it fails. ``make test`` reports them and does not fail on them.
 
-* ``store_device`` (large and paired 8-slot builds, mandatory mode) takes one cycle fewer than
-  off mode plus one per split bundle. The device load at ``0xae0`` waits for the write response
-  of the device store before it, and that wait absorbs the split of the bundle in between, as
-  the specification's known deviations allow.
 * ``device_store_error`` (every build and mode) stops at its check 8 (exit code 17). The
   program is wrong there, not the design. Its ``chk_log`` macro loads ``a1`` with the address
   of a log entry, so the third store writes that address (``0x0010000C`` on the large build)
@@ -26,10 +22,10 @@ it fails. ``make test`` reports them and does not fail on them.
   the AXI master's write address channel fires the master's ``aw_held`` assertion in
   ``cor_axi_master.sv`` (cycle 193 on the paired 2-slot build in off mode). The cause is not
   found.
-* Two programs with bus traffic give the model's results but miss the mandatory-mode cycle
-  rule, although every mode meets the same bus delays. The table gives the first bundle whose
-  completion leaves off mode plus one cycle per split bundle (``+commit_log`` and
-  ``dv/tb/mode_compare.py``, seed 1).
+* ``ext_calls`` gives the model's results but misses the mandatory-mode cycle rule, although
+  every mode meets the same bus delays. The table gives the first bundle whose completion leaves
+  off mode plus one cycle per split bundle (``+commit_log`` and ``dv/tb/mode_compare.py``,
+  seed 1).
 
   ===================== ======= ========== ======================================================
   Program               Build   Departure  First bundle that departs
@@ -37,14 +33,10 @@ it fails. ``make test`` reports them and does not fail on them.
   ``ext_calls``         large   -3         ``0x800000C0`` at cycle 143 (off 135), in code outside
                                            the ITCM
   ``ext_calls``         p2      -3         ``0x80000030`` at cycle 137 (off 118)
-  ``randdev_p8_1``      p8      -2         ``0x1160`` at cycle 670 (off 575), a device load
-                                           behind the device store of ``0x10E0``
   ===================== ======= ========== ======================================================
 
   The ``ext_calls`` runs match the known deviation for refills, which start when F2 finds the
-  miss. In ``randdev_p8_1`` the device load waits for the write response of the store before
-  it, and that wait absorbs the splits of the two bundles in between, as the known deviation
-  for AXI waits allows.
+  miss.
 * ``safety_rf_upset`` (paired builds in off and opportunistic mode, dedicated builds in every
   mode): the testbench flips bit 9 of ``x7`` and bit 40 of ``acc1`` one cycle after the program
   writes its mark, and the next reads give the right values, but no group is withheld,
@@ -66,19 +58,23 @@ Missed targets and open results
 -------------------------------
 
 * Mandatory mode takes exactly one cycle more per split bundle than off mode on every program
-  of the large, paired 2-slot and paired 8-slot builds but ``store_device`` and the programs
-  with bus traffic listed above (``make tb-test-large``, ``make tb-test-p2`` and
-  ``make tb-test-p8``, which fail any other program whose count differs). Two causes were found
-  in this release. A divide in an upper slot started while an older group waited in EX2 in off
-  mode, but only after that wait in mandatory mode, where its slot runs in the second group.
-  The stores of a first group also counted their drain steps while the second group waited for
-  a quotient. The fixes brought ``rand_large_3``, ``rand_p8_1``, ``randdev_large_2`` and
-  ``randdev_p2_1`` in.
+  of the large, paired 2-slot and paired 8-slot builds, device programs included
+  (``dv/tb/run_modes.sh --strict-mandatory`` on the ``make tb-build`` harness of each build,
+  which is the runner and check of ``make tb-test-large``, ``make tb-test-p2`` and
+  ``make tb-test-p8``). Three causes were
+  found in this release. A divide in an upper slot started while an older group waited in EX2
+  in off mode, but only after that wait in mandatory mode, where its slot runs in the second
+  group. The stores of a first group counted their drain steps while the second group waited
+  for a quotient. A device store went to the bus at its commit and its write response arrived
+  in real cycles, so the bus absorbed the splits around it. The fixes brought
+  ``rand_large_3``, ``rand_p8_1``, ``randdev_large_2``, ``randdev_p2_1``, ``randdev_p8_1`` and
+  ``store_device`` in, and the specification no longer lists the AXI wait as a deviation.
 * An upper-slot divide now waits in every mode while the group in EX2 is held, so it no longer
   overlaps a device access or a bank wait of the bundle before it. This costs off mode cycles
-  where a program has such a divide right behind a device load: ``randdev_p2_1`` takes 1463
-  cycles in off mode instead of 1443 and ``randdev_p8_1`` 2649 instead of 2628
-  (``make tb-test-p2`` and ``make tb-test-p8``).
+  where a program has such a divide right behind one. Measured on the same code base with and
+  without the rule, it added 20 cycles to ``randdev_p2_1`` in off mode (1463 against 1443), 21
+  to ``randdev_p8_1`` (2649 against 2628) and 3 to ``rand_large_8`` (2825 against 2822), and
+  the other programs of the large build kept their off-mode counts (the same runner).
 * Timing at 400 MHz is not met at the ASAP7 slow corner (``make synth``). After the second
   attempt at each failing path group, the large build's worst setup slack is -333 ps and its
   total negative slack -373,307 ps, with failing endpoints in seven units: the lanes (-333 ps,

@@ -1267,12 +1267,13 @@ make the load's side effect happen twice.
 
 Device stores are allocated in the store buffer in program order with the DTCM stores, marked
 committed by the commit gate and removed by a rollback like them (see "Store buffer"). When a
-committed device store reaches the head of the buffer, it is corrected and handed to the master
-as a posted write, and its entry is freed in the cycle the master takes it. At most one device
-store is outstanding on the bus, so a device store at the head waits for the write response of
-the one before it. Stores therefore leave the core in program order, whether they go to the
-DTCM or to the bus. A DTCM store younger than a device store may be written before that device
-store's write response returns.
+committed device store reaches the head of the buffer and its fourth step, as a drain does, it
+is corrected and handed to the master as a posted write in a step (see "Cycle-count rules"). Its
+entry is freed in the cycle the master takes it. At most one device store is outstanding on the
+bus, so a device store at the head waits for the write response of the one before it. Stores
+therefore leave the core in program order, whether they go to the DTCM or to the bus. A DTCM
+store younger than a device store may be written before that device store's write response
+returns.
 
 A device store's write response is imprecise. An error response (``SLVERR`` or ``DECERR``) sets
 the bus-error flag of interrupt source 63 (see "Interrupts") and records a syndrome with
@@ -1765,8 +1766,11 @@ The divider engines follow the same timeline because a bundle's divides start on
 older divide has left EX2, and an upper-slot divide only once EX2 moves (see "Latencies").
 Branches redirect as described under "Branches".
 
-These figures hold with the self-test off and the bus idle. A split cycle that falls inside a
-wait for an AXI response is absorbed by the wait (see "Known deviations and limits").
+These figures hold with the self-test off and no DMA transfers. Device accesses keep them
+because the bus is treated as part of the memory back end. A device store goes to the AXI
+master only in a step, and its write response takes effect only after as many further steps as
+were skipped while the store was on the bus. Until then the next device store is not handed
+over and a device load does not issue. Off mode skips no step, so it never waits for this.
 
 Fault injection
 ---------------
@@ -2365,9 +2369,9 @@ with 48 random DMA transfers, half of them into the upper halfwords of that wind
 Known deviations and limits
 ---------------------------
 
-* A split cycle that falls inside a wait for an AXI response is absorbed by the wait, so in
-  mandatory mode code that waits on the bus may take up to one cycle less per such split than
-  off mode plus one cycle per split bundle.
+* The count of steps skipped while a device store is on the bus saturates at 255. A store that
+  stays on the bus for more than about 510 cycles can therefore let mandatory mode gain cycles
+  on the rule.
 * A divide whose two engines' quotients still differ after one restart is passed to the
   checker, which withholds it, and its replay divides again. Two upsets in one divide are
   needed for this.

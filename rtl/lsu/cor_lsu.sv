@@ -506,6 +506,7 @@ module cor_lsu
       .hold_ex2_i         (hold_ex2_i),
       .kill_ex2_i         (kill_ex2_i),
       .machine_i          (machine_i),
+      .step_i             (back_step),
       .ex2_exc_slots_i    (ex2_exc_slots_i),
       .older_clear_i      (older_clear_i),
       .sb_empty_i         (buffer_empty),

@@ -22,6 +22,7 @@ module cor_lsu_device
     input logic                   hold_ex2_i,
     input logic                   kill_ex2_i,
     input logic                   machine_i,
+    input logic                   step_i,
 
     // State of the group in EX2 and of everything older
     input logic [MAX_SLOTS-1:0] ex2_exc_slots_i,
@@ -81,6 +82,7 @@ module cor_lsu_device
 
   localparam int unsigned OFFSET_W = $clog2(4 * NUM_SLOTS);
   localparam int unsigned DTCM_WORD_W = cor_secded_pkg::DTCM_ADDR_W;
+  localparam int unsigned DEBT_W = 8;
 
   // EX2 register, one copy per side
   logic [NUM_MEM-1:0] main_valid_q;
@@ -122,6 +124,8 @@ module cor_lsu_device
 
   // Device store
   logic st_out;
+  logic [DEBT_W-1:0] debt;
+  logic [DEBT_W-1:0] debt_d;
   logic st_take;
   logic head_bad;
   cw32_t out_addr_q;
@@ -212,7 +216,7 @@ module cor_lsu_device
   end
 
   // Issue the oldest group's load once every older store has left the buffer and been answered
-  assign issue_clear = older_clear_i && sb_empty_i && !st_out;
+  assign issue_clear = older_clear_i && sb_empty_i && !st_out && debt == '0;
 
   always_comb begin
     issue_addr = '0;
@@ -342,8 +346,8 @@ module cor_lsu_device
   assign head_data_res = cor_secded_pkg::secded39_check(head_data_i);
   assign head_bad = head_addr_res.fatal || head_data_res.fatal;
 
-  // Hand the head to the master as a posted write, one at a time
-  assign st_valid_o = head_valid_i && !st_out && !head_bad;
+  // Hand the head to the master as a posted write, one at a time and only in a step
+  assign st_valid_o = head_valid_i && step_i && !st_out && debt == '0 && !head_bad;
   assign st_addr_o = head_addr_res.data;
   assign st_data_o = head_data_res.data;
   assign st_size_o = head_size_i;
@@ -362,6 +366,29 @@ module cor_lsu_device
       .en_i  (st_take || st_done_i),
       .d_i   (st_take),
       .q_o   (st_out)
+  );
+
+  // Count the steps skipped while a device store is on the bus
+  // Its write response takes effect only after as many further steps, because the bus answers in
+  // real cycles and would otherwise absorb the split cycles of mandatory mode. Off mode skips no
+  // step and never waits here. A saturated count only shortens the wait.
+  always_comb begin
+    debt_d = debt;
+    if (st_out && !step_i && debt != '1) begin
+      debt_d = debt + 1'b1;
+    end else if (!st_out && step_i && debt != '0) begin
+      debt_d = debt - 1'b1;
+    end
+  end
+
+  cor_tmr_hold #(
+      .WIDTH(DEBT_W)
+  ) u_debt (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (debt_d),
+      .q_o   (debt)
   );
 
   // Keep the address of the store on the bus as a codeword for its error record
@@ -384,6 +411,7 @@ module cor_lsu_device
   `COR_ASSERT(no_issue_with_tag_error, ld_valid_o |-> !tag_fix)
   `COR_ASSERT(held_until_commit, held && !drop && !ld_take |=> held)
   `COR_ASSERT(one_store_on_bus, st_valid_o |-> !st_out)
+  `COR_ASSERT(no_store_in_skipped_step, st_take |-> step_i)
   `COR_ASSERT(store_head_clean, head_pop_o && !lost_o |-> !head_addr_res.err)
   `COR_ASSERT_KNOWN(load_valid_known, ld_valid_o)
   `COR_ASSERT_KNOWN(store_valid_known, st_valid_o)

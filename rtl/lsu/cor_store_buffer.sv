@@ -242,10 +242,10 @@ module cor_store_buffer
   assign meta_err_o = |meta_fix;
 
   // Head, eligible on the fourth step counted from its EX2 leave
-  // A device store is handed to the bus as soon as it is committed, because the step rule only
-  // orders bank accesses.
+  // A device store waits for its fourth step too. In off mode that is the cycle after its
+  // commit, and a split between the two then delays the store as it delays a drain.
   assign head_ready_o = valid[head_idx] && committed[head_idx] && !meta_fix[head_idx]
-                     && (device[head_idx] || steps_q[head_idx] == STEPS_ELIGIBLE);
+                     && steps_q[head_idx] == STEPS_ELIGIBLE;
   assign head_device_o = device[head_idx];
   assign head_lost_o = meta_fatal[head_idx];
   assign head_waddr_o = meta_q[head_idx][MAX_WADDR_W-1:0];

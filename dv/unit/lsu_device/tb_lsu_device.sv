@@ -81,6 +81,7 @@ module tb_lsu_device;
       .hold_ex2_i         (stall),
       .kill_ex2_i         (kill),
       .machine_i          (1'b1),
+      .step_i             (1'b1),
       .ex2_exc_slots_i    (exc_slots),
       .older_clear_i      (older_clear),
       .sb_empty_i         (sb_empty),
