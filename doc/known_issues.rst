@@ -45,13 +45,6 @@ it fails. ``make test`` reports them and does not fail on them.
   miss. In ``randdev_p8_1`` the device load waits for the write response of the store before
   it, and that wait absorbs the splits of the two bundles in between, as the known deviation
   for AXI waits allows.
-* ``safety_rf_upset`` (paired builds in off and opportunistic mode, dedicated builds in every
-  mode): the testbench flips bit 9 of ``x7`` and bit 40 of ``acc1`` one cycle after the program
-  writes its mark, and the next reads give the right values, but no group is withheld,
-  ``fault_corrected_o`` does not pulse and no syndrome is recorded, while ``CNT_GPR_CORR`` and
-  ``CNT_ACC_CORR`` count 1. The commit gate's condition 2 withholds every group with a
-  correctable operand, as mandatory mode on the paired builds does (on the large build two
-  withholds, cause 2, at bundles ``0x5A0`` and ``0x7A0``). The cause is not found.
 * ``window_access_fault`` (every build and mode): the window store to the undecoded offset
   ``0x008`` commits, where the specification's section "Window access faults" gives a store
   access fault with ``mtval`` ``0x0020_0008`` (large build, off mode, bundle ``0x740`` at cycle
