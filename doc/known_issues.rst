@@ -179,10 +179,10 @@ Weaknesses
 
 * A device that never answers holds the oldest group in EX2 for good, and with it every
   interrupt and halt. The master has no time-out.
-* The load-store unit testbench (``make test-unit-lsu``) makes no device accesses, so the
-  order of device and DTCM stores in the store buffer is tested by the top-level device
-  programs only. The device port's testbench (``make test-unit-lsu_device``) drives the
-  buffer head from a model.
+* The load-store unit testbench (``make test-unit-lsu``) makes device stores but no device
+  loads. Device loads are tested in the device port's own testbench (``make
+  test-unit-lsu_device``), which drives the store-buffer head from a model, and by the
+  top-level device programs.
 * The I-cache's F2 path (tag compare, parity check, way select and SECDED encoding ahead of
   predecode) has not been through synthesis, so its timing at 400 MHz is not measured.
 * The BTB holds only branches in the ITCM, so every taken branch in cached code costs the

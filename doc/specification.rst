@@ -1162,10 +1162,11 @@ An entry whose address codeword has a correctable error is corrected in place, a
 leaves only with a clean address.
 
 A load forwards from the youngest older DTCM entry that writes one of its bytes, when that
-entry covers every byte the load reads. Device entries are never forwarded. When that entry covers only part of them, the load waits in
-EX2. The drains up to and including the awaited entry take the bank ahead of the core's loads.
-Each drained word is copied into the waiting load's word as it is written, and after the awaited
-drain the load forwards and merges as in its first cycle.
+entry covers every byte the load reads. When that entry covers only part of them, the load
+waits in EX2. The drains up to and including the awaited entry take the bank ahead of the
+core's loads. Each drained word is copied into the waiting load's word as it is written, and
+after the awaited drain the load forwards and merges as in its first cycle. Device entries are
+never forwarded.
 
 A load in slot 1 merges the same bundle's slot-0 store over the bank or forwarded data byte by
 byte, with no stall.

@@ -16,6 +16,7 @@ module tb_lsu;
   localparam int unsigned WINDOW = 48;
   localparam int unsigned WATCHDOG = 400000;
   localparam int unsigned HANG_LIMIT = 2000;
+  localparam word_t DEVICE_BASE = 32'h8000_0000;
 
   import "DPI-C" function int tb_lsu_macros(input string tag);
   import "DPI-C" context function int tb_lsu_peek(
@@ -116,6 +117,7 @@ module tb_lsu;
   bit shadow_fault = 0;
   bit shadow_port0_other = 0;
   logic [NUM_MEM-1:0] commit_st;
+  logic [NUM_MEM-1:0] commit_dev_st;
   logic flush;
   logic step;
   logic replay_window;
@@ -131,6 +133,10 @@ module tb_lsu;
   logic dma_idle;
   logic lrw_rd;
   logic [REG_ADDR_W-1:0] lrw_rd_addr;
+  cor_bus_pkg::dev_req_t dev_req;
+  cor_bus_pkg::dev_rsp_t dev_rsp = '0;
+  logic dev_write_err;
+  word_t dev_err_addr;
 
   always #5 clk = ~clk;
 
@@ -179,14 +185,14 @@ module tb_lsu;
       .machine_i       (1'b1),
       .ex2_exc_slots_i ('0),
       .older_clear_i   (1'b1),
-      .commit_dev_st_i ('0),
+      .commit_dev_st_i (commit_dev_st),
       .commit_i        ('0),
       .trap_i          (1'b0),
       .dev_hold_irq_o  (),
-      .dev_write_err_o (),
-      .dev_err_addr_o  (),
-      .dev_req_o       (),
-      .dev_rsp_i       ('0)
+      .dev_write_err_o (dev_write_err),
+      .dev_err_addr_o  (dev_err_addr),
+      .dev_req_o       (dev_req),
+      .dev_rsp_i       (dev_rsp)
   );
 
   // Pipeline model
@@ -195,6 +201,7 @@ module tb_lsu;
     int        id;
     bit        ld[2];
     bit        st[2];
+    bit        dev[2];
     mem_size_e size[2];
     word_t     addr[2];
     word_t     data[2];
@@ -212,8 +219,10 @@ module tb_lsu;
   } stage_t;
 
   typedef struct {
+    bit         device;
     int         waddr;
     logic [3:0] strb;
+    word_t      addr;
     word_t      data;
   } store_t;
 
@@ -234,6 +243,9 @@ module tb_lsu;
   word_t arch_mem[WORDS];
   store_t pending[$];
 
+  // Committed stores in program order, until they leave the buffer
+  store_t leaving[$];
+
   // Values each word held since the last reset, any of which may survive a reset
   word_t history[int][$];
 
@@ -244,6 +256,8 @@ module tb_lsu;
   int p_mismatch = 0;
   int p_trap = 0;
   int p_inject = 0;
+  int p_device = 0;
+  int p_bus_wait = 0;
 
   // Statistics
   int cycle = 0;
@@ -262,6 +276,8 @@ module tb_lsu;
   bit watch_no_stall = 0;
   int fwd_errors = 0;
   int bank_wait_cycles = 0;
+  int device_writes = 0;
+  int device_errors = 0;
 
   // Drain timing probe
   bit probe_on = 0;
@@ -288,6 +304,7 @@ module tb_lsu;
     for (int m = 0; m < 2; m++) begin
       g.ld[m]   = 0;
       g.st[m]   = 0;
+      g.dev[m]  = 0;
       g.size[m] = SIZE_W;
       g.addr[m] = DTCM_BASE;
       g.data[m] = '0;
@@ -314,16 +331,26 @@ module tb_lsu;
                                  input word_t value);
     g.ld[port]   = !is_store;
     g.st[port]   = is_store;
+    g.dev[port]  = 0;
     g.size[port] = size;
     g.addr[port] = DTCM_BASE + word_t'(word * 4 + byte_offset);
     g.data[port] = is_store ? lane_data(size, g.addr[port], value) : '0;
+  endfunction
+
+  // Device store of one group port, on the byte lanes of its address
+  function automatic void set_device_store(ref group_t g, input int port, input mem_size_e size,
+                                           input int offset, input word_t value);
+    set_op(g, port, 1, size, 0, 0, '0);
+    g.dev[port]  = 1;
+    g.addr[port] = DEVICE_BASE + word_t'(offset);
+    g.data[port] = lane_data(size, g.addr[port], value);
   endfunction
 
   // Memory as the load must see it: committed state, then every older store in order
   function automatic word_t spec_word(int waddr);
     word_t value = arch_mem[waddr];
     foreach (pending[i]) begin
-      if (pending[i].waddr == waddr) begin
+      if (!pending[i].device && pending[i].waddr == waddr) begin
         for (int b = 0; b < 4; b++) begin
           if (pending[i].strb[b]) value[8*b+:8] = pending[i].data[8*b+:8];
         end
@@ -340,11 +367,13 @@ module tb_lsu;
       return;
     end
     s = pending.pop_front();
+    leaving.push_back(s);
+    stores_committed++;
+    if (s.device) return;
     history[s.waddr].push_back(arch_mem[s.waddr]);
     for (int b = 0; b < 4; b++) begin
       if (s.strb[b]) arch_mem[s.waddr][8*b+:8] = s.data[8*b+:8];
     end
-    stores_committed++;
   endfunction
 
   // Check the load data of a group leaving EX2 and allocate its stores
@@ -355,6 +384,7 @@ module tb_lsu;
     logic [31:0] corrected;
     int waddr;
     int status;
+    bit merge;
     for (int m = 0; m < NUM_MEM; m++) begin
       if (stage.grp.ld[m]) begin
         waddr = word_index(stage.grp.addr[m]);
@@ -379,7 +409,8 @@ module tb_lsu;
           continue;
         end
         expected = spec_word(waddr);
-        if (m == 1 && stage.grp.st[0] && word_index(stage.grp.addr[0]) == waddr) begin
+        merge = stage.grp.st[0] && !stage.grp.dev[0];
+        if (m == 1 && merge && word_index(stage.grp.addr[0]) == waddr) begin
           for (int b = 0; b < 4; b++) begin
             if (size_strb(stage.grp.size[0], stage.grp.addr[0][1:0]) [b]) begin
               expected[8*b+:8] = stage.grp.data[0][8*b+:8];
@@ -398,9 +429,11 @@ module tb_lsu;
     for (int m = 0; m < NUM_MEM; m++) begin
       if (stage.grp.st[m]) begin
         store_t s;
-        s.waddr = word_index(stage.grp.addr[m]);
-        s.strb  = size_strb(stage.grp.size[m], stage.grp.addr[m][1:0]);
-        s.data  = stage.grp.data[m];
+        s.device = stage.grp.dev[m];
+        s.waddr  = s.device ? -1 : word_index(stage.grp.addr[m]);
+        s.strb   = size_strb(stage.grp.size[m], stage.grp.addr[m][1:0]);
+        s.addr   = stage.grp.addr[m];
+        s.data   = stage.grp.data[m];
         pending.push_back(s);
       end
     end
@@ -424,12 +457,19 @@ module tb_lsu;
     return commits;
   endfunction
 
+  function automatic logic [NUM_MEM-1:0] device_ports(stage_t stage);
+    logic [NUM_MEM-1:0] ports = '0;
+    for (int m = 0; m < NUM_MEM; m++) ports[m] = stage.valid && stage.grp.dev[m];
+    return ports;
+  endfunction
+
   // Control seen by the DUT
 
   assign hold_ex1      = stall_ex2 || div_stall_q || stall_ck_q;
   assign hold_ex2      = stall_ex2 || stall_ck_q;
   assign flush         = wb_withholds(wb);
-  assign commit_st     = wb_commits(wb);
+  assign commit_st     = wb_commits(wb) & ~device_ports(wb);
+  assign commit_dev_st = wb_commits(wb) & device_ports(wb);
   assign kill_ex1      = flush || mispredict_q;
   assign kill_ex2      = flush;
   assign step          = !(ex1.valid && ex1.grp.second && ex1_new);
@@ -462,6 +502,54 @@ module tb_lsu;
             $display("ERROR: shadow load response differs on port %0d at cycle %0d", m, cycle);
             errors++;
           end
+        end
+      end
+    end
+  end
+
+  // Stores leave the buffer in commit order: DTCM entries through the drain, device entries to
+  // the bus. The device takes a write when ready and answers a few cycles later.
+  int bus_countdown = 0;
+
+  always @(negedge clk) begin
+    dev_rsp.st_done  = 1'b0;
+    dev_rsp.st_err   = 1'b0;
+    dev_rsp.st_ready = p_bus_wait == 0 || $urandom_range(99) >= p_bus_wait;
+    if (!rst_n) begin
+      leaving.delete();
+      bus_countdown = 0;
+    end else begin
+      if (dut.drain_pop) begin
+        if (leaving.size() == 0 || leaving[0].device) begin
+          $display("ERROR: cycle %0d a DTCM entry drained out of order", cycle);
+          errors++;
+        end else begin
+          void'(leaving.pop_front());
+        end
+      end
+      if (dev_req.st_valid && dev_rsp.st_ready) begin
+        logic [3:0] strb;
+        strb = size_strb(dev_req.st_size, dev_req.st_addr[1:0]);
+        if (leaving.size() == 0 || !leaving[0].device) begin
+          $display("ERROR: cycle %0d a device store reached the bus out of order", cycle);
+          errors++;
+        end else if (dev_req.st_addr != leaving[0].addr || dev_req.st_data != leaving[0].data
+                     || strb != leaving[0].strb) begin
+          $display("ERROR: cycle %0d device store 0x%08x to 0x%08x, expected 0x%08x to 0x%08x",
+                   cycle, dev_req.st_data, dev_req.st_addr, leaving[0].data, leaving[0].addr);
+          errors++;
+          void'(leaving.pop_front());
+        end else begin
+          void'(leaving.pop_front());
+        end
+        device_writes++;
+        bus_countdown = 1 + $urandom_range(5);
+      end else if (bus_countdown > 0) begin
+        bus_countdown--;
+        if (bus_countdown == 0) begin
+          dev_rsp.st_done = 1'b1;
+          dev_rsp.st_err  = $urandom_range(9) == 0;
+          if (dev_rsp.st_err) device_errors++;
         end
       end
     end
@@ -502,7 +590,7 @@ module tb_lsu;
 
     // Commit or withhold in WB
     for (int m = 0; m < NUM_MEM; m++) begin
-      if (commit_st[m]) commit_one();
+      if (commit_st[m] || commit_dev_st[m]) commit_one();
     end
     if (wb.valid) last_progress = cycle;
     if (flush) begin
@@ -634,6 +722,9 @@ module tb_lsu;
       ) : 0;
       if (kind < 40) set_op(g, m, 0, size, random_word(), offset, '0);
       else if (kind < 80) set_op(g, m, 1, size, random_word(), offset, $urandom());
+      if (p_device > 0 && $urandom_range(99) < p_device) begin
+        set_device_store(g, m, size, 4 * $urandom_range(3) + offset, $urandom());
+      end
     end
     return g;
   endfunction
@@ -1189,12 +1280,25 @@ module tb_lsu;
     p_trap       = 10;
     p_inject     = 20;
     random_phase("stalls, kills, flushes and bank errors", RANDOM_GROUPS);
+    p_stall_ck   = 50;
+    p_div        = 50;
+    p_mispredict = 30;
+    p_mismatch   = 30;
+    p_trap       = 10;
+    p_inject     = 20;
+    p_device     = 20;
+    p_bus_wait   = 40;
+    random_phase("device stores among DTCM stores", RANDOM_GROUPS / 2);
+    expect_true(leaving.size() == 0 && device_writes > 0, $sformatf(
+                "%0d committed stores never left, %0d device writes", leaving.size(), device_writes
+                ));
 
     $display("summary: %0d cycles, %0d loads checked, %0d stores committed, %0d flushes,", cycle,
              loads_checked, stores_committed, flushes);
     $display("         %0d ECC replays, %0d injections, %0d EX2 stall cycles, %0d full cycles",
              ecc_replays, injections, ex2_stall_cycles, sb_stall_cycles);
-    $display("         %0d forwarded entry errors", fwd_errors);
+    $display("         %0d forwarded entry errors, %0d device writes, %0d write errors",
+             fwd_errors, device_writes, device_errors);
     if (errors != 0 || loads_checked == 0) begin
       $fatal(1, "TEST FAILED: %0d errors", errors);
     end
