@@ -339,6 +339,14 @@ bundle is in flight, which is the case once the older divide's group leaves EX2.
 every mode, so the engines' timeline in mandatory mode is that of off mode with the split
 cycles inserted.
 
+A divide in slot ``H`` or above also waits while the group in EX2 is held for any other reason
+(a bank, a drain or a device access), and starts in the cycle its group leaves EX1. Mandatory
+mode runs that slot in the second group, which waits in RR behind its first group until EX2
+moves, so off and opportunistic mode start it no earlier. This does not apply to a second
+group, whose divides start in its first EX1 cycle as described above, or to the dedicated
+scheme, which has no such slots. Note that an upper-slot divide right behind a device load
+therefore does not overlap the load's bus access in any mode.
+
 A divide in a later slot than an exception of its own group is not waited for, because it
 will not commit. Its engine is released as the group leaves EX2.
 
@@ -348,8 +356,8 @@ leaves EX2, so an upset inside a divider costs ``DIV_CYCLES`` cycles and no repl
 difference after the restart lets the group go on, and the checker then withholds it.
 
 CSR accesses and the other system operations serialize. Their bundle waits in D until every
-older group has committed and the store buffer is empty, and the bundles after it are
-refetched once it has committed.
+older group has committed and the store buffer and the window queue are empty, and the
+bundles after it are refetched once it has committed.
 
 Branches
 ~~~~~~~~
@@ -364,6 +372,12 @@ mispredict then flushes only the stages behind it. When such a group leaves EX1 
 D and RR are frozen for that cycle, because the refetched bundle has caught up with it in D
 while off mode keeps it one cycle further back. The BTB is trained when the last group of
 the branch's bundle commits.
+
+The BTB has 64 entries, indexed by the bundle address bits above the bundle offset and tagged
+with the rest of the bundle PC. Its targets are full word addresses, so it predicts branches in
+the ITCM and in cached code alike. A bundle that commits with a taken branch allocates its
+entry, and one that commits without clears the entry that holds its tag. A flip in the BTB can only cause a mispredict, which EX1
+corrects, so its entries have one copy each.
 
 Bypass
 ~~~~~~
@@ -489,8 +503,8 @@ queue after its bundle commits, so the bundles that follow it are normally fetch
 table changes.
 To make a store apply from a known bundle, place a serializing operation (FENCE, FENCE.I or a
 CSR access) in the bundle directly after the store's bundle. The serializing bundle waits in D
-until the store buffer is empty, and the bundles after it are fetched again once it commits.
-The result is exact:
+until the store buffer and the window queue are empty, and the bundles after it are fetched
+again once it commits. The result is exact:
 
 * the store's bundle and the serializing bundle run in the mode they had before the store,
 * every bundle after the serializing bundle is looked up in the new table.
@@ -628,9 +642,11 @@ is withheld (cause 3), so one flip of the flag never raises the fatal fault.
 An idle lane carries slot 0 and no operation, and no pair compares it. In a mandatory group
 (and in every group of the dedicated scheme) the gate therefore also withholds the group, with
 cause 3, when a lane that is not idle sits outside the required pairs. In every mode it does so
-when a main lane's slot lies outside the group's slots or two main lanes hold the same slot. A
-flip of an idle lane's role between D and WB thus cannot commit a slot twice or outside its
-group.
+when a main lane's slot lies outside the group's slots, when two main lanes hold the same slot,
+and when a main lane carries no operation (``OP_NONE``) without an exception. Only an illegal
+operation reaches WB as ``OP_NONE``, and it always carries its exception. A flip of an idle
+lane's role between D and WB thus cannot commit a slot twice, outside its group or as an empty
+slot that counts in ``minstret``.
 
 Commit is slot precise. A group whose slot ``j`` raises an exception commits its slots before
 ``j`` and none from ``j`` on. The architectural resume PC is the address of the next slot to
@@ -648,7 +664,10 @@ On a withheld group the rollback controller does all of the following:
 * It flushes every younger group in F1 to CK.
 * It removes every uncommitted store-buffer entry.
 * It lets the register file rewrite, with corrected values, every entry that a read found with
-  a correctable error.
+  a correctable error. The file marks an entry when the flagged operand enters EX1, so the
+  rewrite is done before the replay reads it. A read that is killed or held in RR marks
+  nothing, because the read that finally takes the operand into EX1 must still find the error
+  and carry its flag to the gate.
 * It lets the TCMs correct every word that a load or fetch found with a correctable error
   (see "Memory corrections").
 * It redirects fetch to the resume PC. When the cause is a mismatch or an ECC error, the
@@ -1062,8 +1081,7 @@ the bundle's PC, checks the parity of both tags and of both entries, encodes the
 bundle in SECDED form and selects the way that hits. A hit therefore delivers one bundle per
 cycle with the timing of the ITCM, and from D on a cached bundle is handled exactly as an
 ITCM bundle. The MPU fetch check and the phase-table lookup take the fetch address in F1 in
-the same way for both. The BTB predicts only branches in the ITCM, so a taken branch in cached
-code costs the mispredict penalty.
+the same way for both, and so does the BTB (see "Branches").
 
 A way hits when it is valid, its tag has good parity and matches, and its entry has good
 parity. A valid way whose tag fails parity, or whose tag matches while its entry fails parity,
@@ -1073,25 +1091,33 @@ on every kept refill the way is marked as the most recently used of its set.
 
 On a miss the bundle is held back, the bundle fetched behind it is dropped, and fetch waits at
 the missed PC. The refill goes to an invalid way (way 0 first), or else to the least recently
-used way, which is invalidated as the refill starts. It reads the whole line as one 4-beat
-INCR burst on AXI ID 0. One refill is outstanding at a time, and no lookup is made while it
-runs, so a redirect to cached code waits for it while ITCM code runs on. Each beat's parity is
-taken as it arrives, and each entry is written after its second beat. The last write sets the
-tag and the valid bit, and the missed PC is then fetched again.
+used way. It is released only when every bundle ahead of the missed one has left D and no
+branch is left in RR or EX1. The missed bundle is then the next one that D would take, and no
+older branch can still send fetch elsewhere. Because the release follows D and the branches,
+it falls at the same point of the bundle stream in every checking mode (see "Cycle-count
+rules"). A redirect or FENCE.I before the release drops the miss and leaves the cache as it
+was. A
+released refill invalidates its way as its request goes out and reads the whole line as one
+4-beat INCR burst on AXI ID 0. One refill is outstanding at a time, and no lookup is made from
+the miss until the refill ends, so a redirect to cached code waits for it while ITCM code runs
+on. Each beat's parity is taken as it arrives, and each entry is written after its second
+beat. The last write sets the tag and the valid bit, and the missed PC is then fetched again.
 
 ==================================================== =========================================
 Event                                                Cycle
 ==================================================== =========================================
 F2 finds the miss                                    ``t``
-refill request taken by the AXI master               ``t + 1``
-``ARVALID`` high                                     ``t + 2`` at the earliest
-first R beat                                         ``r``, at least ``t + 3``
+refill released                                      ``s``, at least ``t``
+refill request taken by the AXI master               ``s + 1``
+``ARVALID`` high                                     ``s + 2`` at the earliest
+first R beat                                         ``r``, at least ``s + 3``
 bundle offered to D, beats back to back              ``r + 6``
 ==================================================== =========================================
 
-With a memory that accepts the address at once and returns the four beats back to back from
-the next cycle, the missed bundle reaches D 9 cycles after the miss (``MISS_CYCLES`` in
-``make test-unit-icache``). A beat gap delays it by the length of the gap.
+With nothing ahead of the miss (``s = t``) and a memory that accepts the address at once and
+returns the four beats back to back from the next cycle, the missed bundle reaches D 9 cycles
+after the miss (``MISS_CYCLES`` in ``make test-unit-icache``). A beat gap, or a release
+``n`` cycles after the miss, delays it by the same number of cycles.
 
 An error response on any beat, or a burst that ends before its fourth beat, keeps the line
 invalid and records its address. The missed bundle then reaches D as a precise instruction
@@ -1382,7 +1408,7 @@ CNT_MISMATCH(p)       a valid group is in WB and the checker's registered verdic
                       ``p``
 CNT_REPLAY            the commit gate withholds a group, whatever the cause
 CNT_GPR_CORR          the GPR file writes a corrected word back (its self-scrub after a read
-                      that found a correctable error)
+                      that took a flagged operand into EX1)
 CNT_GPR_UNCORR        the commit gate raises a machine check, which is an uncorrectable GPR
                       or accumulator operand error
 CNT_ACC_CORR          the accumulator file writes a corrected word back
@@ -1397,9 +1423,11 @@ CNT_FAULTY_PAIRS      never, until re-pairing is built
 CNT_SELFTEST_FAIL     the periodic self-test finds a test group whose outcome differs from the
                       expected one (see "Self-test")
 CNT_COPY_FIX          a triplicated register of the CSRs, the interrupt controller, the MPU, the
-                      safety manager, the self-test or the configuration port holds a copy that
-                      differs from the other two. The voter masks the copy and the next clock
-                      edge rewrites it.
+                      safety manager, the self-test, the configuration port, the commit gate
+                      (resume PC and its flags), the rollback controller or the checker's WB
+                      store strobes holds a copy
+                      that differs from the other two, or the checker corrects its WB store-data
+                      codeword. The voter masks the copy and the next clock edge rewrites it.
 CNT_PHASE_PARITY      an entry of the phase table first shows a parity error (the event that
                       records its syndrome)
 CNT_BUS_WRITE         a device store completes with a write error, from an error response or
@@ -1409,7 +1437,9 @@ CNT_BUS_WRITE         a device store completes with a write error, from an error
 The lanes carry one flag for an uncorrectable operand error and do not tell the GPR file from
 the accumulator file, so every machine check counts in CNT_GPR_UNCORR and CNT_ACC_UNCORR stays
 zero. The ITCM counters count once per visit of a bundle to D, and the DTCM counters count
-loads as they leave EX2, so a bundle or a load that is later flushed still counts. Corrections
+loads as they leave EX2, so a bundle or a load that is later flushed still counts. In the same
+way a register-file rewrite counts when the group that read the entry is flushed by an older
+group after its operand entered EX1. The replay then reads a clean word and is not withheld. Corrections
 made by DMA reads are not counted.
 
 Syndromes
@@ -1711,8 +1741,9 @@ Three rules make the split's extra cycle a pure delay:
 
 1. Interlocks are evaluated per bundle (see "Latencies").
 2. D takes no new bundle while it issues a second group, so fetch only fills its skid buffer
-   and ITCM code reaches D one cycle later. An I-cache miss is found in F2 whatever D does, so
-   refills are not delayed (see "Known deviations and limits").
+   and ITCM code reaches D one cycle later. An I-cache refill is released only when the
+   bundles ahead of the miss have left D and their branches have resolved, so it starts one
+   cycle later for every split bundle ahead of it, like the code around it (see "I-cache").
 3. The memory back end (bank grants, drains, read-modify-writes, scrubs and the full-buffer
    check) advances in steps. A step is every cycle except the one in which a split bundle's
    second group leaves EX1. That is the second group's first EX1 cycle, unless the first group
@@ -1727,11 +1758,13 @@ Three rules make the split's extra cycle a pure delay:
    EX2, that cycle included when it is a step. Steps that the group waits in EX2 do not count,
    because in off mode its store is committed only three cycles after it leaves EX2. A first
    group always leaves EX2 in the skipped step, so counting its wait would let its stores drain
-   one step early in mandatory mode.
+   one step early in mandatory mode. For the same reason the stores of a first group do not
+   count the steps in which their second group waits in EX2 for a quotient, because off mode
+   allocates them only when the whole bundle leaves EX2.
 
 The divider engines follow the same timeline because a bundle's divides start only after every
-older divide has left EX2 (see "Latencies"), and branches redirect as described under
-"Branches".
+older divide has left EX2, and an upper-slot divide only once EX2 moves (see "Latencies").
+Branches redirect as described under "Branches".
 
 These figures hold with the self-test off and the bus idle. A split cycle that falls inside a
 wait for an AXI response is absorbed by the wait (see "Known deviations and limits").
@@ -2033,6 +2066,15 @@ testbench gives each beat to the reference model at its W handshake, before the 
 it, and the model accepts either the word's value before that beat or after it for every word
 load there. Programs must only load these words with word loads, never store to them.
 
+With ``+dma_race=SYMBOL`` every other random write burst is a full-width INCR burst of one to
+four beats into the 256 bytes at the program symbol, which must be 16-byte aligned. Its strobes
+cover only the upper halfword of each word (a random subset of the lanes ``0xCCCC``), and the
+program loads and stores only the lower halfwords there. A DMA write and a core store then meet
+in one word without either deciding the other's bytes, so the order is free and the expected
+DTCM holds both. Each write is given to the reference model at its write response, and the
+final DTCM comparison finds any byte that one of them lost. ``dma_store_race`` runs this with a
+directed loop of halfword and byte stores and loads.
+
 Safety registers and fault outputs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2109,6 +2151,19 @@ Plusarg                     Effect
                             ``0x5AFE_0001`` to it. A write of another value arms it again.
 ``+acc_upset=1``            Flips bit 40 of the stored ``acc1`` in the same way, after a write
                             of ``0x5AFE_0002_5AFE_0002``.
+``+gpr_upset=2``            Flips bits 9 and 10 of the stored ``x7`` once, one cycle after a
+                            write of ``0x5AFE_0003``. The reference model then raises a machine
+                            check on the first slot that reads ``x7`` until it is written
+                            again.
+``+expect_fatal_reset=1``   Expects ``fault_fatal_o`` to rise, to stay high until the core
+                            reset pin falls, and to stay low after the reset.
+``+flop_flip=F:B@S+D``      Inverts bit ``B`` of the public flop ``F`` (``NAME[ELEMENT]`` as
+                            the injection harness lists it) ``D`` cycles after the bundle at
+                            symbol ``S`` first commits. Only the injection builds of the
+                            large and small harness have public flops.
+``+icache_parity=N``        Takes exactly ``N`` pulses of ``fault_corrected_o`` without a
+                            withheld group for I-cache parity errors, and expects
+                            CNT_ICACHE_PARITY to read ``N`` at the end.
 ``+safety_preset=1``        Sets all three copies of every safety counter to ``0xFFFF_FFFE`` in
                             the 16th cycle after the core reset, so that two events saturate a
                             counter.
@@ -2116,7 +2171,13 @@ Plusarg                     Effect
 
 The programs that use them read the safety and self-test registers through the local window
 and check them themselves, because a forced fault makes events that the trace does not fully
-show. The replay of a withheld group commits before any halt, so the testbench does not expect
+show. ``safety_machine_check`` reads ``x7`` after the double upset, expects the machine check
+(``mcause`` 24, ``mtval`` 0), one count in CNT_GPR_UNCORR and a cause-5 syndrome at the bundle,
+and is then reset by the testbench, after which it finds the counters and syndromes empty.
+``safety_icache_parity`` flips the parity flop of the first word of a cached line after the line
+has run once, and expects one count in CNT_ICACHE_PARITY, no replay and no syndrome.
+``safety_repair_count`` holds result bit 0 of lane 6 at 1 until pair 2 is marked, and expects
+``SAFE_FAULTY`` to read ``0x4`` and CNT_FAULTY_PAIRS 1. The replay of a withheld group commits before any halt, so the testbench does not expect
 a breakpoint to halt before it.
 
 Phase tables of test programs
@@ -2136,7 +2197,10 @@ accesses. It stays 0 until the window is built. A window store changes the model
 when the next serializing bundle after the store's bundle commits, which is the exact case of
 the phase-table rules, and a window load sees every older window store. Registers whose value
 the model does not hold (interrupt, safety and self-test registers) are taken as the core
-read them.
+read them. A window load of an offset that no register decodes, and a window store to such an
+offset or to a read-only register, is a load or store access fault in the model, from the
+register tables of the interface guide. ``window_fault`` and ``window_access_fault`` make such
+accesses.
 
 Bundles that a table entry holds split in all three runs of a program, so the split count
 that the testbench reports (``splits=`` on its summary line) counts only the split bundles
@@ -2148,11 +2212,20 @@ Resets in mid-run
 
 The testbench can pulse each reset input alone while a program runs. ``+core_reset``,
 ``+bus_reset`` and ``+dbg_reset`` each take a comma-separated list of pulses ``WHEN:CYCLES``.
-``WHEN`` is either a cycle count from fetch enable, or ``SYMBOL+DELAY``, which asserts the reset
-``DELAY`` cycles after the bundle that holds the program symbol commits. The pulses of one input
-run in order, and a symbol-timed pulse waits for a commit after the previous pulse has ended. A
-run fails when a pulse that it asked for has not ended by the end of the program. The reference
-model and the checks follow the table in "Resets":
+``WHEN`` takes one of three forms:
+
+* a cycle count from fetch enable,
+* ``SYMBOL+DELAY``, which asserts the reset ``DELAY`` cycles after the bundle that holds the
+  program symbol commits,
+* ``@refill+DELAY`` or ``@dma_narrow+DELAY``, which assert it ``DELAY`` cycles after the next
+  bus event of that kind. A refill event is the address handshake of a read with ID 0 on the
+  AXI master. A narrow DMA event is the handshake of a DMA write beat into a TCM whose strobes
+  cover part of a 32-bit word, so that the bank must read, merge and write the word. With
+  ``DELAY`` 0 the pin falls in the cycle after the handshake.
+
+The pulses of one input run in order, and a symbol or event pulse waits for its commit or event
+after the previous pulse has ended. A run fails when a pulse that it asked for has not ended by
+the end of the program. The reference model and the checks follow the table in "Resets":
 
 =============== ===========================================================================
 Reset           What the testbench expects
@@ -2218,7 +2291,47 @@ Program               Resets
 ``reset_dbg_device``  three debug resets in the same traffic, with random DMA traffic
 ``reset_bus_store``   eight bus resets among word and halfword device stores, with source 63
                       enabled
+``reset_bus_refill``  six bus resets 0 to 5 cycles after the address of a refill is taken
+``reset_core_refill`` five core resets 0 to 5 cycles after the address of a refill is taken,
+                      with configuration traffic
+``reset_bus_narrow``  six bus resets 0 to 3 cycles after DMA hands over a beat that writes part
+                      of a word, among random DMA bursts
+``reset_core_narrow`` five core resets in the same way, with configuration traffic
 ===================== ==========================================================================
+
+The table below gives what each reset meets in the programs above. Every program with
+pulses also makes the accesses of the first cycle after each reset ends (the configuration
+probe and the DMA probe after a core or bus reset, and the debug probe after a debug reset).
+The first request of the AXI master after a reset is the program's next device access or
+refill, which comes a few cycles after the pin rises and not in its first cycle, because only
+the core makes requests on that port.
+
+========================= ======================== ======================== ====================
+In flight at the reset    Bus reset                Core reset               Debug reset
+========================= ======================== ======================== ====================
+device load               ``reset_bus_device``     ``reset_core_device``    ``reset_dbg_device``
+device store              ``reset_bus_device``,    ``reset_core_device``    ``reset_dbg_device``
+                          ``reset_bus_store``
+refill                    ``reset_bus_refill``,    ``reset_core_refill``,   ``reset_dbg_device``
+                          ``reset_bus_device``     ``reset_core_device``
+narrow DMA write          ``reset_bus_narrow``     ``reset_core_narrow``    random, in
+                                                                            ``reset_dbg_device``
+DMA bursts                ``reset_bus_dma``        ``reset_core_drain``,    ``reset_dbg_device``
+                                                   ``reset_core_device``
+configuration transfer    ``reset_bus_apb``        random, in every core    not concerned
+                                                   reset program
+store-buffer drain        not concerned            ``reset_core_drain``,    not concerned
+                                                   ``reset_core_rmw``
+halted core               not concerned            not run                  ``reset_dbg_halt``
+========================= ======================== ======================== ====================
+
+A refill that a bus reset cuts ends in an instruction access fault on its bundle, as for a
+device load, and the program's handler resumes one word further. After a core reset the refill's
+beats are discarded, the core restarts at ``boot_addr_i``, and the first refill after the reset
+must wait for the old beats (the device accepts one refill at a time). A narrow DMA write that a
+bus reset cuts may or may not land, and each of its bytes must end with its old or its new value
+while the other bytes of the word keep theirs. One that a core reset cuts must answer ``SLVERR``
+and leave the word unchanged, or answer ``OKAY`` with the bytes written.
 
 Code outside the ITCM
 ~~~~~~~~~~~~~~~~~~~~~
@@ -2244,7 +2357,11 @@ Random programs with DMA
 The random programs ``rand_BUILD_SEED`` run with random interrupts (``+irq_random=16``), and
 those of seed 9 (``rand_large_9``, ``rand_small_9``, ``rand_p2_9`` and ``rand_d2_9``) also with
 32 random DMA transfers beside the program (``+dma=32`` in their ``.args`` sidecars). The device programs ``device_fifo`` and
-``randdev_*`` run with ``+device_bus=1``.
+``randdev_*`` run with ``+device_bus=1``. The programs ``randdma_BUILD_SEED`` come from the
+generator's ``--dma-window`` option, which keeps every load and store of the program's data
+window on the lower halfword of its word (a word access becomes a halfword access). They run
+with 48 random DMA transfers, half of them into the upper halfwords of that window
+(``+dma_race=rand_window``), and with random interrupts.
 
 Known deviations and limits
 ---------------------------
@@ -2252,11 +2369,6 @@ Known deviations and limits
 * A split cycle that falls inside a wait for an AXI response is absorbed by the wait, so in
   mandatory mode code that waits on the bus may take up to one cycle less per such split than
   off mode plus one cycle per split bundle.
-* An I-cache refill starts when F2 finds the miss, whatever D does, so in mandatory mode it can
-  start earlier relative to D than in off mode. With a bus whose delays vary from cycle to
-  cycle the refill then takes a different time, and the mandatory-mode rule holds only
-  approximately for code outside the ITCM. Opportunistic mode still takes exactly the cycles
-  of off mode there, because it never splits a bundle.
 * A divide whose two engines' quotients still differ after one restart is passed to the
   checker, which withholds it, and its replay divides again. Two upsets in one divide are
   needed for this.
