@@ -20,8 +20,10 @@ it fails. ``make test`` reports them and does not fail on them.
   program is wrong there, not the design. Its ``chk_log`` macro loads ``a1`` with the address
   of a log entry, so the third store writes that address (``0x0010000C`` on the large build)
   to the device RAM in place of ``0x600D0001``, which check 8 expects to read back. With
-  ``a1`` reloaded before that store, the program passes in every mode on the large build,
-  both interrupts and both syndromes included.
+  ``a1`` reloaded before that store, a local copy of the program passes in every mode on all
+  five builds, both interrupts and both syndromes included. On the large, paired 2-slot and
+  paired 8-slot builds that copy's mandatory count is then 4 cycles under off mode plus one per
+  split bundle (large 1350 against 1354), which the strict cycle check reports.
 * ``reset_bus_store`` (every build and mode): a bus reset asserted while a device store waits on
   the AXI master's write address channel fires the master's ``aw_held`` assertion in
   ``cor_axi_master.sv`` (cycle 193 on the paired 2-slot build in off mode). The cause is not
