@@ -96,7 +96,9 @@ named here runs in ``make test`` unless the row says otherwise.
        reset in the middle of a write and a read burst and an access right after it. The master
        half is covered by its own testbench (``make test-unit-axi_master``: a bus reset and a
        core reset with a device load outstanding, and each reset with a refill, a device load and a
-       device store outstanding followed by a load in the first cycle after it). At the top level
+       device store outstanding, the store held on the write address channel at the bus reset,
+       followed by a refill, a device load and a device store requested in the first cycle after
+       it). At the top level
        ``reset_core_drain`` and ``reset_core_rmw`` pulse the core reset beside DMA and
        configuration traffic, and ``reset_bus_dma`` and ``reset_bus_apb`` the bus reset, each
        with a DMA and a configuration access in the first cycle after the reset. The I-cache
@@ -296,8 +298,9 @@ named here runs in ``make test`` unless the row says otherwise.
        load and device store each complete with an error once the synchronized bus block
        reaches the master. The store's error sets the bus-error flag of interrupt source 63
        and records a cause-6 syndrome, which ``make test-unit-irq`` and
-       ``make test-unit-safety`` check at the unit level. No top-level program resets the bus
-       with a device store outstanding yet.
+       ``make test-unit-safety`` check at the unit level. At the top level ``reset_bus_store``
+       resets the bus among device stores with the bus-error interrupt enabled, and the harness
+       checks the syndromes that the cut stores record.
    * - R27
      - With synchronized assertion the AXI VALID outputs stay high for two or three edges after
        the reset pin falls, and are unknown for those edges at power-on, against the AXI rule

@@ -38,6 +38,8 @@ File                        Contents
 ``endpoints.rpt``           every failing endpoint with its startpoint
 ``endpoint_slack.tsv``      unit, name and setup slack of every timed endpoint
 ``estimate.rpt``            the paths behind the layout estimate
+``icache_f2.rpt``           the four worst paths that start at the I-cache macros, cell by cell
+``icache_f2_end.rpt``       every endpoint reached from the I-cache macros, with its slack
 ``registers.tsv``           the fate of every register bit of the RTL
 ``tmr.txt``                 the flop count of the triplicated registers
 ``cor_top.v``               the netlist
