@@ -87,9 +87,9 @@ module cor_icache_refill
   );
 
   // Step through the wait, address, beats and the last write
-  // The request waits until every bundle ahead of the miss has left D, so that the refill
-  // starts at the same point of the bundle stream in every checking mode. A redirect or a flush
-  // in that wait drops the miss before anything reaches the bus.
+  // The request waits until every bundle ahead of the miss has left D and its branches have
+  // resolved, so that the refill starts at the same point of the bundle stream in every checking
+  // mode. A redirect or a flush in that wait drops the miss before anything reaches the bus.
   // A burst that ends early counts as an error, so a short line is never kept.
   always_comb begin
     ctrl_d = ctrl;
@@ -173,7 +173,7 @@ module cor_icache_refill
   `COR_ASSERT(beat_expected, rf_beat_i |-> ctrl.state == RF_BEATS)
   `COR_ASSERT(four_beats_at_most, rf_beat_i && !rf_last_i |-> ctrl.beats != 2'd3)
   `COR_ASSERT(start_when_idle, start_i |-> ctrl.state == RF_IDLE)
-  `COR_ASSERT(wait_leaves_bus_idle, ctrl.state == RF_WAIT |-> !rf_valid_o)
+  `COR_ASSERT(no_miss_with_redirect, start_i |-> !drop_i)
   `COR_ASSERT(kept_line_complete, done_keep_o |-> ctrl.beats == 2'd0 && write_o)
   `COR_ASSERT_KNOWN(control_known, {busy_o, rf_valid_o, write_o, done_o})
 
