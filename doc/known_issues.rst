@@ -31,11 +31,7 @@ it fails. ``make test`` reports them and does not fail on them.
 * ``device_store_error`` (every build and mode): the device answers its stores with ``SLVERR``
   and ``DECERR`` and the bus-error interrupt is built, but the program stops at its check 3
   (exit code 3). The cause is not found.
-* ``reset_bus_store`` (every build and mode): a bus reset asserted while a device store waits on
-  the AXI master's write address channel fires the master's ``aw_held`` assertion in
-  ``cor_axi_master.sv`` (cycle 193 on the paired 2-slot build in off mode). The cause is not
-  found.
-* Four programs with bus traffic give the model's results but miss the mandatory-mode cycle
+* Three programs with bus traffic give the model's results but miss the mandatory-mode cycle
   rule, although every mode now meets the same bus delays. The table gives the first bundle
   whose completion leaves off mode plus one cycle per split bundle (``+commit_log`` and
   ``dv/tb/mode_compare.py``, seed 1).
@@ -43,9 +39,6 @@ it fails. ``make test`` reports them and does not fail on them.
   ===================== ======= ========== ======================================================
   Program               Build   Departure  First bundle that departs
   ===================== ======= ========== ======================================================
-  ``ext_calls``         large   -3         ``0x800000C0`` at cycle 143 (off 135), in code outside
-                                           the ITCM
-  ``ext_calls``         p2      -3         ``0x80000030`` at cycle 137 (off 118)
   ``randdev_large_2``   large   -4         ``0x1A80`` at cycle 1654 (off 1418), a device load in
                                            slot 1 behind two device stores in ``0x1A60``
   ``randdev_p2_1``      p2      +20        ``0x648`` at cycle 1127 (off 938), a device store in
@@ -54,8 +47,7 @@ it fails. ``make test`` reports them and does not fail on them.
                                            1 and 5, behind a device load in ``0x1760``
   ===================== ======= ========== ======================================================
 
-  The ``ext_calls`` runs match the known deviation for refills, which start when F2 finds the
-  miss. The ``randdev_large_2`` run takes 4 cycles fewer over one bundle, more than the one
+  The ``randdev_large_2`` run takes 4 cycles fewer over one bundle, more than the one
   cycle per split that an AXI wait may absorb. In ``randdev_p2_1`` and ``randdev_p8_1`` a split
   bundle with a divide right behind a device load takes 7 to 14 cycles more than off mode
   each time it runs, and no deviation allows that. The causes are not found.
@@ -190,13 +182,16 @@ Weaknesses
 * The load-store unit testbench (``make test-unit-lsu``) makes no device accesses, so the hold
   of TCM drains behind a queued device store is tested in the device port's own testbench
   (``make test-unit-lsu_device``) and by the top-level device programs only.
-* The I-cache's F2 path (tag compare, parity check, way select and SECDED encoding ahead of
-  predecode) has not been through synthesis, so its timing at 400 MHz is not measured.
-* The BTB holds only branches in the ITCM, so every taken branch in cached code costs the
-  mispredict penalty.
-* An I-cache refill starts when F2 finds the miss, also while D issues a second group, so the
-  mandatory-mode cycle rule holds only approximately for code outside the ITCM (see the
-  specification's known deviations).
+* An I-cache refill is released once the bundles ahead of the miss have left D and no branch
+  is left in RR or EX1, but it does not wait for an older bundle that traps or serializes. Such
+  a bundle redirects fetch from WB after the refill has gone out, so the line is read off the
+  program's path. If split bundles then run before that line is fetched, the refill's wait can
+  absorb their cycles, and mandatory mode can take fewer cycles than the rule. Found by
+  reasoning, no test program shows it.
+* Holding a refill until the branches ahead have left EX1 slows code outside the ITCM in every
+  mode. ``ext_calls`` on the large build took 822 cycles in off mode with refills that started
+  at the miss and 880 with the release, both before the BTB held cached branches
+  (``make tb-modes BUILD=large ELFS=build/tests/8/ext_calls.elf``, seed 1).
 * The bank request of a load, its grant and the bank word are shared by both lanes of a pair.
   A flip that drops a load's request before its grant gives both lanes the word held from the
   previous cycle, and the address fold catches it only when that word came from another
