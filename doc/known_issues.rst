@@ -78,6 +78,10 @@ Missed targets and open results
   behind the checker's WB record, and fetch (-48 ps). Register read and rollback meet the
   clock. Before the second attempt the same target gave -876 ps. ``doc/timing.rst`` lists the
   paths and the changes. ``make pnr`` does not exist yet.
+* The I-cache's F1 side misses the clock in the latest ``make synth`` of the large build. Ten
+  parity read registers beside the data macros (``side_rdata_q``) miss by up to 24 ps, on a path
+  from the self-test control through the fetch fire into their enable. The F2 path meets it with
+  422 ps to spare (see "I-cache F2 path" in ``doc/timing.rst``).
 * The full campaign (``make fi-full``: 24,000 injections, of them 20,000 into pipeline and checker
   flops, on the large build in mandatory mode) did not finish on this release, because the shared
   machine ran it at a fraction of its usual speed. This is the second attempt at the target. The

@@ -202,24 +202,28 @@ fetch skid select into D's bundle register. Each ``make synth`` reports the path
 the I-cache macros in ``icache_f2.rpt`` (the four worst, cell by cell) and ``icache_f2_end.rpt``
 (every endpoint), and prints their worst slack in the summary.
 
-``make synth`` on the large build gave the figures below. The run had the refill wait for the
-bundles ahead of a miss, but not yet for the branches in RR and EX1, and the BTB still held
-ITCM branches only. Neither change is on the F2 path. The path meets the clock, so F2 is not
-pipelined.
+``make synth`` on the large build of this release gave the figures below. The path meets the
+clock, so F2 is not pipelined.
 
 ========================================= ====================================================
 Figure                                    Value (``make synth``)
 ========================================= ====================================================
-worst setup slack of the I-cache paths    +471 ps
-arrival at the endpoint                   1,986 ps, of which 218 ps is the macro's read
-worst endpoint                            a bit of D's bundle register (``d_q``), from a data
+worst setup slack of the I-cache paths    +422 ps
+arrival at the endpoint                   2,042 ps, of which 218 ps is the macro's read
+worst endpoint                            a bit of D's skid register (``skid_q``), from a data
                                           macro of way 0
-endpoints reached from the I-cache macros 3,111, none failing
+endpoints reached from the I-cache macros 3,171, none failing
 ========================================= ====================================================
 
-The same run gave 399,757 cells, 51,656 registers, 222,444 um2, a worst setup slack of
--391 ps and a total negative slack of -402,973 ps for the whole design. Its worst path is the
-fetch unit's ITCM read-row register (``rd_row_q``), fed from the loop CSR copies.
+An earlier run, before the refill waited for the branches in RR and EX1 and before the BTB
+held cached branches, gave +471 ps for the same paths. Neither change is on the F2 path, and
+the run above also holds the work merged from the other units since then.
+
+The F1 side of the I-cache does not meet the clock in this run. Ten of the parity read
+registers beside the data macros (``side_rdata_q``) miss by up to 24 ps, on a path from the
+self-test control through the fetch fire into their enable. The same run gave 405,830 cells,
+54,122 registers, 223,589 um2, a worst setup slack of -421 ps (load-store unit) and a total
+negative slack of -635,156 ps for the whole design.
 
 Triplicated registers
 ---------------------
