@@ -126,6 +126,7 @@ module cor_core
   word_t redirect_pc;
   logic rollback_redirect_valid;
   logic step;
+  logic drain_pause;
   logic pipe_empty;
   logic [NUM_PAIRS-1:0] faulty_pairs;
   logic fatal;
@@ -385,6 +386,7 @@ module cor_core
       .commit_st_i     (commit_dtcm_st),
       .flush_i         (sb_flush),
       .step_i          (step),
+      .drain_pause_i   (drain_pause),
       .replay_window_i (replay_window),
       .sb_stall_o      (sb_stall),
       .sb_empty_o      (sb_empty),
@@ -440,6 +442,10 @@ module cor_core
   // A window access waits in EX2 until every older group has committed
   assign lrw_clear  = !lrw_wr_busy_i && older_clear;
 
+  // Hold a serializing bundle until window stores have landed as well as buffered ones
+  logic stores_empty;
+  assign stores_empty = sb_empty && !lrw_wr_busy_i;
+
   assign tcm_busy_o = itcm_init_busy || dtcm_init_busy;
 
   // Checker, commit gate and pipeline control
@@ -471,7 +477,7 @@ module cor_core
       .div_ex2_i                (div_ex2),
       .div_exc_i                (div_exc),
       .lsu_stall_ex2_i          (lsu_stall_ex2),
-      .sb_empty_i               (sb_empty),
+      .sb_empty_i               (stores_empty),
       .sb_fatal_i               (sb_fatal),
       .sb_flush_o               (sb_flush),
       .replay_window_o          (replay_window),
@@ -490,6 +496,7 @@ module cor_core
       .redirect_pc_o            (redirect_pc),
       .rollback_redirect_valid_o(rollback_redirect_valid),
       .step_o                   (step),
+      .drain_pause_o            (drain_pause),
       .pipe_empty_o             (pipe_empty),
       .irq_valid_i              (irq_valid),
       .irq_source_i             (irq_source),
