@@ -336,8 +336,8 @@ module cor_axi_master
 
   // Check the pin-forced outputs on the falling edge, because the pin may change with the
   // rising edge and the sampled values would then mix the two sides of the change
-  `COR_ASSERT(valids_low_at_pin, !raw_bus_rst_ni |-> !(arvalid_o || awvalid_o || wvalid_o), !clk_i,
-              1'b1)
+  `COR_ASSERT_NORESET(valids_low_at_pin, !raw_bus_rst_ni |-> !(arvalid_o || awvalid_o || wvalid_o),
+                      !clk_i)
   `COR_ASSERT(write_data_with_address, w_valid_q || aw_valid_q |-> st_out_q, clk_i, bus_rst_ni)
   `COR_ASSERT(read_address_with_request, ar_valid_q |-> (ar_refill_q ? rf_out_q : ld_out_q), clk_i,
               bus_rst_ni)

@@ -102,6 +102,6 @@ module cor_ram_sp #(
   end
 
   // Check the address against the depth, the wrapper has no reset
-  `COR_ASSERT(addr_in_range, req_i |-> ({1'b0, addr_i} < (ADDR_W + 1)'(DEPTH)), clk_i, 1'b1)
+  `COR_ASSERT_NORESET(addr_in_range, req_i |-> ({1'b0, addr_i} < (ADDR_W + 1)'(DEPTH)), clk_i)
 
 endmodule

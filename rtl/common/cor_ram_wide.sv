@@ -75,6 +75,6 @@ module cor_ram_wide #(
     assign rdata_o = macro_rdata[WIDTH-1:0];
   end
 
-  `COR_ASSERT(addr_in_range, req_i |-> ({1'b0, addr_i} < (ADDR_W + 1)'(DEPTH)), clk_i, 1'b1)
+  `COR_ASSERT_NORESET(addr_in_range, req_i |-> ({1'b0, addr_i} < (ADDR_W + 1)'(DEPTH)), clk_i)
 
 endmodule

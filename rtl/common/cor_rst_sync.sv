@@ -41,7 +41,7 @@ module cor_rst_sync (
   assign block_o    = !stage_vote || !rst_no;
 
   // Check that the block leads and covers the reset
-  `COR_ASSERT(block_leads_reset, $fell(rst_no) |-> $past(block_o), clk_i, 1'b1)
-  `COR_ASSERT(block_covers_reset, !rst_no |-> block_o, clk_i, 1'b1)
+  `COR_ASSERT_NORESET(block_leads_reset, !block_o |=> rst_no)
+  `COR_ASSERT_NORESET(block_covers_reset, !rst_no |-> block_o)
 
 endmodule

@@ -261,13 +261,13 @@ module cor_cfg
               bus_rst_ni && raw_bus_rst_ni)
   `COR_ASSERT(a_setup_strobes_hold, setup |=> $stable(pstrb_i), clk_i, bus_rst_ni && raw_bus_rst_ni)
   `COR_ASSERT(a_transfer_ends, access && pready_o |=> !access, clk_i, bus_rst_ni)
-  `COR_ASSERT(a_no_write_at_pin, !raw_bus_rst_ni |-> !(port_commit && !core_wr_go), !clk_i, 1'b1)
+  `COR_ASSERT_NORESET(a_no_write_at_pin, !raw_bus_rst_ni |-> !(port_commit && !core_wr_go), !clk_i)
   `COR_ASSERT(a_error_only_on_ready, pslverr_o && access |-> pready_o, clk_i, bus_rst_ni)
   `COR_ASSERT_KNOWN(a_read_data_known, access && pready_o && !pwrite_i ? prdata_o : '0, clk_i,
                     bus_rst_ni)
   `COR_ASSERT_KNOWN(a_response_known, {pready_o, pslverr_o}, clk_i, bus_rst_ni)
-  `COR_ASSERT(a_blocked_refused, access && pwrite_i && !apb_live |-> pslverr_o && !port_commit,
-              clk_i, 1'b1)
+  `COR_ASSERT_NORESET(a_blocked_refused, access && pwrite_i && !apb_live |-> pslverr_o && !port_commit,
+                      clk_i)
 
   // Core port
   `COR_ASSERT(a_queue_room, 32'(wq_count_q) + 32'($countones(core_wr_i)

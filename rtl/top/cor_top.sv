@@ -549,10 +549,10 @@ module cor_top
 
   // Check the VALID outputs against the pin on the falling edge, since the pin may change with
   // the rising edge
-  `COR_ASSERT(
+  `COR_ASSERT_NORESET(
       axi_valid_low_in_reset,
       !bus_rst_ni |-> !(m_axi_awvalid_o || m_axi_wvalid_o || m_axi_arvalid_o || s_axi_bvalid_o || s_axi_rvalid_o),
-      !clk_i, 1'b1)
+      !clk_i)
   // Fault outputs are known out of reset
   `COR_ASSERT_KNOWN(fault_outputs_known, {fault_corrected_o, fault_fatal_o}, clk_i, core_rst_n)
 
