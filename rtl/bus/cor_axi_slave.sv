@@ -92,12 +92,13 @@ module cor_axi_slave
     logic [1:0] resp;
   } burst_t;
 
-  // Write beat waiting for its TCM
+  // Write beat waiting for its TCM, with parity over its routing fields
   typedef struct packed {
     id_t id;
     logic last;
     logic tcm;
     logic [1:0] resp;
+    logic par;
     dma_beat_t beat;
   } wbeat_t;
 
@@ -183,10 +184,22 @@ module cor_axi_slave
     return tcm ? offset < XLEN'(DTCM_BYTES) : offset < XLEN'(ITCM_BYTES);
   endfunction
 
+  // Even parity of the burst state
+  function automatic logic burst_parity(burst_t burst);
+    return ^burst;
+  endfunction
+
+  function automatic logic wbeat_parity(wbeat_t entry);
+    return ^{entry.id, entry.last, entry.tcm, entry.resp};
+  endfunction
+
   // Response of one transfer before it reaches a TCM
-  function automatic logic [1:0] transfer_resp(burst_t burst, logic live);
+  function automatic logic [1:0] transfer_resp(burst_t burst, logic bad, logic live);
     if (burst.resp != RESP_OKAY) begin
       return burst.resp;
+    end
+    if (bad) begin
+      return RESP_SLVERR;
     end
     if (!in_tcm(burst.addr, burst.tcm)) begin
       return RESP_DECERR;
@@ -198,6 +211,8 @@ module cor_axi_slave
   // Write channel
   burst_t aw_q;
   burst_t aw_d;
+  logic aw_par_q;
+  logic aw_bad;
   logic aw_open_q;
   logic aw_open_d;
   logic aw_take;
@@ -213,6 +228,7 @@ module cor_axi_slave
   logic [W_CNT_W-1:0] stale_q;
   logic [W_CNT_W-1:0] stale_d;
   logic wq_drop;
+  logic wq_bad;
   logic w_want;
   logic w_issue;
   logic w_discard;
@@ -242,6 +258,8 @@ module cor_axi_slave
   // Read channel
   burst_t ar_q;
   burst_t ar_d;
+  logic ar_par_q;
+  logic ar_bad;
   logic ar_open_q;
   logic ar_open_d;
   logic ar_take;
@@ -291,23 +309,37 @@ module cor_axi_slave
   assign wready_o = aw_open_q && !wq_full && !bus_block_i && raw_rst_ni;
   assign w_take = wvalid_i && wready_o;
   assign w_strb = wstrb_i & lane_mask(aw_q.addr, aw_q.size);
+  assign aw_bad = aw_open_q && burst_parity(aw_q) != aw_par_q;
 
+  // Encode the data with the DTCM fold of the burst address, which the DTCM never recomputes
+  // from its bank address
   always_comb begin
-    w_entry            = '0;
-    w_entry.id         = aw_q.id;
-    w_entry.last       = aw_q.count == aw_q.len;
-    w_entry.tcm        = aw_q.tcm;
-    w_entry.resp       = transfer_resp(aw_q, core_live_i);
-    w_entry.beat.write = 1'b1;
-    w_entry.beat.addr  = aw_q.addr[TCM_APERTURE_BITS-1:BEAT_SHIFT];
+    cor_secded_pkg::dtcm_addr_t word_addr;
+    w_entry                = '0;
+    w_entry.id             = aw_q.id;
+    w_entry.last           = wlast_i;
+    w_entry.tcm            = aw_q.tcm;
+    w_entry.resp           = transfer_resp(aw_q, aw_bad, core_live_i);
+    w_entry.beat.write     = 1'b1;
+    w_entry.beat.addr      = aw_q.addr[TCM_APERTURE_BITS-1:BEAT_SHIFT];
+    w_entry.beat.fold_addr = aw_q.addr[TCM_APERTURE_BITS-1:BEAT_SHIFT];
     for (int unsigned k = 0; k < BEAT_WORDS; k++) begin
+      word_addr = cor_secded_pkg::dtcm_addr_t'({
+        aw_q.addr[TCM_APERTURE_BITS-1:BEAT_SHIFT], $clog2(BEAT_WORDS)'(k)
+      });
       w_entry.beat.words[k] = |w_strb[4*k+:4];
       w_entry.beat.wstrb[k] = w_strb[4*k+:4];
-      w_entry.beat.wdata[k] = cor_secded_pkg::secded39_encode(wdata_i[XLEN*k+:XLEN]);
+      w_entry.beat.wdata[k] = aw_q.tcm ?
+          cor_secded_pkg::dtcm_encode(wdata_i[XLEN*k+:XLEN], word_addr) :
+          cor_secded_pkg::secded39_encode(wdata_i[XLEN*k+:XLEN]);
     end
+    w_entry.beat.par = dma_beat_parity(w_entry.beat);
+    w_entry.par      = wbeat_parity(w_entry);
   end
 
-  // Poison the rest of an open burst once the core side goes down
+  // Poison the rest of an open burst once the core side goes down or its state fails parity.
+  // The burst ends on WLAST rather than on its count, so a flipped count never lets the rest
+  // of a burst's data open the next one.
   always_comb begin
     aw_d = aw_q;
     aw_open_d = aw_open_q;
@@ -317,24 +349,32 @@ module cor_axi_slave
     end else if (w_take) begin
       aw_d.addr  = next_addr(aw_q);
       aw_d.count = aw_q.count + 1'b1;
-      aw_open_d  = aw_q.count != aw_q.len;
+      aw_open_d  = !wlast_i;
     end
-    if (aw_open_q && !core_live_i && aw_q.resp == RESP_OKAY) begin
+    if (aw_open_q && (!core_live_i || aw_bad) && aw_q.resp == RESP_OKAY) begin
       aw_d.resp = RESP_SLVERR;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      aw_q      <= '0;
-      aw_open_q <= 1'b0;
+      aw_q     <= '0;
+      aw_par_q <= 1'b0;
     end else begin
-      aw_q      <= aw_d;
-      aw_open_q <= aw_open_d;
+      aw_q     <= aw_d;
+      aw_par_q <= burst_parity(aw_d);
     end
   end
 
-  cor_bus_fifo #(
+  cor_tmr_hold u_aw_open (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (aw_open_d),
+      .q_o   (aw_open_q)
+  );
+
+  cor_dma_fifo #(
       .DEPTH(W_DEPTH),
       .T    (wbeat_t)
   ) u_wq (
@@ -349,8 +389,13 @@ module cor_axi_slave
       .count_o(wq_count)
   );
 
-  // Beats queued while the core side was down are dropped
+  // Beats queued while the core side was down are dropped, and so is a beat that fails parity
   assign wq_drop = stale_q != '0 || !core_live_i;
+  assign wq_bad = wbeat_parity(
+      wq_head
+  ) != wq_head.par || dma_beat_parity(
+      wq_head.beat
+  ) != wq_head.beat.par;
 
   always_comb begin
     stale_d = stale_q;
@@ -362,11 +407,12 @@ module cor_axi_slave
   end
 
   // Keep completions in order: one TCM at a time, errors after the beats ahead of them
-  assign w_want = wq_valid && !wq_drop && wq_head.resp == RESP_OKAY && !w_lost_q && !bus_block_i
+  assign w_want = wq_valid && !wq_drop && !wq_bad && wq_head.resp == RESP_OKAY && !w_lost_q
+                  && !bus_block_i
                   && (w_inflight == '0 || w_tcm_q == wq_head.tcm) && !wtag_full
                   && inflight_t'(b_count) + w_inflight < inflight_t'(B_DEPTH);
   assign w_issue = w_want && w_gnt[wq_head.tcm] && beat_ready_i[wq_head.tcm];
-  assign w_discard = wq_valid && (wq_drop || wq_head.resp != RESP_OKAY) && w_inflight == '0
+  assign w_discard = wq_valid && (wq_drop || wq_bad || wq_head.resp != RESP_OKAY) && w_inflight == '0
                      && !w_lost_q && !b_full;
   assign wq_pop = w_issue || w_discard;
 
@@ -410,7 +456,7 @@ module cor_axi_slave
     w_complete_last = wtag_head.last;
     if (w_discard) begin
       w_complete      = 1'b1;
-      w_complete_resp = (wq_head.resp != RESP_OKAY) ? wq_head.resp : RESP_SLVERR;
+      w_complete_resp = (wq_head.resp != RESP_OKAY && !wq_bad) ? wq_head.resp : RESP_SLVERR;
       w_complete_id   = wq_head.id;
       w_complete_last = wq_head.last;
     end else if (wtag_pop) begin
@@ -456,7 +502,8 @@ module cor_axi_slave
 
   // Issue reads only with room for their data
   assign r_room = R_CNT_W'(r_count) + R_CNT_W'(r_inflight_q) < R_CNT_W'(R_DEPTH) && !r_full;
-  assign r_beat_resp = transfer_resp(ar_q, core_live_i);
+  assign ar_bad = ar_open_q && burst_parity(ar_q) != ar_par_q;
+  assign r_beat_resp = transfer_resp(ar_q, ar_bad, core_live_i);
   assign r_want = ar_open_q && !ar_issued_q && r_room && !r_lost_q && !bus_block_i;
   assign r_issue = r_want && r_beat_resp == RESP_OKAY && r_gnt[ar_q.tcm] && beat_ready_i[ar_q.tcm];
   assign r_error = r_want && r_beat_resp != RESP_OKAY && r_inflight_q == '0;
@@ -493,22 +540,30 @@ module cor_axi_slave
         ar_open_d = 1'b0;
       end
     end
-    if (ar_open_q && !core_live_i && ar_q.resp == RESP_OKAY) begin
+    if (ar_open_q && (!core_live_i || ar_bad) && ar_q.resp == RESP_OKAY) begin
       ar_d.resp = RESP_SLVERR;
     end
   end
 
+  cor_tmr_hold u_ar_open (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (ar_open_d),
+      .q_o   (ar_open_q)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ar_q         <= '0;
-      ar_open_q    <= 1'b0;
+      ar_par_q     <= 1'b0;
       ar_issued_q  <= 1'b0;
       r_pushed_q   <= '0;
       r_inflight_q <= '0;
       r_lost_q     <= 1'b0;
     end else begin
-      ar_q      <= ar_d;
-      ar_open_q <= ar_open_d;
+      ar_q     <= ar_d;
+      ar_par_q <= burst_parity(ar_d);
       if (ar_take) begin
         ar_issued_q <= 1'b0;
         r_pushed_q  <= '0;
@@ -577,9 +632,11 @@ module cor_axi_slave
       if (r_gnt[tcm]) begin
         beat_o[tcm] = '0;
         beat_o[tcm].addr = ar_q.addr[TCM_APERTURE_BITS-1:BEAT_SHIFT];
+        beat_o[tcm].fold_addr = ar_q.addr[TCM_APERTURE_BITS-1:BEAT_SHIFT];
         for (int unsigned k = 0; k < BEAT_WORDS; k++) begin
           beat_o[tcm].words[k] = |r_lanes[4*k+:4];
         end
+        beat_o[tcm].par = dma_beat_parity(beat_o[tcm]);
       end
     end
   end
@@ -622,9 +679,9 @@ module cor_axi_slave
 
   // Check the pin-forced outputs on the falling edge, because the pin may change with the
   // rising edge and the sampled values would then mix the two sides of the change
-  `COR_ASSERT(valids_low_at_pin, !raw_rst_ni |-> !(bvalid_o || rvalid_o), !clk_i, 1'b1)
-  `COR_ASSERT(nothing_taken_at_pin, !raw_rst_ni |-> !(awready_o || wready_o || arready_o), !clk_i,
-              1'b1)
+  `COR_ASSERT_NORESET(valids_low_at_pin, !raw_rst_ni |-> !(bvalid_o || rvalid_o), !clk_i)
+  `COR_ASSERT_NORESET(nothing_taken_at_pin, !raw_rst_ni |-> !(awready_o || wready_o || arready_o),
+                      !clk_i)
   `COR_ASSERT_KNOWN(requests_known, {awvalid_i, wvalid_i, arvalid_i, bready_i, rready_i}, clk_i,
                     rst_ni && raw_rst_ni)
 

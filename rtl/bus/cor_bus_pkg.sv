@@ -32,13 +32,17 @@ package cor_bus_pkg;
   localparam int unsigned DMA_ITCM = 0;
   localparam int unsigned DMA_DTCM = 1;
 
-  // Beat handed to a TCM. Write words travel as (39,32) codewords from the AXI input on.
+  // Beat handed to a TCM. Write words travel as (39,32) codewords from the AXI input on, with
+  // the DTCM address already folded in. The DTCM takes that fold from fold_addr and the bank
+  // address from addr, and par covers every field but the codewords.
   typedef struct packed {
     logic write;
     beat_addr_t addr;
+    beat_addr_t fold_addr;
     logic [BEAT_WORDS-1:0] words;
     cw32_t [BEAT_WORDS-1:0] wdata;
     logic [BEAT_WORDS-1:0][3:0] wstrb;
+    logic par;
   } dma_beat_t;
 
   // Completion of a beat, in the order the beats were taken
@@ -79,6 +83,14 @@ package cor_bus_pkg;
     end
     return merged;
   endfunction
+
+  // Even parity of a beat without its codewords
+  // The codewords and the stored parity bit are left out on purpose.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic dma_beat_parity(dma_beat_t beat);
+    return ^{beat.write, beat.addr, beat.fold_addr, beat.words, beat.wstrb};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Severity order of two AXI responses
   function automatic logic [1:0] resp_worse(logic [1:0] a, logic [1:0] b);

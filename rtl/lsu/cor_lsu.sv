@@ -121,6 +121,8 @@ module cor_lsu
   logic [NUM_BANKS-1:0] dma_cont;
   logic [NUM_BANKS-1:0] dma_reserved;
   bank_op_t [NUM_BANKS-1:0] dma_op;
+  logic dma_report;
+  waddr_t dma_report_waddr;
   logic drain_pop;
 
   // EX1 ports
@@ -586,6 +588,8 @@ module cor_lsu
       .replay_window_i(replay_window_i),
       .report_i       (report),
       .report_waddr_i (report_waddr_q),
+      .dma_report_i      (dma_report),
+      .dma_report_waddr_i(dma_report_waddr),
       .scrub_req_o    (scrub_req),
       .cont_req_o     (scrub_cont),
       .reserved_o     (scrub_reserved),
@@ -615,7 +619,9 @@ module cor_lsu
       .start_gnt_i (dma_gnt),
       .cont_gnt_i  (cont_gnt),
       .rdata_i     (bank_rdata),
-      .op_o        (dma_op)
+      .op_o        (dma_op),
+      .report_o      (dma_report),
+      .report_waddr_o(dma_report_waddr)
   );
 
   // Banks

@@ -19,6 +19,10 @@ module cor_lsu_scrub
     input logic   [NUM_MEM-1:0] report_i,
     input waddr_t [NUM_MEM-1:0] report_waddr_i,
 
+    // Word that a DMA read saw with a correctable error
+    input logic   dma_report_i,
+    input waddr_t dma_report_waddr_i,
+
     // Bank side
     output logic     [NUM_BANKS-1:0] scrub_req_o,
     output logic     [NUM_BANKS-1:0] cont_req_o,
@@ -73,8 +77,12 @@ module cor_lsu_scrub
   // Pop the started word, then push new reports that are not already queued
   // Reports are compared with the stack before the pop, which keeps the bank grant out of the
   // compare. A report of the word that starts now is dropped, because that scrub reads it.
+  // A DMA report never sets the fresh flag, so it never starts inside a replay window, and it
+  // waits for no place: it is dropped while a load's word waits on top, and the next read of
+  // the word reports it again
   always_comb begin
     logic dup;
+    logic dma_dup;
     stack_valid_d = stack_valid_q;
     stack_waddr_d = stack_waddr_q;
     fresh_d       = fresh_q;
@@ -85,6 +93,18 @@ module cor_lsu_scrub
       end
       stack_valid_d[DEPTH-1] = 1'b0;
       fresh_d                = 1'b0;
+    end
+    dma_dup = state_q != SCRUB_IDLE && waddr_q == dma_report_waddr_i;
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      dma_dup |= stack_valid_q[i] && stack_waddr_q[i] == dma_report_waddr_i;
+    end
+    if (dma_report_i && !dma_dup && !fresh_q && report_i == '0) begin
+      for (int unsigned i = DEPTH - 1; i > 0; i--) begin
+        stack_valid_d[i] = stack_valid_d[i-1];
+        stack_waddr_d[i] = stack_waddr_d[i-1];
+      end
+      stack_valid_d[0] = 1'b1;
+      stack_waddr_d[0] = dma_report_waddr_i;
     end
     for (int unsigned m = 0; m < NUM_MEM; m++) begin
       dup = state_q != SCRUB_IDLE && waddr_q == report_waddr_i[m];
