@@ -249,9 +249,10 @@ module tb_axi_slave;
       .dev_rsp_i       ('0)
   );
 
-  // Check that the shadow load path returns the main path's response
+  // Check that the shadow load path returns the main path's response once EX2 moves on, because
+  // one path may still wait for its bank while the other holds its data
   always @(posedge clk) begin
-    if (core_rst_n) begin
+    if (core_rst_n && !stall_ex2) begin
       for (int m = 0; m < 2; m++) begin
         if (ex2_shadow_rsp[m] != ex2_rsp[m]) begin
           $error("shadow load response differs on port %0d", m);
@@ -690,6 +691,16 @@ module tb_axi_slave;
         errors++;
       end
 
+      // The read has the word written back once the bank or the ITCM port is free
+      repeat (20) @(posedge clk);
+      if (peek(addr + 4) != cw) begin
+        $error("%s word read with a correctable error still holds %h", tcm ? "DTCM" : "ITCM",
+               peek(addr + 4));
+        errors++;
+      end else begin
+        $display("%s: the word a DMA read corrected is written back", tcm ? "DTCM" : "ITCM");
+      end
+
       // A double flip answers SLVERR, and a narrow write to it changes nothing
       cw = peek(addr + 8);
       poke(addr + 8, cw ^ 64'h3);
@@ -767,6 +778,10 @@ module tb_axi_slave;
     logic [127:0] back[];
     logic [1:0] resps[];
     int slverr = 0;
+    int taken = 0;
+    int cut = 0;
+    bit cut_done = 1'b0;
+    fill(wstart, 16, 32'h6666_0000);
     random_data(15, 4, data, strb);
     // Partial strobes make every word a read-modify-write, which the reset cuts short
     foreach (strb[n]) strb[n] = 16'h7777;
@@ -782,6 +797,15 @@ module tb_axi_slave;
         repeat (6) @(posedge clk);
         #1 core_rst_n = 1'b1;
       end
+      // Count the W beats taken before the reset
+      while (taken < 16) begin
+        @(posedge clk);
+        cut_done |= !core_rst_n;
+        if (wvalid && wready) begin
+          taken++;
+          if (!cut_done) cut = taken;
+        end
+      end
     join
     traffic = 1'b0;
     expect_resp("write burst across a core reset", resp, RESP_SLVERR);
@@ -790,9 +814,16 @@ module tb_axi_slave;
       $error("read burst across a core reset answered no SLVERR");
       errors++;
     end
-    // Beats before the reset may have been written
-    ref_write(wstart, 15, 4, BURST_INCR, data, strb, 1'b1);
-    $display("core reset: write burst answered %0d, %0d of 16 read beats SLVERR", resp, slverr);
+    // Beats taken before the reset may have been written, the others must not be
+    for (int n = 0; n < cut; n++) begin
+      for (int b = 0; b < 16; b++) ref_unknown[wstart+word_t'(16*n+b)] = 1'b1;
+    end
+    if (mismatches(wstart, 256) != 0) begin
+      $error("core reset: a W beat taken after the reset was written");
+      errors++;
+    end
+    $display("core reset: write burst answered %0d after %0d beats, %0d of 16 read beats SLVERR",
+             resp, cut, slverr);
   endtask
 
   // An access in the first cycle after a core reset ends
@@ -932,6 +963,152 @@ module tb_axi_slave;
       $error("beat written after a cut handshake reads %h", value);
       errors++;
     end
+  endtask
+
+  // Fill a range with a pattern through the port, so the reference holds it
+  task automatic fill(word_t start, int beats, logic [31:0] seed);
+    logic [127:0] data[];
+    logic [15:0] strb[];
+    logic [1:0] resp;
+    data = new[beats];
+    strb = new[beats];
+    foreach (data[n]) begin
+      for (int k = 0; k < 4; k++) data[n][32*k+:32] = seed + 32'(4 * n + k);
+      strb[n] = 16'hffff;
+    end
+    axi_write(start, beats - 1, 4, BURST_INCR, data, strb, 1'b1, resp);
+    expect_resp("fill", resp, RESP_OKAY);
+    ref_write(start, beats - 1, 4, BURST_INCR, data, strb, 1'b0);
+  endtask
+
+  // Compare the macros with the reference over a range, byte by byte
+  function automatic int mismatches(word_t start, int bytes);
+    int bad = 0;
+    for (int b = 0; b < bytes; b++) begin
+      word_t byte_addr = start + word_t'(b);
+      logic [31:0] stored = 32'(peek(byte_addr & ~word_t'(3)));
+      if (!ref_unknown.exists(byte_addr) && stored[8*(b%4)+:8] != ref_byte(byte_addr)) bad++;
+    end
+    return bad;
+  endfunction
+
+  // Upsets in the DMA path, forced by the testbench: each answers SLVERR and writes no word
+  dma_beat_t upset_beat;
+  logic [$bits(u_slave.wq_head)-1:0] upset_entry;
+
+  task automatic upset_cases();
+    word_t target = DTCM_BASE + 32'h1400;
+    word_t other = target ^ 32'h80;
+    word_t itcm_twin = ITCM_BASE + 32'h1400;
+    logic [1:0] resp;
+    logic [127:0] data[];
+    logic [15:0] strb[];
+    fill(target, 1, 32'h1111_0000);
+    fill(other, 1, 32'h2222_0000);
+    fill(itcm_twin, 1, 32'h3333_0000);
+
+    // The bank address and the fold copy of a narrow write in the DTCM queue
+    for (int field = 0; field < 2; field++) begin
+      fork
+        write_word(target + 1, 0, 32'h5a5a_5a5a, resp);
+        begin
+          @(posedge clk iff u_lsu.u_dma.head_valid);
+          #1;
+          upset_beat = u_lsu.u_dma.head;
+          if (field == 0) upset_beat.addr[3] = !upset_beat.addr[3];
+          else upset_beat.fold_addr[3] = !upset_beat.fold_addr[3];
+          force u_lsu.u_dma.head = upset_beat;
+          @(posedge clk iff u_lsu.u_dma.head_pop);
+          #1 release u_lsu.u_dma.head;
+        end
+      join
+      expect_resp(field == 0 ? "bank address upset" : "fold address upset", resp, RESP_SLVERR);
+      ref_unknown.delete(target + 1);
+      ref_mem[target+1] = 8'(peek(target) >> 8);
+      if (ref_mem[target+1] != 8'h00 || mismatches(target, 16) != 0 || mismatches(other, 16) != 0)
+      begin
+        $error("an address upset in the DTCM queue changed a word");
+        errors++;
+      end
+    end
+
+    // The TCM select of a beat in the slave's queue
+    fork
+      write_word(target, 4, 32'h7e7e_7e7e, resp);
+      begin
+        @(posedge clk iff wvalid && wready);
+        #1;
+        upset_entry = u_slave.wq_head;
+        upset_entry[$bits(dma_beat_t)+3] = !upset_entry[$bits(dma_beat_t)+3];
+        force u_slave.wq_head = upset_entry;
+        @(posedge clk iff u_slave.wq_pop);
+        #1 release u_slave.wq_head;
+      end
+    join
+    expect_resp("TCM select upset", resp, RESP_SLVERR);
+    if (mismatches(target, 16) != 0 || mismatches(itcm_twin, 16) != 0) begin
+      $error("a TCM select upset in the slave's queue changed a word");
+      errors++;
+    end
+
+    // The burst address after two beats of eight: the rest answers SLVERR and writes nothing
+    fill(target, 8, 32'h4444_0000);
+    fill(target ^ 32'h200, 8, 32'h5555_0000);
+    random_data(7, 4, data, strb);
+    foreach (strb[n]) strb[n] = 16'hffff;
+    fork
+      axi_write(target, 7, 4, BURST_INCR, data, strb, 1'b1, resp);
+      begin
+        int taken = 0;
+        while (taken < 2) begin
+          @(posedge clk);
+          if (wvalid && wready) taken++;
+        end
+        #1 force u_slave.aw_q.addr[9] = !u_slave.aw_q.addr[9];
+        @(posedge clk);
+        #1 release u_slave.aw_q.addr[9];
+      end
+    join
+    expect_resp("burst address upset", resp, RESP_SLVERR);
+    for (int n = 0; n < 2; n++) begin
+      for (int b = 0; b < 16; b++) ref_unknown[target+word_t'(16*n+b)] = 1'b1;
+    end
+    if (mismatches(target, 128) != 0 || mismatches(target ^ 32'h200, 128) != 0) begin
+      $error("beats after a burst address upset changed a word");
+      errors++;
+    end
+    $display("upsets: bank address, fold copy, TCM select and burst address answered SLVERR");
+  endtask
+
+  // While the TCMs are zeroed the slave answers every transfer with SLVERR and no effect
+  task automatic zeroing_case();
+    logic [1:0] resp;
+    logic [127:0] value;
+    word_t addr = DTCM_BASE + 32'h0e00;
+    tcm_init = 1'b1;
+    #1 core_rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    #1 core_rst_n = 1'b1;
+    @(posedge clk iff dtcm_busy);
+    write_word(addr, 4, 32'hdead_0001, resp);
+    expect_resp("write while zeroing", resp, RESP_SLVERR);
+    read_beat(addr, value, resp);
+    expect_resp("read while zeroing", resp, RESP_SLVERR);
+    if (!dtcm_busy) begin
+      $error("zeroing ended before the checks");
+      errors++;
+    end
+    @(posedge clk iff core_live);
+    ref_mem.delete();
+    ref_unknown.delete();
+    tcm_init = 1'b0;
+    read_beat(addr, value, resp);
+    expect_resp("read after zeroing", resp, RESP_OKAY);
+    if (value != '0) begin
+      $error("a write during zeroing left %h", value);
+      errors++;
+    end
+    $display("zeroing: write and read answered SLVERR, the word reads zero");
   endtask
 
   // Watchdog
@@ -1091,6 +1268,12 @@ module tb_axi_slave;
     $display("phase: narrow write at each reset");
     narrow_reset_case(1'b1);
     narrow_reset_case(1'b0);
+
+    $display("phase: upsets in the DMA path");
+    upset_cases();
+
+    $display("phase: transfers while the TCMs are zeroed");
+    zeroing_case();
 
     $display("phase: random bursts after the resets");
     random_rounds(2);
