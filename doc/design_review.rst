@@ -92,8 +92,9 @@ named here runs in ``make test`` unless the row says otherwise.
        slave absorbs leftover W beats with SLVERR and the master discards old responses.
      - the core-reset and bus-reset cases of the AXI slave testbenches (``make
        test-unit-axi_slave``, ``make test-unit-axi_slave_p2``): a core reset in the middle of
-       a write and a read burst, an access in the first cycle after the core reset, a bus
-       reset in the middle of a write and a read burst and an access right after it. The master
+       a write and a read burst, with every W beat taken after the reset checked unwritten, a
+       write and a read while the TCMs are zeroed, an access in the first cycle after the core
+       reset, a bus reset in the middle of a write and a read burst and an access right after it. The master
        half is covered by its own testbench (``make test-unit-axi_master``: a bus reset and a
        core reset with a device load outstanding, and each reset with a refill, a device load and a
        device store outstanding followed by a load in the first cycle after it). At the top level
@@ -202,8 +203,9 @@ named here runs in ``make test`` unless the row says otherwise.
      - Every TCM correction is an atomic read, correct and write in the bank that uses the
        fresh word and writes only if it still shows a correctable error.
      - scrub racing a committed store in the load-store unit testbench (``dv/unit/lsu``), the
-       ITCM correction cases of the fetch testbench (``dv/unit/fetch``), and ``make model``
-       (``commit_replay``)
+       ITCM correction cases of the fetch testbench (``dv/unit/fetch``), the DMA read
+       corrections of both TCMs in the AXI slave testbench (``make test-unit-axi_slave``), and
+       ``make model`` (``commit_replay``)
    * - R19
      - A loop reads one device register with the same PC, slot and address. After one
        committed pass, a register-file flip withholds the next pass before its load issues,

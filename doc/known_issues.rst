@@ -217,10 +217,6 @@ Weaknesses
   whose word offset differs in an odd number of bits, in two bits or in one run of adjacent
   bits always show as uncorrectable, and 1 in 64 of the other differences reads clean (see the
   specification's chapter on error-correcting codes).
-* In every top-level run, assertions in the reset synchronizers, the AXI slave's FIFOs and
-  read count and the commit gate fire at simulation times 0 and 2, from the random flop values
-  before reset has taken effect. The harness does not count them, so a real fault in those
-  first cycles would go unseen. The assertions' reset conditions should cover that window.
 * In a run of ``rand_p8_2`` (paired 8-slot build, opportunistic mode) in which pair 1 had been
   marked faulty by a shadow-load mismatch that is fixed since, ``csrr minstret`` at bundle
   ``0x2280`` read one less than the model expects. The cause is not found, and no stuck-lane
@@ -235,13 +231,14 @@ Weaknesses
   slot whose shadow slot is live, its wrong results commit unseen. The stuck-at runs of
   ``make test-faults`` therefore run mandatory mode until the pair is marked before they test
   the off and opportunistic maps.
-* The DMA path holds its write data as codewords, but the beat address, the word mask, the
-  strobes and the burst state of the AXI slave and of the TCM beat queues are single copies
-  without parity. A flip there can write a good codeword to the wrong word of a TCM or drop a
-  strobed byte, and for the DTCM the address fold is taken from the same register as the bank
-  address, so such a write reads back as clean.
-* A correctable error that a DMA read finds is corrected in the returned data but not in the
-  TCM.
+* The AXI slave's response bookkeeping (the write tags and their IDs, the collected burst
+  response, the TCM of the writes in flight, the read count and the read beat count) is held
+  once without parity. A flip there gives a wrong ``BID``, ``RID`` or response, a B response
+  early or late, an early or late ``RLAST``, or a burst that never completes, but never a TCM
+  write. The same holds for a flip of the last flag of a beat that fails its parity check.
+* The harness still clears the assertion errors of the first reset cycles
+  (``context->gotError(false)`` in ``dv/tb/tb_main.cc``) although the assertions no longer fire
+  there, so an assertion that did fire in those cycles would go uncounted.
 * The configuration port's queue of core window writes is a single copy without parity. A flip
   there writes a wrong value into a configuration register (one flow failure in the partial
   full campaign).

@@ -1236,11 +1236,11 @@ DMA through the AXI slave
 
 The AXI slave turns every beat of a burst into one access of up to four words in one TCM. Its
 write data is SECDED encoded as the beat is taken, and the words keep those check bits all the
-way into the macros. For the DTCM the address fold is added to the carried check bits, so a
-flip of a data bit on the way shows as an ECC error when the word is read. A word whose strobes are
-all set is written at once. Any other word with a strobe set is a read-modify-write, which
-reserves its bank (or holds the ITCM port) from the read to the write. A word without strobes
-is not touched.
+way into the macros. For the DTCM the slave folds the word address of the burst into the check
+bits at the same time, so a flip of a data bit on the way shows as an ECC error when the word
+is read. A word whose strobes are all set is written at once. Any other word with a strobe set
+is a read-modify-write, which reserves its bank (or holds the ITCM port) from the read to the
+write. A word without strobes is not touched.
 
 A DTCM beat covers four consecutive words, which sit in four different banks, and each word
 takes its bank in the order of "Bank arbiter" with the age limit of 16 steps. An ITCM beat
@@ -1252,8 +1252,42 @@ pair stays atomic and no correction starts between its read and its write.
 
 A read beat returns the corrected words. A beat with an uncorrectable word answers ``SLVERR``.
 A read-modify-write whose old word is uncorrectable leaves that word unchanged and answers
-``SLVERR``. A correctable error found by a DMA read is corrected in the returned data but not
-in the TCM.
+``SLVERR``.
+
+A correctable error found by a DMA read is also corrected in the TCM. In the DTCM the read
+hands the word address to the scrub sequencer, which corrects it as it does for a load (see
+"Memory corrections"), but never inside a replay window. The report is dropped while the scrub
+holds a load's word that has not started yet, and the next read of the word reports it again.
+In the ITCM the beat queue runs a read-modify-write without strobes over the corrected words
+between two beats, which reads them afresh under the port lock and writes them back corrected.
+One read beat asks for one correction at a time, so the lowest corrected DTCM word of a beat is
+reported, and an ITCM correction that is still waiting makes a later read skip its own.
+
+Every field of the DMA path that selects a TCM word, a byte or a response is protected, so that
+a single upset in it never writes a good codeword to the wrong word or drops a strobed byte:
+
+=============================== ==================== =========================================
+State                           Protection           Effect of an error
+=============================== ==================== =========================================
+Burst address, length, size,    parity               the beat and the rest of the burst answer
+type, ID and response of each                        ``SLVERR`` and write nothing
+open burst
+Open-burst flags                three copies, voted  none
+Beat in the slave's queue (TCM  parity               the beat answers ``SLVERR`` and writes
+select, response, last flag)                         nothing
+Beat in a TCM queue (address,   parity               the beat answers ``SLVERR`` and no word
+fold address, word mask,                             is written after the error, a pending
+strobes, direction)                                  read-modify-write included
+Queue pointers and counts       three copies, voted  none
+Word states, done words, error  three copies, voted  none
+flag, row part, correction flag
+=============================== ==================== =========================================
+
+Each beat carries its word address twice. The DTCM takes the bank and row from one copy and
+the address fold of the check bits from the other, so a word written to the wrong row by a fault
+that passes the parity check reads back with an ECC error. A write burst ends on ``WLAST``, not
+on its beat count, so a flipped count cannot make the rest of its data the data of the next
+burst.
 
 A full-width INCR burst into an idle TCM moves one beat per clock cycle in both directions,
 except into the ITCM of the paired 2-slot build, which takes two cycles per beat. A 16-beat
@@ -1267,6 +1301,13 @@ Every run of the RTL checks the port protocols with concurrent assertions in the
 Checks on a handshake end when the bus reset pin falls, because a master may drop VALID or
 PSEL then. Checks of outputs against the pin are taken on the falling clock edge, because the
 pin may change with the rising edge.
+
+Every assertion of the RTL with a reset condition starts only once that reset has been low at
+two clock edges in a row. A synchronized reset reaches its domain three edges into a power-on
+reset and takes random values before that, so the random flop values of those edges are never
+checked, and a top-level run is checked from its first edge on. Checks that must hold through
+reset, such as the outputs against the pin and the reset synchronizers' own checks, have no
+reset condition.
 
 ==================== =========================================================================
 Port                 Checks
@@ -1642,8 +1683,8 @@ No port accepts a transfer while the logic behind it is in reset or blocked ahea
   and completes every request the core had handed to it with an error. While the core domain
   is blocked or in reset, the master takes no request from the core.
 * The debug APB answers ``PSLVERR`` with no effect while the debug reset is asserted.
-* While the core reset is asserted or the TCMs are being zeroed, the AXI slave completes every
-  transfer with ``SLVERR`` and no effect. After a core reset alone it takes the remaining W
+* While the core domain is blocked or in reset, or the TCMs are being zeroed, the AXI slave
+  completes every transfer with ``SLVERR`` and no effect. After a core reset alone it takes the remaining W
   beats of an open burst without writing and answers ``SLVERR``. Beats it had handed to a TCM
   and not yet completed when the core reset arrived, a read-modify-write in progress included,
   answer ``SLVERR``. Beats written before the reset stay written.
