@@ -32,6 +32,7 @@ module cor_lsu
     input logic [NUM_MEM-1:0] commit_st_i,
     input logic               flush_i,
     input logic               step_i,
+    input logic               drain_pause_i,
     input logic               replay_window_i,
 
     // Store-buffer state
@@ -60,6 +61,7 @@ module cor_lsu
     // Local register window
     input  logic                   lrw_clear_i,
     output logic                   lrw_rd_o,
+    output logic                   lrw_rd_write_o,
     output logic  [REG_ADDR_W-1:0] lrw_rd_addr_o,
     input  logic                   lrw_rd_gnt_i,
     input  word_t                  lrw_rd_data_i,
@@ -147,7 +149,8 @@ module cor_lsu
   logic [NUM_MEM-1:0] ex2_store_q;
   logic [NUM_MEM-1:0] ex2_load_q;
   logic [NUM_MEM-1:0] ex2_window_q;
-  logic [NUM_MEM-1:0] ex2_device_q;
+  logic [NUM_MEM-1:0] ex2_device;
+  mem_size_e [NUM_MEM-1:0] ex2_size;
   logic [NUM_MEM-1:0][REG_ADDR_W-1:0] ex2_reg_addr_q;
   cw32_t [NUM_MEM-1:0] ex2_data_q;
   cw32_t [NUM_MEM-1:0] ex2_meta_q;
@@ -171,7 +174,8 @@ module cor_lsu
   // Local register window
   logic window_stall;
   cw32_t [NUM_MEM-1:0] window_rdata;
-  logic [NUM_MEM-1:0] window_err;
+  logic [NUM_MEM-1:0] window_exc;
+  exc_e [NUM_MEM-1:0] window_cause;
 
   // Store buffer
   sb_view_t [SB_ENTRIES-1:0] sb_view;
@@ -179,11 +183,18 @@ module cor_lsu
   logic buffer_empty;
   logic sb_meta_err;
   logic head_ready;
+  logic head_device;
   logic head_lost;
   waddr_t head_waddr;
   strb_t head_strb;
+  cw32_t head_meta;
   cw32_t head_data;
+  mem_size_e head_size;
+  logic head_machine;
   logic [NUM_MEM-1:0] alloc;
+  sb_kind_t [NUM_MEM-1:0] alloc_kind;
+  logic [NUM_MEM-1:0] sb_commit;
+  logic sb_pop;
   logic [CNT_W-1:0] inflight;
   logic fix_q;
   logic [IDX_W-1:0] fix_idx_q;
@@ -199,8 +210,8 @@ module cor_lsu
 
   // Device port
   logic dev_stall;
-  logic dev_empty;
   logic dev_lost;
+  logic dev_pop;
 
   assign back_step = step_i && !init_busy;
 
@@ -272,7 +283,6 @@ module cor_lsu
       .sb_tail_i     (sb_tail),
       .sb_meta_err_i (sb_meta_err),
       .window_rdata_i(window_rdata),
-      .window_err_i  (window_err),
       .ex2_rsp_o     (path_rsp),
       .ld_wait_o     (main_wait),
       .ld_pend_o     (main_pend),
@@ -313,7 +323,6 @@ module cor_lsu
       .sb_tail_i     (sb_tail),
       .sb_meta_err_i (sb_meta_err),
       .window_rdata_i(window_rdata),
-      .window_err_i  (window_err),
       .ex2_rsp_o     (shadow_path_rsp),
       .ld_wait_o     (shadow_wait),
       .ld_pend_o     (shadow_pend),
@@ -334,7 +343,6 @@ module cor_lsu
       ex2_store_q  <= '0;
       ex2_load_q   <= '0;
       ex2_window_q <= '0;
-      ex2_device_q <= '0;
     end else if (kill_ex2_i) begin
       ex2_valid_q <= '0;
     end else if (!hold_ex2_i) begin
@@ -343,7 +351,6 @@ module cor_lsu
         ex2_store_q[m]  <= ex1_req_i[m].store;
         ex2_load_q[m]   <= ex1_req_i[m].load;
         ex2_window_q[m] <= ex1_window[m];
-        ex2_device_q[m] <= ex1_device[m];
       end
     end
   end
@@ -354,7 +361,7 @@ module cor_lsu
         ex2_reg_addr_q[m] <= ex1_req_i[m].addr[REG_ADDR_W-1:0];
         ex2_data_q[m] <= cor_secded_pkg::secded39_encode(ex1_req_i[m].st_data);
         ex2_meta_q[m] <= cor_secded_pkg::secded39_encode(
-            meta_word(
+            ex1_device[m] ? ex1_req_i[m].addr : meta_word(
                 size_strb(
                     ex1_req_i[m].size, ex1_req_i[m].addr[1:0]
                 ),
@@ -362,6 +369,19 @@ module cor_lsu
         );
       end
     end
+  end
+
+  // Hold the device flag and size in three copies, since they send a store to the bus
+  for (genvar m = 0; m < NUM_MEM; m++) begin : gen_ex2_kind
+    cor_tmr_hold #(
+        .WIDTH($bits(sb_kind_t) - 1)
+    ) u_kind (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .en_i  (!hold_ex2_i),
+        .d_i   ({ex1_device[m], ex1_req_i[m].size}),
+        .q_o   ({ex2_device[m], ex2_size[m]})
+    );
   end
 
   assign ex2_leave   = !hold_ex2_i && !kill_ex2_i;
@@ -375,22 +395,24 @@ module cor_lsu
   cor_lsu_window #(
       .NUM_MEM(NUM_MEM)
   ) u_window (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .access_i  (ex2_valid_q & ex2_window_q & (ex2_load_q | ex2_store_q)),
-      .load_i    (ex2_load_q),
-      .offset_i  (ex2_reg_addr_q),
-      .hold_ex2_i(hold_ex2_i),
-      .kill_ex2_i(kill_ex2_i),
-      .clear_i   (lrw_clear_i),
-      .stall_o   (window_stall),
-      .rdata_o   (window_rdata),
-      .err_o     (window_err),
-      .rd_o      (lrw_rd_o),
-      .rd_addr_o (lrw_rd_addr_o),
-      .rd_gnt_i  (lrw_rd_gnt_i),
-      .rd_data_i (lrw_rd_data_i),
-      .rd_err_i  (lrw_rd_err_i)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .access_i   (ex2_valid_q & ex2_window_q & (ex2_load_q | ex2_store_q)),
+      .load_i     (ex2_load_q),
+      .offset_i   (ex2_reg_addr_q),
+      .hold_ex2_i (hold_ex2_i),
+      .kill_ex2_i (kill_ex2_i),
+      .clear_i    (lrw_clear_i),
+      .stall_o    (window_stall),
+      .rdata_o    (window_rdata),
+      .exc_o      (window_exc),
+      .exc_cause_o(window_cause),
+      .rd_o       (lrw_rd_o),
+      .rd_write_o (lrw_rd_write_o),
+      .rd_addr_o  (lrw_rd_addr_o),
+      .rd_gnt_i   (lrw_rd_gnt_i),
+      .rd_data_i  (lrw_rd_data_i),
+      .rd_err_i   (lrw_rd_err_i)
   );
 
   // Store buffer
@@ -402,8 +424,17 @@ module cor_lsu
     end
   end
 
-  assign alloc       = (ex2_leave && !flush_i)
-                     ? (ex2_valid_q & ex2_store_q & ~ex2_window_q & ~ex2_device_q) : '0;
+  assign alloc       = (ex2_leave && !flush_i) ? (ex2_valid_q & ex2_store_q & ~ex2_window_q) : '0;
+
+  always_comb begin
+    for (int unsigned m = 0; m < NUM_MEM; m++) begin
+      alloc_kind[m].device  = ex2_device[m];
+      alloc_kind[m].machine = machine_i;
+      alloc_kind[m].size    = ex2_size[m];
+    end
+  end
+
+  assign sb_commit   = commit_st_i | commit_dev_st_i;
 
   // Correct a forwarded entry in place in the next cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -420,34 +451,41 @@ module cor_lsu
       .NUM_MEM(NUM_MEM),
       .ENTRIES(SB_ENTRIES)
   ) u_store_buffer (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .step_i       (back_step),
-      .alloc_i      (alloc),
-      .alloc_meta_i (ex2_meta_q),
-      .alloc_data_i (ex2_data_q),
-      .alloc_step_i (step_i),
-      .commit_i     (commit_st_i),
-      .flush_i      (flush_i),
-      .inflight_i   (inflight),
-      .sb_stall_o   (sb_stall_o),
-      .empty_o      (buffer_empty),
-      .uncommitted_o(sb_uncommitted_o),
-      .view_o       (sb_view),
-      .tail_o       (sb_tail),
-      .meta_err_o   (sb_meta_err),
-      .head_ready_o (head_ready),
-      .head_waddr_o (head_waddr),
-      .head_strb_o  (head_strb),
-      .head_data_o  (head_data),
-      .head_lost_o  (head_lost),
-      .pop_i        (drain_pop),
-      .fix_i        (fix_q),
-      .fix_idx_i    (fix_idx_q)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .step_i        (back_step),
+      .pause_i       (drain_pause_i),
+      .alloc_i       (alloc),
+      .alloc_kind_i  (alloc_kind),
+      .alloc_meta_i  (ex2_meta_q),
+      .alloc_data_i  (ex2_data_q),
+      .alloc_step_i  (step_i),
+      .commit_i      (sb_commit),
+      .flush_i       (flush_i),
+      .inflight_i    (inflight),
+      .sb_stall_o    (sb_stall_o),
+      .empty_o       (buffer_empty),
+      .uncommitted_o (sb_uncommitted_o),
+      .view_o        (sb_view),
+      .tail_o        (sb_tail),
+      .meta_err_o    (sb_meta_err),
+      .head_ready_o  (head_ready),
+      .head_device_o (head_device),
+      .head_waddr_o  (head_waddr),
+      .head_strb_o   (head_strb),
+      .head_meta_o   (head_meta),
+      .head_data_o   (head_data),
+      .head_size_o   (head_size),
+      .head_machine_o(head_machine),
+      .head_lost_o   (head_lost),
+      .pop_i         (sb_pop),
+      .fix_i         (fix_q),
+      .fix_idx_i     (fix_idx_q)
   );
 
+  assign sb_pop     = drain_pop || dev_pop;
   assign sb_fatal_o = (drain_pop && head_lost) || dev_lost;
-  assign sb_empty_o = buffer_empty && dev_empty;
+  assign sb_empty_o = buffer_empty;
 
   // Device accesses
 
@@ -455,19 +493,10 @@ module cor_lsu
   logic [NUM_MEM-1:0] dev_shadow_ex2;
   mem_rsp_t [NUM_MEM-1:0] dev_rsp;
   mem_rsp_t [NUM_MEM-1:0] dev_shadow_rsp;
-  logic [SB_ENTRIES-1:0] sb_valid;
-  logic dev_drain_block;
-
-  always_comb begin
-    for (int unsigned i = 0; i < SB_ENTRIES; i++) begin
-      sb_valid[i] = sb_view[i].valid;
-    end
-  end
 
   cor_lsu_device #(
-      .NUM_MEM   (NUM_MEM),
-      .NUM_SLOTS (NUM_SLOTS),
-      .SB_ENTRIES(SB_ENTRIES)
+      .NUM_MEM  (NUM_MEM),
+      .NUM_SLOTS(NUM_SLOTS)
   ) u_device (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
@@ -481,12 +510,13 @@ module cor_lsu
       .machine_i          (machine_i),
       .ex2_exc_slots_i    (ex2_exc_slots_i),
       .older_clear_i      (older_clear_i),
-      .sb_valid_i         (sb_valid),
-      .sb_tail_i          (sb_tail),
-      .sb_alloc_i         (alloc),
-      .sb_drain_block_o   (dev_drain_block),
-      .commit_st_i        (commit_dev_st_i),
-      .flush_i            (flush_i),
+      .sb_empty_i         (buffer_empty),
+      .head_valid_i       (head_ready && head_device),
+      .head_addr_i        (head_meta),
+      .head_data_i        (head_data),
+      .head_size_i        (head_size),
+      .head_machine_i     (head_machine),
+      .head_pop_o         (dev_pop),
       .commit_i           (commit_i),
       .trap_i             (trap_i),
       .ex2_device_o       (dev_ex2),
@@ -494,7 +524,6 @@ module cor_lsu
       .ex2_rsp_o          (dev_rsp),
       .ex2_shadow_rsp_o   (dev_shadow_rsp),
       .stall_o            (dev_stall),
-      .empty_o            (dev_empty),
       .hold_irq_o         (dev_hold_irq_o),
       .write_err_o        (dev_write_err_o),
       .write_err_addr_o   (dev_err_addr_o),
@@ -522,6 +551,16 @@ module cor_lsu
     for (int unsigned m = 0; m < NUM_MEM; m++) begin
       ex2_rsp_o[m] = dev_ex2[m] ? dev_rsp[m] : path_rsp[m];
       ex2_shadow_rsp_o[m] = dev_shadow_ex2[m] ? dev_shadow_rsp[m] : shadow_path_rsp[m];
+
+      // Raise the faults and retries of window accesses, stores included, on both sides
+      if (ex2_valid_q[m] && ex2_window_q[m]) begin
+        ex2_rsp_o[m].valid = 1'b1;
+        ex2_rsp_o[m].exc_valid = window_exc[m];
+        ex2_rsp_o[m].exc_cause = window_cause[m];
+        ex2_shadow_rsp_o[m].valid = 1'b1;
+        ex2_shadow_rsp_o[m].exc_valid = window_exc[m];
+        ex2_shadow_rsp_o[m].exc_cause = window_cause[m];
+      end
     end
   end
 
@@ -532,7 +571,7 @@ module cor_lsu
       .rst_ni      (rst_ni),
       .step_i      (back_step),
       .await_i     (await),
-      .head_ready_i(head_ready && !dev_drain_block),
+      .head_ready_i(head_ready && !head_device),
       .head_lost_i (head_lost),
       .head_waddr_i(head_waddr),
       .head_strb_i (head_strb),
@@ -725,6 +764,7 @@ module cor_lsu
   `COR_ASSERT(waiting_load_holds_ex1, |ex2_ld_req |-> hold_ex1_i)
   `COR_ASSERT(no_load_off_step, !back_step |-> ld_gnt == '0)
   `COR_ASSERT(no_alloc_when_killed, kill_ex2_i |-> alloc == '0)
+  `COR_ASSERT(one_pop_per_cycle, !(drain_pop && dev_pop))
   `COR_ASSERT_KNOWN(stall_ex2_known, stall_ex2_o)
 
 endmodule
