@@ -2201,7 +2201,8 @@ Reset           What the testbench expects
                 stores undone, newest first, because undrained entries are lost and the
                 others drained in order. Every word must be a clean codeword. The model then
                 takes the DTCM as it stands and restarts at ``boot_addr_i`` (0) with every
-                register, CSR and configuration register at its reset value, and with the                TCMs and the testbench device unchanged. The expected safety counters and
+                register, CSR and configuration register at its reset value, and with the
+                TCMs and the testbench device unchanged. The expected safety counters and
                 syndromes start again from zero. Device reads and writes requested before
                 the pin rose are not compared, and the model takes the device RAM words and
                 FIFO pops as they left the device.
