@@ -6,38 +6,29 @@ weakness found by a test, a model or by reasoning. Each line gives the reason. T
 stay in the suite, are listed here and in ``dv/tests/known_fail.txt``, and are reported by the
 program runner without failing ``make test``. None of these is waived.
 
-Features not yet built
-----------------------
-
-* The rollback controller's triplicated retry state and the checker's triplicated WB store
-  strobes have no copy-disagreement output, so their repairs are not counted in
-  ``CNT_COPY_FIX``. A correction of the checker's WB store-data codeword is not counted either.
-  The flags of the CSRs, the interrupt controller, the MPU, the safety manager and the self-test
-  are counted.
-
 Failing tests
 -------------
 
 Each program below is listed in ``dv/tests/known_fail.txt`` with the builds and modes in which
 it fails. ``make test`` reports them and does not fail on them.
 
-* ``rand_large_3`` (large build) and ``rand_p8_1`` (paired 8-slot), mandatory mode only: the
-  cycle count differs from off mode plus one per split bundle by one or two cycles, see "Missed
-  targets".
 * ``store_device`` (large and paired 8-slot builds, mandatory mode) takes one cycle fewer than
   off mode plus one per split bundle. The device load at ``0xae0`` waits for the write response
   of the device store before it, and that wait absorbs the split of the bundle in between, as
   the specification's known deviations allow.
-* ``device_store_error`` (every build and mode): the device answers its stores with ``SLVERR``
-  and ``DECERR`` and the bus-error interrupt is built, but the program stops at its check 3
-  (exit code 3). The cause is not found.
+* ``device_store_error`` (every build and mode) stops at its check 8 (exit code 17). The
+  program is wrong there, not the design. Its ``chk_log`` macro loads ``a1`` with the address
+  of a log entry, so the third store writes that address (``0x0010000C`` on the large build)
+  to the device RAM in place of ``0x600D0001``, which check 8 expects to read back. With
+  ``a1`` reloaded before that store, the program passes in every mode on the large build,
+  both interrupts and both syndromes included.
 * ``reset_bus_store`` (every build and mode): a bus reset asserted while a device store waits on
   the AXI master's write address channel fires the master's ``aw_held`` assertion in
   ``cor_axi_master.sv`` (cycle 193 on the paired 2-slot build in off mode). The cause is not
   found.
-* Four programs with bus traffic give the model's results but miss the mandatory-mode cycle
-  rule, although every mode now meets the same bus delays. The table gives the first bundle
-  whose completion leaves off mode plus one cycle per split bundle (``+commit_log`` and
+* Two programs with bus traffic give the model's results but miss the mandatory-mode cycle
+  rule, although every mode meets the same bus delays. The table gives the first bundle whose
+  completion leaves off mode plus one cycle per split bundle (``+commit_log`` and
   ``dv/tb/mode_compare.py``, seed 1).
 
   ===================== ======= ========== ======================================================
@@ -46,19 +37,14 @@ it fails. ``make test`` reports them and does not fail on them.
   ``ext_calls``         large   -3         ``0x800000C0`` at cycle 143 (off 135), in code outside
                                            the ITCM
   ``ext_calls``         p2      -3         ``0x80000030`` at cycle 137 (off 118)
-  ``randdev_large_2``   large   -4         ``0x1A80`` at cycle 1654 (off 1418), a device load in
-                                           slot 1 behind two device stores in ``0x1A60``
-  ``randdev_p2_1``      p2      +20        ``0x648`` at cycle 1127 (off 938), a device store in
-                                           slot 0 and a ``rem`` in slot 1, behind a device load
-  ``randdev_p8_1``      p8      +9         ``0x1780`` at cycle 1443 (off 1241), divides in slots
-                                           1 and 5, behind a device load in ``0x1760``
+  ``randdev_p8_1``      p8      -2         ``0x1160`` at cycle 670 (off 575), a device load
+                                           behind the device store of ``0x10E0``
   ===================== ======= ========== ======================================================
 
   The ``ext_calls`` runs match the known deviation for refills, which start when F2 finds the
-  miss. The ``randdev_large_2`` run takes 4 cycles fewer over one bundle, more than the one
-  cycle per split that an AXI wait may absorb. In ``randdev_p2_1`` and ``randdev_p8_1`` a split
-  bundle with a divide right behind a device load takes 7 to 14 cycles more than off mode
-  each time it runs, and no deviation allows that. The causes are not found.
+  miss. In ``randdev_p8_1`` the device load waits for the write response of the store before
+  it, and that wait absorbs the splits of the two bundles in between, as the known deviation
+  for AXI waits allows.
 * ``safety_rf_upset`` (paired builds in off and opportunistic mode, dedicated builds in every
   mode): the testbench flips bit 9 of ``x7`` and bit 40 of ``acc1`` one cycle after the program
   writes its mark, and the next reads give the right values, but no group is withheld,
@@ -80,11 +66,19 @@ Missed targets and open results
 -------------------------------
 
 * Mandatory mode takes exactly one cycle more per split bundle than off mode on every program
-  but the two random programs and the programs with bus traffic listed above, which differ by one or two cycles and by the figures of their table (``make test``, which now fails any other program whose count differs). This is the
-  second attempt at the target: the first met it on 156 of 194 programs, and the divider rule,
-  the held-group bypass and the step rule of this release brought the rest in. Counting a
-  store's drain steps from the cycle its group leaves EX2 brought ``rand_large_4`` and
-  ``rand_large_5`` in. The cause of the remaining differences is not found.
+  of the large, paired 2-slot and paired 8-slot builds but ``store_device`` and the programs
+  with bus traffic listed above (``make tb-test-large``, ``make tb-test-p2`` and
+  ``make tb-test-p8``, which fail any other program whose count differs). Two causes were found
+  in this release. A divide in an upper slot started while an older group waited in EX2 in off
+  mode, but only after that wait in mandatory mode, where its slot runs in the second group.
+  The stores of a first group also counted their drain steps while the second group waited for
+  a quotient. The fixes brought ``rand_large_3``, ``rand_p8_1``, ``randdev_large_2`` and
+  ``randdev_p2_1`` in.
+* An upper-slot divide now waits in every mode while the group in EX2 is held, so it no longer
+  overlaps a device access or a bank wait of the bundle before it. This costs off mode cycles
+  where a program has such a divide right behind a device load: ``randdev_p2_1`` takes 1463
+  cycles in off mode instead of 1443 and ``randdev_p8_1`` 2649 instead of 2628
+  (``make tb-test-p2`` and ``make tb-test-p8``).
 * Timing at 400 MHz is not met at the ASAP7 slow corner (``make synth``). After the second
   attempt at each failing path group, the large build's worst setup slack is -333 ps and its
   total negative slack -373,307 ps, with failing endpoints in seven units: the lanes (-333 ps,
@@ -150,8 +144,7 @@ These events are not counted, or not counted where the register name says:
 * A second bus write error that arrives while the first waits for its syndrome record is
   counted in ``CNT_BUS_WRITE`` but leaves no syndrome.
 * ``CNT_PHASE_PARITY`` and ``CNT_BUS_WRITE`` are read back by the safety manager's own
-  testbench only. No top-level program reads them, and the saturation preset of
-  ``safety_counters`` covers the other seventeen counters.
+  testbench only. No top-level program reads them, and the saturation preset leaves them out.
 * ``CNT_ITCM_CORR`` and ``CNT_ITCM_UNCORR`` count bundles in D, and ``CNT_DTCM_CORR`` and
   ``CNT_DTCM_UNCORR`` count loads as they leave EX2, including bundles and loads that are
   flushed later, for example behind a mispredicted branch. Errors that DMA reads correct, and
@@ -167,11 +160,13 @@ These events are not counted, or not counted where the register name says:
   (``make test-faults``) and with forced mismatches (``irq_mismatch``, ``dbg_mismatch``,
   ``irq_device``, ``hwloop_mismatch``) skip the per-cycle checks.
 * Saturation is tested at the top level by ``safety_counters``, in which the testbench presets
-  every counter to ``0xFFFF_FFFE``. Only ``CNT_REPLAY`` and the four TCM counters receive events
+  every counter up to ``CNT_COPY_FIX`` to ``0xFFFF_FFFE``. Only ``CNT_REPLAY`` and the four TCM counters receive events
   there and saturate. The others are shown to hold the preset. The safety manager's own
   testbench models saturation but its counts never reach it.
 * No top-level program produces a copy disagreement whose count is read back, so
-  ``CNT_COPY_FIX`` is checked at the top level only as zero (or as the preset).
+  ``CNT_COPY_FIX`` is checked at the top level only as zero (or as the preset). The copy repairs
+  of the checker, the commit gate and the rollback controller are checked in the commit
+  testbench (``make test-unit-commit``) at their outputs, not at the counter.
   ``safety_machine_check`` reads ``CNT_GPR_UNCORR`` and both syndromes after a machine check on
   an uncorrectable ``x7``, and then resets the core after the fatal fault. ``safety_repair_count``
   reads ``CNT_FAULTY_PAIRS`` after a re-pairing. ``CNT_GPR_CORR`` and ``CNT_ACC_CORR`` are read
@@ -181,22 +176,12 @@ These events are not counted, or not counted where the register name says:
 Weaknesses
 ----------
 
-* The tags of the held device response (slot address and address) and the older-store masks
-  of the device store queue are single copies. A flipped tag makes the replay miss its held
-  response and read the device a second time. A flipped mask bit can let a device store reach
-  the bus before an older DTCM store is written.
-* Device stores wait in a two-entry queue of their own beside the store buffer, where the
-  architecture has them drain through the store buffer. The queue keeps program order with the
-  buffer (see the specification's section "Device accesses"), but a group with a third device
-  store in flight waits in EX2 where a buffer entry would be free.
 * A device that never answers holds the oldest group in EX2 for good, and with it every
   interrupt and halt. The master has no time-out.
-* The address of the device store on the bus, which a bus write error records in its syndrome,
-  is a single copy without parity. A flip there records a wrong address but changes no
-  architectural state.
-* The load-store unit testbench (``make test-unit-lsu``) makes no device accesses, so the hold
-  of TCM drains behind a queued device store is tested in the device port's own testbench
-  (``make test-unit-lsu_device``) and by the top-level device programs only.
+* The load-store unit testbench (``make test-unit-lsu``) makes no device accesses, so the
+  order of device and DTCM stores in the store buffer is tested by the top-level device
+  programs only. The device port's testbench (``make test-unit-lsu_device``) drives the
+  buffer head from a model.
 * The I-cache's F2 path (tag compare, parity check, way select and SECDED encoding ahead of
   predecode) has not been through synthesis, so its timing at 400 MHz is not measured.
 * The BTB holds only branches in the ITCM, so every taken branch in cached code costs the
@@ -227,12 +212,13 @@ Weaknesses
   marked faulty by a shadow-load mismatch that is fixed since, ``csrr minstret`` at bundle
   ``0x2280`` read one less than the model expects. The cause is not found, and no stuck-lane
   run reads ``minstret`` after re-pairing.
-* In off and opportunistic mode, a flip that makes an idle lane busy is caught only when the
-  slot it carries lies outside its group or repeats another main lane's slot. An idle lane
-  carries slot 0 and no operation, so such a flip in a group that does not issue slot 0
-  commits an empty slot 0 and counts one operation too many in ``minstret``.
-* A fetch fault flag that fails its parity withholds the group with the ECC cause, so it
-  pulses ``fault_corrected_o`` and counts as a corrected error although no TCM word changed.
+* A fetch fault flag that fails its parity withholds the group with the ECC cause (2), so its
+  syndrome reads as a corrected ECC error although no TCM word changed. The flag reaches the
+  gate as the lanes' fetch ECC flag, and a cause of its own would need a new field carried from
+  D through EX1, EX2 and CK in every lane record.
+* A flagged register read whose group is flushed by an older group after the operand entered
+  EX1 still has its entry rewritten and counted in ``CNT_GPR_CORR`` or ``CNT_ACC_CORR``. The
+  replay reads a clean word, so no syndrome records that bundle.
 * A stuck lane is found only by a checked pair. In off mode, and in opportunistic mode for a
   slot whose shadow slot is live, its wrong results commit unseen. The stuck-at runs of
   ``make test-faults`` therefore run mandatory mode until the pair is marked before they test
@@ -246,10 +232,6 @@ Weaknesses
   TCM.
 * A flip of bit 41 of a phase-table entry ended in a flow failure in the partial full
   campaign, although each entry carries parity. The cause is not found.
-* A serializing bundle waits for the store buffer to empty but not for the window queue. A
-  window store normally lands a cycle or two after its commit, well before the serializing
-  bundle commits, but APB writes in every cycle hold the queue back, and the store can then
-  land after the bundles that the serializing operation was meant to order.
 * The MPU checks a fetch at the address of the first slot that issues, so a region boundary
   inside a bundle is not checked for the later slots of that bundle.
 * The MPU data check sits in EX1 between the address add and the bank request, one of the long

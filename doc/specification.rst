@@ -339,6 +339,14 @@ bundle is in flight, which is the case once the older divide's group leaves EX2.
 every mode, so the engines' timeline in mandatory mode is that of off mode with the split
 cycles inserted.
 
+A divide in slot ``H`` or above also waits while the group in EX2 is held for any other reason
+(a bank, a drain or a device access), and starts in the cycle its group leaves EX1. Mandatory
+mode runs that slot in the second group, which waits in RR behind its first group until EX2
+moves, so off and opportunistic mode start it no earlier. This does not apply to a second
+group, whose divides start in its first EX1 cycle as described above, or to the dedicated
+scheme, which has no such slots. Note that an upper-slot divide right behind a device load
+therefore does not overlap the load's bus access in any mode.
+
 A divide in a later slot than an exception of its own group is not waited for, because it
 will not commit. Its engine is released as the group leaves EX2.
 
@@ -348,8 +356,8 @@ leaves EX2, so an upset inside a divider costs ``DIV_CYCLES`` cycles and no repl
 difference after the restart lets the group go on, and the checker then withholds it.
 
 CSR accesses and the other system operations serialize. Their bundle waits in D until every
-older group has committed and the store buffer is empty, and the bundles after it are
-refetched once it has committed.
+older group has committed and the store buffer and the window queue are empty, and the
+bundles after it are refetched once it has committed.
 
 Branches
 ~~~~~~~~
@@ -364,6 +372,12 @@ mispredict then flushes only the stages behind it. When such a group leaves EX1 
 D and RR are frozen for that cycle, because the refetched bundle has caught up with it in D
 while off mode keeps it one cycle further back. The BTB is trained when the last group of
 the branch's bundle commits.
+
+The BTB has 64 entries, indexed by the bundle address bits above the bundle offset and tagged
+with the rest of the bundle PC. Its targets are full word addresses, so it predicts branches in
+the ITCM and in cached code alike. A bundle that commits with a taken branch allocates its
+entry, and one that commits without clears the entry that holds its tag. A flip in the BTB can only cause a mispredict, which EX1
+corrects, so its entries have one copy each.
 
 Bypass
 ~~~~~~
@@ -489,8 +503,8 @@ queue after its bundle commits, so the bundles that follow it are normally fetch
 table changes.
 To make a store apply from a known bundle, place a serializing operation (FENCE, FENCE.I or a
 CSR access) in the bundle directly after the store's bundle. The serializing bundle waits in D
-until the store buffer is empty, and the bundles after it are fetched again once it commits.
-The result is exact:
+until the store buffer and the window queue are empty, and the bundles after it are fetched
+again once it commits. The result is exact:
 
 * the store's bundle and the serializing bundle run in the mode they had before the store,
 * every bundle after the serializing bundle is looked up in the new table.
@@ -628,9 +642,11 @@ is withheld (cause 3), so one flip of the flag never raises the fatal fault.
 An idle lane carries slot 0 and no operation, and no pair compares it. In a mandatory group
 (and in every group of the dedicated scheme) the gate therefore also withholds the group, with
 cause 3, when a lane that is not idle sits outside the required pairs. In every mode it does so
-when a main lane's slot lies outside the group's slots or two main lanes hold the same slot. A
-flip of an idle lane's role between D and WB thus cannot commit a slot twice or outside its
-group.
+when a main lane's slot lies outside the group's slots, when two main lanes hold the same slot,
+and when a main lane carries no operation (``OP_NONE``) without an exception. Only an illegal
+operation reaches WB as ``OP_NONE``, and it always carries its exception. A flip of an idle
+lane's role between D and WB thus cannot commit a slot twice, outside its group or as an empty
+slot that counts in ``minstret``.
 
 Commit is slot precise. A group whose slot ``j`` raises an exception commits its slots before
 ``j`` and none from ``j`` on. The architectural resume PC is the address of the next slot to
@@ -648,7 +664,10 @@ On a withheld group the rollback controller does all of the following:
 * It flushes every younger group in F1 to CK.
 * It removes every uncommitted store-buffer entry.
 * It lets the register file rewrite, with corrected values, every entry that a read found with
-  a correctable error.
+  a correctable error. The file marks an entry when the flagged operand enters EX1, so the
+  rewrite is done before the replay reads it. A read that is killed or held in RR marks
+  nothing, because the read that finally takes the operand into EX1 must still find the error
+  and carry its flag to the gate.
 * It lets the TCMs correct every word that a load or fetch found with a correctable error
   (see "Memory corrections").
 * It redirects fetch to the resume PC. When the cause is a mismatch or an ECC error, the
@@ -1062,8 +1081,7 @@ the bundle's PC, checks the parity of both tags and of both entries, encodes the
 bundle in SECDED form and selects the way that hits. A hit therefore delivers one bundle per
 cycle with the timing of the ITCM, and from D on a cached bundle is handled exactly as an
 ITCM bundle. The MPU fetch check and the phase-table lookup take the fetch address in F1 in
-the same way for both. The BTB predicts only branches in the ITCM, so a taken branch in cached
-code costs the mispredict penalty.
+the same way for both, and so does the BTB (see "Branches").
 
 A way hits when it is valid, its tag has good parity and matches, and its entry has good
 parity. A valid way whose tag fails parity, or whose tag matches while its entry fails parity,
@@ -1073,25 +1091,33 @@ on every kept refill the way is marked as the most recently used of its set.
 
 On a miss the bundle is held back, the bundle fetched behind it is dropped, and fetch waits at
 the missed PC. The refill goes to an invalid way (way 0 first), or else to the least recently
-used way, which is invalidated as the refill starts. It reads the whole line as one 4-beat
-INCR burst on AXI ID 0. One refill is outstanding at a time, and no lookup is made while it
-runs, so a redirect to cached code waits for it while ITCM code runs on. Each beat's parity is
-taken as it arrives, and each entry is written after its second beat. The last write sets the
-tag and the valid bit, and the missed PC is then fetched again.
+used way. It is released only when every bundle ahead of the missed one has left D and no
+branch is left in RR or EX1. The missed bundle is then the next one that D would take, and no
+older branch can still send fetch elsewhere. Because the release follows D and the branches,
+it falls at the same point of the bundle stream in every checking mode (see "Cycle-count
+rules"). A redirect or FENCE.I before the release drops the miss and leaves the cache as it
+was. A
+released refill invalidates its way as its request goes out and reads the whole line as one
+4-beat INCR burst on AXI ID 0. One refill is outstanding at a time, and no lookup is made from
+the miss until the refill ends, so a redirect to cached code waits for it while ITCM code runs
+on. Each beat's parity is taken as it arrives, and each entry is written after its second
+beat. The last write sets the tag and the valid bit, and the missed PC is then fetched again.
 
 ==================================================== =========================================
 Event                                                Cycle
 ==================================================== =========================================
 F2 finds the miss                                    ``t``
-refill request taken by the AXI master               ``t + 1``
-``ARVALID`` high                                     ``t + 2`` at the earliest
-first R beat                                         ``r``, at least ``t + 3``
+refill released                                      ``s``, at least ``t``
+refill request taken by the AXI master               ``s + 1``
+``ARVALID`` high                                     ``s + 2`` at the earliest
+first R beat                                         ``r``, at least ``s + 3``
 bundle offered to D, beats back to back              ``r + 6``
 ==================================================== =========================================
 
-With a memory that accepts the address at once and returns the four beats back to back from
-the next cycle, the missed bundle reaches D 9 cycles after the miss (``MISS_CYCLES`` in
-``make test-unit-icache``). A beat gap delays it by the length of the gap.
+With nothing ahead of the miss (``s = t``) and a memory that accepts the address at once and
+returns the four beats back to back from the next cycle, the missed bundle reaches D 9 cycles
+after the miss (``MISS_CYCLES`` in ``make test-unit-icache``). A beat gap, or a release
+``n`` cycles after the miss, delays it by the same number of cycles.
 
 An error response on any beat, or a burst that ends before its fourth beat, keeps the line
 invalid and records its address. The missed bundle then reaches D as a precise instruction
@@ -1143,21 +1169,26 @@ and its use.
 Store buffer
 ~~~~~~~~~~~~
 
-Stores reach the DTCM through a store buffer of at least 8 entries (16 as built). An entry
-holds the word address, byte strobes and data in SECDED form, and its pointers and valid bits
-are triplicated. Entries are handled as follows:
+Every store except a window store goes through a store buffer of at least 8 entries (16 as
+built). A DTCM entry holds the word address with the byte strobes, and the data, each as a
+(39,32) codeword. A device entry holds the byte address and the data as the same two
+codewords. The pointers, the valid and committed bits, and each entry's kind (device or DTCM,
+access size and privilege) are triplicated. Entries are handled as follows:
 
 * They are allocated in program order in EX2. A full buffer stalls issue.
 * The commit gate marks the entries of committed slots in WB.
-* Committed entries drain in order. An entry becomes eligible to drain on the fourth step (see
-  "Cycle-count rules") counted from the cycle its group leaves EX2, that cycle included when it
-  is a step. For a group that does not wait in EX2 this is the fourth step after it left EX1.
-  An entry younger than a queued device store waits until that store has been handed to the
-  AXI master (see "Device accesses").
+* Committed entries leave in order. A DTCM entry becomes eligible to drain on the fourth step
+  (see "Cycle-count rules") counted from the cycle its group leaves EX2, that cycle included
+  when it is a step. For a group that does not wait in EX2 this is the fourth step after it
+  left EX1. A device entry is eligible as soon as it is committed and goes to the AXI master
+  (see "Device accesses").
 * A rollback removes every entry that is not committed. Committed entries stay and drain.
 
-A load forwards from the youngest older entry that writes one of its bytes, when that entry
-covers every byte the load reads. When that entry covers only part of them, the load waits in
+An entry whose address codeword has a correctable error is corrected in place, and the head
+leaves only with a clean address.
+
+A load forwards from the youngest older DTCM entry that writes one of its bytes, when that
+entry covers every byte the load reads. Device entries are never forwarded. When that entry covers only part of them, the load waits in
 EX2. The drains up to and including the awaited entry take the bank ahead of the core's loads.
 Each drained word is copied into the waiting load's word as it is written, and after the awaited
 drain the load forwards and merges as in its first cycle.
@@ -1224,37 +1255,32 @@ The response is held as a codeword, tagged with the load's slot address (bundle 
 its address, and given to both lanes of the pair with each lane's own address folded into the
 check bits, as for a DTCM word. A replay of the same uncommitted load reuses it when both tags
 match and the two lanes' addresses agree. A correctable error in the held word is corrected in
-place, because every replay reads the same word. The held response is dropped when its slot
-commits and when a trap is taken. An error response is a precise load access fault on the
-load's slot.
+place, because every replay reads the same word. The two tags are held together in one (72,64)
+codeword. A correctable error in it is corrected in place while the load waits one cycle in
+EX2, so a flipped tag never sends the load to the bus a second time. The held response is
+dropped when its slot commits, when a trap is taken and when its tag has an uncorrectable error.
+An error response is a precise load access fault on the load's slot.
 
 From the cycle the request is handed to the master until the held response is dropped,
 interrupts and debug halts are held off (the commit gate's hold input), so an interrupt cannot
 make the load's side effect happen twice.
 
-Device stores are allocated in EX2 into a two-entry device store queue beside the store buffer,
-in program order, as address and data in one (72,64) codeword with triplicated valid, commit,
-size and privilege bits. The commit gate marks them committed, and a rollback removes the
-uncommitted ones. A full queue holds the group in EX2. The order between the two structures is
-kept as follows:
-
-* The committed head of the queue goes to the master as a posted write once every store-buffer
-  entry older than it has drained.
-* A store-buffer entry younger than a queued device store does not drain until that device
-  store has been handed to the master.
-* At most one device store is outstanding on the bus.
-
-Stores therefore leave the core in program order, whether they go to the DTCM or to the bus. A
-DTCM store younger than a device store may be written before that device store's write
-response returns.
+Device stores are allocated in the store buffer in program order with the DTCM stores, marked
+committed by the commit gate and removed by a rollback like them (see "Store buffer"). When a
+committed device store reaches the head of the buffer, it is corrected and handed to the master
+as a posted write, and its entry is freed in the cycle the master takes it. At most one device
+store is outstanding on the bus, so a device store at the head waits for the write response of
+the one before it. Stores therefore leave the core in program order, whether they go to the
+DTCM or to the bus. A DTCM store younger than a device store may be written before that device
+store's write response returns.
 
 A device store's write response is imprecise. An error response (``SLVERR`` or ``DECERR``) sets
 the bus-error flag of interrupt source 63 (see "Interrupts") and records a syndrome with
 cause 6 in the safety manager, whose PC field holds the byte address of the store (see
 "Syndromes"). A device store that has been handed to the master and has no response when the
-bus reset is asserted alone is completed the same way. A queued device store whose codeword is
-uncorrectable is dropped without a bus access and is a fatal fault, as for a store-buffer
-entry.
+bus reset is asserted alone is completed the same way. The address of the store on the bus is
+kept as a (39,32) codeword for this record. A device entry whose address or data codeword is
+uncorrectable is dropped without a bus access and is a fatal fault.
 
 DMA through the AXI slave
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1381,7 +1407,7 @@ CNT_MISMATCH(p)       a valid group is in WB and the checker's registered verdic
                       ``p``
 CNT_REPLAY            the commit gate withholds a group, whatever the cause
 CNT_GPR_CORR          the GPR file writes a corrected word back (its self-scrub after a read
-                      that found a correctable error)
+                      that took a flagged operand into EX1)
 CNT_GPR_UNCORR        the commit gate raises a machine check, which is an uncorrectable GPR
                       or accumulator operand error
 CNT_ACC_CORR          the accumulator file writes a corrected word back
@@ -1396,9 +1422,11 @@ CNT_FAULTY_PAIRS      never, until re-pairing is built
 CNT_SELFTEST_FAIL     the periodic self-test finds a test group whose outcome differs from the
                       expected one (see "Self-test")
 CNT_COPY_FIX          a triplicated register of the CSRs, the interrupt controller, the MPU, the
-                      safety manager, the self-test or the configuration port holds a copy that
-                      differs from the other two. The voter masks the copy and the next clock
-                      edge rewrites it.
+                      safety manager, the self-test, the configuration port, the commit gate
+                      (resume PC and its flags), the rollback controller or the checker's WB
+                      store strobes holds a copy
+                      that differs from the other two, or the checker corrects its WB store-data
+                      codeword. The voter masks the copy and the next clock edge rewrites it.
 CNT_PHASE_PARITY      an entry of the phase table first shows a parity error (the event that
                       records its syndrome)
 CNT_BUS_WRITE         a device store completes with a write error, from an error response or
@@ -1408,7 +1436,9 @@ CNT_BUS_WRITE         a device store completes with a write error, from an error
 The lanes carry one flag for an uncorrectable operand error and do not tell the GPR file from
 the accumulator file, so every machine check counts in CNT_GPR_UNCORR and CNT_ACC_UNCORR stays
 zero. The ITCM counters count once per visit of a bundle to D, and the DTCM counters count
-loads as they leave EX2, so a bundle or a load that is later flushed still counts. Corrections
+loads as they leave EX2, so a bundle or a load that is later flushed still counts. In the same
+way a register-file rewrite counts when the group that read the entry is flushed by an older
+group after its operand entered EX1. The replay then reads a clean word and is not withheld. Corrections
 made by DMA reads are not counted.
 
 Syndromes
@@ -1710,8 +1740,9 @@ Three rules make the split's extra cycle a pure delay:
 
 1. Interlocks are evaluated per bundle (see "Latencies").
 2. D takes no new bundle while it issues a second group, so fetch only fills its skid buffer
-   and ITCM code reaches D one cycle later. An I-cache miss is found in F2 whatever D does, so
-   refills are not delayed (see "Known deviations and limits").
+   and ITCM code reaches D one cycle later. An I-cache refill is released only when the
+   bundles ahead of the miss have left D and their branches have resolved, so it starts one
+   cycle later for every split bundle ahead of it, like the code around it (see "I-cache").
 3. The memory back end (bank grants, drains, read-modify-writes, scrubs and the full-buffer
    check) advances in steps. A step is every cycle except the one in which a split bundle's
    second group leaves EX1. That is the second group's first EX1 cycle, unless the first group
@@ -1726,11 +1757,13 @@ Three rules make the split's extra cycle a pure delay:
    EX2, that cycle included when it is a step. Steps that the group waits in EX2 do not count,
    because in off mode its store is committed only three cycles after it leaves EX2. A first
    group always leaves EX2 in the skipped step, so counting its wait would let its stores drain
-   one step early in mandatory mode.
+   one step early in mandatory mode. For the same reason the stores of a first group do not
+   count the steps in which their second group waits in EX2 for a quotient, because off mode
+   allocates them only when the whole bundle leaves EX2.
 
 The divider engines follow the same timeline because a bundle's divides start only after every
-older divide has left EX2 (see "Latencies"), and branches redirect as described under
-"Branches".
+older divide has left EX2, and an upper-slot divide only once EX2 moves (see "Latencies").
+Branches redirect as described under "Branches".
 
 These figures hold with the self-test off and the bus idle. A split cycle that falls inside a
 wait for an AXI response is absorbed by the wait (see "Known deviations and limits").
@@ -2336,11 +2369,6 @@ Known deviations and limits
 * A split cycle that falls inside a wait for an AXI response is absorbed by the wait, so in
   mandatory mode code that waits on the bus may take up to one cycle less per such split than
   off mode plus one cycle per split bundle.
-* An I-cache refill starts when F2 finds the miss, whatever D does, so in mandatory mode it can
-  start earlier relative to D than in off mode. With a bus whose delays vary from cycle to
-  cycle the refill then takes a different time, and the mandatory-mode rule holds only
-  approximately for code outside the ITCM. Opportunistic mode still takes exactly the cycles
-  of off mode there, because it never splits a bundle.
 * A divide whose two engines' quotients still differ after one restart is passed to the
   checker, which withholds it, and its replay divides again. Two upsets in one divide are
   needed for this.
