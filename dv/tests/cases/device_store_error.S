@@ -36,7 +36,8 @@ test_main:
   wait_count 2, 2000
   chk_log 1, BUS_ERROR_SOURCE, 0x05
 
-  /* A store that the device takes raises nothing */
+  /* A store that the device takes raises nothing, with a1 reloaded after chk_log */
+  li32 a1, 0x600d0001
   op1 sw a1, 0(s1)
   spin 200
   chk s5, 2
