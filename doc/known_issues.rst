@@ -20,13 +20,11 @@ it fails. ``make test`` reports them and does not fail on them.
   program is wrong there, not the design. Its ``chk_log`` macro loads ``a1`` with the address
   of a log entry, so the third store writes that address (``0x0010000C`` on the large build)
   to the device RAM in place of ``0x600D0001``, which check 8 expects to read back. With
-  ``a1`` reloaded before that store, the program passes in every mode on the large build,
-  both interrupts and both syndromes included.
-* ``reset_bus_store`` (every build and mode): a bus reset asserted while a device store waits on
-  the AXI master's write address channel fires the master's ``aw_held`` assertion in
-  ``cor_axi_master.sv`` (cycle 193 on the paired 2-slot build in off mode). The cause is not
-  found.
-* Two programs with bus traffic give the model's results but miss the mandatory-mode cycle
+  ``a1`` reloaded before that store, a local copy of the program passes in every mode on all
+  five builds, both interrupts and both syndromes included. On the large, paired 2-slot and
+  paired 8-slot builds that copy's mandatory count is then 4 cycles under off mode plus one per
+  split bundle (large 1350 against 1354), which the strict cycle check reports.
+* One program with bus traffic gives the model's results but misses the mandatory-mode cycle
   rule, although every mode meets the same bus delays. The table gives the first bundle whose
   completion leaves off mode plus one cycle per split bundle (``+commit_log`` and
   ``dv/tb/mode_compare.py``, seed 1).
@@ -34,24 +32,13 @@ it fails. ``make test`` reports them and does not fail on them.
   ===================== ======= ========== ======================================================
   Program               Build   Departure  First bundle that departs
   ===================== ======= ========== ======================================================
-  ``ext_calls``         large   -3         ``0x800000C0`` at cycle 143 (off 135), in code outside
-                                           the ITCM
-  ``ext_calls``         p2      -3         ``0x80000030`` at cycle 137 (off 118)
   ``randdev_p8_1``      p8      -2         ``0x1160`` at cycle 670 (off 575), a device load
                                            behind the device store of ``0x10E0``
   ===================== ======= ========== ======================================================
 
-  The ``ext_calls`` runs match the known deviation for refills, which start when F2 finds the
-  miss. In ``randdev_p8_1`` the device load waits for the write response of the store before
-  it, and that wait absorbs the splits of the two bundles in between, as the known deviation
-  for AXI waits allows.
-* ``safety_rf_upset`` (paired builds in off and opportunistic mode, dedicated builds in every
-  mode): the testbench flips bit 9 of ``x7`` and bit 40 of ``acc1`` one cycle after the program
-  writes its mark, and the next reads give the right values, but no group is withheld,
-  ``fault_corrected_o`` does not pulse and no syndrome is recorded, while ``CNT_GPR_CORR`` and
-  ``CNT_ACC_CORR`` count 1. The commit gate's condition 2 withholds every group with a
-  correctable operand, as mandatory mode on the paired builds does (on the large build two
-  withholds, cause 2, at bundles ``0x5A0`` and ``0x7A0``). The cause is not found.
+  In ``randdev_p8_1`` the device load waits for the write response of the store before it, and
+  that wait absorbs the splits of the two bundles in between, as the known deviation for AXI
+  waits allows.
 * ``safety_repair_count`` (large and paired 8-slot builds, every mode): the testbench holds
   result bit 0 of lane 6 at 1, pair 2 is marked faulty after three withheld groups and re-paired,
   and ``SAFE_FAULTY`` reads ``0x4``, but ``CNT_FAULTY_PAIRS`` reads 0 where the interface guide
@@ -83,6 +70,10 @@ Missed targets and open results
   behind the checker's WB record, and fetch (-48 ps). Register read and rollback meet the
   clock. Before the second attempt the same target gave -876 ps. ``doc/timing.rst`` lists the
   paths and the changes. ``make pnr`` does not exist yet.
+* The I-cache's F1 side misses the clock in the latest ``make synth`` of the large build. Ten
+  parity read registers beside the data macros (``side_rdata_q``) miss by up to 24 ps, on a path
+  from the self-test control through the fetch fire into their enable. The F2 path meets it with
+  422 ps to spare (see "I-cache F2 path" in ``doc/timing.rst``).
 * The full campaign (``make fi-full``: 24,000 injections, of them 20,000 into pipeline and checker
   flops, on the large build in mandatory mode) did not finish on this release, because the shared
   machine ran it at a fraction of its usual speed. This is the second attempt at the target. The
@@ -174,17 +165,20 @@ Weaknesses
 
 * A device that never answers holds the oldest group in EX2 for good, and with it every
   interrupt and halt. The master has no time-out.
-* The load-store unit testbench (``make test-unit-lsu``) makes no device accesses, so the
-  order of device and DTCM stores in the store buffer is tested by the top-level device
-  programs only. The device port's testbench (``make test-unit-lsu_device``) drives the
-  buffer head from a model.
-* The I-cache's F2 path (tag compare, parity check, way select and SECDED encoding ahead of
-  predecode) has not been through synthesis, so its timing at 400 MHz is not measured.
-* The BTB holds only branches in the ITCM, so every taken branch in cached code costs the
-  mispredict penalty.
-* An I-cache refill starts when F2 finds the miss, also while D issues a second group, so the
-  mandatory-mode cycle rule holds only approximately for code outside the ITCM (see the
-  specification's known deviations).
+* The load-store unit testbench (``make test-unit-lsu``) makes device stores but no device
+  loads. Device loads are tested in the device port's own testbench (``make
+  test-unit-lsu_device``), which drives the store-buffer head from a model, and by the
+  top-level device programs.
+* An I-cache refill is released once the bundles ahead of the miss have left D and no branch
+  is left in RR or EX1, but it does not wait for an older bundle that traps or serializes. Such
+  a bundle redirects fetch from WB after the refill has gone out, so the line is read off the
+  program's path. If split bundles then run before that line is fetched, the refill's wait can
+  absorb their cycles, and mandatory mode can take fewer cycles than the rule. Found by
+  reasoning, no test program shows it.
+* Holding a refill until the branches ahead have left EX1 slows code outside the ITCM in every
+  mode. ``ext_calls`` on the large build took 822 cycles in off mode with refills that started
+  at the miss and 880 with the release, both before the BTB held cached branches
+  (``make tb-modes BUILD=large ELFS=build/tests/8/ext_calls.elf``, seed 1).
 * The bank request of a load, its grant and the bank word are shared by both lanes of a pair.
   A flip that drops a load's request before its grant gives both lanes the word held from the
   previous cycle, and the address fold catches it only when that word came from another
@@ -200,10 +194,6 @@ Weaknesses
   whose word offset differs in an odd number of bits, in two bits or in one run of adjacent
   bits always show as uncorrectable, and 1 in 64 of the other differences reads clean (see the
   specification's chapter on error-correcting codes).
-* In every top-level run, assertions in the reset synchronizers, the AXI slave's FIFOs and
-  read count and the commit gate fire at simulation times 0 and 2, from the random flop values
-  before reset has taken effect. The harness does not count them, so a real fault in those
-  first cycles would go unseen. The assertions' reset conditions should cover that window.
 * In a run of ``rand_p8_2`` (paired 8-slot build, opportunistic mode) in which pair 1 had been
   marked faulty by a shadow-load mismatch that is fixed since, ``csrr minstret`` at bundle
   ``0x2280`` read one less than the model expects. The cause is not found, and no stuck-lane
@@ -219,13 +209,14 @@ Weaknesses
   slot whose shadow slot is live, its wrong results commit unseen. The stuck-at runs of
   ``make test-faults`` therefore run mandatory mode until the pair is marked before they test
   the off and opportunistic maps.
-* The DMA path holds its write data as codewords, but the beat address, the word mask, the
-  strobes and the burst state of the AXI slave and of the TCM beat queues are single copies
-  without parity. A flip there can write a good codeword to the wrong word of a TCM or drop a
-  strobed byte, and for the DTCM the address fold is taken from the same register as the bank
-  address, so such a write reads back as clean.
-* A correctable error that a DMA read finds is corrected in the returned data but not in the
-  TCM.
+* The AXI slave's response bookkeeping (the write tags and their IDs, the collected burst
+  response, the TCM of the writes in flight, the read count and the read beat count) is held
+  once without parity. A flip there gives a wrong ``BID``, ``RID`` or response, a B response
+  early or late, an early or late ``RLAST``, or a burst that never completes, but never a TCM
+  write. The same holds for a flip of the last flag of a beat that fails its parity check.
+* The harness still clears the assertion errors of the first reset cycles
+  (``context->gotError(false)`` in ``dv/tb/tb_main.cc``) although the assertions no longer fire
+  there, so an assertion that did fire in those cycles would go uncounted.
 * A flip of bit 41 of a phase-table entry ended in a flow failure in the partial full
   campaign, although each entry carries parity. The cause is not found.
 * The MPU checks a fetch at the address of the first slot that issues, so a region boundary
