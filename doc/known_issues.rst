@@ -16,14 +16,6 @@ it fails. ``make test`` reports them and does not fail on them.
   off mode plus one per split bundle. The device load at ``0xae0`` waits for the write response
   of the device store before it, and that wait absorbs the split of the bundle in between, as
   the specification's known deviations allow.
-* ``device_store_error`` (every build and mode) stops at its check 8 (exit code 17). The
-  program is wrong there, not the design. Its ``chk_log`` macro loads ``a1`` with the address
-  of a log entry, so the third store writes that address (``0x0010000C`` on the large build)
-  to the device RAM in place of ``0x600D0001``, which check 8 expects to read back. With
-  ``a1`` reloaded before that store, a local copy of the program passes in every mode on all
-  five builds, both interrupts and both syndromes included. On the large, paired 2-slot and
-  paired 8-slot builds that copy's mandatory count is then 4 cycles under off mode plus one per
-  split bundle (large 1350 against 1354), which the strict cycle check reports.
 * One program with bus traffic gives the model's results but misses the mandatory-mode cycle
   rule, although every mode meets the same bus delays. The table gives the first bundle whose
   completion leaves off mode plus one cycle per split bundle (``+commit_log`` and

@@ -1981,6 +1981,9 @@ bundle commits in two records. ``trace.mismatch`` marks the cycle in which a reg
 checker verdict reports a mismatch, and ``trace.withhold`` each cycle in which the commit gate
 withholds a group.
 
+The testbench counts every assertion and ``$error`` from time 0, the edges of the power-on
+reset included, and a run in which one fires fails.
+
 ``trace.irq_taken`` marks the cycle in which an interrupt is entered, and ``trace.irq_source``
 gives its source in that cycle. No commit record is given in that cycle, because the group in
 WB does not commit. ``mepc`` then receives the resume PC and the next commit is the first

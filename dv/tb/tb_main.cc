@@ -1749,13 +1749,11 @@ int main(int argc, char** argv) {
     std::printf("harness: %zu bytes at %08x placed in the device RAM\n", segment.bytes.size(), segment.address);
   }
 
-  // Hold every reset, then release the bus side first
-  // The core runs from its random start state until the synchronized reset reaches it, three
-  // edges into reset, so the TCMs are loaded and assertions counted only after that.
+  // Hold every reset, then release the bus side first. The core runs from its random start
+  // state until the synchronized reset reaches it, three edges into reset, so the TCMs are
+  // loaded only after that. Assertions count from time 0.
   unsigned resetCycles = 4 + seed % 8;
   for (unsigned count = 0; count < resetCycles; ++count) tick();
-  context->gotError(false);
-  context->gotFinish(false);
   checker.model().reset(0);
   for (const auto& entryScope : ramScopes) {
     const std::string& tag = std::get<0>(entryScope.first);
