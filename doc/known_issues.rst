@@ -12,14 +12,6 @@ Failing tests
 Each program below is listed in ``dv/tests/known_fail.txt`` with the builds and modes in which
 it fails. ``make test`` reports them and does not fail on them.
 
-* ``device_store_error`` (every build and mode) stops at its check 8 (exit code 17). The
-  program is wrong there, not the design. Its ``chk_log`` macro loads ``a1`` with the address
-  of a log entry, so the third store writes that address (``0x0010000C`` on the large build)
-  to the device RAM in place of ``0x600D0001``, which check 8 expects to read back. With
-  ``a1`` reloaded before that store, a local copy of the program passes in every mode on all
-  five builds, both interrupts and both syndromes included. On the large, paired 2-slot and
-  paired 8-slot builds that copy's mandatory count is then 4 cycles under off mode plus one per
-  split bundle (large 1350 against 1354), which the strict cycle check reports.
 * ``safety_repair_count`` (large and paired 8-slot builds, every mode): the testbench holds
   result bit 0 of lane 6 at 1, pair 2 is marked faulty after three withheld groups and re-paired,
   and ``SAFE_FAULTY`` reads ``0x4``, but ``CNT_FAULTY_PAIRS`` reads 0 where the interface guide
