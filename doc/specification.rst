@@ -1418,7 +1418,8 @@ CNT_ITCM_UNCORR       a bundle in D first shows an ITCM word with an uncorrectab
 CNT_DTCM_CORR         a load leaving EX2 read a DTCM word with a correctable error
 CNT_DTCM_UNCORR       a load leaving EX2 read a DTCM word with an uncorrectable error
 CNT_ICACHE_PARITY     an I-cache check in F2 invalidates a way for a parity error
-CNT_FAULTY_PAIRS      never, until re-pairing is built
+CNT_FAULTY_PAIRS      a withhold marks one or more pairs permanently faulty (see "Retry
+                      counting")
 CNT_SELFTEST_FAIL     the periodic self-test finds a test group whose outcome differs from the
                       expected one (see "Self-test")
 CNT_COPY_FIX          a triplicated register of the CSRs, the interrupt controller, the MPU, the

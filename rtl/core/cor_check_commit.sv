@@ -118,6 +118,7 @@ module cor_check_commit
     output logic        [NUM_PAIRS-1:0] mismatch_o,
     output field_mask_t [NUM_PAIRS-1:0] mismatch_mask_o,
     output logic        [NUM_PAIRS-1:0] faulty_pairs_o,
+    output logic                        pair_marked_o,
     output logic                        fatal_o,
     output logic                        halt_o,
     output logic                        st_gap_o,
@@ -449,7 +450,7 @@ module cor_check_commit
       .retry_counts_o   (),
       .replay_count_o   (),
       .faulty_pairs_o   (faulty_pairs_o),
-      .pair_marked_o    (),
+      .pair_marked_o    (pair_marked_o),
       .fatal_o          (fatal_o),
       .halt_o           (halt_o),
       .copy_err_o       (rollback_copy_err)

@@ -129,6 +129,7 @@ module cor_core
   logic drain_pause;
   logic pipe_empty;
   logic [NUM_PAIRS-1:0] faulty_pairs;
+  logic pair_marked;
   logic fatal;
   logic halt;
 
@@ -540,6 +541,7 @@ module cor_core
       .mismatch_o               (mismatch),
       .mismatch_mask_o          (mismatch_mask),
       .faulty_pairs_o           (faulty_pairs),
+      .pair_marked_o            (pair_marked),
       .fatal_o                  (fatal),
       .halt_o                   (halt),
       .st_gap_o                 (st_gap),
@@ -597,6 +599,7 @@ module cor_core
       .wb_valid_i       (wb_rec[0].valid),
       .wb_pc_i          (wb_rec[0].grp.bundle_pc),
       .faulty_pairs_i   (faulty_pairs),
+      .pair_marked_i    (pair_marked),
       .fatal_i          (fatal),
       .st_fail_i        (st_fail),
       .st_fail_pattern_i(st_fail_pattern),

@@ -59,6 +59,7 @@ module cor_system
     input logic                        wb_valid_i,
     input word_t                       wb_pc_i,
     input logic        [NUM_PAIRS-1:0] faulty_pairs_i,
+    input logic                        pair_marked_i,
     input logic                        fatal_i,
     input logic                        st_fail_i,
     input word_t                       st_fail_pattern_i,
@@ -247,6 +248,7 @@ module cor_system
     safety_ev_o.bus_write_addr = dev_err_addr_i;
     safety_ev_o.icache_parity = icache_parity_i;
     safety_ev_o.selftest_fail = st_fail_i;
+    safety_ev_o.pair_faulty = pair_marked_i;
   end
 
   always_comb begin
