@@ -52,11 +52,6 @@ it fails. ``make test`` reports them and does not fail on them.
   ``CNT_ACC_CORR`` count 1. The commit gate's condition 2 withholds every group with a
   correctable operand, as mandatory mode on the paired builds does (on the large build two
   withholds, cause 2, at bundles ``0x5A0`` and ``0x7A0``). The cause is not found.
-* ``safety_repair_count`` (large and paired 8-slot builds, every mode): the testbench holds
-  result bit 0 of lane 6 at 1, pair 2 is marked faulty after three withheld groups and re-paired,
-  and ``SAFE_FAULTY`` reads ``0x4``, but ``CNT_FAULTY_PAIRS`` reads 0 where the interface guide
-  ("Pairs marked faulty") gives 1. The specification's counter table still says the counter
-  never counts until re-pairing is built, and re-pairing is built.
 
 Missed targets and open results
 -------------------------------
