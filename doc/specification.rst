@@ -1188,10 +1188,11 @@ An entry whose address codeword has a correctable error is corrected in place, a
 leaves only with a clean address.
 
 A load forwards from the youngest older DTCM entry that writes one of its bytes, when that
-entry covers every byte the load reads. Device entries are never forwarded. When that entry covers only part of them, the load waits in
-EX2. The drains up to and including the awaited entry take the bank ahead of the core's loads.
-Each drained word is copied into the waiting load's word as it is written, and after the awaited
-drain the load forwards and merges as in its first cycle.
+entry covers every byte the load reads. When that entry covers only part of them, the load
+waits in EX2. The drains up to and including the awaited entry take the bank ahead of the
+core's loads. Each drained word is copied into the waiting load's word as it is written, and
+after the awaited drain the load forwards and merges as in its first cycle. Device entries are
+never forwarded.
 
 A load in slot 1 merges the same bundle's slot-0 store over the bank or forwarded data byte by
 byte, with no stall.
@@ -1267,12 +1268,13 @@ make the load's side effect happen twice.
 
 Device stores are allocated in the store buffer in program order with the DTCM stores, marked
 committed by the commit gate and removed by a rollback like them (see "Store buffer"). When a
-committed device store reaches the head of the buffer, it is corrected and handed to the master
-as a posted write, and its entry is freed in the cycle the master takes it. At most one device
-store is outstanding on the bus, so a device store at the head waits for the write response of
-the one before it. Stores therefore leave the core in program order, whether they go to the
-DTCM or to the bus. A DTCM store younger than a device store may be written before that device
-store's write response returns.
+committed device store reaches the head of the buffer and its fourth step, as a drain does, it
+is corrected and handed to the master as a posted write in a step (see "Cycle-count rules"). Its
+entry is freed in the cycle the master takes it. At most one device store is outstanding on the
+bus, so a device store at the head waits for the write response of the one before it. Stores
+therefore leave the core in program order, whether they go to the DTCM or to the bus. A DTCM
+store younger than a device store may be written before that device store's write response
+returns.
 
 A device store's write response is imprecise. An error response (``SLVERR`` or ``DECERR``) sets
 the bus-error flag of interrupt source 63 (see "Interrupts") and records a syndrome with
@@ -1287,11 +1289,11 @@ DMA through the AXI slave
 
 The AXI slave turns every beat of a burst into one access of up to four words in one TCM. Its
 write data is SECDED encoded as the beat is taken, and the words keep those check bits all the
-way into the macros. For the DTCM the address fold is added to the carried check bits, so a
-flip of a data bit on the way shows as an ECC error when the word is read. A word whose strobes are
-all set is written at once. Any other word with a strobe set is a read-modify-write, which
-reserves its bank (or holds the ITCM port) from the read to the write. A word without strobes
-is not touched.
+way into the macros. For the DTCM the slave folds the word address of the burst into the check
+bits at the same time, so a flip of a data bit on the way shows as an ECC error when the word
+is read. A word whose strobes are all set is written at once. Any other word with a strobe set
+is a read-modify-write, which reserves its bank (or holds the ITCM port) from the read to the
+write. A word without strobes is not touched.
 
 A DTCM beat covers four consecutive words, which sit in four different banks, and each word
 takes its bank in the order of "Bank arbiter" with the age limit of 16 steps. An ITCM beat
@@ -1303,8 +1305,42 @@ pair stays atomic and no correction starts between its read and its write.
 
 A read beat returns the corrected words. A beat with an uncorrectable word answers ``SLVERR``.
 A read-modify-write whose old word is uncorrectable leaves that word unchanged and answers
-``SLVERR``. A correctable error found by a DMA read is corrected in the returned data but not
-in the TCM.
+``SLVERR``.
+
+A correctable error found by a DMA read is also corrected in the TCM. In the DTCM the read
+hands the word address to the scrub sequencer, which corrects it as it does for a load (see
+"Memory corrections"), but never inside a replay window. The report is dropped while the scrub
+holds a load's word that has not started yet, and the next read of the word reports it again.
+In the ITCM the beat queue runs a read-modify-write without strobes over the corrected words
+between two beats, which reads them afresh under the port lock and writes them back corrected.
+One read beat asks for one correction at a time, so the lowest corrected DTCM word of a beat is
+reported, and an ITCM correction that is still waiting makes a later read skip its own.
+
+Every field of the DMA path that selects a TCM word, a byte or a response is protected, so that
+a single upset in it never writes a good codeword to the wrong word or drops a strobed byte:
+
+=============================== ==================== =========================================
+State                           Protection           Effect of an error
+=============================== ==================== =========================================
+Burst address, length, size,    parity               the beat and the rest of the burst answer
+type, ID and response of each                        ``SLVERR`` and write nothing
+open burst
+Open-burst flags                three copies, voted  none
+Beat in the slave's queue (TCM  parity               the beat answers ``SLVERR`` and writes
+select, response, last flag)                         nothing
+Beat in a TCM queue (address,   parity               the beat answers ``SLVERR`` and no word
+fold address, word mask,                             is written after the error, a pending
+strobes, direction)                                  read-modify-write included
+Queue pointers and counts       three copies, voted  none
+Word states, done words, error  three copies, voted  none
+flag, row part, correction flag
+=============================== ==================== =========================================
+
+Each beat carries its word address twice. The DTCM takes the bank and row from one copy and
+the address fold of the check bits from the other, so a word written to the wrong row by a fault
+that passes the parity check reads back with an ECC error. A write burst ends on ``WLAST``, not
+on its beat count, so a flipped count cannot make the rest of its data the data of the next
+burst.
 
 A full-width INCR burst into an idle TCM moves one beat per clock cycle in both directions,
 except into the ITCM of the paired 2-slot build, which takes two cycles per beat. A 16-beat
@@ -1318,6 +1354,13 @@ Every run of the RTL checks the port protocols with concurrent assertions in the
 Checks on a handshake end when the bus reset pin falls, because a master may drop VALID or
 PSEL then. Checks of outputs against the pin are taken on the falling clock edge, because the
 pin may change with the rising edge.
+
+Every assertion of the RTL with a reset condition starts only once that reset has been low at
+two clock edges in a row. A synchronized reset reaches its domain three edges into a power-on
+reset and takes random values before that, so the random flop values of those edges are never
+checked, and a top-level run is checked from its first edge on. Checks that must hold through
+reset, such as the outputs against the pin and the reset synchronizers' own checks, have no
+reset condition.
 
 ==================== =========================================================================
 Port                 Checks
@@ -1703,8 +1746,8 @@ No port accepts a transfer while the logic behind it is in reset or blocked ahea
   and completes every request the core had handed to it with an error. While the core domain
   is blocked or in reset, the master takes no request from the core.
 * The debug APB answers ``PSLVERR`` with no effect while the debug reset is asserted.
-* While the core reset is asserted or the TCMs are being zeroed, the AXI slave completes every
-  transfer with ``SLVERR`` and no effect. After a core reset alone it takes the remaining W
+* While the core domain is blocked or in reset, or the TCMs are being zeroed, the AXI slave
+  completes every transfer with ``SLVERR`` and no effect. After a core reset alone it takes the remaining W
   beats of an open burst without writing and answers ``SLVERR``. Beats it had handed to a TCM
   and not yet completed when the core reset arrived, a read-modify-write in progress included,
   answer ``SLVERR``. Beats written before the reset stay written.
@@ -1766,8 +1809,11 @@ The divider engines follow the same timeline because a bundle's divides start on
 older divide has left EX2, and an upper-slot divide only once EX2 moves (see "Latencies").
 Branches redirect as described under "Branches".
 
-These figures hold with the self-test off and the bus idle. A split cycle that falls inside a
-wait for an AXI response is absorbed by the wait (see "Known deviations and limits").
+These figures hold with the self-test off and no DMA transfers. Device accesses keep them
+because the bus is treated as part of the memory back end. A device store goes to the AXI
+master only in a step, and its write response takes effect only after as many further steps as
+were skipped while the store was on the bus. Until then the next device store is not handed
+over and a device load does not issue. Off mode skips no step, so it never waits for this.
 
 Fault injection
 ---------------
@@ -1939,6 +1985,9 @@ taken with its cause, ``mepc`` and ``mtval``, and the resume PC after the commit
 bundle commits in two records. ``trace.mismatch`` marks the cycle in which a registered
 checker verdict reports a mismatch, and ``trace.withhold`` each cycle in which the commit gate
 withholds a group.
+
+The testbench counts every assertion and ``$error`` from time 0, the edges of the power-on
+reset included, and a run in which one fires fails.
 
 ``trace.irq_taken`` marks the cycle in which an interrupt is entered, and ``trace.irq_source``
 gives its source in that cycle. No commit record is given in that cycle, because the group in
@@ -2235,7 +2284,8 @@ Reset           What the testbench expects
                 stores undone, newest first, because undrained entries are lost and the
                 others drained in order. Every word must be a clean codeword. The model then
                 takes the DTCM as it stands and restarts at ``boot_addr_i`` (0) with every
-                register, CSR and configuration register at its reset value, and with the                TCMs and the testbench device unchanged. The expected safety counters and
+                register, CSR and configuration register at its reset value, and with the
+                TCMs and the testbench device unchanged. The expected safety counters and
                 syndromes start again from zero. Device reads and writes requested before
                 the pin rose are not compared, and the model takes the device RAM words and
                 FIFO pops as they left the device.
@@ -2366,9 +2416,9 @@ with 48 random DMA transfers, half of them into the upper halfwords of that wind
 Known deviations and limits
 ---------------------------
 
-* A split cycle that falls inside a wait for an AXI response is absorbed by the wait, so in
-  mandatory mode code that waits on the bus may take up to one cycle less per such split than
-  off mode plus one cycle per split bundle.
+* The count of steps skipped while a device store is on the bus saturates at 255. A store that
+  stays on the bus for more than about 510 cycles can therefore let mandatory mode gain cycles
+  on the rule.
 * A divide whose two engines' quotients still differ after one restart is passed to the
   checker, which withholds it, and its replay divides again. Two upsets in one divide are
   needed for this.
