@@ -9,14 +9,8 @@ program runner without failing ``make test``. None of these is waived.
 Failing tests
 -------------
 
-Each program below is listed in ``dv/tests/known_fail.txt`` with the builds and modes in which
-it fails. ``make test`` reports them and does not fail on them.
-
-* ``safety_repair_count`` (large and paired 8-slot builds, every mode): the testbench holds
-  result bit 0 of lane 6 at 1, pair 2 is marked faulty after three withheld groups and re-paired,
-  and ``SAFE_FAULTY`` reads ``0x4``, but ``CNT_FAULTY_PAIRS`` reads 0 where the interface guide
-  ("Pairs marked faulty") gives 1. The specification's counter table still says the counter
-  never counts until re-pairing is built, and re-pairing is built.
+A failing program is listed in ``dv/tests/known_fail.txt`` with the builds and modes in which
+it fails, and ``make test`` reports it without failing. No program is listed at present.
 
 Missed targets and open results
 -------------------------------
