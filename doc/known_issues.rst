@@ -222,8 +222,8 @@ Weaknesses
 * A device load or refill that a bus reset cuts is accepted as an access fault only when the
   fault comes in the first commit record of its bundle and within 32 cycles after the pin
   rises, so ``reset_bus_device`` places each device load alone in slot 0. A committed device
-  store that does not reach the bus by then is taken as cut without further check, because the
-  bus-error interrupt that would report it is not built.
+  store that does not reach the bus by then is taken as cut without further check there. The
+  bus-error interrupt of a store cut by a bus reset is checked in ``reset_bus_store``.
 * The reference model alone (``make tests-model``) cannot run the reset programs, which wait
   for a reset that only the testbench gives, nor the programs that need ``+icache=1``,
   ``+device_bus=1`` or ``+refill_error``.
