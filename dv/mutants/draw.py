@@ -25,7 +25,11 @@ HEADER = """\
 # (the CSRs moved into one triplicated state register). m33 to m35 replace
 # them in the same unit. Removed because the line is gone: m14 (the fetch
 # request now also waits for the I-cache) and m36 (the safety manager registers
-# its events); m60 and m61 replace them in the same units.
+# its events); m60 and m61 replace them in the same units. Removed because the
+# line is gone: m04 (device stores drain through the store buffer), m34 (the
+# window write queue is triplicated), m44 (the DMA beats carry parity) and m48
+# (window loads wait for older window stores); m62 to m65 replace them in the
+# same units.
 """
 
 SEED = 20261220
