@@ -201,11 +201,33 @@ Weaknesses
   of another iteration (an assertion on phase entry 1 fired after a write to entry 0). The phase
   table's assertions avoid that form, but assertions elsewhere that use it may check the wrong
   signal.
-* ``irq_basic``, ``irq_nest``, ``irq_divide`` and ``dma_mailbox`` run without the cycle rules (their
-  ``.args`` sidecars say ``no-cycle-rule``), because their interrupts arrive and their DMA
-  traffic runs at fixed cycles, so each mode meets them at a different bundle. ``dbg_run``,
-  ``dbg_break`` and ``dbg_loop`` run without them too, because the debug driver polls the
-  status over the APB port and each mode meets its commands at a different cycle.
+* 45 programs run without the cycle rules (their ``.args`` sidecars say ``no-cycle-rule`` and
+  give the reason), because something outside the program meets each mode at a different
+  bundle or costs a mode cycles that the rule does not count:
+
+  ========================================================= =====================================
+  Programs                                                  Reason
+  ========================================================= =====================================
+  ``irq_basic``, ``irq_nest``, ``irq_divide``,              interrupts arrive at fixed cycles
+  ``irq_mismatch``, ``irq_device``, ``hwloop_irq``
+  ``device_store_error``                                    the program polls until each
+                                                            bus-error interrupt arrives
+  ``dbg_run``, ``dbg_break``, ``dbg_loop``,                 the debug driver polls the status
+  ``dbg_mismatch``, ``reset_dbg_halt``                      over APB, or the halt lands at a
+                                                            fixed cycle
+  ``dma_mailbox``, ``dma_shared``, ``dma_store_race``,      DMA takes TCM ports at fixed cycles
+  ``rand_BUILD_9``, ``randdma_BUILD_1``,
+  ``reset_bus_apb``, ``reset_bus_dma``,
+  ``reset_bus_narrow``, ``reset_dbg_device``
+  ``reset_bus_device``, ``reset_bus_refill``,               a reset meets each mode at another
+  ``reset_bus_store``                                       access, and a cut access costs a trap
+  ``reset_core_*``, ``safety_machine_check``                every run after a core reset takes
+                                                            the reset value of ``CFG_MODE``
+  ``hwloop_mismatch``, ``device_shadow``,                   forced upsets or a stuck lane replay
+  ``safety_repair_count``                                   in the checked modes only
+  ``safety_icache_parity``                                  the refill after the parity error
+  ``selftest_*``                                            each self-test takes issue cycles
+  ========================================================= =====================================
 
 * The core-reset programs and the random programs with DMA traffic (``rand_BUILD_9``) do not
   run on the paired 8-slot build, the core-reset programs not on the paired 2-slot build either,
