@@ -175,6 +175,9 @@ Weaknesses
 * A flagged register read whose group is flushed by an older group after the operand entered
   EX1 still has its entry rewritten and counted in ``CNT_GPR_CORR`` or ``CNT_ACC_CORR``. The
   replay reads a clean word, so no syndrome records that bundle.
+* The steering copies are checked by their agreement assertions, the decoder testbench and
+  ``phase_steer_force``, which forces the shadow copy's mode and required pairs. No test forces
+  each steering flop on its own (the covering-test column of review row R7 says so).
 * A stuck lane is found only by a checked pair. In off mode, and in opportunistic mode for a
   slot whose shadow slot is live, its wrong results commit unseen. The stuck-at runs of
   ``make test-faults`` therefore run mandatory mode until the pair is marked before they test

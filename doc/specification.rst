@@ -2198,6 +2198,8 @@ Plusarg                     Effect
                             module checks in every cycle.
 ``+gpr_upset=1``            Flips bit 9 of the stored ``x7`` once, one cycle after a write of
                             ``0x5AFE_0001`` to it. A write of another value arms it again.
+``+gpr_upset_mark=H``       Arms either ``x7`` upset on a write of the hexadecimal value ``H``
+                            in place of its mark.
 ``+acc_upset=1``            Flips bit 40 of the stored ``acc1`` in the same way, after a write
                             of ``0x5AFE_0002_5AFE_0002``.
 ``+gpr_upset=2``            Flips bits 9 and 10 of the stored ``x7`` once, one cycle after a

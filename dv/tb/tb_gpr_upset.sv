@@ -24,6 +24,7 @@ module tb_gpr_upset (
   initial begin
     if (!$value$plusargs("gpr_upset=%d", kind)) kind = KIND_NONE;
     mark  = kind == KIND_DOUBLE ? DOUBLE_MARK : SINGLE_MARK;
+    void'($value$plusargs("gpr_upset_mark=%h", mark));
     flips = kind == KIND_DOUBLE ? 32'b11 << FLIP_BIT : 32'b1 << FLIP_BIT;
   end
 
