@@ -44,7 +44,7 @@ named here runs in ``make test`` unless the row says otherwise.
      - high
      - A device load issues only when no operand of its group has an ECC flag and no older
        slot raises an exception. The held response is tagged with PC, slot and address.
-     - ``device_fifo`` (a faulting slot 0 with a FIFO load in slot 1, and the pop count) as for R2, ``device_shadow`` (the shadow lane's address of a FIFO load forced wrong by the testbench: no bus read, a withhold, and one pop after the replay), ``irq_device`` (a FIFO load whose group is withheld after the load has issued, on every third pass, where a bundle has a second memory slot), the harness's check that every committed device load took exactly one bus read, and the device-port testbench (``make test-unit-lsu_device``: one bus read per load across replays, also after a flipped tag bit, no read with a disagreeing shadow address, an operand ECC flag, an older exception or an older store of the same group, and none before older stores have drained). The register-file injection case is not yet covered.
+     - ``device_fifo`` (a faulting slot 0 with a FIFO load in slot 1, and the pop count) as for R2, ``device_shadow`` (the shadow lane's address of a FIFO load forced wrong by the testbench: no bus read, a withhold, and one pop after the replay), ``irq_device`` (a FIFO load whose group is withheld after the load has issued, on every third pass, where a bundle has a second memory slot), the harness's check that every committed device load took exactly one bus read, and the device-port testbench (``make test-unit-lsu_device``: one bus read per load across replays, also after a flipped tag bit, no read with a disagreeing shadow address, an operand ECC flag, an older exception or an older store of the same group, and none before older stores have drained). ``device_rf_upset`` covers the register-file case: the testbench flips bit 9 of the FIFO load's stored base register, the group is withheld, and the replay reads the FIFO once from the corrected address.
    * - R4
      - A hardware loop of count 4 has a mispredicted branch in its body. The EX1 redirect
        restores the count from the committed copy while the loop-end bundle is in flight,
