@@ -204,7 +204,7 @@ Weaknesses
   of another iteration (an assertion on phase entry 1 fired after a write to entry 0). The phase
   table's assertions avoid that form, but assertions elsewhere that use it may check the wrong
   signal.
-* 45 programs run without the cycle rules (their ``.args`` sidecars say ``no-cycle-rule`` and
+* 43 programs run without the cycle rules (their ``.args`` sidecars say ``no-cycle-rule`` and
   give the reason), because something outside the program meets each mode at a different
   bundle or costs a mode cycles that the rule does not count:
 
@@ -213,8 +213,6 @@ Weaknesses
   ========================================================= =====================================
   ``irq_basic``, ``irq_nest``, ``irq_divide``,              interrupts arrive at fixed cycles
   ``irq_mismatch``, ``irq_device``, ``hwloop_irq``
-  ``device_store_error``                                    the program polls until each
-                                                            bus-error interrupt arrives
   ``dbg_run``, ``dbg_break``, ``dbg_loop``,                 the debug driver polls the status
   ``dbg_mismatch``, ``reset_dbg_halt``                      over APB, or the halt lands at a
                                                             fixed cycle
@@ -228,7 +226,6 @@ Weaknesses
                                                             the reset value of ``CFG_MODE``
   ``hwloop_mismatch``, ``device_shadow``,                   forced upsets or a stuck lane replay
   ``safety_repair_count``                                   in the checked modes only
-  ``safety_icache_parity``                                  the refill after the parity error
   ``selftest_*``                                            each self-test takes issue cycles
   ========================================================= =====================================
 
