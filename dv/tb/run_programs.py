@@ -47,6 +47,17 @@ def program_args(cases, name):
     return " ".join(line.split("#", 1)[0] for line in sidecar.read_text().splitlines()).split()
 
 
+def cycle_rule_reason(cases, name):
+    """The comment nearest above no-cycle-rule in a program's .args sidecar."""
+    reason = "see its .args sidecar"
+    for line in (Path(cases) / (name + ".args")).read_text().splitlines():
+        if line.startswith("#"):
+            reason = line.lstrip("# ").rstrip(".")
+        elif line.strip() == "no-cycle-rule":
+            return reason
+    return reason
+
+
 def run(harness, elf, mode, seed, cases, timeout):
     """Run one program in one mode; return (ok, cycles, splits, tail of the log)."""
     name = Path(elf).stem
@@ -118,7 +129,7 @@ def main():
         line = "%s: off %s, opportunistic %s, mandatory %s, splits %s" % (name, off, opp, mand, splits)
         note = "ok"
         if not problems and "no-cycle-rule" in program_args(args.cases, name):
-            note = "ok, no cycle rule (the program's own traffic takes TCM ports)"
+            note = "ok, no cycle rule (%s)" % cycle_rule_reason(args.cases, name)
         elif not problems:
             if opp != off:
                 problems.append(("opp", "opportunistic differs from off by %d" % (opp - off)))

@@ -59,14 +59,16 @@ and dedicated 2-slot are linted and tested as well. Each build has a file list
 - SECDED GPR and accumulator files with self-scrub, SECDED ITCM and DTCM with the word address
   folded into the DTCM check bits, and atomic TCM corrections. Triplicated CSRs, privilege,
   interrupt and MPU state.
-- Load-store unit with eight DTCM banks, a 16-entry store buffer, forwarding, same-bundle merge
-  and partial-overlap waits, a load path of its own for each lane of a memory pair, and the
-  local register window onto the configuration registers.
+- Load-store unit with eight DTCM banks, a 16-entry store buffer shared by DTCM and device
+  stores, forwarding, same-bundle merge and partial-overlap waits, a load path of its own for
+  each lane of a memory pair, and the local register window onto the configuration registers,
+  which raises precise access faults where the APB port would answer an error.
 - Fetch from the ITCM and, through a 16 KiB two-way I-cache with word parity and 4-beat
-  refills, from device memory.
+  refills, from device memory, with a BTB that predicts branches in both.
 - Device loads and stores through an AXI4 master: a device load issues only as the oldest
-  group with a clean shadow address, and its response is held, tagged and reused by a replay.
-  A device write error raises the bus-error interrupt (source 63) with a safety record.
+  group with a clean shadow address and operands, and its response is held, tagged and reused
+  by a replay. Device stores drain from the store buffer in program order as posted writes, and
+  a write error raises the bus-error interrupt (source 63) with a safety record.
 - Two nested zero-overhead hardware loops, with the loop state carried by every group and
   compared with the committed copy at the gate.
 - Debug run control over APB: halt, resume, single step, halt on reset, four bundle
@@ -75,7 +77,8 @@ and dedicated 2-slot are linted and tested as well. Each build has a file list
   vectored entry at bundle boundaries.
 - MPU with 8 regions and lock, checking fetches in F1 and data in EX1.
 - AXI4 slave for DMA into both TCMs (bursts, narrow transfers, strobes, SECDED on write and
-  check on read).
+  check on read, with corrected reads written back). Beat addresses and burst state carry
+  parity or are triplicated, and a beat that fails its check answers SLVERR without a write.
 - Safety manager with first and latest syndromes, saturating event counters, the retry limits,
   a counter of repaired copy disagreements and the fault outputs, and a periodic checker
   self-test that drives every checker and gate input with test groups that never reach
