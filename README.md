@@ -129,24 +129,24 @@ unless the row says otherwise.
 | lint, Verilator `-Wall` and slang, five builds | clean | `make lint` |
 | synthesis lint, five builds | no latch, loop, undriven or multiply driven net | `make elab` |
 | unit testbenches (24, among them two that run the whole core) | 24 of 24 pass | `make test-unit` |
-| directed and random programs against the reference model, three modes each | large 101 of 109, small 92 of 96, paired 2-slot 87 of 93, paired 8-slot 94 of 102, dedicated 2-slot 89 of 93 pass; the others are listed known failures, see `doc/known_issues.rst` | `make test-top` |
+| directed and random programs against the reference model, three modes each | large 122 of 122, small 107 of 107, paired 2-slot 105 of 105, paired 8-slot 114 of 114, dedicated 2-slot 104 of 104 pass; no known failure is listed | `make test-top` |
 | programs free of DSP operations against `qemu-riscv32`, commit by commit | 123 of 123 match | `make tests-iss-compare` |
 | opportunistic mode cycles equal to off mode | on every program that finishes | `make test-top` |
-| mandatory mode cycles equal to off mode plus one per split bundle | on every program but two random programs (one or two cycles off), four programs with refills or device traffic and `store_device` (one cycle, a stated deviation), listed | `make test-top` |
+| mandatory mode cycles equal to off mode plus one per split bundle | on every program held to the rule; 43 programs whose interrupts, DMA, resets, debug commands or forced faults meet each mode at a different bundle run without it, each with its reason (`doc/known_issues.rst`) | `make test-top` |
 | stuck result bit on every lane of the large build, re-paired | 26 of 26 runs finish with the model's state | `make test-faults` |
 | stuck result bit on a lane of the small build | 2 of 2 runs reach the fatal fault with the pair marked | `make test-faults` |
-| smoke injection campaign, large build, mandatory mode | 140 injections: 115 masked, 25 corrected, no data or flow failure, worst replay 8 cycles | `make fi-smoke` |
-| smoke injection campaign, small build | 100 injections: 75 masked, 25 corrected, no failure, worst replay 8 cycles | `make fi-smoke` |
+| smoke injection campaign, large build, mandatory mode | 140 injections: 113 masked, 27 corrected, no data or flow failure, worst replay 8 cycles | `make fi-smoke` |
+| smoke injection campaign, small build | 100 injections: 79 masked, 21 corrected, no failure, worst replay 8 cycles | `make fi-smoke` |
 | directed upsets: a mismatch in a bundle with a taken branch and a store, a second upset during replay, an ECC flag on one read port, a replay behind a sub-word store, the checker's WB store data and strobes | no failure; worst replay 7, 14 (two withholds), 7 and 9 cycles, and every WB store-data and strobe flip masked | `make fi-smoke` |
 | directed upsets of a split divide bundle (CK result of lane 0, every cycle) | 406 injections: 334 masked, 72 corrected, no failure, worst divide replay 7 cycles | `make fi-div-replay` |
-| 1,000-injection subset, large build | 830 masked, 170 corrected, no data or flow failure, worst replay 8 cycles | `make fi-ci` |
-| full campaign, large build, mandatory mode | not finished: 20,368 of 24,000 runs, 5 pipeline failures (0.03 %), none from register-file or TCM flips, worst replay 10 cycles without a divide and 40 with one (measured before the final merge) | `make fi-full` |
+| 1,000-injection subset, large build | 849 masked, 151 corrected, no data or flow failure, worst replay 8 cycles without a divide and 39 cycles with one (over the target, listed) | `make fi-ci` |
+| full campaign, large build, mandatory mode | not finished: 20,368 of 24,000 runs, 5 pipeline failures (0.03 %), none from register-file or TCM flips, worst replay 10 cycles without a divide and 40 with one (measured on an earlier release) | `make fi-full` |
 | I-cache miss to decode with a memory that never waits | 9 cycles | `make test-unit-icache` |
 | full-width DMA burst into an idle TCM | one beat per cycle (two on the paired 2-slot ITCM); 16-beat write 20 cycles from AW to B, 16-beat read 19 cycles from AR to the last beat | `make test-unit-axi_slave` |
 | interrupt latency | 4 cycles from `irq_i` to the request; entry 4 to 5 cycles after the input, first handler commit 8 cycles later | `make test-unit-irq`, `make test-unit-irqcore` |
 | checker self-test beside 13 programs in three modes, a test every 40 cycles | 39 of 39 runs pass with the model's results; 0.6 to 6.7 cycles per test | `make selftest-top` |
-| checker self-test stuck-at coverage of the checker and gate netlist | 64.0 % (plus or minus 3.0 %) against the target of 95 % (measured before the final merge) | `make selftest-coverage` |
+| checker self-test stuck-at coverage of the checker and gate netlist | 64.0 % (plus or minus 3.0 %) against the target of 95 % (measured on an earlier release, not run again on this one) | `make selftest-coverage` |
 | synthesis of the large build at 400 MHz, ASAP7 slow corner | 397,033 cells, 222,228 um2, worst setup slack -333 ps, total negative slack -373,307 ps (missed after two attempts at each path, see `doc/timing.rst`) | `make synth` |
 | protocol models | no error: 6,664 and 9,784,289 states (not run again on this release) | `make model` |
-| deliberate RTL faults (mutants) | 54 rows: 50 killed, m12 and m38 proved equivalent, m09 and m18 waived; m18, m31 and m51 follow their lines into the split blocks | `make mutants` |
+| deliberate RTL faults (mutants) | 54 rows: 50 killed, m12 and m38 proved equivalent, m09 and m18 waived; m62 to m65 replace four rows whose lines are gone | `make mutants` |
 | CI run time, clean clone, empty HOME, cold compiler cache, 8 cores | 1,446 s in all, of them 555 s for the mutants (4,007 CPU seconds). About 9,100 CPU seconds in all by the phase estimate of `doc/ci.rst`, which is about 85 minutes on 2 cores | `.ci/run` |
