@@ -15,17 +15,11 @@ it fails, and ``make test`` reports it without failing. No program is listed at 
 Missed targets and open results
 -------------------------------
 
-* Mandatory mode takes exactly one cycle more per split bundle than off mode on every program
-  of the large, paired 2-slot and paired 8-slot builds, device programs included
-  (``dv/tb/run_modes.sh --strict-mandatory`` on the ``make tb-build`` harness of each build,
-  which is the runner and check of ``make tb-test-large``, ``make tb-test-p2`` and
-  ``make tb-test-p8``). Three causes were found in this release. A divide in an upper slot started while an older group waited in EX2
-  in off mode, but only after that wait in mandatory mode, where its slot runs in the second
-  group. The stores of a first group counted their drain steps while the second group waited
-  for a quotient. A device store went to the bus at its commit and its write response arrived
-  in real cycles, so the bus absorbed the splits around it. The fixes brought
-  ``rand_large_3``, ``rand_p8_1``, ``randdev_large_2``, ``randdev_p2_1``, ``randdev_p8_1`` and
-  ``store_device`` in, and the specification no longer lists the AXI wait as a deviation.
+* The cycle rules hold on every program that is held to them, on every build (``make
+  test-top``, which fails a program whose opportunistic count differs from off mode or whose
+  mandatory count differs from off mode plus one per split bundle). The 43 programs that run
+  without them are listed under "Weaknesses" with their reasons, so the rules are not shown
+  for interrupts, DMA traffic, resets, debug commands or forced faults.
 * An upper-slot divide now waits in every mode while the group in EX2 is held, so it no longer
   overlaps a device access or a bank wait of the bundle before it. This costs off mode cycles
   where a program has such a divide right behind one. Measured on the same code base with and
