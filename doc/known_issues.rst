@@ -32,8 +32,12 @@ Missed targets and open results
   the operand bypass through an EX1 adder), the load-store unit (-323 ps), the pipeline control
   (-174 ps), decode (-172 ps), the accumulator file (-158 ps) and the register file (-58 ps)
   behind the checker's WB record, and fetch (-48 ps). Register read and rollback meet the
-  clock. Before the second attempt the same target gave -876 ps. ``doc/timing.rst`` lists the
-  paths and the changes. ``make pnr`` does not exist yet.
+  clock. Before the second attempt the same target gave -876 ps. The bus work of the latest
+  release made it worse again without a path being reworked: -427 ps worst slack and
+  -553,554 ps total, with failing endpoints in the lanes (-427 ps), the load-store unit
+  (-361 ps), decode (-244 ps), the CSRs (-221 ps), the core pipeline (-181 ps), fetch
+  (-142 ps), the register file (-41 ps) and the safety manager (-8 ps). ``doc/timing.rst``
+  lists the paths and the changes. ``make pnr`` does not exist yet.
 * The I-cache's F1 side misses the clock in the latest ``make synth`` of the large build. Ten
   parity read registers beside the data macros (``side_rdata_q``) miss by up to 24 ps, on a path
   from the self-test control through the fetch fire into their enable. The F2 path meets it with

@@ -193,6 +193,33 @@ the registered events of the safety manager and a split of each EX1 product into
 gave -876 ps. The split was the first attempt at the lane multiplier. The first attempt at the
 fetch path took the self-test's marker out of the fetch redirect.
 
+Release with the bus work
+-------------------------
+
+``make synth`` on the release that moved device stores into the store buffer, protected the DMA
+path and the window queue, and held upper-slot divides behind a held EX2 group gives the
+figures below. Timing is worse than on the merged release above, and no path was reworked in
+this release.
+
+======================== ========= ========= ===========================================================
+Unit                     Slack     Failing   Worst path
+                         (ps)      endpoints
+======================== ========= ========= ===========================================================
+lanes                    -427      1,656     EX2 record of lane 1 into a partial product register of its
+                                             multiplier
+load-store unit          -361      2,050     EX2 record of lane 1 into the shadow load's ``ex2_cap_q``
+decode                   -244      1,451     EX2 record of lane 1 into decode's ``d_q``
+CSRs                     -221      807       checker WB record into the triplicated CSR state
+core pipeline            -181      575       EX1 record into ``mispredict_q``
+fetch                    -142      344       APB enable into a phase-table entry
+register file            -41       2         checker WB record into a GPR write
+other                    -8        3         checker WB record into the safety manager's event register
+======================== ========= ========= ===========================================================
+
+The run reported 408,476 cells, 54,401 registers, 224,131 um2, a worst setup slack of -427 ps
+and a total negative slack of -553,554 ps. Every copy of the 49 triplicated registers and the
+held-apart pair kept its own flops, and the I-cache F2 paths had +367 ps of slack.
+
 I-cache F2 path
 ---------------
 
