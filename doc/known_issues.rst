@@ -83,7 +83,8 @@ Missed targets and open results
   120-minute limit of CI but short of the 6,000 CPU seconds that were aimed at, and not within
   the requirements' aim of ten minutes for lint, test and elab and half an hour with the
   mutants. The mutants (2,200), the unit testbenches (1,500) and the harness builds (1,400)
-  dominate. The README gives the time of a clean run.
+  dominate. A clean run of ``.ci/run`` on this release took 6,538 CPU seconds (1,049 s on eight
+  cores), which is about 55 minutes on two.
 * A model build takes little from the compiler cache. Verilator puts the design into one root
   class, and a change that adds or drops a variable changes its header, which every generated
   file includes. The mutant runner therefore builds the rows of one test together, and a row
