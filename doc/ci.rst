@@ -147,8 +147,7 @@ The estimate divides the total by 1.8, for two cores kept busy 90 % of the time.
 column gives about 6,946 / 1.8 = 3,860 s (64 minutes), against 9,130 / 1.8 = 5,070 s (85
 minutes) before. This is within the 120-minute limit of CI, with more margin than before, but it
 does not reach the 6,000 CPU seconds (56 minutes on two cores) that were aimed at, and the
-harness-run phases were measured under a heavier load than the before column. The integrator's
-clean CI run gives the time that the README quotes.
+harness-run phases were measured under a heavier load than the before column. The README gives the time of a clean run.
 
 What remains is mostly model compiles. Verilator inlines a function at every call, and the
 unit testbenches of ``lsu``, ``icache``, ``icache_small``, ``fetch``, ``lane`` and ``commit``
