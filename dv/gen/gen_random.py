@@ -584,6 +584,415 @@ class Generator:
         return "\n".join(out) + "\n"
 
 
+# Dense-hazard programs: producer and consumer pairs at every slot pair, operand and distance
+
+# Registers of the hazard programs. Motif registers carry one producer's value to its
+# consumer, address registers always hold window addresses, and fillers take the rest.
+HAZARD_MOTIF = [f"x{n}" for n in (1, 3, 4, 5, 6, 7, 10, 11, 12, 13, 14, 15, 16, 17)]
+HAZARD_ADDRESS = ["x18", "x19", "x20", "x21"]
+HAZARD_FILLER = [f"x{n}" for n in (22, 23, 24, 25, 28, 29)]
+HAZARD_TABLE = "x26"
+HAZARD_DISTANCES = (1, 2, 3, 4)
+HAZARD_POINTERS = 48
+
+
+class HazardGenerator(Generator):
+    """Interleaved producer-consumer motifs with holds, for the bypass, hold and branch paths."""
+
+    def __init__(self, build, seed, bundles, stride):
+        super().__init__(build, seed, False, bundles, False)
+        self.rng = random.Random(f"{build}-{seed}-hazard")
+        self.stride = stride
+        self.upper_pool = [f"x{n}" for n in range(32, self.num_regs)]
+        self.future = {}
+        self.busy = {}
+        self.acc_busy = {}
+        self.jumps = []
+        self.follow = {}
+        self.burst = 0
+        self.combos = self.combo_list()
+
+    def combo_list(self):
+        """Every producer slot, consumer slot, operand and distance, this seed's share of them."""
+        combos = []
+        for producer in range(self.slots):
+            for consumer in range(self.slots):
+                for distance in HAZARD_DISTANCES:
+                    combos.append(("gpr", producer, consumer, "rs1", distance))
+                    combos.append(("gpr", producer, consumer, "rs2", distance))
+                    if producer in self.mul_slots and consumer in self.mul_slots:
+                        combos.append(("acc", producer, consumer, "acc", distance))
+        for first in range(self.slots):
+            for second in range(first + 1, self.slots):
+                combos.append(("double", first, second, "rs1", self.rng.choice(HAZARD_DISTANCES)))
+        order = random.Random(f"{self.build}-hazard-order").sample(combos, len(combos))
+        share = [combo for index, combo in enumerate(order) if index % self.stride == (self.seed - 1) % self.stride]
+        return share
+
+    def bundle_at(self, index):
+        if index not in self.future:
+            self.future[index] = Bundle(self.slots)
+            self.future[index].filler_only = False
+            self.future[index].motif = False
+        return self.future[index]
+
+    def free_register(self, pool, index, until):
+        choices = [r for r in pool if self.busy.get(r, -1) < index]
+        if not choices:
+            return None
+        register = self.rng.choice(choices)
+        self.busy[register] = until
+        return register
+
+    def filler_source(self, bundle):
+        choices = [r for r in HAZARD_FILLER + HAZARD_MOTIF + HAZARD_ADDRESS + ["x0"] if bundle.can_read(r)]
+        return self.rng.choice(choices)
+
+    def filler_dest(self, bundle):
+        choices = [r for r in HAZARD_FILLER if bundle.can_write(r)]
+        return self.rng.choice(choices) if choices else "x0"
+
+    # Producers
+
+    def place_producer(self, bundle, slot, rd, address, jump_label=None):
+        """A value for rd in slot: ALU, load, multiply or accumulator read."""
+        if jump_label:
+            if slot in self.mem_slots and self.rng.random() < 0.5:
+                offset = 4 * (HAZARD_POINTERS + len(self.jumps))
+                self.jumps.append(jump_label)
+                bundle.place(slot, f"lw {rd}, {offset}({HAZARD_TABLE})", (HAZARD_TABLE,), (rd,))
+                self.count("jump_target_load")
+                return None
+            label = self.new_label()
+            bundle.labels.setdefault(slot, []).append(label)
+            bundle.place(slot, f"auipc {rd}, 0", (), (rd,))
+            self.count("jump_target_auipc")
+            return label
+        if address:
+            if slot in self.mem_slots and self.rng.random() < 0.5:
+                offset = 4 * self.rng.randrange(HAZARD_POINTERS)
+                bundle.place(slot, f"lw {rd}, {offset}({HAZARD_TABLE})", (HAZARD_TABLE,), (rd,))
+                self.count("address_load")
+            else:
+                bundle.place(slot, f"addi {rd}, {BASE}, {4 * self.rng.randrange(48)}", (BASE,), (rd,))
+                self.count("address_alu")
+            return None
+        kinds = ["alu", "dsp"]
+        if slot in self.mem_slots:
+            kinds.append("load")
+        if slot in self.mul_slots:
+            kinds += ["mul", "accrd"]
+        kind = self.rng.choice(kinds)
+        if kind == "load":
+            op, size = self.rng.choice(list(LOADS.items()))
+            bundle.place(slot, f"{op} {rd}, {self.rng.randrange(0, WINDOW_BYTES, size)}({BASE})", (BASE,), (rd,))
+        elif kind == "mul":
+            rs1, rs2 = self.filler_source(bundle), self.filler_source(bundle)
+            op = self.rng.choice(MUL_RR + DSP_MULQ)
+            bundle.place(slot, f"{op} {rd}, {rs1}, {rs2}", (rs1, rs2), (rd,))
+        elif kind == "accrd":
+            accs = [a for a in ACCS if self.acc_busy.get(a, -1) < self.index and self.acc_free(bundle, a)]
+            if not accs:
+                kind = "alu"
+            else:
+                acc = self.rng.choice(accs)
+                bundle.place(slot, f"accrdl {rd}, {acc}", (acc,), (rd,))
+        if kind == "dsp":
+            rs1, rs2 = self.filler_source(bundle), self.filler_source(bundle)
+            bundle.place(slot, f"{self.rng.choice(DSP_RR)} {rd}, {rs1}, {rs2}", (rs1, rs2), (rd,))
+        elif kind == "alu":
+            rs1, rs2 = self.filler_source(bundle), self.filler_source(bundle)
+            op = self.rng.choice(ALU_RR)
+            bundle.place(slot, f"{op} {rd}, {rs1}, {rs2}", (rs1, rs2), (rd,))
+        self.count(f"producer_{kind}")
+        return None
+
+    # Consumers
+
+    def consumer_kind(self, slot, operand):
+        kinds = ["alu"]
+        if slot == self.last and self.slots > 1:
+            kinds += ["branch", "branch", "jalr"] if operand == "rs1" else ["branch", "branch"]
+        if slot in self.mem_slots:
+            kinds += ["address", "address"] if operand == "rs1" else ["store_data"]
+        if slot in self.mul_slots:
+            kinds += ["mul", "mac"]
+        return self.rng.choice(kinds)
+
+    def place_consumer(self, bundle, slot, operand, rd, kind, index):
+        other = self.filler_source(bundle)
+        pair = (rd, other) if operand == "rs1" else (other, rd)
+        if kind == "alu":
+            op = self.rng.choice(ALU_RR + DSP_RR) if self.rng.random() < 0.3 else self.rng.choice(ALU_RR)
+            dest = self.filler_dest(bundle)
+            bundle.place(slot, f"{op} {dest}, {pair[0]}, {pair[1]}", pair, (dest,))
+        elif kind == "branch":
+            label = self.new_label()
+            self.follow.setdefault(index + 2, []).append(label)
+            bundle.place(slot, f"{self.rng.choice(BRANCHES)} {pair[0]}, {pair[1]}, {label}", pair, ())
+        elif kind == "store_data":
+            op, size = self.rng.choice(list(STORES.items()))
+            bundle.place(slot, f"{op} {rd}, {self.rng.randrange(0, WINDOW_BYTES, size)}({BASE})", (rd, BASE), ())
+        elif kind == "address":
+            op, size = self.rng.choice(list(LOADS.items()) + list(STORES.items()))
+            offset = self.rng.randrange(0, 64, size)
+            if op in STORES:
+                data = self.filler_source(bundle)
+                bundle.place(slot, f"{op} {data}, {offset}({rd})", (data, rd), ())
+            else:
+                dest = self.filler_dest(bundle)
+                bundle.place(slot, f"{op} {dest}, {offset}({rd})", (rd,), (dest,))
+        elif kind == "mul":
+            op = self.rng.choice(MUL_RR + DSP_MULQ)
+            dest = self.filler_dest(bundle)
+            bundle.place(slot, f"{op} {dest}, {pair[0]}, {pair[1]}", pair, (dest,))
+        elif kind == "mac":
+            accs = [a for a in ACCS if self.acc_busy.get(a, -1) < self.index and self.acc_free(bundle, a)]
+            if not accs:
+                dest = self.filler_dest(bundle)
+                bundle.place(slot, f"add {dest}, {pair[0]}, {pair[1]}", pair, (dest,))
+                kind = "alu"
+            else:
+                acc = self.rng.choice(accs)
+                bundle.place(slot, f"{self.rng.choice(ACC_MAC)} {acc}, {pair[0]}, {pair[1]}", pair + (acc,), (acc,))
+        self.count(f"consumer_{kind}")
+
+    # Motifs
+
+    def start_motif(self, combo, index):
+        kind, producer, consumer, operand, distance = combo
+        bundle = self.bundle_at(index)
+        target = self.bundle_at(index + distance)
+        if not bundle.free(producer) or not target.free(consumer) or bundle.filler_only or target.filler_only:
+            return False
+        if kind == "acc":
+            accs = [a for a in ACCS if self.acc_busy.get(a, -1) < index and self.acc_free(bundle, a)
+                    and self.acc_free(target, a)]
+            if not accs:
+                return False
+            acc = self.rng.choice(accs)
+            self.acc_busy[acc] = index + distance
+            rs1, rs2 = self.filler_source(bundle), self.filler_source(bundle)
+            choice = self.rng.random()
+            if choice < 0.7:
+                bundle.place(producer, f"{self.rng.choice(ACC_MAC)} {acc}, {rs1}, {rs2}", (rs1, rs2, acc), (acc,))
+            elif choice < 0.9:
+                bundle.place(producer, f"accwr {acc}, {rs1}, {rs2}", (rs1, rs2), (acc,))
+            else:
+                bundle.place(producer, f"accclr {acc}", (), (acc,))
+            rs1, rs2 = self.filler_source(target), self.filler_source(target)
+            if self.rng.random() < 0.7:
+                target.place(consumer, f"{self.rng.choice(ACC_MAC)} {acc}, {rs1}, {rs2}", (rs1, rs2, acc), (acc,))
+                self.count("consumer_mac_acc")
+            else:
+                dest = self.filler_dest(target)
+                target.place(consumer, f"accrd {dest}, {acc}, {self.rng.randint(0, 40)}", (acc,), (dest,))
+                self.count("consumer_accrd")
+            bundle.motif = target.motif = True
+            self.count(f"motif_acc_d{distance}")
+            return True
+        if kind == "double":
+            second = consumer
+            slot = self.rng.choice([s for s in range(self.slots) if s != producer or self.slots == 1])
+            if not bundle.free(second):
+                return False
+            rd = self.free_register(HAZARD_MOTIF, index, index + distance)
+            if rd is None or not bundle.can_write(rd) or not target.can_read(rd) or not target.free(slot):
+                return False
+            # Neither writer may read rd, which the other one writes
+            bundle.writes.add(rd)
+            self.place_producer(bundle, producer, rd, False)
+            self.place_producer(bundle, second, rd, False)
+            reader = self.consumer_kind(slot, "rs1")
+            if reader in ("address", "jalr", "branch"):
+                reader = "alu"
+            self.place_consumer(target, slot, "rs1", rd, reader, index + distance)
+            bundle.motif = target.motif = True
+            self.count("motif_double")
+            return True
+        consumer_kind = self.consumer_kind(consumer, operand)
+        if consumer_kind in ("branch", "jalr"):
+            after = self.bundle_at(index + distance + 1)
+            if after.motif:
+                consumer_kind = "alu"
+        pool = HAZARD_ADDRESS if consumer_kind == "address" else HAZARD_MOTIF
+        rd = self.free_register(pool, index, index + distance)
+        if rd is None:
+            return False
+        if not bundle.can_write(rd) or not target.can_read(rd):
+            self.busy[rd] = index - 1
+            return False
+        if consumer_kind == "jalr":
+            label = f".Lhz_jump{index + distance}"
+            base = self.place_producer(bundle, producer, rd, False, jump_label=label)
+            offset = (distance + 2) * 4 * self.slots - 4 * producer if base else 0
+            target.place(consumer, f"jalr x0, {offset}({rd})", (rd,), ())
+            self.follow.setdefault(index + distance + 2, []).append(label)
+            self.bundle_at(index + distance + 1).filler_only = True
+            self.bundle_at(index + distance + 2)
+            self.count("consumer_jalr")
+        else:
+            self.place_producer(bundle, producer, rd, consumer_kind == "address")
+            self.place_consumer(target, consumer, operand, rd, consumer_kind, index + distance)
+            if consumer_kind == "branch":
+                self.bundle_at(index + distance + 1).filler_only = True
+                self.bundle_at(index + distance + 2)
+        bundle.motif = target.motif = True
+        self.count(f"motif_gpr_d{distance}")
+        return True
+
+    # Holds
+
+    def holds(self, bundle, index):
+        """Divides, bank conflicts, partial overlaps and store bursts in the free slots."""
+        free_mem = [s for s in self.mem_slots if bundle.free(s)]
+        if self.burst:
+            for slot in free_mem:
+                op, size = self.rng.choice([("sb", 1), ("sh", 2), ("sb", 1)])
+                data = self.filler_source(bundle)
+                bundle.place(slot, f"{op} {data}, {self.rng.randrange(0, WINDOW_BYTES, size)}({BASE})", (data, BASE), ())
+                self.count("burst_store")
+            self.burst -= 1
+            return
+        choice = self.rng.random()
+        free_mul = [s for s in self.mul_slots if bundle.free(s)]
+        if choice < 0.25 and free_mul:
+            slot = self.rng.choice(free_mul)
+            rd = self.filler_dest(bundle)
+            rs1, rs2 = self.filler_source(bundle), self.filler_source(bundle)
+            bundle.place(slot, f"{self.rng.choice(DIV_RR)} {rd}, {rs1}, {rs2}", (rs1, rs2), (rd,))
+            self.count(f"hold_divide_slot{slot}")
+        elif choice < 0.35 and len(free_mem) > 1:
+            word = self.rng.randrange(0, WINDOW_BYTES - 32, 4)
+            first, second = self.filler_dest(bundle), None
+            bundle.place(0, f"lw {first}, {word}({BASE})", (BASE,), (first,))
+            second = self.filler_dest(bundle)
+            bundle.place(1, f"lw {second}, {word + 32}({BASE})", (BASE,), (second,))
+            self.count("hold_bank_conflict")
+        elif choice < 0.45 and free_mem and 0 in free_mem:
+            word = self.rng.randrange(0, WINDOW_BYTES, 4)
+            data = self.filler_source(bundle)
+            bundle.place(0, f"sb {data}, {word + self.rng.randrange(4)}({BASE})", (data, BASE), ())
+            after = self.bundle_at(index + 1)
+            if after.free(0) and not after.filler_only:
+                rd = self.filler_dest(after)
+                after.place(0, f"lw {rd}, {word}({BASE})", (BASE,), (rd,))
+                self.count("hold_partial_overlap")
+        elif choice < 0.5:
+            self.burst = self.rng.randint(4, 10)
+            self.count("hold_store_burst")
+
+    def split_chain(self, index):
+        """MACs into one accumulator in alternate halves, so the links fall in split groups."""
+        acc = self.rng.choice(ACCS)
+        if self.acc_busy.get(acc, -1) >= index:
+            return
+        length = self.rng.randint(3, 6)
+        halves = [s for s in self.mul_slots if s < self.slots]
+        placed = 0
+        for step in range(length):
+            bundle = self.bundle_at(index + step)
+            slots = [s for s in halves if bundle.free(s) and ((s >= self.slots // 2) == (step % 2 == 1))]
+            slots = slots or [s for s in halves if bundle.free(s)]
+            if not slots or not self.acc_free(bundle, acc):
+                break
+            rs1, rs2 = self.filler_source(bundle), self.filler_source(bundle)
+            bundle.place(self.rng.choice(slots), f"{self.rng.choice(ACC_MAC)} {acc}, {rs1}, {rs2}", (rs1, rs2, acc), (acc,))
+            placed += 1
+        self.acc_busy[acc] = index + placed
+        self.count("mac_chain")
+
+    def filler(self, bundle, density):
+        for slot in range(self.slots):
+            if not bundle.free(slot) or self.rng.random() > density:
+                continue
+            rd = self.filler_dest(bundle)
+            rs1, rs2 = self.filler_source(bundle), self.filler_source(bundle)
+            if self.upper_pool and self.rng.random() < 0.15:
+                rd = self.rng.choice([r for r in self.upper_pool if bundle.can_write(r)])
+                bundle.place(slot, f"{self.rng.choice(DSP_RR)} {rd}, {rs1}, {rs2}", (rs1, rs2), (rd,))
+            elif self.rng.random() < 0.7:
+                bundle.place(slot, f"{self.rng.choice(ALU_RR)} {rd}, {rs1}, {rs2}", (rs1, rs2), (rd,))
+            else:
+                bundle.place(slot, f"addi {rd}, {rs1}, {self.rng.randint(-2048, 2047)}", (rs1,), (rd,))
+            self.count("filler")
+
+    def body(self):
+        queue = list(self.combos)
+        self.index = 0
+        while queue or any(index >= self.index for index in self.future):
+            index = self.index
+            bundle = self.bundle_at(index)
+            if not bundle.filler_only:
+                self.holds(bundle, index)
+                started = 0
+                for combo in list(queue):
+                    if started >= 3:
+                        break
+                    if self.start_motif(combo, index):
+                        queue.remove(combo)
+                        started += 1
+                if self.rng.random() < 0.08:
+                    self.split_chain(index)
+            self.filler(bundle, self.rng.choice([0.3, 0.6, 1.0]))
+            bundle.labels.setdefault(0, []).extend(self.follow.pop(index, []))
+            self.flush(bundle)
+            del self.future[index]
+            self.index += 1
+            if not queue and index > max(self.future, default=index):
+                break
+
+    def program(self):
+        self.emit("  la32 x8, rand_window")
+        self.emit(f"  la32 {HAZARD_TABLE}, hazard_table")
+        self.emit(f"  op1 addi {COUNT}, x0, 2")
+        registers = HAZARD_MOTIF + HAZARD_FILLER
+        for group in range(0, len(registers), self.slots):
+            chunk = registers[group:group + self.slots]
+            self.emit("  bundle")
+            for register in chunk:
+                self.emit(f"  lui {register}, 0x{self.rng.randint(0, 0xFFFFF):x}")
+            self.emit("  endb")
+        for register in HAZARD_ADDRESS:
+            self.emit(f"  op1 addi {register}, x8, {4 * self.rng.randrange(48)}")
+        for register in self.upper_pool:
+            self.emit(f"  op1 mov {register}, {self.rng.choice(HAZARD_FILLER)}")
+        for acc in ACCS:
+            self.emit(f"  op1 accwr {acc}, {self.rng.choice(HAZARD_FILLER)}, {self.rng.choice(HAZARD_MOTIF)}")
+
+        # Two passes, the second with other values, so branches meet a trained BTB
+        self.emit(".Lhazard_pass:")
+        self.body()
+        self.emit(f"  op1 addi {COUNT}, {COUNT}, -1")
+        for register in HAZARD_FILLER:
+            self.emit(f"  op1 xori {register}, {register}, {self.rng.randint(1, 2047)}")
+        self.emit(f"  opl beq {COUNT}, x0, .Lhazard_done")
+        self.emit("  opl j .Lhazard_pass")
+        self.emit(".Lhazard_done:")
+        self.emit("  test_pass")
+
+    def text(self):
+        self.program()
+        words = [self.rng.getrandbits(32) for _ in range(WINDOW_BYTES // 4 + 16)]
+        out = [
+            f"/* Dense-hazard program, {self.build} build, seed {self.seed} */",
+            "",
+            '#include "bundle.h"',
+            "",
+            "  .data",
+            "  .balign 16",
+            "rand_window:",
+        ]
+        for start in range(0, len(words), 4):
+            out.append("  .word " + ", ".join(f"0x{w:08x}" for w in words[start:start + 4]))
+        out += ["", "  .balign 4", "hazard_table:"]
+        out += [f"  .word rand_window + {4 * self.rng.randrange(48)}" for _ in range(HAZARD_POINTERS)]
+        out += [f"  .word {label}" for label in self.jumps]
+        out += ["", "  .text", "  .globl test_main", "test_main:"]
+        out += self.lines
+        return "\n".join(out) + "\n"
+
+
 def text_bundles(lines):
     """Rough bundle count of the program, start-up and handler included."""
     count = 40
@@ -648,13 +1057,18 @@ def main():
                         help="also load and store the testbench device (needs exceptions, not --iss)")
     parser.add_argument("--dma-window", action="store_true",
                         help="access only the lower halfword of each window word, for DMA into the upper one")
+    parser.add_argument("--hazard", type=int, metavar="SEEDS", default=0,
+                        help="dense producer-consumer hazards, the seed's share of every combination out of SEEDS")
     parser.add_argument("-o", "--output", required=True)
     parser.add_argument("--cfg", help="also write a random phase table here (paired builds)")
     parser.add_argument("--stats", action="store_true", help="print the operation counts")
     args = parser.parse_args()
 
-    generator = Generator(args.build, args.seed, args.iss, args.bundles, not args.no_exceptions, args.device,
-                          args.dma_window)
+    if args.hazard:
+        generator = HazardGenerator(args.build, args.seed, args.bundles, args.hazard)
+    else:
+        generator = Generator(args.build, args.seed, args.iss, args.bundles, not args.no_exceptions, args.device,
+                              args.dma_window)
     text = generator.text()
     with open(args.output, "w") as handle:
         handle.write(text)

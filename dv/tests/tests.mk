@@ -10,6 +10,9 @@ TESTS_MODEL ?= build/tb/run_model
 
 # Random programs, one per seed and build
 TESTS_SEEDS ?= 1 2 3 4 5 6 7 8
+
+# Dense-hazard programs split every producer-consumer combination over this many seeds
+TESTS_HAZARD_SEEDS ?= 4
 TESTS_BUILDS := large small p2 p8 d2
 
 TESTS_CFLAGS := -march=rv32im_zicsr -mabi=ilp32 -nostdlib -nostartfiles -mno-relax
@@ -81,6 +84,10 @@ $(TESTS_BUILD)/gen/randdev_$(1)_%.S: $(TESTS_GEN)
 $(TESTS_BUILD)/gen/randdma_$(1)_%.S: $(TESTS_GEN)
 	@mkdir -p $$(@D)
 	$(TESTS_PYTHON) $(TESTS_GEN) --build $(1) --seed $$* --dma-window -o $$@
+
+$(TESTS_BUILD)/gen/randhaz_$(1)_%.S: $(TESTS_GEN)
+	@mkdir -p $$(@D)
+	$(TESTS_PYTHON) $(TESTS_GEN) --build $(1) --seed $$* --hazard $(TESTS_HAZARD_SEEDS) -o $$@
 endef
 
 $(foreach build,$(TESTS_BUILDS),$(eval $(call tests_gen_rules,$(build))))
