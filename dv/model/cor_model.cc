@@ -158,6 +158,7 @@ void Model::coreReset(uint32_t bootAddress) {
   pc_ = bootAddress;
   gprs_.assign(config_.numRegs, 0);
   uncorrectableGprs_.clear();
+  uncorrectableAccs_.clear();
   accs_.fill(0);
 
   // Every CSR resets to zero
@@ -804,7 +805,8 @@ BundleResult Model::step() {
       break;
     }
     const Decoded& d = decoded[slot];
-    if ((d.readsRs1 && uncorrectableGprs_.count(d.rs1)) || (d.readsRs2 && uncorrectableGprs_.count(d.rs2))) {
+    if ((d.readsRs1 && uncorrectableGprs_.count(d.rs1)) || (d.readsRs2 && uncorrectableGprs_.count(d.rs2)) ||
+        (d.readsAcc && uncorrectableAccs_.count(d.acc))) {
       enterTrap(result, CAUSE_MACHINE_CHECK, slotPc, 0);
       break;
     }
@@ -1116,7 +1118,12 @@ BundleResult Model::step() {
       effect.rdData = value;
       setGpr(d.rd, value);
     }
-    if (effect.accWrite) accs_[effect.acc] = effect.accData;
+    if (effect.accWrite) {
+      accs_[effect.acc] = effect.accData;
+      auto upset = accUpsets_.find(effect.acc);
+      if (upset != accUpsets_.end() && upset->second == effect.accData) uncorrectableAccs_.insert(effect.acc);
+      else uncorrectableAccs_.erase(effect.acc);
+    }
     bool countWritten = effect.csrAccess && effect.csrWrite &&
                         (effect.csr == CSR_MINSTRET || effect.csr == CSR_MINSTRETH);
     if (!countWritten) ++minstret_;

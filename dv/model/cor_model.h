@@ -185,6 +185,9 @@ class Model {
   // Every read of it then raises a machine check until the register is written again.
   void armGprUpset(unsigned index, uint32_t mark) { gprUpsets_[index] = mark; }
 
+  // The same for an accumulator, whose readers then raise a machine check
+  void armAccUpset(unsigned index, uint64_t mark) { accUpsets_[index & 3] = mark; }
+
   // Configuration register write over the configuration port
   void configWrite(uint32_t address, uint32_t data) {
     configRegs_[address & 0xfffu] = data;
@@ -328,6 +331,8 @@ class Model {
   std::deque<StoreRecord> storeLog_;
   std::map<unsigned, uint32_t> gprUpsets_;
   std::set<unsigned> uncorrectableGprs_;
+  std::map<unsigned, uint64_t> accUpsets_;
+  std::set<unsigned> uncorrectableAccs_;
   std::set<uint32_t> uncorrectableCode_;
   std::set<uint32_t> uncorrectableData_;
   std::set<uint32_t> cutLoads_;

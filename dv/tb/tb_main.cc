@@ -107,6 +107,7 @@ class Harness {
   void setCommitLog(FILE* log) { commitLog_ = log; }
   void setQuiet(bool quiet) { quiet_ = quiet; }
   void setIrqBound(uint64_t bound) { irqBound_ = bound; }
+  void setDtcmReplayFirst(bool on) { dtcmReplayFirst_ = on; }
   void setDevice(tb::AxiDevice* device) { device_ = device; }
   bool busWriteCut() const { return cutStores_ != 0 || resetBusErrors_ != 0; }
   unsigned busWriteErrors() const { return busWriteErrors_; }
@@ -150,6 +151,7 @@ class Harness {
 
     // A bundle that starts at its first slot, and is not a replay, is where a request enters
     bool boundary = !active_ && !afterWithhold_ && (model_.pc() & (config_.bundleBytes() - 1)) == 0;
+    bool replayed = afterWithhold_;
     afterWithhold_ = false;
     unsigned overdue = 0;
     if (boundary && model_.irqOverdue(cycle_, irqBound_, overdue)) {
@@ -211,6 +213,15 @@ class Harness {
         return;
       }
       if (expected.busFault) deviceRead(where + " trap", expected.tval, 0, true);
+
+      // An uncorrectable DTCM read replays once before it faults
+      bool dtcmWord = expected.tval - cor::DTCM_BASE < config_.dtcmBytes;
+      if (dtcmReplayFirst_ && expected.cause == cor::CAUSE_LOAD_ACCESS && dtcmWord &&
+          uncorrectable_.count(expected.tval & ~3u) && !replayed) {
+        fail(where + ": load access fault on the uncorrectable word " + hex(expected.tval) +
+             " without a replay of its group first");
+        return;
+      }
       finishBundle(where, dut);
       return;
     }
@@ -755,6 +766,7 @@ class Harness {
   bool afterWithhold_ = false;
   bool machine_ = true;
   uint64_t irqBound_ = cor::IRQ_ENTRY_CYCLES;
+  bool dtcmReplayFirst_ = false;
   uint64_t irqEntries_ = 0;
   bool halted_ = false;
   bool stepping_ = false;
@@ -1366,8 +1378,10 @@ int main(int argc, char** argv) {
   bool expectFatalHeld = plusarg(argc, argv, "expect_fatal_held", "0") != "0";
   bool expectFatalReset = plusarg(argc, argv, "expect_fatal_reset", "0") != "0";
   bool gprDoubleUpset = plusarg(argc, argv, "gpr_upset", "0") == "2";
-  bool stuckDetectMand = plusarg(argc, argv, "stuck_lane", "-1") != "-1" &&
-                         plusarg(argc, argv, "stuck_detect_mand", "0") != "0";
+  bool accDoubleUpset = plusarg(argc, argv, "acc_upset", "0") == "2";
+  bool stuckAny = plusarg(argc, argv, "stuck_lane", "-1") != "-1" || plusarg(argc, argv, "div_stuck_lane", "-1") != "-1";
+  bool stuckDetectMand = stuckAny && plusarg(argc, argv, "stuck_detect_mand", "0") != "0";
+  bool dtcmReplayFirst = plusarg(argc, argv, "dtcm_replay_first", "0") != "0";
   bool deviceBus = plusarg(argc, argv, "device_bus", "0") != "0";
   bool localWindow = plusarg(argc, argv, "local_window", "1") != "0";
   unsigned busReady = static_cast<unsigned>(std::strtoul(plusarg(argc, argv, "bus_ready", "70").c_str(), nullptr, 0));
@@ -1415,6 +1429,8 @@ int main(int argc, char** argv) {
   Harness checker(config);
   harness = &checker;
   if (gprDoubleUpset) checker.model().armGprUpset(7, 0x5afe0003u);
+  if (accDoubleUpset) checker.model().armAccUpset(1, 0x5afe00045afe0004ull);
+  checker.setDtcmReplayFirst(dtcmReplayFirst);
 
   // Interrupt stimulus from the program's sidecar or at random
   std::string irqPath = plusarg(argc, argv, "irq_file", "");
