@@ -2,8 +2,9 @@
 
 FAULT_PROGRAM_LARGE ?= repair_mix
 FAULT_PROGRAM_SMALL ?= alu_rv32i
+FAULT_PROGRAM_DIVIDER ?= div_engines
 
-.PHONY: test-faults
+.PHONY: test-faults test-faults-divider
 
 test-faults: tb-harness-large tb-harness-small $(TESTS_BUILD)/8/$(FAULT_PROGRAM_LARGE).elf \
 		$(TESTS_BUILD)/4/$(FAULT_PROGRAM_SMALL).elf
@@ -15,6 +16,23 @@ test-faults: tb-harness-large tb-harness-small $(TESTS_BUILD)/8/$(FAULT_PROGRAM_
 	SEED=$(TB_SEED) dv/tb/run_faults.sh fatal $(call tb_harness,small) \
 		$(TESTS_BUILD)/4/$(FAULT_PROGRAM_SMALL).elf || status=1; \
 	if [ $$status != 0 ] && grep -Eq '^test-faults[[:space:]]' dv/tests/known_fail.txt; then \
+	  echo "faults: known failure, listed in dv/tests/known_fail.txt"; status=0; \
+	fi; \
+	exit $$status
+	@$(MAKE) --no-print-directory test-faults-divider
+
+# A stuck divider engine on each multiply lane. The small build never splits a bundle, so its
+# second engines stay idle and only the first ones are stuck.
+test-faults-divider: tb-harness-large tb-harness-small $(TESTS_BUILD)/8/$(FAULT_PROGRAM_DIVIDER).elf \
+		$(TESTS_BUILD)/4/$(FAULT_PROGRAM_DIVIDER).elf
+	@status=0; \
+	echo "faults: stuck divider engines of the large build"; \
+	SEED=$(TB_SEED) dv/tb/run_faults.sh div-repair $(call tb_harness,large) \
+		$(TESTS_BUILD)/8/$(FAULT_PROGRAM_DIVIDER).elf || status=1; \
+	echo "faults: stuck divider engines of the small build"; \
+	SEED=$(TB_SEED) DIV_ENGINES=0 dv/tb/run_faults.sh div-fatal $(call tb_harness,small) \
+		$(TESTS_BUILD)/4/$(FAULT_PROGRAM_DIVIDER).elf || status=1; \
+	if [ $$status != 0 ] && grep -Eq '^test-faults-divider[[:space:]]' dv/tests/known_fail.txt; then \
 	  echo "faults: known failure, listed in dv/tests/known_fail.txt"; status=0; \
 	fi; \
 	exit $$status

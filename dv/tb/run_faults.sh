@@ -3,7 +3,7 @@
 
 set -u
 
-usage="usage: run_faults.sh repair HARNESS PROGRAM.elf | run_faults.sh fatal HARNESS PROGRAM.elf"
+usage="usage: run_faults.sh repair|fatal|div-repair|div-fatal HARNESS PROGRAM.elf"
 kind=${1:?$usage}
 harness=${2:?$usage}
 elf=${3:?$usage}
@@ -32,6 +32,62 @@ run() {
 
 log=$(mktemp)
 trap 'rm -f "$log"' EXIT
+
+# A stuck result bit in one divider engine of every multiply lane. The pair's quotients differ
+# after the restart, so the group replays until the pair is marked. A paired build re-pairs and
+# ends with the model's state, and a dedicated build raises the fatal fault. The watchdog of the
+# harness decides a hang.
+if [ "$kind" = div-repair ] || [ "$kind" = div-fatal ]; then
+  lanes=${DIV_LANES:-0 1 4 5}
+  printf '%-6s %-5s %-7s %8s %8s\n' mode lane engine cycles base
+  for mode in mand off opp; do
+    [ "$kind" = div-fatal ] && [ $mode != mand ] && continue
+    base=
+    if [ "$kind" = div-repair ] && run "$log" +mode=$mode; then
+      base=$(field cycles "$log")
+    fi
+    for lane in $lanes; do
+      for engine in ${DIV_ENGINES:-0 1}; do
+        # Only a split bundle's second group uses the second engine, and only mandatory mode splits
+        [ $engine = 1 ] && [ $mode != mand ] && continue
+        runs=$((runs + 1))
+        stuck=(+mode=$mode +div_stuck_lane="$lane" +div_stuck_engine="$engine" +div_stuck_bit=0
+          +div_stuck_value=1)
+        if [ "$kind" = div-fatal ]; then
+          if run "$log" "${stuck[@]}" +expect_fatal=1 && grep -q '^PASS' "$log"; then
+            at=$(sed -n 's/^harness: fault_fatal_o rose at \(cycle [0-9]*\).*/\1/p' "$log")
+            printf '%-6s %-5s %-7s %8s %8s\n' $mode "$lane" "$engine" "${at#cycle }" fatal
+            continue
+          fi
+          echo "$name: lane $lane engine $engine stuck, fatal fault: FAIL"
+        else
+          extra=(+allow_mismatch=1)
+          [ $mode != mand ] && extra+=(+stuck_detect_mand=1)
+          # A second group replays from its first slot as a bundle of one group, which divides
+          # on the first engine and commits, so a stuck second engine costs a replay each time
+          # and its pair is never marked. The run must still see it and end with the model's state.
+          if run "$log" "${stuck[@]}" "${extra[@]}" && grep -q '^PASS' "$log"; then
+            if marked "$log"; then
+              printf '%-6s %-5s %-7s %8s %8s\n' $mode "$lane" "$engine" "$(field cycles "$log")" "$base"
+              continue
+            elif [ $engine = 1 ] && [ "$(field mismatches "$log")" -gt 0 ]; then
+              printf '%-6s %-5s %-7s %8s %8s  not marked, %s replays\n' $mode "$lane" "$engine" \
+                "$(field cycles "$log")" "$base" "$(field withholds "$log")"
+              continue
+            fi
+          fi
+          echo "$name: $mode mode, lane $lane engine $engine stuck: FAIL"
+          marked "$log" || echo "    no pair was marked faulty"
+        fi
+        tail -5 "$log" | sed 's/^/    /'
+        failed=$((failed + 1))
+      done
+    done
+  done
+  echo "faults: $((runs - failed)) of $runs runs passed"
+  [ $failed = 0 ]
+  exit
+fi
 
 if [ "$kind" = fatal ]; then
   # Any marked pair of the dedicated scheme ends in the fatal fault, with every commit checked.
