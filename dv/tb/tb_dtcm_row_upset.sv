@@ -7,7 +7,9 @@
 // of its bank's row address is inverted while the load's request sits in EX1 and released in
 // the cycle after. The word read then carries another address in its check bits, which the
 // fold shows as an uncorrectable error. The row net also moves without a load, so the load's
-// request from a memory lane and the row must both match.
+// request from a memory lane and the row must both match. The first such request must be one
+// that reaches the gate, so the program keeps serializing bundles, whose younger bundles run
+// ahead and are flushed, away from the load.
 module tb_dtcm_row_upset
   import cor_pkg::*;
 (

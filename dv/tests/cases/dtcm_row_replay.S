@@ -22,7 +22,6 @@ upset_word:
 test_main:
   la32 s0, cells
   la32 s1, upset_word
-  trap_record_install
 
   /* The first access is a load, which reads the next row and must replay */
   op1 lw a1, 0(s0)
@@ -34,7 +33,6 @@ test_main:
   chk a2, 0x5eed1234
   chk a3, 9
   chk a4, 0x5eed1234 + 0x01234567
-  chk s11, 0
 
   /* Later loads of the word and its neighbour read clean */
   op1 lw a2, 0(s1)
@@ -42,5 +40,3 @@ test_main:
   op1 lw a2, 4(s1)
   chk a2, 0x0badcafe
   test_pass
-
-  trap_record_handler
