@@ -54,12 +54,18 @@ if [ "$kind" = div-repair ] || [ "$kind" = div-fatal ]; then
         stuck=(+mode=$mode +div_stuck_lane="$lane" +div_stuck_engine="$engine" +div_stuck_bit=0
           +div_stuck_value=1)
         if [ "$kind" = div-fatal ]; then
+          # The harness stops at the fatal fault, so a second run shows which pair was marked
           if run "$log" "${stuck[@]}" +expect_fatal=1 && grep -q '^PASS' "$log"; then
             at=$(sed -n 's/^harness: fault_fatal_o rose at \(cycle [0-9]*\).*/\1/p' "$log")
-            printf '%-6s %-5s %-7s %8s %8s\n' $mode "$lane" "$engine" "${at#cycle }" fatal
-            continue
+            run "$log" "${stuck[@]}" +allow_mismatch=1 +max_cycles=$((${at#cycle } + 100))
+            if marked "$log"; then
+              printf '%-6s %-5s %-7s %8s %8s\n' $mode "$lane" "$engine" "${at#cycle }" fatal
+              continue
+            fi
+            echo "$name: lane $lane engine $engine stuck, fatal fault at $at: FAIL, no pair was marked"
+          else
+            echo "$name: lane $lane engine $engine stuck, fatal fault: FAIL"
           fi
-          echo "$name: lane $lane engine $engine stuck, fatal fault: FAIL"
         else
           extra=(+allow_mismatch=1)
           [ $mode != mand ] && extra+=(+stuck_detect_mand=1)
