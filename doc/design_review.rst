@@ -4,7 +4,8 @@ Design review
 The architecture was reviewed before design work by reviewers who had no part in it. They
 worked concrete cases through the plan and reported only faults they could show. A second
 review of the plan added R17 to R22, the review of the divider, reset and write-port changes
-added R23 to R27, and the protocol models added the rules listed in the specification's
+added R23 to R27, the review of the divide reuse, uncorrectable DTCM read, self-test observation
+and timing changes added R28 to R32, and the protocol models added the rules listed in the specification's
 chapter on them. Each row gives the failing case, its severity,
 the fix now in the design (or the reason for none) and the test or run that covers it. A test
 named here runs in ``make test`` unless the row says otherwise.
@@ -259,8 +260,12 @@ named here runs in ``make test`` unless the row says otherwise.
      - A group held in EX1 or EX2 keeps taking older results from the bypass. A group that waits
        for a quotient in EX2 takes its load data and accumulate in its first EX2 cycle.
      - ``div_pqr`` in every mode on every build (accumulator, GPR, load, forwarded-store and
-       drained-store variants), and the EX2 capture cases of the lane testbench
-       (``dv/unit/lane``)
+       drained-store variants), ``hold_pqr`` (the same consumers held behind a bank wait, a load
+       waiting for a partial store and a full store buffer, also in second groups), the
+       ``randhaz_BUILD_1`` to ``randhaz_BUILD_4`` programs of the generator's dense-hazard mode
+       (every producer slot, consumer slot, operand and distance 1 to 4 with divides, bank
+       conflicts, partial overlaps and store bursts in between), and the EX2 capture cases of the
+       lane testbench (``dv/unit/lane``)
    * - R24
      - A replay of a divide in mandatory mode finds its kept operands overwritten by the next
        bundle's divide and divides again. A split bundle ``{div, rem}`` of the same operands
@@ -283,8 +288,11 @@ named here runs in ``make test`` unless the row says otherwise.
        only behind its own first group, redirects in its first EX1 cycle, and D and RR are
        frozen for the cycle in which it then leaves EX1. Only that cycle is skipped as a memory
        step.
-     - ``div_mispredict`` and the cycle comparison of the three modes on every program
-       (``make test``)
+     - ``div_mispredict``, ``branch_bypass`` (branch and JALR operands from the bypass, and a
+       mispredict right behind a divide), ``split_hold_divide`` and the cycle comparison of the
+       three modes on every program (``make test``). ``split_hold_divide`` and three of the
+       ``randhaz`` programs show the split costing more than one cycle where a divide follows a
+       split bundle whose first group waits in EX2 (see known issues)
    * - R26
      - The bus domain alone is reset while a device load or a refill is outstanding. Its
        response never reaches the core, the load's group is the oldest, interrupts and halts
@@ -329,3 +337,51 @@ named here runs in ``make test`` unless the row says otherwise.
        ``no_enable_before_reset`` of both TCMs, and the bus-domain block by
        ``nothing_taken_when_blocked`` of the AXI slave and ``a_blocked_refused`` of the
        configuration APB.
+   * - R28
+     - A stuck-at fault in one lane's divider engine. The pair's quotients differ, both divides
+       restart on the same engines and differ again, without end. The group never reaches CK, no
+       retry is counted, and interrupts and halts wait forever.
+     - critical
+     - One restart. If the quotients differ again the group goes on to CK with the pair's
+       mismatch flagged, so the fault is replayed, counted and marked like any other.
+     - ``make test-faults-divider``: result bit 0 of each engine of lanes 0, 1, 4 and 5 held at 1
+       on ``div_engines``. The large build marks the pair and ends with the model's state in
+       every mode. The small build raises the fatal fault. A stuck second engine is seen and
+       replayed but never marked, because the replay of a second group divides on the first
+       engine (see known issues)
+   * - R29
+     - Mandatory mode, ``div`` in slot 0 and ``div`` in slot 4, so the bundle splits onto the two
+       engines. The second group's result replaces the first's as the lane's one kept result,
+       and an upset in the first group replays a divide that matches no tag. A correctable GPR
+       error on a divide operand leaves both lanes' tags on the raw word, so the replay
+       recomputes.
+     - high
+     - One kept result and tag per engine. The divider takes its register-file operands after
+       SECDED correction, so a corrected read keeps its tag.
+     - not covered by a top-level program yet
+   * - R30
+     - A stuck mismatch bit on pair 2 gets it marked and re-paired, and the next self-test,
+       checked against one constant per build, flags pair 2 and raises the fatal fault after
+       every reset.
+     - high
+     - One test sequence per pair with its own signature constant, and the sequences of faulty
+       pairs are skipped.
+     - not covered by a top-level program yet
+   * - R31
+     - One flip of the signature register, or of an observed output flop during a test group,
+       misses the expected signature and raises the fatal fault.
+     - high
+     - A failed check clears the signature and reruns the sequence once. Only a second failure
+       is fatal, and the first is counted.
+     - not covered by a top-level program yet
+   * - R32
+     - A DTCM load in slot 0 reads a real double error and a FIFO device load sits in slot 1.
+       The uncorrectable read is a withhold, so the device load issues, the replay traps, the
+       trap drops the held response and the handler's return pops the FIFO again.
+     - medium
+     - A device load also waits for no DTCM ECC flag in an older slot of its group.
+     - ``dtcm_uncorr_fifo`` (that bundle with ``+device_bus=1``, one pop checked by the harness
+       and by the FIFO count) on the large, small, paired 8-slot and dedicated 2-slot builds in
+       every mode. ``dtcm_uncorr_replay`` checks that such a load replays before it faults, and
+       ``dtcm_row_replay`` that a one-cycle upset of a bank's row address replays and commits
+       the right word
