@@ -2218,6 +2218,19 @@ Plusarg                     Effect
 ``+safety_preset=1``        Sets all three copies of every safety counter to ``0xFFFF_FFFE`` in
                             the 16th cycle after the core reset, so that two events saturate a
                             counter.
+``+acc_upset=2``            Flips bits 40 and 41 of the stored ``acc1`` once, one cycle after a
+                            write of ``0x5AFE_0004_5AFE_0004``. The reference model then raises
+                            a machine check on the first slot that reads ``acc1`` until it is
+                            written again.
+``+div_stuck_lane=L``       Holds result bit ``+div_stuck_bit`` (0) of divider engine
+                            ``+div_stuck_engine`` (0 or 1) of lane ``L`` at
+                            ``+div_stuck_value`` (1) for the whole run. ``make
+                            test-faults-divider`` runs it on ``div_engines``.
+``+dtcm_row_upset=ADDR``    Inverts bit 0 of the row address of the DTCM bank that holds the
+                            word at ``ADDR`` (hexadecimal) while the first load of that word
+                            asks for its bank, so the load reads the next row of the bank once.
+``+dtcm_replay_first=1``    Fails a load access fault on a planted uncorrectable DTCM word that
+                            does not follow a withhold of its group.
 =========================== ===================================================================
 
 The programs that use them read the safety and self-test registers through the local window
@@ -2414,6 +2427,15 @@ generator's ``--dma-window`` option, which keeps every load and store of the pro
 window on the lower halfword of its word (a word access becomes a halfword access). They run
 with 48 random DMA transfers, half of them into the upper halfwords of that window
 (``+dma_race=rand_window``), and with random interrupts.
+
+The programs ``randhaz_BUILD_SEED`` come from the generator's ``--hazard`` option. Each pairs a
+producer and a consumer of one register at every producer slot, consumer slot, operand (rs1,
+rs2 or accumulator) and distance of 1 to 4 bundles, several at once, with two writers of one
+register in one bundle, and places divides, same-bank loads, loads behind partial stores and
+sub-word store bursts between them. Consumers are ALU, multiply and MAC operations, branches,
+JALR, store data and load and store addresses. Seeds 1 to 4 each take a quarter of the
+combinations, and the body runs twice so that its branches also meet a trained BTB. They run
+without interrupts and are held to the cycle-count rules.
 
 Known deviations and limits
 ---------------------------
