@@ -290,9 +290,9 @@ named here runs in ``make test`` unless the row says otherwise.
        step.
      - ``div_mispredict``, ``branch_bypass`` (branch and JALR operands from the bypass, and a
        mispredict right behind a divide), ``split_hold_divide`` and the cycle comparison of the
-       three modes on every program (``make test``). ``split_hold_divide`` and three of the
-       ``randhaz`` programs show the split costing more than one cycle where a divide follows a
-       split bundle whose first group waits in EX2 (see known issues)
+       three modes on every program (``make test``). ``split_hold_divide``, ``randhaz_large_1``
+       and ``randhaz_large_2`` show the split costing more than one cycle where a divide follows
+       a split bundle whose first group waits in EX2 (see known issues)
    * - R26
      - The bus domain alone is reset while a device load or a refill is outstanding. Its
        response never reaches the core, the load's group is the oldest, interrupts and halts
