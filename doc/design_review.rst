@@ -382,6 +382,9 @@ named here runs in ``make test`` unless the row says otherwise.
      - A device load also waits for no DTCM ECC flag in an older slot of its group.
      - ``dtcm_uncorr_fifo`` (that bundle with ``+device_bus=1``, one pop checked by the harness
        and by the FIFO count) on the large, small, paired 8-slot and dedicated 2-slot builds in
-       every mode. ``dtcm_uncorr_replay`` checks that such a load replays before it faults, and
+       every mode. ``dtcm_uncorr_replay`` checks that such a load replays before it faults,
        ``dtcm_row_replay`` that a one-cycle upset of a bank's row address replays and commits
-       the right word
+       the right word, and ``dtcm_row_fifo`` the same upset with a FIFO load in slot 1, which
+       must pop once. The last three fail until the design replays an uncorrectable DTCM read
+       (see known issues), and ``dtcm_uncorr_fifo`` passes today only because the read still
+       traps at once
