@@ -339,13 +339,15 @@ bundle is in flight, which is the case once the older divide's group leaves EX2.
 every mode, so the engines' timeline in mandatory mode is that of off mode with the split
 cycles inserted.
 
-A divide in slot ``H`` or above also waits while the group in EX2 is held for any other reason
-(a bank, a drain or a device access), and starts in the cycle its group leaves EX1. Mandatory
-mode runs that slot in the second group, which waits in RR behind its first group until EX2
-moves, so off and opportunistic mode start it no earlier. This does not apply to a second
-group, whose divides start in its first EX1 cycle as described above, or to the dedicated
-scheme, which has no such slots. Note that an upper-slot divide right behind a device load
-therefore does not overlap the load's bus access in any mode.
+In the paired scheme a divide also waits while the group in EX2 is held for any other reason
+(a bank, a drain or a device access), and starts in the cycle that group leaves EX2. Mandatory
+mode runs an upper slot in the second group, which waits in RR behind its first group until EX2
+moves, and a split bundle's second group holds EX1 while its first group waits in EX2, so the
+next bundle's divide cannot start earlier there. Off and opportunistic mode therefore start it
+no earlier either. This does not apply to a second group, whose divides start in its first EX1
+cycle as described above, or to the dedicated scheme, which has no split bundles. Note that a
+divide right behind a device load therefore does not overlap the load's bus access in any mode,
+and that off mode loses the cycles in which such a divide would have run during the wait.
 
 A divide in a later slot than an exception of its own group is not waited for, because it
 will not commit. Its engine is released as the group leaves EX2.
@@ -1806,7 +1808,7 @@ Three rules make the split's extra cycle a pure delay:
    allocates them only when the whole bundle leaves EX2.
 
 The divider engines follow the same timeline because a bundle's divides start only after every
-older divide has left EX2, and an upper-slot divide only once EX2 moves (see "Latencies").
+older divide has left EX2, and in the paired scheme only once EX2 moves (see "Latencies").
 Branches redirect as described under "Branches".
 
 These figures hold with the self-test off and no DMA transfers. Device accesses keep them

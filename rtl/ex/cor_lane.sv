@@ -119,6 +119,8 @@ module cor_lane
   logic            div_leave;
   logic            div_block;
 
+  localparam bit SplitIssue = NUM_SLOTS > NUM_PAIRS;
+
   // Address generation
   word_t           mem_addr;
   mem_size_e       mem_size;
@@ -309,11 +311,12 @@ module cor_lane
   assign div_valid = work && is_div && !ex1_rec_i.exc_valid && !ex1_ecc_fatal_i;
   assign div_leave = ex1_rec_i.valid && !hold_ex1_i && !kill_ex1_i;
 
-  // Hold back a divide in an upper slot while EX2 is held
-  // Mandatory mode runs that slot in the second group, which waits in RR until the first group
-  // leaves EX1, so off mode must not start it any earlier.
+  // Hold back a divide while EX2 is held
+  // In mandatory mode a split bundle's second group waits in EX1 behind its first group, so the
+  // next bundle's divide cannot start until EX2 moves. Off mode must not start it any earlier.
+  // Without split issue (dedicated scheme) the divide starts at once.
   assign div_block = !ex1_rec_i.grp.second
-                     && (div_block_i || (hold_ex2_i && 32'(ex1_rec_i.slot) >= NUM_PAIRS));
+                     && (div_block_i || (SplitIssue && hold_ex2_i));
 
   if (HAS_MAC) begin : gen_div
     cor_div_unit u_div (
