@@ -26,90 +26,126 @@ module cor_mac
 );
 
   localparam int unsigned HALF_W = XLEN / 2;
-  localparam int unsigned PART_W = HALF_W + 1;
-  localparam int unsigned PP_W = 2 * PART_W;
-  localparam int unsigned SUM_W = 2 * XLEN + 2;
+  localparam int unsigned OPERAND_W = XLEN + 1;
+  localparam int unsigned ROW_W = OPERAND_W + 1;
+  localparam int unsigned SUM_W = 2 * OPERAND_W;
+  localparam int unsigned NUM_DIGITS = (OPERAND_W + 1) / 2;
+  localparam int unsigned NUM_ROWS = NUM_DIGITS + 1;
   localparam int unsigned SHIFT_W = 6;
 
-  localparam int unsigned SPLIT = 8;
-  localparam int unsigned SLICE_W = PART_W - SPLIT;
-  localparam int unsigned HALF_PP_W = PART_W + SLICE_W;
+  typedef logic [OPERAND_W-1:0] operand_t;
+  typedef logic [ROW_W-1:0] row_t;
+  typedef logic [SUM_W-1:0] sum_t;
 
-  typedef logic signed [PART_W-1:0] part_t;
-  typedef logic signed [SLICE_W-1:0] slice_t;
-  typedef logic signed [HALF_PP_W-1:0] half_pp_t;
-  typedef logic signed [PP_W-1:0] pp_t;
-  typedef logic signed [SUM_W-1:0] sum_t;
-
-  typedef struct packed {
-    half_pp_t low;
-    half_pp_t high;
-  } split_pp_t;
-
-  // Multiply a 17-bit signed part by the low 8 bits and by the signed high 9 bits of another.
-  // The two halves are added in EX2, so that EX1 holds only a 17 x 9 multiplier behind the
-  // operand bypass.
-  function automatic split_pp_t multiply_split(part_t x, part_t y);
-    half_pp_t  x_wide;
-    half_pp_t  low_wide;
-    half_pp_t  high_wide;
-    split_pp_t result;
-    x_wide = {{SLICE_W{x[PART_W-1]}}, x};
-    low_wide = {{(HALF_PP_W - SPLIT) {1'b0}}, y[SPLIT-1:0]};
-    high_wide = {{PART_W{y[PART_W-1]}}, slice_t'(y[PART_W-1:SPLIT])};
-    result.low = x_wide * low_wide;
-    result.high = x_wide * high_wide;
-    return result;
+  // Rows left after each level of 3:2 compressors
+  function automatic int unsigned rows_at(int unsigned level);
+    int unsigned rows;
+    rows = NUM_ROWS;
+    for (int unsigned step = 0; step < level; step++) begin
+      rows = 2 * (rows / 3) + rows % 3;
+    end
+    return rows;
   endfunction
 
-  // Join the two halves of a product
-  function automatic pp_t join_split(split_pp_t value);
-    pp_t low;
-    pp_t high;
-    low  = {{(PP_W - HALF_PP_W) {value.low[HALF_PP_W-1]}}, value.low};
-    high = {{(PP_W - HALF_PP_W) {value.high[HALF_PP_W-1]}}, value.high};
-    return low + (high <<< SPLIT);
+  function automatic int unsigned count_levels();
+    int unsigned level;
+    level = 0;
+    while (rows_at(
+        level
+    ) > 2) begin
+      level++;
+    end
+    return level;
   endfunction
 
-  // Widen a partial product to the sum width
-  function automatic sum_t widen(pp_t value);
-    return {{(SUM_W - PP_W) {value[PP_W-1]}}, value};
+  // First row of each level in the node array
+  function automatic int unsigned level_base(int unsigned level);
+    int unsigned base;
+    base = 0;
+    for (int unsigned step = 0; step < level; step++) begin
+      base += rows_at(step);
+    end
+    return base;
+  endfunction
+
+  localparam int unsigned TREE_LEVELS = count_levels();
+  localparam int unsigned NUM_NODES = level_base(TREE_LEVELS + 1);
+
+  // Sign-extension constant of the partial product rows
+  // Each row carries its sign bit inverted, which adds 2^33 at its weight. The sum of those
+  // terms is taken off once here, so no row needs its sign copied up to the top.
+  function automatic sum_t sign_constant();
+    sum_t value;
+    value = '0;
+    for (int unsigned digit = 0; digit < NUM_DIGITS; digit++) begin
+      value = value - (sum_t'(1) << (2 * digit + OPERAND_W));
+    end
+    return value;
+  endfunction
+
+  // Add two words with a Kogge-Stone carry network
+  // Synthesis trades an adder it builds itself for area down to a ripple chain wherever its own
+  // layout estimate has time, so the carries are written out as a tree here.
+  function automatic sum_t prefix_add(sum_t x, sum_t y);
+    sum_t generate_bits;
+    sum_t propagate_bits;
+    sum_t half_sum;
+    half_sum = x ^ y;
+    generate_bits = x & y;
+    propagate_bits = half_sum;
+    for (int unsigned span = 1; span < SUM_W; span = 2 * span) begin
+      for (int unsigned bit_index = SUM_W - 1; bit_index >= span; bit_index--) begin
+        generate_bits[bit_index] = generate_bits[bit_index]
+            | (propagate_bits[bit_index] & generate_bits[bit_index-span]);
+        propagate_bits[bit_index] = propagate_bits[bit_index] & propagate_bits[bit_index-span];
+      end
+    end
+    return half_sum ^ {generate_bits[SUM_W-2:0], 1'b0};
+  endfunction
+
+  function automatic sum_t majority(sum_t x, sum_t y, sum_t z);
+    return (x & y) | (x & z) | (y & z);
   endfunction
 
   function automatic logic is_mac_op(op_e op);
     return (op >= OP_MUL) && (op <= OP_ACCCLR);
   endfunction
 
-  // EX1 operand preparation
-  logic                    signed_a;
-  logic                    signed_b;
-  logic                    q15_op;
-  part_t                   a_high;
-  part_t                   a_low;
-  part_t                   b_high;
-  part_t                   b_low;
+  // EX1 operands and partial products
+  logic                      signed_a;
+  logic                      signed_b;
+  logic                      q15_op;
+  logic                      negate;
+  operand_t                  multiplicand;
+  operand_t                  multiplier;
+  logic     [ OPERAND_W+1:0] booth_bits;
+  row_t                      multiplicand_one;
+  row_t                      multiplicand_two;
+  logic     [NUM_DIGITS-1:0] digit_one;
+  logic     [NUM_DIGITS-1:0] digit_two;
+  logic     [NUM_DIGITS-1:0] digit_neg;
+  row_t     [NUM_DIGITS-1:0] digit_row;
+  sum_t     [ NUM_NODES-1:0] node;
 
   // Stage register
-  split_pp_t               pp_low_low_q;
-  split_pp_t               pp_low_high_q;
-  split_pp_t               pp_high_low_q;
-  split_pp_t               pp_high_high_q;
-  logic      [SHIFT_W-1:0] shift_q;
-  dword_t                  write_value_q;
+  sum_t                      sum_q;
+  sum_t                      carry_q;
+  logic     [   SHIFT_W-1:0] shift_q;
+  dword_t                    write_value_q;
 
   // EX2 sum and result
-  logic                    keep_high;
-  sum_t                    product;
-  sum_t                    addend;
-  sum_t                    sum;
-  logic                    subtract;
-  word_t                   q15_result;
-  word_t                   q31_result;
-  dword_t                  sat_sum;
-  dword_t                  acc_shifted;
-  logic      [SHIFT_W-1:0] round_index;
-  logic                    round_bit;
-  word_t                   round_result;
+  logic                      acc_op;
+  sum_t                      addend;
+  sum_t                      merged_sum;
+  sum_t                      merged_carry;
+  sum_t                      sum;
+  word_t                     q15_result;
+  word_t                     q31_result;
+  dword_t                    sat_sum;
+  dword_t                    acc_shifted;
+  logic     [   SHIFT_W-1:0] round_index;
+  logic                      round_bit;
+  word_t                     round_result;
 
   // Select operand signedness
   always_comb begin
@@ -129,53 +165,110 @@ module cor_mac
     endcase
   end
 
-  // Split 33-bit operands into a signed high part and an unsigned low part
-  // MULQ15 only signs the low parts and EX2 takes the low product alone, which keeps a wide
-  // operand multiplexer out of the multiplier inputs.
+  // Extend the operands to 33 bits, MULQ15 from their low halves
   assign q15_op = ex1_op_i == OP_MULQ15;
-  assign a_high = {signed_a & ex1_a_i[XLEN-1], ex1_a_i[XLEN-1:HALF_W]};
-  assign b_high = {signed_b & ex1_b_i[XLEN-1], ex1_b_i[XLEN-1:HALF_W]};
-  assign a_low  = {q15_op & ex1_a_i[HALF_W-1], ex1_a_i[HALF_W-1:0]};
-  assign b_low  = {q15_op & ex1_b_i[HALF_W-1], ex1_b_i[HALF_W-1:0]};
+  assign negate = (ex1_op_i == OP_MSU) || (ex1_op_i == OP_MSUS);
 
-  // Register the partial products
-  always_ff @(posedge clk_i) begin
-    if (load_i && is_mac_op(ex1_op_i)) begin
-      pp_low_low_q   <= multiply_split(a_low, b_low);
-      pp_low_high_q  <= multiply_split(a_low, b_high);
-      pp_high_low_q  <= multiply_split(a_high, b_low);
-      pp_high_high_q <= multiply_split(a_high, b_high);
-      shift_q        <= ex1_b_i[SHIFT_W-1:0];
-      write_value_q  <= {ex1_b_i, ex1_a_i};
+  assign multiplicand[HALF_W-1:0] = ex1_a_i[HALF_W-1:0];
+  assign multiplier[HALF_W-1:0] = ex1_b_i[HALF_W-1:0];
+  assign multiplicand[XLEN-1:HALF_W] = q15_op ? {HALF_W{ex1_a_i[HALF_W-1]}} : ex1_a_i[XLEN-1:HALF_W];
+  assign multiplier[XLEN-1:HALF_W] = q15_op ? {HALF_W{ex1_b_i[HALF_W-1]}} : ex1_b_i[XLEN-1:HALF_W];
+  assign multiplicand[XLEN] = q15_op ? ex1_a_i[HALF_W-1] : signed_a & ex1_a_i[XLEN-1];
+  assign multiplier[XLEN] = q15_op ? ex1_b_i[HALF_W-1] : signed_b & ex1_b_i[XLEN-1];
+
+  // Recode the multiplier in radix-4 Booth digits
+  // An MSU or MSUS flips the sign of every digit, so the rows sum to the negated product and EX2
+  // always adds. A zero digit with its sign flipped still contributes zero.
+  assign booth_bits = {multiplier[OPERAND_W-1], multiplier, 1'b0};
+  assign multiplicand_one = {multiplicand[OPERAND_W-1], multiplicand};
+  assign multiplicand_two = {multiplicand, 1'b0};
+
+  for (genvar digit = 0; digit < NUM_DIGITS; digit++) begin : gen_digit
+    logic [2:0] bits;
+
+    assign bits = booth_bits[2*digit+:3];
+    assign digit_one[digit] = bits[1] ^ bits[0];
+    assign digit_two[digit] = (bits == 3'b011) || (bits == 3'b100);
+    assign digit_neg[digit] = bits[2] ^ negate;
+    assign digit_row[digit] = ({ROW_W{digit_one[digit]}} & multiplicand_one
+                               | {ROW_W{digit_two[digit]}} & multiplicand_two)
+                              ^ {ROW_W{digit_neg[digit]}};
+  end
+
+  // Place the partial product rows
+  // The negation carry of a digit sits in the two free bits below the next row, and the last
+  // one in the constant row.
+  for (genvar digit = 0; digit < NUM_DIGITS; digit++) begin : gen_place
+    sum_t row;
+
+    assign row = sum_t'({~digit_row[digit][ROW_W-1], digit_row[digit][ROW_W-2:0]}) << (2 * digit);
+
+    if (digit == 0) begin : gen_first
+      assign node[digit] = row;
+    end else begin : gen_later
+      assign node[digit] = row | (sum_t'(digit_neg[digit-1]) << (2 * digit - 2));
     end
   end
 
-  // Sum the partial products
-  assign keep_high = ex2_op_i != OP_MULQ15;
-  assign product = widen(
-      join_split(pp_low_low_q)
-  ) + (keep_high ? ((widen(
-      join_split(pp_low_high_q)
-  ) + widen(
-      join_split(pp_high_low_q)
-  )) <<< HALF_W) + (widen(
-      join_split(pp_high_high_q)
-  ) <<< XLEN) : '0);
+  always_comb begin
+    node[NUM_DIGITS] = sign_constant();
+    node[NUM_DIGITS][2*NUM_DIGITS-2] = digit_neg[NUM_DIGITS-1];
+  end
+
+  // Reduce the rows to a sum and carry vector with rows of 3:2 compressors
+  for (genvar level = 0; level < TREE_LEVELS; level++) begin : gen_level
+    localparam int unsigned IN_BASE = level_base(level);
+    localparam int unsigned OUT_BASE = level_base(level + 1);
+    localparam int unsigned GROUPS = rows_at(level) / 3;
+    localparam int unsigned LEFT = rows_at(level) % 3;
+
+    for (genvar group = 0; group < GROUPS; group++) begin : gen_group
+      sum_t x;
+      sum_t y;
+      sum_t z;
+
+      assign x = node[IN_BASE+3*group];
+      assign y = node[IN_BASE+3*group+1];
+      assign z = node[IN_BASE+3*group+2];
+      assign node[OUT_BASE+2*group] = x ^ y ^ z;
+      assign node[OUT_BASE+2*group+1] = majority(x, y, z) << 1;
+    end
+
+    for (genvar row = 0; row < LEFT; row++) begin : gen_pass
+      assign node[OUT_BASE+2*GROUPS+row] = node[IN_BASE+3*GROUPS+row];
+    end
+  end
+
+  // Register the carry-save product
+  always_ff @(posedge clk_i) begin
+    if (load_i && is_mac_op(ex1_op_i)) begin
+      sum_q         <= node[NUM_NODES-2];
+      carry_q       <= node[NUM_NODES-1];
+      shift_q       <= ex1_b_i[SHIFT_W-1:0];
+      write_value_q <= {ex1_b_i, ex1_a_i};
+    end
+  end
 
   // Pick the addend
   // The MULQ15 and MULQ31 rounding constants enter as the addend, so one adder serves every
   // operation.
+  assign acc_op = ex2_op_i inside {OP_MAC, OP_MSU, OP_MACS, OP_MSUS};
+
   always_comb begin
-    unique case (ex2_op_i)
-      OP_MULQ15: addend = sum_t'(1) <<< (HALF_W - 2);
-      OP_MULQ31: addend = sum_t'(1) <<< (XLEN - 2);
-      OP_MAC, OP_MSU, OP_MACS, OP_MSUS: addend = {{(SUM_W - 64) {ex2_acc_i[63]}}, ex2_acc_i};
-      default: addend = '0;
-    endcase
+    addend = '0;
+    if (acc_op) begin
+      addend = {{(SUM_W - 64) {ex2_acc_i[63]}}, ex2_acc_i};
+    end else if (ex2_op_i == OP_MULQ15) begin
+      addend[HALF_W-2] = 1'b1;
+    end else if (ex2_op_i == OP_MULQ31) begin
+      addend[XLEN-2] = 1'b1;
+    end
   end
 
-  assign subtract = (ex2_op_i == OP_MSU) || (ex2_op_i == OP_MSUS);
-  assign sum = subtract ? addend - product : addend + product;
+  // Merge the addend in carry-save form and resolve the carries
+  assign merged_sum = addend ^ sum_q ^ carry_q;
+  assign merged_carry = majority(addend, sum_q, carry_q) << 1;
+  assign sum = prefix_add(merged_sum, merged_carry);
 
   // Saturate the Q15 product
   always_comb begin
@@ -244,7 +337,25 @@ module cor_mac
     endcase
   end
 
-  `COR_ASSERT(a_mac_products_known, ex2_valid_i && is_mac_op(ex2_op_i) |-> !$isunknown
-                                    ({pp_low_low_q, pp_low_high_q, pp_high_low_q, pp_high_high_q}))
+  `COR_STATIC_ASSERT(gen_tree_check, rows_at(TREE_LEVELS) == 2,
+                     "cor_mac: tree must end in two rows")
+
+  `COR_ASSERT(a_mac_products_known, ex2_valid_i && is_mac_op(ex2_op_i) |-> !$isunknown({sum_q,
+                                                                                        carry_q}))
+
+`ifndef SYNTHESIS
+  // Check the carry-save pair against the exact product of the registered operands
+  sum_t expect_product_q;
+
+  always_ff @(posedge clk_i) begin
+    if (load_i && is_mac_op(ex1_op_i)) begin
+      expect_product_q <= negate ? -(sum_t'($signed(multiplicand)) * sum_t'($signed(multiplier))) :
+          sum_t'($signed(multiplicand)) * sum_t'($signed(multiplier));
+    end
+  end
+
+  `COR_ASSERT(a_mac_carry_save_exact, ex2_valid_i && is_mac_op(ex2_op_i
+                                      ) |-> sum_q + carry_q == expect_product_q)
+`endif
 
 endmodule
