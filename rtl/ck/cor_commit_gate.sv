@@ -528,8 +528,9 @@ module cor_commit_gate
   // Register file writes
   always_comb begin
     for (int w = 0; w < NUM_WR; w++) begin
-      gpr_wr_o[w].en   = lane_commit[w] && wb_i[w].rd_we && !rd_overwritten[w];
-      gpr_wr_o[w].addr = wb_i[w].rd;
+      gpr_wr_o[w].armed = lane_keep[w] && wb_i[w].rd_we && !rd_overwritten[w];
+      gpr_wr_o[w].en    = commit && gpr_wr_o[w].armed;
+      gpr_wr_o[w].addr  = wb_i[w].rd;
       gpr_wr_o[w].data = wb_i[w].result_cw;
     end
   end
@@ -537,7 +538,8 @@ module cor_commit_gate
   // Accumulator writes
   always_comb begin
     for (int k = 0; k < NUM_MAC; k++) begin
-      acc_wr_o[k].en = lane_commit[mac_lane(k)] && wb_i[mac_lane(k)].acc_we && !acc_overwritten[k];
+      acc_wr_o[k].armed = lane_keep[mac_lane(k)] && wb_i[mac_lane(k)].acc_we && !acc_overwritten[k];
+      acc_wr_o[k].en = commit && acc_wr_o[k].armed;
       acc_wr_o[k].addr = wb_i[mac_lane(k)].acc;
       acc_wr_o[k].data = wb_i[mac_lane(k)].acc_cw;
     end

@@ -82,6 +82,7 @@ module cor_dbg_access
         cor_sys_pkg::SPACE_GPR: begin
           gpr_raddr_o[0] = reg_t'(cmd_i.index);
           gpr_wr_o[0].en = cmd_i.write && cmd_i.index != '0;
+          gpr_wr_o[0].armed = gpr_wr_o[0].en;
           gpr_wr_o[0].addr = reg_t'(cmd_i.index);
           gpr_wr_o[0].data = cor_secded_pkg::secded39_encode(cmd_i.data[XLEN-1:0]);
           rdata = dword_t'(gpr_rdata_i);
@@ -89,6 +90,7 @@ module cor_dbg_access
         cor_sys_pkg::SPACE_ACC: begin
           acc_raddr_o[0] = acc_t'(cmd_i.index);
           acc_wr_o[0].en = cmd_i.write;
+          acc_wr_o[0].armed = cmd_i.write;
           acc_wr_o[0].addr = acc_t'(cmd_i.index);
           acc_wr_o[0].data = cor_secded_pkg::secded72_encode(cmd_i.data);
           rdata = acc_rdata_i;

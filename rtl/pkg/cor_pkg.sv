@@ -466,14 +466,19 @@ package cor_pkg;
   } mem_rsp_t;
 
   // Register-file write port
+  // armed is the enable without the group's commit decision. Every armed port of a committing
+  // group is enabled, so the files pick rows and data from armed and take only the write strobe
+  // from en.
   typedef struct packed {
     logic en;
+    logic armed;
     reg_t addr;
     cw32_t data;
   } gpr_wr_t;
 
   typedef struct packed {
     logic en;
+    logic armed;
     acc_t addr;
     cw64_t data;
   } acc_wr_t;

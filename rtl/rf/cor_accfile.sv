@@ -26,7 +26,10 @@ module cor_accfile
 
   cw64_t [NUM_ACCS-1:0]               accs_q;
   cw64_t [NUM_ACCS-1:0]               accs_d;
+  logic  [NUM_ACCS-1:0]               entry_armed;
+  logic                               commit_any;
   logic  [NUM_ACCS-1:0]               commit_we;
+  cw64_t [NUM_ACCS-1:0]               kept;
   cw64_t [NUM_ACCS-1:0]               commit_wdata;
   logic  [NUM_ACCS-1:0]               pending_q;
   logic  [NUM_ACCS-1:0]               pending_d;
@@ -72,17 +75,28 @@ module cor_accfile
     assign port_wdata[port] = wr_i[port].data ^ secded72_flip(secded72_syndrome(wr_i[port].data));
   end
 
-  // Merge commit writes, the higher port wins
+  // Pick each entry's write from the armed ports, the higher port wins
+  // As in the register file, only the strobe waits for the commit decision.
   always_comb begin
-    commit_we    = '0;
+    entry_armed  = '0;
     commit_wdata = '0;
     for (int unsigned port = 0; port < NUM_WR; port++) begin
-      if (wr_i[port].en) begin
-        commit_we[wr_i[port].addr]    = 1'b1;
+      if (wr_i[port].armed) begin
+        entry_armed[wr_i[port].addr]  = 1'b1;
         commit_wdata[wr_i[port].addr] = port_wdata[port];
       end
     end
   end
+
+  // Strobe the armed entries on commit
+  always_comb begin
+    commit_any = 1'b0;
+    for (int unsigned port = 0; port < NUM_WR; port++) begin
+      commit_any |= wr_i[port].en;
+    end
+  end
+
+  assign commit_we = entry_armed & {NUM_ACCS{commit_any}};
 
   // Pick the lowest pending entry
   always_comb begin
@@ -118,13 +132,10 @@ module cor_accfile
 
   // Write the storage
   always_comb begin
-    accs_d = accs_q;
     for (int unsigned entry = 0; entry < NUM_ACCS; entry++) begin
-      if (commit_we[entry]) begin
-        accs_d[entry] = commit_wdata[entry];
-      end else if (scrub_we[entry]) begin
-        accs_d[entry] = accs_q[entry] ^ entry_flip[entry];
-      end
+      kept[entry] = (scrub_sel[entry] && entry_fix[entry]) ? accs_q[entry] ^ entry_flip[entry]
+                                                           : accs_q[entry];
+      accs_d[entry] = commit_we[entry] ? commit_wdata[entry] : kept[entry];
     end
   end
 
@@ -169,6 +180,8 @@ module cor_accfile
       end
     end
 
+    `COR_ASSERT(enable_needs_armed, wr_i[port].en |-> wr_i[port].armed)
+    `COR_ASSERT(armed_enabled_on_commit, commit_any && wr_i[port].armed |-> wr_i[port].en)
     `COR_ASSERT(commit_lands, wins |-> (accs_d[wr_i[port].addr] == port_wdata[port]))
   end
 `endif

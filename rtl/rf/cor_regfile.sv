@@ -35,8 +35,11 @@ module cor_regfile
   cw32_t [NUM_REGS-1:1]               regs_q;
   cw32_t [NUM_REGS-1:1]               regs_d;
   cw32_t [NUM_REGS-1:0]               entries;
+  logic  [NUM_REGS-1:0]               row_armed;
+  cw32_t [NUM_REGS-1:0]               row_wdata;
+  logic                               commit_any;
   logic  [NUM_REGS-1:0]               commit_we;
-  cw32_t [NUM_REGS-1:0]               commit_wdata;
+  cw32_t [NUM_REGS-1:1]               kept;
   logic  [NUM_REGS-1:0]               pending_q;
   logic  [NUM_REGS-1:0]               pending_d;
   logic  [NUM_REGS-1:0]               read_mark;
@@ -97,19 +100,31 @@ module cor_regfile
     assign port_wdata[port] = wr_i[port].data ^ secded39_flip(secded39_syndrome(wr_i[port].data));
   end
 
-  // Merge commit writes, the higher port wins
+  // Pick each row's write from the armed ports, the higher port wins
+  // Rows and data come from the armed bits, which do not wait for the commit decision. A
+  // committing group enables exactly its armed ports, so the OR of the enables strobes the rows.
   always_comb begin
-    commit_we    = '0;
-    commit_wdata = '0;
+    row_armed = '0;
+    row_wdata = '0;
     for (int unsigned port = 0; port < NUM_WR; port++) begin
       for (int unsigned entry = 1; entry < NUM_REGS; entry++) begin
-        if (wr_i[port].en && (wr_i[port].addr == reg_t'(entry))) begin
-          commit_we[entry]    = 1'b1;
-          commit_wdata[entry] = port_wdata[port];
+        if (wr_i[port].armed && (wr_i[port].addr == reg_t'(entry))) begin
+          row_armed[entry] = 1'b1;
+          row_wdata[entry] = port_wdata[port];
         end
       end
     end
   end
+
+  // Strobe the armed rows on commit
+  always_comb begin
+    commit_any = 1'b0;
+    for (int unsigned port = 0; port < NUM_WR; port++) begin
+      commit_any |= wr_i[port].en;
+    end
+  end
+
+  assign commit_we = row_armed & {NUM_REGS{commit_any}};
 
   // Pick the lowest pending entry
   always_comb begin
@@ -146,14 +161,11 @@ module cor_regfile
   end
 
   // Write the storage
+  // The scrub is chosen first, so the late commit strobe only drives the last select of a row.
   always_comb begin
-    regs_d = regs_q;
     for (int unsigned entry = 1; entry < NUM_REGS; entry++) begin
-      if (commit_we[entry]) begin
-        regs_d[entry] = commit_wdata[entry];
-      end else if (scrub_we[entry]) begin
-        regs_d[entry] = scrub_cw ^ scrub_flip;
-      end
+      kept[entry]   = (scrub_sel[entry] && scrub_fix) ? scrub_cw ^ scrub_flip : regs_q[entry];
+      regs_d[entry] = commit_we[entry] ? row_wdata[entry] : kept[entry];
     end
   end
 
@@ -208,6 +220,8 @@ module cor_regfile
       end
     end
 
+    `COR_ASSERT(enable_needs_armed, wr_i[port].en |-> wr_i[port].armed)
+    `COR_ASSERT(armed_enabled_on_commit, commit_any && wr_i[port].armed |-> wr_i[port].en)
     `COR_ASSERT(write_in_range,
                 wr_i[port].en |-> ({1'b0, wr_i[port].addr} < (REG_W + 1)'(NUM_REGS)))
     `COR_ASSERT(commit_lands, wins |-> lands)

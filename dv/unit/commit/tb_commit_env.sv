@@ -798,6 +798,10 @@ module tb_commit_env
       end
     end
 
+    // A committing group arms exactly the ports it enables
+    for (int w = 0; w < int'(NUM_WR); w++) exp_gpr[w].armed = exp_gpr[w].en;
+    for (int k = 0; k < int'(NUM_MAC); k++) exp_acc[k].armed = exp_acc[k].en;
+
     if (exp_trap) exp_next_pc = MTVEC;
     else if (exp_mret) exp_next_pc = ref_mepc;
     else if (exp_branch) exp_next_pc = exp_branch_target;
@@ -845,12 +849,19 @@ module tb_commit_env
     if (commit_valid != exp_commit) fail("commit valid");
     for (int w = 0; w < int'(NUM_WR); w++) begin
       if (gpr_wr[w].en != exp_gpr[w].en) fail($sformatf("GPR port %0d enable", w));
+      if (gpr_wr[w].en && !gpr_wr[w].armed) fail($sformatf("GPR port %0d enabled unarmed", w));
+      if (exp_commit && gpr_wr[w].armed != exp_gpr[w].armed)
+        fail($sformatf("GPR port %0d armed", w));
       if (exp_gpr[w].en && gpr_wr[w] != exp_gpr[w]) fail($sformatf("GPR port %0d write", w));
       if (exp_gpr[w].en && gpr_wr[w].data != enc39(gpr_wr[w].data[31:0]) && wb_flip == '0)
         fail("GPR codeword");
     end
     for (int k = 0; k < int'(NUM_MAC); k++) begin
       if (acc_wr[k].en != exp_acc[k].en) fail($sformatf("accumulator port %0d enable", k));
+      if (acc_wr[k].en && !acc_wr[k].armed)
+        fail($sformatf("accumulator port %0d enabled unarmed", k));
+      if (exp_commit && acc_wr[k].armed != exp_acc[k].armed)
+        fail($sformatf("accumulator port %0d armed", k));
       if (exp_acc[k].en && acc_wr[k] != exp_acc[k]) fail($sformatf("accumulator port %0d", k));
       if (exp_acc[k].en && acc_wr[k].data != enc72(acc_wr[k].data[63:0]) && wb_flip == '0)
         fail("accumulator codeword");

@@ -49,6 +49,7 @@ module tb_regfile_env
   int unsigned                checks;
   int unsigned                injections;
   int unsigned                scrubs_seen;
+  int unsigned                withheld;
 
   // Stop on the first mismatch
   task automatic fail(string msg);
@@ -175,6 +176,7 @@ module tb_regfile_env
                            int unsigned position = CW32_W);
     wr_clean[port] = tb_secded_ref::encode39(data);
     wr[port].en    = 1'b1;
+    wr[port].armed = 1'b1;
     wr[port].addr  = addr;
     wr[port].data  = (position < CW32_W) ? flip(wr_clean[port], position) : wr_clean[port];
   endtask
@@ -256,6 +258,13 @@ module tb_regfile_env
         if ($urandom_range(2) == 0) begin
           set_write(port, pick_waddr(), $urandom(), ($urandom_range(19) == 0) ? $urandom_range(
                     CW32_W - 1) : CW32_W);
+        end
+      end
+      // Withhold some groups, whose ports stay armed
+      if ($urandom_range(7) == 0) begin
+        for (int unsigned port = 0; port < NUM_WR; port++) begin
+          withheld += int'(wr[port].armed);
+          wr[port].en = 1'b0;
         end
       end
       run_cycle();
@@ -435,6 +444,7 @@ module tb_regfile_env
     checks      = 0;
     injections  = 0;
     scrubs_seen = 0;
+    withheld    = 0;
     idle_inputs();
     for (int unsigned entry = 0; entry < NUM_REGS; entry++) begin
       clean_cw[entry]  = '0;
@@ -463,9 +473,10 @@ module tb_regfile_env
     drain();
     sweep_reads();
 
-    if (checks == 0 || injections == 0 || scrubs_seen == 0) begin
+    if (checks == 0 || injections == 0 || scrubs_seen == 0 || withheld == 0) begin
       fail("a check did not run");
     end
+    $display("tb_regfile %s: %0d armed writes withheld", NAME, withheld);
     $display("tb_regfile %s: done, %0d reads checked, %0d injections, %0d scrubs seen", NAME,
              checks, injections, scrubs_seen);
     done_o = 1'b1;
