@@ -165,16 +165,16 @@ module cor_mac
     endcase
   end
 
-  // Extend the operands to 33 bits, MULQ15 from their low halves
+  // Extend the operands to 33 bits, the multiplicand of MULQ15 from its low half
+  // MULQ15 clears the Booth digits above the low half instead of extending the multiplier, so
+  // that no select sits between the multiplier's bypass and its recoding.
   assign q15_op = ex1_op_i == OP_MULQ15;
   assign negate = (ex1_op_i == OP_MSU) || (ex1_op_i == OP_MSUS);
 
   assign multiplicand[HALF_W-1:0] = ex1_a_i[HALF_W-1:0];
-  assign multiplier[HALF_W-1:0] = ex1_b_i[HALF_W-1:0];
   assign multiplicand[XLEN-1:HALF_W] = q15_op ? {HALF_W{ex1_a_i[HALF_W-1]}} : ex1_a_i[XLEN-1:HALF_W];
-  assign multiplier[XLEN-1:HALF_W] = q15_op ? {HALF_W{ex1_b_i[HALF_W-1]}} : ex1_b_i[XLEN-1:HALF_W];
   assign multiplicand[XLEN] = q15_op ? ex1_a_i[HALF_W-1] : signed_a & ex1_a_i[XLEN-1];
-  assign multiplier[XLEN] = q15_op ? ex1_b_i[HALF_W-1] : signed_b & ex1_b_i[XLEN-1];
+  assign multiplier = {signed_b & ex1_b_i[XLEN-1], ex1_b_i};
 
   // Recode the multiplier in radix-4 Booth digits
   // An MSU or MSUS flips the sign of every digit, so the rows sum to the negated product and EX2
@@ -187,8 +187,15 @@ module cor_mac
     logic [2:0] bits;
 
     assign bits = booth_bits[2*digit+:3];
-    assign digit_one[digit] = bits[1] ^ bits[0];
-    assign digit_two[digit] = (bits == 3'b011) || (bits == 3'b100);
+
+    if (digit < HALF_W / 2) begin : gen_low
+      assign digit_one[digit] = bits[1] ^ bits[0];
+      assign digit_two[digit] = (bits == 3'b011) || (bits == 3'b100);
+    end else begin : gen_high
+      assign digit_one[digit] = !q15_op && (bits[1] ^ bits[0]);
+      assign digit_two[digit] = !q15_op && ((bits == 3'b011) || (bits == 3'b100));
+    end
+
     assign digit_neg[digit] = bits[2] ^ negate;
     assign digit_row[digit] = ({ROW_W{digit_one[digit]}} & multiplicand_one
                                | {ROW_W{digit_two[digit]}} & multiplicand_two)
@@ -345,12 +352,20 @@ module cor_mac
 
 `ifndef SYNTHESIS
   // Check the carry-save pair against the exact product of the registered operands
-  sum_t expect_product_q;
+  logic signed [   HALF_W-1:0] check_low;
+  logic signed [OPERAND_W-1:0] check_a;
+  logic signed [OPERAND_W-1:0] check_b;
+  sum_t                        check_product;
+  sum_t                        expect_product_q;
+
+  assign check_low = ex1_b_i[HALF_W-1:0];
+  assign check_a = multiplicand;
+  assign check_b = q15_op ? OPERAND_W'(check_low) : multiplier;
+  assign check_product = sum_t'(check_a) * sum_t'(check_b);
 
   always_ff @(posedge clk_i) begin
     if (load_i && is_mac_op(ex1_op_i)) begin
-      expect_product_q <= negate ? -(sum_t'($signed(multiplicand)) * sum_t'($signed(multiplier))) :
-          sum_t'($signed(multiplicand)) * sum_t'($signed(multiplier));
+      expect_product_q <= negate ? -check_product : check_product;
     end
   end
 
