@@ -133,8 +133,7 @@ module cor_accfile
   // Write the storage
   always_comb begin
     for (int unsigned entry = 0; entry < NUM_ACCS; entry++) begin
-      kept[entry] = (scrub_sel[entry] && entry_fix[entry]) ? accs_q[entry] ^ entry_flip[entry]
-                                                           : accs_q[entry];
+      kept[entry]   = scrub_sel[entry] ? accs_q[entry] ^ entry_flip[entry] : accs_q[entry];
       accs_d[entry] = commit_we[entry] ? commit_wdata[entry] : kept[entry];
     end
   end

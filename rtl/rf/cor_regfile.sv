@@ -161,10 +161,11 @@ module cor_regfile
   end
 
   // Write the storage
-  // The scrub is chosen first, so the late commit strobe only drives the last select of a row.
+  // The picked entry is written back whether or not it needed a fix, so the select waits for
+  // neither the syndrome nor the commit strobe. A clean word is written back unchanged.
   always_comb begin
     for (int unsigned entry = 1; entry < NUM_REGS; entry++) begin
-      kept[entry]   = (scrub_sel[entry] && scrub_fix) ? scrub_cw ^ scrub_flip : regs_q[entry];
+      kept[entry]   = scrub_sel[entry] ? scrub_cw ^ scrub_flip : regs_q[entry];
       regs_d[entry] = commit_we[entry] ? row_wdata[entry] : kept[entry];
     end
   end
