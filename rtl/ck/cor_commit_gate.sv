@@ -531,7 +531,7 @@ module cor_commit_gate
       gpr_wr_o[w].armed = lane_keep[w] && wb_i[w].rd_we && !rd_overwritten[w];
       gpr_wr_o[w].en    = commit && gpr_wr_o[w].armed;
       gpr_wr_o[w].addr  = wb_i[w].rd;
-      gpr_wr_o[w].data = wb_i[w].result_cw;
+      gpr_wr_o[w].data  = wb_i[w].result_cw;
     end
   end
 
