@@ -258,9 +258,10 @@ D       Per-lane decode and check of every instruction word, bundle-rule check, 
 RR      GPR and accumulator read with the SECDED syndrome computed beside it, bypass from CK
         and WB
 EX1     ALU, branch resolution, address generation and MPU data check, DTCM bank request,
-        multiply stage 1, divide start, bypass from EX2 and CK
-EX2     Multiply-accumulate stage 2, DTCM data and load alignment, store-buffer forwarding and
-        slot-0 merge, store-buffer allocation, wait for the quotient
+        multiply to a carry-save sum and carry, divide start, bypass from EX2 and CK
+EX2     Accumulate or round in carry-save form, carry-propagate add and saturation, DTCM data
+        and load alignment, store-buffer forwarding and slot-0 merge, store-buffer allocation,
+        wait for the quotient
 CK      Checker compares every checked pair, results are SECDED encoded, verdict registered
 WB      Commit gate decides, and every architectural write of the group takes effect
 ======= =========================================================================================
@@ -603,7 +604,10 @@ main-shadow pair, so a flip of one role or checked bit shows as a mismatch of fi
 of turning the check off. Results bound for the GPRs, the accumulators and the store buffer
 are SECDED encoded in CK, so a flip between CK and the storage becomes a correctable error.
 The GPR and accumulator write ports correct the codeword they are given before it is stored,
-so a flip in the WB register reaches the register file clean. A consumer that took the flipped
+so a flip in the WB register reaches the register file clean. Each write port carries an
+armed bit beside its enable. Armed is the enable without the group's commit decision, and a
+committing group enables exactly its armed ports. The files pick the row and the data of a
+write from the armed bits and take only the row strobe from the enables. A consumer that took the flipped
 value through the WB bypass mismatches its shadow and replays once, and the replay reads a
 clean word. The commit record shows the corrected value.
 
