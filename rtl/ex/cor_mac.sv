@@ -351,26 +351,21 @@ module cor_mac
                                                                                         carry_q}))
 
 `ifndef SYNTHESIS
-  // Check the carry-save pair against the exact product of the registered operands
+  // Check the reduced rows against the exact product of the extended operands
   logic signed [   HALF_W-1:0] check_low;
   logic signed [OPERAND_W-1:0] check_a;
   logic signed [OPERAND_W-1:0] check_b;
   sum_t                        check_product;
-  sum_t                        expect_product_q;
 
   assign check_low = ex1_b_i[HALF_W-1:0];
   assign check_a = multiplicand;
   assign check_b = q15_op ? OPERAND_W'(check_low) : multiplier;
   assign check_product = sum_t'(check_a) * sum_t'(check_b);
 
-  always_ff @(posedge clk_i) begin
-    if (load_i && is_mac_op(ex1_op_i)) begin
-      expect_product_q <= negate ? -check_product : check_product;
-    end
-  end
-
-  `COR_ASSERT(a_mac_carry_save_exact, ex2_valid_i && is_mac_op(ex2_op_i
-                                      ) |-> sum_q + carry_q == expect_product_q)
+  `COR_ASSERT(
+      a_mac_carry_save_exact,
+      load_i && is_mac_op(ex1_op_i) && !$isunknown({ex1_a_i, ex1_b_i})
+      |-> node[NUM_NODES-2] + node[NUM_NODES-1] == (negate ? -check_product : check_product))
 `endif
 
 endmodule
