@@ -511,6 +511,10 @@ module tb_lane;
         if ($urandom_range(0, 4) == 0) begin
           s.a = (coin()) ? 32'h8000_0000 : 32'h0000_8000;
           s.b = s.a;
+        end else if ($urandom_range(0, 4) == 0) begin
+          // Keep random upper halves, which MULQ15 must ignore
+          s.a = {16'($urandom()), 16'h8000};
+          s.b = {16'($urandom()), coin() ? 16'h8000 : 16'h7fff};
         end
       end
       CLASS_ACC: begin
