@@ -220,6 +220,82 @@ The run reported 408,476 cells, 54,401 registers, 224,131 um2, a worst setup sla
 and a total negative slack of -553,554 ps. Every copy of the 49 triplicated registers and the
 held-apart pair kept its own flops, and the I-cache F2 paths had +367 ps of slack.
 
+Multiply split
+--------------
+
+The multiply-accumulate unit (``cor_mac``) spreads every multiply over EX1 and EX2. EX1 extends
+both operands to 33 bits (by their sign, or by zero for MULHU and the unsigned operand of
+MULHSU) and recodes the multiplier into 17 radix-4 Booth digits. The 17 partial product rows and
+one row of sign-extension constants are reduced by six levels of 3:2 compressors to a 66-bit
+sum and carry vector, which is registered. MSU and MSUS negate every digit, so their rows
+already sum to the negated product. MULQ15 extends the low half of the multiplicand and clears
+the Booth digits above the low half of the multiplier.
+
+EX2 merges the accumulator (MAC, MSU, MACS, MSUS) or the rounding constant (2^14 for MULQ15,
+2^30 for MULQ31) into the pair with one row of 3:2 compressors, resolves the carries in a 66-bit
+Kogge-Stone adder and saturates. The carry network is written out in the RTL, because synthesis
+builds its own adders as ripple chains wherever its layout estimate shows time to spare.
+
+The budget below starts from the figures of the timing rules (a 16x16 multiply in 1.5 ns and a
+32-bit add stage in 1.1 ns at the slow corner). A 32x32 product has 17 Booth rows and needs six
+compressor levels where a 16x16 product needs four, and its carry-propagate add is 66 bits
+wide. In one stage the product alone would take about 2.4 ns, so the stages are split at the
+carry-save pair.
+
+===== ============================================================ ==========
+Stage Work                                                         Budget
+===== ============================================================ ==========
+EX1   operand select from flops, Booth recoding and row select,   1.6 ns
+      six 3:2 levels, the register's load select
+EX2   accumulator select, one 3:2 level, 66-bit prefix add,        2.0 ns
+      saturation and the result select
+===== ============================================================ ==========
+
+Each lane of a pair has its own multiplier, so a flip of the sum, carry or control flops makes
+the pair disagree. The stage register holds 132 bits of sum and carry per lane, where the
+earlier split held 208 bits of partial products.
+
+Register-file write ports
+-------------------------
+
+The GPR and accumulator write ports take their row, their data and their strobe from the
+commit gate in WB. Each port carries an armed bit beside its enable, which is the enable
+without the gate's commit decision (the lane is kept, writes its register, and is not
+overwritten by a higher slot). The files pick the row and data of every write from the armed
+bits and take only the row strobe from the OR of the enables, so the commit decision drives one
+select in front of each row. The SECDED correction of the write data runs beside the row
+decode, and the entry that the scrub picks is written back whether or not it needed a fix, so
+neither the syndrome nor the scrub pick waits for the strobe.
+
+Results of the multiply split and the write ports
+-------------------------------------------------
+
+``make synth`` was run on the release before these changes and twice with them. The second
+run, on the final RTL, gave 400,377 cells, 54,069 registers, 223,274 um2, a worst setup slack
+of -394 ps (load-store unit) and a total negative slack of -500,785 ps. Its layout estimate
+meets the clock with 13 ps to spare. Every triplicated copy kept its own flops.
+
+=============================== ================== ================== ==================
+Endpoints                       Before (ps)        First run (ps)     Second run (ps)
+=============================== ================== ================== ==================
+multiplier stage registers      -427, 213 of 816   -125, 129 of 500   -175, 164 of 500
+accumulator result into CK      -147, 246 of 256   -140               -220, 149 of 256
+multiply result into CK         -232               -165               -190
+GPR writes                      -41, 2 of 2,457    -281, 1,725        +29, none
+accumulator writes              +196               +106               +191
+register-file pending set       +58                -207               -35, 2 of 63
+=============================== ================== ================== ==================
+
+Each entry gives the worst slack and, where known, the failing endpoints out of all. The
+multiplier registers are ``sum_q`` and ``carry_q`` (``pp_*_q`` before). Every failing path
+into them starts at the EX1 record and passes the EX1 operand bypass ahead of the Booth
+recoding. The accumulator and multiply results into CK start at the WB record or at the EX2
+record's accumulator index, and pass the accumulator bypass select ahead of the accumulate.
+These three groups still miss the clock and are listed as known issues. The first run's GPR
+writes missed because the scrub waited for the syndrome of the picked entry, which the second
+run no longer does. The pending set misses on the register read path from D's RR register,
+which these changes do not touch.
+
 I-cache F2 path
 ---------------
 
