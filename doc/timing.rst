@@ -242,14 +242,14 @@ compressor levels where a 16x16 product needs four, and its carry-propagate add 
 wide. In one stage the product alone would take about 2.4 ns, so the stages are split at the
 carry-save pair.
 
-===== ============================================================ ==========
-Stage Work                                                         Budget
-===== ============================================================ ==========
-EX1   operand select from flops, Booth recoding and row select,   1.6 ns
-      six 3:2 levels, the register's load select
-EX2   accumulator select, one 3:2 level, 66-bit prefix add,        2.0 ns
+===== ======================================================== ==========
+Stage Work                                                     Budget
+===== ======================================================== ==========
+EX1   operand select, Booth recoding and row select, six 3:2   1.6 ns
+      levels, the register's load select
+EX2   accumulator select, one 3:2 level, 66-bit prefix add,    2.0 ns
       saturation and the result select
-===== ============================================================ ==========
+===== ======================================================== ==========
 
 Each lane of a pair has its own multiplier, so a flip of the sum, carry or control flops makes
 the pair disagree. The stage register holds 132 bits of sum and carry per lane, where the
