@@ -159,6 +159,7 @@ module cor_execute
   // Divider engines of the lanes
   logic [NUM_LANES-1:0] div_done;
   logic [NUM_LANES-1:0] div_skip;
+  logic [NUM_LANES-1:0] ex1_exc;
   word_t [NUM_LANES-1:0] div_result;
 
   // CSR port
@@ -356,6 +357,7 @@ module cor_execute
         .div_result_o     (div_result[lane]),
         .div_wait_o       (div_wait_o[lane]),
         .div_exc_o        (div_exc_o[lane]),
+        .ex1_exc_o        (ex1_exc[lane]),
         .div_skip_i       (div_skip[lane]),
         .mem_rsp_i        (lane_rsp),
         .mem_wait_i       (mem_wait_i),
@@ -424,16 +426,52 @@ module cor_execute
   end
 
   // Skip the divides of an EX2 group behind an older slot's exception
+  // The skip is decided as the group enters EX2 and held in a register per lane, because it
+  // feeds the divide wait and with it every pipeline hold.
+  logic [NUM_LANES-1:0] skip_d;
+  logic [NUM_LANES-1:0] skip_q;
+
   always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      div_skip[lane] = 1'b0;
+      skip_d[lane] = 1'b0;
       for (int other = 0; other < NUM_LANES; other++) begin
-        if (div_exc_o[other] && ex2_fwd[other].slot < ex2_fwd[lane].slot) begin
-          div_skip[lane] = 1'b1;
+        if (ex1_exc[other] && ex1_rec_o[other].slot < ex1_rec_o[lane].slot) begin
+          skip_d[lane] = 1'b1;
         end
       end
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skip_q <= '0;
+    end else if (kill_ex2_i) begin
+      skip_q <= '0;
+    end else if (!hold_ex2_i) begin
+      skip_q <= (hold_ex1_i || kill_ex1_i) ? '0 : skip_d;
+    end
+  end
+
+  assign div_skip = skip_q;
+
+`ifndef SYNTHESIS
+  logic [NUM_LANES-1:0] skip_ref;
+
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      skip_ref[lane] = 1'b0;
+      for (int other = 0; other < NUM_LANES; other++) begin
+        if (div_exc_o[other] && ex2_fwd[other].slot < ex2_fwd[lane].slot) begin
+          skip_ref[lane] = 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_skip_check
+    `COR_ASSERT(skip_register_matches, div_ex2_o[lane] |-> skip_q[lane] == skip_ref[lane])
+  end
+`endif
 
   // CSR read port serves the system operation of the EX1 group
   always_comb begin

@@ -67,6 +67,7 @@ module cor_lane
     output word_t div_result_o,
     output logic  div_wait_o,
     output logic  div_exc_o,
+    output logic  ex1_exc_o,
     input  logic  div_skip_i,
 
     // EX2
@@ -357,6 +358,7 @@ module cor_lane
 
   assign div_ex2_o = ex2_div;
   assign div_exc_o = ex2_work && ex2_q.exc_valid;
+  assign ex1_exc_o = work && ex1_exc_valid;
 
   // Select the EX1 result
   always_comb begin
@@ -433,8 +435,9 @@ module cor_lane
     end
   end
 
+  // Load the EX2 record on the hold alone, a kill only clears the valid bit
   always_ff @(posedge clk_i) begin
-    if (!hold_ex2_i && ex1_advance) begin
+    if (!hold_ex2_i) begin
       ex2_q <= ex2_d;
     end
   end
@@ -443,7 +446,7 @@ module cor_lane
   // While EX2 is held the carried value is refreshed from the bypassed operand. A writer that
   // leaves WB in the meantime would otherwise be lost, because the EX2 bypass sees only CK and WB.
   always_ff @(posedge clk_i) begin
-    if (!hold_ex2_i && ex1_advance) begin
+    if (!hold_ex2_i) begin
       ex2_acc_base_q <= ex1_acc_i;
     end else if (hold_ex2_i && ex2_valid_q) begin
       ex2_acc_base_q <= ex2_acc_i;
@@ -459,7 +462,7 @@ module cor_lane
     cor_mac u_mac (
         .clk_i           (clk_i),
         .rst_ni          (rst_ni),
-        .load_i          (!hold_ex2_i && ex1_advance),
+        .load_i          (!hold_ex2_i),
         .ex1_op_i        (op),
         .ex1_a_i         (ex1_a_i),
         .ex1_b_i         (b_value),

@@ -145,8 +145,9 @@ module cor_lane_ex2
     end
   end
 
+  // Load the kept results until the capture, which keeps the hold off their enable
   always_ff @(posedge clk_i) begin
-    if (capture && hold_ex2_i) begin
+    if (!captured_q) begin
       capture_q <= live;
     end
   end
@@ -196,8 +197,9 @@ module cor_lane_ex2
     end
   end
 
+  // Load the CK payload on the CK hold alone, and mark it valid only when EX2 advances
   always_ff @(posedge clk_i) begin
-    if (!hold_ck_i && advance) begin
+    if (!hold_ck_i) begin
       ck_payload_q <= ck_d[$bits(ck_rec_t)-2:0];
     end
   end

@@ -85,6 +85,9 @@ module cor_lsu_load
   cw32_t [NUM_MEM-1:0] ex2_image;
   cw32_t [NUM_MEM-1:0] ex2_snooped;
   cw32_t [NUM_MEM-1:0] ex2_word_cw;
+  logic [NUM_MEM-1:0] snoop_we_q;
+  waddr_t [NUM_MEM-1:0] snoop_waddr_q;
+  cw32_t [NUM_MEM-1:0] snoop_data_q;
 
   // Forwarding and merge
   strb_t [NUM_MEM-1:0] ld_strb;
@@ -102,17 +105,9 @@ module cor_lsu_load
   // Snoop a bank write into a held load word
   // A load reads its bank once. While its group is held in EX2, every later write to that word
   // is copied into the held word, so the load sees the bank as it stands when the group moves on
-  // without taking the bank again.
-  function automatic cw32_t snoop(cw32_t image, waddr_t waddr, logic [NUM_BANKS-1:0] req,
-                                  logic [NUM_BANKS-1:0] we, waddr_t [NUM_BANKS-1:0] wr_waddr,
-                                  cw32_t [NUM_BANKS-1:0] wdata);
-    bank_t bank;
-    bank = waddr[BANK_W-1:0];
-    if (req[bank] && we[bank] && wr_waddr[bank] == waddr) begin
-      return wdata[bank];
-    end
-    return image;
-  endfunction
+  // without taking the bank again. The write of the load's bank is registered first and applied
+  // in the next cycle, which keeps the bank grant off the path into the held word. A write and
+  // the load's own read never share a cycle, because the bank has one port.
 
   // EX1
 
@@ -182,7 +177,20 @@ module cor_lsu_load
         ex2_offset_q[m] <= ex1_req_i[m].addr[1:0];
         ex2_waddr_q[m]  <= ex1_waddr[m];
       end
-      ex2_cap_q[m] <= ex2_snooped[m];
+      ex2_cap_q[m] <= ex2_image[m];
+      snoop_waddr_q[m] <= bank_waddr_i[ex2_waddr_q[m][BANK_W-1:0]];
+      snoop_data_q[m] <= bank_wdata_i[ex2_waddr_q[m][BANK_W-1:0]];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snoop_we_q <= '0;
+    end else begin
+      for (int unsigned m = 0; m < NUM_MEM; m++) begin
+        snoop_we_q[m] <= bank_req_i[ex2_waddr_q[m][BANK_W-1:0]]
+                         && bank_we_i[ex2_waddr_q[m][BANK_W-1:0]];
+      end
     end
   end
 
@@ -203,10 +211,10 @@ module cor_lsu_load
     end
     assign sb_strb[m] = ex2_window_q[m] ? '0 : ld_strb[m] & ~same_strb[m];
 
-    assign ex2_image[m] = ex2_read_q[m] ? bank_rdata_i[ex2_waddr_q[m][BANK_W-1:0]] : ex2_cap_q[m];
-    assign ex2_snooped[m] = snoop(
-        ex2_image[m], ex2_waddr_q[m], bank_req_i, bank_we_i, bank_waddr_i, bank_wdata_i
-    );
+    assign ex2_snooped[m] = (snoop_we_q[m] && snoop_waddr_q[m] == ex2_waddr_q[m])
+                          ? snoop_data_q[m] : ex2_cap_q[m];
+    assign ex2_image[m] = ex2_read_q[m] ? bank_rdata_i[ex2_waddr_q[m][BANK_W-1:0]]
+                                        : ex2_snooped[m];
 
     // Fold the address into a window word, so it checks like a bank word
     assign ex2_word_cw[m] = ex2_window_q[m] ? {
