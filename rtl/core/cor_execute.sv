@@ -123,6 +123,9 @@ module cor_execute
 
   // Bypass views
   fwd_t [NUM_LANES-1:0] ex2_fwd;
+  acc_fwd_t [NUM_LANES-1:0] ex2_acc_fwd;
+  logic [NUM_LANES-1:0] ex2_rd_last;
+  logic [NUM_LANES-1:0] ex2_acc_last;
   fwd_t [NUM_LANES-1:0] ck_fwd;
   acc_fwd_t [NUM_LANES-1:0] ck_acc_fwd;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -226,6 +229,9 @@ module cor_execute
       .acc_rfatal_i   (acc_rfatal),
       .acc_rtaken_o   (acc_rtaken),
       .ex2_fwd_i      (ex2_fwd),
+      .ex2_acc_fwd_i  (ex2_acc_fwd),
+      .ex2_rd_last_i  (ex2_rd_last),
+      .ex2_acc_last_i (ex2_acc_last),
       .ck_fwd_i       (ck_fwd),
       .wb_fwd_i       (wb_fwd_i),
       .ck_acc_fwd_i   (ck_acc_fwd),
@@ -364,6 +370,9 @@ module cor_execute
         .ex2_acc_base_o   (ex2_acc_base[lane]),
         .ex2_acc_i        (ex2_acc[lane]),
         .ex2_fwd_o        (ex2_fwd[lane]),
+        .ex2_acc_fwd_o    (ex2_acc_fwd[lane]),
+        .ex2_rd_last_o    (ex2_rd_last[lane]),
+        .ex2_acc_last_o   (ex2_acc_last[lane]),
         .ck_fwd_o         (ck_fwd[lane]),
         .ck_acc_fwd_o     (ck_acc_fwd[lane]),
         .ck_rec_o         (ck_rec_o[lane])

@@ -32,8 +32,11 @@ module cor_rr_stage
     input  logic   [NUM_LANES-1:0] acc_rfatal_i,
     output logic   [NUM_LANES-1:0] acc_rtaken_o,
 
-    // Bypass views
+    // Bypass views, with the last-writer marks of the EX2 group
     input fwd_t     [NUM_LANES-1:0] ex2_fwd_i,
+    input acc_fwd_t [NUM_LANES-1:0] ex2_acc_fwd_i,
+    input logic     [NUM_LANES-1:0] ex2_rd_last_i,
+    input logic     [NUM_LANES-1:0] ex2_acc_last_i,
     input fwd_t     [NUM_LANES-1:0] ck_fwd_i,
     input fwd_t     [NUM_LANES-1:0] wb_fwd_i,
     input acc_fwd_t [NUM_LANES-1:0] ck_acc_fwd_i,
@@ -76,19 +79,37 @@ module cor_rr_stage
   word_t [NUM_LANES-1:0] ex1_a;
   word_t [NUM_LANES-1:0] ex1_b;
   dword_t [NUM_LANES-1:0] ex1_acc;
-  logic [NUM_LANES-1:0] ex1_a_stale;
-  logic [NUM_LANES-1:0] ex1_b_stale;
+
+  // EX1 operand selects, one bit per source lane, decided in RR
+  logic [NUM_LANES-1:0][NUM_LANES-1:0] a_ex2_d;
+  logic [NUM_LANES-1:0][NUM_LANES-1:0] a_ck_d;
+  logic [NUM_LANES-1:0][NUM_LANES-1:0] b_ex2_d;
+  logic [NUM_LANES-1:0][NUM_LANES-1:0] b_ck_d;
+  logic [NUM_LANES-1:0][NUM_LANES-1:0] acc_ck_d;
+  logic [NUM_LANES-1:0][NUM_LANES-1:0] a_ex2_q;
+  logic [NUM_LANES-1:0][NUM_LANES-1:0] a_ck_q;
+  logic [NUM_LANES-1:0][NUM_LANES-1:0] b_ex2_q;
+  logic [NUM_LANES-1:0][NUM_LANES-1:0] b_ck_q;
+  logic [NUM_LANES-1:0][NUM_LANES-1:0] acc_ck_q;
+  logic [NUM_LANES-1:0] a_keep_q;
+  logic [NUM_LANES-1:0] b_keep_q;
+  logic [NUM_LANES-1:0] acc_keep_q;
+  logic [NUM_LANES-1:0] ex2_ready;
 
   fwd_t [1:0][NUM_LANES-1:0] rr_views;
-  fwd_t [1:0][NUM_LANES-1:0] ex1_views;
   acc_fwd_t [1:0][NUM_LANES-1:0] acc_views;
+
+  // Writers that a lane of this side may take a result from
+  function automatic logic side_writer(logic shadow_side, role_e role, logic checked);
+    return shadow_side ? (role == ROLE_SHADOW || (role == ROLE_MAIN && !checked))
+                       : role == ROLE_MAIN;
+  endfunction
 
   // Move the RR group into EX1 this cycle
   assign rr_taken  = !kill_rr_i && !kill_ex1_i && !hold_ex1_i;
 
   // Order the sources youngest first
   assign rr_views  = {wb_fwd_i, ck_fwd_i};
-  assign ex1_views = {ck_fwd_i, ex2_fwd_i};
   assign acc_views = {wb_acc_fwd_i, ck_acc_fwd_i};
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
@@ -164,68 +185,143 @@ module cor_rr_stage
           .hit_o        (rr_acc_hit[lane])
       );
 
-      // Refresh the carried accumulator while EX1 holds
-      cor_acc_pick #(
-          .NUM_LANES(NUM_LANES),
-          .NUM_SRC  (2)
-      ) u_ex1_acc (
-          .clk_i        (clk_i),
-          .rst_ni       (rst_ni),
-          .acc_i        (ex1_rec_q[lane].dec.acc),
-          .shadow_side_i(ShadowSide),
-          .views_i      (acc_views),
-          .fallback_i   (acc_q[lane]),
-          .data_o       (ex1_acc[lane]),
-          .hit_o        ()
-      );
+      // Select the accumulator of the group now in EX2, which will be in CK
+      always_comb begin
+        for (int src = 0; src < NUM_LANES; src++) begin
+          acc_ck_d[lane][src] = ex2_acc_fwd_i[src].valid && ex2_acc_fwd_i[src].acc_we
+                                && ex2_acc_last_i[src]
+                                && ex2_acc_fwd_i[src].acc == rr_i[lane].dec.acc
+                                && side_writer(ShadowSide, ex2_acc_fwd_i[src].role,
+                                               ex2_acc_fwd_i[src].checked);
+        end
+      end
+
+      always_comb begin
+        ex1_acc[lane] = acc_keep_q[lane] ? acc_q[lane] : '0;
+        for (int src = 0; src < NUM_LANES; src++) begin
+          ex1_acc[lane] = ex1_acc[lane] | ({64{acc_ck_q[lane][src]}} & ck_acc_fwd_i[src].data);
+        end
+      end
     end else begin : g_no_acc
       assign rr_acc[lane] = '0;
       assign rr_acc_hit[lane] = 1'b0;
+      assign acc_ck_d[lane] = '0;
       assign ex1_acc[lane] = '0;
     end
 
-    // Bypass from EX2 and CK in EX1
+    // Select the EX1 operands from the groups now in EX1 and EX2
+    // When the RR group moves, the EX1 group moves to EX2 and the EX2 group to CK, so the
+    // selects name the lane whose result will sit there. Only the last writer of a register in
+    // its bundle is marked, so a source stage has at most one candidate, and EX2 beats CK.
+    always_comb begin
+      for (int src = 0; src < NUM_LANES; src++) begin
+        a_ex2_d[lane][src] = ex1_rec_q[src].valid && ex1_rec_q[src].role != ROLE_IDLE
+                             && ex1_rec_q[src].dec.rd_we && ex1_rec_q[src].rd_last
+                             && ex1_rec_q[src].dec.rd == rr_i[lane].dec.rs1
+                             && rr_i[lane].dec.rs1 != '0
+                             && side_writer(ShadowSide, ex1_rec_q[src].role,
+                                            ex1_rec_q[src].checked);
+        b_ex2_d[lane][src] = ex1_rec_q[src].valid && ex1_rec_q[src].role != ROLE_IDLE
+                             && ex1_rec_q[src].dec.rd_we && ex1_rec_q[src].rd_last
+                             && ex1_rec_q[src].dec.rd == rr_i[lane].dec.rs2
+                             && rr_i[lane].dec.rs2 != '0
+                             && side_writer(ShadowSide, ex1_rec_q[src].role,
+                                            ex1_rec_q[src].checked);
+        a_ck_d[lane][src] = ex2_fwd_i[src].valid && ex2_fwd_i[src].rd_we && ex2_rd_last_i[src]
+                            && ex2_fwd_i[src].rd == rr_i[lane].dec.rs1
+                            && rr_i[lane].dec.rs1 != '0
+                            && side_writer(ShadowSide, ex2_fwd_i[src].role,
+                                           ex2_fwd_i[src].checked);
+        b_ck_d[lane][src] = ex2_fwd_i[src].valid && ex2_fwd_i[src].rd_we && ex2_rd_last_i[src]
+                            && ex2_fwd_i[src].rd == rr_i[lane].dec.rs2
+                            && rr_i[lane].dec.rs2 != '0
+                            && side_writer(ShadowSide, ex2_fwd_i[src].role,
+                                           ex2_fwd_i[src].checked);
+      end
+      if (|a_ex2_d[lane]) begin
+        a_ck_d[lane] = '0;
+      end
+      if (|b_ex2_d[lane]) begin
+        b_ck_d[lane] = '0;
+      end
+    end
+
+    // Take the EX1 operands as an AND-OR of registered results
+    always_comb begin
+      ex1_a[lane] = a_keep_q[lane] ? a_q[lane] : '0;
+      ex1_b[lane] = b_keep_q[lane] ? b_q[lane] : '0;
+      for (int src = 0; src < NUM_LANES; src++) begin
+        ex1_a[lane] = ex1_a[lane] | ({XLEN{a_ex2_q[lane][src]}} & ex2_fwd_i[src].data)
+                      | ({XLEN{a_ck_q[lane][src]}} & ck_fwd_i[src].data);
+        ex1_b[lane] = ex1_b[lane] | ({XLEN{b_ex2_q[lane][src]}} & ex2_fwd_i[src].data)
+                      | ({XLEN{b_ck_q[lane][src]}} & ck_fwd_i[src].data);
+      end
+    end
+
+    `COR_ASSERT(a_select_one_hot, $onehot({a_keep_q[lane], a_ex2_q[lane], a_ck_q[lane]}))
+    `COR_ASSERT(b_select_one_hot, $onehot({b_keep_q[lane], b_ex2_q[lane], b_ck_q[lane]}))
+    `COR_ASSERT(acc_select_one_hot, $onehot({acc_keep_q[lane], acc_ck_q[lane]}))
+    `COR_ASSERT(no_stale_operand_a,
+                !(ex1_rec_q[lane].valid && ex1_rec_q[lane].role != ROLE_IDLE
+                  && ex1_rec_q[lane].dec.rs1_re && |(a_ex2_q[lane] & ~ex2_ready)))
+    `COR_ASSERT(no_stale_operand_b,
+                !(ex1_rec_q[lane].valid && ex1_rec_q[lane].role != ROLE_IDLE
+                  && ex1_rec_q[lane].dec.rs2_re && |(b_ex2_q[lane] & ~ex2_ready)))
+
+`ifndef SYNTHESIS
+    // Check the selects against a pick by slot over the same sources
+    word_t ref_a;
+    word_t ref_b;
+    logic  ref_a_stale;
+    logic  ref_b_stale;
+
     cor_fwd_pick #(
         .NUM_LANES(NUM_LANES),
         .NUM_SRC  (2)
-    ) u_ex1_a (
+    ) u_ref_a (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
         .reg_i        (ex1_rec_q[lane].dec.rs1),
         .shadow_side_i(ShadowSide),
-        .views_i      (ex1_views),
+        .views_i      ({ck_fwd_i, ex2_fwd_i}),
         .fallback_i   (a_q[lane]),
-        .data_o       (ex1_a[lane]),
+        .data_o       (ref_a),
         .hit_o        (),
-        .stale_o      (ex1_a_stale[lane])
+        .stale_o      (ref_a_stale)
     );
 
     cor_fwd_pick #(
         .NUM_LANES(NUM_LANES),
         .NUM_SRC  (2)
-    ) u_ex1_b (
+    ) u_ref_b (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
         .reg_i        (ex1_rec_q[lane].dec.rs2),
         .shadow_side_i(ShadowSide),
-        .views_i      (ex1_views),
+        .views_i      ({ck_fwd_i, ex2_fwd_i}),
         .fallback_i   (b_q[lane]),
-        .data_o       (ex1_b[lane]),
+        .data_o       (ref_b),
         .hit_o        (),
-        .stale_o      (ex1_b_stale[lane])
+        .stale_o      (ref_b_stale)
     );
 
-    `COR_ASSERT(no_stale_operand_a,
-                !(ex1_rec_q[lane].valid && ex1_rec_q[lane].role != ROLE_IDLE
-                  && ex1_rec_q[lane].dec.rs1_re && ex1_a_stale[lane]))
-    `COR_ASSERT(no_stale_operand_b,
-                !(ex1_rec_q[lane].valid && ex1_rec_q[lane].role != ROLE_IDLE
-                  && ex1_rec_q[lane].dec.rs2_re && ex1_b_stale[lane]))
+    `COR_ASSERT(a_select_matches_pick,
+                ex1_rec_q[lane].valid && ex1_rec_q[lane].role != ROLE_IDLE
+                && !ex1_rec_q[lane].exc_valid && ex1_rec_q[lane].dec.rs1_re && !ref_a_stale
+                |-> ex1_a[lane] == ref_a)
+    `COR_ASSERT(b_select_matches_pick,
+                ex1_rec_q[lane].valid && ex1_rec_q[lane].role != ROLE_IDLE
+                && !ex1_rec_q[lane].exc_valid && ex1_rec_q[lane].dec.rs2_re && !ref_b_stale
+                |-> ex1_b[lane] == ref_b)
+`endif
   end
 
+  for (genvar src = 0; src < NUM_LANES; src++) begin : g_ready
+    assign ex2_ready[src] = ex2_fwd_i[src].ready;
+  end
   // EX1 register
-  // A group held in EX1 keeps refreshing its operands, because the producers it bypassed
-  // from move on to WB and commit while it waits.
+  // A group held in EX1 keeps its EX2 selects, because the EX2 group is held with it. The
+  // result it took from CK is kept in the operand register, since CK empties behind the hold.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ex1_rec_q <= '0;
@@ -235,6 +331,14 @@ module cor_rr_stage
       ecc_err_q <= '0;
       ecc_fatal_q <= '0;
       ex1_new_q <= 1'b0;
+      a_ex2_q <= '0;
+      a_ck_q <= '0;
+      b_ex2_q <= '0;
+      b_ck_q <= '0;
+      acc_ck_q <= '0;
+      a_keep_q <= '1;
+      b_keep_q <= '1;
+      acc_keep_q <= '1;
     end else if (kill_ex1_i) begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         ex1_rec_q[lane].valid <= 1'b0;
@@ -244,6 +348,9 @@ module cor_rr_stage
       ex1_rec_q <= rr_i;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         ex1_rec_q[lane].valid <= rr_i[lane].valid && !kill_rr_i;
+        a_keep_q[lane] <= !(|a_ex2_d[lane]) && !(|a_ck_d[lane]);
+        b_keep_q[lane] <= !(|b_ex2_d[lane]) && !(|b_ck_d[lane]);
+        acc_keep_q[lane] <= !(|acc_ck_d[lane]);
       end
       a_q <= rr_a;
       b_q <= rr_b;
@@ -251,11 +358,24 @@ module cor_rr_stage
       ecc_err_q <= rr_ecc_err;
       ecc_fatal_q <= rr_ecc_fatal;
       ex1_new_q <= rr_i[0].valid && !kill_rr_i;
+      a_ex2_q <= a_ex2_d;
+      a_ck_q <= a_ck_d;
+      b_ex2_q <= b_ex2_d;
+      b_ck_q <= b_ck_d;
+      acc_ck_q <= acc_ck_d;
     end else begin
       a_q <= ex1_a;
       b_q <= ex1_b;
       acc_q <= ex1_acc;
       ex1_new_q <= 1'b0;
+      a_ck_q <= '0;
+      b_ck_q <= '0;
+      acc_ck_q <= '0;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        a_keep_q[lane] <= !(|a_ex2_q[lane]);
+        b_keep_q[lane] <= !(|b_ex2_q[lane]);
+        acc_keep_q[lane] <= 1'b1;
+      end
     end
   end
 

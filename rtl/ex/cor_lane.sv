@@ -78,6 +78,9 @@ module cor_lane
     output acc_t     ex2_acc_o,
     input  dword_t   ex2_acc_i,
     output fwd_t     ex2_fwd_o,
+    output acc_fwd_t ex2_acc_fwd_o,
+    output logic     ex2_rd_last_o,
+    output logic     ex2_acc_last_o,
 
     // CK
     output ck_rec_t  ck_rec_o,
@@ -145,6 +148,8 @@ module cor_lane
   lane_ex2_t       ex2_d;
   lane_ex2_t       ex2_q;
   logic            ex2_valid_q;
+  logic            ex2_rd_last_q;
+  logic            ex2_acc_last_q;
   dword_t          ex2_acc_base_q;
 
   // EX2 outcome
@@ -439,8 +444,24 @@ module cor_lane
   always_ff @(posedge clk_i) begin
     if (!hold_ex2_i) begin
       ex2_q <= ex2_d;
+      ex2_rd_last_q <= ex1_rec_i.rd_last;
+      ex2_acc_last_q <= ex1_rec_i.acc_last;
     end
   end
+
+  // Describe the EX2 writers to the operand selects of RR
+  always_comb begin
+    ex2_acc_fwd_o         = '0;
+    ex2_acc_fwd_o.valid   = ex2_valid_q;
+    ex2_acc_fwd_o.role    = ex2_q.role;
+    ex2_acc_fwd_o.slot    = ex2_q.slot;
+    ex2_acc_fwd_o.checked = ex2_q.checked;
+    ex2_acc_fwd_o.acc     = ex2_q.acc;
+    ex2_acc_fwd_o.acc_we  = ex2_q.acc_we;
+  end
+
+  assign ex2_rd_last_o  = ex2_rd_last_q;
+  assign ex2_acc_last_o = ex2_acc_last_q;
 
   // Carry the accumulator operand
   // While EX2 is held the carried value is refreshed from the bypassed operand. A writer that

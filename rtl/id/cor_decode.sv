@@ -280,6 +280,27 @@ module cor_decode
     end
   end
 
+  // Mark the last writer of each register in the bundle
+  // A later bypass then finds at most one writer per stage without comparing slots.
+  logic [MAX_SLOTS-1:0] rd_last;
+  logic [MAX_SLOTS-1:0] acc_last;
+
+  always_comb begin
+    for (int unsigned s = 0; s < MAX_SLOTS; s++) begin
+      rd_last[s]  = 1'b1;
+      acc_last[s] = 1'b1;
+      for (int unsigned later = s + 1; later < MAX_SLOTS; later++) begin
+        if (active[later] && slot_dec[later].rd_we && slot_dec[later].rd == slot_dec[s].rd) begin
+          rd_last[s] = 1'b0;
+        end
+        if (active[later] && slot_dec[later].acc_we
+            && slot_dec[later].acc == slot_dec[s].acc) begin
+          acc_last[s] = 1'b0;
+        end
+      end
+    end
+  end
+
   logic bundle_system;
   logic bundle_ecc;
   logic group_store;
@@ -457,6 +478,8 @@ module cor_decode
 
       if (!idle) begin
         rec[l].dec        = lane_dec;
+        rec[l].rd_last    = rd_last[slot];
+        rec[l].acc_last   = acc_last[slot];
         rec[l].ifetch_ecc = !fetch_fault && (lane_err || bundle_ecc);
         rec[l].exc_tval   = lane_word;
 

@@ -338,6 +338,8 @@ package cor_pkg;
     exc_e exc_cause;
     word_t exc_tval;
     logic serialize;
+    logic rd_last;
+    logic acc_last;
   } lane_rec_t;
 
   // Result of a lane as the checker sees it in CK

@@ -96,6 +96,7 @@ module decode_env
     lane_rec_t lane[NUM_LANES];
     bit        check_dec[NUM_LANES];
     bit        check_exc;
+    bit        check_marks;
     string     label;
   } group_t;
 
@@ -111,6 +112,7 @@ module decode_env
   int     seen_ecc;
   int     seen_fault;
   int     seen_split;
+  int     seen_not_last;
   int     seen_resume;
   int     seen_system;
   int     seen_long;
@@ -362,6 +364,12 @@ module decode_env
 
       // Fill each lane record
       grp.check_exc = !ecc;
+
+      // Trust the last-writer marks only where every issued word decodes as written
+      grp.check_marks = !fault;
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (live[s] && item.flips[s] != 0) grp.check_marks = 0;
+      end
       grp.label     = $sformatf("bundle %08h group %0d", item.fe.pc, g);
       for (int l = 0; l < NUM_LANES; l++) begin
         lane_rec_t rec;
@@ -379,6 +387,13 @@ module decode_env
           rec.checked      = checked[l];
           rec.dec          = d[s];
           rec.ifetch_ecc   = ecc;
+          rec.rd_last      = 1;
+          rec.acc_last     = 1;
+          for (int later = s + 1; later < NUM_SLOTS; later++) begin
+            if (live[later] && d[later].rd_we && d[later].rd == d[s].rd) rec.rd_last = 0;
+            if (live[later] && d[later].acc_we && d[later].acc == d[s].acc) rec.acc_last = 0;
+          end
+          seen_not_last += !rec.rd_last || !rec.acc_last;
           grp.check_dec[l] = !fault && !fatal[s];
           rec.exc_tval     = item.ins[s].word;
           if (fault || fatal[s]) begin
@@ -441,6 +456,12 @@ module decode_env
         g.dec = '0;
         e.dec = '0;
       end
+      if (!exp.check_marks) begin
+        g.rd_last  = 0;
+        e.rd_last  = 0;
+        g.acc_last = 0;
+        e.acc_last = 0;
+      end
       if (!exp.check_exc) begin
         g.serialize = 0;
         e.serialize = 0;
@@ -461,6 +482,8 @@ module decode_env
             "  exp valid %0d role %s slot %0d checked %0d grp %h ecc %0d exc %0d/%0d/%08h ser %0d op %s",
             e.valid, e.role.name(), e.slot, e.checked, e.grp, e.ifetch_ecc, e.exc_valid,
             e.exc_cause, e.exc_tval, e.serialize, e.dec.op.name());
+        $display("  got last writer %0d/%0d, expected %0d/%0d", g.rd_last, g.acc_last, e.rd_last,
+                 e.acc_last);
       end
     end
   endfunction
@@ -675,6 +698,7 @@ module decode_env
     seen_ecc    = 0;
     seen_fault  = 0;
     seen_split  = 0;
+    seen_not_last = 0;
     seen_resume = 0;
     seen_system = 0;
     foreach (modes[k]) begin
@@ -696,10 +720,11 @@ module decode_env
 
     // Refuse a random run that never reached a case
     $display(
-        "[%s] random bundles: %0d rule exceptions, %0d double errors, %0d corrected, %0d fetch faults, %0d splits, %0d resumes, %0d serialized",
-        NAME, seen_rule, seen_fatal, seen_ecc, seen_fault, seen_split, seen_resume, seen_system);
+        "[%s] random bundles: %0d rule exceptions, %0d double errors, %0d corrected, %0d fetch faults, %0d splits, %0d resumes, %0d serialized, %0d overwritten writers",
+        NAME, seen_rule, seen_fatal, seen_ecc, seen_fault, seen_split, seen_resume, seen_system,
+        seen_not_last);
     if (seen_rule == 0 || seen_fatal == 0 || seen_ecc == 0 || seen_fault == 0
-        || seen_resume == 0 || seen_system == 0
+        || seen_resume == 0 || seen_system == 0 || seen_not_last == 0
         || (SCHEME == SCHEME_PAIRED && seen_split == 0)) begin
       fail("random bundles missed a case");
     end
