@@ -148,6 +148,8 @@ module cor_core
   logic [NUM_LANES-1:0] br_valid;
   logic [NUM_LANES-1:0] br_taken;
   word_t [NUM_LANES-1:0] br_target;
+  logic [NUM_LANES-1:0] br_agrees;
+  logic ex1_fall_agrees;
   logic [NUM_LANES-1:0] div_ex2;
   logic [NUM_LANES-1:0] div_wait;
   logic [NUM_LANES-1:0] div_exc;
@@ -332,6 +334,8 @@ module cor_core
       .br_valid_o      (br_valid),
       .br_taken_o      (br_taken),
       .br_target_o     (br_target),
+      .br_agrees_o     (br_agrees),
+      .ex1_fall_agrees_o(ex1_fall_agrees),
       .div_ex2_o       (div_ex2),
       .div_wait_o      (div_wait),
       .div_exc_o       (div_exc),
@@ -474,6 +478,8 @@ module cor_core
       .br_valid_i               (br_valid),
       .br_taken_i               (br_taken),
       .br_target_i              (br_target),
+      .br_agrees_i              (br_agrees),
+      .ex1_fall_agrees_i        (ex1_fall_agrees),
       .div_wait_i               (div_wait),
       .div_ex2_i                (div_ex2),
       .div_exc_i                (div_exc),

@@ -41,6 +41,8 @@ module cor_execute
     output logic  [NUM_LANES-1:0] br_valid_o,
     output logic  [NUM_LANES-1:0] br_taken_o,
     output word_t [NUM_LANES-1:0] br_target_o,
+    output logic  [NUM_LANES-1:0] br_agrees_o,
+    output logic                  ex1_fall_agrees_o,
     output logic  [NUM_LANES-1:0] div_ex2_o,
     output logic  [NUM_LANES-1:0] div_wait_o,
     output logic  [NUM_LANES-1:0] div_exc_o,
@@ -116,6 +118,7 @@ module cor_execute
 
   // Operands
   word_t [NUM_LANES-1:0] ex1_a;
+  br_pre_t [NUM_LANES-1:0] ex1_br;
   word_t [NUM_LANES-1:0] ex1_b;
   dword_t [NUM_LANES-1:0] ex1_acc;
   logic [NUM_LANES-1:0] ex1_ecc_err;
@@ -239,6 +242,7 @@ module cor_execute
       .hold_ex1_i     (hold_ex1_i),
       .kill_ex1_i     (kill_ex1_i),
       .ex1_rec_o      (ex1_rec_o),
+      .ex1_br_o       (ex1_br),
       .ex1_a_o        (ex1_a),
       .ex1_b_o        (ex1_b),
       .ex1_acc_o      (ex1_acc),
@@ -336,6 +340,7 @@ module cor_execute
         .ex1_acc_i        (ex1_acc[lane]),
         .ex1_ecc_err_i    (ex1_ecc_err[lane] || ex1_rec_o[lane].ifetch_ecc),
         .ex1_ecc_fatal_i  (ex1_ecc_fatal[lane]),
+        .ex1_br_i         (ex1_br[lane]),
         .hold_ex1_i       (hold_ex1_i),
         .kill_ex1_i       (kill_ex1_i),
         .hold_ex2_i       (hold_ex2_i),
@@ -345,6 +350,7 @@ module cor_execute
         .br_valid_o       (br_valid_o[lane]),
         .br_taken_o       (br_taken_o[lane]),
         .br_target_o      (br_target_o[lane]),
+        .br_agrees_o      (br_agrees_o[lane]),
         .mem_req_o        (lane_mem_req[lane]),
         .csr_raddr_o      (lane_csr_raddr[lane]),
         .csr_rd_o         (lane_csr_rd[lane]),
@@ -399,6 +405,8 @@ module cor_execute
 
     assign ex2_valid_o[lane] = ex2_fwd[lane].valid;
   end
+
+  assign ex1_fall_agrees_o = ex1_br[0].fall_agrees;
 
   // Memory requests come from the main lanes of the memory slots
   for (genvar port = 0; port < NUM_MEM; port++) begin : g_mem

@@ -40,6 +40,8 @@ module cor_pipe_ctrl
     input logic      [NUM_LANES-1:0] br_valid_i,
     input logic      [NUM_LANES-1:0] br_taken_i,
     input word_t     [NUM_LANES-1:0] br_target_i,
+    input logic      [NUM_LANES-1:0] br_agrees_i,
+    input logic                      ex1_fall_agrees_i,
 
     // Rollback and fetch redirect
     input  logic  kill_all_i,
@@ -68,6 +70,8 @@ module cor_pipe_ctrl
   logic  redirect_held_q;
   logic  refetch_freeze;
   logic  mispredict_q;
+  logic  resolved_q;
+  logic  mispredict;
   logic  mispredict_left_q;
   word_t mispredict_pc_q;
 
@@ -88,9 +92,9 @@ module cor_pipe_ctrl
   // behind the branch group
   assign kill_ck_o = kill_all_i;
   assign kill_ex2_o = kill_all_i;
-  assign kill_ex1_o = kill_all_i || (mispredict_q && mispredict_left_q);
-  assign kill_rr_o = kill_all_i || mispredict_q || refetch_freeze;
-  assign kill_d_o = kill_all_i || mispredict_q;
+  assign kill_ex1_o = kill_all_i || (mispredict && mispredict_left_q);
+  assign kill_rr_o = kill_all_i || mispredict || refetch_freeze;
+  assign kill_d_o = kill_all_i || mispredict;
 
   assign ex1_leave_o = ex1_rec_i[0].valid && !hold_ex1_o && !kill_ex1_o;
 
@@ -100,13 +104,16 @@ module cor_pipe_ctrl
   logic  ex1_taken;
   word_t ex1_target;
   word_t ex1_actual_next;
-  word_t ex1_predicted_next;
   word_t ex1_bundle_base;
+  logic  ex1_branch;
+  logic  ex1_disagrees;
 
   always_comb begin
     ex1_taken = 1'b0;
     ex1_target = '0;
     ex1_exception = 1'b0;
+    ex1_branch = 1'b0;
+    ex1_disagrees = 1'b0;
     for (int lane = 0; lane < NUM_PAIRS; lane++) begin
       if (ex1_rec_i[lane].valid && ex1_rec_i[lane].role == ROLE_MAIN) begin
         ex1_exception = ex1_exception || ex1_rec_i[lane].exc_valid;
@@ -114,12 +121,20 @@ module cor_pipe_ctrl
     end
     // A taken branch to a misaligned target traps in WB, so fetch is not sent there
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      if (ex1_rec_i[lane].valid && ex1_rec_i[lane].role == ROLE_MAIN && br_valid_i[lane]
-          && br_taken_i[lane]) begin
-        ex1_taken = 1'b1;
-        ex1_target = br_target_i[lane];
-        ex1_exception = ex1_exception || br_target_i[lane][1:0] != 2'b00;
+      if (ex1_rec_i[lane].valid && ex1_rec_i[lane].role == ROLE_MAIN && br_valid_i[lane]) begin
+        ex1_branch = 1'b1;
+        ex1_disagrees = ex1_disagrees || !br_agrees_i[lane];
+        if (br_taken_i[lane]) begin
+          ex1_taken = 1'b1;
+          ex1_target = br_target_i[lane];
+          ex1_exception = ex1_exception || br_target_i[lane][1:0] != 2'b00;
+        end
       end
+    end
+
+    // Without a branch the group falls through to its next PC
+    if (!ex1_branch) begin
+      ex1_disagrees = !ex1_fall_agrees_i;
     end
   end
 
@@ -127,7 +142,6 @@ module cor_pipe_ctrl
   // A bundle-end group's next PC is the next bundle or the start of a hardware loop
   assign ex1_bundle_base = ex1_rec_i[0].grp.next_pc;
   assign ex1_actual_next = ex1_taken ? ex1_target : ex1_bundle_base;
-  assign ex1_predicted_next = ex1_rec_i[0].pred.taken ? ex1_rec_i[0].pred.target : ex1_bundle_base;
 
   // Register the mispredict as the branch group leaves EX1
   // A second group is held in EX1 only behind its own first group, where off mode would already
@@ -136,20 +150,26 @@ module cor_pipe_ctrl
   assign resolve = ex1_bundle_end && !ex1_exception && !kill_ex1_o
                    && (ex1_rec_i[0].grp.second ? ex1_new_i : ex1_leave_o);
 
+  // The disagreement and the leave are registered apart and joined after the registers, so
+  // that the pipeline hold, which decides the leave, does not meet the branch compare.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mispredict_q <= 1'b0;
+      resolved_q <= 1'b0;
       mispredict_left_q <= 1'b0;
       mispredict_pc_q <= '0;
     end else begin
-      mispredict_q <= resolve && ex1_actual_next != ex1_predicted_next;
+      mispredict_q <= ex1_bundle_end && !ex1_exception && ex1_disagrees;
+      resolved_q <= !kill_ex1_o && (ex1_rec_i[0].grp.second ? ex1_new_i : ex1_leave_o);
       mispredict_left_q <= ex1_leave_o;
       mispredict_pc_q <= ex1_actual_next;
     end
   end
 
+  assign mispredict = mispredict_q && resolved_q;
+
   // Redirect fetch, the rollback first
-  assign redirect_valid_o = rollback_redirect_valid_i || mispredict_q;
+  assign redirect_valid_o = rollback_redirect_valid_i || mispredict;
   assign redirect_pc_o = rollback_redirect_valid_i ? rollback_redirect_pc_i : mispredict_pc_q;
 
   // Skip one memory step per split bundle, in the cycle its second group leaves EX1
@@ -183,7 +203,7 @@ module cor_pipe_ctrl
       redirect_held_q <= 1'b0;
     end else if (kill_ex1_o || ex1_leave_o) begin
       redirect_held_q <= 1'b0;
-    end else if (mispredict_q && !mispredict_left_q) begin
+    end else if (mispredict && !mispredict_left_q) begin
       redirect_held_q <= 1'b1;
     end
   end
@@ -217,8 +237,12 @@ module cor_pipe_ctrl
   `COR_ASSERT(hold_covers_younger, hold_ex2_o |-> hold_ex1_o && hold_rr_o)
   `COR_ASSERT(second_group_leaves_on_skip, second_leave |-> ex1_leave_o)
   `COR_ASSERT(ex1_group_valid_uniform, ex1_rec_i[0].valid == ex1_rec_i[NUM_LANES-1].valid)
-  `COR_ASSERT(mispredict_after_resolve, mispredict_q |-> $past(resolve))
-  `COR_ASSERT(held_branch_group_kept, mispredict_q && !mispredict_left_q |-> ex1_rec_i[0].valid)
+  `COR_ASSERT(
+      disagree_is_mispredict,
+      resolve |-> ex1_disagrees == (ex1_actual_next != (ex1_rec_i[0].pred.taken ? ex1_rec_i[0].pred.target : ex1_bundle_base)))
+  `COR_ASSERT(mispredict_after_resolve, resolve && ex1_disagrees |=> mispredict)
+  `COR_ASSERT(mispredict_only_after_resolve, !(resolve && ex1_disagrees) |=> !mispredict)
+  `COR_ASSERT(held_branch_group_kept, mispredict && !mispredict_left_q |-> ex1_rec_i[0].valid)
   `COR_ASSERT(one_step_skipped_per_split, !step_o |=> step_o)
   `COR_ASSERT(freeze_over_empty_rr, refetch_freeze |-> !rr_valid_i)
   `COR_ASSERT(second_group_in_ex2, ex2_second_q |-> ex2_busy_i)

@@ -48,6 +48,7 @@ module cor_rr_stage
 
     // EX1 group toward the lanes
     output lane_rec_t [NUM_LANES-1:0] ex1_rec_o,
+    output br_pre_t   [NUM_LANES-1:0] ex1_br_o,
     output word_t     [NUM_LANES-1:0] ex1_a_o,
     output word_t     [NUM_LANES-1:0] ex1_b_o,
     output dword_t    [NUM_LANES-1:0] ex1_acc_o,
@@ -57,6 +58,7 @@ module cor_rr_stage
 );
 
   lane_rec_t [NUM_LANES-1:0] ex1_rec_q;
+  br_pre_t [NUM_LANES-1:0] br_q;
   word_t [NUM_LANES-1:0] a_q;
   word_t [NUM_LANES-1:0] b_q;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -325,6 +327,7 @@ module cor_rr_stage
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ex1_rec_q <= '0;
+      br_q <= '0;
       a_q <= '0;
       b_q <= '0;
       acc_q <= '0;
@@ -348,6 +351,7 @@ module cor_rr_stage
       ex1_rec_q <= rr_i;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         ex1_rec_q[lane].valid <= rr_i[lane].valid && !kill_rr_i;
+        br_q[lane] <= branch_pre(rr_i[lane]);
         a_keep_q[lane] <= !(|a_ex2_d[lane]) && !(|a_ck_d[lane]);
         b_keep_q[lane] <= !(|b_ex2_d[lane]) && !(|b_ck_d[lane]);
         acc_keep_q[lane] <= !(|acc_ck_d[lane]);
@@ -380,6 +384,7 @@ module cor_rr_stage
   end
 
   assign ex1_rec_o = ex1_rec_q;
+  assign ex1_br_o = br_q;
   assign ex1_a_o = ex1_a;
   assign ex1_b_o = ex1_b;
   assign ex1_acc_o = ex1_acc;

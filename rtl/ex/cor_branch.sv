@@ -5,31 +5,47 @@
 module cor_branch
   import cor_pkg::*;
 (
-    input  op_e   op_i,
-    input  word_t a_i,
-    input  word_t b_i,
-    input  word_t imm_i,
-    input  word_t pc_i,
-    output logic  taken_o,
-    output word_t target_o,
-    output word_t link_o,
-    output logic  misaligned_o
+    input  op_e     op_i,
+    input  word_t   a_i,
+    input  word_t   b_i,
+    input  word_t   imm_i,
+    input  word_t   pc_i,
+    input  br_pre_t pre_i,
+    output logic    taken_o,
+    output word_t   target_o,
+    output word_t   link_o,
+    output logic    misaligned_o,
+    output logic    agrees_o
 );
 
   logic  equal;
   logic  less_signed;
   logic  less_unsigned;
-  word_t pc_target;
+  logic  is_jalr;
+  word_t register_sum;
   word_t register_target;
+  word_t expected;
+  logic  [XLEN-2:0] carries;
+  logic  jalr_agrees;
 
   assign equal = a_i == b_i;
   assign less_signed = $signed(a_i) < $signed(b_i);
   assign less_unsigned = a_i < b_i;
+  assign is_jalr = op_i == OP_JALR;
 
-  // Compute the targets
-  assign pc_target = pc_i + imm_i;
-  assign register_target = (a_i + imm_i) & ~word_t'(1);
+  // Take the direct target from RR, add only the register target
+  assign register_sum = a_i + imm_i;
+  assign register_target = register_sum & ~word_t'(1);
   assign link_o = pc_i + word_t'(4);
+
+  // Compare the register target with the prediction beside the add
+  // The sum equals the expected word exactly when the carry each bit needs is the carry that the
+  // bit below produces, so no carry chain sits in front of the compare. Bit 0 is cleared by JALR
+  // and is therefore taken from the operands.
+  assign expected = {pre_i.predicted[XLEN-1:1], a_i[0] ^ imm_i[0]};
+  assign carries = (a_i[XLEN-2:0] & imm_i[XLEN-2:0])
+                   | ((a_i[XLEN-2:0] | imm_i[XLEN-2:0]) & ~expected[XLEN-2:0]);
+  assign jalr_agrees = (a_i ^ imm_i ^ expected) == {carries, 1'b0};
 
   // Resolve the condition
   always_comb begin
@@ -46,10 +62,21 @@ module cor_branch
     endcase
   end
 
-  assign target_o = (op_i == OP_JALR) ? register_target : pc_target;
+  assign target_o = is_jalr ? register_target : pre_i.target;
 
   // Only a taken branch can fault on its target
-  assign misaligned_o = taken_o && (target_o[1:0] != 2'b00);
+  assign misaligned_o = taken_o && (is_jalr ? register_sum[1] : pre_i.target_misaligned);
+
+  // Pick the precomputed agreement of the outcome
+  always_comb begin
+    if (is_jalr) begin
+      agrees_o = jalr_agrees;
+    end else if (taken_o) begin
+      agrees_o = pre_i.target_agrees;
+    end else begin
+      agrees_o = pre_i.fall_agrees;
+    end
+  end
 
   `COR_STATIC_ASSERT(gen_xlen_check, XLEN == 32, "cor_branch: the link is pc + 4")
 

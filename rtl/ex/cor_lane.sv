@@ -32,6 +32,7 @@ module cor_lane
     input dword_t    ex1_acc_i,
     input logic      ex1_ecc_err_i,
     input logic      ex1_ecc_fatal_i,
+    input br_pre_t   ex1_br_i,
 
     // Hold and kill
     input logic hold_ex1_i,
@@ -45,6 +46,7 @@ module cor_lane
     output logic     br_valid_o,
     output logic     br_taken_o,
     output word_t    br_target_o,
+    output logic     br_agrees_o,
     output mem_req_t mem_req_o,
 
     // CSR read in EX1
@@ -119,6 +121,7 @@ module cor_lane
   word_t           branch_target;
   word_t           branch_link;
   logic            branch_misaligned;
+  logic            branch_agrees;
   logic            div_valid;
   logic            div_leave;
   logic            div_block;
@@ -198,10 +201,12 @@ module cor_lane
       .b_i         (ex1_b_i),
       .imm_i       (dec.imm),
       .pc_i        (slot_pc),
+      .pre_i       (ex1_br_i),
       .taken_o     (branch_taken),
       .target_o    (branch_target),
       .link_o      (branch_link),
-      .misaligned_o(branch_misaligned)
+      .misaligned_o(branch_misaligned),
+      .agrees_o    (branch_agrees)
   );
 
   // Generate the address and check it
@@ -308,6 +313,7 @@ module cor_lane
   assign br_valid_o = work && is_branch && !ex1_rec_i.exc_valid;
   assign br_taken_o = branch_taken;
   assign br_target_o = branch_target;
+  assign br_agrees_o = branch_agrees;
 
   // Run the divider
   // A divide starts in EX1 and its group waits for the quotient in EX2. The second group of a
@@ -538,6 +544,11 @@ module cor_lane
               mem_req_o.valid |-> !ex1_exc_valid && !mem_misaligned
                                   && (mem_in_dtcm || mem_in_window || mem_in_device))
   `COR_ASSERT(a_lane_wait_needs_divide, div_wait_o |-> ex2_div && ex2_valid_q)
+  `COR_ASSERT(a_lane_direct_target, work && is_branch && op != OP_JALR |-> branch_target == slot_pc + dec.imm)
+  `COR_ASSERT(a_lane_branch_agrees,
+              work && is_branch |-> branch_agrees == ((branch_taken ? branch_target : ex1_rec_i.grp.next_pc)
+                                                      == (ex1_rec_i.pred.taken ? ex1_rec_i.pred.target
+                                                                               : ex1_rec_i.grp.next_pc)))
   `COR_ASSERT(a_lane_killed_leaves_ex2, kill_ex2_i || (kill_ex1_i && !hold_ex2_i) |=> !ex2_valid_q)
 
 endmodule

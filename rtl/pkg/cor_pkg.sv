@@ -342,6 +342,31 @@ package cor_pkg;
     logic acc_last;
   } lane_rec_t;
 
+  // Branch parts computed in RR from the lane record
+  // The next PC that fetch predicted, a direct branch's target and whether each of the two
+  // possible outcomes agrees with the prediction, so that EX1 only picks one of them.
+  typedef struct packed {
+    word_t predicted;
+    word_t target;
+    logic target_misaligned;
+    logic target_agrees;
+    logic fall_agrees;
+  } br_pre_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic br_pre_t branch_pre(lane_rec_t rec);
+    br_pre_t pre;
+    word_t slot_pc;
+    slot_pc = rec.grp.bundle_pc + {{(XLEN - SLOT_W - 2) {1'b0}}, rec.slot, 2'b00};
+    pre.predicted = rec.pred.taken ? rec.pred.target : rec.grp.next_pc;
+    pre.target = slot_pc + rec.dec.imm;
+    pre.target_misaligned = pre.target[1:0] != 2'b00;
+    pre.target_agrees = pre.target == pre.predicted;
+    pre.fall_agrees = rec.grp.next_pc == pre.predicted;
+    return pre;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Result of a lane as the checker sees it in CK
   typedef struct packed {
     logic valid;

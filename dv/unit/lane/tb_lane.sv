@@ -41,6 +41,10 @@ module tb_lane;
   logic      rst_n;
 
   lane_rec_t ex1_rec;
+  br_pre_t   ex1_br;
+  logic      br_agrees_a;
+  logic      br_agrees_b;
+  logic      br_agrees_c;
   word_t     ex1_a;
   word_t     ex1_b;
   dword_t    ex1_acc;
@@ -59,6 +63,18 @@ module tb_lane;
   logic      mem_wait;
   mem_rsp_t  mem_rsp;
   dword_t    ex2_acc;
+
+  // Drive the branch parts that RR computes ahead of EX1
+  word_t pre_slot_pc;
+
+  always_comb begin
+    pre_slot_pc = ex1_rec.grp.bundle_pc + 32'(ex1_rec.slot) * 4;
+    ex1_br.predicted = ex1_rec.pred.taken ? ex1_rec.pred.target : ex1_rec.grp.next_pc;
+    ex1_br.target = pre_slot_pc + ex1_rec.dec.imm;
+    ex1_br.target_misaligned = ex1_br.target % 4 != 0;
+    ex1_br.target_agrees = ex1_br.target == ex1_br.predicted;
+    ex1_br.fall_agrees = ex1_rec.grp.next_pc == ex1_br.predicted;
+  end
 
   // Outputs of the lane with every unit (A), its partner (C) and the plain lane (B)
   logic div_ex2_a, div_ex2_b, div_ex2_c;
@@ -101,6 +117,7 @@ module tb_lane;
       .clk_i           (clk),
       .rst_ni          (rst_n),
       .ex1_rec_i       (ex1_rec),
+      .ex1_br_i       (ex1_br),
       .ex1_a_i         (ex1_a),
       .ex1_b_i         (ex1_b),
       .ex1_acc_i       (ex1_acc),
@@ -115,6 +132,7 @@ module tb_lane;
       .br_valid_o      (br_valid_a),
       .br_taken_o      (br_taken_a),
       .br_target_o     (br_target_a),
+      .br_agrees_o     (br_agrees_a),
       .mem_req_o       (mem_req_a),
       .csr_raddr_o     (csr_raddr_a),
       .csr_rd_o        (csr_rd_a),
@@ -156,6 +174,7 @@ module tb_lane;
       .clk_i           (clk),
       .rst_ni          (rst_n),
       .ex1_rec_i       (ex1_rec),
+      .ex1_br_i       (ex1_br),
       .ex1_a_i         (ex1_a),
       .ex1_b_i         (ex1_b),
       .ex1_acc_i       (ex1_acc),
@@ -170,6 +189,7 @@ module tb_lane;
       .br_valid_o      (br_valid_b),
       .br_taken_o      (br_taken_b),
       .br_target_o     (br_target_b),
+      .br_agrees_o     (br_agrees_b),
       .mem_req_o       (mem_req_b),
       .csr_raddr_o     (csr_raddr_b),
       .csr_rd_o        (csr_rd_b),
@@ -210,6 +230,7 @@ module tb_lane;
       .clk_i            (clk),
       .rst_ni           (rst_n),
       .ex1_rec_i        (ex1_rec),
+      .ex1_br_i        (ex1_br),
       .ex1_a_i          (ex1_a),
       .ex1_b_i          (ex1_b),
       .ex1_acc_i        (ex1_acc),
@@ -224,6 +245,7 @@ module tb_lane;
       .br_valid_o       (br_valid_c),
       .br_taken_o       (br_taken_c),
       .br_target_o      (br_target_c),
+      .br_agrees_o      (br_agrees_c),
       .mem_req_o        (mem_req_c),
       .csr_raddr_o      (csr_raddr_c),
       .csr_rd_o         (csr_rd_c),
@@ -262,6 +284,7 @@ module tb_lane;
   int checked_records;
   int class_count     [NUM_CLASSES];
   int div_fresh, div_reused, kills, resets;
+  int branch_agreed, branch_disagreed;
   int pending_replay[$];
 
   // Divider model, one owner per stage and one kept result per engine
@@ -481,6 +504,17 @@ module tb_lane;
         s.rec.dec.imm   = word_t'($signed(13'($urandom()))) & ~32'h1;
         if ($urandom_range(0, 3) != 0) s.rec.dec.imm &= ~32'h3;
         if ($urandom_range(0, 2) == 0) s.b = s.a;
+
+        // Predict the real target or the fall-through now and then, so both agree
+        r = $urandom_range(0, 3);
+        if (r == 0) begin
+          s.rec.pred.taken  = 1'b1;
+          s.rec.pred.target = (op == OP_JALR) ? ((s.a + s.rec.dec.imm) & ~32'h1) :
+              s.rec.grp.bundle_pc + 32'(s.rec.slot) * 4 + s.rec.dec.imm;
+        end else if (r == 1) begin
+          s.rec.pred.taken  = 1'b1;
+          s.rec.pred.target = s.rec.grp.next_pc;
+        end
       end
       CLASS_LOAD, CLASS_STORE: begin
         s.rec.dec.rd_we = (c == CLASS_LOAD) && s.rec.dec.rd != 0;
@@ -861,6 +895,19 @@ module tb_lane;
         (ea.rec.br_taken && br_target_a !== ea.rec.br_target))) begin
       fail($sformatf("branch outcome differs (op %s)", s.rec.dec.op.name()));
     end
+    if (ea.branch_valid) begin
+      word_t predicted_next;
+      word_t actual_next;
+      predicted_next = s.rec.pred.taken ? s.rec.pred.target : s.rec.grp.next_pc;
+      actual_next = ea.rec.br_taken ? ea.rec.br_target : s.rec.grp.next_pc;
+      if (br_agrees_a !== (predicted_next == actual_next)
+          || br_agrees_c !== (predicted_next == actual_next)) begin
+        fail($sformatf("branch agreement with the prediction differs (op %s)",
+                       s.rec.dec.op.name()));
+      end
+      if (predicted_next == actual_next) branch_agreed++;
+      else branch_disagreed++;
+    end
     if (csr_rd_a !== (ea.csr_read && !kill_ex1) || (ea.csr_read && csr_raddr_a !== s.rec.dec.csr)) begin
       fail("CSR read request differs");
     end
@@ -1041,6 +1088,8 @@ module tb_lane;
     cycle = 0;
     checked_records = 0;
     div_fresh = 0;
+    branch_agreed = 0;
+    branch_disagreed = 0;
     div_reused = 0;
     kills = 0;
     resets = 0;
@@ -1139,6 +1188,11 @@ module tb_lane;
     end
     $display("tb_lane: %0d split divide bundles replayed from the rem slot, %0d reused the remainder",
              split_replays, split_reuses);
+    $display("tb_lane: %0d branches agreed with the prediction, %0d disagreed", branch_agreed,
+             branch_disagreed);
+    if (branch_agreed < 100 || branch_disagreed < 100) begin
+      fail("branch agreement or disagreement was checked fewer than 100 times");
+    end
     if (split_reuses == 0 || div_reused == 0 || div_restarts == 0 || captures == 0 || resets == 0 || kills == 0) begin
       fail("divide reuse, divider restart, EX2 capture, reset or kill never happened");
     end
