@@ -58,6 +58,10 @@ module cor_rr_stage
 );
 
   lane_rec_t [NUM_LANES-1:0] ex1_rec_q;
+  // The valid bits of the data copy are replaced by their own register
+  /* verilator lint_off UNUSEDSIGNAL */
+  lane_rec_t [NUM_LANES-1:0] ex1_data_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   br_pre_t [NUM_LANES-1:0] br_q;
   word_t [NUM_LANES-1:0] a_q;
   word_t [NUM_LANES-1:0] b_q;
@@ -322,18 +326,37 @@ module cor_rr_stage
     assign ex2_ready[src] = ex2_fwd_i[src].ready;
   end
   // EX1 register
-  // A group held in EX1 keeps its EX2 selects, because the EX2 group is held with it. The
-  // result it took from CK is kept in the operand register, since CK empties behind the hold.
+  // A kill clears the valid bits only, so the data registers load on the hold alone. A group
+  // held in EX1 keeps its EX2 selects, because the EX2 group is held with it. The result it
+  // took from CK is kept in the operand register, since CK empties behind the hold.
+  logic [NUM_LANES-1:0] ex1_valid_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ex1_rec_q <= '0;
+      ex1_valid_q <= '0;
+      ex1_new_q <= 1'b0;
+    end else if (kill_ex1_i) begin
+      ex1_valid_q <= '0;
+      ex1_new_q <= 1'b0;
+    end else if (!hold_ex1_i) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        ex1_valid_q[lane] <= rr_i[lane].valid && !kill_rr_i;
+      end
+      ex1_new_q <= rr_i[0].valid && !kill_rr_i;
+    end else begin
+      ex1_new_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ex1_data_q <= '0;
       br_q <= '0;
       a_q <= '0;
       b_q <= '0;
       acc_q <= '0;
       ecc_err_q <= '0;
       ecc_fatal_q <= '0;
-      ex1_new_q <= 1'b0;
       a_ex2_q <= '0;
       a_ck_q <= '0;
       b_ex2_q <= '0;
@@ -342,15 +365,9 @@ module cor_rr_stage
       a_keep_q <= '1;
       b_keep_q <= '1;
       acc_keep_q <= '1;
-    end else if (kill_ex1_i) begin
-      for (int lane = 0; lane < NUM_LANES; lane++) begin
-        ex1_rec_q[lane].valid <= 1'b0;
-      end
-      ex1_new_q <= 1'b0;
     end else if (!hold_ex1_i) begin
-      ex1_rec_q <= rr_i;
+      ex1_data_q <= rr_i;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        ex1_rec_q[lane].valid <= rr_i[lane].valid && !kill_rr_i;
         br_q[lane] <= branch_pre(rr_i[lane]);
         a_keep_q[lane] <= !(|a_ex2_d[lane]) && !(|a_ck_d[lane]);
         b_keep_q[lane] <= !(|b_ex2_d[lane]) && !(|b_ck_d[lane]);
@@ -361,7 +378,6 @@ module cor_rr_stage
       acc_q <= rr_acc;
       ecc_err_q <= rr_ecc_err;
       ecc_fatal_q <= rr_ecc_fatal;
-      ex1_new_q <= rr_i[0].valid && !kill_rr_i;
       a_ex2_q <= a_ex2_d;
       a_ck_q <= a_ck_d;
       b_ex2_q <= b_ex2_d;
@@ -371,7 +387,6 @@ module cor_rr_stage
       a_q <= ex1_a;
       b_q <= ex1_b;
       acc_q <= ex1_acc;
-      ex1_new_q <= 1'b0;
       a_ck_q <= '0;
       b_ck_q <= '0;
       acc_ck_q <= '0;
@@ -380,6 +395,13 @@ module cor_rr_stage
         b_keep_q[lane] <= !(|b_ex2_q[lane]);
         acc_keep_q[lane] <= 1'b1;
       end
+    end
+  end
+
+  always_comb begin
+    ex1_rec_q = ex1_data_q;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      ex1_rec_q[lane].valid = ex1_valid_q[lane];
     end
   end
 

@@ -505,17 +505,38 @@ module cor_decode
   end
 
   // RR register
+  // A kill clears the valid bits only, so the records load on the hold alone.
   lane_rec_t [NUM_LANES-1:0] rr_q;
+  // The valid bits of the data copy are replaced by their own register
+  /* verilator lint_off UNUSEDSIGNAL */
+  lane_rec_t [NUM_LANES-1:0] rr_data_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      [NUM_LANES-1:0] rr_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rr_q <= '0;
+      rr_valid_q <= '0;
     end else if (kill_rr_i) begin
-      for (int unsigned l = 0; l < NUM_LANES; l++) begin
-        rr_q[l].valid <= 1'b0;
-      end
+      rr_valid_q <= '0;
     end else if (!hold_rr_i) begin
-      rr_q <= rec;
+      for (int unsigned l = 0; l < NUM_LANES; l++) begin
+        rr_valid_q[l] <= rec[l].valid;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rr_data_q <= '0;
+    end else if (!hold_rr_i) begin
+      rr_data_q <= rec;
+    end
+  end
+
+  always_comb begin
+    rr_q = rr_data_q;
+    for (int unsigned l = 0; l < NUM_LANES; l++) begin
+      rr_q[l].valid = rr_valid_q[l];
     end
   end
 
