@@ -336,23 +336,29 @@ module cor_lsu
   /* verilator lint_on PINCONNECTEMPTY */
 
   // EX2 store register
+  // The valid bit and the kind of each access are held in three copies, because a flip of
+  // either would allocate a store that never commits, or drop one that does, and the store
+  // path has no second copy to disagree with.
+  for (genvar m = 0; m < NUM_MEM; m++) begin : gen_ex2_flags
+    cor_tmr_hold #(
+        .WIDTH(1)
+    ) u_valid (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .en_i  (kill_ex2_i || !hold_ex2_i),
+        .d_i   (!kill_ex2_i && ex1_leave && ex1_req_i[m].valid),
+        .q_o   (ex2_valid_q[m])
+    );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ex2_valid_q  <= '0;
-      ex2_store_q  <= '0;
-      ex2_load_q   <= '0;
-      ex2_window_q <= '0;
-    end else if (kill_ex2_i) begin
-      ex2_valid_q <= '0;
-    end else if (!hold_ex2_i) begin
-      for (int unsigned m = 0; m < NUM_MEM; m++) begin
-        ex2_valid_q[m]  <= ex1_leave && ex1_req_i[m].valid;
-        ex2_store_q[m]  <= ex1_req_i[m].store;
-        ex2_load_q[m]   <= ex1_req_i[m].load;
-        ex2_window_q[m] <= ex1_window[m];
-      end
-    end
+    cor_tmr_hold #(
+        .WIDTH(3)
+    ) u_access (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .en_i  (!kill_ex2_i && !hold_ex2_i),
+        .d_i   ({ex1_req_i[m].store, ex1_req_i[m].load, ex1_window[m]}),
+        .q_o   ({ex2_store_q[m], ex2_load_q[m], ex2_window_q[m]})
+    );
   end
 
   always_ff @(posedge clk_i) begin
