@@ -446,9 +446,9 @@ module cor_lane
     end
   end
 
-  // Load the EX2 record on the hold alone, a kill only clears the valid bit
+  // Load the EX2 record only with a group
   always_ff @(posedge clk_i) begin
-    if (!hold_ex2_i) begin
+    if (!hold_ex2_i && ex1_advance) begin
       ex2_q <= ex2_d;
       ex2_rd_last_q <= ex1_rec_i.rd_last;
       ex2_acc_last_q <= ex1_rec_i.acc_last;
