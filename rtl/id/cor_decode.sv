@@ -281,7 +281,9 @@ module cor_decode
   end
 
   // Mark the last writer of each register in the bundle
-  // A later bypass then finds at most one writer per stage without comparing slots.
+  // A later bypass then finds at most one writer per stage without comparing slots. The marks
+  // leave out the steering: every slot after an issued one is issued unless it is a NOP, and a
+  // NOP writes neither a register other than x0 nor an accumulator.
   logic [MAX_SLOTS-1:0] rd_last;
   logic [MAX_SLOTS-1:0] acc_last;
 
@@ -290,11 +292,11 @@ module cor_decode
       rd_last[s]  = 1'b1;
       acc_last[s] = 1'b1;
       for (int unsigned later = s + 1; later < MAX_SLOTS; later++) begin
-        if (active[later] && slot_dec[later].rd_we && slot_dec[later].rd == slot_dec[s].rd) begin
+        if (slot_dec[later].rd_we && slot_dec[later].rd == slot_dec[s].rd
+            && slot_dec[s].rd != '0) begin
           rd_last[s] = 1'b0;
         end
-        if (active[later] && slot_dec[later].acc_we
-            && slot_dec[later].acc == slot_dec[s].acc) begin
+        if (slot_dec[later].acc_we && slot_dec[later].acc == slot_dec[s].acc) begin
           acc_last[s] = 1'b0;
         end
       end

@@ -390,7 +390,9 @@ module decode_env
           rec.rd_last      = 1;
           rec.acc_last     = 1;
           for (int later = s + 1; later < NUM_SLOTS; later++) begin
-            if (live[later] && d[later].rd_we && d[later].rd == d[s].rd) rec.rd_last = 0;
+            if (live[later] && d[later].rd_we && d[later].rd == d[s].rd && d[s].rd != 0) begin
+              rec.rd_last = 0;
+            end
             if (live[later] && d[later].acc_we && d[later].acc == d[s].acc) rec.acc_last = 0;
           end
           seen_not_last += !rec.rd_last || !rec.acc_last;
