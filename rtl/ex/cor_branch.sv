@@ -28,13 +28,37 @@ module cor_branch
   logic  [XLEN-2:0] carries;
   logic  jalr_agrees;
 
+  // Add two words with a Kogge-Stone carry tree
+  function automatic word_t prefix_add(word_t x, word_t y);
+    word_t generate_bits;
+    word_t propagate_bits;
+    word_t next_generate;
+    word_t next_propagate;
+    generate_bits  = x & y;
+    propagate_bits = x ^ y;
+    for (int distance = 1; distance < XLEN; distance = distance * 2) begin
+      next_generate  = generate_bits;
+      next_propagate = propagate_bits;
+      for (int bit_index = distance; bit_index < XLEN; bit_index++) begin
+        next_generate[bit_index] = generate_bits[bit_index]
+                                   | (propagate_bits[bit_index] & generate_bits[bit_index-distance]);
+        next_propagate[bit_index] = propagate_bits[bit_index] & propagate_bits[bit_index-distance];
+      end
+      generate_bits  = next_generate;
+      propagate_bits = next_propagate;
+    end
+    return (x ^ y) ^ {generate_bits[XLEN-2:0], 1'b0};
+  endfunction
+
   assign equal = a_i == b_i;
   assign less_signed = $signed(a_i) < $signed(b_i);
   assign less_unsigned = a_i < b_i;
   assign is_jalr = op_i == OP_JALR;
 
   // Take the direct target from RR, add only the register target
-  assign register_sum = a_i + imm_i;
+  // The sum is formed as a parallel prefix, because synthesis builds a plain add as a ripple
+  // chain, and the register target reaches the mispredict PC register in the same cycle.
+  assign register_sum = prefix_add(a_i, imm_i);
   assign register_target = register_sum & ~word_t'(1);
   assign link_o = pc_i + word_t'(4);
 
