@@ -364,7 +364,11 @@ Branches
 
 The BTB predicts taken branches and jumps in F1, so a correctly predicted taken branch costs
 no cycle. Branches resolve in EX1. A mispredicted branch redirects fetch one cycle later
-through a register, so a mispredict costs 4 cycles. The redirect is taken in the cycle the
+through a register, so a mispredict costs 4 cycles. RR computes from each lane record the
+predicted next PC, a direct branch's target, and whether the target and the fall-through each
+equal the prediction, and registers them with the group. EX1 then only evaluates the condition
+and, for JALR, the register target, whose equality with the prediction is tested beside its
+add. The redirect is taken in the cycle the
 branch's group leaves EX1, so a branch held behind a waiting divide redirects when the divide
 is done, in every mode. The second group of a split bundle is held in EX1 only behind its own
 first group, so it redirects in its first EX1 cycle and stays there until it can move on. The
@@ -396,10 +400,23 @@ accumulator operands. A group in EX2 takes its load data (with forwarded store d
 slot-0 merge) and its multiply-accumulate results in its first EX2 cycle without a memory
 wait, and keeps them while it waits for a quotient.
 
-The youngest older writer of a register wins, and inside one group the writer in the higher
+The youngest older writer of a register wins, and inside one bundle the writer in the highest
 slot wins. A shadow lane takes every bypassed operand from the producer's shadow copy when the
 producer was checked, and from the main copy otherwise. Main and shadow copies of every result
 travel to WB for this purpose, so a flip in either copy makes the consumer pair disagree.
+
+The EX1 bypass is decided one cycle early. D marks in each lane record whether its slot is the
+last writer of its destination register and of its accumulator in the bundle, counting only
+the issued slots. In RR every lane compares its own source registers with the destinations of
+the marked writers in EX1 and EX2, which are the groups that will sit in EX2 and CK when the RR
+group enters EX1, and registers the outcome beside the operand as a one-hot select: one bit per
+EX2 lane, one per CK lane, and one for the value read in RR. An EX2 writer takes precedence
+over a CK writer. EX1 then forms each GPR operand as an AND-OR of the EX2 and CK results and
+the operand register, and each accumulator operand from the CK results and the operand
+register. While a group is held in EX1, the EX2 group is held with it and keeps its select,
+and a value taken from CK is moved into the operand register, because CK empties behind the
+hold. The marks change no result, since a register that two slots of a bundle write ends with
+the higher slot's value.
 
 Checking modes and issue groups
 -------------------------------

@@ -79,6 +79,64 @@ tool's own forecast of the same netlist after placement, clock tree and bufferin
 for comparison only. Run times depend on the load of the machine. Note that a small change of the RTL can move both figures by some tens of
 picoseconds either way.
 
+Pipeline rules
+--------------
+
+Three rules keep the paths of the pipeline stages short. They are described below as they are
+built. The bypass, hold and branch behaviour that software sees is that of the specification,
+and no latency changed.
+
+EX1 operand selects
+~~~~~~~~~~~~~~~~~~~
+
+EX1 starts from registers. D marks each lane record when its slot is the last writer of its
+destination register and of its accumulator in the bundle. In RR each lane compares its own
+source registers with the marked destinations of the groups in EX1 and EX2, which will be in
+EX2 and CK when the RR group moves on, and registers the result as a one-hot select beside the
+operand (``cor_rr_stage``). EX1 then sees an AND-OR of registered results in front of its ALU,
+branch unit, address adder and multiplier, with no register or slot compare. Each lane
+computes its selects from its own record, so a flipped select makes the pair disagree, and a
+shadow lane selects the shadow copy of a checked producer. A group held in EX1 keeps its EX2
+select, because the EX2 group is held with it, and moves the value it took from CK into the
+operand register.
+
+Every select is asserted to be one-hot, and in simulation the selected value is compared with
+a pick by slot over the same sources. The RR bypass over the register-file read still compares
+slot numbers. Its path meets the clock with margin, so it was left as it was.
+
+Holds and kills
+~~~~~~~~~~~~~~~
+
+The pipeline holds are formed from registered state (the bank wait in EX2, the divide wait,
+the store buffer's partial overlap and the device and window waits), but not yet from a
+register of their own, so each hold is a cone of several levels in front of a net of several
+thousand enables. Two parts of that cone were taken out. The skip of a divide behind an older
+slot's exception is decided as the group enters EX2 and held in a register per lane, which
+removes the slot compare of the EX2 records. A held load word in the load-store unit takes a
+bank write one cycle late from a register, so the bank grant no longer reaches it.
+
+The rest of the cone is not known a cycle ahead. The divide wait is formed from the divider's
+state and a compare of the two lanes' quotients in the same cycle, and the store buffer's
+partial overlap, the window wait and the device wait are found in EX2 from the EX2 address.
+Turning them into waits of a later stage is a change of the EX2 and CK load path that has
+not been made.
+
+A kill clears valid bits only in the RR and EX1 registers, whose records, operands, selects
+and branch parts load on the hold alone. The multiplier's partial products and the
+accumulator operand also load on the hold alone, and the EX2 capture and the CK payload load
+without the hold. The EX2 record still loads only with a group.
+
+Branch resolution
+~~~~~~~~~~~~~~~~~
+
+RR computes from each lane record the predicted next PC, a direct branch's target and
+whether the target and the fall-through each equal the prediction, and registers them with
+the group. EX1 evaluates the condition and, for JALR, the register target. Whether that
+target equals the prediction is tested beside the add, without the carry chain, from the
+identity that a sum equals a given word exactly when the carry that each bit needs is the
+carry that the bit below produces. The mispredict register (``mispredict_q`` of
+``cor_pipe_ctrl``) then takes a few gates of these.
+
 Results
 -------
 
