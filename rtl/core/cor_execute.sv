@@ -41,6 +41,8 @@ module cor_execute
     output logic  [NUM_LANES-1:0] br_valid_o,
     output logic  [NUM_LANES-1:0] br_taken_o,
     output word_t [NUM_LANES-1:0] br_target_o,
+    output logic  [NUM_LANES-1:0] br_agrees_o,
+    output logic                  ex1_fall_agrees_o,
     output logic  [NUM_LANES-1:0] div_ex2_o,
     output logic  [NUM_LANES-1:0] div_wait_o,
     output logic  [NUM_LANES-1:0] div_exc_o,
@@ -116,6 +118,7 @@ module cor_execute
 
   // Operands
   word_t [NUM_LANES-1:0] ex1_a;
+  br_pre_t [NUM_LANES-1:0] ex1_br;
   word_t [NUM_LANES-1:0] ex1_b;
   dword_t [NUM_LANES-1:0] ex1_acc;
   logic [NUM_LANES-1:0] ex1_ecc_err;
@@ -123,6 +126,9 @@ module cor_execute
 
   // Bypass views
   fwd_t [NUM_LANES-1:0] ex2_fwd;
+  acc_fwd_t [NUM_LANES-1:0] ex2_acc_fwd;
+  logic [NUM_LANES-1:0] ex2_rd_last;
+  logic [NUM_LANES-1:0] ex2_acc_last;
   fwd_t [NUM_LANES-1:0] ck_fwd;
   acc_fwd_t [NUM_LANES-1:0] ck_acc_fwd;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -159,6 +165,7 @@ module cor_execute
   // Divider engines of the lanes
   logic [NUM_LANES-1:0] div_done;
   logic [NUM_LANES-1:0] div_skip;
+  logic [NUM_LANES-1:0] ex1_exc;
   word_t [NUM_LANES-1:0] div_result;
 
   // CSR port
@@ -225,6 +232,9 @@ module cor_execute
       .acc_rfatal_i   (acc_rfatal),
       .acc_rtaken_o   (acc_rtaken),
       .ex2_fwd_i      (ex2_fwd),
+      .ex2_acc_fwd_i  (ex2_acc_fwd),
+      .ex2_rd_last_i  (ex2_rd_last),
+      .ex2_acc_last_i (ex2_acc_last),
       .ck_fwd_i       (ck_fwd),
       .wb_fwd_i       (wb_fwd_i),
       .ck_acc_fwd_i   (ck_acc_fwd),
@@ -232,6 +242,7 @@ module cor_execute
       .hold_ex1_i     (hold_ex1_i),
       .kill_ex1_i     (kill_ex1_i),
       .ex1_rec_o      (ex1_rec_o),
+      .ex1_br_o       (ex1_br),
       .ex1_a_o        (ex1_a),
       .ex1_b_o        (ex1_b),
       .ex1_acc_o      (ex1_acc),
@@ -329,6 +340,7 @@ module cor_execute
         .ex1_acc_i        (ex1_acc[lane]),
         .ex1_ecc_err_i    (ex1_ecc_err[lane] || ex1_rec_o[lane].ifetch_ecc),
         .ex1_ecc_fatal_i  (ex1_ecc_fatal[lane]),
+        .ex1_br_i         (ex1_br[lane]),
         .hold_ex1_i       (hold_ex1_i),
         .kill_ex1_i       (kill_ex1_i),
         .hold_ex2_i       (hold_ex2_i),
@@ -338,6 +350,7 @@ module cor_execute
         .br_valid_o       (br_valid_o[lane]),
         .br_taken_o       (br_taken_o[lane]),
         .br_target_o      (br_target_o[lane]),
+        .br_agrees_o      (br_agrees_o[lane]),
         .mem_req_o        (lane_mem_req[lane]),
         .csr_raddr_o      (lane_csr_raddr[lane]),
         .csr_rd_o         (lane_csr_rd[lane]),
@@ -356,12 +369,16 @@ module cor_execute
         .div_result_o     (div_result[lane]),
         .div_wait_o       (div_wait_o[lane]),
         .div_exc_o        (div_exc_o[lane]),
+        .ex1_exc_o        (ex1_exc[lane]),
         .div_skip_i       (div_skip[lane]),
         .mem_rsp_i        (lane_rsp),
         .mem_wait_i       (mem_wait_i),
         .ex2_acc_base_o   (ex2_acc_base[lane]),
         .ex2_acc_i        (ex2_acc[lane]),
         .ex2_fwd_o        (ex2_fwd[lane]),
+        .ex2_acc_fwd_o    (ex2_acc_fwd[lane]),
+        .ex2_rd_last_o    (ex2_rd_last[lane]),
+        .ex2_acc_last_o   (ex2_acc_last[lane]),
         .ck_fwd_o         (ck_fwd[lane]),
         .ck_acc_fwd_o     (ck_acc_fwd[lane]),
         .ck_rec_o         (ck_rec_o[lane])
@@ -388,6 +405,8 @@ module cor_execute
 
     assign ex2_valid_o[lane] = ex2_fwd[lane].valid;
   end
+
+  assign ex1_fall_agrees_o = ex1_br[0].fall_agrees;
 
   // Memory requests come from the main lanes of the memory slots
   for (genvar port = 0; port < NUM_MEM; port++) begin : g_mem
@@ -424,16 +443,52 @@ module cor_execute
   end
 
   // Skip the divides of an EX2 group behind an older slot's exception
+  // The skip is decided as the group enters EX2 and held in a register per lane, because it
+  // feeds the divide wait and with it every pipeline hold.
+  logic [NUM_LANES-1:0] skip_d;
+  logic [NUM_LANES-1:0] skip_q;
+
   always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      div_skip[lane] = 1'b0;
+      skip_d[lane] = 1'b0;
       for (int other = 0; other < NUM_LANES; other++) begin
-        if (div_exc_o[other] && ex2_fwd[other].slot < ex2_fwd[lane].slot) begin
-          div_skip[lane] = 1'b1;
+        if (ex1_exc[other] && ex1_rec_o[other].slot < ex1_rec_o[lane].slot) begin
+          skip_d[lane] = 1'b1;
         end
       end
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skip_q <= '0;
+    end else if (kill_ex2_i) begin
+      skip_q <= '0;
+    end else if (!hold_ex2_i) begin
+      skip_q <= (hold_ex1_i || kill_ex1_i) ? '0 : skip_d;
+    end
+  end
+
+  assign div_skip = skip_q;
+
+`ifndef SYNTHESIS
+  logic [NUM_LANES-1:0] skip_ref;
+
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      skip_ref[lane] = 1'b0;
+      for (int other = 0; other < NUM_LANES; other++) begin
+        if (div_exc_o[other] && ex2_fwd[other].slot < ex2_fwd[lane].slot) begin
+          skip_ref[lane] = 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_skip_check
+    `COR_ASSERT(skip_register_matches, div_ex2_o[lane] |-> skip_q[lane] == skip_ref[lane])
+  end
+`endif
 
   // CSR read port serves the system operation of the EX1 group
   always_comb begin

@@ -32,6 +32,7 @@ module cor_lane
     input dword_t    ex1_acc_i,
     input logic      ex1_ecc_err_i,
     input logic      ex1_ecc_fatal_i,
+    input br_pre_t   ex1_br_i,
 
     // Hold and kill
     input logic hold_ex1_i,
@@ -45,6 +46,7 @@ module cor_lane
     output logic     br_valid_o,
     output logic     br_taken_o,
     output word_t    br_target_o,
+    output logic     br_agrees_o,
     output mem_req_t mem_req_o,
 
     // CSR read in EX1
@@ -67,6 +69,7 @@ module cor_lane
     output word_t div_result_o,
     output logic  div_wait_o,
     output logic  div_exc_o,
+    output logic  ex1_exc_o,
     input  logic  div_skip_i,
 
     // EX2
@@ -77,6 +80,9 @@ module cor_lane
     output acc_t     ex2_acc_o,
     input  dword_t   ex2_acc_i,
     output fwd_t     ex2_fwd_o,
+    output acc_fwd_t ex2_acc_fwd_o,
+    output logic     ex2_rd_last_o,
+    output logic     ex2_acc_last_o,
 
     // CK
     output ck_rec_t  ck_rec_o,
@@ -115,6 +121,7 @@ module cor_lane
   word_t           branch_target;
   word_t           branch_link;
   logic            branch_misaligned;
+  logic            branch_agrees;
   logic            div_valid;
   logic            div_leave;
   logic            div_block;
@@ -146,6 +153,8 @@ module cor_lane
   lane_ex2_t       ex2_d;
   lane_ex2_t       ex2_q;
   logic            ex2_valid_q;
+  logic            ex2_rd_last_q;
+  logic            ex2_acc_last_q;
   dword_t          ex2_acc_base_q;
 
   // EX2 outcome
@@ -194,10 +203,12 @@ module cor_lane
       .b_i         (ex1_b_i),
       .imm_i       (dec.imm),
       .pc_i        (slot_pc),
+      .pre_i       (ex1_br_i),
       .taken_o     (branch_taken),
       .target_o    (branch_target),
       .link_o      (branch_link),
-      .misaligned_o(branch_misaligned)
+      .misaligned_o(branch_misaligned),
+      .agrees_o    (branch_agrees)
   );
 
   // Generate the address and check it
@@ -304,6 +315,7 @@ module cor_lane
   assign br_valid_o = work && is_branch && !ex1_rec_i.exc_valid;
   assign br_taken_o = branch_taken;
   assign br_target_o = branch_target;
+  assign br_agrees_o = branch_agrees;
 
   // Run the divider
   // A divide starts in EX1 and its group waits for the quotient in EX2. The second group of a
@@ -360,6 +372,7 @@ module cor_lane
 
   assign div_ex2_o = ex2_div;
   assign div_exc_o = ex2_work && ex2_q.exc_valid;
+  assign ex1_exc_o = work && ex1_exc_valid;
 
   // Select the EX1 result
   always_comb begin
@@ -436,17 +449,34 @@ module cor_lane
     end
   end
 
+  // Load the EX2 record only with a group
   always_ff @(posedge clk_i) begin
     if (!hold_ex2_i && ex1_advance) begin
       ex2_q <= ex2_d;
+      ex2_rd_last_q <= ex1_rec_i.rd_last;
+      ex2_acc_last_q <= ex1_rec_i.acc_last;
     end
   end
+
+  // Describe the EX2 writers to the operand selects of RR
+  always_comb begin
+    ex2_acc_fwd_o         = '0;
+    ex2_acc_fwd_o.valid   = ex2_valid_q;
+    ex2_acc_fwd_o.role    = ex2_q.role;
+    ex2_acc_fwd_o.slot    = ex2_q.slot;
+    ex2_acc_fwd_o.checked = ex2_q.checked;
+    ex2_acc_fwd_o.acc     = ex2_q.acc;
+    ex2_acc_fwd_o.acc_we  = ex2_q.acc_we;
+  end
+
+  assign ex2_rd_last_o  = ex2_rd_last_q;
+  assign ex2_acc_last_o = ex2_acc_last_q;
 
   // Carry the accumulator operand
   // While EX2 is held the carried value is refreshed from the bypassed operand. A writer that
   // leaves WB in the meantime would otherwise be lost, because the EX2 bypass sees only CK and WB.
   always_ff @(posedge clk_i) begin
-    if (!hold_ex2_i && ex1_advance) begin
+    if (!hold_ex2_i) begin
       ex2_acc_base_q <= ex1_acc_i;
     end else if (hold_ex2_i && ex2_valid_q) begin
       ex2_acc_base_q <= ex2_acc_i;
@@ -462,7 +492,7 @@ module cor_lane
     cor_mac u_mac (
         .clk_i           (clk_i),
         .rst_ni          (rst_ni),
-        .load_i          (!hold_ex2_i && ex1_advance),
+        .load_i          (!hold_ex2_i),
         .ex1_op_i        (op),
         .ex1_a_i         (ex1_a_i),
         .ex1_b_i         (b_value),
@@ -517,6 +547,11 @@ module cor_lane
               mem_req_o.valid |-> !ex1_exc_valid && !mem_misaligned
                                   && (mem_in_dtcm || mem_in_window || mem_in_device))
   `COR_ASSERT(a_lane_wait_needs_divide, div_wait_o |-> ex2_div && ex2_valid_q)
+  `COR_ASSERT(a_lane_direct_target, work && is_branch && op != OP_JALR |-> branch_target == slot_pc + dec.imm)
+  `COR_ASSERT(a_lane_branch_agrees,
+              work && is_branch |-> branch_agrees == ((branch_taken ? branch_target : ex1_rec_i.grp.next_pc)
+                                                      == (ex1_rec_i.pred.taken ? ex1_rec_i.pred.target
+                                                                               : ex1_rec_i.grp.next_pc)))
   `COR_ASSERT(a_lane_killed_leaves_ex2, kill_ex2_i || (kill_ex1_i && !hold_ex2_i) |=> !ex2_valid_q)
 
 endmodule
