@@ -204,6 +204,7 @@ module cor_core
   logic csr_illegal;
   word_t minstret_low;
   cor_sys_pkg::loop_regs_t loop_regs;
+  cor_sys_pkg::loop_regs_t loop_fetch;
   priv_e priv;
   word_t mtvec;
   word_t mepc;
@@ -215,7 +216,8 @@ module cor_core
   // Memory protection
   word_t mpu_fetch_addr;
   logic mpu_fetch_deny;
-  word_t [NUM_MPU_PORTS-1:0] mpu_data_addr;
+  word_t [NUM_MPU_PORTS-1:0] mpu_data_base;
+  word_t [NUM_MPU_PORTS-1:0] mpu_data_offset;
   logic [NUM_MPU_PORTS-1:0] mpu_data_store;
   logic [NUM_MPU_PORTS-1:0] mpu_data_deny;
 
@@ -264,7 +266,7 @@ module cor_core
       .dbg_restart_i            (dbg_restart),
       .btb_upd_i                (btb_upd),
       .icache_flush_i           (fence_i),
-      .loop_regs_i              (loop_regs),
+      .loop_regs_i              (loop_fetch),
       .ex1_rec_i                (ex1_rec),
       .br_valid_i               (br_valid),
       .br_taken_i               (br_taken),
@@ -354,7 +356,8 @@ module cor_core
       .dbg_cmd_error_o (dbg_cmd_error_o),
       .dbg_cmd_rdata_o (dbg_cmd_rdata_o),
       .dbg_restart_o   (dbg_restart),
-      .mpu_addr_o      (mpu_data_addr),
+      .mpu_base_o      (mpu_data_base),
+      .mpu_offset_o    (mpu_data_offset),
       .mpu_store_o     (mpu_data_store),
       .mpu_deny_i      (mpu_data_deny),
       .mem_req_o       (mem_req),
@@ -441,13 +444,13 @@ module cor_core
   end
 
   // A window access waits in EX2 until every older group has committed
-  assign lrw_clear  = !lrw_wr_busy_i && older_clear;
+  assign lrw_clear = !lrw_wr_busy_i && older_clear;
 
   // Hold a serializing bundle until window stores have landed as well as buffered ones
   logic stores_empty;
   assign stores_empty = sb_empty && !lrw_wr_busy_i;
 
-  assign tcm_busy_o = itcm_init_busy || dtcm_init_busy;
+  assign tcm_busy_o   = itcm_init_busy || dtcm_init_busy;
 
   // Checker, commit gate and pipeline control
   cor_check_commit #(
@@ -581,6 +584,7 @@ module cor_core
       .loop_counted_i   (loop_counted),
       .irq_take_i       (irq_take),
       .loop_regs_o      (loop_regs),
+      .loop_fetch_o     (loop_fetch),
       .priv_o           (priv),
       .mtvec_o          (mtvec),
       .mepc_o           (mepc),
@@ -589,7 +593,8 @@ module cor_core
       .irq_enable_o     (irq_enable),
       .mpu_fetch_addr_i (mpu_fetch_addr),
       .mpu_fetch_deny_o (mpu_fetch_deny),
-      .mpu_data_addr_i  (mpu_data_addr),
+      .mpu_data_base_i  (mpu_data_base),
+      .mpu_data_offset_i(mpu_data_offset),
       .mpu_data_store_i (mpu_data_store),
       .mpu_data_deny_o  (mpu_data_deny),
       .withhold_i       (withhold),

@@ -71,7 +71,8 @@ module cor_execute
     output logic                  dbg_restart_o,
 
     // Data permission, one port per memory lane
-    output word_t [2*NUM_MEM-1:0] mpu_addr_o,
+    output word_t [2*NUM_MEM-1:0] mpu_base_o,
+    output word_t [2*NUM_MEM-1:0] mpu_offset_o,
     output logic  [2*NUM_MEM-1:0] mpu_store_o,
     input  logic  [2*NUM_MEM-1:0] mpu_deny_i,
 
@@ -305,7 +306,8 @@ module cor_execute
     if (MEM_LANES[lane]) begin : g_mpu
       localparam int unsigned MpuPort = ShadowSide ? NUM_MEM + Port : Port;
 
-      assign mpu_addr_o[MpuPort] = lane_mem_req[lane].addr;
+      assign mpu_base_o[MpuPort] = ex1_a[lane];
+      assign mpu_offset_o[MpuPort] = ex1_rec_o[lane].dec.imm;
       assign mpu_store_o[MpuPort] = lane_mem_req[lane].store;
       assign lane_mpu_deny = mpu_deny_i[MpuPort];
     end else begin : g_no_mpu
@@ -448,7 +450,8 @@ module cor_execute
   end
 
   // Count the earlier operations of the reading bundle into a read of minstret. A serialized
-  // bundle runs alone, so only its own first group can be in EX2.
+  // bundle runs alone, so the groups in EX2, CK and WB are its own earlier groups. A re-paired
+  // bundle can have three or four groups.
   logic [$clog2(MAX_SLOTS+1)-1:0] csr_earlier_ops;
   slot_t csr_slot;
 
@@ -466,6 +469,13 @@ module cor_execute
         csr_earlier_ops = csr_earlier_ops + 1'b1;
       end
       if (ex2_fwd[lane].valid && ex2_fwd[lane].role == ROLE_MAIN) begin
+        csr_earlier_ops = csr_earlier_ops + 1'b1;
+      end
+      if (ck_fwd[lane].valid && ck_fwd[lane].role == ROLE_MAIN && ck_fwd[lane].slot < csr_slot) begin
+        csr_earlier_ops = csr_earlier_ops + 1'b1;
+      end
+      if (wb_fwd_i[lane].valid && wb_fwd_i[lane].role == ROLE_MAIN && wb_fwd_i[lane].slot < csr_slot)
+      begin
         csr_earlier_ops = csr_earlier_ops + 1'b1;
       end
     end

@@ -37,6 +37,7 @@ module cor_system
 
     // Machine state
     output cor_sys_pkg::loop_regs_t loop_regs_o,
+    output cor_sys_pkg::loop_regs_t loop_fetch_o,
     output priv_e                   priv_o,
     output word_t                   mtvec_o,
     output word_t                   mepc_o,
@@ -47,7 +48,8 @@ module cor_system
     // Memory protection
     input  word_t                 mpu_fetch_addr_i,
     output logic                  mpu_fetch_deny_o,
-    input  word_t [2*NUM_MEM-1:0] mpu_data_addr_i,
+    input  word_t [2*NUM_MEM-1:0] mpu_data_base_i,
+    input  word_t [2*NUM_MEM-1:0] mpu_data_offset_i,
     input  logic  [2*NUM_MEM-1:0] mpu_data_store_i,
     output logic  [2*NUM_MEM-1:0] mpu_data_deny_o,
 
@@ -89,15 +91,59 @@ module cor_system
 
   localparam int unsigned NUM_MPU_PORTS = 2 * NUM_MEM;
 
-  logic  mpu_hit;
-  word_t mpu_rdata;
-  logic  mstatus_mie;
-  logic  meie;
-  prio_t irq_level;
-  prio_t irq_prio;
-  logic  csr_copy_err;
-  logic  mpu_copy_err;
-  logic  irq_copy_err;
+  logic       mpu_hit;
+  word_t      mpu_rdata;
+  logic       mstatus_mie;
+  logic       meie;
+  prio_t      irq_level;
+  prio_t      irq_prio;
+  logic       csr_copy_err;
+  logic       mpu_copy_err;
+  logic       irq_copy_err;
+
+  // Register the commit events of the CSR state, and decode the writes whose effect fetch sees
+  // in the next cycle
+  csr_event_t csr_event_d;
+  csr_event_t csr_event_q;
+  logic       event_copy_err;
+  priv_e      fetch_priv;
+
+  always_comb begin
+    csr_event_d          = '0;
+    csr_event_d.we       = csr_wr_i.we;
+    csr_event_d.addr     = csr_wr_i.addr;
+    csr_event_d.data     = csr_wr_i.data;
+    csr_event_d.trap     = trap_i.valid;
+    csr_event_d.cause    = trap_i.cause;
+    csr_event_d.epc      = trap_i.epc;
+    csr_event_d.tval     = trap_i.tval;
+    csr_event_d.irq_take = irq_take_i;
+    csr_event_d.irq_prio = irq_prio;
+    csr_event_d.mret     = mret_i;
+    csr_event_d.instret  = instret_inc_i;
+    for (int unsigned i = 0; i < NUM_LOOPS; i++) begin
+      csr_event_d.start_we[i] = csr_wr_i.we && csr_wr_i.addr == CSR_LPSTART0 + CSR_W'(i);
+      csr_event_d.last_we[i]  = csr_wr_i.we && csr_wr_i.addr == CSR_LPEND0 + CSR_W'(i);
+      csr_event_d.count_we[i] = csr_wr_i.we && csr_wr_i.addr == CSR_LPCOUNT0 + CSR_W'(i);
+    end
+    for (int unsigned r = 0; r < NUM_REGIONS; r++) begin
+      csr_event_d.base_we[r]  = csr_wr_i.we && csr_wr_i.addr == CSR_MPUBASE0 + CSR_W'(r);
+      csr_event_d.limit_we[r] = csr_wr_i.we && csr_wr_i.addr == CSR_MPULIMIT0 + CSR_W'(r);
+    end
+    for (int unsigned k = 0; k < NUM_MPU_CFG; k++) begin
+      csr_event_d.perm_we[k] = csr_wr_i.we && csr_wr_i.addr == CSR_MPUCFG0 + CSR_W'(k);
+    end
+  end
+
+  cor_tmr_reg #(
+      .WIDTH($bits(csr_event_t))
+  ) u_csr_event (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (csr_event_d),
+      .q_o   (csr_event_q),
+      .err_o (event_copy_err)
+  );
 
   cor_csr #(
       .NUM_SLOTS(NUM_SLOTS)
@@ -111,29 +157,21 @@ module cor_system
       .illegal_o         (csr_illegal_o),
       .mpu_hit_i         (mpu_hit),
       .mpu_rdata_i       (mpu_rdata),
-      .we_i              (csr_wr_i.we),
-      .waddr_i           (csr_wr_i.addr),
-      .wdata_i           (csr_wr_i.data),
-      .trap_i            (trap_i.valid),
-      .cause_i           (trap_i.cause),
-      .epc_i             (trap_i.epc),
-      .tval_i            (trap_i.tval),
-      .mret_i            (mret_i),
-      .instret_inc_i     (instret_inc_i),
+      .event_i           (csr_event_q),
+      .meip_i            (irq_valid_o),
       .loop_setup_i      (loop_setup_i.valid),
       .loop_setup_field_i(loop_setup_i.field),
       .loop_setup_count_i(loop_setup_i.count),
       .loop_setup_pc_i   (commit_i.bundle_pc),
       .loop_counted_i    (loop_counted_i),
       .loop_o            (loop_regs_o),
+      .loop_fetch_o      (loop_fetch_o),
       .mtvec_o           (mtvec_o),
       .mepc_o            (mepc_o),
-      .irq_take_i        (irq_take_i),
-      .irq_prio_i        (irq_prio),
-      .meip_i            (irq_valid_o),
       .mie_o             (mstatus_mie),
       .instret_low_o     (minstret_low_o),
       .priv_o            (priv_o),
+      .priv_fetch_o      (fetch_priv),
       .meie_o            (meie),
       .level_o           (irq_level),
       .tmr_err_o         (csr_copy_err)
@@ -145,21 +183,21 @@ module cor_system
   cor_mpu #(
       .NUM_PORTS(NUM_MPU_PORTS)
   ) u_mpu (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .raddr_i     (csr_rd_i.addr),
-      .hit_o       (mpu_hit),
-      .rdata_o     (mpu_rdata),
-      .we_i        (csr_wr_i.we),
-      .waddr_i     (csr_wr_i.addr),
-      .wdata_i     (csr_wr_i.data),
-      .priv_i      (priv_o),
-      .fetch_addr_i(mpu_fetch_addr_i),
-      .fetch_deny_o(mpu_fetch_deny_o),
-      .data_addr_i (mpu_data_addr_i),
-      .data_store_i(mpu_data_store_i),
-      .data_deny_o (mpu_data_deny_o),
-      .err_o       (mpu_copy_err)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .raddr_i      (csr_rd_i.addr),
+      .hit_o        (mpu_hit),
+      .rdata_o      (mpu_rdata),
+      .event_i      (csr_event_q),
+      .priv_i       (priv_o),
+      .fetch_priv_i (fetch_priv),
+      .fetch_addr_i (mpu_fetch_addr_i),
+      .fetch_deny_o (mpu_fetch_deny_o),
+      .data_base_i  (mpu_data_base_i),
+      .data_offset_i(mpu_data_offset_i),
+      .data_store_i (mpu_data_store_i),
+      .data_deny_o  (mpu_data_deny_o),
+      .err_o        (mpu_copy_err)
   );
 
   // Interrupt controller
@@ -180,8 +218,8 @@ module cor_system
   );
 
   // Faults and trace
-  assign copy_err_o = csr_copy_err || mpu_copy_err || irq_copy_err || st_copy_err_i
-      || ck_copy_err_i;
+  assign copy_err_o = csr_copy_err || event_copy_err || mpu_copy_err || irq_copy_err
+      || st_copy_err_i || ck_copy_err_i;
   assign fault_corrected_o = withhold_i && withhold_cause_i == WH_ECC;
   assign fault_fatal_o = fatal_i || st_fail_i;
   assign fault_pairs_o = MAX_PAIRS'(faulty_pairs_i);
@@ -267,6 +305,11 @@ module cor_system
     trace_o.fatal = fatal_i;
   end
 
+  // A trap, a return or a CSR write flushes the groups behind it, so none reaches WB while its
+  // registered event applies
+  `COR_ASSERT(event_alone_in_wb,
+              csr_event_q.trap || csr_event_q.mret || csr_event_q.we |-> !wb_valid_i)
+  `COR_ASSERT(event_copies_agree, !event_copy_err)
   `COR_ASSERT_KNOWN(system_state_known, {priv_o, irq_valid_o})
 
 endmodule

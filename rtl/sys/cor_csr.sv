@@ -9,8 +9,7 @@ module cor_csr
   import cor_pkg::*;
   import cor_sys_pkg::*;
 #(
-    parameter int unsigned NUM_SLOTS = 8,
-    localparam int unsigned INC_W = $clog2(MAX_SLOTS + 1)
+    parameter int unsigned NUM_SLOTS = 8
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -26,25 +25,14 @@ module cor_csr
     input logic  mpu_hit_i,
     input word_t mpu_rdata_i,
 
-    // Write port at commit
-    input logic              we_i,
-    input logic  [CSR_W-1:0] waddr_i,
-    input word_t             wdata_i,
+    // Commit events of the previous cycle
+    // Each unit takes its own fields of the event.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input csr_event_t event_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
-    // Trap entry and return
-    input logic             trap_i,
-    input logic  [XLEN-1:0] cause_i,
-    input word_t            epc_i,
-    input word_t            tval_i,
-    input logic             mret_i,
-
-    // Interrupt entry and the pending request
-    input logic  irq_take_i,
-    input prio_t irq_prio_i,
-    input logic  meip_i,
-
-    // Retired operations this cycle
-    input logic [INC_W-1:0] instret_inc_i,
+    // Interrupt request
+    input logic meip_i,
 
     // Hardware-loop setup and count-down at commit
     input  logic                       loop_setup_i,
@@ -53,12 +41,14 @@ module cor_csr
     input  word_t                      loop_setup_pc_i,
     input  logic       [NUM_LOOPS-1:0] loop_counted_i,
     output loop_regs_t                 loop_o,
+    output loop_regs_t                 loop_fetch_o,
 
     output word_t mtvec_o,
     output word_t mepc_o,
     output logic  mie_o,
     output word_t instret_low_o,
     output priv_e priv_o,
+    output priv_e priv_fetch_o,
     output logic  meie_o,
     output prio_t level_o,
 
@@ -85,6 +75,10 @@ module cor_csr
   logic state_err;
 
   logic known, read_only;
+  dword_t minstret_view;
+
+  // Count the operations committed in the previous cycle into every read of minstret
+  assign minstret_view = state_q.minstret + dword_t'(event_i.instret);
 
   // Read and decode the address
   always_comb begin
@@ -113,9 +107,9 @@ module cor_csr
       end
       CSR_MINTLEVEL: rdata_o = {24'd0, state_q.level_saved, state_q.level};
       CSR_MCYCLE: rdata_o = state_q.mcycle[31:0];
-      CSR_MINSTRET: rdata_o = state_q.minstret[31:0];
+      CSR_MINSTRET: rdata_o = minstret_view[31:0];
       CSR_MCYCLEH: rdata_o = state_q.mcycle[63:32];
-      CSR_MINSTRETH: rdata_o = state_q.minstret[63:32];
+      CSR_MINSTRETH: rdata_o = minstret_view[63:32];
       CSR_MVENDORID, CSR_MARCHID, CSR_MIMPID, CSR_MHARTID: read_only = 1'b1;
       CSR_LPSTART0, CSR_LPSTART0 + 1: rdata_o = loop_q.start[raddr_i[0]];
       CSR_LPEND0, CSR_LPEND0 + 1: rdata_o = loop_q.last[raddr_i[0]];
@@ -130,58 +124,59 @@ module cor_csr
   // User mode reaches no CSR
   assign illegal_o = rd_i && (state_q.priv == PRIV_U || !known || (will_write_i && read_only));
 
-  // Apply trap entry, return and software writes
+  // Apply the previous cycle's trap entry, return or software write
   always_comb begin
     state_d = state_q;
 
-    if (trap_i) begin
-      state_d.mepc = epc_i & MEPC_MASK;
-      state_d.mcause = cause_i;
-      state_d.mtval = tval_i;
+    if (event_i.trap) begin
+      state_d.mepc = event_i.epc & MEPC_MASK;
+      state_d.mcause = event_i.cause;
+      state_d.mtval = event_i.tval;
       state_d.mpie = state_q.mie;
       state_d.mie = 1'b0;
       state_d.mpp = state_q.priv;
       state_d.priv = PRIV_M;
       state_d.level_saved = state_q.level;
-      if (irq_take_i) begin
-        state_d.level = irq_prio_i;
+      if (event_i.irq_take) begin
+        state_d.level = event_i.irq_prio;
       end
-    end else if (mret_i) begin
+    end else if (event_i.mret) begin
       state_d.mie   = state_q.mpie;
       state_d.mpie  = 1'b1;
       state_d.priv  = state_q.mpp;
       state_d.mpp   = PRIV_U;
       state_d.level = state_q.level_saved;
-    end else if (we_i) begin
-      unique case (waddr_i)
+    end else if (event_i.we) begin
+      unique case (event_i.addr)
         CSR_MSTATUS: begin
-          state_d.mie  = wdata_i[MSTATUS_MIE];
-          state_d.mpie = wdata_i[MSTATUS_MPIE];
-          state_d.mpp  = (&wdata_i[MSTATUS_MPP_HI:MSTATUS_MPP_LO]) ? PRIV_M : PRIV_U;
+          state_d.mie  = event_i.data[MSTATUS_MIE];
+          state_d.mpie = event_i.data[MSTATUS_MPIE];
+          state_d.mpp  = (&event_i.data[MSTATUS_MPP_HI:MSTATUS_MPP_LO]) ? PRIV_M : PRIV_U;
         end
-        CSR_MIE: state_d.meie = wdata_i[MEIE_BIT];
+        CSR_MIE: state_d.meie = event_i.data[MEIE_BIT];
         CSR_MINTLEVEL: begin
-          state_d.level = wdata_i[PRIO_W-1:0];
-          state_d.level_saved = wdata_i[PRIO_W+:PRIO_W];
+          state_d.level = event_i.data[PRIO_W-1:0];
+          state_d.level_saved = event_i.data[PRIO_W+:PRIO_W];
         end
-        CSR_MTVEC: state_d.mtvec = wdata_i & MTVEC_MASK;
-        CSR_MSCRATCH: state_d.mscratch = wdata_i;
-        CSR_MEPC: state_d.mepc = wdata_i & MEPC_MASK;
-        CSR_MCAUSE: state_d.mcause = wdata_i;
-        CSR_MTVAL: state_d.mtval = wdata_i;
+        CSR_MTVEC: state_d.mtvec = event_i.data & MTVEC_MASK;
+        CSR_MSCRATCH: state_d.mscratch = event_i.data;
+        CSR_MEPC: state_d.mepc = event_i.data & MEPC_MASK;
+        CSR_MCAUSE: state_d.mcause = event_i.data;
+        CSR_MTVAL: state_d.mtval = event_i.data;
         default: ;
       endcase
     end
 
-    // Count cycles and retired operations, where a write replaces that cycle's increment
+    // Count cycles and retired operations. A counter write replaces the writing bundle's own
+    // operations, which are the increment registered beside it.
     state_d.mcycle   = state_q.mcycle + 64'd1;
-    state_d.minstret = state_q.minstret + 64'(instret_inc_i);
-    if (we_i && !trap_i && !mret_i) begin
-      unique case (waddr_i)
-        CSR_MCYCLE: state_d.mcycle = {state_q.mcycle[63:32], wdata_i};
-        CSR_MCYCLEH: state_d.mcycle = {wdata_i, state_q.mcycle[31:0]};
-        CSR_MINSTRET: state_d.minstret = {state_q.minstret[63:32], wdata_i};
-        CSR_MINSTRETH: state_d.minstret = {wdata_i, state_q.minstret[31:0]};
+    state_d.minstret = minstret_view;
+    if (event_i.we && !event_i.trap && !event_i.mret) begin
+      unique case (event_i.addr)
+        CSR_MCYCLE: state_d.mcycle = {state_q.mcycle[63:32], event_i.data};
+        CSR_MCYCLEH: state_d.mcycle = {event_i.data, state_q.mcycle[31:0]};
+        CSR_MINSTRET: state_d.minstret = {state_q.minstret[63:32], event_i.data};
+        CSR_MINSTRETH: state_d.minstret = {event_i.data, state_q.minstret[31:0]};
         default: ;
       endcase
     end
@@ -201,16 +196,34 @@ module cor_csr
       .err_o (state_err)
   );
 
-  // Count down at a loop end, then apply a setup or a software write
+  // Apply the previous cycle's software write, which fetch sees at once
+  loop_regs_t loop_view;
+
+  always_comb begin
+    loop_view = loop_q;
+    for (int unsigned i = 0; i < NUM_LOOPS; i++) begin
+      if (event_i.start_we[i]) begin
+        loop_view.start[i] = event_i.data & MEPC_MASK;
+      end
+      if (event_i.last_we[i]) begin
+        loop_view.last[i] = event_i.data & MEPC_MASK;
+      end
+      if (event_i.count_we[i]) begin
+        loop_view.count[i] = event_i.data;
+      end
+    end
+  end
+
+  // Count down at a loop end, then apply a setup
   logic loop_sel;
 
   assign loop_sel = loop_setup_field_i[LOOP_SEL_BIT];
 
   always_comb begin
-    loop_d = loop_q;
+    loop_d = loop_view;
     for (int unsigned i = 0; i < NUM_LOOPS; i++) begin
       if (loop_counted_i[i]) begin
-        loop_d.count[i] = loop_q.count[i] - word_t'(1);
+        loop_d.count[i] = loop_view.count[i] - word_t'(1);
       end
     end
     if (loop_setup_i) begin
@@ -218,14 +231,6 @@ module cor_csr
       loop_d.last[loop_sel]  = loop_setup_pc_i + BUNDLE_BYTES
           + (word_t'(loop_setup_field_i[LOOP_IMM_W-1:0]) << $clog2(4 * NUM_SLOTS));
       loop_d.count[loop_sel] = loop_setup_count_i;
-    end
-    if (we_i && !trap_i && !mret_i) begin
-      unique case (waddr_i)
-        CSR_LPSTART0, CSR_LPSTART0 + 1: loop_d.start[waddr_i[0]] = wdata_i & MEPC_MASK;
-        CSR_LPEND0, CSR_LPEND0 + 1: loop_d.last[waddr_i[0]] = wdata_i & MEPC_MASK;
-        CSR_LPCOUNT0, CSR_LPCOUNT0 + 1: loop_d.count[waddr_i[0]] = wdata_i;
-        default: ;
-      endcase
     end
   end
 
@@ -240,26 +245,37 @@ module cor_csr
   );
 
   assign loop_o = loop_q;
+  assign loop_fetch_o = loop_view;
   assign tmr_err_o = state_err || loop_err;
 
   assign mtvec_o = state_q.mtvec;
   assign mepc_o = state_q.mepc;
   assign mie_o = state_q.mie;
   assign priv_o = state_q.priv;
+
+  // Give fetch the mode that a trap or return of the previous cycle enters, because the redirect
+  // behind it fetches in this cycle
+  assign priv_fetch_o = event_i.trap ? PRIV_M : event_i.mret ? state_q.mpp : state_q.priv;
   assign meie_o = state_q.meie;
   assign level_o = state_q.level;
 
   // Invariants
-  `COR_ASSERT(a_one_event, $onehot0({trap_i, mret_i, we_i}))
-  `COR_ASSERT(a_take_is_trap, irq_take_i |-> trap_i)
+  // No group commits in the cycle after a trap, a return or a CSR write, so the registered event
+  // never meets a loop event of its own cycle.
+  `COR_ASSERT(a_one_event, $onehot0({event_i.trap, event_i.mret, event_i.we}))
+  `COR_ASSERT(a_take_is_trap, event_i.irq_take |-> event_i.trap)
+  `COR_ASSERT(
+      a_loop_alone,
+      loop_setup_i || loop_counted_i != '0 |-> !event_i.trap && !event_i.mret && !event_i.we)
+  `COR_ASSERT(a_loop_write_decoded,
+              {event_i.start_we, event_i.last_we, event_i.count_we} != '0 |-> event_i.we)
   `COR_ASSERT(a_mtvec_aligned, state_q.mtvec[OFFSET_W-1:0] == '0)
   `COR_ASSERT(a_mepc_aligned, state_q.mepc[1:0] == 2'b00)
-  `COR_ASSERT(a_loop_setup_alone, loop_setup_i |-> !trap_i && !mret_i && !we_i)
   `COR_ASSERT(a_loop_count_nonzero,
-              (loop_counted_i & ~{loop_q.count[1] != '0, loop_q.count[0] != '0}) == '0)
+              (loop_counted_i & ~{loop_view.count[1] != '0, loop_view.count[0] != '0}) == '0)
   `COR_ASSERT(a_loop_start_aligned, loop_q.start[0][1:0] == 2'b00 && loop_q.start[1][1:0] == 2'b00)
   `COR_ASSERT_KNOWN(a_read_known, {rdata_o, illegal_o})
 
-  assign instret_low_o = state_q.minstret[31:0];
+  assign instret_low_o = minstret_view[31:0];
 
 endmodule

@@ -19,19 +19,23 @@ module cor_mpu
     output logic              hit_o,
     output word_t             rdata_o,
 
-    // CSR write at commit
-    input logic              we_i,
-    input logic  [CSR_W-1:0] waddr_i,
-    input word_t             wdata_i,
+    // Commit events of the previous cycle
+    // Each unit takes its own fields of the event.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input csr_event_t event_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
+    // Mode of the data checks, and of the fetch check with the previous cycle's trap or return
     input priv_e priv_i,
+    input priv_e fetch_priv_i,
 
     // Fetch check in F1
     input  word_t fetch_addr_i,
     output logic  fetch_deny_o,
 
-    // Data checks in EX1
-    input  word_t [NUM_PORTS-1:0] data_addr_i,
+    // Data checks in EX1, on the base and offset of the address add
+    input  word_t [NUM_PORTS-1:0] data_base_i,
+    input  word_t [NUM_PORTS-1:0] data_offset_i,
     input  logic  [NUM_PORTS-1:0] data_store_i,
     output logic  [NUM_PORTS-1:0] data_deny_o,
 
@@ -63,16 +67,17 @@ module cor_mpu
     ;
   endfunction
 
-  // Decide one access: the lowest region that holds the address rules
-  function automatic logic deny(mpu_region_t [NUM_REGIONS-1:0] regions, logic [WADDR_W-1:0] waddr,
-                                access_e access, priv_e priv);
+  // Decide one access from the regions that hold its address: the lowest one rules
+  function automatic logic decide(logic [NUM_REGIONS-1:0] holds,
+                                  mpu_region_t [NUM_REGIONS-1:0] regions, access_e access,
+                                  priv_e priv);
     logic found;
     logic allowed;
     mpu_perm_t perm;
     found = 1'b0;
     perm  = '0;
     for (int r = NUM_REGIONS - 1; r >= 0; r--) begin
-      if (waddr >= regions[r].base && waddr <= regions[r].limit) begin
+      if (holds[r]) begin
         found = 1'b1;
         perm  = regions[r].perm;
       end
@@ -86,6 +91,21 @@ module cor_mpu
       return !(found && perm.user && allowed);
     end
     return found && perm.lock && !allowed;
+  endfunction
+
+  // Compare a base and offset with a region bound before their sum is known, so the compare
+  // runs beside the address add. The carry of the add tells whether the address wrapped.
+  function automatic logic sum_at_least(word_t base, word_t offset, logic wrapped,
+                                        logic [XLEN:0] bound);
+    logic [XLEN+2:0] diff;
+    diff = (XLEN + 3)'(base) + (XLEN + 3)'(offset) - (XLEN + 3)'(bound);
+    return wrapped ? !diff[XLEN+2] && diff[XLEN] : !diff[XLEN+2];
+  endfunction
+
+  function automatic logic sum_at_most(word_t base, word_t offset, logic wrapped, word_t bound);
+    logic [XLEN+2:0] diff;
+    diff = (XLEN + 3)'(bound) - (XLEN + 3)'(base) - (XLEN + 3)'(offset);
+    return wrapped ? diff[XLEN+2:XLEN] == 3'b000 || diff[XLEN+2:XLEN] == 3'b111 : !diff[XLEN+2];
   endfunction
 
   // Read the region CSRs
@@ -109,24 +129,19 @@ module cor_mpu
     end
   end
 
-  // Write at commit, except into a locked region
-  logic [REGION_SEL_W-1:0] write_region;
-
-  assign write_region = waddr_i[REGION_SEL_W-1:0];
-
+  // Apply the previous cycle's write, except into a locked region
   always_comb begin
     region_d = region_q;
-    if (we_i && !region_q[write_region].perm.lock) begin
-      if (waddr_i[CSR_W-1:REGION_SEL_W] == CSR_MPUBASE0[CSR_W-1:REGION_SEL_W]) begin
-        region_d[write_region].base = wdata_i[XLEN-1:2];
-      end else if (waddr_i[CSR_W-1:REGION_SEL_W] == CSR_MPULIMIT0[CSR_W-1:REGION_SEL_W]) begin
-        region_d[write_region].limit = wdata_i[XLEN-1:2];
-      end
-    end
-    if (we_i && (waddr_i == CSR_MPUCFG0 || waddr_i == CSR_MPUCFG1)) begin
-      for (int k = 0; k < CFG_PER_WORD; k++) begin
-        if (!region_q[CFG_PER_WORD*waddr_i[0]+k].perm.lock) begin
-          region_d[CFG_PER_WORD*waddr_i[0]+k].perm = cfg_perm(wdata_i[CFG_BITS*k+:CFG_BITS]);
+    for (int r = 0; r < NUM_REGIONS; r++) begin
+      if (!region_q[r].perm.lock) begin
+        if (event_i.base_we[r]) begin
+          region_d[r].base = event_i.data[XLEN-1:2];
+        end
+        if (event_i.limit_we[r]) begin
+          region_d[r].limit = event_i.data[XLEN-1:2];
+        end
+        if (event_i.perm_we[r/CFG_PER_WORD]) begin
+          region_d[r].perm = cfg_perm(event_i.data[CFG_BITS*(r%CFG_PER_WORD)+:CFG_BITS]);
         end
       end
     end
@@ -142,23 +157,47 @@ module cor_mpu
       .err_o (err_o)
   );
 
-  // Check the fetch and every data port. Regions hold whole words, so the byte offset is unused.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [NUM_PORTS:0][1:0] unused_offset;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign fetch_deny_o = deny(region_q, fetch_addr_i[XLEN-1:2], ACCESS_FETCH, priv_i);
+  // Check the fetch with the regions as the write of the previous cycle leaves them, because the
+  // serialized refetch behind that write starts in this cycle
+  logic [NUM_REGIONS-1:0] fetch_holds;
 
   always_comb begin
-    unused_offset[NUM_PORTS] = fetch_addr_i[1:0];
+    for (int r = 0; r < NUM_REGIONS; r++) begin
+      fetch_holds[r] = fetch_addr_i[XLEN-1:2] >= region_d[r].base
+          && fetch_addr_i[XLEN-1:2] <= region_d[r].limit;
+    end
+  end
+
+  assign fetch_deny_o = decide(fetch_holds, region_d, ACCESS_FETCH, fetch_priv_i);
+
+  // Fetches are checked by word, so the byte offset is unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [1:0] unused_offset;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign unused_offset = fetch_addr_i[1:0];
+
+  // Check every data port. A region holds the words from its base to its limit, so the address
+  // is compared with the base and with the last byte of the limit word.
+  logic [NUM_PORTS-1:0][NUM_REGIONS-1:0] data_holds;
+  logic [NUM_PORTS-1:0] data_wrapped;
+
+  always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
-      unused_offset[port] = data_addr_i[port][1:0];
-      data_deny_o[port] = deny(
-        region_q,
-        data_addr_i[port][XLEN-1:2],
-        data_store_i[port] ? ACCESS_STORE : ACCESS_LOAD,
-        priv_i
-      );
+      data_wrapped[port] = ((XLEN + 1)'(data_base_i[port]) + (XLEN + 1)'(data_offset_i[port]))
+          >> XLEN != '0;
+      for (int r = 0; r < NUM_REGIONS; r++) begin
+        data_holds[port][r] = sum_at_least(
+          data_base_i[port],
+          data_offset_i[port],
+          data_wrapped[port],
+          {1'b0, region_q[r].base, 2'b00}
+        ) && sum_at_most(
+          data_base_i[port], data_offset_i[port], data_wrapped[port], {region_q[r].limit, 2'b11}
+        );
+      end
+      data_deny_o[port] = decide(data_holds[port], region_q,
+                                 data_store_i[port] ? ACCESS_STORE : ACCESS_LOAD, priv_i);
     end
   end
 
@@ -167,6 +206,9 @@ module cor_mpu
     `COR_ASSERT(a_locked_holds, region_q[r].perm.lock |=> $stable(region_q[r]))
   end
 
+  `COR_ASSERT(a_write_decoded,
+              {event_i.base_we, event_i.limit_we, event_i.perm_we} != '0 |-> event_i.we)
+  `COR_ASSERT(a_one_target, $onehot0({event_i.base_we, event_i.limit_we, event_i.perm_we}))
   `COR_ASSERT_KNOWN(a_deny_known, {fetch_deny_o, data_deny_o})
 
 endmodule

@@ -173,5 +173,30 @@ package cor_sys_pkg;
     ACCESS_STORE = 2'd2
   } access_e;
 
+  // Commit events of the CSR state, registered at WB and applied in the next cycle. The writes
+  // whose effect fetch must see in that next cycle also carry their target one-hot.
+  localparam int unsigned INSTRET_W = $clog2(MAX_SLOTS + 1);
+  localparam int unsigned NUM_MPU_CFG = 2;
+
+  typedef struct packed {
+    logic                   we;
+    logic [CSR_W-1:0]       addr;
+    word_t                  data;
+    logic [NUM_LOOPS-1:0]   start_we;
+    logic [NUM_LOOPS-1:0]   last_we;
+    logic [NUM_LOOPS-1:0]   count_we;
+    logic [NUM_REGIONS-1:0] base_we;
+    logic [NUM_REGIONS-1:0] limit_we;
+    logic [NUM_MPU_CFG-1:0] perm_we;
+    logic                   trap;
+    logic [XLEN-1:0]        cause;
+    word_t                  epc;
+    word_t                  tval;
+    logic                   irq_take;
+    prio_t                  irq_prio;
+    logic                   mret;
+    logic [INSTRET_W-1:0]   instret;
+  } csr_event_t;
+
 endpackage
 /* verilator lint_on UNUSEDPARAM */

@@ -16,13 +16,14 @@ module tb_mpu;
   logic [CSR_W-1:0] raddr;
   logic hit;
   word_t rdata;
-  logic we;
-  logic [CSR_W-1:0] waddr;
-  word_t wdata;
+  csr_event_t event_in;
   priv_e priv;
+  priv_e fetch_priv;
   word_t fetch_addr;
   logic fetch_deny;
   word_t [NUM_PORTS-1:0] data_addr;
+  word_t [NUM_PORTS-1:0] data_base;
+  word_t [NUM_PORTS-1:0] data_offset;
   logic [NUM_PORTS-1:0] data_store;
   logic [NUM_PORTS-1:0] data_deny;
   logic err;
@@ -30,22 +31,44 @@ module tb_mpu;
   cor_mpu #(
       .NUM_PORTS(NUM_PORTS)
   ) u_dut (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .raddr_i     (raddr),
-      .hit_o       (hit),
-      .rdata_o     (rdata),
-      .we_i        (we),
-      .waddr_i     (waddr),
-      .wdata_i     (wdata),
-      .priv_i      (priv),
-      .fetch_addr_i(fetch_addr),
-      .fetch_deny_o(fetch_deny),
-      .data_addr_i (data_addr),
-      .data_store_i(data_store),
-      .data_deny_o (data_deny),
-      .err_o       (err)
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .raddr_i      (raddr),
+      .hit_o        (hit),
+      .rdata_o      (rdata),
+      .event_i      (event_in),
+      .priv_i       (priv),
+      .fetch_priv_i (fetch_priv),
+      .fetch_addr_i (fetch_addr),
+      .fetch_deny_o (fetch_deny),
+      .data_base_i  (data_base),
+      .data_offset_i(data_offset),
+      .data_store_i (data_store),
+      .data_deny_o  (data_deny),
+      .err_o        (err)
   );
+
+  // Split each data address into a base and an offset, as the address add sees them, with
+  // offsets that wrap past either end of the address space among them
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      data_addr[port] = data_base[port] + data_offset[port];
+    end
+  end
+
+  task automatic set_data_addr(input int port, input word_t addr);
+    word_t offset;
+    unique case ($urandom_range(
+        3
+    ))
+      0: offset = word_t'($signed(12'($urandom())));
+      1: offset = $urandom();
+      2: offset = -word_t'($urandom_range(16));
+      default: offset = '0;
+    endcase
+    data_offset[port] = offset;
+    data_base[port]   = addr - offset;
+  endtask
 
   // Reference copy of the registers, as software wrote them
   word_t ref_base[NUM_REGIONS];
@@ -76,12 +99,18 @@ module tb_mpu;
     return level == PRIV_U;
   endfunction
 
-  // Write one CSR at commit and keep the reference in step
+  // Present one CSR write as the registered commit event, with its target decoded as the system
+  // block decodes it, and keep the reference in step. The fetch check sees the write in the
+  // cycle of the event and the data checks one cycle later.
   task automatic csr_write(input logic [CSR_W-1:0] addr, input word_t value);
     @(negedge clk);
-    we = 1'b1;
-    waddr = addr;
-    wdata = value;
+    event_in = '0;
+    event_in.we = 1'b1;
+    event_in.addr = addr;
+    event_in.data = value;
+    if (addr >= 12'h7d0 && addr <= 12'h7d7) event_in.base_we[addr-12'h7d0] = 1'b1;
+    if (addr >= 12'h7d8 && addr <= 12'h7df) event_in.limit_we[addr-12'h7d8] = 1'b1;
+    if (addr == 12'h7e0 || addr == 12'h7e1) event_in.perm_we[addr-12'h7e0] = 1'b1;
     if (addr >= 12'h7d0 && addr <= 12'h7d7 && !ref_cfg[addr-12'h7d0][7]) begin
       ref_base[addr-12'h7d0] = value & 32'hffff_fffc;
     end else if (addr >= 12'h7d8 && addr <= 12'h7df && !ref_cfg[addr-12'h7d8][7]) begin
@@ -93,8 +122,13 @@ module tb_mpu;
         end
       end
     end
+    fetch_addr = pick_addr();
+    fetch_priv = priv;
+    #1;
+    check(fetch_deny == ref_deny(fetch_addr, 0, priv), $sformatf(
+          "fetch %h in the cycle of a write to %h, deny %0b", fetch_addr, addr, fetch_deny));
     @(negedge clk);
-    we = 1'b0;
+    event_in = '0;
   endtask
 
   task automatic csr_read(input logic [CSR_W-1:0] addr, output word_t value, output bit known);
@@ -139,9 +173,10 @@ module tb_mpu;
 
   task automatic randomize_ports();
     priv = priv_e'($urandom_range(1));
+    fetch_priv = priv;
     fetch_addr = pick_addr();
     for (int port = 0; port < NUM_PORTS; port++) begin
-      data_addr[port]  = pick_addr();
+      set_data_addr(port, pick_addr());
       data_store[port] = $urandom_range(1);
     end
   endtask
@@ -151,12 +186,12 @@ module tb_mpu;
 
   initial begin
     raddr = '0;
-    we = 1'b0;
-    waddr = '0;
-    wdata = '0;
+    event_in = '0;
     priv = PRIV_M;
+    fetch_priv = PRIV_M;
     fetch_addr = '0;
-    data_addr = '0;
+    data_base = '0;
+    data_offset = '0;
     data_store = '0;
     for (int r = 0; r < NUM_REGIONS; r++) begin
       ref_base[r]  = '0;
@@ -245,9 +280,9 @@ module tb_mpu;
     csr_read(12'h7e0, value, known);
     check(value == 32'h0000_810f, $sformatf("locked fields changed, mpucfg0 reads %h", value));
     priv = PRIV_M;
-    data_addr[0] = 32'h0010_0800;
+    set_data_addr(0, 32'h0010_0800);
     data_store[0] = 1'b1;
-    data_addr[1] = 32'h0010_0800;
+    set_data_addr(1, 32'h0010_0800);
     data_store[1] = 1'b0;
     #1;
     check(data_deny[0] && !data_deny[1], "locked read-only region in machine mode");

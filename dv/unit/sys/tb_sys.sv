@@ -28,13 +28,13 @@ module tb_sys;
   logic mret;
   logic [3:0] instret_inc;
   word_t mtvec, mepc;
-  logic  mie;
+  logic mie;
   priv_e priv;
-  logic  tmr_err;
-  logic  irq_take;
+  logic tmr_err;
+  logic irq_take;
   prio_t irq_prio;
-  logic  meip;
-  logic  meie;
+  logic meip;
+  logic meie;
   prio_t level;
   logic loop_setup = 1'b0;
   logic [CSR_W-1:0] loop_field = '0;
@@ -42,6 +42,9 @@ module tb_sys;
   word_t loop_pc = '0;
   logic [NUM_LOOPS-1:0] loop_counted = '0;
   loop_regs_t loop_regs;
+  loop_regs_t loop_fetch;
+  priv_e priv_fetch;
+  csr_event_t event_q;
 
   // APB ports
   logic psel, penable, pwrite;
@@ -62,40 +65,32 @@ module tb_sys;
   cor_csr #(
       .NUM_SLOTS(NUM_SLOTS)
   ) u_csr (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .raddr_i      (raddr),
-      .rd_i         (rd),
-      .will_write_i (will_write),
-      .rdata_o      (rdata),
-      .illegal_o    (illegal),
-      .mpu_hit_i    (1'b0),
-      .mpu_rdata_i  ('0),
-      .we_i         (we),
-      .waddr_i      (waddr),
-      .wdata_i      (wdata),
-      .trap_i       (trap),
-      .cause_i      (cause),
-      .epc_i        (epc),
-      .tval_i       (tval),
-      .mret_i       (mret),
-      .instret_inc_i(instret_inc),
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .raddr_i           (raddr),
+      .rd_i              (rd),
+      .will_write_i      (will_write),
+      .rdata_o           (rdata),
+      .illegal_o         (illegal),
+      .mpu_hit_i         (1'b0),
+      .mpu_rdata_i       ('0),
+      .event_i           (event_q),
       .loop_setup_i      (loop_setup),
       .loop_setup_field_i(loop_field),
       .loop_setup_count_i(loop_count),
       .loop_setup_pc_i   (loop_pc),
       .loop_counted_i    (loop_counted),
       .loop_o            (loop_regs),
-      .irq_take_i   (irq_take),
-      .irq_prio_i   (irq_prio),
-      .meip_i       (meip),
-      .meie_o       (meie),
-      .level_o      (level),
-      .mtvec_o      (mtvec),
-      .mepc_o       (mepc),
-      .mie_o        (mie),
-      .priv_o       (priv),
-      .tmr_err_o    (tmr_err)
+      .loop_fetch_o      (loop_fetch),
+      .meip_i            (meip),
+      .meie_o            (meie),
+      .level_o           (level),
+      .mtvec_o           (mtvec),
+      .mepc_o            (mepc),
+      .mie_o             (mie),
+      .priv_o            (priv),
+      .priv_fetch_o      (priv_fetch),
+      .tmr_err_o         (tmr_err)
   );
 
   cor_cfg #(
@@ -105,36 +100,61 @@ module tb_sys;
       .ITCM_BYTES(32 * 1024),
       .DTCM_BYTES(64 * 1024)
   ) u_cfg (
-      .clk_i         (clk),
-      .bus_rst_ni    (bus_rst_n),
-      .raw_bus_rst_ni(bus_rst_n),
-      .rst_ni        (rst_n),
-      .bus_block_i   (1'b0),
-      .core_block_i  (1'b0),
-      .psel_i        (psel),
-      .penable_i     (penable),
-      .pwrite_i      (pwrite),
-      .paddr_i       (paddr),
-      .pwdata_i      (pwdata),
-      .pstrb_i       (pstrb),
-      .prdata_o      (prdata),
-      .pready_o      (pready),
-      .pslverr_o     (pslverr),
-      .default_mode_o(default_mode),
-      .reg_req_o     (reg_req),
-      .reg_rsp_i     (reg_rsp),
-      .core_rd_i     (core_rd),
+      .clk_i          (clk),
+      .bus_rst_ni     (bus_rst_n),
+      .raw_bus_rst_ni (bus_rst_n),
+      .rst_ni         (rst_n),
+      .bus_block_i    (1'b0),
+      .core_block_i   (1'b0),
+      .psel_i         (psel),
+      .penable_i      (penable),
+      .pwrite_i       (pwrite),
+      .paddr_i        (paddr),
+      .pwdata_i       (pwdata),
+      .pstrb_i        (pstrb),
+      .prdata_o       (prdata),
+      .pready_o       (pready),
+      .pslverr_o      (pslverr),
+      .default_mode_o (default_mode),
+      .reg_req_o      (reg_req),
+      .reg_rsp_i      (reg_rsp),
+      .core_rd_i      (core_rd),
       .core_rd_write_i(1'b0),
-      .core_rd_addr_i(core_rd_addr),
-      .core_rd_gnt_o (core_rd_gnt),
-      .core_rd_data_o(core_rd_data),
-      .core_rd_err_o (core_rd_err),
-      .core_wr_i     ('0),
-      .core_wr_addr_i('0),
-      .core_wr_data_i('0),
-      .core_wr_busy_o(),
-      .copy_err_o    ()
+      .core_rd_addr_i (core_rd_addr),
+      .core_rd_gnt_o  (core_rd_gnt),
+      .core_rd_data_o (core_rd_data),
+      .core_rd_err_o  (core_rd_err),
+      .core_wr_i      ('0),
+      .core_wr_addr_i ('0),
+      .core_wr_data_i ('0),
+      .core_wr_busy_o (),
+      .copy_err_o     ()
   );
+
+  // Register the commit events as the system block does, with the loop targets decoded
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_q <= '0;
+    end else begin
+      event_q <= '0;
+      event_q.we <= we;
+      event_q.addr <= waddr;
+      event_q.data <= wdata;
+      event_q.trap <= trap;
+      event_q.cause <= cause;
+      event_q.epc <= epc;
+      event_q.tval <= tval;
+      event_q.irq_take <= irq_take;
+      event_q.irq_prio <= irq_prio;
+      event_q.mret <= mret;
+      event_q.instret <= instret_inc;
+      for (int i = 0; i < NUM_LOOPS; i++) begin
+        event_q.start_we[i] <= we && waddr == CSR_LPSTART0 + CSR_W'(i);
+        event_q.last_we[i]  <= we && waddr == CSR_LPEND0 + CSR_W'(i);
+        event_q.count_we[i] <= we && waddr == CSR_LPCOUNT0 + CSR_W'(i);
+      end
+    end
+  end
 
   task automatic check(input bit ok, input string what);
     if (!ok) begin
@@ -157,7 +177,7 @@ module tb_sys;
     will_write = 1'b0;
   endtask
 
-  // Write a CSR at commit for one cycle
+  // Write a CSR at commit for one cycle, and wait for the cycle in which the write applies
   task automatic csr_write(input logic [CSR_W-1:0] addr, input word_t value);
     @(negedge clk);
     we = 1'b1;
@@ -165,6 +185,7 @@ module tb_sys;
     wdata = value;
     @(negedge clk);
     we = 1'b0;
+    @(negedge clk);
   endtask
 
   // Look at a CSR without waiting for a clock edge
@@ -282,10 +303,12 @@ module tb_sys;
     waddr = '0;
     wdata = '0;
     trap = 1'b0;
+    @(negedge clk);
     cause = '0;
-    epc = '0;
-    tval = '0;
-    mret = 1'b0;
+    epc   = '0;
+    tval  = '0;
+    mret  = 1'b0;
+    @(negedge clk);
     instret_inc = '0;
     irq_take = 1'b0;
     irq_prio = '0;
@@ -350,6 +373,7 @@ module tb_sys;
     tval  = 32'h1234_5678;
     @(negedge clk);
     trap = 1'b0;
+    @(negedge clk);
     expect_csr(CSR_MEPC, 32'h0000_0108, "mepc on trap");
     expect_csr(CSR_MCAUSE, 32'd2, "mcause on trap");
     expect_csr(CSR_MTVAL, 32'h1234_5678, "mtval on trap");
@@ -357,6 +381,7 @@ module tb_sys;
     mret = 1'b1;
     @(negedge clk);
     mret = 1'b0;
+    @(negedge clk);
     expect_csr(CSR_MSTATUS, 32'h0000_0088, "mstatus on return clears MPP");
     check(priv == PRIV_M, "return with MPP machine stays in machine mode");
 
@@ -371,18 +396,21 @@ module tb_sys;
     @(negedge clk);
     trap = 1'b0;
     irq_take = 1'b0;
+    @(negedge clk);
     expect_csr(CSR_MINTLEVEL, 32'h0000_0039, "interrupt entry saves and raises the level");
     expect_csr(CSR_MCAUSE, 32'h8000_0015, "interrupt cause");
     trap  = 1'b1;
     cause = 32'd2;
     @(negedge clk);
     trap = 1'b0;
+    @(negedge clk);
     expect_csr(CSR_MINTLEVEL, 32'h0000_0099, "exception entry saves the level and keeps it");
     csr_write(CSR_MINTLEVEL, 32'h0000_0039);
     csr_write(CSR_MSTATUS, 32'h0000_1800);
     mret = 1'b1;
     @(negedge clk);
     mret = 1'b0;
+    @(negedge clk);
     expect_csr(CSR_MINTLEVEL, 32'h0000_0033, "MRET restores the saved level");
     check(level == 4'd3, "level output");
 
@@ -398,6 +426,7 @@ module tb_sys;
     mret = 1'b1;
     @(negedge clk);
     mret = 1'b0;
+    @(negedge clk);
     check(priv == PRIV_U && mie, "MRET with MPP user enters user mode");
     for (int i = 0; i < 4; i++) begin
       logic [CSR_W-1:0] addr;
@@ -414,6 +443,7 @@ module tb_sys;
     tval  = '0;
     @(negedge clk);
     trap = 1'b0;
+    @(negedge clk);
     check(priv == PRIV_M && !mie, "a trap from user mode enters machine mode");
     expect_csr(CSR_MSTATUS, 32'h0000_0080, "a trap from user mode saves MPP user");
     csr_read(CSR_MSCRATCH, 1'b0, value, bad);
@@ -421,15 +451,18 @@ module tb_sys;
     mret = 1'b1;
     @(negedge clk);
     mret = 1'b0;
+    @(negedge clk);
     check(priv == PRIV_U, "MRET returns to user mode");
     @(negedge clk);
     trap = 1'b1;
     @(negedge clk);
     trap = 1'b0;
+    @(negedge clk);
     csr_write(CSR_MSTATUS, 32'h0000_1800);
     mret = 1'b1;
     @(negedge clk);
     mret = 1'b0;
+    @(negedge clk);
     check(priv == PRIV_M, "MRET with MPP machine from a user trap handler");
 
     $display("CSR: counters");
@@ -496,6 +529,32 @@ module tb_sys;
     end
     expect_csr(CSR_MTVAL, 32'h0bad_cafe, "mtval after the flips");
     check(mtvec == 32'h0000_4440 && !tmr_err, "mtvec after the flips");
+
+    $display("CSR: fetch sees a return, a trap and a loop write in the cycle they apply");
+    csr_write(CSR_MSTATUS, 32'h0000_0000);
+    @(negedge clk);
+    mret = 1'b1;
+    @(negedge clk);
+    mret = 1'b0;
+    check(priv == PRIV_M && priv_fetch == PRIV_U, "fetch takes the mode of a return at once");
+    @(negedge clk);
+    check(priv == PRIV_U && priv_fetch == PRIV_U, "return applied");
+    trap = 1'b1;
+    @(negedge clk);
+    trap = 1'b0;
+    check(priv == PRIV_U && priv_fetch == PRIV_M, "fetch takes the mode of a trap at once");
+    @(negedge clk);
+    check(priv == PRIV_M && priv_fetch == PRIV_M, "trap applied");
+    @(negedge clk);
+    we = 1'b1;
+    waddr = CSR_LPEND0 + 1;
+    wdata = 32'h0000_7777;
+    @(negedge clk);
+    we = 1'b0;
+    check(loop_fetch.last[1] == 32'h0000_7774 && loop_regs.last[1] != 32'h0000_7774,
+          "fetch sees a loop write at once, the gate one cycle later");
+    @(negedge clk);
+    check(loop_regs.last[1] == 32'h0000_7774 && loop_fetch == loop_regs, "loop write applied");
 
     $display("APB: reset value, identification and mode register");
     apb(1'b0, 12'h000, '0, 4'h0, data, error);
@@ -601,7 +660,7 @@ module tb_sys;
       loop_regs_t flipped;
       held = loop_regs;
       flipped = held;
-      flipped.count[copy % NUM_LOOPS][copy * 7] ^= 1'b1;
+      flipped.count[copy%NUM_LOOPS][copy*7] ^= 1'b1;
       @(negedge clk);
       case (copy)
         0: force u_csr.u_loop.copy_q[0] = flipped;
