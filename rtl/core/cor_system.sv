@@ -309,7 +309,7 @@ module cor_system
   // registered event applies
   `COR_ASSERT(event_alone_in_wb,
               csr_event_q.trap || csr_event_q.mret || csr_event_q.we |-> !wb_valid_i)
-  `COR_ASSERT(event_copies_agree, !event_copy_err)
+  `COR_ASSERT(event_copy_rewritten, event_copy_err |=> !event_copy_err)
   `COR_ASSERT_KNOWN(system_state_known, {priv_o, irq_valid_o})
 
 endmodule

@@ -30,7 +30,7 @@ module cor_phase_table
     output mode_e mode_o,
     output logic  mode_parity_o,
 
-    // One pulse per newly seen entry parity error
+    // One pulse for each entry whose copies newly disagree
     output logic parity_event_o
 );
 
@@ -40,7 +40,6 @@ module cor_phase_table
   localparam int unsigned NUM_GROUPS = (PHASE_ENTRIES + GROUP_SIZE - 1) / GROUP_SIZE;
   localparam int unsigned PADDED = NUM_GROUPS * GROUP_SIZE;
   localparam int unsigned INDEX_W = 6;
-  localparam int unsigned ERROR_BIT = 8;
 
   `COR_STATIC_ASSERT(g_check_entries, PHASE_ENTRIES >= 8 && PHASE_ENTRIES <= 64,
                      "PHASE_ENTRIES must be from 8 to 64")
@@ -56,41 +55,37 @@ module cor_phase_table
 
   typedef struct packed {
     bound_t     start;
-    logic       start_parity;
     bound_t     limit;
-    logic       limit_parity;
     logic       valid;
     logic [1:0] mode;
-    logic       ctrl_parity;
   } entry_t;
 
+  // Each entry is held in three copies behind a voter, so an upset in one copy is outvoted at
+  // once and rewritten at the next edge
+  entry_t [PHASE_ENTRIES-1:0] entry_d;
   entry_t [PHASE_ENTRIES-1:0] entry_q;
   logic   [PHASE_ENTRIES-1:0] entry_error;
 
-  // Check each entry's parity, one bit per register
-  for (genvar n = 0; n < PHASE_ENTRIES; n++) begin : g_parity
-    assign entry_error[n] = (^{entry_q[n].start, entry_q[n].start_parity})
-        || (^{entry_q[n].limit, entry_q[n].limit_parity})
-        || (^{entry_q[n].valid, entry_q[n].mode, entry_q[n].ctrl_parity});
-  end
-
-  // Decode the register address
-  logic   [INDEX_W-1:0] index;
-  field_e               field;
-  logic                 bad_address;
-  word_t                strobe_mask;
-  word_t                old_word;
-  // Each register keeps only its own bits of the merged word.
-  /* verilator lint_off UNUSEDSIGNAL */
-  word_t                new_word;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                 write;
+  // Decode the read from the port address
+  logic   [      INDEX_W-1:0] index;
+  field_e                     field;
+  logic                       bad_address;
+  word_t                      old_word;
 
   assign index = reg_req_i.addr[4+:INDEX_W];
   assign field = field_e'(reg_req_i.addr[3:2]);
   assign bad_address = reg_req_i.addr[11:10] != 2'b01 || 32'(index) >= PHASE_ENTRIES
       || field == FIELD_NONE;
-  assign write = reg_req_i.sel && reg_req_i.commit && !bad_address;
+
+  // Decode the write from its registered address
+  logic   [INDEX_W-1:0] write_index;
+  field_e               write_field;
+  logic                 write;
+  word_t                strobe_mask;
+
+  assign write_index = reg_req_i.waddr[4+:INDEX_W];
+  assign write_field = field_e'(reg_req_i.waddr[3:2]);
+  assign write = reg_req_i.commit && reg_req_i.waddr[11:10] == 2'b01 && write_field != FIELD_NONE;
 
   for (genvar b = 0; b < 4; b++) begin : g_strobe
     assign strobe_mask[8*b+:8] = {8{reg_req_i.strb[b]}};
@@ -98,10 +93,7 @@ module cor_phase_table
 
   // Read the addressed register
   always_comb begin
-    // The parity bits are read through the entry's error flag.
-    /* verilator lint_off UNUSEDSIGNAL */
     entry_t selected;
-    /* verilator lint_on UNUSEDSIGNAL */
 
     selected = entry_q[0];
     for (int n = 0; n < PHASE_ENTRIES; n++) begin
@@ -117,51 +109,58 @@ module cor_phase_table
       FIELD_CTRL: begin
         old_word[0]   = selected.valid;
         old_word[2:1] = selected.mode;
-        for (int n = 0; n < PHASE_ENTRIES; n++) begin
-          if (index == INDEX_W'(n)) begin
-            old_word[ERROR_BIT] = entry_error[n];
-          end
-        end
       end
       default: old_word = '0;
     endcase
   end
 
-  assign new_word = (old_word & ~strobe_mask) | (reg_req_i.wdata & strobe_mask);
   assign reg_rsp_o.rdata = bad_address ? '0 : old_word;
-  assign reg_rsp_o.err = bad_address;
+  assign reg_rsp_o.err   = bad_address;
 
-  // Write one register of one entry, with fresh parity
+  // Merge the written bytes into one register of one entry
   for (genvar n = 0; n < PHASE_ENTRIES; n++) begin : g_entry
-    logic selected_write;
+    logic  selected_write;
+    // Each register keeps only its own bits of the merged word.
+    /* verilator lint_off UNUSEDSIGNAL */
+    word_t start_word;
+    word_t limit_word;
+    word_t ctrl_word;
+    /* verilator lint_on UNUSEDSIGNAL */
 
-    assign selected_write = write && index == INDEX_W'(n);
+    assign selected_write = write && write_index == INDEX_W'(n);
+    assign start_word = ({entry_q[n].start, {BUNDLE_SHIFT{1'b0}}} & ~strobe_mask)
+        | (reg_req_i.wdata & strobe_mask);
+    assign limit_word = ({entry_q[n].limit, {BUNDLE_SHIFT{1'b0}}} & ~strobe_mask)
+        | (reg_req_i.wdata & strobe_mask);
+    assign ctrl_word = (word_t'({entry_q[n].mode, entry_q[n].valid}) & ~strobe_mask)
+        | (reg_req_i.wdata & strobe_mask);
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        entry_q[n] <= '0;
-      end else if (selected_write) begin
-        unique case (field)
-          FIELD_START: begin
-            entry_q[n].start        <= new_word[XLEN-1:BUNDLE_SHIFT];
-            entry_q[n].start_parity <= ^new_word[XLEN-1:BUNDLE_SHIFT];
-          end
-          FIELD_LIMIT: begin
-            entry_q[n].limit        <= new_word[XLEN-1:BUNDLE_SHIFT];
-            entry_q[n].limit_parity <= ^new_word[XLEN-1:BUNDLE_SHIFT];
-          end
+    always_comb begin
+      entry_d[n] = entry_q[n];
+      if (selected_write) begin
+        unique case (write_field)
+          FIELD_START: entry_d[n].start = start_word[XLEN-1:BUNDLE_SHIFT];
+          FIELD_LIMIT: entry_d[n].limit = limit_word[XLEN-1:BUNDLE_SHIFT];
           default: begin
-            entry_q[n].valid       <= new_word[0];
-            entry_q[n].mode        <= new_word[2:1];
-            entry_q[n].ctrl_parity <= ^new_word[2:0];
+            entry_d[n].valid = ctrl_word[0];
+            entry_d[n].mode  = ctrl_word[2:1];
           end
         endcase
       end
     end
+
+    cor_tmr_reg #(
+        .WIDTH($bits(entry_t))
+    ) u_entry (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .d_i   (entry_d[n]),
+        .q_o   (entry_q[n]),
+        .err_o (entry_error[n])
+    );
   end
 
-  // Compare every range against the bundle PC. An entry with a parity error holds every PC in
-  // mandatory mode, because its range and valid bit can no longer be trusted.
+  // Compare every range against the bundle PC
   bound_t                  bundle;
   logic   [    PADDED-1:0] hit;
   mode_e  [    PADDED-1:0] hit_mode;
@@ -176,9 +175,8 @@ module cor_phase_table
       logic in_range;
 
       assign in_range = entry_q[n].start <= bundle && bundle < entry_q[n].limit;
-      assign hit[n] = (entry_q[n].valid && in_range) || entry_error[n];
-      assign hit_mode[n] = (entry_error[n] || entry_q[n].mode == 2'd3) ? MODE_MANDATORY
-                                                                          : mode_e'(entry_q[n].mode);
+      assign hit[n] = entry_q[n].valid && in_range;
+      assign hit_mode[n] = (entry_q[n].mode == 2'd3) ? MODE_MANDATORY : mode_e'(entry_q[n].mode);
     end else begin : g_pad
       assign hit[n] = 1'b0;
       assign hit_mode[n] = MODE_MANDATORY;
@@ -233,7 +231,7 @@ module cor_phase_table
   assign mode_o = (f2_error || selected_mode == mode_e'(2'd3)) ? MODE_MANDATORY : selected_mode;
   assign mode_parity_o = ^mode_o;
 
-  // Report each entry error once, when it appears
+  // Report an entry whose copies disagree once, when the disagreement appears
   logic [PHASE_ENTRIES-1:0] error_q;
   logic                     event_q;
 
@@ -249,21 +247,8 @@ module cor_phase_table
 
   assign parity_event_o = event_q;
 
-  // Flat priority select over every entry, for the grouped lookup to match, and the entries
-  // written in the last cycle, which must hold no parity error
+  // Flat priority select over every entry, for the grouped lookup to match
 `ifndef SYNTHESIS
-  logic [PHASE_ENTRIES-1:0] written_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      written_q <= '0;
-    end else begin
-      for (int n = 0; n < PHASE_ENTRIES; n++) begin
-        written_q[n] <= write && index == INDEX_W'(n);
-      end
-    end
-  end
-
   mode_e flat_mode;
   mode_e flat_mode_q;
 
@@ -284,8 +269,9 @@ module cor_phase_table
 `endif
 
   `COR_ASSERT(write_needs_select, reg_req_i.commit |-> reg_req_i.sel && reg_req_i.write)
-  `COR_ASSERT(written_entry_clean, (written_q & entry_error) == '0)
-  `COR_ASSERT(reset_table_clean, $rose(rst_ni) |-> entry_error == '0)
+  `COR_ASSERT(write_address_held, reg_req_i.commit |-> reg_req_i.waddr == reg_req_i.addr)
+  // A copy that differs from its twins is rewritten at the next edge
+  `COR_ASSERT(copies_rewritten, (entry_error & $past(entry_error)) == '0)
   `COR_ASSERT(grouped_select_matches, $past(lookup_i) && !f2_error |-> mode_o == flat_mode_q)
   `COR_ASSERT(mode_legal, $past(lookup_i) |-> mode_o != mode_e'(2'd3))
   `COR_ASSERT_KNOWN(response_known, reg_rsp_o.err)

@@ -61,8 +61,8 @@ package cor_pkg;
   } mode_e;
 
   typedef enum logic [1:0] {
-    ROLE_IDLE = 2'd0,
-    ROLE_MAIN = 2'd1,
+    ROLE_IDLE   = 2'd0,
+    ROLE_MAIN   = 2'd1,
     ROLE_SHADOW = 2'd2
   } role_e;
 
@@ -114,13 +114,13 @@ package cor_pkg;
 
   // Unit class, predecoded in F2 for the bundle rules
   typedef enum logic [2:0] {
-    UC_NOP = 3'd0,
-    UC_ALU = 3'd1,
-    UC_MEM = 3'd2,
-    UC_MUL = 3'd3,
+    UC_NOP  = 3'd0,
+    UC_ALU  = 3'd1,
+    UC_MEM  = 3'd2,
+    UC_MUL  = 3'd3,
     UC_CTRL = 3'd4,
-    UC_SYS = 3'd5,
-    UC_BAD = 3'd6
+    UC_SYS  = 3'd5,
+    UC_BAD  = 3'd6
   } uclass_e;
 
   // Functional unit of a decoded operation
@@ -320,24 +320,24 @@ package cor_pkg;
 
   // Branch prediction carried from fetch
   typedef struct packed {
-    logic taken;
+    logic  taken;
     word_t target;
   } pred_t;
 
   // Lane record from D into RR
   typedef struct packed {
-    logic valid;
+    logic  valid;
     role_e role;
     slot_t slot;
-    logic checked;
-    grp_t grp;
-    dec_t dec;
+    logic  checked;
+    grp_t  grp;
+    dec_t  dec;
     pred_t pred;
-    logic ifetch_ecc;
-    logic exc_valid;
-    exc_e exc_cause;
+    logic  ifetch_ecc;
+    logic  exc_valid;
+    exc_e  exc_cause;
     word_t exc_tval;
-    logic serialize;
+    logic  serialize;
   } lane_rec_t;
 
   // Result of a lane as the checker sees it in CK
@@ -423,23 +423,23 @@ package cor_pkg;
 
   // Result view used by the bypass network, one per lane and stage
   typedef struct packed {
-    logic valid;
+    logic  valid;
     role_e role;
     slot_t slot;
-    logic checked;
-    reg_t rd;
-    logic rd_we;
-    logic ready;
+    logic  checked;
+    reg_t  rd;
+    logic  rd_we;
+    logic  ready;
     word_t data;
   } fwd_t;
 
   typedef struct packed {
-    logic valid;
-    role_e role;
-    slot_t slot;
-    logic checked;
-    acc_t acc;
-    logic acc_we;
+    logic   valid;
+    role_e  role;
+    slot_t  slot;
+    logic   checked;
+    acc_t   acc;
+    logic   acc_we;
     dword_t data;
   } acc_fwd_t;
 
@@ -457,24 +457,24 @@ package cor_pkg;
 
   // Load data returned in EX2 to both lanes of a pair
   typedef struct packed {
-    logic valid;
+    logic  valid;
     cw32_t bank_cw;
     word_t word;
-    logic fwd_err;
-    logic exc_valid;
-    exc_e exc_cause;
+    logic  fwd_err;
+    logic  exc_valid;
+    exc_e  exc_cause;
   } mem_rsp_t;
 
   // Register-file write port
   typedef struct packed {
-    logic en;
-    reg_t addr;
+    logic  en;
+    reg_t  addr;
     cw32_t data;
   } gpr_wr_t;
 
   typedef struct packed {
-    logic en;
-    acc_t addr;
+    logic  en;
+    acc_t  addr;
     cw64_t data;
   } acc_wr_t;
 
@@ -522,8 +522,9 @@ package cor_pkg;
   } trace_t;
 
   // Configuration register access, one request per register target. Read data and the
-  // error are answered combinationally from the address in the setup phase, and a write takes
-  // effect in the access phase.
+  // error are answered combinationally from the address in the setup phase. A write is held in
+  // a register from its setup phase or from the window queue, and its address, data and strobes
+  // come from that register. Commit marks the cycle in which it takes effect.
   localparam int unsigned NUM_REG_TARGETS = 4;
   localparam int unsigned REG_ADDR_W = 12;
 
@@ -539,13 +540,14 @@ package cor_pkg;
     logic write;
     logic commit;
     logic [REG_ADDR_W-1:0] addr;
+    logic [REG_ADDR_W-1:0] waddr;
     word_t wdata;
     logic [3:0] strb;
   } reg_req_t;
 
   typedef struct packed {
     word_t rdata;
-    logic err;
+    logic  err;
   } reg_rsp_t;
 
   // Causes of a safety syndrome, as the safety manager records them
@@ -608,8 +610,8 @@ package cor_pkg;
 
   function automatic logic [3:0] size_strb(mem_size_e size, logic [1:0] offset);
     unique case (size)
-      SIZE_B: return 4'b0001 << offset;
-      SIZE_H: return 4'b0011 << {offset[1], 1'b0};
+      SIZE_B:  return 4'b0001 << offset;
+      SIZE_H:  return 4'b0011 << {offset[1], 1'b0};
       default: return 4'b1111;
     endcase
   endfunction

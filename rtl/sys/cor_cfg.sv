@@ -84,10 +84,12 @@ module cor_cfg
   logic port_write;
   logic port_commit;
   logic [REG_ADDR_W-1:0] port_addr;
+  logic [REG_ADDR_W-1:0] port_waddr;
   word_t port_wdata;
   logic [3:0] port_strb;
   logic hit_mode, hit_id, hit_own, unmapped, read_only;
   logic [NUM_REG_TARGETS-1:0] hit_target;
+  logic [NUM_REG_TARGETS-1:0] write_target;
   word_t rdata_d, rdata_q;
   logic error_d;
   logic error_q;
@@ -103,6 +105,14 @@ module cor_cfg
 
   // Refuse APB transfers from the cycle before either domain enters reset
   assign apb_live = !bus_block_i && !core_block_i;
+
+  // APB write taken in its setup phase
+  typedef struct packed {
+    logic pending;
+    logic [REG_ADDR_W-1:0] addr;
+    word_t data;
+    logic [3:0] strb;
+  } apb_write_t;
 
   // Core writes wait in a short queue for a cycle without an APB transfer
   typedef struct packed {
@@ -120,6 +130,11 @@ module cor_cfg
 
   localparam core_state_t CORE_STATE_RESET = '{mode: MODE_RESET, default: '0};
 
+  apb_write_t apb_write_d;
+  apb_write_t apb_write_q;
+  logic apb_write_err;
+  logic core_state_err;
+
   wq_entry_t [WQ_DEPTH-1:0] wq_q;
   logic [WQ_CNT_W-1:0] wq_count_q;
   wq_entry_t [WQ_DEPTH-1:0] wq_d;
@@ -132,29 +147,57 @@ module cor_cfg
   // Give the register port to the APB, then to a core read, then to a queued core write
   assign apb_port = setup || (access && pwrite_i);
   assign core_rd_gnt_o = core_rd_i && !apb_port;
-  assign core_wr_go = wq_count_q != '0 && !apb_port && !core_rd_i;
+  assign core_wr_go = wq_count_q != '0 && !apb_port && !apb_write_q.pending && !core_rd_i;
 
   always_comb begin
-    port_sel    = psel_i;
-    port_write  = pwrite_i;
-    port_addr   = paddr_i;
-    port_wdata  = pwdata_i;
-    port_strb   = pstrb_i;
-    port_commit = access && pwrite_i && !error_q && core_ready_q && apb_live;
+    port_sel   = psel_i;
+    port_write = pwrite_i;
+    port_addr  = paddr_i;
     if (core_rd_gnt_o) begin
-      port_sel    = 1'b1;
-      port_write  = core_rd_write_i;
-      port_addr   = core_rd_addr_i;
-      port_commit = 1'b0;
+      port_sel   = 1'b1;
+      port_write = core_rd_write_i;
+      port_addr  = core_rd_addr_i;
     end else if (core_wr_go) begin
-      port_sel    = 1'b1;
-      port_write  = 1'b1;
-      port_addr   = wq_q[0].addr;
-      port_wdata  = wq_q[0].data;
-      port_strb   = '1;
-      port_commit = !error_d;
+      port_sel   = 1'b1;
+      port_write = 1'b1;
+      port_addr  = wq_q[0].addr;
     end
   end
+
+  // Take an APB write into a register in its setup phase, where the bus already holds its
+  // address, data and strobes, so the targets decode it from flops in the access phase
+  always_comb begin
+    apb_write_d = '0;
+    if (setup && pwrite_i) begin
+      apb_write_d = '{pending: 1'b1, addr: paddr_i, data: pwdata_i, strb: pstrb_i};
+    end
+  end
+
+  cor_tmr_reg #(
+      .WIDTH($bits(apb_write_t))
+  ) u_apb_write (
+      .clk_i (clk_i),
+      .rst_ni(bus_rst_ni),
+      .d_i   (apb_write_d),
+      .q_o   (apb_write_q),
+      .err_o (apb_write_err)
+  );
+
+  // Drive the write bus from the APB register or from the head of the window queue. The queue
+  // writes only while the APB is idle, and its stores were decoded before they were queued.
+  always_comb begin
+    port_waddr = wq_q[0].addr;
+    port_wdata = wq_q[0].data;
+    port_strb  = '1;
+    if (apb_write_q.pending) begin
+      port_waddr = apb_write_q.addr;
+      port_wdata = apb_write_q.data;
+      port_strb  = apb_write_q.strb;
+    end
+  end
+
+  assign port_commit = (access && pwrite_i && apb_write_q.pending && !error_q && core_ready_q
+                        && apb_live) || core_wr_go;
 
   assign hit_own = port_addr[11:10] == 2'd0;
   assign hit_mode = port_addr == CFG_MODE;
@@ -168,12 +211,18 @@ module cor_cfg
   assign hit_target[RT_SAFETY] = port_addr[11:9] == 3'b110;
   assign hit_target[RT_SELFTEST] = port_addr[11:9] == 3'b111;
 
+  assign write_target[RT_PHASE] = port_waddr[11:10] == 2'd1;
+  assign write_target[RT_IRQ] = port_waddr[11:10] == 2'd2;
+  assign write_target[RT_SAFETY] = port_waddr[11:9] == 3'b110;
+  assign write_target[RT_SELFTEST] = port_waddr[11:9] == 3'b111;
+
   for (genvar target = 0; target < NUM_REG_TARGETS; target++) begin : g_target
     always_comb begin
       reg_req_o[target].sel = port_sel && hit_target[target];
       reg_req_o[target].write = port_write;
-      reg_req_o[target].commit = port_commit && hit_target[target];
+      reg_req_o[target].commit = port_commit && write_target[target];
       reg_req_o[target].addr = port_addr;
+      reg_req_o[target].waddr = port_waddr;
       reg_req_o[target].wdata = port_wdata;
       reg_req_o[target].strb = port_strb;
     end
@@ -241,10 +290,8 @@ module cor_cfg
   // Write the mode register at the end of a good access
   always_comb begin
     mode_d = mode_q;
-    if (access && pwrite_i && hit_mode && !error_q && pstrb_i[0] && apb_live) begin
-      mode_d = pwdata_i[1:0];
-    end else if (core_wr_go && hit_mode && !error_d) begin
-      mode_d = wq_q[0].data[1:0];
+    if (port_commit && port_waddr == CFG_MODE && port_strb[0]) begin
+      mode_d = port_wdata[1:0];
     end
   end
 
@@ -267,8 +314,10 @@ module cor_cfg
       .rst_ni(rst_ni),
       .d_i   (core_state_d),
       .q_o   (core_state_q),
-      .err_o (copy_err_o)
+      .err_o (core_state_err)
   );
+
+  assign copy_err_o     = core_state_err || apb_write_err;
 
   assign mode_q         = core_state_q.mode;
   assign settle_q       = core_state_q.settle;
@@ -292,14 +341,20 @@ module cor_cfg
   `COR_ASSERT_KNOWN(a_read_data_known, access && pready_o && !pwrite_i ? prdata_o : '0, clk_i,
                     bus_rst_ni)
   `COR_ASSERT_KNOWN(a_response_known, {pready_o, pslverr_o}, clk_i, bus_rst_ni)
-  `COR_ASSERT_NORESET(a_blocked_refused, access && pwrite_i && !apb_live |-> pslverr_o && !port_commit,
-                      clk_i)
+  `COR_ASSERT_NORESET(a_blocked_refused,
+                      access && pwrite_i && !apb_live |-> pslverr_o && !port_commit, clk_i)
 
   // Core port
   `COR_ASSERT(a_queue_room, 32'(wq_count_q) + 32'($countones(core_wr_i)
               ) - 32'(core_wr_go) <= WQ_DEPTH)
   `COR_ASSERT(a_read_after_writes, core_rd_i |-> wq_count_q == '0 && !settle_q)
   `COR_ASSERT(a_probe_commits_nothing, core_rd_gnt_o |-> !port_commit)
+  `COR_ASSERT(a_queue_waits_for_apb, core_wr_go |-> !apb_write_q.pending)
+  `COR_ASSERT(
+      a_apb_write_held,
+      access && pwrite_i && apb_write_q.pending |-> apb_write_q.addr == paddr_i && apb_write_q.data == pwdata_i && apb_write_q.strb == pstrb_i,
+      clk_i, bus_rst_ni && raw_bus_rst_ni)
+  `COR_ASSERT(a_apb_write_copy_rewritten, apb_write_err |=> !apb_write_err, clk_i, bus_rst_ni)
   `COR_ASSERT_KNOWN(a_core_port_known, {core_rd_gnt_o, core_wr_busy_o})
 
 endmodule

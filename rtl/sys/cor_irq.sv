@@ -61,6 +61,10 @@ module cor_irq
   logic page_ok, hit_enable, hit_pending, hit_edge, hit_prio;
   logic word_sel;
   logic [2:0] prio_sel;
+  logic [7:0] write_offset;
+  logic write_page_ok, write_enable, write_pending, write_edge, write_prio;
+  logic write_word;
+  logic [2:0] write_prio_sel;
   word_t byte_mask;
 
   // Sample the inputs, triplicated so a flip cannot fake an edge or a level
@@ -83,6 +87,17 @@ module cor_irq
   assign hit_prio = page_ok && offset[7:5] == OFS_PRIO[7:5];
   assign word_sel = offset[2];
   assign prio_sel = offset[4:2];
+
+  // Decode the write from its registered address
+  assign write_offset = reg_req_i.waddr[7:0];
+  assign write_page_ok = reg_req_i.commit && reg_req_i.waddr[9:8] == 2'b00
+      && write_offset[1:0] == 2'b00;
+  assign write_enable = write_page_ok && write_offset[7:3] == OFS_ENABLE[7:3];
+  assign write_pending = write_page_ok && write_offset[7:3] == OFS_PENDING[7:3];
+  assign write_edge = write_page_ok && write_offset[7:3] == OFS_EDGE[7:3];
+  assign write_prio = write_page_ok && write_offset[7:5] == OFS_PRIO[7:5];
+  assign write_word = write_offset[2];
+  assign write_prio_sel = write_offset[4:2];
 
   always_comb begin
     for (int b = 0; b < 4; b++) begin
@@ -114,8 +129,8 @@ module cor_irq
   // Clear edge bits written with one and the source just taken
   always_comb begin
     sw_clear = '0;
-    if (reg_req_i.commit && hit_pending) begin
-      sw_clear[WORD_SOURCES*word_sel+:WORD_SOURCES] = reg_req_i.wdata & byte_mask;
+    if (write_pending) begin
+      sw_clear[WORD_SOURCES*write_word+:WORD_SOURCES] = reg_req_i.wdata & byte_mask;
     end
     take_clear = '0;
     take_clear[take_source_i] = take_i;
@@ -125,19 +140,19 @@ module cor_irq
   // again, so no event is lost.
   always_comb begin
     cfg_d = cfg_q;
-    if (reg_req_i.commit && hit_enable) begin
-      cfg_d.enable[WORD_SOURCES*word_sel+:WORD_SOURCES] =
-          (cfg_q.enable[WORD_SOURCES*word_sel+:WORD_SOURCES] & ~byte_mask)
+    if (write_enable) begin
+      cfg_d.enable[WORD_SOURCES*write_word+:WORD_SOURCES] =
+          (cfg_q.enable[WORD_SOURCES*write_word+:WORD_SOURCES] & ~byte_mask)
           | (reg_req_i.wdata & byte_mask);
     end
-    if (reg_req_i.commit && hit_edge) begin
-      cfg_d.trigger_edge[WORD_SOURCES*word_sel+:WORD_SOURCES] =
-          (cfg_q.trigger_edge[WORD_SOURCES*word_sel+:WORD_SOURCES] & ~byte_mask)
+    if (write_edge) begin
+      cfg_d.trigger_edge[WORD_SOURCES*write_word+:WORD_SOURCES] =
+          (cfg_q.trigger_edge[WORD_SOURCES*write_word+:WORD_SOURCES] & ~byte_mask)
           | (reg_req_i.wdata & byte_mask);
     end
-    if (reg_req_i.commit && hit_prio) begin
-      cfg_d.prio[PRIO_PER_WORD*prio_sel+:PRIO_PER_WORD] =
-          (cfg_q.prio[PRIO_PER_WORD*prio_sel+:PRIO_PER_WORD] & ~byte_mask)
+    if (write_prio) begin
+      cfg_d.prio[PRIO_PER_WORD*write_prio_sel+:PRIO_PER_WORD] =
+          (cfg_q.prio[PRIO_PER_WORD*write_prio_sel+:PRIO_PER_WORD] & ~byte_mask)
           | (reg_req_i.wdata & byte_mask);
     end
     cfg_d.edge_pending = cfg_q.trigger_edge & ((cfg_q.edge_pending & ~sw_clear & ~take_clear) | rise);
@@ -237,6 +252,7 @@ module cor_irq
   // Interface rules
   `COR_ASSERT(a_take_needs_request, take_i |-> req_valid_o && take_source_i == req_source_o)
   `COR_ASSERT(a_commit_needs_select, reg_req_i.commit |-> reg_req_i.sel && reg_req_i.write)
+  `COR_ASSERT(a_write_address_held, reg_req_i.commit |-> reg_req_i.waddr == reg_req_i.addr)
   `COR_ASSERT(a_request_above_level, req_valid_o |-> req_prio_o != '0)
   `COR_ASSERT(a_no_request_after_take, take_i |=> !req_valid_o)
   `COR_ASSERT(a_bus_err_sets, bus_err_i |=> pending[BUS_ERR_SOURCE])

@@ -118,14 +118,16 @@ module cor_safety
   assign read_only = hit_faulty || hit_first || hit_first_pc || hit_last || hit_last_pc
                      || hit_counter;
 
-  // Write strobes
+  // Decode the write from its registered address
   logic write_limits;
   logic clear_syndromes;
   logic clear_counters;
 
-  assign write_limits = reg_req_i.commit && hit_limits;
-  assign clear_syndromes = reg_req_i.commit && hit_clear && reg_req_i.strb[0] && reg_req_i.wdata[0];
-  assign clear_counters = reg_req_i.commit && hit_clear && reg_req_i.strb[0] && reg_req_i.wdata[1];
+  assign write_limits = reg_req_i.commit && reg_req_i.waddr[8:0] == OFF_LIMITS;
+  assign clear_syndromes = reg_req_i.commit && reg_req_i.waddr[8:0] == OFF_CLEAR
+      && reg_req_i.strb[0] && reg_req_i.wdata[0];
+  assign clear_counters = reg_req_i.commit && reg_req_i.waddr[8:0] == OFF_CLEAR
+      && reg_req_i.strb[0] && reg_req_i.wdata[1];
 
   // Copy disagreements of this unit's own registers
   localparam int unsigned NUM_COPIES_ERR = 7;

@@ -77,7 +77,15 @@ module tb_irq;
   // Register access, one cycle each, as the configuration slave drives it
   task automatic reg_write(input logic [11:0] addr, input word_t data, input logic [3:0] strb);
     @(negedge clk);
-    reg_req = '{sel: 1'b1, write: 1'b1, commit: 1'b1, addr: addr, wdata: data, strb: strb};
+    reg_req = '{
+        sel: 1'b1,
+        write: 1'b1,
+        commit: 1'b1,
+        addr: addr,
+        waddr: addr,
+        wdata: data,
+        strb: strb
+    };
     #1;
     check(!reg_rsp.err, $sformatf("write to %h answered an error", addr));
     @(negedge clk);
@@ -86,7 +94,15 @@ module tb_irq;
 
   task automatic reg_read(input logic [11:0] addr, output word_t data, output bit error);
     @(negedge clk);
-    reg_req = '{sel: 1'b1, write: 1'b0, commit: 1'b0, addr: addr, wdata: '0, strb: '0};
+    reg_req = '{
+        sel: 1'b1,
+        write: 1'b0,
+        commit: 1'b0,
+        addr: addr,
+        waddr: '0,
+        wdata: '0,
+        strb: '0
+    };
     #1;
     data  = reg_rsp.rdata;
     error = reg_rsp.err;
@@ -404,6 +420,7 @@ module tb_irq;
             write: 1'b1,
             commit: 1'b1,
             addr: addr,
+            waddr: addr,
             wdata: $urandom(),
             strb: 4'($urandom())
         };

@@ -17,6 +17,7 @@ module phase_env
   localparam int unsigned RANDOM_WRITES = 3000;
   localparam int unsigned RANDOM_LOOKUPS = 20000;
   localparam int unsigned FLIPS = 200;
+  localparam int unsigned NUM_COPIES = 3;
 
   // Clock, reset and DUT ports
   logic     clk;
@@ -66,11 +67,10 @@ module phase_env
   endfunction
 
   // Reference table, written from the specification
-  word_t      ref_start [PHASE_ENTRIES];
-  word_t      ref_limit [PHASE_ENTRIES];
-  logic       ref_valid [PHASE_ENTRIES];
-  logic [1:0] ref_mode  [PHASE_ENTRIES];
-  logic [2:0] ref_broken[PHASE_ENTRIES];
+  word_t       ref_start[PHASE_ENTRIES];
+  word_t       ref_limit[PHASE_ENTRIES];
+  logic        ref_valid[PHASE_ENTRIES];
+  logic  [1:0] ref_mode [PHASE_ENTRIES];
 
   function automatic word_t register_value(int entry, int field);
     word_t value;
@@ -81,13 +81,12 @@ module phase_env
       default: begin
         value[0]   = ref_valid[entry];
         value[2:1] = ref_mode[entry];
-        value[8]   = ref_broken[entry] != '0;
       end
     endcase
     return value;
   endfunction
 
-  // Mode of a bundle: lowest valid entry holding it, a broken entry holding every PC
+  // Mode of a bundle: lowest valid entry holding it
   function automatic mode_e ref_lookup(word_t pc, mode_e fallback, output int decided_by,
                                        output int holders);
     word_t bundle_pc;
@@ -95,14 +94,13 @@ module phase_env
     decided_by = -1;
     holders    = 0;
     for (int n = 0; n < PHASE_ENTRIES; n++) begin
-      if (ref_broken[n] != '0 || (ref_valid[n] && ref_start[n] <= bundle_pc
-                                  && bundle_pc < ref_limit[n])) begin
+      if (ref_valid[n] && ref_start[n] <= bundle_pc && bundle_pc < ref_limit[n]) begin
         holders++;
         if (decided_by < 0) decided_by = n;
       end
     end
     if (decided_by < 0) return fallback;
-    if (ref_broken[decided_by] != '0 || ref_mode[decided_by] == 2'd3) return MODE_MANDATORY;
+    if (ref_mode[decided_by] == 2'd3) return MODE_MANDATORY;
     return mode_e'(ref_mode[decided_by]);
   endfunction
 
@@ -117,6 +115,7 @@ module phase_env
     req.write  = 1'b1;
     req.commit = 1'b1;
     req.addr   = REG_ADDR_W'(12'h400 + 16 * entry + 4 * field);
+    req.waddr  = req.addr;
     req.wdata  = data;
     req.strb   = strobe;
     #1;
@@ -130,18 +129,11 @@ module phase_env
         if (strobe[b]) merged[8*b+:8] = data[8*b+:8];
       end
       unique case (field)
-        0: begin
-          ref_start[entry]     = merged & ~word_t'(BUNDLE_BYTES - 1);
-          ref_broken[entry][0] = 1'b0;
-        end
-        1: begin
-          ref_limit[entry]     = merged & ~word_t'(BUNDLE_BYTES - 1);
-          ref_broken[entry][1] = 1'b0;
-        end
+        0: ref_start[entry] = merged & ~word_t'(BUNDLE_BYTES - 1);
+        1: ref_limit[entry] = merged & ~word_t'(BUNDLE_BYTES - 1);
         default: begin
-          ref_valid[entry]     = merged[0];
-          ref_mode[entry]      = merged[2:1];
-          ref_broken[entry][2] = 1'b0;
+          ref_valid[entry] = merged[0];
+          ref_mode[entry]  = merged[2:1];
         end
       endcase
     end
@@ -162,50 +154,52 @@ module phase_env
         fail($sformatf("read of offset %03h: error %0b data %08h", req.addr, rsp.err, rsp.rdata));
       end
     end else if (rsp.err !== 1'b0 || rsp.rdata !== register_value(entry, field)) begin
-      fail($sformatf("read entry %0d field %0d: %08h error %0b, expected %08h", entry, field,
-                     rsp.rdata, rsp.err, register_value(entry, field)));
+      fail($sformatf(
+           "read entry %0d field %0d: %08h error %0b, expected %08h",
+           entry,
+           field,
+           rsp.rdata,
+           rsp.err,
+           register_value(
+               entry, field
+           )
+           ));
     end
     reg_idle();
   endtask
 
-  // Flip one stored bit of a clean entry, as an upset would. The entry keeps its fields from
-  // the top down: start and its parity, end and its parity, valid, mode and control parity.
+  // Flip one stored bit in one copy of an entry, as an upset would. The vote hides it, the next
+  // edge rewrites the copy, and the entry is reported once.
   localparam int unsigned BOUND_W = XLEN - $clog2(BUNDLE_BYTES);
-  localparam int unsigned ENTRY_W = 2 * BOUND_W + 6;
+  localparam int unsigned ENTRY_W = 2 * BOUND_W + 3;
 
-  task automatic flip_entry(int entry, int field, int position);
-    int offset;
-    logic [PHASE_ENTRIES-1:0] expected_errors;
-    unique case (field)
-      0: begin
-        offset = BOUND_W + 6 + position;
-        ref_start[entry] ^= BUNDLE_BYTES << position;
+  logic flip_request;
+  int   flip_target;
+  int   flip_copy;
+  int   flip_bit;
+
+  initial flip_request = 1'b0;
+
+  for (genvar n = 0; n < PHASE_ENTRIES; n++) begin : g_flip
+    always @(posedge flip_request) begin
+      if (flip_target == n) begin
+        u_dut.g_entry[n].u_entry.copy_q[flip_copy][flip_bit] =
+            !u_dut.g_entry[n].u_entry.copy_q[flip_copy][flip_bit];
       end
-      1: begin
-        offset = 5 + position;
-        ref_limit[entry] ^= BUNDLE_BYTES << position;
-      end
-      default: begin
-        if (position == 0) begin
-          offset = 3;
-          ref_valid[entry] = !ref_valid[entry];
-        end else begin
-          offset = position;
-          ref_mode[entry][position-1] = !ref_mode[entry][position-1];
-        end
-      end
-    endcase
-    @(negedge clk);
-    u_dut.entry_q[entry] = u_dut.entry_q[entry] ^ (ENTRY_W'(1) << offset);
-    if (ref_broken[entry] == '0) events_expected++;
-    ref_broken[entry][field] = 1'b1;
-    #1;
-    for (int n = 0; n < PHASE_ENTRIES; n++) begin
-      expected_errors[n] = ref_broken[n] != '0;
     end
-    if (u_dut.entry_error !== expected_errors) begin
-      fail($sformatf("entry errors %b after a flip of entry %0d, expected %b", u_dut.entry_error,
-                     entry, expected_errors));
+  end
+
+  task automatic flip_entry(int entry, int copy, int position);
+    @(negedge clk);
+    flip_target = entry;
+    flip_copy = copy;
+    flip_bit = position;
+    flip_request = 1'b1;
+    #1;
+    flip_request = 1'b0;
+    events_expected++;
+    if (u_dut.entry_error[entry] !== 1'b1) begin
+      fail($sformatf("a flip of entry %0d copy %0d bit %0d is not seen", entry, copy, position));
     end
   endtask
 
@@ -223,7 +217,9 @@ module phase_env
     int entry;
     word_t base;
     entry = $urandom_range(0, PHASE_ENTRIES - 1);
-    unique case ($urandom_range(0, 4))
+    unique case ($urandom_range(
+        0, 4
+    ))
       0: base = ref_start[entry];
       1: base = ref_start[entry] - BUNDLE_BYTES;
       2: base = ref_limit[entry];
@@ -247,11 +243,18 @@ module phase_env
     lookup = 1'b0;
     checks++;
     if (mode !== expected || mode_parity !== ^expected) begin
-      fail($sformatf("PC %08h default %0d: mode %0d parity %0b, expected %0d (entry %0d)", pc,
-                     fallback, mode, mode_parity, expected, decided_by));
+      fail($sformatf(
+           "PC %08h default %0d: mode %0d parity %0b, expected %0d (entry %0d)",
+           pc,
+           fallback,
+           mode,
+           mode_parity,
+           expected,
+           decided_by
+           ));
     end
     if (decided_by < 0) default_lookups++;
-    else if (ref_broken[decided_by] != '0) error_lookups++;
+    else if (u_dut.entry_error[decided_by]) error_lookups++;
     if (holders > 1) overlap_lookups++;
   endtask
 
@@ -273,7 +276,7 @@ module phase_env
   endtask
 
   initial begin
-    int      unused_seed;
+    int unused_seed;
     done_o = 1'b0;
     errors = 0;
     checks = 0;
@@ -281,11 +284,10 @@ module phase_env
     events_expected = 0;
     unused_seed = $urandom(SEED);
     for (int n = 0; n < PHASE_ENTRIES; n++) begin
-      ref_start[n]  = '0;
-      ref_limit[n]  = '0;
-      ref_valid[n]  = 1'b0;
-      ref_mode[n]   = 2'd0;
-      ref_broken[n] = '0;
+      ref_start[n] = '0;
+      ref_limit[n] = '0;
+      ref_valid[n] = 1'b0;
+      ref_mode[n]  = 2'd0;
     end
     if ($bits(u_dut.entry_q[0]) != ENTRY_W) fail("entry layout differs from the upset model");
     reg_idle();
@@ -341,19 +343,19 @@ module phase_env
       fallback = random_mode();
       old_mode = ref_lookup(pc, fallback, decided_by, holders);
       @(negedge clk);
-      req.sel    = 1'b1;
-      req.write  = 1'b1;
-      req.commit = 1'b1;
-      req.addr   = REG_ADDR_W'(12'h408 + 16 * entry);
-      req.wdata  = {29'd0, 2'($urandom_range(0, 3)), !ref_valid[entry]};
-      req.strb   = 4'hf;
-      lookup       = 1'b1;
-      lookup_pc    = pc;
-      default_mode = fallback;
+      req.sel          = 1'b1;
+      req.write        = 1'b1;
+      req.commit       = 1'b1;
+      req.addr         = REG_ADDR_W'(12'h408 + 16 * entry);
+      req.waddr        = req.addr;
+      req.wdata        = {29'd0, 2'($urandom_range(0, 3)), !ref_valid[entry]};
+      req.strb         = 4'hf;
+      lookup           = 1'b1;
+      lookup_pc        = pc;
+      default_mode     = fallback;
       ref_valid[entry] = req.wdata[0];
-      ref_mode[entry] = req.wdata[2:1];
-      ref_broken[entry][2] = 1'b0;
-      new_mode = ref_lookup(pc, fallback, decided_by, holders);
+      ref_mode[entry]  = req.wdata[2:1];
+      new_mode         = ref_lookup(pc, fallback, decided_by, holders);
       @(negedge clk);
       reg_idle();
       checks++;
@@ -366,33 +368,42 @@ module phase_env
       end
     end
 
-    // Parity errors by upset, then repair by rewriting the register
-    $display("[%s] parity errors", NAME);
+    // Upsets in one copy are outvoted, rewritten at the next edge and reported once
+    $display("[%s] upsets in one copy", NAME);
     for (int k = 0; k < FLIPS; k++) begin
       int entry;
-      int field;
-      int position;
       entry = $urandom_range(0, PHASE_ENTRIES - 1);
-      field = $urandom_range(0, 2);
-      position = (field == 2) ? $urandom_range(0, 2)
-                              : $urandom_range($clog2(BUNDLE_BYTES), XLEN - 1) - $clog2(BUNDLE_BYTES);
-      if (ref_broken[entry] == '0) begin
-        flip_entry(entry, field, position);
-        repeat (2) @(negedge clk);
-        reg_check(entry, 2);
-        for (int look = 0; look < 20; look++) begin
-          lookup_check(random_pc(), random_mode());
-        end
-        if ($urandom_range(0, 1) == 0) begin
-          reg_write(entry, field, register_value(entry, field), 4'hf);
-          reg_check(entry, 2);
-        end
+      flip_entry(entry, $urandom_range(0, NUM_COPIES - 1), $urandom_range(0, ENTRY_W - 1));
+      begin
+        mode_e expected;
+        mode_e fallback;
+        int decided_by;
+        int holders;
+        fallback = random_mode();
+        lookup = 1'b1;
+        lookup_pc = ref_start[entry];
+        default_mode = fallback;
+        expected = ref_lookup(lookup_pc, fallback, decided_by, holders);
         @(negedge clk);
+        lookup = 1'b0;
+        checks++;
+        error_lookups++;
+        if (mode !== expected) begin
+          fail($sformatf(
+               "lookup beside a flip of entry %0d: mode %0d, expected %0d", entry, mode, expected));
+        end
+      end
+      for (int field = 0; field < 3; field++) begin
+        reg_check(entry, field);
+      end
+      if (u_dut.entry_error != '0) fail($sformatf("entry %0d still differs from its twins", entry));
+      for (int look = 0; look < 20; look++) begin
+        lookup_check(random_pc(), random_mode());
       end
     end
     repeat (3) @(negedge clk);
     if (events_seen != events_expected) begin
-      fail($sformatf("%0d parity reports, expected %0d", events_seen, events_expected));
+      fail($sformatf("%0d copy reports, expected %0d", events_seen, events_expected));
     end
 
     // An upset in the F2 lookup register gives mandatory
@@ -410,11 +421,10 @@ module phase_env
     @(negedge clk);
     rst_n = 1'b0;
     for (int n = 0; n < PHASE_ENTRIES; n++) begin
-      ref_start[n]  = '0;
-      ref_limit[n]  = '0;
-      ref_valid[n]  = 1'b0;
-      ref_mode[n]   = 2'd0;
-      ref_broken[n] = '0;
+      ref_start[n] = '0;
+      ref_limit[n] = '0;
+      ref_valid[n] = 1'b0;
+      ref_mode[n]  = 2'd0;
     end
     @(negedge clk);
     rst_n = 1'b1;
@@ -423,8 +433,9 @@ module phase_env
     end
     lookup_check(32'h40, MODE_OFF);
 
-    $display("[%s] %0d checks, %0d lookups on overlaps, %0d on parity errors, %0d by default, %0d parity reports",
-             NAME, checks, overlap_lookups, error_lookups, default_lookups, events_seen);
+    $display(
+        "[%s] %0d checks, %0d lookups on overlaps, %0d beside upsets, %0d by default, %0d copy reports",
+        NAME, checks, overlap_lookups, error_lookups, default_lookups, events_seen);
     if (overlap_lookups == 0 || error_lookups == 0 || default_lookups == 0) begin
       fail("a lookup class was never reached");
     end

@@ -132,6 +132,7 @@ module tb_safety;
     req.sel = 1'b1;
     req.write = write;
     req.addr = addr;
+    req.waddr = addr;
     req.wdata = wdata;
     req.strb = 4'hf;
     #1;
@@ -301,7 +302,8 @@ module tb_safety;
     repeat (3) @(negedge clk);
     access (1'b0, BASE + 12'h080, '0, rdata, err);
     if (rdata - ref_count[16][31:0] inside {32'd1, 32'd2}) begin
-      $display("tb_safety: the flipped copy counted %0d in CNT_COPY_FIX", rdata - ref_count[16][31:0]);
+      $display("tb_safety: the flipped copy counted %0d in CNT_COPY_FIX",
+               rdata - ref_count[16][31:0]);
     end else begin
       check("CNT_COPY_FIX after the flipped copy", rdata, ref_count[16][31:0] + 1);
     end
