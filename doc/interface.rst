@@ -247,7 +247,9 @@ Port               Dir   Width  Description
 ================== ===== ====== =============================================================
 
 Every transfer completes in its access phase, with no wait state. A write changes only the
-bytes whose strobe is set.
+bytes whose strobe is set. The slave takes a write's address, data and strobes into a register
+in the setup phase and decodes the write from that register in the access phase, so the write
+still takes effect at the clock edge that ends the transfer.
 
 APB debug slave
 ~~~~~~~~~~~~~~~
@@ -329,9 +331,7 @@ Offset           Name         Access Contents
                                      ignore writes.
 ``0x404 + 16n``  PH_END(n)    RW     End of the range, exclusive, in the same format.
 ``0x408 + 16n``  PH_CTRL(n)   RW     Bit 0 valid, bits 2:1 mode (0 off, 1 opportunistic,
-                                     2 mandatory, 3 acts as mandatory), bit 8 parity error
-                                     (read only, 1 while any register of the entry holds a
-                                     parity error).
+                                     2 mandatory, 3 acts as mandatory).
 ================ ============ ====== ===========================================================
 
 A write to a phase-table register takes effect at the clock edge that ends the transfer, for
@@ -370,7 +370,7 @@ when a syndrome is recorded.
      - RO
      - First and latest syndrome: bit 31 valid, bits 27:16 field mask, bits 9:8 pair,
        bits 3:0 cause (1 mismatch, 2 correctable ECC, 3 write controls, 4 resume PC,
-       5 uncorrectable ECC, 6 bus write error, 7 self-test failure, 8 phase-table parity)
+       5 uncorrectable ECC, 6 bus write error, 7 self-test failure, 8 phase-table entry)
    * - ``0xC14``, ``0xC1C``
      - SAFE_FIRST_PC, SAFE_LAST_PC
      - RO
@@ -428,7 +428,7 @@ when a syndrome is recorded.
    * - ``0xC84``
      - CNT_PHASE_PARITY
      - RO
-     - Phase-table parity errors
+     - Phase-table entries whose three copies disagreed
    * - ``0xC88``
      - CNT_BUS_WRITE
      - RO
@@ -617,6 +617,12 @@ Requests that meet
        register ends holding the core's value.
    * - APB read against a core store to one configuration register
      - The APB read returns the value the register held in its setup phase.
+   * - APB read of a configuration register in the transfer after an APB write to it
+     - The read returns the written value, because the write takes effect at the end of its
+       own access phase. SAFE_CLEAR is the exception: the safety manager applies a clear one
+       cycle after the write, so a read whose setup phase directly follows the clear's access
+       phase returns the counters and syndromes as they were before the clear, and a read one
+       cycle later returns them cleared.
    * - Slot-0 window store with slot-1 window load
      - Slot 0 commits and its store writes its register, and then the load reads. The load
        sees the store and its effects, a clear of SAFE_CLEAR included.

@@ -479,18 +479,19 @@ is wrong in D runs in mandatory mode. Both groups of a split bundle run in the m
 first group. A bundle that is flushed and fetched again, for a replay or after serialization,
 is looked up again.
 
-Every entry keeps even parity over its start, over its end and over its valid bit and mode. An
-entry with a parity error acts as a valid entry that holds every PC in mandatory mode, so the
-bundles that no lower-numbered entry holds run in mandatory mode. ``PH_CTRL(n)`` bit 8 reads 1
-while the entry holds the error, and the error is reported to the safety manager once, as a
-phase-table parity syndrome, in the cycle after it first appears. Writing the failing register
-clears the error.
+Every entry is held in three copies behind a bitwise voter, and the lookup and the register
+reads see the vote. Each copy is loaded from the vote, or from a write, at every clock edge, so
+an upset in one copy changes neither a lookup nor a read, and the next edge rewrites it. An
+entry whose copies disagree is reported to the safety manager once, as a phase-table syndrome
+(cause 8), in the cycle after the disagreement appears.
 
 Table writes
 ~~~~~~~~~~~~
 
 A write to ``PH_START(n)``, ``PH_END(n)``, ``PH_CTRL(n)`` or ``CFG_MODE`` takes effect at the
-clock edge that ends its transfer. Every bundle that enters F1 after that edge is looked up in
+clock edge that ends its transfer. The configuration port takes the write's address, data and
+strobes into a register in the setup phase, and the table decodes the write from that register
+in the access phase, so the timing of the write is that of the bus transfer. Every bundle that enters F1 after that edge is looked up in
 the new table. A bundle fetched before that edge keeps the mode it was looked up with until it
 commits, unless it is flushed and fetched again.
 
@@ -907,7 +908,9 @@ code. A denied fetch never starts a refill. A denied fetch from the ITCM still r
 so the MPU check stays out of the ITCM address path, and the word it reads is dropped. A load or
 store is checked in EX1 at its address in the main and in the shadow lane, each with its own
 check, and a denied access is a load or store access fault on that slot with the address in
-``mtval``. The regions are held in three copies with a voter, like the CSRs. A write to the
+``mtval``. The data check compares the base register and the offset with each region's base
+and with the last byte of its limit word, beside the address add, and the carry of the add
+tells whether the address wrapped. A fetch is compared at its address. The regions are held in three copies with a voter, like the CSRs. A write to the
 MPU CSRs serializes, so the bundles after it are fetched and checked with the new regions.
 
 Control and status registers
@@ -950,14 +953,22 @@ operations, and a slot that traps does not count. A read of ``minstret`` returns
 committed before it in program order, so the earlier slots of its own bundle are counted, as if
 the slots ran one after the other. A read of ``minstreth`` does not see a carry out of those
 earlier slots. A write to ``minstret`` or ``minstreth``
-replaces that word of the count when the bundle commits, and the writing bundle's own
-operations are not added. ``mcycle`` counts every clock cycle after the core reset, and a write
-to one of its words sets that word when the bundle commits.
+replaces that word of the count, and the writing bundle's own operations are not added.
+``mcycle`` counts every clock cycle after the core reset, and a write to one of its words sets
+that word in the cycle after the bundle commits, so the first cycle after the commit still
+counts the old value up.
 
 Every writable CSR field, the counters included, is held in three copies. A read returns the
 bitwise majority of the copies, and every copy is loaded with the next value computed from the
 majority in every cycle. A flip in one copy is therefore never seen by software or by the trap
 logic, and it is overwritten at the next clock edge.
+
+The CSR writes, trap entries, MRETs and retired-operation counts of WB are taken into a
+triplicated register and applied to the CSRs in the next cycle. No bundle can see the delay,
+because CSR accesses, traps and MRET all flush the bundles behind them, and a read of
+``minstret`` or ``minstreth`` adds the count of the previous cycle. Fetch restarts in that next
+cycle, so the MPU's fetch check takes the regions and the privilege level as that cycle's
+update leaves them, and fetch sees a written ``lpstart``, ``lpend`` or ``lpcount`` at once.
 
 The CSRs below belong to the interrupt controller, the MPU and the hardware loops.
 
@@ -1471,8 +1482,8 @@ CNT_COPY_FIX          a triplicated register of the CSRs, the interrupt controll
                       store strobes holds a copy
                       that differs from the other two, or the checker corrects its WB store-data
                       codeword. The voter masks the copy and the next clock edge rewrites it.
-CNT_PHASE_PARITY      an entry of the phase table first shows a parity error (the event that
-                      records its syndrome)
+CNT_PHASE_PARITY      the copies of a phase-table entry first disagree (the event that records
+                      its syndrome)
 CNT_BUS_WRITE         a device store completes with a write error, from an error response or
                       from a bus reset alone (the events that set the bus-error flag)
 ===================== ==========================================================================
@@ -1504,10 +1515,10 @@ Self-test failure               7 self-test failure        pair 0, mask 0, and i
                                                            and its position in bits 15:0
 Bus write error                 6 bus write error          pair 0, mask 0, and in the PC field the
                                                            byte address of the device store
-Phase-table parity error        8 phase-table parity       pair 0, mask 0, PC 0
+Phase-table copy error          8 phase-table entry        pair 0, mask 0, PC 0
 =============================== ========================== ===========================================
 
-A phase-table parity error in the cycle of a withhold, a machine check, a self-test failure or
+A phase-table copy error in the cycle of a withhold, a machine check, a self-test failure or
 a recorded bus write error leaves no syndrome, and a self-test failure in the cycle of a withhold or a machine check is
 counted but leaves no syndrome. A bus write error in the cycle of a withhold, a machine check or
 a self-test failure is kept and recorded in the first later cycle that records none of these. A
@@ -2149,7 +2160,7 @@ Register                               Expected value
 ``SAFE_FIRST``, ``SAFE_LAST`` bit 31   set exactly when a group was withheld or a
                                        mismatch was reported, because test programs
                                        raise no machine check and no phase-table
-                                       parity error
+                                       copy error
 ``SAFE_FIRST``, ``SAFE_LAST`` fields   of the first and the latest withheld group:
                                        the cause that the trace gives, the lowest
                                        pair that mismatched (0 for other causes),

@@ -70,6 +70,7 @@ for mode in off opp mand; do
   base=$(field cycles "$log")
   cases="0:0:1 1:0:1 2:0:1 3:0:1 4:0:1 5:0:1 6:0:1 7:0:1"
   [ $mode = mand ] && cases="$cases 0:2:0 5:2:0"
+  cases=${FAULT_CASES:-$cases}
   for item in $cases; do
     IFS=: read -r lane bit value <<<"$item"
     extra_args=(+stuck_lane="$lane" +stuck_bit="$bit" +stuck_value="$value" +allow_mismatch=1)

@@ -69,7 +69,6 @@
 
 #define COR_PH_CTRL_VALID        0x1u
 #define COR_PH_CTRL_MODE(mode)   (((mode) & 0x3u) << 1)
-#define COR_PH_CTRL_PARITY_ERROR 0x100u
 
 #define COR_SAFE_CLEAR_SYNDROMES 0x1u
 #define COR_SAFE_CLEAR_COUNTERS  0x2u
