@@ -109,18 +109,19 @@ module cor_system
   priv_e      fetch_priv;
 
   always_comb begin
-    csr_event_d          = '0;
-    csr_event_d.we       = csr_wr_i.we;
-    csr_event_d.addr     = csr_wr_i.addr;
-    csr_event_d.data     = csr_wr_i.data;
-    csr_event_d.trap     = trap_i.valid;
-    csr_event_d.cause    = trap_i.cause;
-    csr_event_d.epc      = trap_i.epc;
-    csr_event_d.tval     = trap_i.tval;
-    csr_event_d.irq_take = irq_take_i;
-    csr_event_d.irq_prio = irq_prio;
-    csr_event_d.mret     = mret_i;
-    csr_event_d.instret  = instret_inc_i;
+    csr_event_d            = '0;
+    csr_event_d.we         = csr_wr_i.we;
+    csr_event_d.addr       = csr_wr_i.addr;
+    csr_event_d.data       = csr_wr_i.data;
+    csr_event_d.trap       = trap_i.valid;
+    csr_event_d.cause_irq  = trap_i.cause[XLEN-1];
+    csr_event_d.cause_code = trap_i.cause[TRAP_CODE_W-1:0];
+    csr_event_d.epc        = trap_i.epc;
+    csr_event_d.tval       = trap_i.tval;
+    csr_event_d.irq_take   = irq_take_i;
+    csr_event_d.irq_prio   = irq_prio;
+    csr_event_d.mret       = mret_i;
+    csr_event_d.instret    = instret_inc_i;
     for (int unsigned i = 0; i < NUM_LOOPS; i++) begin
       csr_event_d.start_we[i] = csr_wr_i.we && csr_wr_i.addr == CSR_LPSTART0 + CSR_W'(i);
       csr_event_d.last_we[i]  = csr_wr_i.we && csr_wr_i.addr == CSR_LPEND0 + CSR_W'(i);
@@ -309,6 +310,7 @@ module cor_system
   // registered event applies
   `COR_ASSERT(event_alone_in_wb,
               csr_event_q.trap || csr_event_q.mret || csr_event_q.we |-> !wb_valid_i)
+  `COR_ASSERT(trap_cause_short, trap_i.valid |-> trap_i.cause[XLEN-2:TRAP_CODE_W] == '0)
   `COR_ASSERT(event_copy_rewritten, event_copy_err |=> !event_copy_err)
   `COR_ASSERT_KNOWN(system_state_known, {priv_o, irq_valid_o})
 

@@ -130,7 +130,7 @@ module cor_csr
 
     if (event_i.trap) begin
       state_d.mepc = event_i.epc & MEPC_MASK;
-      state_d.mcause = event_i.cause;
+      state_d.mcause = {event_i.cause_irq, (XLEN - 1)'(event_i.cause_code)};
       state_d.mtval = event_i.tval;
       state_d.mpie = state_q.mie;
       state_d.mie = 1'b0;
@@ -214,16 +214,24 @@ module cor_csr
     end
   end
 
-  // Count down at a loop end, then apply a setup
+  // Count down at a loop end, then apply a setup. The decrement is kept apart from the select,
+  // because synthesis otherwise folds the late count-down flag into the subtraction.
   logic loop_sel;
+  (* keep *) word_t [NUM_LOOPS-1:0] count_less;
 
   assign loop_sel = loop_setup_field_i[LOOP_SEL_BIT];
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_LOOPS; i++) begin
+      count_less[i] = loop_view.count[i] - word_t'(1);
+    end
+  end
 
   always_comb begin
     loop_d = loop_view;
     for (int unsigned i = 0; i < NUM_LOOPS; i++) begin
       if (loop_counted_i[i]) begin
-        loop_d.count[i] = loop_view.count[i] - word_t'(1);
+        loop_d.count[i] = count_less[i];
       end
     end
     if (loop_setup_i) begin

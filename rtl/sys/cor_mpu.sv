@@ -93,18 +93,20 @@ module cor_mpu
     return found && perm.lock && !allowed;
   endfunction
 
-  // Compare a base and offset with a region bound before their sum is known, so the compare
-  // runs beside the address add. The carry of the add tells whether the address wrapped.
-  function automatic logic sum_at_least(word_t base, word_t offset, logic wrapped,
+  // Compare the carry-save form of an address with a region bound before the sum is known, so
+  // the compare runs beside the address add. The carry of the add tells whether the address
+  // wrapped.
+  function automatic logic sum_at_least(word_t half_sum, word_t half_carry, logic wrapped,
                                         logic [XLEN:0] bound);
     logic [XLEN+2:0] diff;
-    diff = (XLEN + 3)'(base) + (XLEN + 3)'(offset) - (XLEN + 3)'(bound);
+    diff = (XLEN + 3)'(half_sum) + ((XLEN + 3)'(half_carry) << 1) - (XLEN + 3)'(bound);
     return wrapped ? !diff[XLEN+2] && diff[XLEN] : !diff[XLEN+2];
   endfunction
 
-  function automatic logic sum_at_most(word_t base, word_t offset, logic wrapped, word_t bound);
+  function automatic logic sum_at_most(word_t half_sum, word_t half_carry, logic wrapped,
+                                       word_t bound);
     logic [XLEN+2:0] diff;
-    diff = (XLEN + 3)'(bound) - (XLEN + 3)'(base) - (XLEN + 3)'(offset);
+    diff = (XLEN + 3)'(bound) - (XLEN + 3)'(half_sum) - ((XLEN + 3)'(half_carry) << 1);
     return wrapped ? diff[XLEN+2:XLEN] == 3'b000 || diff[XLEN+2:XLEN] == 3'b111 : !diff[XLEN+2];
   endfunction
 
@@ -178,23 +180,24 @@ module cor_mpu
   assign unused_offset = fetch_addr_i[1:0];
 
   // Check every data port. A region holds the words from its base to its limit, so the address
-  // is compared with the base and with the last byte of the limit word.
+  // is compared with the base and with the last byte of the limit word. The base and offset pass
+  // through one half-adder layer of their own first, which keeps the sixteen compares off the
+  // operand nets that the lane's adders share.
+  (* keep *) word_t [NUM_PORTS-1:0] half_sum;
+  (* keep *) word_t [NUM_PORTS-1:0] half_carry;
   logic [NUM_PORTS-1:0][NUM_REGIONS-1:0] data_holds;
   logic [NUM_PORTS-1:0] data_wrapped;
 
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
-      data_wrapped[port] = ((XLEN + 1)'(data_base_i[port]) + (XLEN + 1)'(data_offset_i[port]))
+      half_sum[port] = data_base_i[port] ^ data_offset_i[port];
+      half_carry[port] = data_base_i[port] & data_offset_i[port];
+      data_wrapped[port] = ((XLEN + 1)'(half_sum[port]) + ((XLEN + 1)'(half_carry[port]) << 1))
           >> XLEN != '0;
       for (int r = 0; r < NUM_REGIONS; r++) begin
-        data_holds[port][r] = sum_at_least(
-          data_base_i[port],
-          data_offset_i[port],
-          data_wrapped[port],
-          {1'b0, region_q[r].base, 2'b00}
-        ) && sum_at_most(
-          data_base_i[port], data_offset_i[port], data_wrapped[port], {region_q[r].limit, 2'b11}
-        );
+        data_holds[port][r] = sum_at_least(half_sum[port], half_carry[port], data_wrapped[port],
+                                           {1'b0, region_q[r].base, 2'b00}) && sum_at_most(
+            half_sum[port], half_carry[port], data_wrapped[port], {region_q[r].limit, 2'b11});
       end
       data_deny_o[port] = decide(data_holds[port], region_q,
                                  data_store_i[port] ? ACCESS_STORE : ACCESS_LOAD, priv_i);

@@ -178,6 +178,10 @@ package cor_sys_pkg;
   localparam int unsigned INSTRET_W = $clog2(MAX_SLOTS + 1);
   localparam int unsigned NUM_MPU_CFG = 2;
 
+  // A trap cause is an exception code or 16 plus an interrupt source, so it needs seven code
+  // bits beside the interrupt bit
+  localparam int unsigned TRAP_CODE_W = 7;
+
   typedef struct packed {
     logic                   we;
     logic [CSR_W-1:0]       addr;
@@ -189,7 +193,8 @@ package cor_sys_pkg;
     logic [NUM_REGIONS-1:0] limit_we;
     logic [NUM_MPU_CFG-1:0] perm_we;
     logic                   trap;
-    logic [XLEN-1:0]        cause;
+    logic                   cause_irq;
+    logic [TRAP_CODE_W-1:0] cause_code;
     word_t                  epc;
     word_t                  tval;
     logic                   irq_take;
