@@ -220,6 +220,63 @@ The run reported 408,476 cells, 54,401 registers, 224,131 um2, a worst setup sla
 and a total negative slack of -553,554 ps. Every copy of the 49 triplicated registers and the
 held-apart pair kept its own flops, and the I-cache F2 paths had +367 ps of slack.
 
+Registered writes and the system units
+--------------------------------------
+
+Timing rule 5 of the design is met as follows. The CSR writes, trap entries, MRETs and
+retired-operation counts of WB are taken into a triplicated register and applied to the CSRs and
+the MPU regions in the next cycle. Fetch restarts in that cycle, so the MPU's fetch check, the
+privilege level it uses and the committed loop registers that fetch reads are taken from the
+next-state view of the CSRs. A configuration write over the APB is taken into a triplicated
+register in its setup phase, and the phase table, the interrupt controller and the safety
+manager decode it from that register, or from the head of the window queue, in the access phase.
+Only the commit comes from the bus in that cycle, so no documented order changes. The MPU data
+check compares the base register and the offset with every region bound beside the EX1 address
+add, instead of after it, starting from a half-adder layer of its own so that the sixteen
+compares of a port do not load the lane's operand. The phase-table entries are held in three
+copies, which adds about 7,200 registers to the large build.
+
+Two ``make synth`` runs of the large build measured these changes. The first had the CSR and MPU
+changes, the second all of them. Slack is the worst setup slack of the unit's endpoints.
+
+============================== ================ ================ ================
+Unit (endpoints)               Before           First run        Second run
+============================== ================ ================ ================
+CSRs (``u_csr``)               -221 ps, 807     -104 ps, 24      -92 ps, 162
+MPU regions                    -42 ps, 540      met              met
+phase table                    -142 ps, 344     -163 ps, 252     met
+configuration port             +179 ps          +215 ps          +151 ps
+safety manager event register  -8 ps, 3         +44 ps           -62 ps, 3
+I-cache ``side_rdata_q``       +86 ps           +44 ps           +179 ps
+I-cache LRU bits               +262 ps          -0.3 ps, 3       +304 ps
+I-cache refill control         +50 ps           met              -62 ps, 6
+interrupt controller           +245 ps          met              +446 ps
+============================== ================ ================ ================
+
+The column "Before" is ``make synth`` of the release before these changes.
+
+The first run reported 414,248 cells, 54,923 registers, 224,485 um2, a worst setup slack of
+-519 ps and a total negative slack of -542,812 ps. The second reported 446,162 cells, 62,158
+registers, 229,651 um2, a worst setup slack of -497 ps (lanes) and a total negative slack of
+-1,138,017 ps, with the layout estimate met by 63 ps. Every copy of the 115 triplicated
+registers kept its own flops. Several units outside these changes (accumulator file, register
+read, register file, the AXI master) moved by 150 to 350 ps between the two runs, on paths
+through the commit gate, the divider and the store buffer.
+
+The paths that still miss in these units, each after two attempts:
+
+* CSRs, -92 ps. The end address of a committed LPSETUP (bundle PC plus the body length) is added
+  after the commit gate has picked the lane of the LPSETUP, and it reaches the loop registers
+  late. In the second run the 64-bit ``mcycle`` incrementer was also built as a chain of AND
+  gates and missed by 67 ps. The first run did not show it.
+* MPU data check. The worst path through the compare ends in the shadow load path of the
+  load-store unit at -485 ps. The compare now takes about 650 ps from the EX1 operand, as long
+  as the address add beside it, but the operand itself arrives at about 1,230 ps through the
+  EX1 bypass, so the path depends on the EX1 operand select.
+* Safety manager event register, -62 ps, and the I-cache refill control, -62 ps. Neither was
+  changed. The first ends at the accumulator file's correction report, the second at the refill
+  start from the RR record, and both met the clock in the first run.
+
 I-cache F2 path
 ---------------
 
@@ -246,9 +303,10 @@ An earlier run, before the refill waited for the branches in RR and EX1 and befo
 held cached branches, gave +471 ps for the same paths. Neither change is on the F2 path, and
 the run above also holds the work merged from the other units since then.
 
-The F1 side of the I-cache does not meet the clock in this run. Ten of the parity read
-registers beside the data macros (``side_rdata_q``) miss by up to 24 ps, on a path from the
-self-test control through the fetch fire into their enable. The same run gave 405,830 cells,
+The F1 side of the I-cache did not meet the clock in that run. Ten of the parity read
+registers beside the data macros (``side_rdata_q``) missed by up to 24 ps, on a path from the
+self-test control through the fetch fire into their enable. Later runs met it with 44 ps to
+179 ps to spare (see "Registered writes and the system units"), with no change to that path. The same run gave 405,830 cells,
 54,122 registers, 223,589 um2, a worst setup slack of -421 ps (load-store unit) and a total
 negative slack of -635,156 ps for the whole design.
 
