@@ -14,6 +14,7 @@ rtl/common/cor_ram_sp.sv
 rtl/common/cor_ram_wide.sv
 rtl/fe/cor_btb.sv
 rtl/fe/cor_itcm.sv
+rtl/sys/cor_tmr_reg.sv
 rtl/fe/cor_phase_table.sv
 rtl/bus/cor_bus_fifo.sv
 rtl/bus/cor_dma_fifo.sv
