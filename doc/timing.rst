@@ -277,6 +277,15 @@ The paths that still miss in these units, each after two attempts:
   changed. The first ends at the accumulator file's correction report, the second at the refill
   start from the RR record, and both met the clock in the first run.
 
+``make synth-small`` on the same sources reported 324,641 cells, 46,852 registers,
+91,880 um2, a worst setup slack of -487 ps (lanes) and a total negative slack of -307,485 ps,
+with the layout estimate met by 29 ps and every copy of the 51 triplicated registers on flops of
+its own. In these units the small build misses on the I-cache's F1 side, where the parity read
+registers (``side_rdata_q``) miss by 317 ps, the chip enables of the I-cache macros by 218 ps
+and the LRU bits by 67 ps, all behind the fetch fire, whose worst path in that build starts at
+the debug reset synchronizer. The CSRs miss by 54 ps in the ``mcycle`` incrementer and the
+safety manager's event register by 79 ps at the register file's correction report.
+
 I-cache F2 path
 ---------------
 
