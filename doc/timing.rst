@@ -353,7 +353,7 @@ These three groups still miss the clock and are listed as known issues. The firs
 writes missed because the scrub waited for the syndrome of the picked entry, which the second
 run no longer does. The pending set misses on the register read path from D's RR register,
 which these changes do not touch.
-=======
+
 Registered writes and the system units
 --------------------------------------
 
