@@ -324,6 +324,7 @@ module cor_core
       .kill_ck_i       (kill_ck),
       .div_block_i     (div_block),
       .withhold_i      (withhold),
+      .faulty_pairs_i  (faulty_pairs),
       .rr_rec_i        (rr_rec),
       .ex1_rec_o       (ex1_rec),
       .ex1_new_o       (ex1_new),

@@ -29,6 +29,7 @@ module cor_execute
     input logic kill_ck_i,
     input logic div_block_i,
     input logic withhold_i,
+    input logic [NUM_PAIRS-1:0] faulty_pairs_i,
 
     // Stage records
     input  lane_rec_t [NUM_LANES-1:0] rr_rec_i,
@@ -157,9 +158,9 @@ module cor_execute
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Divider engines of the lanes
-  logic [NUM_LANES-1:0] div_done;
   logic [NUM_LANES-1:0] div_skip;
-  word_t [NUM_LANES-1:0] div_result;
+  cor_ex_pkg::div_peer_t [NUM_LANES-1:0] div_peer;
+  cor_secded_pkg::chk32_t [2*NUM_LANES-1:0] gpr_rcheck;
 
   // CSR port
   csr_rd_t csr_rd;
@@ -183,6 +184,7 @@ module cor_execute
       .rdata_o     (gpr_rdata),
       .rerr_o      (gpr_rerr),
       .rfatal_o    (gpr_rfatal),
+      .rcheck_o    (gpr_rcheck),
       .rtaken_i    (gpr_rtaken),
       .wr_i        (gpr_wr_port),
       .scrub_busy_o(),
@@ -349,11 +351,12 @@ module cor_execute
         .mpu_deny_i       (lane_mpu_deny),
         .div_block_i      (div_block_i),
         .withhold_i       (withhold_i),
-        .div_peer_done_i  (div_done[Peer]),
-        .div_peer_result_i(div_result[Peer]),
+        .div_a_check_i    (gpr_rcheck[2*lane]),
+        .div_b_check_i    (gpr_rcheck[2*lane+1]),
+        .div_peer_i       (div_peer[Peer]),
+        .div_peer_o       (div_peer[lane]),
+        .div_discard_i    (faulty_pairs_i[Port]),
         .div_ex2_o        (div_ex2_o[lane]),
-        .div_done_o       (div_done[lane]),
-        .div_result_o     (div_result[lane]),
         .div_wait_o       (div_wait_o[lane]),
         .div_exc_o        (div_exc_o[lane]),
         .div_skip_i       (div_skip[lane]),

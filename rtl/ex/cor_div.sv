@@ -56,6 +56,8 @@ module cor_div
   assign last_step = step_q == LAST_STEP;
 
   // Next state, a start wins over a release of the previous result
+  // An upset into the unused encoding returns to idle, where the owner sees the engine as lost
+  // and restarts it.
   always_comb begin
     state_d = state_q;
     if (start_i) begin
@@ -66,6 +68,8 @@ module cor_div
       state_d = DIV_IDLE;
     end else if (state_q == DIV_BUSY && last_step) begin
       state_d = DIV_DONE;
+    end else if (!(state_q inside {DIV_IDLE, DIV_BUSY, DIV_DONE})) begin
+      state_d = DIV_IDLE;
     end
   end
 

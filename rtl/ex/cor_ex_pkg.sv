@@ -32,6 +32,16 @@ package cor_ex_pkg;
     cw32_t    result_cw;
   } div_keep_t;
 
+  // Divider state that a lane shows the partner lane of its pair
+  typedef struct packed {
+    logic [DIV_ENGINES-1:0]            owned;
+    logic [DIV_ENGINES-1:0]            done;
+    logic [DIV_ENGINES-1:0][XLEN-1:0]  result;
+    div_tag_t [DIV_ENGINES-1:0]        tag;
+    div_keep_t [DIV_ENGINES-1:0]       keep;
+    logic [DIV_ENGINES-1:0]            keep_usable;
+  } div_peer_t;
+
   // Lane record in EX2
   typedef struct packed {
     role_e            role;

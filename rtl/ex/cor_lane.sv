@@ -58,16 +58,17 @@ module cor_lane
     input logic mpu_deny_i,
 
     // Divider
-    input  logic  div_block_i,
-    input  logic  withhold_i,
-    input  logic  div_peer_done_i,
-    input  word_t div_peer_result_i,
-    output logic  div_ex2_o,
-    output logic  div_done_o,
-    output word_t div_result_o,
-    output logic  div_wait_o,
-    output logic  div_exc_o,
-    input  logic  div_skip_i,
+    input  logic                   div_block_i,
+    input  logic                   withhold_i,
+    input  cor_secded_pkg::chk32_t div_a_check_i,
+    input  cor_secded_pkg::chk32_t div_b_check_i,
+    input  div_peer_t              div_peer_i,
+    output div_peer_t              div_peer_o,
+    input  logic                   div_discard_i,
+    output logic                   div_ex2_o,
+    output logic                   div_wait_o,
+    output logic                   div_exc_o,
+    input  logic                   div_skip_i,
 
     // EX2
     input  mem_rsp_t mem_rsp_i,
@@ -149,6 +150,7 @@ module cor_lane
   // EX2 outcome
   logic            ex2_work;
   logic            ex2_div;
+  word_t           div_result;
   word_t           mac_result;
   dword_t          mac_acc_result;
 
@@ -319,26 +321,30 @@ module cor_lane
     cor_div_unit u_div (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
+        .hold_ex1_i   (hold_ex1_i),
+        .rr_a_check_i (div_a_check_i),
+        .rr_b_check_i (div_b_check_i),
         .ex1_div_i    (div_valid),
         .ex1_op_i     (op),
         .ex1_a_i      (ex1_a_i),
         .ex1_b_i      (ex1_b_i),
+        .ex1_ecc_err_i(ex1_ecc_err_i),
         .ex1_where_i  (slot_pc),
         .ex1_second_i (ex1_rec_i.grp.second),
+        .ex1_checked_i(ex1_rec_i.checked),
         .ex1_block_i  (div_block),
         .ex1_leave_i  (div_leave),
         .kill_ex1_i   (kill_ex1_i),
         .hold_ex2_i   (hold_ex2_i),
         .kill_ex2_i   (kill_ex2_i),
-        .ex2_checked_i(ex2_work && ex2_q.checked),
         .ex2_skip_i   (div_skip_i),
         .ex2_div_o    (ex2_div),
-        .ex2_done_o   (div_done_o),
         .ex2_wait_o   (div_wait_o),
-        .ex2_result_o (div_result_o),
-        .peer_done_i  (div_peer_done_i),
-        .peer_result_i(div_peer_result_i),
-        .withhold_i   (withhold_i)
+        .ex2_result_o (div_result),
+        .peer_i       (div_peer_i),
+        .peer_o       (div_peer_o),
+        .withhold_i   (withhold_i),
+        .discard_i    (div_discard_i)
     );
 
     `COR_ASSERT(a_lane_divide_leaves_with_engine, div_valid && div_leave |=> ex2_div)
@@ -346,13 +352,14 @@ module cor_lane
     // Unused without a divider
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_div;
-    assign unused_div = div_valid ^ div_leave ^ div_block ^ withhold_i ^ div_peer_done_i
-                        ^ (^div_peer_result_i) ^ ex2_work ^ div_skip_i;
+    assign unused_div = div_valid ^ div_leave ^ div_block ^ withhold_i ^ (^div_peer_i)
+                        ^ (^div_a_check_i) ^ (^div_b_check_i) ^ div_discard_i ^ ex2_work
+                        ^ div_skip_i;
     /* verilator lint_on UNUSEDSIGNAL */
     assign ex2_div = 1'b0;
-    assign div_done_o = 1'b0;
+    assign div_peer_o = '0;
     assign div_wait_o = 1'b0;
-    assign div_result_o = '0;
+    assign div_result = '0;
   end
 
   assign div_ex2_o = ex2_div;
@@ -492,7 +499,7 @@ module cor_lane
       .mac_result_i    (mac_result),
       .mac_acc_result_i(mac_acc_result),
       .div_i           (ex2_div),
-      .div_result_i    (div_result_o),
+      .div_result_i    (div_result),
       .work_o          (ex2_work),
       .hold_ex2_i      (hold_ex2_i),
       .kill_ex2_i      (kill_ex2_i),

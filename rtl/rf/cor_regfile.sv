@@ -17,6 +17,7 @@ module cor_regfile
     output word_t   [NUM_RD-1:0] rdata_o,
     output logic    [NUM_RD-1:0] rerr_o,
     output logic    [NUM_RD-1:0] rfatal_o,
+    output chk32_t  [NUM_RD-1:0] rcheck_o,
     input  logic    [NUM_RD-1:0] rtaken_i,
     input  gpr_wr_t [NUM_WR-1:0] wr_i,
     output logic                 scrub_busy_o,
@@ -73,6 +74,7 @@ module cor_regfile
     assign rdata_o[port]  = cw[XLEN-1:0];
     assign rerr_o[port]   = fixable;
     assign rfatal_o[port] = (syndrome != '0) && !fixable;
+    assign rcheck_o[port] = cw[CW32_W-1:XLEN];
 
     // Mark the entry for a scrub once its flagged operand enters EX1
     // A read that is killed or held in RR must leave the entry alone. A scrub ahead of the

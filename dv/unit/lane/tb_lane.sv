@@ -62,8 +62,8 @@ module tb_lane;
 
   // Outputs of the lane with every unit (A), its partner (C) and the plain lane (B)
   logic div_ex2_a, div_ex2_b, div_ex2_c;
-  logic div_done_a, div_done_b, div_done_c;
-  word_t div_result_a, div_result_b, div_result_c;
+  cor_ex_pkg::div_peer_t div_peer_a, div_peer_b, div_peer_c;
+  logic [6:0] rr_check_a, rr_check_b;
   logic div_wait_a, div_wait_b, div_wait_c;
   logic br_valid_c, br_taken_c, csr_rd_c, csr_will_write_c, acc_re_c;
   word_t br_target_c;
@@ -124,11 +124,12 @@ module tb_lane;
       .mpu_deny_i       (1'b0),
       .div_block_i      (div_block),
       .withhold_i       (withhold),
-      .div_peer_done_i  (div_done_c),
-      .div_peer_result_i(div_result_c),
+      .div_a_check_i    (rr_check_a),
+      .div_b_check_i    (rr_check_b),
+      .div_peer_i       (div_peer_c),
+      .div_peer_o       (div_peer_a),
+      .div_discard_i    (1'b0),
       .div_ex2_o        (div_ex2_a),
-      .div_done_o       (div_done_a),
-      .div_result_o     (div_result_a),
       .div_wait_o       (div_wait_a),
       .div_exc_o        (),
       .div_skip_i       (1'b0),
@@ -179,11 +180,12 @@ module tb_lane;
       .mpu_deny_i       (1'b0),
       .div_block_i      (div_block),
       .withhold_i       (withhold),
-      .div_peer_done_i  (1'b0),
-      .div_peer_result_i('0),
+      .div_a_check_i    (rr_check_a),
+      .div_b_check_i    (rr_check_b),
+      .div_peer_i       ('0),
+      .div_peer_o       (div_peer_b),
+      .div_discard_i    (1'b0),
       .div_ex2_o        (div_ex2_b),
-      .div_done_o       (div_done_b),
-      .div_result_o     (div_result_b),
       .div_wait_o       (div_wait_b),
       .div_exc_o        (),
       .div_skip_i       (1'b0),
@@ -233,11 +235,12 @@ module tb_lane;
       .mpu_deny_i       (1'b0),
       .div_block_i      (div_block),
       .withhold_i       (withhold),
-      .div_peer_done_i  (div_done_a),
-      .div_peer_result_i(div_result_a),
+      .div_a_check_i    (rr_check_a),
+      .div_b_check_i    (rr_check_b),
+      .div_peer_i       (div_peer_a),
+      .div_peer_o       (div_peer_c),
+      .div_discard_i    (1'b0),
       .div_ex2_o        (div_ex2_c),
-      .div_done_o       (div_done_c),
-      .div_result_o     (div_result_c),
       .div_wait_o       (div_wait_c),
       .div_exc_o        (),
       .div_skip_i       (1'b0),
@@ -271,6 +274,7 @@ module tb_lane;
     bit reused;
     bit faulted;
     int done_at;
+    int index;
   } div_owner_t;
 
   typedef struct {
@@ -292,6 +296,11 @@ module tb_lane;
   int    split_rem_index;
   bit    split_withhold;
   int    split_replays, split_reuses;
+
+  // Next operation to enter EX1, drawn ahead so that RR can present its check bits
+  stim_t upcoming;
+  bit    upcoming_valid;
+  int    corrections;
 
   // Cycle controls
   bit stall_ex2_r, stall_ck_r, bank_stall_r;
@@ -567,7 +576,7 @@ module tb_lane;
   endfunction
 
   // Queue a divide and the remainder of the same operands as the two groups of a bundle
-  task automatic queue_split_divide();
+  function automatic void queue_split_divide();
     stim_t first, second;
     first = make_op();
     while (class_of(first.rec.dec.op) != CLASS_DIV) first = make_op();
@@ -585,7 +594,7 @@ module tb_lane;
     second.rec.grp.second = 1'b1;
     split_div.push_back(first);
     split_div.push_back(second);
-  endtask
+  endfunction
 
   // Codeword that the bank returns for a load
   function automatic cw32_t bank_codeword(stim_t s);
@@ -781,7 +790,8 @@ module tb_lane;
   function automatic bit keep_hit(stim_t s);
     for (int e = 0; e < 2; e++) begin
       if (keep_model[e].valid && keep_model[e].reusable && keep_model[e].op == s.rec.dec.op &&
-          keep_model[e].a == s.a && keep_model[e].b == s.b && keep_model[e].where == where_of(s)) begin
+          keep_model[e].a == divide_operand(s) && keep_model[e].b == s.b &&
+          keep_model[e].where == where_of(s)) begin
         return 1'b1;
       end
     end
@@ -794,18 +804,13 @@ module tb_lane;
 
     // A planted flip may or may not change the result, so a restart is taken when seen
     if (div_ex2.active && div_ex2.faulted && cycle == div_ex2.done_at &&
-        u_lane_a.gen_div.u_div.restart) begin
+        u_lane_a.gen_div.u_div.retry[div_ex2.engine]) begin
       div_ex2.done_at += DIV_CYCLES;
       div_restarts++;
     end
-    want_wait = div_ex2.active && cycle < div_ex2.done_at;
 
-    // A compare that fails in the cycle its group is killed keeps the wait up, which the kill
-    // overrides
-    if (div_ex2.active && div_ex2.faulted && cycle == div_ex2.done_at && kill_ex2 &&
-        u_lane_a.gen_div.u_div.compare_fail && !u_lane_a.gen_div.u_div.restarted_q) begin
-      want_wait = 1'b1;
-    end
+    // The compare in the ready cycle is registered, and the group leaves in the cycle after it
+    want_wait = div_ex2.active && cycle <= div_ex2.done_at;
     if (div_ex2_a !== div_ex2.active || div_ex2_c !== div_ex2.active || div_ex2_b !== 1'b0) begin
       fail($sformatf("EX2 divide owner got %b %b want %b", div_ex2_a, div_ex2_c, div_ex2.active));
     end
@@ -882,17 +887,23 @@ module tb_lane;
         div_ex1.reused = keep_hit(s);
         div_ex1.faulted = 1'b0;
         div_ex1.done_at = cycle + (div_ex1.reused ? 1 : DIV_CYCLES);
+        div_ex1.index = st_ex1.index;
+        if (!div_ex1.reused && divide_operand(s) != s.a) corrections++;
         if (div_ex1.reused) div_reused++;
         else div_fresh++;
       end
     end
 
-    // Keep the result of a divide that leaves EX2, mark kept results on a withhold
-    if (div_ex2.active && !hold_ex2 && !kill_ex2 && !div_ex2.reused) begin
-      s = ops[st_ex2.index];
+    // Keep every compared result, mark kept results on a withhold
+    if (div_ex2.active && cycle == div_ex2.done_at) begin
+      s = ops[div_ex2.index];
       keep_model[div_ex2.engine] = '{1'b1, 1'b0, s.rec.dec.op, s.a, s.b, where_of(s)};
-      if (withhold) keep_model[!div_ex2.engine].reusable = keep_model[!div_ex2.engine].valid;
-    end else if (withhold) begin
+    end
+    if (div_ex1.active && cycle == div_ex1.done_at) begin
+      s = ops[div_ex1.index];
+      keep_model[div_ex1.engine] = '{1'b1, 1'b0, s.rec.dec.op, s.a, s.b, where_of(s)};
+    end
+    if (withhold) begin
       foreach (keep_model[e]) keep_model[e].reusable = keep_model[e].valid;
     end
 
@@ -933,26 +944,16 @@ module tb_lane;
       st_ex1.valid = 0;
     end else if (!hold_ex1) begin
       st_ex1.valid = 0;
-      if (issued < NUM_OPS && $urandom_range(0, 9) != 0) begin
+      if (issued < NUM_OPS && upcoming_valid && $urandom_range(0, 9) != 0) begin
         st_ex1.valid = 1;
-        if (split_div.size() == 0 && $urandom_range(0, 49) == 0) queue_split_divide();
-        if (split_div.size() > 0) begin
-          ops.push_back(split_div.pop_front());
+        ops.push_back(upcoming);
+        upcoming_valid = 1'b0;
+        if (ops[$].split) begin
           if (ops[$].rec.grp.second) split_rem_index = ops.size() - 1;
           if (!ops[$].rec.grp.second && ops[$].rec.slot != 0) begin
             split_replays++;
             if (keep_hit(ops[$])) split_reuses++;
           end
-        end else if (pending_replay.size() > 0 && coin()) begin
-          ops.push_back(ops[pending_replay.pop_front()]);
-        end else if (ops.size() > 0 && class_of(
-                ops[$].rec.dec.op
-            ) == CLASS_DIV && $urandom_range(
-                0, 2
-            ) == 0) begin
-          ops.push_back(ops[$]);
-        end else begin
-          ops.push_back(make_op());
         end
         // A second group follows a first group, as steering issues them
         if (ops.size() > 1 && ops[ops.size()-2].rec.grp.second && ops.size() - 1 != split_rem_index)
@@ -962,6 +963,33 @@ module tb_lane;
       end
     end
   endtask
+
+  // Draw the next operation for EX1
+  function automatic stim_t draw_next();
+    stim_t next;
+    if (split_div.size() == 0 && $urandom_range(0, 49) == 0) queue_split_divide();
+    if (split_div.size() > 0) begin
+      next = split_div.pop_front();
+      next.split = 1'b1;
+    end else if (pending_replay.size() > 0 && coin()) begin
+      next = ops[pending_replay.pop_front()];
+      next.split = 1'b0;
+    end else if (ops.size() > 0 && class_of(ops[$].rec.dec.op) == CLASS_DIV
+                 && $urandom_range(0, 2) == 0) begin
+      next = ops[$];
+      next.split = 1'b0;
+    end else begin
+      next = make_op();
+      next.split = 1'b0;
+    end
+    return next;
+  endfunction
+
+  // Flip one operand bit of a divide that reads the register file with a correctable error
+  function automatic word_t divide_operand(stim_t s);
+    if (s.ecc_err && is_in(s.rec.dec.op, OP_DIV, OP_REMU)) return s.a ^ (32'h1 << s.b[4:0]);
+    return s.a;
+  endfunction
 
   // Drive the inputs for the cycle
   task automatic drive_inputs();
@@ -985,9 +1013,21 @@ module tb_lane;
       csr_illegal = s.csr_illegal;
       // Operands may change once the divide has started, the divider keeps its own copy
       if (!(div_ex1.active && coin())) begin
-        ex1_a = s.a;
+        ex1_a = divide_operand(s);
         ex1_b = s.b;
       end
+    end
+
+    // Present the check bits of the next group's file reads
+    if (!upcoming_valid && issued < NUM_OPS) begin
+      upcoming = draw_next();
+      upcoming_valid = 1'b1;
+    end
+    rr_check_a = 7'($urandom());
+    rr_check_b = 7'($urandom());
+    if (upcoming_valid) begin
+      rr_check_a = 7'(dtcm_encode(upcoming.a, '0) >> 32);
+      rr_check_b = 7'(dtcm_encode(upcoming.b, '0) >> 32);
     end
 
     mem_rsp = '0;
@@ -1057,6 +1097,8 @@ module tb_lane;
     split_withhold = 1'b0;
     split_replays = 0;
     split_reuses = 0;
+    corrections = 0;
+    upcoming_valid = 1'b0;
     captures = 0;
     withholds = 0;
     stall_ex2_r = 0;
@@ -1139,8 +1181,10 @@ module tb_lane;
     end
     $display("tb_lane: %0d split divide bundles replayed from the rem slot, %0d reused the remainder",
              split_replays, split_reuses);
-    if (split_reuses == 0 || div_reused == 0 || div_restarts == 0 || captures == 0 || resets == 0 || kills == 0) begin
-      fail("divide reuse, divider restart, EX2 capture, reset or kill never happened");
+    $display("tb_lane: %0d divides read an operand with a corrected bit", corrections);
+    if (split_reuses == 0 || div_reused == 0 || div_restarts == 0 || captures == 0 || resets == 0 || kills == 0 ||
+        corrections == 0) begin
+      fail("divide reuse, divider restart, operand correction, EX2 capture, reset or kill never happened");
     end
     if (errors != 0) begin
       $fatal(1, "TEST FAILED: %0d errors", errors);

@@ -24,6 +24,7 @@ package tb_lane_ref_pkg;
     logic      wrong_row;
     logic      fwd_err;
     logic      rsp_exc;
+    logic      split;
   } stim_t;
 
   // What a lane must produce, with the fields that must match
