@@ -5,16 +5,20 @@ import argparse
 import collections
 import concurrent.futures
 import csv
+import hashlib
+import json
 import os
 import random
 import subprocess
 import sys
+import threading
 import time
 
-OUTCOMES = ("masked", "corrected", "data", "flow", "simulation")
+OUTCOMES = ("masked", "corrected", "data", "flow", "hang", "simulation")
 FLOP_CLASSES = ("pipeline", "regfile", "tcm")
 REGFILE_STORAGE = (".u_regfile.regs_q", ".u_accfile.accs_q")
 CAUSES = {0: "none", 1: "mismatch", 2: "ecc", 3: "control", 4: "resume_pc"}
+ROW_FIELDS = 13
 
 
 def log(message):
@@ -34,6 +38,9 @@ def read_golden(path):
                 golden["fetched"].append(int(fields[1], 16))
             elif fields[0] == "M":
                 golden["accessed"].append(int(fields[1], 16))
+    for key in ("cycles", "first_commit", "last_commit"):
+        if key not in golden:
+            raise ValueError(f"{path} has no {key} line")
     return golden
 
 
@@ -45,6 +52,14 @@ def read_flops(path):
             flop_class = "regfile" if name.endswith(REGFILE_STORAGE) else "pipeline"
             classes[flop_class].append((name, int(width), int(elements)))
     return classes
+
+
+def file_digest(path):
+    digest = hashlib.sha256()
+    with open(path, "rb") as handle:
+        for block in iter(lambda: handle.read(1 << 20), b""):
+            digest.update(block)
+    return digest.hexdigest()
 
 
 class FlopDraw:
@@ -94,52 +109,108 @@ def draw_injections(args, programs, goldens, flops):
 
 
 def run(command, log_path, timeout):
+    """Run one harness process, returning its status and the CPU seconds it and its runs used"""
     with open(log_path, "w") as handle:
+        process = subprocess.Popen(command, stdout=handle, stderr=subprocess.STDOUT)
+        timer = threading.Timer(timeout, process.kill)
+        timer.start()
         try:
-            result = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT, timeout=timeout)
-            return result.returncode
-        except subprocess.TimeoutExpired:
-            return "timeout"
+            _, status, usage = os.wait4(process.pid, 0)
+        finally:
+            timer.cancel()
+        process.returncode = os.waitstatus_to_exitcode(status)
+    cpu = usage.ru_utime + usage.ru_stime
+    if os.WIFSIGNALED(status):
+        return "killed", cpu
+    return process.returncode, cpu
 
 
-def golden_run(args, program):
+def golden_run(args, state_dir, program):
     elf = os.path.join(args.elf_dir, program + ".elf")
-    path = os.path.join(args.out_dir, "golden", program + ".gold")
+    path = os.path.join(state_dir, "golden", program + ".gold")
+    if os.path.exists(path + ".done"):
+        return program, path, True
     command = [args.harness, f"+elf={elf}", "+mode=mand", f"+seed={args.harness_seed}", f"+fi_golden_out={path}"]
-    status = run(command, path + ".log", args.batch_timeout)
+    status, _ = run(command, path + ".log", args.batch_timeout)
     if status != 0:
-        return program, None
-    return program, path
+        return program, None, False
+    with open(path + ".done", "w") as handle:
+        handle.write("0\n")
+    return program, path, False
 
 
-def batch_run(args, batch_number, program, golden_path, batch):
-    base = os.path.join(args.out_dir, "batches", f"{batch_number:04d}_{program}")
+def batch_lines(batch):
+    return [f"{item['id']} {item['target']} {item['bit']} {item['cycle']}\n" for item in batch]
+
+
+def read_rows(path):
+    rows = {}
+    if os.path.exists(path):
+        with open(path) as handle:
+            for fields in csv.reader(handle):
+                if len(fields) >= ROW_FIELDS:
+                    rows[fields[0]] = fields
+    return rows
+
+
+def finished_batch(base, batch):
+    """Rows of a batch that a previous run completed with the same injections, or None"""
+    try:
+        with open(base + ".list") as handle:
+            if handle.readlines() != batch_lines(batch):
+                return None
+        with open(base + ".done") as handle:
+            record = json.load(handle)
+    except (OSError, ValueError):
+        return None
+    rows = read_rows(base + ".csv")
+    if set(rows) != {item["id"] for item in batch}:
+        return None
+    return rows, record
+
+
+def batch_run(args, state_dir, batch_number, program, golden_path, batch):
+    base = os.path.join(state_dir, "batches", f"{batch_number:04d}_{program}")
+    previous = finished_batch(base, batch)
+    if previous is not None:
+        rows, record = previous
+        return batch_number, 0, rows, record["cpu"], record["wall"], True
+    for suffix in (".done", ".csv"):
+        if os.path.exists(base + suffix):
+            os.remove(base + suffix)
     with open(base + ".list", "w") as handle:
-        for injection in batch:
-            handle.write(f"{injection['id']} {injection['target']} {injection['bit']} {injection['cycle']}\n")
+        handle.writelines(batch_lines(batch))
     elf = os.path.join(args.elf_dir, program + ".elf")
     command = [args.harness, f"+elf={elf}", "+mode=mand", f"+seed={args.harness_seed}",
                f"+fi_golden={golden_path}", f"+fi_list={base}.list", f"+fi_out={base}.csv",
                f"+fi_wall={args.run_timeout}"]
-    status = run(command, base + ".log", args.batch_timeout)
-    rows = {}
-    if os.path.exists(base + ".csv"):
-        with open(base + ".csv") as handle:
-            for fields in csv.reader(handle):
-                if len(fields) >= 13:
-                    rows[fields[0]] = fields
-    return batch_number, status, rows
+    started = time.time()
+    status, cpu = run(command, base + ".log", args.batch_timeout)
+    wall = time.time() - started
+    rows = read_rows(base + ".csv")
+
+    # Mark the batch finished only when every injection has its row
+    if status == 0 and set(rows) == {item["id"] for item in batch}:
+        with open(base + ".done", "w") as handle:
+            json.dump({"status": status, "cpu": cpu, "wall": wall, "runs": len(batch)}, handle)
+    return batch_number, status, rows, cpu, wall, False
 
 
 def latencies(text):
     episodes = []
     for item in text.split():
         cycles, cause = item.split(":", 1)
-        if cycles == "open":
-            continue
         code = int("".join(ch for ch in cause if ch.isdigit()) or 0)
-        episodes.append((int(cycles), CAUSES.get(code, str(code)), "m" in cause, "d" in cause))
+        episodes.append((None if cycles == "open" else int(cycles), CAUSES.get(code, str(code)), "m" in cause,
+                         "d" in cause))
     return episodes
+
+
+def outcome_of(fields):
+    # A run that did not end within the bound is a flow failure, reported apart as a hang
+    if fields[4] == "flow" and fields[12].startswith("no end within"):
+        return "hang"
+    return fields[4]
 
 
 def main():
@@ -154,19 +225,19 @@ def main():
     parser.add_argument("--tcm", type=int, default=0)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--harness-seed", type=int, default=1)
-    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--batch-size", type=int, default=50)
+    parser.add_argument("--limit", type=int, default=0, help="run only the first N batches, to try a campaign")
     parser.add_argument("--run-timeout", type=int, default=120, help="wall-clock seconds per injection run")
-    parser.add_argument("--batch-timeout", type=int, default=3600)
+    parser.add_argument("--batch-timeout", type=int, default=7200)
     parser.add_argument("--allowance", choices=("smoke", "ci", "full"), required=True)
     parser.add_argument("--replay-limit", type=int, default=10)
     args = parser.parse_args()
-    args.jobs = max(1, min(args.jobs, 4))
+    args.jobs = max(1, args.jobs)
     started = time.time()
 
-    # Prepare the folders
-    for folder in ("golden", "batches"):
-        os.makedirs(os.path.join(args.out_dir, folder), exist_ok=True)
+    # Key the saved results by everything that decides them, so a resumed campaign reuses only
+    # batches of the same harness, flop list, programs, counts and seed
     programs = args.programs.split()
     flops = read_flops(args.flops)
     log(f"{len(flops['pipeline'])} pipeline and {len(flops['regfile'])} register-file flop variables, "
@@ -174,19 +245,35 @@ def main():
     if not flops["pipeline"] or not flops["regfile"]:
         log("FAIL: a flop class is empty")
         return 1
+    identity = {
+        "harness": file_digest(args.harness),
+        "flops": file_digest(args.flops),
+        "elfs": {name: file_digest(os.path.join(args.elf_dir, name + ".elf")) for name in programs},
+        "seed": args.seed,
+        "harness_seed": args.harness_seed,
+        "counts": [args.pipeline, args.regfile, args.tcm],
+        "batch_size": args.batch_size,
+    }
+    key = hashlib.sha256(json.dumps(identity, sort_keys=True).encode()).hexdigest()[:12]
+    state_dir = os.path.join(args.out_dir, "state", key)
+    for folder in ("golden", "batches"):
+        os.makedirs(os.path.join(state_dir, folder), exist_ok=True)
+    with open(os.path.join(state_dir, "identity.json"), "w") as handle:
+        json.dump(identity, handle, indent=1, sort_keys=True)
+    log(f"results kept in {state_dir}, {args.jobs} harness processes at once")
 
     # Golden runs
     goldens = {}
     golden_paths = {}
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        for program, path in pool.map(lambda name: golden_run(args, name), programs):
+        for program, path, reused in pool.map(lambda name: golden_run(args, state_dir, name), programs):
             if path is None:
-                log(f"FAIL: golden run of {program} failed, see {os.path.join(args.out_dir, 'golden', program)}.gold.log")
+                log(f"FAIL: golden run of {program} failed, see {os.path.join(state_dir, 'golden', program)}.gold.log")
                 return 1
             golden_paths[program] = path
             goldens[program] = read_golden(path)
-            log(f"golden {program}: {goldens[program]['cycles']} cycles, commits from cycle "
-                f"{goldens[program]['first_commit']} to {goldens[program]['last_commit']}")
+            log(f"golden {program}{' (kept)' if reused else ''}: {goldens[program]['cycles']} cycles, commits "
+                f"from cycle {goldens[program]['first_commit']} to {goldens[program]['last_commit']}")
 
     # Draw the injections and split them into batches per program
     injections = draw_injections(args, programs, goldens, flops)
@@ -196,23 +283,38 @@ def main():
         per_program[injection["program"]].append(injection)
     batches = []
     for program in programs:
-        items = sorted(per_program[program], key=lambda item: item["cycle"])
+        items = sorted(per_program[program], key=lambda item: (item["cycle"], item["id"]))
         for start in range(0, len(items), args.batch_size):
             batches.append((program, items[start:start + args.batch_size]))
+    selected = range(len(batches)) if not args.limit else range(min(args.limit, len(batches)))
+    if args.limit:
+        injections = [item for number in selected for item in batches[number][1]]
+        log(f"limited to the first {len(selected)} of {len(batches)} batches, {len(injections)} injections")
 
-    # Run the batches, at most four harness processes at once
+    # Run the batches, longest programs first so the last ones do not straggle
+    order = sorted(selected, key=lambda number: -goldens[batches[number][0]]["cycles"])
     results = {}
     done = 0
+    kept = 0
+    cpu_total = 0.0
+    cpu_runs = 0
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        futures = [pool.submit(batch_run, args, number, program, golden_paths[program], batch)
-                   for number, (program, batch) in enumerate(batches)]
+        futures = [pool.submit(batch_run, args, state_dir, number, batches[number][0],
+                               golden_paths[batches[number][0]], batches[number][1]) for number in order]
         for future in concurrent.futures.as_completed(futures):
-            number, status, rows = future.result()
+            number, status, rows, cpu, wall, reused = future.result()
             results.update(rows)
-            done += len(batches[number][1])
+            size = len(batches[number][1])
+            done += size
+            if reused:
+                kept += size
+            if status == 0 and len(rows) == size:
+                cpu_total += cpu
+                cpu_runs += size
             if status != 0:
                 log(f"batch {number} ({batches[number][0]}) ended with status {status}")
-            log(f"{done} of {len(injections)} injections run, {time.time() - started:.0f} s")
+            log(f"{done} of {len(injections)} injections {'kept' if reused else 'run'}, batch {number} "
+                f"({batches[number][0]}) {wall:.0f} s, {time.time() - started:.0f} s in all")
 
     # Merge into one table
     table_path = os.path.join(args.out_dir, "results.csv")
@@ -231,30 +333,33 @@ def main():
             if fields is None:
                 fields = [injection["id"], injection["target"], str(injection["bit"]), str(injection["cycle"]),
                           "missing", "", "", "", "", "", "", "", "no verdict from the harness"]
-            outcome = fields[4]
+            outcome = outcome_of(fields)
             writer.writerow([injection["id"], injection["program"], injection["flop_class"]] + fields[1:])
             counts[outcome] += 1
             per_class[injection["flop_class"]][outcome] += 1
             if outcome not in OUTCOMES:
                 unclassified.append((injection, fields))
-            elif outcome in ("data", "flow", "simulation"):
-                failures.append((injection, fields))
+            elif outcome not in ("masked", "corrected"):
+                failures.append((injection, fields, outcome))
             for episode in latencies(fields[11]):
                 replays.append((episode, injection))
 
-    # Replay latency, divides apart because their replay divides again
-    timed = [(episode, injection) for episode, injection in replays if not episode[3]]
-    divides = [(episode, injection) for episode, injection in replays if episode[3]]
+    # Replay latency of every replay, divides included
+    timed = [(episode, injection) for episode, injection in replays if episode[0] is not None]
+    unfinished = [(episode, injection) for episode, injection in replays if episode[0] is None]
     over = [(episode, injection) for episode, injection in timed if episode[0] > args.replay_limit]
     worst = max(timed, key=lambda item: item[0][0]) if timed else None
     by_cause = collections.defaultdict(list)
     for episode, _ in timed:
         by_cause[episode[1]].append(episode[0])
+    divides = [episode[0] for episode, _ in timed if episode[3]]
+    failed_ids = {injection["id"] for injection, _, _ in failures}
 
     # Allowance
     total = len(injections)
-    pipeline_failures = per_class["pipeline"]["data"] + per_class["pipeline"]["flow"]
-    storage_failures = sum(per_class[name]["data"] + per_class[name]["flow"] for name in ("regfile", "tcm"))
+    pipeline_failures = sum(per_class["pipeline"][name] for name in ("data", "flow", "hang"))
+    pipeline_flow = per_class["pipeline"]["flow"] + per_class["pipeline"]["hang"]
+    storage_failures = sum(per_class[name][kind] for name in ("regfile", "tcm") for kind in ("data", "flow", "hang"))
     all_failures = pipeline_failures + storage_failures
     reasons = []
     if unclassified:
@@ -271,10 +376,13 @@ def main():
         pipeline_runs = max(1, sum(per_class["pipeline"].values()))
         if pipeline_failures >= 0.001 * pipeline_runs:
             reasons.append(f"{pipeline_failures} pipeline data or flow failures, fewer than 0.1 % allowed")
-        if per_class["pipeline"]["flow"] >= 0.0005 * pipeline_runs:
-            reasons.append(f"{per_class['pipeline']['flow']} pipeline flow failures, fewer than 0.05 % allowed")
+        if pipeline_flow >= 0.0005 * pipeline_runs:
+            reasons.append(f"{pipeline_flow} pipeline flow failures, fewer than 0.05 % allowed")
     if over:
         reasons.append(f"{len(over)} replays over {args.replay_limit} cycles")
+    open_in_passing = [(episode, injection) for episode, injection in unfinished if injection["id"] not in failed_ids]
+    if open_in_passing:
+        reasons.append(f"{len(open_in_passing)} replays without a commit in runs that ended")
     if not timed:
         reasons.append("no replay was measured")
 
@@ -287,16 +395,24 @@ def main():
         other = sum(value for key, value in row.items() if key not in OUTCOMES)
         lines.append(f"{flop_class:<12}" + "".join(f"{row[name]:>12}" for name in OUTCOMES) + f"{other:>12}")
     lines.append("")
-    lines.append(f"Replays measured: {len(timed)} (divides apart: {len(divides)})")
+    lines.append(f"Replays measured: {len(timed)}, {len(divides)} of them of divide bundles")
     for cause, values in sorted(by_cause.items()):
         lines.append(f"  {cause}: {len(values)} replays, worst {max(values)} cycles, "
                      f"mean {sum(values) / len(values):.1f}")
     if worst:
         episode, injection = worst
-        lines.append(f"Worst replay: {episode[0]} cycles ({episode[1]}), {injection['id']} {injection['target']} "
-                     f"bit {injection['bit']} cycle {injection['cycle']} on {injection['program']}")
+        lines.append(f"Worst replay: {episode[0]} cycles ({episode[1]}{', divide' if episode[3] else ''}), "
+                     f"{injection['id']} {injection['target']} bit {injection['bit']} cycle {injection['cycle']} "
+                     f"on {injection['program']}")
     if divides:
-        lines.append(f"Worst divide replay: {max(episode[0] for episode, _ in divides)} cycles")
+        lines.append(f"Worst divide replay: {max(divides)} cycles")
+    for episode, injection in over:
+        lines.append(f"  over the limit: {episode[0]} cycles ({episode[1]}{', divide' if episode[3] else ''}), "
+                     f"{injection['id']} {injection['target']} bit {injection['bit']} cycle {injection['cycle']} "
+                     f"on {injection['program']}")
+    for episode, injection in unfinished:
+        lines.append(f"  replay without a commit ({episode[1]}): {injection['id']} {injection['target']} bit "
+                     f"{injection['bit']} cycle {injection['cycle']} on {injection['program']}")
     silent = [injection for injection, fields in ((i, results.get(i["id"])) for i in injections)
               if fields and "without a withhold" in fields[12]]
     if silent:
@@ -306,8 +422,8 @@ def main():
     lines.append("")
     if failures:
         lines.append("Failures:")
-        for injection, fields in failures:
-            lines.append(f"  {injection['id']} {fields[4]}: {injection['target']} bit {injection['bit']} cycle "
+        for injection, fields, outcome in failures:
+            lines.append(f"  {injection['id']} {outcome}: {injection['target']} bit {injection['bit']} cycle "
                          f"{injection['cycle']} on {injection['program']}: {fields[12]}")
         lines.append("")
     if unclassified:
@@ -316,8 +432,11 @@ def main():
             lines.append(f"  {injection['id']} {fields[4]}: {injection['target']} bit {injection['bit']} cycle "
                          f"{injection['cycle']} on {injection['program']}: {fields[-1]}")
         lines.append("")
+    if cpu_runs:
+        lines.append(f"Cost per run: {cpu_total / cpu_runs:.2f} CPU seconds over {cpu_runs} runs")
+    lines.append(f"Batches kept from an earlier run: {kept} injections")
     lines.append(f"Results: {table_path}")
-    lines.append(f"Time: {time.time() - started:.0f} s")
+    lines.append(f"Time: {time.time() - started:.0f} s with {args.jobs} harness processes")
     lines.append("FAIL: " + "; ".join(reasons) if reasons else "PASS")
     summary = "\n".join(lines) + "\n"
     with open(os.path.join(args.out_dir, "summary.txt"), "w") as handle:

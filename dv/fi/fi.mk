@@ -3,6 +3,10 @@
 FI_OUT ?= build/fi
 FI_SEED ?= 20261
 FI_JOBS ?= $(JOBS)
+# The full campaign takes every core of the machine, and FI_FULL_LIMIT=N runs only its first N
+# batches. Results stay under FI_OUT, so a second call runs only the batches without one.
+FI_FULL_JOBS ?= $(shell nproc 2> /dev/null || echo 2)
+FI_FULL_LIMIT ?= 0
 FI_PYTHON ?= python3
 
 # Programs per campaign, chosen for sub-word store traffic
@@ -72,10 +76,11 @@ fi-ci: fi-build-large $(call fi_elfs,large,$(FI_CI_PROGRAMS))
 
 fi-full: fi-build-large $(call fi_elfs,large,$(FI_FULL_PROGRAMS))
 	$(call fi_campaign,large) --allowance full --programs "$(FI_FULL_PROGRAMS)" --out-dir $(FI_OUT)/full \
-		--pipeline 20000 --regfile 2000 --tcm 2000 --batch-size 100
+		--pipeline 20000 --regfile 2000 --tcm 2000 --batch-size 100 --jobs $(FI_FULL_JOBS) --limit $(FI_FULL_LIMIT)
 
-# Replay of split divide bundles from either group, with the replay target
+# Upsets of split divide bundles in either group, with the replay target
 .PHONY: fi-div-replay
 fi-div-replay: fi-build-large $(TESTS_BUILD)/8/div_replay.elf
 	$(FI_PYTHON) dv/fi/div_replay.py --harness $(FI_OUT)/tb_large/Vtb_top --flops $(FI_OUT)/large/flops.txt \
-		--elf $(TESTS_BUILD)/8/div_replay.elf --out-dir $(FI_OUT)/div_replay
+		--tree $(FI_OUT)/large/json/Vcor_top.tree.json --elf $(TESTS_BUILD)/8/div_replay.elf \
+		--out-dir $(FI_OUT)/div_replay --jobs $(FI_JOBS)
