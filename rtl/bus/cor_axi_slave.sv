@@ -112,11 +112,12 @@ module cor_axi_slave
     logic [1:0] resp;
   } bresp_t;
 
+  // Read beat, its data held as codewords until it leaves
   typedef struct packed {
     id_t id;
     logic [1:0] resp;
     logic last;
-    logic [AXI_DATA_W-1:0] data;
+    cw32_t [BEAT_WORDS-1:0] data_cw;
   } rbeat_t;
 
   // The helpers take whole records and read only some of their fields.
@@ -184,22 +185,14 @@ module cor_axi_slave
     return tcm ? offset < XLEN'(DTCM_BYTES) : offset < XLEN'(ITCM_BYTES);
   endfunction
 
-  // Even parity of the burst state
-  function automatic logic burst_parity(burst_t burst);
-    return ^burst;
-  endfunction
-
   function automatic logic wbeat_parity(wbeat_t entry);
     return ^{entry.id, entry.last, entry.tcm, entry.resp};
   endfunction
 
   // Response of one transfer before it reaches a TCM
-  function automatic logic [1:0] transfer_resp(burst_t burst, logic bad, logic live);
+  function automatic logic [1:0] transfer_resp(burst_t burst, logic live);
     if (burst.resp != RESP_OKAY) begin
       return burst.resp;
-    end
-    if (bad) begin
-      return RESP_SLVERR;
     end
     if (!in_tcm(burst.addr, burst.tcm)) begin
       return RESP_DECERR;
@@ -211,8 +204,6 @@ module cor_axi_slave
   // Write channel
   burst_t aw_q;
   burst_t aw_d;
-  logic aw_par_q;
-  logic aw_bad;
   logic aw_open_q;
   logic aw_open_d;
   logic aw_take;
@@ -227,6 +218,8 @@ module cor_axi_slave
   logic [W_CNT_W-1:0] wq_count;
   logic [W_CNT_W-1:0] stale_q;
   logic [W_CNT_W-1:0] stale_d;
+  logic w_tcm_d;
+  logic w_lost_d;
   logic wq_drop;
   logic wq_bad;
   logic w_want;
@@ -258,19 +251,21 @@ module cor_axi_slave
   // Read channel
   burst_t ar_q;
   burst_t ar_d;
-  logic ar_par_q;
-  logic ar_bad;
   logic ar_open_q;
   logic ar_open_d;
   logic ar_take;
   logic ar_issued_q;
+  logic ar_issued_d;
   logic [7:0] r_pushed_q;
+  logic [7:0] r_pushed_d;
   logic [1:0] r_beat_resp;
   logic r_want;
   logic r_issue;
   logic r_error;
   inflight_t r_inflight_q;
+  inflight_t r_inflight_d;
   logic r_lost_q;
+  logic r_lost_d;
   logic r_done;
   logic r_push;
   rbeat_t r_entry;
@@ -286,16 +281,21 @@ module cor_axi_slave
   logic [NUM_DMA_TCMS-1:0] r_gnt;
 
   // After a bus reset, wait until the TCM ports have finished the beats they still hold
+  // The flag is held three times, because a flip into the flush would drop the completions of
+  // beats in flight and leave their bursts open.
   logic flush_q;
   logic [NUM_DMA_TCMS-1:0] done_valid;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      flush_q <= 1'b1;
-    end else if (&idle_i) begin
-      flush_q <= 1'b0;
-    end
-  end
+  cor_tmr_hold #(
+      .WIDTH(1),
+      .RESET(1'b1)
+  ) u_flush (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (&idle_i),
+      .d_i   (1'b0),
+      .q_o   (flush_q)
+  );
 
   assign done_valid = flush_q ? '0 : done_valid_i;
 
@@ -309,7 +309,6 @@ module cor_axi_slave
   assign wready_o = aw_open_q && !wq_full && !bus_block_i && raw_rst_ni;
   assign w_take = wvalid_i && wready_o;
   assign w_strb = wstrb_i & lane_mask(aw_q.addr, aw_q.size);
-  assign aw_bad = aw_open_q && burst_parity(aw_q) != aw_par_q;
 
   // Encode the data with the DTCM fold of the burst address, which the DTCM never recomputes
   // from its bank address
@@ -319,7 +318,7 @@ module cor_axi_slave
     w_entry.id             = aw_q.id;
     w_entry.last           = wlast_i;
     w_entry.tcm            = aw_q.tcm;
-    w_entry.resp           = transfer_resp(aw_q, aw_bad, core_live_i);
+    w_entry.resp           = transfer_resp(aw_q, core_live_i);
     w_entry.beat.write     = 1'b1;
     w_entry.beat.addr      = aw_q.addr[TCM_APERTURE_BITS-1:BEAT_SHIFT];
     w_entry.beat.fold_addr = aw_q.addr[TCM_APERTURE_BITS-1:BEAT_SHIFT];
@@ -337,9 +336,8 @@ module cor_axi_slave
     w_entry.par      = wbeat_parity(w_entry);
   end
 
-  // Poison the rest of an open burst once the core side goes down or its state fails parity.
-  // The burst ends on WLAST rather than on its count, so a flipped count never lets the rest
-  // of a burst's data open the next one.
+  // Poison the rest of an open burst once the core side goes down. The burst ends on WLAST
+  // rather than on its count, so the rest of a burst's data never opens the next one.
   always_comb begin
     aw_d = aw_q;
     aw_open_d = aw_open_q;
@@ -351,20 +349,21 @@ module cor_axi_slave
       aw_d.count = aw_q.count + 1'b1;
       aw_open_d  = !wlast_i;
     end
-    if (aw_open_q && (!core_live_i || aw_bad) && aw_q.resp == RESP_OKAY) begin
+    if (aw_open_q && !core_live_i && aw_q.resp == RESP_OKAY) begin
       aw_d.resp = RESP_SLVERR;
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      aw_q     <= '0;
-      aw_par_q <= 1'b0;
-    end else begin
-      aw_q     <= aw_d;
-      aw_par_q <= burst_parity(aw_d);
-    end
-  end
+  // Hold the burst state three times, because its ID and length decide BID, RID and RLAST
+  cor_tmr_hold #(
+      .WIDTH($bits(burst_t))
+  ) u_aw (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (aw_d),
+      .q_o   (aw_q)
+  );
 
   cor_tmr_hold u_aw_open (
       .clk_i (clk_i),
@@ -374,9 +373,12 @@ module cor_axi_slave
       .q_o   (aw_open_q)
   );
 
+  // Vote the ID and last flag of each beat, which a beat that fails parity still needs for its
+  // response
   cor_dma_fifo #(
-      .DEPTH(W_DEPTH),
-      .T    (wbeat_t)
+      .DEPTH (W_DEPTH),
+      .T     (wbeat_t),
+      .VOTE_W(ID_W + 1)
   ) u_wq (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -416,9 +418,10 @@ module cor_axi_slave
                      && !w_lost_q && !b_full;
   assign wq_pop = w_issue || w_discard;
 
-  cor_bus_fifo #(
-      .DEPTH(INFLIGHT),
-      .T    (wtag_t)
+  cor_dma_fifo #(
+      .DEPTH (INFLIGHT),
+      .T     (wtag_t),
+      .VOTE_W($bits(wtag_t))
   ) u_wtag (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -434,19 +437,19 @@ module cor_axi_slave
   assign w_done   = done_valid[w_tcm_q] && done_i[w_tcm_q].write;
   assign wtag_pop = w_done || (w_lost_q && wtag_valid);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      w_tcm_q  <= 1'b0;
-      w_lost_q <= 1'b0;
-      stale_q  <= '0;
-    end else begin
-      if (w_issue) begin
-        w_tcm_q <= wq_head.tcm;
-      end
-      w_lost_q <= (w_lost_q || !core_live_i) && w_inflight > inflight_t'(wtag_pop);
-      stale_q  <= stale_d;
-    end
-  end
+  assign w_tcm_d  = w_issue ? wq_head.tcm : w_tcm_q;
+  assign w_lost_d = (w_lost_q || !core_live_i) && w_inflight > inflight_t'(wtag_pop);
+
+  // Hold the write bookkeeping three times
+  cor_tmr_hold #(
+      .WIDTH(2 + W_CNT_W)
+  ) u_w_state (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   ({w_tcm_d, w_lost_d, stale_d}),
+      .q_o   ({w_tcm_q, w_lost_q, stale_q})
+  );
 
   // Collect the response of each burst from its beats
   always_comb begin
@@ -468,17 +471,21 @@ module cor_axi_slave
   assign resp_acc_d = resp_worse(resp_acc_q, w_complete_resp);
   assign b_push = w_complete && w_complete_last;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      resp_acc_q <= RESP_OKAY;
-    end else if (w_complete) begin
-      resp_acc_q <= w_complete_last ? RESP_OKAY : resp_acc_d;
-    end
-  end
+  cor_tmr_hold #(
+      .WIDTH(2),
+      .RESET(RESP_OKAY)
+  ) u_resp_acc (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (w_complete),
+      .d_i   (w_complete_last ? RESP_OKAY : resp_acc_d),
+      .q_o   (resp_acc_q)
+  );
 
-  cor_bus_fifo #(
-      .DEPTH(B_DEPTH),
-      .T    (bresp_t)
+  cor_dma_fifo #(
+      .DEPTH (B_DEPTH),
+      .T     (bresp_t),
+      .VOTE_W($bits(bresp_t))
   ) u_b (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -502,8 +509,7 @@ module cor_axi_slave
 
   // Issue reads only with room for their data
   assign r_room = R_CNT_W'(r_count) + R_CNT_W'(r_inflight_q) < R_CNT_W'(R_DEPTH) && !r_full;
-  assign ar_bad = ar_open_q && burst_parity(ar_q) != ar_par_q;
-  assign r_beat_resp = transfer_resp(ar_q, ar_bad, core_live_i);
+  assign r_beat_resp = transfer_resp(ar_q, core_live_i);
   assign r_want = ar_open_q && !ar_issued_q && r_room && !r_lost_q && !bus_block_i;
   assign r_issue = r_want && r_beat_resp == RESP_OKAY && r_gnt[ar_q.tcm] && beat_ready_i[ar_q.tcm];
   assign r_error = r_want && r_beat_resp != RESP_OKAY && r_inflight_q == '0;
@@ -512,12 +518,14 @@ module cor_axi_slave
   assign r_push = r_done || r_error || (r_lost_q && r_inflight_q != '0);
 
   always_comb begin
-    r_entry      = '0;
+    r_entry = '0;
     r_entry.id   = ar_q.id;
     r_entry.last = r_pushed_q == ar_q.len;
     if (r_done) begin
       r_entry.resp = done_i[ar_q.tcm].err ? RESP_SLVERR : RESP_OKAY;
-      r_entry.data = done_i[ar_q.tcm].rdata;
+      for (int unsigned k = 0; k < BEAT_WORDS; k++) begin
+        r_entry.data_cw[k] = cor_secded_pkg::secded39_encode(done_i[ar_q.tcm].rdata[XLEN*k+:XLEN]);
+      end
     end else if (r_error) begin
       r_entry.resp = r_beat_resp;
     end else begin
@@ -540,7 +548,7 @@ module cor_axi_slave
         ar_open_d = 1'b0;
       end
     end
-    if (ar_open_q && (!core_live_i || ar_bad) && ar_q.resp == RESP_OKAY) begin
+    if (ar_open_q && !core_live_i && ar_q.resp == RESP_OKAY) begin
       ar_d.resp = RESP_SLVERR;
     end
   end
@@ -553,38 +561,43 @@ module cor_axi_slave
       .q_o   (ar_open_q)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ar_q         <= '0;
-      ar_par_q     <= 1'b0;
-      ar_issued_q  <= 1'b0;
-      r_pushed_q   <= '0;
-      r_inflight_q <= '0;
-      r_lost_q     <= 1'b0;
+  // Count the read beats
+  always_comb begin
+    ar_issued_d = ar_issued_q;
+    r_pushed_d  = r_pushed_q;
+    if (ar_take) begin
+      ar_issued_d = 1'b0;
+      r_pushed_d  = '0;
     end else begin
-      ar_q     <= ar_d;
-      ar_par_q <= burst_parity(ar_d);
-      if (ar_take) begin
-        ar_issued_q <= 1'b0;
-        r_pushed_q  <= '0;
-      end else begin
-        if ((r_issue || r_error) && ar_q.count == ar_q.len) begin
-          ar_issued_q <= 1'b1;
-        end
-        if (r_push) begin
-          r_pushed_q <= r_pushed_q + 1'b1;
-        end
+      if ((r_issue || r_error) && ar_q.count == ar_q.len) begin
+        ar_issued_d = 1'b1;
       end
-      r_inflight_q <= r_inflight_q + inflight_t'(r_issue)
-                      - inflight_t'(r_done || (r_lost_q && r_inflight_q != '0));
-      r_lost_q <= (r_lost_q || !core_live_i)
-                  && r_inflight_q > inflight_t'(r_done || (r_lost_q && r_inflight_q != '0));
+      if (r_push) begin
+        r_pushed_d = r_pushed_q + 1'b1;
+      end
     end
   end
 
-  cor_bus_fifo #(
-      .DEPTH(R_DEPTH),
-      .T    (rbeat_t)
+  assign r_inflight_d = r_inflight_q + inflight_t'(r_issue)
+                        - inflight_t'(r_done || (r_lost_q && r_inflight_q != '0));
+  assign r_lost_d = (r_lost_q || !core_live_i)
+                    && r_inflight_q > inflight_t'(r_done || (r_lost_q && r_inflight_q != '0));
+
+  // Hold the read burst and its counts three times
+  cor_tmr_hold #(
+      .WIDTH($bits(burst_t) + 1 + 8 + INFLIGHT_W + 1)
+  ) u_r_state (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   ({ar_d, ar_issued_d, r_pushed_d, r_inflight_d, r_lost_d}),
+      .q_o   ({ar_q, ar_issued_q, r_pushed_q, r_inflight_q, r_lost_q})
+  );
+
+  cor_dma_fifo #(
+      .DEPTH (R_DEPTH),
+      .T     (rbeat_t),
+      .VOTE_W(ID_W + 3)
   ) u_r (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -601,7 +614,17 @@ module cor_axi_slave
   assign rid_o    = r_head.id;
   assign rresp_o  = r_head.resp;
   assign rlast_o  = r_head.last;
-  assign rdata_o  = r_head.data;
+
+  // Correct the read data on its way out
+  for (genvar k = 0; k < BEAT_WORDS; k++) begin : g_rdata
+    // A corrected or uncorrectable word needs no flag here, the response is already queued
+    /* verilator lint_off UNUSEDSIGNAL */
+    cor_secded_pkg::secded32_res_t word;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign word = cor_secded_pkg::secded39_check(r_head.data_cw[k]);
+    assign rdata_o[XLEN*k+:XLEN] = word.data;
+  end
 
   assign r_lanes = lane_mask(ar_q.addr, ar_q.size);
 

@@ -1,9 +1,11 @@
-// DMA beat queue with voted pointers
+// DMA queue with voted pointers
 
 module cor_dma_fifo #(
-    parameter  int unsigned DEPTH = 2,
-    parameter  type         T     = logic,
-    localparam int unsigned CNT_W = $clog2(DEPTH + 1)
+    parameter  int unsigned DEPTH  = 2,
+    parameter  type         T      = logic,
+    // Upper bits of each entry that are held three times and voted on the way out
+    parameter  int unsigned VOTE_W = 0,
+    localparam int unsigned CNT_W  = $clog2(DEPTH + 1)
 ) (
     input logic clk_i,
     // Assertions use the reset in their disable clause, which the linter counts as a synchronous use.
@@ -25,8 +27,11 @@ module cor_dma_fifo #(
   `include "cor_assert.svh"
 
   localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam int unsigned ENTRY_W = $bits(T);
+  localparam int unsigned COPY_W = (VOTE_W > 0) ? VOTE_W : 1;
 
   T entries_q[DEPTH];
+  T head_entry;
   logic [PTR_W-1:0] head;
   logic [PTR_W-1:0] tail;
   logic [CNT_W-1:0] count;
@@ -60,7 +65,38 @@ module cor_dma_fifo #(
     end
   end
 
-  assign data_o  = entries_q[head];
+  assign head_entry = entries_q[head];
+
+  // Keep two more copies of the voted fields and take the majority of the three
+  if (VOTE_W > 0) begin : gen_vote
+    logic [COPY_W-1:0] data_voted;
+    logic [COPY_W-1:0] spare_q[2][DEPTH];
+    logic [COPY_W-1:0] first;
+    logic [COPY_W-1:0] second;
+    logic [COPY_W-1:0] third;
+
+    assign data_voted = COPY_W'(data_i >> (ENTRY_W - COPY_W));
+
+    always_ff @(posedge clk_i) begin
+      if (push_i) begin
+        spare_q[0][tail] <= data_voted;
+        spare_q[1][tail] <= data_voted;
+      end
+    end
+
+    always_comb begin
+      logic [ENTRY_W-1:0] head_bits;
+      head_bits = head_entry;
+      first = head_bits[ENTRY_W-1-:COPY_W];
+      second = spare_q[0][head];
+      third = spare_q[1][head];
+      head_bits[ENTRY_W-1-:COPY_W] = (first & second) | (second & third) | (first & third);
+      data_o = T'(head_bits);
+    end
+  end else begin : gen_plain
+    assign data_o = head_entry;
+  end
+
   assign valid_o = count != '0;
   assign full_o  = count == CNT_W'(DEPTH);
   assign count_o = count;
@@ -68,5 +104,6 @@ module cor_dma_fifo #(
   `COR_ASSERT(no_push_when_full, push_i |-> !full_o)
   `COR_ASSERT(no_pop_when_empty, pop_i |-> valid_o)
   `COR_ASSERT(count_in_range, count <= CNT_W'(DEPTH))
+  `COR_STATIC_ASSERT(gen_vote_width, VOTE_W <= ENTRY_W, "cor_dma_fifo: VOTE_W wider than an entry")
 
 endmodule
