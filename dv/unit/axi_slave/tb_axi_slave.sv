@@ -14,6 +14,12 @@ module tb_axi_slave;
   localparam int unsigned ID_W = 4;
   localparam int unsigned WATCHDOG = 2_000_000;
   localparam int unsigned DMA_WAIT_LIMIT = 24;
+  // Lowest bit of the address in the slave's burst record, below it len, size, burst, count, tcm
+  // and resp
+  localparam int unsigned BURST_ADDR_LSB = 24;
+  localparam int unsigned FLIP_RUNS = 400;
+  localparam int unsigned FLIP_TARGETS = 20;
+  localparam int unsigned FLIP_BOUND = 4000;
 
   import "DPI-C" context function int tb_axi_peek(
     input string tag,
@@ -1053,7 +1059,8 @@ module tb_axi_slave;
       errors++;
     end
 
-    // The burst address after two beats of eight: the rest answers SLVERR and writes nothing
+    // Bit 9 of one copy of the burst address after two beats of eight: the vote hides it, and
+    // every beat lands where it belongs
     fill(target, 8, 32'h4444_0000);
     fill(target ^ 32'h200, 8, 32'h5555_0000);
     random_data(7, 4, data, strb);
@@ -1066,20 +1073,233 @@ module tb_axi_slave;
           @(posedge clk);
           if (wvalid && wready) taken++;
         end
-        #1 force u_slave.aw_q.addr[9] = !u_slave.aw_q.addr[9];
-        @(posedge clk);
-        #1 release u_slave.aw_q.addr[9];
+        #1 u_slave.u_aw.copies_q[1][BURST_ADDR_LSB+9] = !u_slave.u_aw.copies_q[1][BURST_ADDR_LSB+9];
       end
     join
-    expect_resp("burst address upset", resp, RESP_SLVERR);
-    for (int n = 0; n < 2; n++) begin
-      for (int b = 0; b < 16; b++) ref_unknown[target+word_t'(16*n+b)] = 1'b1;
-    end
+    expect_resp("burst address upset in one copy", resp, RESP_OKAY);
+    ref_write(target, 7, 4, BURST_INCR, data, strb, 1'b0);
     if (mismatches(target, 128) != 0 || mismatches(target ^ 32'h200, 128) != 0) begin
-      $error("beats after a burst address upset changed a word");
+      $error("a burst address upset in one copy changed a word");
       errors++;
     end
-    $display("upsets: bank address, fold copy, TCM select and burst address answered SLVERR");
+    $display("upsets: bank address, fold copy and TCM select answered SLVERR, a burst address copy was outvoted");
+  endtask
+
+  // Invert one bit of one of the slave's flops, picked at random
+  function automatic string flip_slave_flop(int target);
+    int c = $urandom_range(0, 2);
+    int b;
+    int i;
+    unique case (target)
+      0: begin
+        b = $urandom_range(0, $bits(u_slave.u_aw.copies_q[0]) - 1);
+        u_slave.u_aw.copies_q[c][b] = !u_slave.u_aw.copies_q[c][b];
+        return $sformatf("u_aw.copies_q[%0d][%0d]", c, b);
+      end
+      1: begin
+        b = $urandom_range(0, $bits(u_slave.u_r_state.copies_q[0]) - 1);
+        u_slave.u_r_state.copies_q[c][b] = !u_slave.u_r_state.copies_q[c][b];
+        return $sformatf("u_r_state.copies_q[%0d][%0d]", c, b);
+      end
+      2: begin
+        b = $urandom_range(0, $bits(u_slave.u_w_state.copies_q[0]) - 1);
+        u_slave.u_w_state.copies_q[c][b] = !u_slave.u_w_state.copies_q[c][b];
+        return $sformatf("u_w_state.copies_q[%0d][%0d]", c, b);
+      end
+      3: begin
+        b = $urandom_range(0, 1);
+        u_slave.u_resp_acc.copies_q[c][b] = !u_slave.u_resp_acc.copies_q[c][b];
+        return $sformatf("u_resp_acc.copies_q[%0d][%0d]", c, b);
+      end
+      4: begin
+        u_slave.u_aw_open.copies_q[c][0] = !u_slave.u_aw_open.copies_q[c][0];
+        return $sformatf("u_aw_open.copies_q[%0d]", c);
+      end
+      5: begin
+        u_slave.u_ar_open.copies_q[c][0] = !u_slave.u_ar_open.copies_q[c][0];
+        return $sformatf("u_ar_open.copies_q[%0d]", c);
+      end
+      6: begin
+        i = $urandom_range(0, $size(u_slave.u_wq.entries_q) - 1);
+        b = $urandom_range(0, $bits(u_slave.u_wq.entries_q[0]) - 1);
+        u_slave.u_wq.entries_q[i][b] = !u_slave.u_wq.entries_q[i][b];
+        return $sformatf("u_wq.entries_q[%0d][%0d]", i, b);
+      end
+      7: begin
+        i = $urandom_range(0, $size(u_slave.u_wq.entries_q) - 1);
+        b = $urandom_range(0, $bits(u_slave.u_wq.gen_vote.spare_q[0][0]) - 1);
+        u_slave.u_wq.gen_vote.spare_q[c % 2][i][b] = !u_slave.u_wq.gen_vote.spare_q[c % 2][i][b];
+        return $sformatf("u_wq.spare_q[%0d][%0d][%0d]", c % 2, i, b);
+      end
+      8: begin
+        b = $urandom_range(0, $bits(u_slave.u_wq.u_pointers.copies_q[0]) - 1);
+        u_slave.u_wq.u_pointers.copies_q[c][b] = !u_slave.u_wq.u_pointers.copies_q[c][b];
+        return $sformatf("u_wq pointers[%0d][%0d]", c, b);
+      end
+      9: begin
+        i = $urandom_range(0, $size(u_slave.u_wtag.entries_q) - 1);
+        b = $urandom_range(0, $bits(u_slave.u_wtag.entries_q[0]) - 1);
+        u_slave.u_wtag.entries_q[i][b] = !u_slave.u_wtag.entries_q[i][b];
+        return $sformatf("u_wtag.entries_q[%0d][%0d]", i, b);
+      end
+      10: begin
+        i = $urandom_range(0, $size(u_slave.u_wtag.entries_q) - 1);
+        b = $urandom_range(0, $bits(u_slave.u_wtag.gen_vote.spare_q[0][0]) - 1);
+        u_slave.u_wtag.gen_vote.spare_q[c % 2][i][b] = !u_slave.u_wtag.gen_vote.spare_q[c % 2][i][b];
+        return $sformatf("u_wtag.spare_q[%0d][%0d][%0d]", c % 2, i, b);
+      end
+      11: begin
+        b = $urandom_range(0, $bits(u_slave.u_wtag.u_pointers.copies_q[0]) - 1);
+        u_slave.u_wtag.u_pointers.copies_q[c][b] = !u_slave.u_wtag.u_pointers.copies_q[c][b];
+        return $sformatf("u_wtag pointers[%0d][%0d]", c, b);
+      end
+      12: begin
+        i = $urandom_range(0, $size(u_slave.u_b.entries_q) - 1);
+        b = $urandom_range(0, $bits(u_slave.u_b.entries_q[0]) - 1);
+        u_slave.u_b.entries_q[i][b] = !u_slave.u_b.entries_q[i][b];
+        return $sformatf("u_b.entries_q[%0d][%0d]", i, b);
+      end
+      13: begin
+        i = $urandom_range(0, $size(u_slave.u_b.entries_q) - 1);
+        b = $urandom_range(0, $bits(u_slave.u_b.gen_vote.spare_q[0][0]) - 1);
+        u_slave.u_b.gen_vote.spare_q[c % 2][i][b] = !u_slave.u_b.gen_vote.spare_q[c % 2][i][b];
+        return $sformatf("u_b.spare_q[%0d][%0d][%0d]", c % 2, i, b);
+      end
+      14: begin
+        b = $urandom_range(0, $bits(u_slave.u_b.u_pointers.copies_q[0]) - 1);
+        u_slave.u_b.u_pointers.copies_q[c][b] = !u_slave.u_b.u_pointers.copies_q[c][b];
+        return $sformatf("u_b pointers[%0d][%0d]", c, b);
+      end
+      15: begin
+        i = $urandom_range(0, $size(u_slave.u_r.entries_q) - 1);
+        b = $urandom_range(0, $bits(u_slave.u_r.entries_q[0]) - 1);
+        u_slave.u_r.entries_q[i][b] = !u_slave.u_r.entries_q[i][b];
+        return $sformatf("u_r.entries_q[%0d][%0d]", i, b);
+      end
+      16: begin
+        i = $urandom_range(0, $size(u_slave.u_r.entries_q) - 1);
+        b = $urandom_range(0, $bits(u_slave.u_r.gen_vote.spare_q[0][0]) - 1);
+        u_slave.u_r.gen_vote.spare_q[c % 2][i][b] = !u_slave.u_r.gen_vote.spare_q[c % 2][i][b];
+        return $sformatf("u_r.spare_q[%0d][%0d][%0d]", c % 2, i, b);
+      end
+      17: begin
+        b = $urandom_range(0, $bits(u_slave.u_r.u_pointers.copies_q[0]) - 1);
+        u_slave.u_r.u_pointers.copies_q[c][b] = !u_slave.u_r.u_pointers.copies_q[c][b];
+        return $sformatf("u_r pointers[%0d][%0d]", c, b);
+      end
+      18: begin
+        b = $urandom_range(0, $bits(u_slave.prio_write_q) - 1);
+        u_slave.prio_write_q[b] = !u_slave.prio_write_q[b];
+        return $sformatf("prio_write_q[%0d]", b);
+      end
+      default: begin
+        u_slave.u_flush.copies_q[c][0] = !u_slave.u_flush.copies_q[c][0];
+        return $sformatf("u_flush.copies_q[%0d]", c);
+      end
+    endcase
+  endfunction
+
+  // One flip of a slave flop per run, under a write and a read burst. A run passes with the
+  // right IDs, last flags and response count, every OKAY write landing and every OKAY read
+  // returning the reference bytes. SLVERR is the safe error of a beat that fails parity.
+  int flip_b_early;
+  int flip_read_data;
+  bit flip_phase;
+  bit w_burst_open;
+
+  // Watch for a write response while its burst still has data to take
+  always @(posedge clk) begin
+    if (flip_phase && bvalid && w_burst_open) flip_b_early++;
+    if (awvalid && awready) w_burst_open <= 1'b1;
+    else if (wvalid && wready && wlast) w_burst_open <= 1'b0;
+  end
+
+  task automatic slave_flips();
+    int slverr = 0;
+    flip_phase = 1'b1;
+    for (int run = 0; run < FLIP_RUNS; run++) begin
+      int target = $urandom_range(0, FLIP_TARGETS - 1);
+      string name;
+      bit finished = 1'b0;
+      word_t wstart, rstart;
+      int wlen, rlen, wsize, rsize;
+      logic [1:0] wburst, rburst, wresp;
+      logic [127:0] wdata[], rdata_beats[];
+      logic [15:0] wstrb[];
+      logic [1:0] rresp_beats[];
+      bit dtcm_w = $urandom_range(0, 1);
+      bit dtcm_r = $urandom_range(0, 1);
+      random_burst(dtcm_w, 1'b0, wstart, wlen, wsize, wburst);
+      random_burst(dtcm_r, 1'b1, rstart, rlen, rsize, rburst);
+      random_data(wlen, wsize, wdata, wstrb);
+      fork
+        begin
+          fork
+            begin
+              axi_write(wstart, wlen, wsize, wburst, wdata, wstrb, 1'b0, wresp);
+            end
+            axi_read(rstart, rlen, rsize, rburst, 1'b0, rdata_beats, rresp_beats);
+            begin
+              repeat ($urandom_range(0, 3 * (wlen + rlen) + 6)) @(posedge clk);
+              #2 name = flip_slave_flop(target);
+            end
+          join
+          finished = 1'b1;
+        end
+        begin
+          repeat (FLIP_BOUND) @(posedge clk);
+        end
+      join_any
+      disable fork;
+      if (!finished) begin
+        $error("flip of %s: a burst did not complete within %0d cycles", name, FLIP_BOUND);
+        errors++;
+        break;
+      end
+
+      // A safe error leaves the written bytes unknown, an OKAY write must have landed
+      if (wresp == RESP_OKAY) begin
+        ref_write(wstart, wlen, wsize, wburst, wdata, wstrb, 1'b0);
+      end else begin
+        slverr++;
+        ref_write(wstart, wlen, wsize, wburst, wdata, wstrb, 1'b1);
+      end
+      for (int n = 0; n <= rlen; n++) begin
+        word_t addr = transfer_addr(rstart, rlen, rsize, rburst, n);
+        logic [15:0] lanes = transfer_lanes(addr, rsize);
+        if (rresp_beats[n] != RESP_OKAY) begin
+          slverr++;
+          continue;
+        end
+        for (int b = 0; b < 16; b++) begin
+          word_t byte_addr = (addr & ~word_t'(15)) + word_t'(b);
+          if (lanes[b] && !ref_unknown.exists(byte_addr) &&
+              rdata_beats[n][8*b+:8] != ref_byte(byte_addr)) begin
+            flip_read_data++;
+            $error("flip of %s: read byte %h differs", name, byte_addr);
+            errors++;
+            break;
+          end
+        end
+      end
+      repeat (4) @(posedge clk);
+      if (bvalid || rvalid) begin
+        $error("flip of %s: a response is left over after the bursts", name);
+        errors++;
+      end
+
+      // Read the write back through the slave, which corrects a word that took the flip
+      axi_read(wstart, wlen, wsize, wburst, 1'b1, rdata_beats, rresp_beats);
+      ref_check($sformatf("read-back after a flip of %s", name), wstart, wlen, wsize, wburst,
+                rdata_beats, rresp_beats);
+    end
+    flip_phase = 1'b0;
+    if (flip_b_early != 0) begin
+      $error("%0d write responses came before their burst's last beat", flip_b_early);
+      errors++;
+    end
+    $display("flips: %0d runs over %0d slave flops, %0d beats or bursts answered SLVERR, %0d reads with a wrong byte",
+             FLIP_RUNS, FLIP_TARGETS, slverr, flip_read_data);
   endtask
 
   // While the TCMs are zeroed the slave answers every transfer with SLVERR and no effect
@@ -1273,6 +1493,9 @@ module tb_axi_slave;
 
     $display("phase: upsets in the DMA path");
     upset_cases();
+
+    $display("phase: one flop flip per burst pair, %0d runs", FLIP_RUNS);
+    slave_flips();
 
     $display("phase: transfers while the TCMs are zeroed");
     zeroing_case();
