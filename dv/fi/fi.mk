@@ -16,13 +16,14 @@ FI_CI_PROGRAMS ?= load_store mem_same_bundle store_drain_split mac_chain dsp_acc
 FI_FULL_PROGRAMS ?= $(filter-out $(FI_FULL_SKIP),$(call tests_for_build,large)) \
 	$(foreach seed,$(TESTS_SEEDS),rand_large_$(seed) randiss_large_$(seed))
 
-# Leave out of the full campaign the large build's known failures, programs whose interrupts, DMA
-# or debug commands come from sidecars that the injection harness does not replay, and the
-# steering-force program, whose golden run holds planted upsets of its own
+# Leave out of the full campaign the large build's known failures, programs whose interrupts, DMA,
+# debug commands or planted flips come from sidecars that the injection harness does not replay,
+# and the steering-force program, whose golden run holds planted upsets of its own
 FI_FULL_SKIP ?= phase_steer_force \
 	$(shell awk '/^[^\#]/ && NF >= 3 && $$3 == "*" && ($$2 == "*" || ("," $$2 ",") ~ /,large,/) { print $$1 }' \
 		dv/tests/known_fail.txt) \
-	$(basename $(notdir $(wildcard dv/tests/cases/*.args dv/tests/cases/*.irq dv/tests/cases/*.dbg)))
+	$(basename $(notdir $(wildcard dv/tests/cases/*.args dv/tests/cases/*.irq dv/tests/cases/*.dbg \
+		dv/tests/cases/*.flip)))
 
 .PHONY: fi-build fi-smoke fi-directed fi-ci fi-full
 
