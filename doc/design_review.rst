@@ -4,8 +4,9 @@ Design review
 The architecture was reviewed before design work by reviewers who had no part in it. They
 worked concrete cases through the plan and reported only faults they could show. A second
 review of the plan added R17 to R22, the review of the divider, reset and write-port changes
-added R23 to R27, and the protocol models added the rules listed in the specification's
-chapter on them. Each row gives the failing case, its severity,
+added R23 to R27, the review of the divide reuse, uncorrectable DTCM read, self-test
+observation and timing changes added R28 to R32, and the protocol models added the rules listed
+in the specification's chapter on them. Each row gives the failing case, its severity,
 the fix now in the design (or the reason for none) and the test or run that covers it. A test
 named here runs in ``make test`` unless the row says otherwise.
 
@@ -329,3 +330,43 @@ named here runs in ``make test`` unless the row says otherwise.
        ``no_enable_before_reset`` of both TCMs, and the bus-domain block by
        ``nothing_taken_when_blocked`` of the AXI slave and ``a_blocked_refused`` of the
        configuration APB.
+   * - R28
+     - A stuck-at fault in one lane's divider engine. The pair's quotients differ, both divides
+       restart on the same engines and differ again, without end. The group never reaches CK,
+       no retry is counted, and interrupts and halts wait for ever.
+     - critical
+     - Equal tags with different results restart both divides once. If they differ again the
+       group goes on to CK, where the checker flags the pair, so the fault is replayed,
+       counted and marked. The compare of tags and results is registered, and the group leaves
+       EX2 in the cycle after it.
+     - the planted flips of the lane testbench (``make test-unit-lane``), where a restart is
+       taken at most once per divide and the wait then drops. A stuck engine at the top level
+       (large build re-paired, small build fatal) is not yet run, because the harness cannot
+       hold a divider flop.
+   * - R29
+     - Mandatory mode, ``div`` in slot 0 and ``div`` in slot 4, so the bundle splits onto the
+       two engines. One kept result per lane lets the second group replace the first, so an
+       upset in the first group replays a divide that matches no tag. A correctable GPR error
+       on a divide operand also leaves both lanes' tags on the raw word, so the replay
+       recomputes.
+     - high
+     - One kept result and tag per engine, kept in the compare cycle whether or not the pair
+       agreed, and looked up on the lane's own engines and then on its partner's. The divider
+       starts from the register-file operands after SECDED correction, so a corrected read
+       keeps its tag.
+     - ``make fi-div-replay``: upsets in every cycle of ``div_replay`` (split bundles with
+       divides in slots 0 and 4) of the CK result, the register-file words of the operands,
+       the decode record, the EX1 operand registers, the engines' operand registers, the tags
+       and a kept result, in lane 0 and lane 4, 2,884 runs with no failure and every replay
+       within 8 cycles. The operand-correction and reuse cases of the lane testbench
+       (``make test-unit-lane``).
+   * - R32
+     - A DTCM load in slot 0 reads a real double error and a FIFO device load sits in slot 1.
+       The uncorrectable read is a withhold, so the device load issues. The replay traps on the
+       second uncorrectable read, the trap drops the held response, and the handler's return
+       pops the FIFO again.
+     - medium
+     - A device load also waits for no DTCM ECC flag in an older slot of its group. Not yet in
+       the design: an uncorrectable DTCM read is still a load access fault at once, so the
+       device load behind it does not issue.
+     - none yet

@@ -325,10 +325,12 @@ bundle's last group, so a consumer waits for the same number of cycles in every 
 
 The divider is iterative with a fixed latency of ``DIV_CYCLES`` = 33 cycles that does not
 depend on the operands. A divide starts in EX1, and its group then waits in EX2 until the
-quotient is ready, 32 cycles after the group entered EX2. The next group enters EX1 meanwhile
+quotient is ready, 32 cycles after the group entered EX2, and for one more cycle in which the
+registered compare of the pair (see "Divider compare") is taken. This cycle is spent in every
+mode, checked or not, so that the modes keep one timeline. The next group enters EX1 meanwhile
 and waits there, so it can resolve its branch. A reader of the quotient in the next bundle
-waits in RR until the divide reaches CK (33 stall cycles), and a bundle that does not read it
-leaves EX1 when the divide leaves EX2 (32 stall cycles).
+waits in RR until the divide reaches CK (34 stall cycles), and a bundle that does not read it
+leaves EX1 when the divide leaves EX2 (33 stall cycles).
 
 Each multiply lane has two divider engines. A split bundle's first group, and every bundle
 that is not split, uses the first engine, and the second group uses the second one. The second
@@ -350,10 +352,41 @@ therefore does not overlap the load's bus access in any mode.
 A divide in a later slot than an exception of its own group is not waited for, because it
 will not commit. Its engine is released as the group leaves EX2.
 
-In a checked pair both lanes divide, and their quotients are compared in EX2 when they are
-ready. A difference restarts both divides from operands held in SECDED form before the group
-leaves EX2, so an upset inside a divider costs ``DIV_CYCLES`` cycles and no replay. A second
-difference after the restart lets the group go on, and the checker then withholds it.
+Divider compare
+~~~~~~~~~~~~~~~
+
+In a checked pair both lanes divide. When both engines of a group have their results, each lane
+compares its divide tag and result with the partner lane's, and the verdict is registered. The
+tag holds the slot address (bundle PC plus four times the slot), the operation and both
+operands, each as a SECDED codeword. The group leaves EX2 in the cycle after the compare.
+
+=================================== ==========================================================
+Compare                             Action
+=================================== ==========================================================
+equal tags, equal results           The group goes on to CK.
+equal tags, different results       Both engines restart from the tag's operands, once. This is
+                                    an upset inside a divider, which costs ``DIV_CYCLES`` + 1
+                                    cycles and no replay.
+equal tags, different results after The group goes on to CK, where the checker flags the pair's
+the restart                         result mismatch. A divider engine with a permanent fault is
+                                    therefore replayed, counted and marked like any other fault.
+different tags                      Nothing restarts and the group goes on to CK. An operand or
+                                    decode upset differs in more than the result, and the
+                                    checker withholds the group.
+=================================== ==========================================================
+
+A lane whose partner runs no divide on the same engine compares nothing and goes on, because
+an upset in the partner's decode must not hold the group. The checker then sees the pair
+disagree. In an unchecked group each lane goes on one cycle after its own result is ready.
+
+A divide takes its register-file operands after SECDED correction. The check bits of each
+file read travel with the operand from RR to EX1, and a divide in a lane whose operands carry a
+correctable error flag starts from the corrected words. The correction lies in series with the
+start of the divide, whose latency hides it. The group is withheld as for any correctable read
+error, and the tag of the divide is that of the corrected operands, so the replay, which reads
+the word that the rollback wrote back, finds the kept result. A bypassed operand has no check
+bits of its own. Its word is only corrected in a group that is withheld anyway, so a wrong
+correction costs a recomputation on the replay and never a wrong result.
 
 CSR accesses and the other system operations serialize. Their bundle waits in D until every
 older group has committed and the store buffer and the window queue are empty, and the
@@ -723,16 +756,25 @@ of these halts the core. Both limits are programmed in ``SAFE_LIMITS`` of the sa
 Divider reuse
 ~~~~~~~~~~~~~
 
-Each multiply lane keeps the result of its last divide on each engine, with a tag made of the
-slot address, the operation and both operands. Tag and result are held in SECDED form. A
-result is kept once its divide leaves EX2 after a clean compare, and only a later divide on
-the same engine replaces it, which cannot happen before the bundle has committed or been
-withheld. A withhold marks every kept result as reusable. A divide whose tag equals a reusable
-kept result on either engine takes that result instead of dividing, and its group leaves EX2
-after one cycle. The tag compare uses codewords, so a flip in a kept tag only causes a
-recomputation, and the kept result is corrected when it is used. Because the tag holds the slot
-and the operation, a bundle ``{div, rem}`` of the same operands replayed from the ``rem`` slot
-divides again instead of taking the quotient.
+Each engine of a multiply lane keeps the result of its last compared divide with its tag, in
+SECDED form, whether or not the pair agreed. The result is kept in the cycle of the compare, so
+an upset of the engine after the compare reaches only the CK record. Only a later divide on the
+same engine replaces the kept result, which cannot happen before the bundle has committed or
+been withheld. A withhold marks every kept result as reusable, and a result kept in the cycle
+of a withhold is reusable at once. Marking a pair faulty discards the kept results of both its
+lanes.
+
+A divide whose tag equals a reusable kept result takes that result instead of dividing. The
+lane looks at its own two engines first and then at the two engines of its partner lane. Its
+group stays two cycles in EX2, one for the kept result and one for the compare.
+Under a single upset the partner's kept result is the one computed from the correct operands,
+so a divide replayed after an operand, decode or steering upset in one lane takes it from the
+partner and never recomputes. The tag compare uses codewords, so a flip in a kept tag only
+makes the lane take the partner's result or recompute, and the kept result is corrected when
+it is used. The look-up uses the operands as they reach EX1, uncorrected, so a replay that reads
+a word with a correctable error again divides again. Because the tag holds the slot and the
+operation, a bundle ``{div, rem}`` of the same operands replayed from the ``rem`` slot divides
+again instead of taking the quotient.
 
 Exceptions and traps
 --------------------
@@ -1316,18 +1358,33 @@ between two beats, which reads them afresh under the port lock and writes them b
 One read beat asks for one correction at a time, so the lowest corrected DTCM word of a beat is
 reported, and an ITCM correction that is still waiting makes a later read skip its own.
 
-Every field of the DMA path that selects a TCM word, a byte or a response is protected, so that
-a single upset in it never writes a good codeword to the wrong word or drops a strobed byte:
+Every field of the DMA path that selects a TCM word, a byte, a response ID or a last flag is
+protected, so that a single upset in it never writes a good codeword to the wrong word, drops a
+strobed byte, gives a wrong ``BID`` or ``RID``, moves ``RLAST`` or a write response, or leaves a
+burst open:
 
 =============================== ==================== =========================================
 State                           Protection           Effect of an error
 =============================== ==================== =========================================
-Burst address, length, size,    parity               the beat and the rest of the burst answer
-type, ID and response of each                        ``SLVERR`` and write nothing
-open burst
-Open-burst flags                three copies, voted  none
+Burst address, length, size,    three copies, voted  none
+type, count, TCM, ID and
+response of each open burst
+Open-burst flags, flush flag    three copies, voted  none
+Beat in the slave's queue (ID   three copies, voted  none
+and last flag)
 Beat in the slave's queue (TCM  parity               the beat answers ``SLVERR`` and writes
-select, response, last flag)                         nothing
+select, response)                                    nothing, with its own ID and last flag
+Write tags in flight (ID, last  three copies, voted  none
+flag), TCM of the writes in
+flight, lost-beat flags,
+stale-beat count, collected
+burst response
+Write responses (ID, response)  three copies, voted  none
+Read beat count, reads in       three copies, voted  none
+flight, last-issue flag
+Read beats waiting for R (ID,   three copies, voted  none
+response, last flag)
+Read beats waiting for R (data) SECDED per word      corrected on the way out
 Beat in a TCM queue (address,   parity               the beat answers ``SLVERR`` and no word
 fold address, word mask,                             is written after the error, a pending
 strobes, direction)                                  read-modify-write included
@@ -1336,11 +1393,22 @@ Word states, done words, error  three copies, voted  none
 flag, row part, correction flag
 =============================== ==================== =========================================
 
+Each voted register rewrites its three copies from the vote in every cycle, so a flipped copy
+is outvoted at once and healed in the next cycle. The order in which the channels take a TCM
+port is held once, because a flip there only changes which channel goes first.
+
 Each beat carries its word address twice. The DTCM takes the bank and row from one copy and
 the address fold of the check bits from the other, so a word written to the wrong row by a fault
 that passes the parity check reads back with an ECC error. A write burst ends on ``WLAST``, not
-on its beat count, so a flipped count cannot make the rest of its data the data of the next
-burst.
+on its beat count.
+
+``make test-unit-axi_slave`` flips one bit of one randomly chosen slave flop (any copy of a
+voted register, a queue entry or its spare copies, a pointer, the port order) at a random cycle
+of each of 400 runs of a write burst and a read burst, with the slave's protocol assertions on.
+A run passes when the B and every R beat carry the burst's ID, ``RLAST`` marks exactly the last
+beat, no write response comes before the burst's last W beat and none is left over, both bursts
+complete within 4,000 cycles, every ``OKAY`` write is found in the TCM and every ``OKAY`` read
+returns the reference bytes. ``SLVERR`` counts as the safe error.
 
 A full-width INCR burst into an idle TCM moves one beat per clock cycle in both directions,
 except into the ITCM of the paired 2-slot build, which takes two cycles per beat. A 16-beat
@@ -1869,6 +1937,16 @@ smoke                           both builds, mandatory,     100 per build
                                 all three classes
 =============================== =========================== =================================
 
+A campaign draws every injection from its seed before it runs any, splits them into batches of
+one program, and runs the batches on as many harness processes as the machine has cores. The
+results of each batch are kept under the campaign's output folder, keyed by the harness, the
+flop list, the programs, the counts and the seed, so a campaign that is stopped and called again
+runs only the batches that have no complete result. Its report gives the count of each class
+per flop class (a flow failure that did not end within the bound is counted apart as a hang),
+every failure with its flop, bit and cycle, every replay time by cause, the worst replay, and
+the CPU time per run. Every campaign fails a run in which a replay takes more than 10 cycles
+from the mismatch or withhold to the next commit, divide bundles included.
+
 The allowance is fixed before any campaign runs. In the full campaign, data failures plus flow
 failures must stay under 0.1 % (fewer than 20), and flow failures alone under 0.05 % (fewer
 than 10), because the control state of the pipeline is triplicated or held once per lane, so a
@@ -1908,6 +1986,30 @@ wb_store_strobe          Bit 1 of one of the three copies of the checker's WB st
 A case passes when every run is masked or corrected, at least one run shows a withhold (two for
 the second upset, none for the two WB store cases), and no replay takes more than 10 cycles. With a second upset the time from
 the first mismatch to the commit may reach 20 cycles, one replay budget for each upset.
+
+``make fi-div-replay`` runs ``div_replay``, whose three bundles each split into a first group
+with a divide in slot 0 and a second group with a divide of the same operands in slot 4. Each of
+the upsets below is applied in every cycle from the first to the last commit of the golden run
+in mandatory mode, so each group is replayed after an upset in the other as well as in its own.
+
+=============================== ===============================================================
+Upset                           Flops
+=============================== ===============================================================
+CK result                       bits 0 and 7 of the result in lane 0's CK record
+operand read                    bits of the register-file words of ``a1``, ``a2`` and ``a3``,
+                                which the divides read with a correctable error
+decode record                   the operation field of lane 0's and lane 4's EX1 record
+EX1 operands                    the first operand of lane 0 and the second of lane 4 in the
+                                EX1 register
+EX2 operands                    the divisor of lane 0's first engine and the dividend of lane
+                                4's second engine
+tags and kept result            an operand of the tag of lane 0's first engine and of lane 4's
+                                second engine, and the kept result of lane 0's second engine
+=============================== ===============================================================
+
+The target passes when every run is masked or corrected, the CK result, operand read, decode
+and EX1 operand upsets each replay a divide bundle at least once, and no replay takes more
+than 10 cycles.
 
 Permanent faults
 ~~~~~~~~~~~~~~~~
@@ -2422,5 +2524,10 @@ Known deviations and limits
   stays on the bus for more than about 510 cycles can therefore let mandatory mode gain cycles
   on the rule.
 * A divide whose two engines' quotients still differ after one restart is passed to the
-  checker, which withholds it, and its replay divides again. Two upsets in one divide are
-  needed for this.
+  checker, which withholds it. Both lanes keep their own results, so the replay finds the
+  results different again and restarts once, which takes more than the replay target. Two
+  upsets in one divide are needed for this.
+* A withhold that holds no real group (for example an upset of a WB valid bit while WB is
+  empty) while a younger divide waits in EX2 flushes that divide before it is compared. The
+  replayed bundle then divides again, so its commit comes up to ``DIV_CYCLES`` + 8 cycles after
+  the withhold.
