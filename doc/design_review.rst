@@ -339,10 +339,12 @@ named here runs in ``make test`` unless the row says otherwise.
        group goes on to CK, where the checker flags the pair, so the fault is replayed,
        counted and marked. The compare of tags and results is registered, and the group leaves
        EX2 in the cycle after it.
-     - the planted flips of the lane testbench (``make test-unit-lane``), where a restart is
-       taken at most once per divide and the wait then drops. A stuck engine at the top level
-       (large build re-paired, small build fatal) is not yet run, because the harness cannot
-       hold a divider flop.
+     - the stuck-engine case of the divider pair testbench (``make test-unit-div``), where a
+       quotient bit of one engine is held at 1: both lanes restart once, the group leaves EX2
+       after 2 x 33 + 1 cycles, and the two results go to CK different. The planted flips of
+       the lane testbench (``make test-unit-lane``). A stuck engine at the top level (large
+       build re-paired, small build fatal) is not yet run, because the harness cannot hold a
+       divider flop.
    * - R29
      - Mandatory mode, ``div`` in slot 0 and ``div`` in slot 4, so the bundle splits onto the
        two engines. One kept result per lane lets the second group replace the first, so an
@@ -358,8 +360,9 @@ named here runs in ``make test`` unless the row says otherwise.
        divides in slots 0 and 4) of the CK result, the register-file words of the operands,
        the decode record, the EX1 operand registers, the engines' operand registers, the tags
        and a kept result, in lane 0 and lane 4, 2,884 runs with no failure and every replay
-       within 8 cycles. The operand-correction and reuse cases of the lane testbench
-       (``make test-unit-lane``).
+       within 8 cycles. The operand-correction, partner-reuse and discard cases of the divider
+       pair testbench (``make test-unit-div``) and the operand-correction and reuse cases of
+       the lane testbench (``make test-unit-lane``).
    * - R32
      - A DTCM load in slot 0 reads a real double error and a FIFO device load sits in slot 1.
        The uncorrectable read is a withhold, so the device load issues. The replay traps on the
