@@ -365,7 +365,7 @@ Compare                             Action
 =================================== ==========================================================
 equal tags, equal results           The group goes on to CK.
 equal tags, different results       Both engines restart from the tag's operands, once. This is
-                                    an upset inside a divider, which costs ``DIV_CYCLES`` + 1
+                                    an upset inside a divider, which costs ``DIV_CYCLES``
                                     cycles and no replay.
 equal tags, different results after The group goes on to CK, where the checker flags the pair's
 the restart                         result mismatch. A divider engine with a permanent fault is
