@@ -352,6 +352,10 @@ therefore does not overlap the load's bus access in any mode.
 A divide in a later slot than an exception of its own group is not waited for, because it
 will not commit. Its engine is released as the group leaves EX2.
 
+CSR accesses and the other system operations serialize. Their bundle waits in D until every
+older group has committed and the store buffer and the window queue are empty, and the
+bundles after it are refetched once it has committed.
+
 Divider compare
 ~~~~~~~~~~~~~~~
 
@@ -387,10 +391,6 @@ error, and the tag of the divide is that of the corrected operands, so the repla
 the word that the rollback wrote back, finds the kept result. A bypassed operand has no check
 bits of its own. Its word is only corrected in a group that is withheld anyway, so a wrong
 correction costs a recomputation on the replay and never a wrong result.
-
-CSR accesses and the other system operations serialize. Their bundle waits in D until every
-older group has committed and the store buffer and the window queue are empty, and the
-bundles after it are refetched once it has committed.
 
 Branches
 ~~~~~~~~
