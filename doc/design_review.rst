@@ -4,9 +4,9 @@ Design review
 The architecture was reviewed before design work by reviewers who had no part in it. They
 worked concrete cases through the plan and reported only faults they could show. A second
 review of the plan added R17 to R22, the review of the divider, reset and write-port changes
-added R23 to R27, the review of the divide reuse, uncorrectable DTCM read, self-test observation
-and timing changes added R28 to R32, and the protocol models added the rules listed in the specification's
-chapter on them. Each row gives the failing case, its severity,
+added R23 to R27, the review of the divide reuse, uncorrectable DTCM read, self-test
+observation and timing changes added R28 to R32, and the protocol models added the rules listed
+in the specification's chapter on them. Each row gives the failing case, its severity,
 the fix now in the design (or the reason for none) and the test or run that covers it. A test
 named here runs in ``make test`` unless the row says otherwise.
 
@@ -348,17 +348,28 @@ named here runs in ``make test`` unless the row says otherwise.
        on ``div_engines``. The large build marks the pair and ends with the model's state in
        every mode. The small build raises the fatal fault. A stuck second engine is seen and
        replayed but never marked, because the replay of a second group divides on the first
-       engine (see known issues)
+       engine (see known issues). Also the stuck-engine case of the divider pair testbench
+       (``make test-unit-div``), where a quotient bit of one engine is held at 1: both lanes restart once, the group leaves EX2
+       after 2 x 33 + 1 cycles, and the two results go to CK different. The planted flips of
+       the lane testbench (``make test-unit-lane``).
    * - R29
-     - Mandatory mode, ``div`` in slot 0 and ``div`` in slot 4, so the bundle splits onto the two
-       engines. The second group's result replaces the first's as the lane's one kept result,
-       and an upset in the first group replays a divide that matches no tag. A correctable GPR
-       error on a divide operand leaves both lanes' tags on the raw word, so the replay
+     - Mandatory mode, ``div`` in slot 0 and ``div`` in slot 4, so the bundle splits onto the
+       two engines. One kept result per lane lets the second group replace the first, so an
+       upset in the first group replays a divide that matches no tag. A correctable GPR error
+       on a divide operand also leaves both lanes' tags on the raw word, so the replay
        recomputes.
      - high
-     - One kept result and tag per engine. The divider takes its register-file operands after
-       SECDED correction, so a corrected read keeps its tag.
-     - not covered by a top-level program yet
+     - One kept result and tag per engine, kept in the compare cycle whether or not the pair
+       agreed, and looked up on the lane's own engines and then on its partner's. The divider
+       starts from the register-file operands after SECDED correction, so a corrected read
+       keeps its tag.
+     - ``make fi-div-replay``: upsets in every cycle of ``div_replay`` (split bundles with
+       divides in slots 0 and 4) of the CK result, the register-file words of the operands,
+       the decode record, the EX1 operand registers, the engines' operand registers, the tags
+       and a kept result, in lane 0 and lane 4, 2,884 runs with no failure and every replay
+       within 8 cycles. The operand-correction, partner-reuse and discard cases of the divider
+       pair testbench (``make test-unit-div``) and the operand-correction and reuse cases of
+       the lane testbench (``make test-unit-lane``).
    * - R30
      - A stuck mismatch bit on pair 2 gets it marked and re-paired, and the next self-test,
        checked against one constant per build, flags pair 2 and raises the fatal fault after
