@@ -9,6 +9,7 @@ rtl/bus/cor_bus_pkg.sv
 rtl/ex/cor_ex_pkg.sv
 rtl/core/cor_core_pkg.sv
 rtl/sys/cor_selftest_pkg.sv
+rtl/sys/cor_selftest_table_pkg.sv
 rtl/common/cor_secded39_enc.sv
 rtl/common/cor_secded39_dec.sv
 rtl/common/cor_secded72_enc.sv
@@ -69,6 +70,7 @@ rtl/sys/cor_safety.sv
 rtl/sys/cor_selftest_pattern.sv
 rtl/sys/cor_selftest_expect.sv
 rtl/sys/cor_selftest_capture.sv
+rtl/sys/cor_selftest_signature.sv
 rtl/sys/cor_selftest.sv
 rtl/bus/cor_axi_slave.sv
 rtl/bus/cor_axi_master.sv

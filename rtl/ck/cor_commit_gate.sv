@@ -101,6 +101,10 @@ module cor_commit_gate
     output word_t   arch_pc_o,
     output commit_t commit_o,
 
+    // Self-test taps: the pending replay and the next resume PC
+    output logic  replay_pending_o,
+    output word_t next_pc_o,
+
     // A copy of the resume PC or its flags differs and is rewritten from the vote
     output logic copy_err_o
 );
@@ -494,6 +498,8 @@ module cor_commit_gate
   end
 
   assign arch_pc_o = arch_pc;
+  assign replay_pending_o = replay_pending;
+  assign next_pc_o = next_pc;
 
   // Drop a write that a higher slot of the group overwrites. The register files give the
   // higher port priority, and a re-paired slot can sit on a lower lane than an earlier slot.

@@ -9,6 +9,7 @@ module cor_selftest
   import cor_pkg::*;
   import cor_sys_pkg::*;
   import cor_selftest_pkg::*;
+  import cor_selftest_table_pkg::*;
 #(
     parameter int unsigned NUM_SLOTS = 8,
     parameter scheme_e SCHEME = SCHEME_PAIRED,
@@ -16,7 +17,8 @@ module cor_selftest
     parameter int unsigned NUM_PAIRS = NUM_LANES / 2,
     parameter int unsigned NUM_MEM = (SCHEME == SCHEME_PAIRED && NUM_SLOTS == 2) ? 1 : 2,
     localparam int unsigned NUM_WR = (SCHEME == SCHEME_PAIRED) ? NUM_LANES : NUM_SLOTS,
-    localparam int unsigned NUM_MAC = (NUM_PAIRS == 1) ? 2 : 4
+    localparam int unsigned NUM_MAC = (NUM_PAIRS == 1) ? 2 : 4,
+    localparam int unsigned INC_W = $clog2(MAX_SLOTS + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -27,10 +29,11 @@ module cor_selftest
     /* verilator lint_on UNUSEDSIGNAL */
     output reg_rsp_t reg_rsp_o,
 
-    // Start of fetch, and the resume PC and loop registers of the commit gate
-    input logic       fetch_enable_i,
-    input word_t      arch_pc_i,
-    input loop_regs_t loop_i,
+    // Start of fetch, the gate's resume PC and replay state, and the faulty pairs
+    input logic                 fetch_enable_i,
+    input word_t                arch_pc_i,
+    input logic                 replay_pending_i,
+    input logic [NUM_PAIRS-1:0] faulty_pairs_i,
 
     // Test group request to D
     output logic gap_o,
@@ -44,47 +47,81 @@ module cor_selftest
     output logic                    test_wb_o,
 
     // Verdict from the checker into the gate
-    input  logic [NUM_PAIRS-1:0] compared_i,
-    input  logic [NUM_PAIRS-1:0] mismatch_i,
-    input  logic                 ck_fail_i,
-    output logic [NUM_PAIRS-1:0] compared_o,
-    output logic [NUM_PAIRS-1:0] mismatch_o,
-    output logic                 ck_fail_o,
+    input  logic        [NUM_PAIRS-1:0] compared_i,
+    input  logic        [NUM_PAIRS-1:0] mismatch_i,
+    input  field_mask_t [NUM_PAIRS-1:0] mask_i,
+    input  logic                        ck_fail_i,
+    input  logic                        ck_copy_err_i,
+    output logic        [NUM_PAIRS-1:0] compared_o,
+    output logic        [NUM_PAIRS-1:0] mismatch_o,
+    output logic                        ck_fail_o,
 
     // Other gate inputs
-    input  logic    irq_valid_i,
-    input  irq_id_t irq_source_i,
-    input  logic    irq_enable_i,
-    input  logic    irq_hold_i,
-    input  priv_e   priv_i,
-    input  word_t   mtvec_i,
-    input  word_t   mepc_i,
-    output logic    irq_valid_o,
-    output irq_id_t irq_source_o,
-    output logic    irq_enable_o,
-    output logic    irq_hold_o,
-    output priv_e   priv_o,
-    output word_t   mtvec_o,
-    output word_t   mepc_o,
+    input  logic       irq_valid_i,
+    input  irq_id_t    irq_source_i,
+    input  logic       irq_enable_i,
+    input  logic       irq_hold_i,
+    input  priv_e      priv_i,
+    input  word_t      mtvec_i,
+    input  word_t      mepc_i,
+    input  loop_regs_t loop_i,
+    input  logic       dbg_halt_req_i,
+    input  logic       dbg_ebreak_en_i,
+    output logic       irq_valid_o,
+    output irq_id_t    irq_source_o,
+    output logic       irq_enable_o,
+    output logic       irq_hold_o,
+    output priv_e      priv_o,
+    output word_t      mtvec_o,
+    output word_t      mepc_o,
+    output loop_regs_t loop_o,
+    output logic       dbg_halt_req_o,
+    output logic       dbg_ebreak_en_o,
 
     // WB records and store data of the checker
     input wb_rec_t [NUM_LANES-1:0]      wb_i,
     input word_t   [  NUM_MEM-1:0]      wb_st_data_i,
     input logic    [  NUM_MEM-1:0][3:0] wb_st_strb_i,
 
-    // Gate outputs read back in the test group. Only the captured fields are read.
+    // Gate outputs read back in the test group
+    input gpr_wr_t     [  NUM_WR-1:0] gpr_wr_i,
+    input acc_wr_t     [ NUM_MAC-1:0] acc_wr_i,
+    input logic        [ NUM_MEM-1:0] commit_st_i,
+    input logic                       csr_we_i,
+    input logic        [   CSR_W-1:0] csr_waddr_i,
+    input word_t                      csr_wdata_i,
+    input logic                       trap_i,
+    input logic        [    XLEN-1:0] trap_cause_i,
+    input word_t                      trap_epc_i,
+    input word_t                      trap_tval_i,
+    input logic                       mret_i,
+    input logic                       serialize_i,
+    input logic                       fence_i_i,
+    input logic        [   INC_W-1:0] instret_inc_i,
+    input logic                       fatal_i,
+    input logic                       commit_i,
+    input logic                       withhold_i,
+    input withhold_e                  withhold_cause_i,
+    input logic                       withhold_fast_i,
+    input logic                       irq_take_i,
+    input logic                       dbg_take_i,
+    input logic                       dbg_ebreak_i,
+    input logic                       bundle_done_i,
+    input logic                       loop_setup_i,
+    input logic        [   CSR_W-1:0] loop_setup_field_i,
+    input word_t                      loop_setup_count_i,
+    input logic        [NUM_LOOPS-1:0] loop_counted_i,
+    input logic                       btb_upd_valid_i,
+    input word_t                      btb_upd_pc_i,
+    input logic                       btb_upd_taken_i,
+    input word_t                      btb_upd_target_i,
+    input word_t                      next_pc_i,
+    input logic                       gate_copy_err_i,
+
+    // Commit record. Only the fields that the rest of the core reads are observed.
     /* verilator lint_off UNUSEDSIGNAL */
-    input gpr_wr_t   [ NUM_WR-1:0] gpr_wr_i,
-    input acc_wr_t   [NUM_MAC-1:0] acc_wr_i,
+    input commit_t                    commit_rec_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic      [NUM_MEM-1:0] commit_st_i,
-    input logic                    csr_we_i,
-    input logic                    trap_i,
-    input logic                    fatal_i,
-    input logic                    commit_i,
-    input logic                    withhold_i,
-    input withhold_e               withhold_cause_i,
-    input logic                    irq_take_i,
 
     // Failure report
     output logic  fail_o,
@@ -92,45 +129,36 @@ module cor_selftest
     output logic  copy_err_o
 );
 
-  localparam int unsigned NUM_VERDICT = 2 * NUM_PAIRS + 1;
-  localparam int unsigned NUM_TRAP = 4;
-  localparam int unsigned NUM_IRQ = 2;
-  localparam int unsigned NUM_CLEAN = 4;
-  localparam word_t SEED_RESET = 32'h5eed_c0de;
-  localparam word_t LFSR_TAPS = 32'h8020_0003;
+  localparam int unsigned OFFSET_W = $clog2(4 * NUM_SLOTS);
+  localparam int unsigned TABLE_ROW = build_row(NUM_SLOTS, SCHEME);
+  localparam logic [NUM_PAIRS-1:0] ALL_PAIRS = '1;
 
   // Register offsets inside the self-test window
   localparam logic [8:0] OFF_CTRL = 9'h000;
   localparam logic [8:0] OFF_PERIOD = 9'h004;
   localparam logic [8:0] OFF_STATUS = 9'h008;
   localparam logic [8:0] OFF_CAPTURE = 9'h00c;
-
-  function automatic int unsigned class_length(class_e kind);
-    unique case (kind)
-      CLASS_FLIP, CLASS_FLIP_FORCED: return REC_W;
-      CLASS_RESUME_PC: return PC_FLIPS;
-      CLASS_VERDICT: return NUM_VERDICT;
-      CLASS_TRAP: return NUM_TRAP;
-      CLASS_IRQ: return NUM_IRQ;
-      default: return NUM_CLEAN;
-    endcase
-  endfunction
+  localparam logic [8:0] OFF_SIGNATURE = 9'h010;
 
   // Registers
   logic ctrl_d, ctrl_q;
   word_t period_d, period_q;
   word_t count_d, count_q;
   logic pending_d, pending_q;
+  logic release_d, release_q;
   logic started_d, started_q;
   logic test_wb_d, test_wb_q;
   logic check_d, check_q;
+  logic passed_d, passed_q;
+  logic [15:0] done_d, done_q;
+  logic [7:0] reruns_d, reruns_q;
+  logic [PAIR_W-1:0] pair_d, pair_q;
+  logic [NUM_PAIRS-1:0] healthy_d, healthy_q;
+  logic retry_d, retry_q;
   pattern_t pattern_d, pattern_q;
   capture_t capture_d, capture_q;
   capture_t expected_d, expected_q;
-  capture_t expected_irq_d, expected_irq_q;
-  logic irq_ok_d, irq_ok_q;
-  logic passed_d, passed_q;
-  logic [15:0] done_d, done_q;
+  logic [SIG_W-1:0] signature;
 
   // Decode the register access
   logic [8:0] offset;
@@ -138,23 +166,27 @@ module cor_selftest
   logic hit_period;
   logic hit_status;
   logic hit_capture;
+  logic hit_signature;
 
   assign offset = reg_req_i.addr[8:0];
   assign hit_ctrl = offset == OFF_CTRL;
   assign hit_period = offset == OFF_PERIOD;
   assign hit_status = offset == OFF_STATUS;
   assign hit_capture = offset == OFF_CAPTURE;
+  assign hit_signature = offset == OFF_SIGNATURE;
 
   always_comb begin
     reg_rsp_o.rdata = '0;
-    reg_rsp_o.err = !(hit_ctrl || hit_period || hit_status || hit_capture)
-        || (reg_req_i.write && (hit_status || hit_capture));
+    reg_rsp_o.err = !(hit_ctrl || hit_period || hit_status || hit_capture || hit_signature)
+        || (reg_req_i.write && (hit_status || hit_capture || hit_signature));
     if (!reg_req_i.write) begin
       unique case (1'b1)
         hit_ctrl: reg_rsp_o.rdata = word_t'(ctrl_q);
         hit_period: reg_rsp_o.rdata = period_q;
-        hit_status: reg_rsp_o.rdata = {done_q, 15'd0, passed_q};
+        hit_status:
+        reg_rsp_o.rdata = {done_q, reruns_q, 2'd0, 2'(pair_q), 2'd0, retry_q, passed_q};
         hit_capture: reg_rsp_o.rdata = capture_q;
+        hit_signature: reg_rsp_o.rdata = signature;
         default: reg_rsp_o.rdata = '0;
       endcase
     end
@@ -176,10 +208,14 @@ module cor_selftest
     end
   end
 
-  // Fire in a cycle in which RR to WB hold no group, so the resume PC holds still and no group
-  // follows the test group
+  // Place the test group when RR to WB hold no group, so that the resume PC holds still and no
+  // group follows it. The resume PC must start a bundle with no replay pending, so that the
+  // outcome depends on the pattern alone. Otherwise D is let go until the pipeline drains again.
   logic ck_empty;
+  logic drained;
+  logic ready;
   logic fire;
+  word_t base_pc;
 
   always_comb begin
     ck_empty = 1'b1;
@@ -188,22 +224,18 @@ module cor_selftest
     end
   end
 
-  assign fire  = pending_q && started_q && ck_empty && wb_valid_i == '0 && !busy_i;
-  assign gap_o = pending_q;
+  assign base_pc = {arch_pc_i[XLEN-1:OFFSET_W], OFFSET_W'(0)};
+  assign drained = pending_q && started_q && ck_empty && wb_valid_i == '0 && !busy_i;
+  assign ready = arch_pc_i[OFFSET_W-1:0] == '0 && !replay_pending_i;
+  assign fire = drained && ready;
+  assign release_d = drained && !ready;
+  assign gap_o = pending_q && !release_q;
 
-  // Count the period, request the test, and step to the next pattern once checked
-  logic [15:0] pos_next;
-  word_t lfsr_next;
-
-  assign lfsr_next = {pattern_q.seed[XLEN-2:0], ^(pattern_q.seed & LFSR_TAPS)};
-
+  // Count the period and request the test
   always_comb begin
     count_d   = count_q;
     pending_d = pending_q;
-    pattern_d = pattern_q;
-    pos_next  = 16'(pattern_q.pos) + 16'd1;
-
-    if (!ctrl_q) begin
+    if (!ctrl_q || healthy_q == '0) begin
       count_d   = '0;
       pending_d = 1'b0;
     end else if (!pending_q && !test_wb_q && !check_q) begin
@@ -213,19 +245,8 @@ module cor_selftest
         pending_d = 1'b1;
       end
     end
-
     if (fire) begin
       pending_d = 1'b0;
-    end
-
-    if (check_q) begin
-      pattern_d.seed = lfsr_next;
-      if (32'(pos_next) >= class_length(pattern_q.kind)) begin
-        pattern_d.pos = '0;
-        pattern_d.kind = (pattern_q.kind == CLASS_CLEAN) ? CLASS_FLIP : class_e'(pattern_q.kind + 1'b1);
-      end else begin
-        pattern_d.pos = POS_W'(pos_next);
-      end
     end
   end
 
@@ -233,17 +254,23 @@ module cor_selftest
   assign test_wb_d = fire;
   assign check_d   = test_wb_q;
 
-  // Lay out the test group and the verdict changes of the pattern
+  // Lay out the test group
   ck_rec_t [NUM_LANES-1:0] test_rec;
-  logic [NUM_PAIRS-1:0] active;
-  logic stray;
   logic [NUM_PAIRS-1:0] pick;
   logic [NUM_PAIRS-1:0] trap_pairs;
   logic forced;
-  logic irq_class;
+  logic stray;
+  logic pc_flip;
   logic [NUM_PAIRS-1:0] compared_flip;
   logic [NUM_PAIRS-1:0] mismatch_set;
   logic ck_fail_flip;
+  logic pattern_irq_valid;
+  irq_id_t pattern_irq_source;
+  logic pattern_irq_hold;
+  priv_e pattern_priv;
+  word_t pattern_mtvec;
+  word_t pattern_mepc;
+  loop_regs_t pattern_loop;
 
   cor_selftest_pattern #(
       .NUM_SLOTS(NUM_SLOTS),
@@ -252,25 +279,32 @@ module cor_selftest
       .NUM_PAIRS(NUM_PAIRS)
   ) u_test_group (
       .pattern_i      (pattern_q),
-      .arch_pc_i      (arch_pc_i),
-      .loop_i         (loop_i),
+      .pair_i         (pair_q),
+      .active_i       (healthy_q),
+      .base_pc_i      (base_pc),
       .test_rec_o     (test_rec),
-      .active_o       (active),
-      .stray_o        (stray),
       .pick_o         (pick),
       .trap_pairs_o   (trap_pairs),
       .forced_o       (forced),
-      .irq_class_o    (irq_class),
+      .stray_o        (stray),
+      .pc_flip_o      (pc_flip),
       .compared_flip_o(compared_flip),
       .mismatch_set_o (mismatch_set),
-      .ck_fail_flip_o (ck_fail_flip)
+      .ck_fail_flip_o (ck_fail_flip),
+      .irq_valid_o    (pattern_irq_valid),
+      .irq_source_o   (pattern_irq_source),
+      .irq_hold_o     (pattern_irq_hold),
+      .priv_o         (pattern_priv),
+      .mtvec_o        (pattern_mtvec),
+      .mepc_o         (pattern_mepc),
+      .loop_o         (pattern_loop)
   );
 
   // Drive the checker in the test cycle
   assign test_ck_o = fire;
   assign ck_o = fire ? test_rec : ck_i;
 
-  // Drive the gate while the test group is in WB
+  // Drive the gate while the test group is in WB. A debug halt waits for the next group.
   assign test_wb_o = test_wb_q;
 
   always_comb begin
@@ -284,23 +318,28 @@ module cor_selftest
     priv_o = priv_i;
     mtvec_o = mtvec_i;
     mepc_o = mepc_i;
+    loop_o = loop_i;
+    dbg_halt_req_o = dbg_halt_req_i;
+    dbg_ebreak_en_o = dbg_ebreak_en_i;
     if (test_wb_q) begin
       compared_o = compared_i ^ compared_flip;
       mismatch_o = forced ? '0 : (mismatch_i | mismatch_set);
       ck_fail_o = forced ? 1'b0 : (ck_fail_i ^ ck_fail_flip);
-      irq_valid_o = irq_class;
-      irq_source_o = irq_id_t'(pattern_q.seed[15:10]);
-      irq_enable_o = irq_class;
-      irq_hold_o = irq_class && pattern_q.pos[0];
-      priv_o = PRIV_M;
-      mtvec_o = pattern_q.seed ^ 32'h0f0f_1234;
-      mepc_o = pattern_q.seed ^ 32'h7777_4321;
+      irq_valid_o = pattern_irq_valid;
+      irq_source_o = pattern_irq_source;
+      irq_enable_o = pattern_irq_valid;
+      irq_hold_o = pattern_irq_hold;
+      priv_o = pattern_priv;
+      mtvec_o = pattern_mtvec;
+      mepc_o = pattern_mepc;
+      loop_o = pattern_loop;
+      dbg_halt_req_o = 1'b0;
+      dbg_ebreak_en_o = 1'b0;
     end
   end
 
-  // Expected outcome, from the pattern alone
+  // Expected outcome of the directly compared outputs, from the pattern alone
   cor_selftest_expect #(
-      .NUM_SLOTS(NUM_SLOTS),
       .NUM_LANES(NUM_LANES),
       .NUM_PAIRS(NUM_PAIRS),
       .NUM_MEM  (NUM_MEM),
@@ -309,20 +348,18 @@ module cor_selftest
   ) u_expect (
       .kind_i        (pattern_q.kind),
       .pos_i         (pattern_q.pos),
-      .arch_pc_i     (arch_pc_i),
       .test_rec_i    (test_rec),
-      .active_i      (active),
+      .active_i      (healthy_q),
       .stray_i       (stray),
       .pick_i        (pick),
       .trap_pairs_i  (trap_pairs),
       .forced_i      (forced),
       .mismatch_set_i(mismatch_set),
-      .expected_o    (expected_d),
-      .expected_irq_o(expected_irq_d),
-      .irq_ok_o      (irq_ok_d)
+      .priv_i        (pattern_priv),
+      .expected_o    (expected_d)
   );
 
-  // Capture the gate outputs and check the WB records and the written data against the pattern
+  // Capture the directly compared outputs and check the WB records and written data
   cor_selftest_capture #(
       .NUM_LANES(NUM_LANES),
       .NUM_PAIRS(NUM_PAIRS),
@@ -332,7 +369,7 @@ module cor_selftest
   ) u_readback (
       .test_wb_i       (test_wb_q),
       .test_rec_i      (test_rec),
-      .active_i        (active),
+      .active_i        (healthy_q),
       .compared_i      (compared_i),
       .mismatch_i      (mismatch_i),
       .ck_fail_i       (ck_fail_i),
@@ -353,47 +390,207 @@ module cor_selftest
       .capture_o       (capture_d)
   );
 
-  // Compare in the cycle after the capture
-  logic pass;
+  // Gather the other outputs for the signature
+  observe_t observed;
 
-  assign pass = capture_q == expected_q
-      || (irq_ok_q && {capture_q.irq_take, capture_q.commit, capture_q.withhold, capture_q.gpr_we,
-                        capture_q.acc_we, capture_q.store, capture_q.csr_we, capture_q.data_ok}
-          == {expected_irq_q.irq_take, expected_irq_q.commit, expected_irq_q.withhold,
-              expected_irq_q.gpr_we, expected_irq_q.acc_we, expected_irq_q.store,
-              expected_irq_q.csr_we, expected_irq_q.data_ok});
+  always_comb begin
+    observed = '0;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      observed.mask[NUM_FIELDS*p+:NUM_FIELDS] = mask_i[p];
+    end
+    observed.flags[0] = btb_upd_taken_i;
+    observed.flags[1] = btb_upd_valid_i;
+    observed.flags[2] = mret_i;
+    observed.flags[3] = serialize_i;
+    observed.flags[4] = fence_i_i;
+    observed.flags[5] = bundle_done_i;
+    observed.flags[6] = withhold_fast_i;
+    observed.flags[7] = dbg_ebreak_i;
+    observed.flags[8] = dbg_take_i;
+    observed.flags[9] = loop_setup_i;
+    observed.flags[10] = ck_copy_err_i;
+    observed.flags[11] = gate_copy_err_i;
+    observed.flags[12] = commit_rec_i.valid;
+    observed.commit_pc = commit_rec_i.bundle_pc;
+    for (int s = 0; s < MAX_SLOTS; s++) begin
+      observed.slot_valid[s] = commit_rec_i.slot[s].valid;
+      observed.slot_load[s]  = commit_rec_i.slot[s].ld_en;
+    end
+    observed.csr_waddr = csr_waddr_i;
+    observed.loop_field = loop_setup_field_i;
+    observed.instret = 4'(instret_inc_i);
+    observed.loop_flags = 4'(loop_counted_i);
+    observed.loop_count = loop_setup_count_i;
+    observed.next_pc = next_pc_i;
+    observed.btb_target = btb_upd_target_i;
+    observed.btb_pc = btb_upd_pc_i;
+    observed.csr_wdata = csr_wdata_i;
+    observed.trap_tval = trap_tval_i;
+    observed.trap_epc = trap_epc_i;
+    observed.trap_cause = trap_cause_i;
+  end
+
+  // Decide the check in the cycle after the capture
+  logic last_test;
+  logic direct_ok;
+  logic signature_ok;
+  logic changed;
+  logic failed;
+  logic restart;
+  logic advance;
+  logic [SIG_W-1:0] signature_expected;
+
+  assign signature_expected = SIGNATURES[TABLE_ROW][pair_q][MAX_PAIRS'(healthy_q)];
+  assign last_test = pattern_q.kind == CLASS_CLEAN && 32'(pattern_q.pos) == NUM_CLEAN - 1;
+  assign direct_ok = capture_q == expected_q;
+  assign changed = (~faulty_pairs_i & ALL_PAIRS) != healthy_q;
+  assign failed = check_q && !changed && (!direct_ok || (last_test && !signature_ok));
+  assign restart = check_q && (changed || failed || last_test);
+  assign advance = check_q && !restart;
+
+  // Pick the next healthy pair after the current one
+  function automatic logic [PAIR_W-1:0] next_pair(logic [PAIR_W-1:0] pair,
+                                                  logic [NUM_PAIRS-1:0] healthy);
+    logic [PAIR_W-1:0] pick_pair;
+    pick_pair = pair;
+    for (int step = NUM_PAIRS; step >= 1; step--) begin
+      if (healthy[(32'(pair)+step)%NUM_PAIRS]) begin
+        pick_pair = PAIR_W'((32'(pair) + step) % NUM_PAIRS);
+      end
+    end
+    return pick_pair;
+  endfunction
+
+  // Step through the sequence, rerun it once after a failed check, and move to the next pair
+  // after a pass or a second failure
+  logic [NUM_PAIRS-1:0] healthy_now;
+  logic [15:0] pos_next;
+
+  logic [NUM_PAIRS-1:0] pair_bit;
+
+  assign healthy_now = ~faulty_pairs_i & ALL_PAIRS;
+  assign pair_bit = NUM_PAIRS'(1) << pair_q;
+  assign pos_next = 16'(pattern_q.pos) + 16'd1;
+
+  always_comb begin
+    pattern_d = pattern_q;
+    pair_d = pair_q;
+    healthy_d = healthy_q;
+    retry_d = retry_q;
+    reruns_d = reruns_q;
+
+    if (advance) begin
+      pattern_d.seed = lfsr_step(pattern_q.seed);
+      if (32'(pos_next) >= class_length(pattern_q.kind)) begin
+        pattern_d.pos  = '0;
+        pattern_d.kind = class_e'(pattern_q.kind + 1'b1);
+      end else begin
+        pattern_d.pos = POS_W'(pos_next);
+      end
+    end
+
+    if (restart) begin
+      if (changed) begin
+        healthy_d = healthy_now;
+        pair_d = (healthy_now & pair_bit) != '0 ? pair_q : next_pair(pair_q, healthy_now);
+        retry_d = 1'b0;
+      end else if (failed && !retry_q) begin
+        retry_d  = 1'b1;
+        reruns_d = reruns_q + 8'(reruns_q != '1);
+      end else begin
+        pair_d  = next_pair(pair_q, healthy_q);
+        retry_d = 1'b0;
+      end
+    end
+
+    // Hold the sequence at its start while the self-test is off
+    if (restart || (!ctrl_q && !test_wb_q && !check_q)) begin
+      pattern_d = '{kind: CLASS_FLIP, pos: '0, seed: sequence_seed(2'(pair_d))};
+    end
+    if (!ctrl_q && !test_wb_q && !check_q) begin
+      retry_d = 1'b0;
+    end
+  end
 
   always_comb begin
     passed_d = passed_q;
     done_d   = done_q;
     if (check_q) begin
-      passed_d = pass;
+      passed_d = !failed;
       done_d   = done_q + 16'(done_q != '1);
     end
   end
 
-  assign fail_o = check_q && !pass;
-  assign fail_pattern_o = {13'd0, pattern_q.kind, 16'(pattern_q.pos)};
+  assign fail_o = failed && retry_q;
+  assign fail_pattern_o = {
+    13'd0, pattern_q.kind, !direct_ok ? 1'b0 : 1'b1, 1'b0, 2'(pair_q), 3'd0, 9'(pattern_q.pos)
+  };
 
-  // Hold every register in three copies
-  logic [3:0] copy_err;
+  // Compact the other outputs
+  cor_selftest_signature u_signature (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .capture_i  (test_wb_q),
+      .observed_i (observed),
+      .step_i     (advance),
+      .clear_i    (restart || !ctrl_q),
+      .base_pc_i  (base_pc),
+      .pc_flip_i  (pc_flip),
+      .expected_i (signature_expected),
+      .signature_o(signature),
+      .match_o    (signature_ok)
+  );
 
-  localparam int unsigned CONTROL_W = 2 * XLEN + 6 + 16;
-  localparam int unsigned EXPECT_W = 2 * $bits(capture_t) + 1;
+  // Hold the control and pattern registers in three copies. The capture, expected value and
+  // signature are single, because an upset there only costs a rerun.
+  logic [1:0] copy_err;
+
+  localparam int unsigned CONTROL_W = 1 + 2 * XLEN + 6 + 16 + 8 + PAIR_W + NUM_PAIRS + 1;
 
   cor_tmr_reg #(
-      .WIDTH(CONTROL_W)
+      .WIDTH      (CONTROL_W),
+      .RESET_VALUE({1'b0, 32'd0, 32'd0, 6'd0, 16'd0, 8'd0, PAIR_W'(0), ALL_PAIRS, 1'b0})
   ) u_control (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .d_i({ctrl_d, period_d, count_d, pending_d, started_d, test_wb_d, check_d, passed_d, done_d}),
-      .q_o({ctrl_q, period_q, count_q, pending_q, started_q, test_wb_q, check_q, passed_q, done_q}),
+      .d_i({
+        ctrl_d,
+        period_d,
+        count_d,
+        pending_d,
+        release_d,
+        started_d,
+        test_wb_d,
+        check_d,
+        passed_d,
+        done_d,
+        reruns_d,
+        pair_d,
+        healthy_d,
+        retry_d
+      }),
+      .q_o({
+        ctrl_q,
+        period_q,
+        count_q,
+        pending_q,
+        release_q,
+        started_q,
+        test_wb_q,
+        check_q,
+        passed_q,
+        done_q,
+        reruns_q,
+        pair_q,
+        healthy_q,
+        retry_q
+      }),
       .err_o(copy_err[0])
   );
 
   cor_tmr_reg #(
       .WIDTH      ($bits(pattern_t)),
-      .RESET_VALUE({CLASS_FLIP, POS_W'(0), SEED_RESET})
+      .RESET_VALUE({CLASS_FLIP, POS_W'(0), SEED_BASE})
   ) u_pattern (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
@@ -402,26 +599,17 @@ module cor_selftest
       .err_o (copy_err[1])
   );
 
-  cor_tmr_reg #(
-      .WIDTH($bits(capture_t))
-  ) u_capture (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .d_i   (capture_d),
-      .q_o   (capture_q),
-      .err_o (copy_err[2])
-  );
-
-  cor_tmr_reg #(
-      .WIDTH(EXPECT_W)
-  ) u_expected (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .d_i   (test_wb_q ? {expected_d, expected_irq_d, irq_ok_d}
-                        : {expected_q, expected_irq_q, irq_ok_q}),
-      .q_o({expected_q, expected_irq_q, irq_ok_q}),
-      .err_o(copy_err[3])
-  );
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      capture_q  <= '0;
+      expected_q <= '0;
+    end else begin
+      capture_q <= capture_d;
+      if (test_wb_q) begin
+        expected_q <= expected_d;
+      end
+    end
+  end
 
   assign copy_err_o = |copy_err;
 
@@ -429,15 +617,18 @@ module cor_selftest
   // Report the tests that ran, so that a program run shows the self-test was active
   final begin
     if (done_q != '0) begin
-      $display("%m: %0d self-tests, last %s", done_q, passed_q ? "passed" : "failed");
+      $display("%m: %0d self-tests, last %s, %0d reruns", done_q, passed_q ? "passed" : "failed",
+               reruns_q);
     end
   end
 `endif
 
   `COR_ASSERT(a_fire_needs_empty_ck, fire |-> ck_empty)
+  `COR_ASSERT(a_fire_at_bundle_start, fire |-> arch_pc_i[OFFSET_W-1:0] == '0)
   `COR_ASSERT(a_one_group_at_a_time, fire |-> !test_wb_q && !check_q)
   `COR_ASSERT(a_check_follows_capture, test_wb_q |=> check_q)
   `COR_ASSERT(a_off_is_quiet, !ctrl_q && !pending_q |-> !fire)
+  `COR_ASSERT(a_pair_healthy, fire |-> (healthy_q & pair_bit) != '0)
   `COR_ASSERT_KNOWN(a_outputs_known, {gap_o, test_ck_o, test_wb_o, fail_o})
 
 endmodule

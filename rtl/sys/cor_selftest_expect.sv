@@ -6,7 +6,6 @@ module cor_selftest_expect
   import cor_pkg::*;
   import cor_selftest_pkg::*;
 #(
-    parameter int unsigned NUM_SLOTS = 8,
     parameter int unsigned NUM_LANES = 8,
     parameter int unsigned NUM_PAIRS = 4,
     parameter int unsigned NUM_MEM = 2,
@@ -15,11 +14,6 @@ module cor_selftest_expect
 ) (
     input class_e             kind_i,
     input logic   [POS_W-1:0] pos_i,
-
-    // Resume PC. Only its offset inside the bundle is read.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input word_t arch_pc_i,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // Test group from the pattern. Only the fields that decide a commit are read.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -31,14 +25,10 @@ module cor_selftest_expect
     input logic    [NUM_PAIRS-1:0] trap_pairs_i,
     input logic                    forced_i,
     input logic    [NUM_PAIRS-1:0] mismatch_set_i,
+    input priv_e                   priv_i,
 
-    // Outcome for the capture, and for an interrupt entry in its place
-    output capture_t expected_o,
-    output capture_t expected_irq_o,
-    output logic     irq_ok_o
+    output capture_t expected_o
 );
-
-  localparam int unsigned OFFSET_W = $clog2(4 * NUM_SLOTS);
 
   // Field classes of the lane record, one mask each
   function automatic ck_rec_t ecc_err_field();
@@ -74,28 +64,44 @@ module cor_selftest_expect
   logic ecc_err_bit;
   logic ecc_fatal_bit;
   logic data_bit;
+  logic [NUM_PAIRS-1:0] pair_fatal;
+  logic [NUM_PAIRS-1:0] pair_exc;
   logic [NUM_PAIRS:0] stop_scan;
   int unsigned stop;
+  logic stop_fatal;
+  logic stop_retry;
   logic [NUM_LANES-1:0] lane_commit;
-  logic at_boundary;
 
   assign flip_class = kind_i == CLASS_FLIP || forced_i;
   assign ecc_err_bit = ECC_ERR_BITS[pos_i];
   assign ecc_fatal_bit = ECC_FATAL_BITS[pos_i];
   assign data_bit = DATA_BITS[pos_i];
-  assign at_boundary = arch_pc_i[OFFSET_W-1:0] == '0;
 
-  // Find the first slot that stops the group, from a trap or a fatal ECC flag
+  // Find the first slot that stops the group: an exception, MRET in user mode or a fatal ECC flag
   always_comb begin
-    stop_scan = '0;
     for (int p = 0; p < NUM_PAIRS; p++) begin
-      stop_scan[p] = trap_pairs_i[p] || (flip_class && !forced_i && ecc_fatal_bit && pick_i[p]);
+      pair_exc[p] = active_i[p] && (trap_pairs_i[p]
+          || (priv_i == PRIV_U && test_rec_i[p].op == OP_MRET));
+      pair_fatal[p] = flip_class && !forced_i && ecc_fatal_bit && pick_i[p];
+      stop_scan[p] = pair_exc[p] || pair_fatal[p];
     end
     stop_scan[NUM_PAIRS] = 1'b1;
     stop = NUM_PAIRS;
     for (int p = NUM_PAIRS; p >= 0; p--) begin
       if (stop_scan[p]) begin
         stop = p;
+      end
+    end
+  end
+
+  // A device load that waits for the slots before it resumes there instead of trapping
+  always_comb begin
+    stop_fatal = 1'b0;
+    stop_retry = 1'b0;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      if (stop == p) begin
+        stop_fatal = pair_fatal[p];
+        stop_retry = trap_pairs_i[p] && test_rec_i[p].exc_cause == EXC_DEVICE_RETRY;
       end
     end
   end
@@ -111,8 +117,8 @@ module cor_selftest_expect
     capture_t commit_view;
     commit_view = '0;
     commit_view.commit = 1'b1;
-    commit_view.trap = stop < NUM_PAIRS;
-    commit_view.fatal = flip_class && !forced_i && ecc_fatal_bit;
+    commit_view.trap = stop < NUM_PAIRS && (stop_fatal || !stop_retry);
+    commit_view.fatal = stop < NUM_PAIRS && stop_fatal;
     for (int w = 0; w < NUM_WR; w++) begin
       commit_view.gpr_we[w] = lane_commit[w] && test_rec_i[w].rd_we;
       // A higher slot that writes the same register takes the write
@@ -124,22 +130,15 @@ module cor_selftest_expect
       end
     end
     for (int k = 0; k < NUM_MAC; k++) begin
-      commit_view.acc_we[k] = lane_commit[mac_lane(k, NUM_PAIRS)] &&
-          test_rec_i[mac_lane(k, NUM_PAIRS)].acc_we;
+      int unsigned own;
+      own = mac_lane(k, NUM_PAIRS);
+      commit_view.acc_we[k] = lane_commit[own] && test_rec_i[own].acc_we;
       for (int j = 0; j < NUM_MAC; j++) begin
-        if (j != k && lane_commit[mac_lane(
-                j, NUM_PAIRS
-            )] && test_rec_i[mac_lane(
-                j, NUM_PAIRS
-            )].acc_we && test_rec_i[mac_lane(
-                j, NUM_PAIRS
-            )].acc == test_rec_i[mac_lane(
-                k, NUM_PAIRS
-            )].acc && test_rec_i[mac_lane(
-                j, NUM_PAIRS
-            )].slot > test_rec_i[mac_lane(
-                k, NUM_PAIRS
-            )].slot) begin
+        int unsigned other;
+        other = mac_lane(j, NUM_PAIRS);
+        if (j != k && lane_commit[other] && test_rec_i[other].acc_we
+            && test_rec_i[other].acc == test_rec_i[own].acc
+            && test_rec_i[other].slot > test_rec_i[own].slot) begin
           commit_view.acc_we[k] = 1'b0;
         end
       end
@@ -153,7 +152,6 @@ module cor_selftest_expect
     end
 
     expected_o = commit_view;
-    irq_ok_o   = 1'b0;
     unique case (kind_i)
       CLASS_FLIP, CLASS_FLIP_FORCED: begin
         if (ecc_err_bit) begin
@@ -166,11 +164,11 @@ module cor_selftest_expect
           expected_o = '0;
           expected_o.withhold = 1'b1;
           expected_o.cause = WH_CONTROL;
-        end else if (!ecc_fatal_bit && !forced_i) begin
+        end else if (!forced_i) begin
           expected_o = '0;
           expected_o.withhold = 1'b1;
           expected_o.cause = WH_MISMATCH;
-        end else if (!ecc_fatal_bit && !data_bit) begin
+        end else if (!data_bit) begin
           expected_o = '0;
           expected_o.withhold = 1'b1;
           expected_o.cause = WH_CONTROL;
@@ -187,7 +185,12 @@ module cor_selftest_expect
         expected_o.cause = (mismatch_set_i != '0) ? WH_MISMATCH : WH_CONTROL;
       end
       CLASS_IRQ: begin
-        irq_ok_o = at_boundary && !pos_i[0];
+        // Entering an interrupt commits nothing and reports a trap
+        if (!pos_i[0]) begin
+          expected_o = '0;
+          expected_o.irq_take = 1'b1;
+          expected_o.trap = 1'b1;
+        end
       end
       default: ;
     endcase
@@ -203,11 +206,6 @@ module cor_selftest_expect
     expected_o.data_ok = 1'b1;
     expected_o.ck_fail = flip_class;
     expected_o.mismatch = (flip_class && !ecc_err_bit && !ecc_fatal_bit) ? 4'(pick_i) : '0;
-
-    // Entering an interrupt commits nothing. It is skipped while a replay is pending.
-    expected_irq_o = '0;
-    expected_irq_o.irq_take = 1'b1;
-    expected_irq_o.data_ok = 1'b1;
   end
 
   `COR_STATIC_ASSERT(g_capture_fits, NUM_WR <= 8 && NUM_MAC <= 4 && NUM_MEM <= 2,

@@ -12,143 +12,188 @@ module cor_selftest_pattern
     parameter int unsigned NUM_LANES = 8,
     parameter int unsigned NUM_PAIRS = 4
 ) (
-    input pattern_t pattern_i,
+    input pattern_t                   pattern_i,
+    input logic     [            1:0] pair_i,
+    input logic     [NUM_PAIRS-1:0] active_i,
 
-    // Resume PC and loop registers of the commit gate. The byte offset inside a word is not read.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input word_t      arch_pc_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input loop_regs_t loop_i,
+    // Bundle PC of the resume PC, which starts a bundle in every test
+    input word_t base_pc_i,
 
     // Records for the checker
     output ck_rec_t [NUM_LANES-1:0] test_rec_o,
-    output logic    [NUM_PAIRS-1:0] active_o,
-    output logic                    stray_o,
     output logic    [NUM_PAIRS-1:0] pick_o,
     output logic    [NUM_PAIRS-1:0] trap_pairs_o,
     output logic                    forced_o,
-    output logic                    irq_class_o,
+    output logic                    stray_o,
+    output logic                    pc_flip_o,
 
-    // Verdict changes for the gate
-    output logic [NUM_PAIRS-1:0] compared_flip_o,
-    output logic [NUM_PAIRS-1:0] mismatch_set_o,
-    output logic                 ck_fail_flip_o
+    // Gate inputs while the group is in WB
+    output logic    [NUM_PAIRS-1:0] compared_flip_o,
+    output logic    [NUM_PAIRS-1:0] mismatch_set_o,
+    output logic                    ck_fail_flip_o,
+    output logic                    irq_valid_o,
+    output irq_id_t                 irq_source_o,
+    output logic                    irq_hold_o,
+    output priv_e                   priv_o,
+    output word_t                   mtvec_o,
+    output word_t                   mepc_o,
+    output loop_regs_t              loop_o
 );
 
-  localparam int unsigned OFFSET_W = $clog2(4 * NUM_SLOTS);
-
-  // Spread the seed over a whole lane record
-  function automatic logic spread_bit(word_t seed, int unsigned k);
-    return seed[k%XLEN] ^ seed[(7*k+3)%XLEN] ^ seed[(k/XLEN+11)%XLEN];
+  // Record bits that hold a PC, which the signature takes relative to the bundle PC
+  function automatic ck_rec_t pc_field();
+    ck_rec_t mask;
+    mask = '0;
+    mask.grp.bundle_pc = '1;
+    mask.grp.next_pc = '1;
+    mask.br_target = '1;
+    return mask;
   endfunction
 
-  function automatic logic [REC_W-1:0] spread(word_t seed, int unsigned amount);
-    logic [REC_W-1:0] bits;
-    for (int unsigned k = 0; k < REC_W; k++) begin
-      bits[k] = spread_bit(seed, (k + amount) % REC_W);
+  localparam logic [REC_W-1:0] PC_BITS = pc_field();
+
+  // Expand the seed over a record or a group. The last word is cut to the record's width.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [REC_W-1:0] spread(word_t seed, int unsigned lane);
+    logic [REC_WORDS*XLEN-1:0] bits;
+    for (int unsigned w = 0; w < REC_WORDS; w++) begin
+      bits[w*XLEN+:XLEN] = pattern_word(seed, w, lane);
     end
-    return bits;
+    return bits[REC_W-1:0];
   endfunction
 
   function automatic grp_t spread_group(word_t seed);
-    logic [$bits(grp_t)-1:0] bits;
-    for (int unsigned k = 0; k < $bits(grp_t); k++) begin
-      bits[k] = spread_bit(seed, k);
+    logic [REC_WORDS*XLEN-1:0] bits;
+    for (int unsigned w = 0; w < REC_WORDS; w++) begin
+      bits[w*XLEN+:XLEN] = pattern_word(seed ^ GROUP_KEY, w, GROUP_LANE);
     end
-    return bits;
+    return bits[GRP_W-1:0];
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  // Place pair p on slot p of the group that starts at the resume PC. The pairs that run past
-  // the bundle are left idle.
-  slot_t arch_slot;
-  slot_t top_slot;
-
-  assign arch_slot = slot_t'(arch_pc_i[OFFSET_W-1:2]);
+  // Words of the loop registers, trap targets and branch target
+  word_t [6:0] system;
 
   always_comb begin
-    for (int p = 0; p < NUM_PAIRS; p++) begin
-      active_o[p] = 32'(arch_slot) + 32'(p) < NUM_SLOTS;
+    for (int unsigned w = 0; w < 7; w++) begin
+      system[w] = pattern_word(pattern_i.seed ^ SYSTEM_KEY, w, SYSTEM_LANE);
     end
-    top_slot = (32'(arch_slot) + NUM_PAIRS <= NUM_SLOTS) ? slot_t'(32'(arch_slot) + NUM_PAIRS - 1)
-                                                          : slot_t'(NUM_SLOTS - 1);
   end
 
-  // Build the common group fields from the resume PC
+  // Drive the loop registers. A loop ends on the test bundle, or elsewhere, with a count of 0,
+  // 1, a small count or any count.
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_LOOPS; i++) begin
+      unique case (system[4][2*i+:2])
+        2'd0: loop_o.count[i] = '0;
+        2'd1: loop_o.count[i] = word_t'(1);
+        2'd2: loop_o.count[i] = word_t'(system[i][3:0]);
+        default: loop_o.count[i] = system[i];
+      endcase
+      loop_o.start[i] = base_pc_i + system[2+i];
+      loop_o.last[i] = base_pc_i;
+      if (!system[4][4+i]) begin
+        loop_o.last[i] = base_pc_i + {system[2+i][15:0], system[2+i][31:16]};
+      end
+    end
+  end
+
+  assign mtvec_o = base_pc_i + system[5];
+  assign mepc_o = base_pc_i + {system[5][15:0], system[4][31:16]};
+  assign priv_o = system[4][8] ? PRIV_M : PRIV_U;
+
+  // Pick the pair under test, and the pairs that trap
+  logic flip_class;
   logic flip_main;
   logic [REC_W-1:0] flip_bits;
-  grp_t group;
-  loop_step_t loop_expect;
 
   always_comb begin
-    pick_o = pattern_i.seed[NUM_PAIRS-1:0];
-    if (pick_o == '0) begin
-      pick_o[32'(pattern_i.pos)%NUM_PAIRS] = 1'b1;
-    end
-    pick_o = pick_o & active_o;
-    if (pick_o == '0) begin
-      pick_o[0] = 1'b1;
-    end
+    pick_o = NUM_PAIRS'(1) << pair_i;
     flip_main = pattern_i.seed[XLEN-1];
     flip_bits = REC_W'(1) << pattern_i.pos;
     forced_o = pattern_i.kind == CLASS_FLIP_FORCED;
-    irq_class_o = pattern_i.kind == CLASS_IRQ;
-    trap_pairs_o = (pattern_i.kind == CLASS_TRAP) ? pick_o : '0;
+    flip_class = pattern_i.kind == CLASS_FLIP || forced_o;
+    trap_pairs_o = (pattern_i.kind == CLASS_TRAP)
+        ? ((pattern_i.seed[NUM_PAIRS-1:0] | pick_o) & active_i) : '0;
+    pc_flip_o = pattern_i.kind == CLASS_RESUME_PC || (flip_class && PC_BITS[pattern_i.pos]);
   end
 
+  // Build the common group fields from the bundle PC
+  grp_t group;
+  loop_step_t loop_expect;
+  word_t branch_target;
+
+  assign branch_target = base_pc_i + system[6];
+
   always_comb begin
-    group = spread_group(pattern_i.seed ^ 32'h3c3c_a5a5);
-    group.bundle_pc = {arch_pc_i[XLEN-1:OFFSET_W], OFFSET_W'(0)};
-    group.first_slot = arch_slot;
-    if (group.last_slot < top_slot) begin
-      group.last_slot = top_slot;
+    group = spread_group(pattern_i.seed);
+    group.bundle_pc = base_pc_i;
+    group.first_slot = '0;
+    if (32'(group.last_slot) + 1 < NUM_PAIRS) begin
+      group.last_slot = slot_t'(NUM_PAIRS - 1);
+    end
+    if (32'(group.last_slot) >= NUM_SLOTS) begin
+      group.last_slot = slot_t'(NUM_SLOTS - 1);
     end
 
-    // Require every pair of a mandatory group, as steering does
+    // Require every active pair of a mandatory group, as steering does
     if (SCHEME == SCHEME_DEDICATED) begin
       group.mode = MODE_MANDATORY;
     end
     unique case (group.mode)
       MODE_OFF: group.req_pairs = '0;
-      MODE_MANDATORY: group.req_pairs = MAX_PAIRS'(active_o);
-      default: group.req_pairs = group.req_pairs & MAX_PAIRS'(active_o);
+      MODE_MANDATORY: group.req_pairs = MAX_PAIRS'(active_i);
+      default: group.req_pairs = group.req_pairs & MAX_PAIRS'(active_i);
     endcase
 
-    if (pattern_i.kind == CLASS_RESUME_PC) begin
-      {group.bundle_pc, group.first_slot} = {group.bundle_pc, group.first_slot}
-          ^ PC_FLIPS'(PC_FLIPS'(1) << pattern_i.pos);
-    end
-
-    // Carry the committed loop counts, and the count-down and next PC of a loop end
-    loop_expect = loop_step(group.bundle_pc, loop_i.count, loop_i.start, loop_i.last);
-    group.loop.count = loop_i.count;
+    // Carry the loop counts, and the count-down and next PC of a loop end
+    loop_expect = loop_step(group.bundle_pc, loop_o.count, loop_o.start, loop_o.last);
+    group.loop.count = loop_o.count;
     group.loop.counted = loop_expect.counted;
     if (group.bundle_end) begin
       group.next_pc = loop_expect.back ? loop_expect.target
                                        : group.bundle_pc + word_t'(4 * NUM_SLOTS);
+    end else begin
+      group.next_pc = base_pc_i + group.next_pc;
+    end
+
+    // Move the resume PC flips off a bundle end, where the loop check would see them first
+    if (pattern_i.kind == CLASS_RESUME_PC) begin
+      group.bundle_end = 1'b0;
+      {group.bundle_pc, group.first_slot} = {group.bundle_pc, group.first_slot}
+          ^ PC_FLIPS'(PC_FLIPS'(1) << pattern_i.pos);
     end
   end
 
-  // A first slot flipped upwards leaves pair 0 ahead of its group
-  assign stray_o = group.first_slot > arch_slot;
+  // A raised first slot leaves the active pairs below it ahead of their group
+  always_comb begin
+    stray_o = 1'b0;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      if (active_i[p] && 32'(p) < 32'(group.first_slot)) begin
+        stray_o = 1'b1;
+      end
+    end
+  end
 
-  // Lay out both records of every pair, then flip the chosen bit
+  // Lay out both records of every pair on the slot of the same number, then flip the chosen bit
   always_comb begin
     for (int p = 0; p < NUM_PAIRS; p++) begin
       ck_rec_t base;
-      base = spread(pattern_i.seed, 37 * p);
+      base = spread(pattern_i.seed, p);
       base.valid = 1'b1;
       base.op = (base.op == OP_NONE) ? OP_ADD : base.op;
-      base.slot = active_o[p] ? slot_t'(32'(arch_slot) + 32'(p)) : '0;
-      base.checked = active_o[p];
+      base.slot = active_i[p] ? slot_t'(p) : '0;
+      base.checked = active_i[p];
       base.grp = group;
+      base.br_target = branch_target;
       base.exc_valid = trap_pairs_o[p];
       base.ecc_err = 1'b0;
       base.ecc_fatal = 1'b0;
       test_rec_o[p] = base;
-      test_rec_o[p].role = active_o[p] ? ROLE_MAIN : ROLE_IDLE;
+      test_rec_o[p].role = active_i[p] ? ROLE_MAIN : ROLE_IDLE;
       test_rec_o[p+NUM_PAIRS] = base;
-      test_rec_o[p+NUM_PAIRS].role = active_o[p] ? ROLE_SHADOW : ROLE_IDLE;
-      if ((pattern_i.kind == CLASS_FLIP || forced_o) && pick_o[p]) begin
+      test_rec_o[p+NUM_PAIRS].role = active_i[p] ? ROLE_SHADOW : ROLE_IDLE;
+      if (flip_class && pick_o[p]) begin
         if (flip_main) begin
           test_rec_o[p] = test_rec_o[p] ^ flip_bits;
         end else begin
@@ -158,26 +203,27 @@ module cor_selftest_pattern
     end
   end
 
-  // Pick the verdict bit that the gate sees changed
-  logic [NUM_PAIRS-1:0] verdict_bit;
-
+  // Change one verdict bit of the pair under test, or the fast verdict
   always_comb begin
-    verdict_bit = '0;
-    verdict_bit[32'(pattern_i.pos)%NUM_PAIRS] = 1'b1;
     compared_flip_o = '0;
     mismatch_set_o = '0;
     ck_fail_flip_o = 1'b0;
     if (pattern_i.kind == CLASS_VERDICT) begin
-      if (32'(pattern_i.pos) < NUM_PAIRS) begin
-        compared_flip_o = verdict_bit;
-      end else if (32'(pattern_i.pos) < 2 * NUM_PAIRS) begin
-        mismatch_set_o = verdict_bit;
-      end else begin
-        ck_fail_flip_o = 1'b1;
-      end
+      unique case (pattern_i.pos)
+        POS_W'(0): compared_flip_o = pick_o;
+        POS_W'(1): mismatch_set_o = pick_o;
+        default: ck_fail_flip_o = 1'b1;
+      endcase
     end
   end
 
+  // Request an interrupt, held back in the second test of the class
+  assign irq_valid_o = pattern_i.kind == CLASS_IRQ;
+  assign irq_source_o = irq_id_t'(pattern_i.seed[15:10]);
+  assign irq_hold_o = pattern_i.kind == CLASS_IRQ && pattern_i.pos[0];
+
   `COR_STATIC_ASSERT(g_lanes_paired, NUM_LANES == 2 * NUM_PAIRS, "self-test: lanes must be paired")
+  `COR_STATIC_ASSERT(g_pairs_fit, NUM_PAIRS <= NUM_SLOTS && NUM_PAIRS <= 4,
+                     "self-test: every pair needs a slot of its own")
 
 endmodule

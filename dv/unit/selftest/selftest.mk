@@ -1,11 +1,22 @@
-# Checker self-test: programs with the self-test running, and its stuck-at coverage
+# Checker self-test: signature table, programs with the self-test running, and its stuck-at
+# coverage
 
 SELFTEST_VENV ?= $(BUILD_DIR)/venv
-SELFTEST_FAULTS ?= 1000
-SELFTEST_TESTS ?= 1712
+SELFTEST_FAULTS ?= 0
 SELFTEST_PATTERNS := $(BUILD_DIR)/unit/selftest/patterns.txt
+SELFTEST_REPORT := $(BUILD_DIR)/unit/selftest/coverage.txt
 
-.PHONY: selftest-top selftest-coverage
+# The unit testbench runs whole sequences, which take minutes at -O0
+UNIT_OPT_selftest := -O1
+
+.PHONY: selftest-table selftest-top selftest-coverage
+
+# Regenerate the signature table from the model and require the committed one
+selftest-table:
+	@echo "selftest: signature table against the model"
+	@python3 dv/unit/selftest/gen_signatures.py --check --jobs $(BUILD_JOBS)
+
+test-unit-selftest: selftest-table
 
 # Programs of the large build in every mode, with the self-test every 40 cycles, on the
 # harness that the large programs already run on
@@ -13,14 +24,15 @@ selftest-top: tb-harness-large $(call tests_elfs,large)
 	@echo "selftest: programs with the self-test running"
 	@dv/unit/selftest/run_programs.sh $(call tb_harness,large) $(TESTS_BUILD)/8
 
-# Patterns of the unit testbench against the checker and gate synthesized alone (outside CI)
+# Patterns of one clean round of the unit testbench against the checker and gate synthesized
+# alone (outside CI). SELFTEST_FAULTS=N samples N faults instead of the whole list.
 selftest-coverage: selftest-netlist test-unit-selftest
 	@test -x $(SELFTEST_VENV)/bin/python || { echo "coverage: no $(SELFTEST_VENV), make it with python3 -m venv $(SELFTEST_VENV) and install kyupy into it"; exit 1; }
 	@$(SELFTEST_VENV)/bin/python -c "import kyupy" || { echo "coverage: kyupy missing in $(SELFTEST_VENV)"; exit 1; }
-	@echo "coverage: writing the patterns of the unit testbench's clean sweeps"
+	@echo "coverage: writing the patterns of one clean round of the unit testbench"
 	@$(BUILD_DIR)/unit/selftest/sim +dump=$(SELFTEST_PATTERNS) > $(BUILD_DIR)/unit/selftest/dump.log 2>&1 \
 	  && grep -q "TEST PASSED" $(BUILD_DIR)/unit/selftest/dump.log \
 	  || { tail -5 $(BUILD_DIR)/unit/selftest/dump.log; echo "coverage: pattern run FAILED"; exit 1; }
 	@$(SELFTEST_VENV)/bin/python dv/unit/selftest/stuck_at.py $(SYNTH_DIR)/selftest/ck_gate.v \
 	  $(SELFTEST_PATTERNS) --platform $${PLATFORM_DIR:-$$FLOW_HOME/platforms/asap7} \
-	  --faults $(SELFTEST_FAULTS) --tests $(SELFTEST_TESTS)
+	  --faults $(SELFTEST_FAULTS) --jobs $(BUILD_JOBS) --report $(SELFTEST_REPORT)

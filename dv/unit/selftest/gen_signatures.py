@@ -1,0 +1,687 @@
+#!/usr/bin/env python3
+"""Expected self-test signatures of every build, from a model of the checker and commit gate.
+
+The model follows the specification's sections "Checker and commit gate" and "Self-test". It
+never reads the RTL or its simulation. It writes rtl/sys/cor_selftest_table_pkg.sv, or with
+--check compares the file on disk with what it would write.
+"""
+
+import argparse
+import multiprocessing
+import sys
+import time
+from pathlib import Path
+
+MASK32 = 0xFFFFFFFF
+XLEN = 32
+MAX_SLOTS = 8
+MAX_PAIRS = 4
+NUM_FIELDS = 12
+SIG_BITS = 32
+
+SEED_BASE = 0x5EEDC0DE
+LFSR_TAPS = 0x80200003
+MISR_POLY = 0x00400007
+GROUP_KEY = 0x3C3CA5A5
+SYSTEM_KEY = 0x9E3779B9
+GROUP_LANE = 5
+SYSTEM_LANE = 6
+WORD_KEYS = [0x00000000, 0xF0F00FF0, 0x3355CCAA, 0x0F1E2D3C, 0x5A5AA5A5, 0xC3C33C3C, 0x69699696,
+             0x12488421]
+
+# Operation codes, exception causes, roles, modes and withhold causes
+OP_NONE, OP_ADD = 0, 1
+OP_CSRRW, OP_CSRRS, OP_CSRRC, OP_ECALL, OP_EBREAK, OP_MRET, OP_WFI, OP_FENCE, OP_FENCE_I, \
+    OP_LPSETUP = range(60, 70)
+SERIALIZING = {OP_CSRRW, OP_CSRRS, OP_CSRRC, OP_MRET, OP_WFI, OP_FENCE, OP_FENCE_I, OP_LPSETUP}
+EXC_ILLEGAL, EXC_BREAKPOINT, EXC_ECALL_U, EXC_ECALL_M = 2, 3, 8, 11
+EXC_MACHINE_CHECK, EXC_DEVICE_RETRY = 24, 31
+MRET_WORD = 0x30200073
+IRQ_CAUSE_BASE = 16
+ROLE_IDLE, ROLE_MAIN, ROLE_SHADOW = 0, 1, 2
+MODE_OFF, MODE_OPPORTUNISTIC, MODE_MANDATORY = 0, 1, 2
+PRIV_U, PRIV_M = 0, 1
+WH_NONE, WH_MISMATCH, WH_ECC, WH_CONTROL, WH_RESUME_PC = range(5)
+
+# Pattern classes and their lengths
+CLASS_FLIP, CLASS_FLIP_FORCED, CLASS_RESUME_PC, CLASS_VERDICT, CLASS_TRAP, CLASS_IRQ, \
+    CLASS_CLEAN = range(7)
+
+# Fields of the group record and the lane record in CK, most significant first
+GROUP_FIELDS = [("bundle_pc", 32), ("first_slot", 3), ("last_slot", 3), ("next_pc", 32),
+                ("mode", 2), ("req_pairs", MAX_PAIRS), ("split", 1), ("second", 1),
+                ("bundle_end", 1), ("counted", 2), ("count", 64)]
+GROUP_W = sum(width for _, width in GROUP_FIELDS)
+RECORD_FIELDS = [("valid", 1), ("role", 2), ("slot", 3), ("checked", 1), ("grp", GROUP_W),
+                 ("op", 7), ("result", 32), ("rd", 6), ("rd_we", 1), ("acc_result", 64),
+                 ("acc", 2), ("acc_we", 1), ("ld_en", 1), ("st_en", 1), ("mem_addr", 32),
+                 ("mem_size", 2), ("st_data", 32), ("st_strb", 4), ("br_taken", 1),
+                 ("br_target", 32), ("csr_we", 1), ("csr", 12), ("csr_wdata", 32),
+                 ("exc_valid", 1), ("exc_cause", 5), ("exc_tval", 32), ("ecc_err", 1),
+                 ("ecc_fatal", 1)]
+REC_W = sum(width for _, width in RECORD_FIELDS)
+REC_WORDS = (REC_W + XLEN - 1) // XLEN
+PC_FLIPS = XLEN + 3
+CLASS_LENGTHS = [REC_W, REC_W, PC_FLIPS, 3, 16, 2, 32]
+
+# Compared fields of the checker, by mask bit
+CHECKED_FIELDS = [
+    None,
+    ("slot",),
+    ("grp",),
+    ("result",),
+    ("rd", "rd_we"),
+    ("acc_result", "acc", "acc_we"),
+    ("ld_en", "st_en"),
+    ("mem_addr", "mem_size"),
+    ("st_data", "st_strb"),
+    ("br_taken", "br_target"),
+    ("csr_we", "csr", "csr_wdata"),
+    ("exc_valid", "exc_cause", "exc_tval"),
+]
+
+# Write controls that the gate compares between main and shadow
+GATE_FIELDS = ["slot", "op", "rd", "rd_we", "acc", "acc_we", "ld_en", "st_en", "mem_addr",
+               "mem_size", "br_taken", "br_target", "csr_we", "csr", "csr_wdata", "exc_valid",
+               "exc_cause", "exc_tval", "ecc_fatal"]
+
+# Builds in the order of the table rows: (slots, dedicated)
+BUILDS = [(2, False), (4, False), (8, False), (2, True), (4, True)]
+
+
+def layout(fields):
+    """Least significant bit of every field."""
+    offsets = {}
+    low = sum(width for _, width in fields)
+    for name, width in fields:
+        low -= width
+        offsets[name] = (low, width)
+    return offsets
+
+
+GROUP_LAYOUT = layout(GROUP_FIELDS)
+RECORD_LAYOUT = layout(RECORD_FIELDS)
+
+
+def field_bits(names):
+    bits = 0
+    for name in names:
+        low, width = RECORD_LAYOUT[name]
+        bits |= ((1 << width) - 1) << low
+    return bits
+
+
+PC_BITS = field_bits(["br_target"]) | (((1 << 32) - 1) << (RECORD_LAYOUT["grp"][0] +
+                                                          GROUP_LAYOUT["bundle_pc"][0])) \
+    | (((1 << 32) - 1) << (RECORD_LAYOUT["grp"][0] + GROUP_LAYOUT["next_pc"][0]))
+
+
+RECORD_BITS = [None] * REC_W
+for _name, (_low, _width) in RECORD_LAYOUT.items():
+    for _bit in range(_width):
+        RECORD_BITS[_low + _bit] = (_name, _bit)
+
+
+def rotate_left(value, amount):
+    amount %= XLEN
+    return ((value << amount) | (value >> (XLEN - amount))) & MASK32 if amount else value
+
+
+def pattern_word(seed, word, lane):
+    return rotate_left(seed, 3 * word + 11 * lane) ^ WORD_KEYS[(word + lane) % 8]
+
+
+def lfsr_step(seed):
+    return ((seed << 1) & MASK32) | (bin(seed & LFSR_TAPS).count("1") & 1)
+
+
+def spread(seed, lane, width):
+    bits = 0
+    for word in range(REC_WORDS):
+        bits |= pattern_word(seed, word, lane) << (XLEN * word)
+    return bits & ((1 << width) - 1)
+
+
+def unpack(value, fields):
+    return {name: (value >> low) & ((1 << width) - 1) for name, (low, width) in fields.items()}
+
+
+def pack(record, fields):
+    value = 0
+    for name, (low, _) in fields.items():
+        value |= record[name] << low
+    return value
+
+
+def loop_step(bundle_pc, count, start, last):
+    """Counted loops, and whether and where the bundle branches back."""
+    counted, back, target = 0, False, 0
+    for index in range(2):
+        if not back and bundle_pc == last[index] and count[index] != 0:
+            counted |= 1 << index
+            if count[index] != 1:
+                back, target = True, start[index]
+    return counted, back, target
+
+
+class Build:
+    def __init__(self, slots, dedicated):
+        self.slots = slots
+        self.dedicated = dedicated
+        self.lanes = 2 * slots if dedicated else slots
+        self.pairs = self.lanes // 2
+        self.mem = 1 if (not dedicated and slots == 2) else 2
+        self.write_ports = slots if dedicated else self.lanes
+        self.mac = 2 if self.pairs == 1 else 4
+        self.offset_bits = (4 * slots - 1).bit_length()
+
+    def mac_lane(self, port):
+        return port if port < 2 else self.pairs + port - 2
+
+    # Pattern records
+
+    def pattern(self, kind, pos, seed, pair, base):
+        """The parts of a test group that do not depend on the healthy pairs."""
+        system = [pattern_word(seed ^ SYSTEM_KEY, word, SYSTEM_LANE) for word in range(7)]
+
+        # Loop registers, trap targets and privilege driven into the gate
+        count, start, last = [], [], []
+        for index in range(2):
+            select = (system[4] >> (2 * index)) & 3
+            count.append([0, 1, system[index] & 0xF, system[index]][select])
+            start.append((base + system[2 + index]) & MASK32)
+            if (system[4] >> (4 + index)) & 1:
+                last.append(base)
+            else:
+                turned = ((system[2 + index] & 0xFFFF) << 16) | (system[2 + index] >> 16)
+                last.append((base + turned) & MASK32)
+        flip_class = kind in (CLASS_FLIP, CLASS_FLIP_FORCED)
+        drive = {
+            "mtvec": (base + system[5]) & MASK32,
+            "mepc": (base + (((system[5] & 0xFFFF) << 16) | (system[4] >> 16))) & MASK32,
+            "priv": PRIV_M if (system[4] >> 8) & 1 else PRIV_U,
+            "loop_count": count,
+            "loop_start": start,
+            "loop_last": last,
+            "forced": kind == CLASS_FLIP_FORCED,
+            "compared_flip": (1 << pair) if kind == CLASS_VERDICT and pos == 0 else 0,
+            "mismatch_set": (1 << pair) if kind == CLASS_VERDICT and pos == 1 else 0,
+            "ck_fail_flip": kind == CLASS_VERDICT and pos > 1,
+            "irq_valid": kind == CLASS_IRQ,
+            "irq_source": (seed >> 10) & 0x3F,
+            "irq_hold": kind == CLASS_IRQ and pos & 1,
+        }
+        pc_flip = kind == CLASS_RESUME_PC or (flip_class and (PC_BITS >> pos) & 1)
+
+        # Group fields other than the required pairs
+        group = unpack(spread(seed ^ GROUP_KEY, GROUP_LANE, GROUP_W), GROUP_LAYOUT)
+        group["bundle_pc"] = base
+        group["first_slot"] = 0
+        group["last_slot"] = min(max(group["last_slot"], self.pairs - 1), self.slots - 1)
+        if self.dedicated:
+            group["mode"] = MODE_MANDATORY
+        counted, back, target = loop_step(base, count, start, last)
+        group["count"] = count[0] | (count[1] << 32)
+        group["counted"] = counted
+        if group["bundle_end"]:
+            group["next_pc"] = target if back else (base + 4 * self.slots) & MASK32
+        else:
+            group["next_pc"] = (base + group["next_pc"]) & MASK32
+        if kind == CLASS_RESUME_PC:
+            group["bundle_end"] = 0
+            joined = ((group["bundle_pc"] << 3) | group["first_slot"]) ^ (1 << pos)
+            group["bundle_pc"], group["first_slot"] = joined >> 3, joined & 7
+
+        # Lane records before the roles, and the bit that the pattern flips
+        branch_target = (base + system[6]) & MASK32
+        records = []
+        for p in range(self.pairs):
+            record = unpack(spread(seed, p, REC_W), RECORD_LAYOUT)
+            record["valid"] = 1
+            if record["op"] == OP_NONE:
+                record["op"] = OP_ADD
+            record["br_target"] = branch_target
+            record["ecc_err"] = 0
+            record["ecc_fatal"] = 0
+            records.append(record)
+        flip = None
+        if flip_class:
+            lane = pair if seed >> 31 else pair + self.pairs
+            flip = (lane, pos)
+        trap_seed = seed & ((1 << self.pairs) - 1) if kind == CLASS_TRAP else None
+        return {"drive": drive, "pc_flip": pc_flip, "group": group, "records": records,
+                "flip": flip, "trap_seed": trap_seed, "pair": pair}
+
+    def test_group(self, raw, active):
+        """Lane records of the test group for the given healthy pairs."""
+        group = dict(raw["group"])
+        if group["mode"] == MODE_OFF:
+            group["req_pairs"] = 0
+        elif group["mode"] == MODE_MANDATORY:
+            group["req_pairs"] = active
+        else:
+            group["req_pairs"] &= active
+        group_value = pack(group, GROUP_LAYOUT)
+        trap_pairs = 0
+        if raw["trap_seed"] is not None:
+            trap_pairs = (raw["trap_seed"] | (1 << raw["pair"])) & active
+
+        lanes = [None] * self.lanes
+        for p, record in enumerate(raw["records"]):
+            is_active = (active >> p) & 1
+            lane = dict(record)
+            lane["slot"] = p if is_active else 0
+            lane["checked"] = is_active
+            lane["grp"] = group
+            lane["grp_value"] = group_value
+            lane["exc_valid"] = (trap_pairs >> p) & 1
+            lane["role"] = ROLE_MAIN if is_active else ROLE_IDLE
+            lanes[p] = lane
+            lane = dict(lane)
+            lane["role"] = ROLE_SHADOW if is_active else ROLE_IDLE
+            lanes[p + self.pairs] = lane
+
+        # Flip one bit of one lane, which may fall in its copy of the group fields
+        if raw["flip"] is not None:
+            index, pos = raw["flip"]
+            lane = dict(lanes[index])
+            name, bit = RECORD_BITS[pos]
+            if name == "grp":
+                grp_value = lane["grp_value"] ^ (1 << bit)
+                lane["grp_value"] = grp_value
+                lane["grp"] = unpack(grp_value, GROUP_LAYOUT)
+            else:
+                lane[name] ^= 1 << bit
+            lanes[index] = lane
+        return lanes
+
+    # Checker
+
+    def checker(self, lanes):
+        compared = mismatch = 0
+        masks = []
+        fail = False
+        for p in range(self.pairs):
+            main, shadow = lanes[p], lanes[p + self.pairs]
+            formed = (main["valid"] and shadow["valid"] and main["role"] == ROLE_MAIN
+                      and shadow["role"] == ROLE_SHADOW)
+            claimed = (main["valid"] and main["checked"]) or (shadow["valid"] and shadow["checked"])
+            mask = 0
+            if formed or claimed:
+                compared |= 1 << p
+                if not formed or not main["checked"] or not shadow["checked"] \
+                        or main["op"] != shadow["op"]:
+                    mask |= 1
+                for bit, names in enumerate(CHECKED_FIELDS):
+                    if names is None:
+                        continue
+                    key = [("grp_value" if name == "grp" else name) for name in names]
+                    if any(main[name] != shadow[name] for name in key):
+                        mask |= 1 << bit
+            masks.append(mask)
+            if mask:
+                mismatch |= 1 << p
+                fail = True
+        for lane in lanes:
+            if lane["valid"] and lane["role"] != ROLE_IDLE and (lane["ecc_err"] or lane["ecc_fatal"]):
+                fail = True
+        return compared, mismatch, masks, fail
+
+    # Commit gate
+
+    def gate(self, lanes, compared, mismatch, ck_fail, drive, base):
+        pairs, slots = self.pairs, self.slots
+        arch_pc = base
+        grp = lanes[0]["grp"]
+        valid = [lane["valid"] for lane in lanes]
+        main = [lane["valid"] and lane["role"] == ROLE_MAIN and index < self.write_ports
+                for index, lane in enumerate(lanes)]
+        busy = [lane["valid"] and lane["role"] != ROLE_IDLE for lane in lanes]
+        group_valid = any(valid)
+
+        # Copies of the group fields and the write controls
+        valid_differs = group_valid and not all(valid)
+        grp_differs = any(lane["grp_value"] != lanes[0]["grp_value"] for lane in lanes[1:])
+        pair_differs = False
+        for p in range(pairs):
+            m, s = lanes[p], lanes[p + pairs]
+            formed = (m["valid"] and s["valid"] and m["role"] == ROLE_MAIN
+                      and s["role"] == ROLE_SHADOW and m["checked"] and s["checked"])
+            claimed = ((m["valid"] and m["checked"]) or (s["valid"] and s["checked"])
+                       or (m["valid"] and s["valid"] and m["role"] == ROLE_MAIN
+                           and s["role"] == ROLE_SHADOW))
+            is_compared = bool((compared >> p) & 1)
+            differs = bool(claimed) != is_compared
+            if is_compared:
+                differs = differs or not formed or any(m[name] != s[name] for name in GATE_FIELDS)
+            pair_differs = pair_differs or differs
+
+        ecc_err_any = any(busy[l] and lanes[l]["ecc_err"] for l in range(self.lanes))
+        ecc_flag_any = any(busy[l] and (lanes[l]["ecc_err"] or lanes[l]["ecc_fatal"])
+                           for l in range(self.lanes))
+        verdict_differs = bool(ck_fail) != (group_valid and (mismatch != 0 or ecc_flag_any))
+
+        req_main = lanes[0]["grp"]["req_pairs"]
+        req_shadow = lanes[pairs]["grp"]["req_pairs"]
+        steer_differs = req_main != req_shadow or lanes[0]["grp"]["mode"] != lanes[pairs]["grp"]["mode"]
+        pair_unchecked = ((req_main | req_shadow) & ~compared) != 0
+
+        checks_all = self.dedicated or grp["mode"] == MODE_MANDATORY
+        stray = False
+        owner = [lane["valid"] and lane["role"] == ROLE_MAIN for lane in lanes]
+        for l, lane in enumerate(lanes):
+            pair = l if l < pairs else l - pairs
+            if busy[l] and checks_all and not (grp["req_pairs"] >> pair) & 1:
+                stray = True
+            if owner[l] and (lane["slot"] < grp["first_slot"] or lane["slot"] > grp["last_slot"]):
+                stray = True
+            if owner[l] and lane["op"] == OP_NONE and not lane["exc_valid"]:
+                stray = True
+        for l in range(self.lanes):
+            for o in range(l + 1, self.lanes):
+                if owner[l] and owner[o] and lanes[l]["slot"] == lanes[o]["slot"]:
+                    stray = True
+
+        count = drive["loop_count"]
+        counted, back, target = loop_step(grp["bundle_pc"], count, drive["loop_start"],
+                                          drive["loop_last"])
+        loop_next = target if back else (grp["bundle_pc"] + 4 * slots) & MASK32
+        loop_differs = grp["count"] != (count[0] | (count[1] << 32)) or (
+            grp["bundle_end"] and (grp["counted"] != counted or grp["next_pc"] != loop_next))
+
+        control_differs = (valid_differs or grp_differs or pair_differs or verdict_differs
+                           or steer_differs or pair_unchecked or stray or loop_differs)
+        offset_mask = (1 << self.offset_bits) - 1
+        pc_match = ((grp["bundle_pc"] & offset_mask) == 0
+                    and grp["bundle_pc"] >> self.offset_bits == arch_pc >> self.offset_bits
+                    and grp["first_slot"] == (arch_pc & offset_mask) >> 2 and arch_pc & 3 == 0)
+
+        # Verdict
+        withhold, cause = False, WH_NONE
+        if group_valid:
+            if mismatch:
+                withhold, cause = True, WH_MISMATCH
+            elif ecc_err_any:
+                withhold, cause = True, WH_ECC
+            elif control_differs:
+                withhold, cause = True, WH_CONTROL
+            elif not pc_match:
+                withhold, cause = True, WH_RESUME_PC
+
+        at_boundary = arch_pc & offset_mask == 0
+        irq_take = (group_valid and not withhold and at_boundary and drive["irq_valid"]
+                    and not drive["irq_hold"])
+        irq_vector = ((((drive["mtvec"] >> self.offset_bits) + drive["irq_source"])
+                       << self.offset_bits) & MASK32)
+        commit = group_valid and not withhold and not irq_take
+
+        # Exceptions and the first slot that stops the group
+        priv_user = drive["priv"] == PRIV_U
+        exc = [main[l] and (lanes[l]["exc_valid"] or (lanes[l]["op"] == OP_MRET and priv_user))
+               for l in range(self.lanes)]
+        slot_exc = slot_fatal = slot_retry = 0
+        for l, lane in enumerate(lanes):
+            if exc[l]:
+                slot_exc |= 1 << lane["slot"]
+                if lane["exc_valid"] and lane["exc_cause"] == EXC_DEVICE_RETRY:
+                    slot_retry |= 1 << lane["slot"]
+            if busy[l] and lane["ecc_fatal"]:
+                slot_fatal |= 1 << lane["slot"]
+        slot_stop = slot_exc | slot_fatal
+        trap_slot = slot_stop & -slot_stop
+        device_retry = commit and (trap_slot & slot_retry & ~slot_fatal) != 0
+        trap = commit and slot_stop != 0 and not device_retry
+        fatal_trap = trap and (trap_slot & slot_fatal) != 0
+        trap_offset = trap_slot.bit_length() - 1 if 0 < trap_slot < (1 << slots) else 0
+
+        def clear(slot):
+            return slot_stop & ((2 << slot) - 1) == 0
+
+        keep = [main[l] and clear(lane["slot"]) for l, lane in enumerate(lanes)]
+        lane_commit = [commit and keep[l] for l in range(self.lanes)]
+        lane_trap = [exc[l] and (trap_slot >> lane["slot"]) & 1 for l, lane in enumerate(lanes)]
+
+        trap_cause = trap_tval = 0
+        if fatal_trap:
+            trap_cause = EXC_MACHINE_CHECK
+        else:
+            for l, lane in enumerate(lanes):
+                if lane_trap[l] and not lane["exc_valid"]:
+                    trap_cause |= EXC_ILLEGAL
+                    trap_tval |= MRET_WORD
+                elif lane_trap[l] and lane["exc_cause"] == EXC_ECALL_M and priv_user:
+                    trap_cause |= EXC_ECALL_U
+                elif lane_trap[l]:
+                    trap_cause |= lane["exc_cause"]
+                    trap_tval |= lane["exc_tval"]
+        trap_epc = (((grp["bundle_pc"] >> self.offset_bits) << self.offset_bits)
+                    | (trap_offset << 2))
+
+        # Committed return, serialization and branch
+        mret = serialize = branch = fence_i = False
+        branch_target = 0
+        for l, lane in enumerate(lanes):
+            if lane_commit[l]:
+                mret = mret or lane["op"] == OP_MRET
+                serialize = serialize or lane["op"] in SERIALIZING
+                fence_i = fence_i or lane["op"] == OP_FENCE_I
+                if lane["br_taken"]:
+                    branch = True
+                    branch_target |= lane["br_target"]
+
+        if irq_take:
+            next_pc = irq_vector
+        elif trap:
+            next_pc = drive["mtvec"]
+        elif device_retry:
+            next_pc = trap_epc
+        elif mret:
+            next_pc = drive["mepc"]
+        elif branch:
+            next_pc = branch_target
+        else:
+            next_pc = grp["next_pc"]
+
+        # CSR write and loop setup, the last lane winning
+        csr_waddr = csr_wdata = 0
+        loop_setup = False
+        loop_field = loop_count = 0
+        for l, lane in enumerate(lanes):
+            if lane_commit[l] and lane["csr_we"] and lane["op"] != OP_LPSETUP:
+                csr_waddr, csr_wdata = lane["csr"], lane["csr_wdata"]
+            if lane_commit[l] and lane["op"] == OP_LPSETUP:
+                loop_setup = True
+                loop_field, loop_count = lane["csr"], lane["csr_wdata"]
+
+        loop_counted = counted if (commit and grp["bundle_end"] and not trap and not branch
+                                   and not mret) else 0
+        bundle_end = grp["bundle_end"]
+        slot_valid = slot_load = 0
+        for l, lane in enumerate(lanes):
+            if lane_commit[l]:
+                slot_valid |= 1 << lane["slot"]
+                slot_load = (slot_load & ~(1 << lane["slot"])) | (lane["ld_en"] << lane["slot"])
+        return {
+            "commit_pc": grp["bundle_pc"] if commit else 0,
+            "slot_valid": slot_valid,
+            "slot_load": slot_load,
+            "withhold": withhold,
+            "cause": cause,
+            "commit": commit,
+            "trap": trap or irq_take,
+            "fatal": fatal_trap,
+            "irq_take": irq_take,
+            "trap_cause": ((1 << 31) | (IRQ_CAUSE_BASE + drive["irq_source"])) if irq_take
+            else trap_cause,
+            "trap_epc": arch_pc if irq_take else trap_epc,
+            "trap_tval": 0 if irq_take else trap_tval,
+            "csr_waddr": csr_waddr,
+            "csr_wdata": csr_wdata,
+            "mret": mret,
+            "serialize": serialize or device_retry,
+            "fence_i": fence_i,
+            "instret": sum(1 for value in lane_commit if value),
+            "loop_setup": loop_setup,
+            "loop_field": loop_field,
+            "loop_count": loop_count,
+            "loop_counted": loop_counted,
+            "bundle_done": (commit and (bundle_end or trap)) or irq_take,
+            "withhold_fast": withhold and ck_fail,
+            "btb_valid": commit and bundle_end and not trap and not device_retry,
+            "btb_pc": grp["bundle_pc"],
+            "btb_taken": branch,
+            "btb_target": branch_target,
+            "next_pc": next_pc,
+        }
+
+    # One test and the signature word it adds
+
+    def observe(self, raw, active, base):
+        lanes = self.test_group(raw, active)
+        drive = raw["drive"]
+        compared, mismatch, masks, ck_fail = self.checker(lanes)
+        compared ^= drive["compared_flip"]
+        if drive["forced"]:
+            mismatch, ck_fail = 0, False
+        else:
+            mismatch |= drive["mismatch_set"]
+            ck_fail = bool(ck_fail) != bool(drive["ck_fail_flip"])
+        out = self.gate(lanes, compared, mismatch, ck_fail, drive, base)
+
+        relative = {name: (out[name] - base) & MASK32 for name in ("trap_epc", "btb_pc", "next_pc")}
+        relative["btb_target"] = ((out["btb_target"] - base) & MASK32 if out["btb_taken"]
+                                  else out["btb_target"])
+        relative["commit_pc"] = ((out["commit_pc"] - base) & MASK32 if out["commit"]
+                                 else out["commit_pc"])
+        if raw["pc_flip"]:
+            relative = {name: 0 for name in relative}
+        flags = (int(out["btb_taken"]) | int(out["btb_valid"]) << 1 | int(out["mret"]) << 2
+                 | int(out["serialize"]) << 3 | int(out["fence_i"]) << 4
+                 | int(out["bundle_done"]) << 5 | int(out["withhold_fast"]) << 6
+                 | int(out["loop_setup"]) << 9 | int(out["commit"]) << 12)
+        mask = 0
+        for p, value in enumerate(masks):
+            mask |= value << (NUM_FIELDS * p)
+        words = [
+            out["trap_cause"],
+            relative["trap_epc"],
+            out["trap_tval"],
+            out["csr_wdata"],
+            relative["btb_pc"],
+            relative["btb_target"],
+            relative["next_pc"],
+            out["loop_count"],
+            (out["csr_waddr"] << 20) | (out["loop_field"] << 8) | (out["instret"] << 4)
+            | out["loop_counted"],
+            ((mask & 0xFFFF) << 16) | flags,
+            mask >> 16,
+            relative["commit_pc"],
+            (out["slot_load"] << 8) | out["slot_valid"],
+        ]
+        folded = 0
+        for index, word in enumerate(words):
+            folded ^= rotate_left(word, 5 * index)
+        return folded, out
+
+    def sequences(self, pair, masks, base):
+        """Signatures of the sequence of a pair, one for each set of healthy pairs."""
+        seed = SEED_BASE ^ (pair << 24)
+        signatures = dict.fromkeys(masks, 0)
+        for kind, length in enumerate(CLASS_LENGTHS):
+            for pos in range(length):
+                raw = self.pattern(kind, pos, seed, pair, base)
+                for active in masks:
+                    folded, _ = self.observe(raw, active, base)
+                    signature = signatures[active]
+                    feedback = MISR_POLY if signature >> 31 else 0
+                    signatures[active] = ((signature << 1) & MASK32) ^ feedback ^ folded
+                seed = lfsr_step(seed)
+        return signatures
+
+
+def pair_signatures(job):
+    index, pair, base = job
+    build = Build(*BUILDS[index])
+    masks = [active for active in range(1 << build.pairs) if (active >> pair) & 1]
+    return index, pair, build.sequences(pair, masks, base)
+
+
+def table(base, jobs, log):
+    """Signature of every build, pair under test and set of healthy pairs."""
+    work = [(index, pair, base) for index, (slots, dedicated) in enumerate(BUILDS)
+            for pair in range(Build(slots, dedicated).pairs)]
+    rows = [[[0] * (1 << MAX_PAIRS) for _ in range(MAX_PAIRS)] for _ in BUILDS]
+    with multiprocessing.Pool(jobs) as pool:
+        for index, pair, signatures in pool.imap_unordered(pair_signatures, work):
+            slots, dedicated = BUILDS[index]
+            log("%s %d slots, pair %d: %d sequences" % ("dedicated" if dedicated else "paired",
+                                                       slots, pair, len(signatures)))
+            for active, signature in signatures.items():
+                rows[index][pair][active] = signature
+    return rows
+
+
+def render(rows):
+    lines = [
+        "// Checker self-test signature table",
+        "",
+        "// Generated by dv/unit/selftest/gen_signatures.py from its own model of the checker and",
+        "// the commit gate. Do not edit: run the script again.",
+        "package cor_selftest_table_pkg;",
+        "",
+        "  // Rows: paired 2, 4 and 8 slots, dedicated 2 and 4 slots. Then the pair under test,",
+        "  // then the healthy pairs as a vector.",
+        "  localparam logic [31:0] SIGNATURES[5][4][16] = '{",
+    ]
+    for index, row in enumerate(rows):
+        slots, dedicated = BUILDS[index]
+        lines.append("      // %s, %d slots" % ("dedicated" if dedicated else "paired", slots))
+        lines.append("      '{")
+        for pair, values in enumerate(row):
+            words = ["32'h%04x_%04x" % (value >> 16, value & 0xFFFF) for value in values]
+            for start in range(0, len(words), 4):
+                opening = "'{" if start == 0 else "  "
+                closing = "}" + ("," if pair < len(row) - 1 else "") if start == 12 else ","
+                lines.append("          %s%s%s" % (opening, ", ".join(words[start:start + 4]),
+                                                 closing))
+        lines.append("      }%s" % ("," if index < len(rows) - 1 else ""))
+    lines += ["  };", "", "endpackage", ""]
+    return "\n".join(lines)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--out", default="rtl/sys/cor_selftest_table_pkg.sv")
+    parser.add_argument("--check", action="store_true",
+                        help="compare with the committed table instead of writing it")
+    parser.add_argument("--base", type=lambda text: int(text, 0), default=None,
+                        help="also compute every signature at this bundle PC and require the same")
+    parser.add_argument("--jobs", type=int, default=2)
+    args = parser.parse_args()
+
+    def log(message):
+        print("signatures: " + message, flush=True)
+
+    began = time.time()
+    rows = table(0x0000_1000, args.jobs, log)
+    if args.base is not None:
+        if table(args.base, args.jobs, lambda message: None) != rows:
+            sys.exit("signatures: a signature depends on the bundle PC")
+        log("the signatures do not depend on the bundle PC")
+    log("model run in %.0f s" % (time.time() - began))
+    text = render(rows)
+    out = Path(args.out)
+    if args.check:
+        if not out.exists():
+            sys.exit("signatures: %s missing" % out)
+        if out.read_text() != text:
+            sys.exit("signatures: %s differs from the model, run %s" % (out, sys.argv[0]))
+        log("%s matches the model" % out)
+        return 0
+    out.write_text(text)
+    log("wrote %s" % out)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
