@@ -291,11 +291,11 @@ Block                Instance           Contains
                                         (``u_irq``), safety events and the trace
 ==================== ================== ============================================================
 
-Inside the self-test, ``u_test_group`` builds the test records and verdict changes of the
-current pattern, with the lane layout taken from the resume PC and the loop state from the
-committed loop registers. ``u_expect`` derives the expected outcome from the pattern alone, and
-``u_readback`` captures the gate outputs and checks the WB records. The self-test's registers
-stay in ``u_selftest`` itself.
+Inside the self-test, ``u_test_group`` builds the test records, the gate inputs and the
+verdict changes of the current pattern. ``u_expect`` derives the expected value of the directly
+compared outputs from the pattern alone, ``u_readback`` captures those outputs and checks the WB
+records, and ``u_signature`` compacts the other outputs. The self-test's registers stay in
+``u_selftest`` itself.
 
 Latencies
 ~~~~~~~~~
@@ -1563,14 +1563,17 @@ guide.
 While it is on, the self-test counts the cycles since its last test ended. When the count
 reaches ``ST_PERIOD`` it asks D for a test group, and D issues nothing until the test group has
 been placed. The test group carries no operation. It is placed in the first cycle in which RR
-to WB hold no group and fetch has started, so the resume PC cannot move under it and no group
-follows it down the pipeline. In that
-cycle the self-test drives the lane record of every lane at the checker's inputs. In the next
-cycle the group is in WB, and the self-test drives the gate's verdict inputs (the compared and
-mismatch vectors and the fast verdict), its interrupt inputs, the privilege level, ``mtvec``
-and ``mepc``. The gate's outputs of that cycle are captured and compared one cycle later with
-the outcome that the pattern predicts. The boot address and fetch enable of the gate are not
-driven, because the gate reads them only before fetch starts.
+to WB hold no group, fetch has started, the resume PC starts a bundle and the gate has no
+replay pending, so the resume PC cannot move under it, no group follows it down the pipeline,
+and its outcome depends on the pattern alone. When the pipeline has drained but the resume PC
+lies inside a bundle or a replay is pending, the request lets D issue again from the next cycle
+until the pipeline next drains. In the cycle of placement the self-test drives the lane record
+of every lane at the checker's inputs. In the next cycle the group is in WB, and the self-test
+drives the gate's verdict inputs (the compared and mismatch vectors and the fast verdict), its
+interrupt inputs, the privilege level, ``mtvec``, ``mepc`` and the hardware-loop registers, and
+holds its debug halt request and EBREAK enable low, so a halt waits for the next group. The
+boot address and fetch enable of the gate are not driven, because the gate reads them only
+before fetch starts.
 
 The test group is marked while it is in WB. The marker is triplicated. It keeps the gate's
 resume PC and replay state as they were, and the core clears every write enable, the commit,
@@ -1578,118 +1581,138 @@ withhold and trap reports, the checker's verdict and the safety events of that c
 group therefore reaches no storage and no counter. The bypass and stall logic see the test
 group in WB, but no group behind it can take its values.
 
-Each test costs issue cycles. D waits from the request until the youngest group has left WB,
-which takes six cycles when every stage holds a group, fewer when the pipeline has bubbles and
-more behind a divide that waits in EX2. With a test every 40 cycles, the directed programs of
-``make selftest-top`` took 1.1 to 6.7 cycles more per test than without the self-test, in every
-mode (``ecc_meet`` left out, because its timed bit flip lands on other bundles). The cycle-count rules hold with the
-self-test off only.
+Every output of the checker and the gate is read in the WB cycle and registered there, so the
+self-test adds no logic behind the gate's own paths. In the next cycle two kinds of check are
+made:
+
+- Direct compare. The GPR, accumulator, store and CSR write enables, the commit, the withhold
+  and its cause, the trap, the machine check, the interrupt entry, the checker's mismatch
+  vector and fast verdict are compared with the outcome that the pattern predicts. So is a data
+  check: every pair that is not idle was compared, the checker's WB record of every lane and the
+  store data and strobes equal the pattern (results and accumulator results in their SECDED
+  encoding), and the codeword and register number at every GPR and accumulator write port equal
+  those of the lane behind the port. The resume PC must still be the one the test was placed at.
+- Signature. The trap cause, EPC and value, the CSR write address and data, the BTB update, the
+  retired-operation count, the next resume PC, the return, serialization, FENCE.I, bundle-done,
+  fast-withhold and debug-entry flags, the loop setup and count-down outputs, the fields of the
+  commit record that the core reads (its bundle PC and each slot's valid and load bits), the
+  copy-error flags and the checker's field masks are folded into a 32-bit word and compacted
+  in a MISR with the polynomial x^32 + x^22 + x^2 + x + 1. The PC-valued words are taken
+  relative to the test group's bundle PC, so the signature does not depend on where the program
+  runs. A test that flips a PC bit leaves those words out.
+
+Sequences
+^^^^^^^^^
+
+The self-test runs one sequence per healthy pair, in turn. A sequence starts with the signature
+cleared and the LFSR at ``0x5EEDC0DE`` with the pair number in bits 25:24, applies the patterns
+of the table below in order, and ends by comparing the signature with a constant. The
+constants are a table in the RTL with one entry per build, pair under test and set of healthy
+pairs. ``dv/unit/selftest/gen_signatures.py`` computes it from its own model of the patterns,
+the checker and the gate, as described here, and ``make selftest-table`` (part of
+``make test``) regenerates it and fails if it differs from the committed one.
+
+The sequence of a pair marked faulty is skipped, and its lanes are idle in the other sequences,
+so a re-paired core goes on testing its healthy pairs. When the faulty-pair vector changes, the
+current sequence restarts with the new set, and nothing is counted. With no healthy pair the
+self-test requests no test.
+
+A failed check, direct or signature, clears the signature and runs the same sequence again from
+its start, and the rerun is counted in ``ST_STATUS``. Only a failure in the rerun is a self-test
+failure. It clears bit 0 of ``ST_STATUS``, counts in ``CNT_SELFTEST_FAIL``, records syndrome
+cause 7 and raises ``fault_fatal_o``, and the self-test then moves to the next pair. A single
+upset in the self-test's own flops, or in a flop that it observes, therefore costs a rerun and
+never a fatal fault. The control and pattern registers are triplicated as well.
 
 Patterns
 ^^^^^^^^
 
-Every test applies one pattern, and the patterns run in the order of the table, then start
-again. One round takes 956 + 2P tests, where P is the number of pairs (964 in the large
-build). The lane records of a pattern are built from
-a 32-bit LFSR (polynomial x^32 + x^22 + x^2 + x + 1, ``0x5EEDC0DE`` after reset) that steps
-after every test. Every lane carries the same group fields, which hold the bundle PC and first
-slot of the resume PC. Pair ``p`` sits on the slot ``p`` places after the first slot, with both
-lanes valid, checked and of the main and shadow role. A pair that would run past the end of the
-bundle is idle in both lanes and is not compared. This happens when the resume PC lies inside
-a bundle. The last slot is no lower than that of the highest pair. Off mode requires no pair,
-mandatory mode (always used in the dedicated scheme) requires every pair that is not idle, and
-opportunistic mode requires a random subset of them. The loop counts are those of the
-committed loop registers, and the counted loops and, at a bundle end, the next resume PC are
-those that the loop registers give for the bundle PC. A test group therefore meets the gate's
-lane-layout and loop rules, and the gate applies them to test groups as to any other group.
-The ECC flags and the exception flag are clear, and every other field comes from the LFSR. A
-pattern that flips a bit flips it in the pairs whose LFSR bit is set (bit ``p`` for pair
-``p``, idle pairs left out, at least one pair),
-in the main lane when LFSR bit 31 is set and in the shadow lane otherwise.
+Every test applies one pattern. The lane records are built from the 32-bit LFSR (polynomial
+x^32 + x^22 + x^2 + x + 1), which steps after every test. Every lane carries the same group
+fields, which hold the bundle PC of the resume PC and first slot 0. Pair ``p`` sits on a slot
+above that of pair ``p - 1``, with gaps where the bundle has more slots than pairs, and both
+its lanes are valid, checked and of the main and shadow role. A faulty pair is idle in both
+lanes and is not compared. The last slot is no lower than that of the highest pair. Off mode
+requires no pair, mandatory mode (always used in the dedicated scheme) requires every healthy
+pair, and opportunistic mode requires a random subset of them. The loop registers that the
+self-test drives end a loop on the test bundle or elsewhere, with counts of 0, 1, small or
+random, and the group carries the loop state and next resume PC that they give. Branch targets,
+the next resume PC, ``mtvec``, ``mepc`` and the loop addresses are the bundle PC plus a random
+offset. The ECC flags and the exception flag are clear, the privilege level is random, and
+every other field comes from the LFSR.
 
 =========================== ========== ========================================================
 Class                       Patterns   Stimulus and expected outcome
 =========================== ========== ========================================================
-record flip (0)             455        One bit of the 455-bit lane record, one pattern per bit.
-                                       The flipped pairs mismatch and the group is withheld for
-                                       a mismatch. A flipped ECC flag withholds the group for
-                                       ECC, and a flipped uncorrectable flag commits the slots
-                                       ahead of the first flipped pair and raises a machine
-                                       check.
-record flip, verdict        455        The same flips with the mismatch vector and the fast
-forced clean (1)                       verdict forced to zero at the gate. A flip in a field
-                                       that the gate compares, or in the group fields, is
-                                       withheld for the write controls. A flip in the result,
-                                       accumulator result, or store data and strobes commits.
-                                       An ECC flag withholds for ECC,
-                                       and an uncorrectable flag for the write controls.
-resume PC (2)               35         One bit of the bundle PC or the first slot flipped in
-                                       every record. Withheld for the resume PC, or for the
-                                       write controls when the first slot is raised above a
-                                       pair's slot.
-verdict (3)                 2P + 1     A compared bit flipped, a mismatch bit set, or the fast
-                                       verdict flipped, on clean records. A flipped compared
-                                       bit or fast verdict is withheld for the write controls,
-                                       and a set mismatch bit for a mismatch.
-trap (4)                    4          The exception flag set in both lanes of the flipped
-                                       pairs. Commits the slots ahead of the first of them and
-                                       traps.
-interrupt (5)               2          An interrupt request, and the same request held. The
-                                       first is entered when the resume PC starts a bundle and
-                                       no replay is pending, and commits otherwise. The second
-                                       commits.
-clean (6)                   4          No change. Commits.
+record flip (0)             455        One bit of the 455-bit lane record of the pair under
+                                       test flipped in its main lane, one pattern per bit. The
+                                       pair mismatches and the group is withheld for a
+                                       mismatch. A flipped ECC flag withholds the group for
+                                       ECC, and a flipped uncorrectable flag for the write
+                                       controls.
+record flip, verdict        455        The same flips in the shadow lane, with the mismatch
+forced clean (1)                       vector and the fast verdict forced to zero at the gate.
+                                       A flip in a field that the gate compares, or in the
+                                       group fields, is withheld for the write controls. A flip
+                                       in the result, accumulator result, or store data and
+                                       strobes commits. An ECC flag withholds for ECC, and an
+                                       uncorrectable flag for the write controls.
+resume PC (2)               35 + 32    One bit of the bundle PC or the first slot flipped in
+                                       every record, on a group that does not end its bundle.
+                                       Withheld for the resume PC, or for the write controls
+                                       when the first slot is raised above a pair's slot. Then
+                                       32 groups built around a random bundle PC, withheld for
+                                       the resume PC, whose PC words the signature takes
+                                       relative to that bundle PC.
+verdict (3)                 3          The compared bit of the pair under test flipped, its
+                                       mismatch bit set, or the fast verdict flipped, on clean
+                                       records. A flipped compared bit or fast verdict is
+                                       withheld for the write controls, and a set mismatch bit
+                                       for a mismatch.
+trap (4)                    16         The exception flag set in both lanes of the pair under
+                                       test and of a random set of other pairs. Commits the
+                                       slots ahead of the first of them and traps, or resumes
+                                       at that slot for a device retry.
+interrupt (5)               2          An interrupt request, entered in place of the group, and
+                                       the same request held, which commits.
+clean (6)                   32         No change. Commits.
 =========================== ========== ========================================================
 
-A committing pattern writes every GPR and accumulator whose lane commits and whose record has
-its write enable set, and every store and CSR write likewise. The compare covers the GPR,
-accumulator, store and CSR write enables, the commit, withhold and its cause, the trap, the
-machine check, the interrupt entry, the checker's mismatch vector and fast verdict, and a data
-check. The data check requires every pair that is not idle to have been compared, the
-checker's WB record of every lane and the store data and strobes of the memory lanes to equal
-the pattern (results and accumulator results in their SECDED encoding), and the codeword and
-register number at every GPR and accumulator write port to equal those of the lane behind the
-port.
+A sequence is 1,030 tests in every build. A committing pattern writes every GPR and
+accumulator whose lane commits and whose record has its write enable set, except where a
+higher slot writes the same register, and every store and CSR write likewise. A slot raises an
+exception when its exception flag is set, or when it holds MRET in user mode. A group built
+around a random bundle PC that happens to equal the resume PC (one chance in 2^27 per such
+test) commits, misses the signature and costs a rerun.
 
-A test whose outcome differs clears bit 0 of ``ST_STATUS``, counts in ``CNT_SELFTEST_FAIL``,
-records syndrome cause 7 and raises ``fault_fatal_o``. The core goes on running, and the later
-tests go on as well.
+A failure is reported in the syndrome's PC field as the class in bits 18:16, the pair in bits
+13:12 and the position in bits 8:0 of the failing test. Bit 15 is set when the direct compares
+of the sequence passed and the signature missed, and the class and position are then those of
+the last test.
+
+Cost
+^^^^
+
+Each test costs issue cycles. D waits from the request until the youngest group has left WB,
+which takes six cycles when every stage holds a group, fewer when the pipeline has bubbles and
+more behind a divide that waits in EX2. A request that finds the resume PC inside a bundle
+waits for the next drain. With a test every 40 cycles, the directed programs of
+``make selftest-top`` took the cycles per test given in the README (``ecc_meet`` left out,
+because its timed bit flip lands on other bundles). The cycle-count rules hold with the
+self-test off only.
 
 Coverage
 ^^^^^^^^
 
 The patterns must reach 95 % stuck-at coverage of the synthesized checker and commit-gate
-netlist. ``make selftest-coverage`` measures it outside CI with kyupy 0.0.5 and numba 0.68.1,
-which you install with pip into a virtual environment at ``build/venv``. It synthesizes the
-checker and the gate of the large build alone, takes the test groups that the unit testbench
-applies in its first clean sweep (1,712 groups, the interrupt patterns left out), and simulates
-a random sample of stuck-at faults over three cycles from the reset state: fetch start, the
-test group in CK and the test group in WB. A fault is detected when an output that the
-self-test compares differs from the fault-free run. These outputs are the gate's GPR and
-accumulator write ports, store commits, CSR write enable, trap, machine check, commit,
-withhold and its cause and interrupt entry, and the checker's compared and mismatch vectors,
-fast verdict and WB records. Faults sit on every line of the gate-level model, in which each
-cell is split into simple gates, at 0 and at 1. The lines behind unused cell outputs (the carry
-of a full adder that nothing reads) are left out.
-
-================================ ===============================================================
-Figure                           Value
-================================ ===============================================================
-netlist                          16,115 cells, 3,627 registers
-fault sites                      354,882 faults on 177,441 lines, 23,904 faults of unused
-                                 outputs left out
-sample                           1,000 faults, seed 1
-stuck-at coverage                64.0 % (640 of 1,000), plus or minus 3.0 % at 95 % confidence,
-                                 60.0 % with the faults of unused outputs counted as undetected
-target                           95 %, missed
-================================ ===============================================================
-
-The first version of the self-test read the gate's outputs only. Its coverage run was not
-completed. The second version, measured above, also compares the checker's WB records with the
-pattern. The gate's other outputs are not read by the self-test: the trap cause, EPC and value,
-the CSR write address and data, the return and serialization flags, the retired-operation
-count, the BTB update and the next resume PC, which the test group keeps out of the resume PC
-registers. Their logic is most of what stays undetected.
+netlist. ``make selftest-coverage`` measures it outside CI with kyupy, which you install with
+pip into a virtual environment at ``build/venv``. It synthesizes the checker and the gate of
+the large build alone, takes the test groups of one clean round of the unit testbench (four
+sequences at resume PC ``0x1000``), and simulates stuck-at faults over three cycles from the
+reset state: fetch start, the test group in CK and the test group in WB. A fault is detected
+when an output that the self-test reads, or the resume PC that the gate loads, differs from
+the fault-free run. The results and the undetected faults are listed in the self-test
+coverage guide.
 
 Resets
 ------

@@ -159,6 +159,7 @@ module cor_selftest
   capture_t capture_d, capture_q;
   capture_t expected_d, expected_q;
   logic [SIG_W-1:0] signature;
+  word_t base_q;
 
   // Decode the register access
   logic [8:0] offset;
@@ -271,6 +272,7 @@ module cor_selftest
   word_t pattern_mtvec;
   word_t pattern_mepc;
   loop_regs_t pattern_loop;
+  word_t pattern_pc;
 
   cor_selftest_pattern #(
       .NUM_SLOTS(NUM_SLOTS),
@@ -282,6 +284,7 @@ module cor_selftest
       .pair_i         (pair_q),
       .active_i       (healthy_q),
       .base_pc_i      (base_pc),
+      .pattern_pc_o   (pattern_pc),
       .test_rec_o     (test_rec),
       .pick_o         (pick),
       .trap_pairs_o   (trap_pairs),
@@ -442,7 +445,7 @@ module cor_selftest
 
   assign signature_expected = SIGNATURES[TABLE_ROW][pair_q][MAX_PAIRS'(healthy_q)];
   assign last_test = pattern_q.kind == CLASS_CLEAN && 32'(pattern_q.pos) == NUM_CLEAN - 1;
-  assign direct_ok = capture_q == expected_q;
+  assign direct_ok = capture_q == expected_q && arch_pc_i == base_q;
   assign changed = (~faulty_pairs_i & ALL_PAIRS) != healthy_q;
   assign failed = check_q && !changed && (!direct_ok || (last_test && !signature_ok));
   assign restart = check_q && (changed || failed || last_test);
@@ -534,7 +537,7 @@ module cor_selftest
       .observed_i (observed),
       .step_i     (advance),
       .clear_i    (restart || !ctrl_q),
-      .base_pc_i  (base_pc),
+      .base_pc_i  (pattern_pc),
       .pc_flip_i  (pc_flip),
       .expected_i (signature_expected),
       .signature_o(signature),
@@ -599,14 +602,19 @@ module cor_selftest
       .err_o (copy_err[1])
   );
 
+  // Keep the resume PC of the test, which must not move until the check
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       capture_q  <= '0;
       expected_q <= '0;
+      base_q     <= '0;
     end else begin
       capture_q <= capture_d;
       if (test_wb_q) begin
         expected_q <= expected_d;
+      end
+      if (fire) begin
+        base_q <= base_pc;
       end
     end
   end

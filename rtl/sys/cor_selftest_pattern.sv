@@ -19,6 +19,9 @@ module cor_selftest_pattern
     // Bundle PC of the resume PC, which starts a bundle in every test
     input word_t base_pc_i,
 
+    // Bundle PC that the records and the PC words of the signature are taken from
+    output word_t pattern_pc_o,
+
     // Records for the checker
     output ck_rec_t [NUM_LANES-1:0] test_rec_o,
     output logic    [NUM_PAIRS-1:0] pick_o,
@@ -72,13 +75,24 @@ module cor_selftest_pattern
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Words of the loop registers, trap targets and branch target
-  word_t [6:0] system;
+  localparam int unsigned OFFSET_W = $clog2(4 * NUM_SLOTS);
+  localparam int unsigned SPARE_SLOTS = NUM_SLOTS - NUM_PAIRS;
+
+  word_t [8:0] system;
+  logic sweep;
+  word_t base;
 
   always_comb begin
-    for (int unsigned w = 0; w < 7; w++) begin
+    for (int unsigned w = 0; w < 9; w++) begin
       system[w] = pattern_word(pattern_i.seed ^ SYSTEM_KEY, w, SYSTEM_LANE);
     end
   end
+
+  // Take the records from a random bundle PC in the last tests of the resume PC class, where
+  // the group is withheld anyway, so that the gate's PC logic sees more than one bundle PC
+  assign sweep = pattern_i.kind == CLASS_RESUME_PC && 32'(pattern_i.pos) >= PC_FLIPS;
+  assign base = sweep ? {system[8][XLEN-1:OFFSET_W], OFFSET_W'(0)} : base_pc_i;
+  assign pattern_pc_o = base;
 
   // Drive the loop registers. A loop ends on the test bundle, or elsewhere, with a count of 0,
   // 1, a small count or any count.
@@ -90,16 +104,16 @@ module cor_selftest_pattern
         2'd2: loop_o.count[i] = word_t'(system[i][3:0]);
         default: loop_o.count[i] = system[i];
       endcase
-      loop_o.start[i] = base_pc_i + system[2+i];
-      loop_o.last[i] = base_pc_i;
+      loop_o.start[i] = base + system[2+i];
+      loop_o.last[i] = base;
       if (!system[4][4+i]) begin
-        loop_o.last[i] = base_pc_i + {system[2+i][15:0], system[2+i][31:16]};
+        loop_o.last[i] = base + {system[2+i][15:0], system[2+i][31:16]};
       end
     end
   end
 
-  assign mtvec_o = base_pc_i + system[5];
-  assign mepc_o = base_pc_i + {system[5][15:0], system[4][31:16]};
+  assign mtvec_o = base + system[5];
+  assign mepc_o = base + {system[5][15:0], system[4][31:16]};
   assign priv_o = system[4][8] ? PRIV_M : PRIV_U;
 
   // Pick the pair under test, and the pairs that trap
@@ -109,13 +123,28 @@ module cor_selftest_pattern
 
   always_comb begin
     pick_o = NUM_PAIRS'(1) << pair_i;
-    flip_main = pattern_i.seed[XLEN-1];
+    flip_main = pattern_i.kind == CLASS_FLIP;
     flip_bits = REC_W'(1) << pattern_i.pos;
     forced_o = pattern_i.kind == CLASS_FLIP_FORCED;
     flip_class = pattern_i.kind == CLASS_FLIP || forced_o;
     trap_pairs_o = (pattern_i.kind == CLASS_TRAP)
         ? ((pattern_i.seed[NUM_PAIRS-1:0] | pick_o) & active_i) : '0;
-    pc_flip_o = pattern_i.kind == CLASS_RESUME_PC || (flip_class && PC_BITS[pattern_i.pos]);
+    pc_flip_o = (pattern_i.kind == CLASS_RESUME_PC && !sweep)
+        || (flip_class && PC_BITS[pattern_i.pos]);
+  end
+
+  // Place the pairs on rising slots, with gaps where the bundle has slots to spare
+  slot_t [NUM_PAIRS-1:0] place;
+
+  always_comb begin
+    int unsigned gap;
+    gap = 0;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      if (system[7][p] && gap < SPARE_SLOTS) begin
+        gap++;
+      end
+      place[p] = slot_t'(32'(p) + gap);
+    end
   end
 
   // Build the common group fields from the bundle PC
@@ -123,14 +152,14 @@ module cor_selftest_pattern
   loop_step_t loop_expect;
   word_t branch_target;
 
-  assign branch_target = base_pc_i + system[6];
+  assign branch_target = base + system[6];
 
   always_comb begin
     group = spread_group(pattern_i.seed);
-    group.bundle_pc = base_pc_i;
+    group.bundle_pc = base;
     group.first_slot = '0;
-    if (32'(group.last_slot) + 1 < NUM_PAIRS) begin
-      group.last_slot = slot_t'(NUM_PAIRS - 1);
+    if (group.last_slot < place[NUM_PAIRS-1]) begin
+      group.last_slot = place[NUM_PAIRS-1];
     end
     if (32'(group.last_slot) >= NUM_SLOTS) begin
       group.last_slot = slot_t'(NUM_SLOTS - 1);
@@ -154,11 +183,11 @@ module cor_selftest_pattern
       group.next_pc = loop_expect.back ? loop_expect.target
                                        : group.bundle_pc + word_t'(4 * NUM_SLOTS);
     end else begin
-      group.next_pc = base_pc_i + group.next_pc;
+      group.next_pc = base + group.next_pc;
     end
 
     // Move the resume PC flips off a bundle end, where the loop check would see them first
-    if (pattern_i.kind == CLASS_RESUME_PC) begin
+    if (pattern_i.kind == CLASS_RESUME_PC && !sweep) begin
       group.bundle_end = 1'b0;
       {group.bundle_pc, group.first_slot} = {group.bundle_pc, group.first_slot}
           ^ PC_FLIPS'(PC_FLIPS'(1) << pattern_i.pos);
@@ -169,20 +198,20 @@ module cor_selftest_pattern
   always_comb begin
     stray_o = 1'b0;
     for (int p = 0; p < NUM_PAIRS; p++) begin
-      if (active_i[p] && 32'(p) < 32'(group.first_slot)) begin
+      if (active_i[p] && place[p] < group.first_slot) begin
         stray_o = 1'b1;
       end
     end
   end
 
-  // Lay out both records of every pair on the slot of the same number, then flip the chosen bit
+  // Lay out both records of every pair, then flip the chosen bit
   always_comb begin
     for (int p = 0; p < NUM_PAIRS; p++) begin
       ck_rec_t base;
       base = spread(pattern_i.seed, p);
       base.valid = 1'b1;
       base.op = (base.op == OP_NONE) ? OP_ADD : base.op;
-      base.slot = active_i[p] ? slot_t'(p) : '0;
+      base.slot = active_i[p] ? place[p] : '0;
       base.checked = active_i[p];
       base.grp = group;
       base.br_target = branch_target;

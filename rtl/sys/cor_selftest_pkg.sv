@@ -10,6 +10,7 @@ package cor_selftest_pkg;
   localparam int unsigned GRP_W = $bits(grp_t);
 
   // Tests per class in one sequence
+  localparam int unsigned NUM_SWEEP = 32;
   localparam int unsigned NUM_VERDICT = 3;
   localparam int unsigned NUM_TRAP = 16;
   localparam int unsigned NUM_IRQ = 2;
@@ -123,7 +124,7 @@ package cor_selftest_pkg;
   function automatic int unsigned class_length(class_e kind);
     unique case (kind)
       CLASS_FLIP, CLASS_FLIP_FORCED: return REC_W;
-      CLASS_RESUME_PC: return PC_FLIPS;
+      CLASS_RESUME_PC: return PC_FLIPS + NUM_SWEEP;
       CLASS_VERDICT: return NUM_VERDICT;
       CLASS_TRAP: return NUM_TRAP;
       CLASS_IRQ: return NUM_IRQ;

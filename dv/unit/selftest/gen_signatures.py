@@ -62,7 +62,8 @@ RECORD_FIELDS = [("valid", 1), ("role", 2), ("slot", 3), ("checked", 1), ("grp",
 REC_W = sum(width for _, width in RECORD_FIELDS)
 REC_WORDS = (REC_W + XLEN - 1) // XLEN
 PC_FLIPS = XLEN + 3
-CLASS_LENGTHS = [REC_W, REC_W, PC_FLIPS, 3, 16, 2, 32]
+NUM_SWEEP = 32
+CLASS_LENGTHS = [REC_W, REC_W, PC_FLIPS + NUM_SWEEP, 3, 16, 2, 32]
 
 # Compared fields of the checker, by mask bit
 CHECKED_FIELDS = [
@@ -182,7 +183,12 @@ class Build:
 
     def pattern(self, kind, pos, seed, pair, base):
         """The parts of a test group that do not depend on the healthy pairs."""
-        system = [pattern_word(seed ^ SYSTEM_KEY, word, SYSTEM_LANE) for word in range(7)]
+        system = [pattern_word(seed ^ SYSTEM_KEY, word, SYSTEM_LANE) for word in range(9)]
+
+        # The last tests of the resume PC class take a random bundle PC
+        sweep = kind == CLASS_RESUME_PC and pos >= PC_FLIPS
+        if sweep:
+            base = system[8] & ~((1 << self.offset_bits) - 1)
 
         # Loop registers, trap targets and privilege driven into the gate
         count, start, last = [], [], []
@@ -211,13 +217,20 @@ class Build:
             "irq_source": (seed >> 10) & 0x3F,
             "irq_hold": kind == CLASS_IRQ and pos & 1,
         }
-        pc_flip = kind == CLASS_RESUME_PC or (flip_class and (PC_BITS >> pos) & 1)
+        pc_flip = (kind == CLASS_RESUME_PC and not sweep) or (flip_class and (PC_BITS >> pos) & 1)
+
+        # Rising slots, with gaps where the bundle has slots to spare
+        place, gap = [], 0
+        for p in range(self.pairs):
+            if (system[7] >> p) & 1 and gap < self.slots - self.pairs:
+                gap += 1
+            place.append(p + gap)
 
         # Group fields other than the required pairs
         group = unpack(spread(seed ^ GROUP_KEY, GROUP_LANE, GROUP_W), GROUP_LAYOUT)
         group["bundle_pc"] = base
         group["first_slot"] = 0
-        group["last_slot"] = min(max(group["last_slot"], self.pairs - 1), self.slots - 1)
+        group["last_slot"] = min(max(group["last_slot"], place[-1]), self.slots - 1)
         if self.dedicated:
             group["mode"] = MODE_MANDATORY
         counted, back, target = loop_step(base, count, start, last)
@@ -227,7 +240,7 @@ class Build:
             group["next_pc"] = target if back else (base + 4 * self.slots) & MASK32
         else:
             group["next_pc"] = (base + group["next_pc"]) & MASK32
-        if kind == CLASS_RESUME_PC:
+        if kind == CLASS_RESUME_PC and not sweep:
             group["bundle_end"] = 0
             joined = ((group["bundle_pc"] << 3) | group["first_slot"]) ^ (1 << pos)
             group["bundle_pc"], group["first_slot"] = joined >> 3, joined & 7
@@ -246,11 +259,11 @@ class Build:
             records.append(record)
         flip = None
         if flip_class:
-            lane = pair if seed >> 31 else pair + self.pairs
+            lane = pair if kind == CLASS_FLIP else pair + self.pairs
             flip = (lane, pos)
         trap_seed = seed & ((1 << self.pairs) - 1) if kind == CLASS_TRAP else None
         return {"drive": drive, "pc_flip": pc_flip, "group": group, "records": records,
-                "flip": flip, "trap_seed": trap_seed, "pair": pair}
+                "flip": flip, "trap_seed": trap_seed, "pair": pair, "place": place, "base": base}
 
     def test_group(self, raw, active):
         """Lane records of the test group for the given healthy pairs."""
@@ -270,7 +283,7 @@ class Build:
         for p, record in enumerate(raw["records"]):
             is_active = (active >> p) & 1
             lane = dict(record)
-            lane["slot"] = p if is_active else 0
+            lane["slot"] = raw["place"][p] if is_active else 0
             lane["checked"] = is_active
             lane["grp"] = group
             lane["grp_value"] = group_value
@@ -536,8 +549,9 @@ class Build:
 
     # One test and the signature word it adds
 
-    def observe(self, raw, active, base):
+    def observe(self, raw, active, resume_pc):
         lanes = self.test_group(raw, active)
+        base = raw["base"]
         drive = raw["drive"]
         compared, mismatch, masks, ck_fail = self.checker(lanes)
         compared ^= drive["compared_flip"]
@@ -546,7 +560,7 @@ class Build:
         else:
             mismatch |= drive["mismatch_set"]
             ck_fail = bool(ck_fail) != bool(drive["ck_fail_flip"])
-        out = self.gate(lanes, compared, mismatch, ck_fail, drive, base)
+        out = self.gate(lanes, compared, mismatch, ck_fail, drive, resume_pc)
 
         relative = {name: (out[name] - base) & MASK32 for name in ("trap_epc", "btb_pc", "next_pc")}
         relative["btb_target"] = ((out["btb_target"] - base) & MASK32 if out["btb_taken"]

@@ -2,6 +2,7 @@
 """Stuck-at coverage of the checker and commit gate under the self-test patterns."""
 
 import argparse
+import multiprocessing
 import gzip
 import random
 import re
@@ -22,19 +23,13 @@ LIBERTY = [
     "asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz",
 ]
 
-# Ports the self-test reads back in the test group
-OBSERVED = ["gpr_wr_o", "acc_wr_o", "commit_st_o", "csr_we_o", "trap_o", "fatal_o", "commit_valid_o",
-            "withhold_o", "withhold_cause_o", "irq_take_o", "compared_o", "mismatch_o", "ck_fail_o",
-            "wb_o"]
-
-# Registers the self-test reads directly, the store data that only the gate takes
-OBSERVED_REGISTERS = ["u_checker.st_data_q[", "u_checker.st_strb_q["]
+# Outputs that the self-test does not read: the bypass views repeat the WB records, and the
+# pending replay only holds a test back
+UNOBSERVED = {"wb_fwd_o", "wb_acc_fwd_o", "replay_pending_o"}
 
 # Gate inputs in the order of the testbench's "gate" lines
 GATE_FIELDS = ["arch_pc", "compared_i", "mismatch_i", "ck_fail_i", "irq_valid_i", "irq_source_i",
-               "irq_enable_i", "irq_hold_i", "priv_i", "mtvec_i", "mepc_i"]
-
-CLASS_IRQ = 5
+               "irq_enable_i", "irq_hold_i", "priv_i", "mtvec_i", "mepc_i", "loop_i"]
 
 
 def log(message):
@@ -198,29 +193,102 @@ def read_patterns(path):
             ck = int(words[1], 16)
         elif words[0] == "gate":
             fields = dict(zip(GATE_FIELDS, (int(word, 16) for word in words[2:])))
+            if len(fields) != len(GATE_FIELDS) or ck is None:
+                sys.exit("coverage: cannot parse %r" % line)
             tests.append((int(words[1]), ck, fields))
     return tests
 
 
-def bits_of(value, width):
-    return [(value >> bit) & 1 for bit in range(width)]
+class FaultSim:
+    """The netlist over three frames from reset (fetch start, test group in CK, test group in WB)
+    with every pattern of a set in parallel."""
+
+    def __init__(self, circuit, text, tests, observed_ports, pc_registers):
+        self.circuit = circuit
+        self.sims = len(tests)
+        self.io_count = len(circuit.io_nodes)
+        ports = {}
+        for index, node in enumerate(circuit.io_nodes):
+            match = re.match(r"(\w+)(?:\[(\d+)\])?$", node.name)
+            ports.setdefault(match.group(1), {})[int(match.group(2) or 0)] = index
+        inputs = re.findall(r"^\s*input\s+(?:\[\d+:\d+\]\s*)?(\w+)\s*;", text, re.M)
+
+        def frame(values):
+            vector = np.zeros((self.io_count, self.sims), dtype=np.uint8)
+            for name in inputs:
+                for bit, loc in ports[name].items():
+                    vector[loc] = [(value >> bit) & 1 for value in values(name)]
+            return np.packbits(vector, axis=-1, bitorder="little")
+
+        def common(name, test):
+            if name == "boot_addr_i":
+                return test[2]["arch_pc"]
+            if name in ("fetch_enable_i", "rst_ni"):
+                return 1
+            return None
+
+        def start_value(name, test):
+            value = common(name, test)
+            return 0 if value is None else value
+
+        def ck_value(name, test):
+            value = common(name, test)
+            return test[1] if name == "ck_i" else 0 if value is None else value
+
+        def wb_value(name, test):
+            value = common(name, test)
+            if value is not None:
+                return value
+            if name == "test_i":
+                return 1
+            return test[2].get(name, 0)
+
+        self.frames = [frame(lambda name, f=f: [f(name, test) for test in tests])
+                       for f in (start_value, ck_value, wb_value)]
+        self.observed = [ports[name][bit] for name in observed_ports for bit in sorted(ports[name])]
+        self.pc_registers = pc_registers
+        self.sim = LogicSim(circuit, sims=self.sims, m=2)
+
+    def run(self, fault_line=-1, fault_model=0):
+        """Observed outputs in the WB frame, and the PC registers that the WB frame loads."""
+        sim = self.sim
+        sim.s[0] = 0
+        sim.s[0, self.io_count:, 0] = 255
+        for index, vector in enumerate(self.frames):
+            sim.s[0, :self.io_count, 0] = vector
+            sim.s_to_c()
+            sim.c_prop(fault_line=fault_line, fault_model=fault_model)
+            sim.c_to_s()
+            if index < len(self.frames) - 1:
+                sim.s_ppo_to_ppi()
+        return np.concatenate([sim.s[1, self.observed, 0], sim.s[1, self.pc_registers, 0]])
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("netlist")
-    parser.add_argument("patterns")
-    parser.add_argument("--platform", required=True)
-    parser.add_argument("--faults", type=int, default=4000, help="sampled faults, 0 for all")
-    parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--tests", type=int, default=0, help="first test groups only, 0 for all")
-    parser.add_argument("--target", type=float, default=95.0)
-    parser.add_argument("--debug", action="store_true")
-    args = parser.parse_args()
+def simulate(arguments):
+    """Detected faults of one share of the list, first on a sample of the patterns."""
+    netlist, platform, patterns, faults, share, jobs = arguments
+    text = Path(netlist).read_text()
+    circuit, _ = load(text, platform)
+    tests = read_patterns(patterns)
+    observed_ports, pc_registers = observation(circuit, text)
+    stride = max(1, len(tests) // 256)
+    quick = FaultSim(circuit, text, tests[::stride], observed_ports, pc_registers)
+    full = FaultSim(circuit, text, tests, observed_ports, pc_registers)
+    quick_good = quick.run()
+    full_good = full.run()
+    detected = []
+    began = time.time()
+    mine = faults[share::jobs]
+    for count, (line, model) in enumerate(mine, 1):
+        found = np.any(quick.run(line, model) != quick_good) or np.any(full.run(line, model) != full_good)
+        detected.append(bool(found))
+        if share == 0 and count % 1000 == 0:
+            log("%d of %d faults in this share, %.0f s" % (count, len(mine), time.time() - began))
+    return share, detected
 
-    text = Path(args.netlist).read_text()
-    log("reading %s" % args.netlist)
-    library = techlib(text, args.platform)
+
+def load(text, platform):
+    library = techlib(text, platform)
     circuit = verilog.parse(text, tlib=library)
     circuit.resolve_tlib_cells(library)
 
@@ -239,113 +307,132 @@ def main():
     for node in list(circuit.nodes):
         if node.circuit is not None and node not in keep and all(line is None for line in node.outs):
             circuit.remove_dangling_nodes(node, keep=keep)
-    dead_lines = all_lines - len(circuit.lines)
-    log("%d nodes, %d lines" % (len(circuit.nodes), len(circuit.lines)))
+    return circuit, all_lines - len(circuit.lines)
 
-    tests = [test for test in read_patterns(args.patterns) if test[0] != CLASS_IRQ]
-    if args.tests:
-        tests = tests[:args.tests]
+
+def observation(circuit, text):
+    """Observed output ports, and the state positions of the gate's resume PC registers."""
+    outputs = re.findall(r"^\s*output\s+(?:\[\d+:\d+\]\s*)?(\w+)\s*;", text, re.M)
+    observed = [name for name in outputs if name not in UNOBSERVED]
+    s_nodes = circuit.s_nodes
+    pc_registers = [index for index in range(len(circuit.io_nodes), len(s_nodes))
+                    if s_nodes[index].name.startswith("u_gate.pc_q[")]
+    if not pc_registers:
+        sys.exit("coverage: no resume PC registers u_gate.pc_q in the netlist")
+    return observed, pc_registers
+
+
+def base_name(name):
+    """Signal or register name without its bit and copy indices."""
+    name = re.sub(r"\\", "", name).split("~")[0]
+    name = re.sub(r"(\[[0-9]+\]|\.[0-9]+)+$", "", name)
+    return re.sub(r"_reg$", "", name)
+
+
+def group_of(circuit, line, io_nodes):
+    """Outputs and registers that a fault site reaches first, which name its group."""
+    reached = set()
+    seen = set()
+    stack = [line.reader]
+    while stack and len(seen) < 20000:
+        node = stack.pop()
+        if node is None or node.index in seen:
+            continue
+        seen.add(node.index)
+        if node.index in io_nodes:
+            reached.add(base_name(node.name))
+            continue
+        if "dff" in node.kind.lower():
+            reached.add("register " + base_name(node.name))
+            continue
+        stack.extend(out.reader for out in node.outs if out is not None)
+    if not reached:
+        return "reaches no output"
+    names = sorted(reached)
+    return ", ".join(names[:2]) + (" and %d more" % (len(names) - 2) if len(names) > 2 else "")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("netlist")
+    parser.add_argument("patterns")
+    parser.add_argument("--platform", required=True)
+    parser.add_argument("--faults", type=int, default=0, help="sampled faults, 0 for all")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--target", type=float, default=95.0)
+    parser.add_argument("--report", default=None)
+    args = parser.parse_args()
+
+    text = Path(args.netlist).read_text()
+    log("reading %s" % args.netlist)
+    circuit, dead_lines = load(text, args.platform)
+    log("%d nodes, %d lines" % (len(circuit.nodes), len(circuit.lines)))
+    tests = read_patterns(args.patterns)
     if not tests:
         sys.exit("coverage: no patterns in %s" % args.patterns)
-    log("%d test groups (interrupt patterns left out)" % len(tests))
-    sims = len(tests)
+    observed_ports, pc_registers = observation(circuit, text)
+    log("%d test groups, %d observed output ports and %d resume PC registers" %
+        (len(tests), len(observed_ports), len(pc_registers)))
 
-    # Frames: reset state, start from the resume PC, test group in CK, test group in WB
-    ports = {}
-    for index, node in enumerate(circuit.io_nodes):
-        match = re.match(r"(\w+)(?:\[(\d+)\])?$", node.name)
-        ports.setdefault(match.group(1), {})[int(match.group(2) or 0)] = index
-    inputs = re.findall(r"^\s*input\s+(?:\[\d+:\d+\]\s*)?(\w+)\s*;", text, re.M)
-    for name in OBSERVED + ["ck_i", "boot_addr_i", "test_i"]:
-        if name not in ports:
-            sys.exit("coverage: port %s not in the netlist" % name)
-
-    def frame(values):
-        vector = np.zeros((len(circuit.io_nodes), sims), dtype=np.uint8)
-        for name in inputs:
-            for bit, loc in ports[name].items():
-                vector[loc] = [(value >> bit) & 1 for value in values(name)]
-        return vector
-
-    start = frame(lambda name: [test[2]["arch_pc"] if name == "boot_addr_i" else
-                                1 if name in ("fetch_enable_i", "rst_ni") else 0 for test in tests])
-    in_ck = frame(lambda name: [test[1] if name == "ck_i" else
-                                test[2]["arch_pc"] if name == "boot_addr_i" else
-                                1 if name in ("fetch_enable_i", "rst_ni") else 0 for test in tests])
-
-    def gate_value(name, test):
-        if name in ("boot_addr_i",):
-            return test[2]["arch_pc"]
-        if name in ("fetch_enable_i", "rst_ni", "test_i"):
-            return 1
-        return test[2].get(name, 0)
-
-    in_wb = frame(lambda name: [gate_value(name, test) for test in tests])
-
-    sim = LogicSim(circuit, sims=sims, m=2)
-    io_count = len(circuit.io_nodes)
-    observed = [ports[name][bit] for name in OBSERVED for bit in sorted(ports[name])]
-    s_nodes = circuit.s_nodes
-    observed_registers = [index for index in range(io_count, len(s_nodes))
-                          if any(s_nodes[index].name.startswith(prefix) for prefix in OBSERVED_REGISTERS)]
-    # The wrapper reads the store data only through the gate's commit record, which it leaves
-    # open, so synthesis may remove those registers
-    log("%d store data registers read directly" % len(observed_registers))
-
-    # Every register starts from its reset value, zero. The ASAP7 flops keep the inverted value.
-    def run(fault_line=-1, fault_model=0):
-        sim.s[0] = 0
-        sim.s[0, io_count:, 0] = 255
-        for vector in (start, in_ck, in_wb):
-            sim.s[0, :io_count, 0] = np.packbits(vector, axis=-1, bitorder="little")
-            sim.s_to_c()
-            sim.c_prop(fault_line=fault_line, fault_model=fault_model)
-            sim.c_to_s()
-            if vector is not in_wb:
-                sim.s_ppo_to_ppi()
-        return np.concatenate([sim.s[1, observed, 0], sim.s[0, observed_registers, 0]])
-
-    good = run()
-    unpacked = np.unpackbits(good, axis=-1, bitorder="little")[:, :sims]
-    offset = {}
-    for name in OBSERVED:
-        offset[name] = sum(len(ports[other]) for other in OBSERVED[:OBSERVED.index(name)])
-    withhold = unpacked[offset["withhold_o"]]
-    commit = unpacked[offset["commit_valid_o"]]
-    log("fault-free run: %d withheld, %d committed" % (withhold.sum(), commit.sum()))
-    if args.debug:
-        log("inputs " + " ".join(inputs))
-        for name in OBSERVED:
-            if len(ports[name]) <= 8:
-                rows = [unpacked[offset[name] + k] for k in range(len(ports[name]))]
-                print(name, [int("".join(str(row[t]) for row in reversed(rows)), 2) for t in range(12)])
-        print("kinds", [test[0] for test in tests[:12]])
-    if withhold.sum() == 0 or commit.sum() == 0:
+    # The fault-free run must reach both outcomes
+    check = FaultSim(circuit, text, tests, ["withhold_o", "commit_valid_o"], pc_registers)
+    good = np.unpackbits(check.run(), axis=-1, bitorder="little")[:, :len(tests)]
+    log("fault-free run: %d withheld, %d committed" % (good[0].sum(), good[1].sum()))
+    if good[0].sum() == 0 or good[1].sum() == 0:
         sys.exit("coverage: the fault-free run does not reach both outcomes, so the model is wrong")
 
-    # Fault sites: every line driven by a simulated operation, stuck at 0 and at 1
-    lines = sorted(set(int(op[1]) for op in sim.ops))
+    # Both faults on every line that a simulated operation drives
+    lines = sorted(set(int(op[1]) for op in check.sim.ops))
     faults = [(line, model) for line in lines for model in (0, 1)]
     sample = faults
     if args.faults and args.faults < len(faults):
         sample = random.Random(args.seed).sample(faults, args.faults)
-    live_share = len(lines) / (len(lines) + dead_lines)
-    log("%d stuck-at faults on %d lines, simulating %d. %d faults on %d lines of unused cell "
-        "outputs are left out" % (len(faults), len(lines), len(sample), 2 * dead_lines, dead_lines))
+    log("%d stuck-at faults on %d lines, simulating %s. %d faults on %d lines of unused cell "
+        "outputs are left out" % (len(faults), len(lines),
+                                  "all" if sample is faults else "%d" % len(sample),
+                                  2 * dead_lines, dead_lines))
 
-    detected = 0
     began = time.time()
-    for count, (line, model) in enumerate(sample, 1):
-        if np.any(run(line, model) != good):
-            detected += 1
-        if count % 500 == 0:
-            log("%d of %d faults, %d detected, %.0f s" % (count, len(sample), detected, time.time() - began))
+    work = [(args.netlist, args.platform, args.patterns, sample, share, args.jobs)
+            for share in range(args.jobs)]
+    detected = [False] * len(sample)
+    with multiprocessing.Pool(args.jobs) as pool:
+        for share, results in pool.imap_unordered(simulate, work):
+            for offset, found in enumerate(results):
+                detected[share + offset * args.jobs] = found
+    log("simulated in %.0f s" % (time.time() - began))
 
-    share = 100.0 * detected / len(sample)
-    margin = 1.96 * (share * (100.0 - share) / len(sample)) ** 0.5
-    log("stuck-at coverage %.1f %% (%d of %d sampled faults, +/- %.1f %% at 95 %% confidence), "
-        "target %.0f %%" % (share, detected, len(sample), margin, args.target))
-    log("counting the faults of unused cell outputs as undetected: %.1f %%" % (share * live_share))
+    hits = sum(detected)
+    share = 100.0 * hits / len(sample)
+    summary = ["netlist %s" % args.netlist, "patterns %d" % len(tests),
+               "faults %d on %d lines, %d faults of unused outputs left out" %
+               (len(faults), len(lines), 2 * dead_lines)]
+    if sample is faults:
+        summary.append("stuck-at coverage %.2f %% (%d of %d faults, whole list)" %
+                       (share, hits, len(sample)))
+    else:
+        margin = 1.96 * (share * (100.0 - share) / len(sample)) ** 0.5
+        summary.append("stuck-at coverage %.2f %% (%d of %d sampled faults, seed %d, +/- %.2f %% "
+                       "at 95 %% confidence)" % (share, hits, len(sample), args.seed, margin))
+    summary.append("target %.0f %%, %s" % (args.target, "met" if share >= args.target else "missed"))
+
+    # Group the undetected faults by unit and signal of their cell
+    groups = {}
+    io_nodes = set(node.index for node in circuit.io_nodes)
+    for (line, model), found in zip(sample, detected):
+        if found:
+            continue
+        key = group_of(circuit, circuit.lines[line], io_nodes)
+        groups.setdefault(key, [0, 0])[model] += 1
+    summary.append("undetected faults by the outputs and registers they reach first "
+                   "(stuck at 0, stuck at 1):")
+    for key, counts in sorted(groups.items(), key=lambda item: -sum(item[1])):
+        summary.append("  %s: %d %d" % (key, counts[0], counts[1]))
+    for line in summary:
+        log(line)
+    if args.report:
+        Path(args.report).write_text("\n".join(summary) + "\n")
     return 0 if share >= args.target else 1
 
 

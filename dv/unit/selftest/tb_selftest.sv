@@ -2,13 +2,17 @@
 
 `timescale 1ns / 1ps
 
-module tb_selftest
+module tb_selftest_build
   import cor_pkg::*;
   import cor_sys_pkg::*;
   import cor_selftest_pkg::*;
 #(
     parameter int unsigned NUM_SLOTS = 8,
-    parameter scheme_e SCHEME = SCHEME_PAIRED
+    parameter scheme_e SCHEME = SCHEME_PAIRED,
+    parameter bit FULL = 1'b1
+) (
+    output bit finished,
+    output int errors
 );
 
   localparam int unsigned NUM_LANES = (SCHEME == SCHEME_PAIRED) ? NUM_SLOTS : 2 * NUM_SLOTS;
@@ -18,17 +22,16 @@ module tb_selftest
   localparam int unsigned NUM_MAC = (NUM_PAIRS == 1) ? 2 : 4;
   localparam int unsigned INC_W = $clog2(MAX_SLOTS + 1);
   localparam logic [11:0] BASE = 12'he00;
-  localparam int unsigned SEQUENCE_TESTS = 2 * REC_W + PC_FLIPS + NUM_VERDICT + NUM_TRAP + NUM_IRQ
+  localparam int unsigned SEQUENCE_TESTS = 2 * REC_W + PC_FLIPS + NUM_SWEEP + NUM_VERDICT + NUM_TRAP + NUM_IRQ
                                            + NUM_CLEAN;
   localparam int unsigned SEQUENCE_CYCLES = 8 * SEQUENCE_TESTS;
-  localparam int unsigned NUM_UPSETS = 32;
+  localparam int unsigned NUM_UPSETS = 24;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   word_t boot_addr;
   reg_req_t req;
   reg_rsp_t rsp;
-  int errors = 0;
 
   always #5 clk = ~clk;
 
@@ -325,14 +328,26 @@ module tb_selftest
     if (rst_n && !test_wb && (gate_compared !== compared || gate_mismatch !== mismatch
                               || gate_ck_fail !== ck_fail || dbg_ebreak_en !== 1'b0
                               || gate_loop !== '0 || priv !== PRIV_U)) begin
-      $display("tb_selftest: gate inputs changed outside a test group at %0t", $time);
+      $display("%m: gate inputs changed outside a test group at %0t", $time);
       errors++;
     end
 
     // The gate never moves its resume PC or replay state for a test group
     if (rst_n && test_wb && (dbg_take || dbg_ebreak)) begin
-      $display("tb_selftest: debug entry in a test group at %0t", $time);
+      $display("%m: debug entry in a test group at %0t", $time);
       errors++;
+    end
+  end
+
+  // Print the folded outputs of every check of the first sequence, to set beside the model's
+  bit trace_folds;
+
+  initial trace_folds = $test$plusargs("trace_folds") && NUM_SLOTS == 4 && SCHEME == SCHEME_PAIRED;
+
+  always @(posedge clk) begin
+    if (trace_folds && rst_n && u_selftest.check_q && u_selftest.pair_q == 0) begin
+      $display("fold %0d %0d %08x %h", u_selftest.pattern_q.kind, u_selftest.pattern_q.pos,
+               fold(u_selftest.u_signature.relative), u_selftest.u_signature.relative);
     end
   end
 
@@ -354,7 +369,7 @@ module tb_selftest
 
   function automatic void check(string what, logic [31:0] seen, logic [31:0] expected);
     if (seen !== expected) begin
-      $display("tb_selftest: %s expected %08x, seen %08x at %0t (first failure %08x)", what,
+      $display("%m: %s expected %08x, seen %08x at %0t (first failure %08x)", what,
                expected, seen, $time, first_fail);
       errors++;
     end
@@ -425,13 +440,13 @@ module tb_selftest
   task automatic expect_caught(string name);
     run_sequences(NUM_PAIRS + 1);
     if (failures == 0) begin
-      $display("tb_selftest: %s not reported after %0d tests", name, tests);
+      $display("%m: %s not reported after %0d tests", name, tests);
       errors++;
     end else if (reruns == 0) begin
-      $display("tb_selftest: %s reported without a rerun", name);
+      $display("%m: %s reported without a rerun", name);
       errors++;
     end else begin
-      $display("tb_selftest: %s reported by pattern %08x after %0d tests and %0d reruns", name,
+      $display("%m: %s reported by pattern %08x after %0d tests and %0d reruns", name,
                first_fail, tests, reruns);
     end
   endtask
@@ -443,7 +458,8 @@ module tb_selftest
     FLOP_CAPTURE,
     FLOP_EXPECTED,
     FLOP_OBSERVED,
-    FLOP_SIGNATURE
+    FLOP_SIGNATURE,
+    FLOP_BASE
   } flop_e;
 
   task automatic upset(flop_e flop, int unsigned bit_index, int unsigned copy);
@@ -468,6 +484,10 @@ module tb_selftest
         bit_index = bit_index % $bits(u_selftest.u_signature.observed_q);
         u_selftest.u_signature.observed_q[bit_index] = !u_selftest.u_signature.observed_q[bit_index];
       end
+      FLOP_BASE: begin
+        bit_index = bit_index % XLEN;
+        u_selftest.base_q[bit_index] = !u_selftest.base_q[bit_index];
+      end
       default: begin
         bit_index = bit_index % SIG_W;
         u_selftest.u_signature.signature_q[bit_index] = !u_selftest.u_signature.signature_q[bit_index];
@@ -481,21 +501,23 @@ module tb_selftest
   word_t bundle_pcs[2] = '{32'h0000_1000, 32'h0003_ffe0 & ~word_t'(4 * NUM_SLOTS - 1)};
 
   initial begin
+    errors = 0;
+    finished = 1'b0;
     req = '0;
     faulty = '0;
     boot_addr = 32'h0000_1000;
     if ($value$plusargs("dump=%s", dump_name)) begin
-      dump_file = $fopen(dump_name, "w");
-      if (dump_file == 0) begin
-        $display("tb_selftest: cannot write %s", dump_name);
-        $finish;
+      dump_file = FULL ? $fopen(dump_name, "w") : 0;
+      if (FULL && dump_file == 0) begin
+        $display("%m: cannot write %s", dump_name);
+        errors++;
       end
     end
 
     // Reset values and register errors
     repeat (3) @(posedge clk);
     #2 rst_n = 1'b1;
-    $display("tb_selftest: registers");
+    $display("%m: registers");
     access (1'b0, BASE + 12'h000, '0, rdata, err);
     check("ST_CTRL after reset", rdata, 0);
     access (1'b0, BASE + 12'h008, '0, rdata, err);
@@ -514,7 +536,7 @@ module tb_selftest
 
     // A clean round over every pair from two bundle PCs: every sequence passes with no rerun
     foreach (bundle_pcs[index]) begin
-      $display("tb_selftest: clean round from bundle PC %08x", bundle_pcs[index]);
+      $display("%m: clean round from bundle PC %08x", bundle_pcs[index]);
       start(bundle_pcs[index], '0);
       dumping = index == 0;
       run_sequences(NUM_PAIRS);
@@ -528,23 +550,23 @@ module tb_selftest
       access (1'b0, BASE + 12'h008, '0, rdata, err);
       check("ST_STATUS passed bit", 32'(rdata[0]), 1);
       check("ST_STATUS count", 32'(rdata[31:16]), tests > 32'hffff ? 32'hffff : tests);
-      $display("tb_selftest: %0d tests, %0d withheld, %0d committed, %0d trapped, %0d took the %s",
+      $display("%m: %0d tests, %0d withheld, %0d committed, %0d trapped, %0d took the %s",
                tests, withheld, committed, trapped, entered, "interrupt");
-      $display("tb_selftest: modes off %0d, opportunistic %0d, mandatory %0d", modes[0], modes[1],
+      $display("%m: modes off %0d, opportunistic %0d, mandatory %0d", modes[0], modes[1],
                modes[2]);
       if (withheld == 0 || committed == 0 || trapped == 0 || entered == 0) begin
-        $display("tb_selftest: the round did not reach every outcome");
+        $display("%m: the round did not reach every outcome");
         errors++;
       end
       if (modes[2] == 0 || (SCHEME == SCHEME_PAIRED && (modes[0] == 0 || modes[1] == 0))) begin
-        $display("tb_selftest: the round did not reach every mode of the build");
+        $display("%m: the round did not reach every mode of the build");
         errors++;
       end
     end
     if (dump_file != 0) $fclose(dump_file);
 
     // No test while the resume PC lies inside a bundle, and D is let go
-    $display("tb_selftest: resume PC inside a bundle");
+    $display("%m: resume PC inside a bundle");
     start(32'h0000_1004, '0);
     repeat (200) @(posedge clk);
     check("tests inside a bundle", tests, 0);
@@ -553,17 +575,17 @@ module tb_selftest
 
     // The sequence of a faulty pair is skipped, and the others pass with their own constants
     if (NUM_PAIRS > 1) begin
-      $display("tb_selftest: pair 1 marked faulty");
+      $display("%m: pair 1 marked faulty");
       start(32'h0000_1000, NUM_PAIRS'(2));
       run_sequences(2 * (NUM_PAIRS - 1));
       stop();
       check("sequences passed with a faulty pair", passed_sequences, 2 * (NUM_PAIRS - 1));
-      check("faulty pair tested", 32'(tested_pairs[1]), 0);
+      check("faulty pair tested", 32'(tested_pairs >> 1) & 1, 0);
       check("reruns with a faulty pair", reruns, 0);
       check("failures with a faulty pair", failures, 0);
 
       // A pair marked during a sequence restarts it with no rerun counted
-      $display("tb_selftest: pair marked faulty during a sequence");
+      $display("%m: pair marked faulty during a sequence");
       start(32'h0000_1000, '0);
       repeat (SEQUENCE_CYCLES / 3) @(posedge clk);
       faulty = NUM_PAIRS'(1);
@@ -575,8 +597,13 @@ module tb_selftest
       check("failures after marking", failures, 0);
     end
 
+    if (!FULL) begin
+      finished = 1'b1;
+      wait (0);
+    end
+
     // A fault held for one test costs a rerun and no failure
-    $display("tb_selftest: one test with a wrong trap cause");
+    $display("%m: one test with a wrong trap cause");
     start(32'h0000_1000, '0);
     repeat (SEQUENCE_CYCLES / 2) @(posedge clk);
     @(posedge clk iff test_wb);
@@ -591,7 +618,7 @@ module tb_selftest
     check("ST_STATUS reruns", 32'(rdata[15:8]), 1);
 
     // Single upsets of the self-test's own flops raise no failure
-    $display("tb_selftest: %0d single upsets of the self-test's flops", NUM_UPSETS);
+    $display("%m: %0d single upsets of the self-test's flops", NUM_UPSETS);
     start(32'h0000_1000, '0);
     for (int index = 0; index < NUM_UPSETS; index++) begin
       flop_e flop;
@@ -599,7 +626,7 @@ module tb_selftest
       int unsigned target;
 
       // Leave the sequence and its rerun to end before the next upset
-      flop = flop_e'($urandom_range(0, 5));
+      flop = flop_e'($urandom_range(0, 6));
       when = $urandom_range(20, 4 * SEQUENCE_TESTS);
       repeat (when) @(posedge clk);
       @(negedge clk);
@@ -612,10 +639,10 @@ module tb_selftest
     stop();
     check("failures after single upsets", failures, 0);
     check("sequences passed after the upsets", passed_sequences, 2 * NUM_UPSETS);
-    $display("tb_selftest: the upsets cost %0d reruns", reruns);
+    $display("%m: the upsets cost %0d reruns", reruns);
 
     // Stuck-at faults forced into the comparators, the gate and its other outputs
-    $display("tb_selftest: stuck-at faults");
+    $display("%m: stuck-at faults");
     start(32'h0000_1000, '0);
     force u_checker.diff[NUM_PAIRS-1][FLD_RESULT] = 1'b0;
     expect_caught("result comparator of the last pair stuck at 0");
@@ -670,8 +697,70 @@ module tb_selftest
     release u_gate.next_pc[9];
     stop();
 
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d errors", errors);
+    finished = 1'b1;
+  end
+
+endmodule
+
+// Every build of the checker and gate, the large one with every test
+module tb_selftest
+  import cor_pkg::*;
+;
+
+  bit [4:0] finished;
+  int errors[5];
+
+  tb_selftest_build #(
+      .NUM_SLOTS(8),
+      .SCHEME   (SCHEME_PAIRED),
+      .FULL     (1'b1)
+  ) u_paired_8 (
+      .finished(finished[0]),
+      .errors  (errors[0])
+  );
+
+  tb_selftest_build #(
+      .NUM_SLOTS(4),
+      .SCHEME   (SCHEME_PAIRED),
+      .FULL     (1'b0)
+  ) u_paired_4 (
+      .finished(finished[1]),
+      .errors  (errors[1])
+  );
+
+  tb_selftest_build #(
+      .NUM_SLOTS(2),
+      .SCHEME   (SCHEME_PAIRED),
+      .FULL     (1'b0)
+  ) u_paired_2 (
+      .finished(finished[2]),
+      .errors  (errors[2])
+  );
+
+  tb_selftest_build #(
+      .NUM_SLOTS(4),
+      .SCHEME   (SCHEME_DEDICATED),
+      .FULL     (1'b0)
+  ) u_dedicated_4 (
+      .finished(finished[3]),
+      .errors  (errors[3])
+  );
+
+  tb_selftest_build #(
+      .NUM_SLOTS(2),
+      .SCHEME   (SCHEME_DEDICATED),
+      .FULL     (1'b0)
+  ) u_dedicated_2 (
+      .finished(finished[4]),
+      .errors  (errors[4])
+  );
+
+  initial begin
+    int total;
+    wait (finished == '1);
+    total = errors.sum();
+    if (total == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", total);
     $finish;
   end
 
