@@ -20,7 +20,7 @@ module tb_selftest_force
     if (kind == KIND_COMPARATOR) begin
       force cor_checker.diff[0][FLD_RESULT] = 1'b0;
       $display("selftest force: result comparator of pair 0 stuck at 0");
-    end else if (kind > KIND_GATE) begin
+    end else if (kind > 6) begin
       $error("selftest force: no stuck-at fault of kind %0d", kind);
     end
   end
