@@ -4,7 +4,8 @@ Design review
 The architecture was reviewed before design work by reviewers who had no part in it. They
 worked concrete cases through the plan and reported only faults they could show. A second
 review of the plan added R17 to R22, the review of the divider, reset and write-port changes
-added R23 to R27, and the protocol models added the rules listed in the specification's
+added R23 to R27, the review of the self-test observation added R28 and R29, and the
+protocol models added the rules listed in the specification's
 chapter on them. Each row gives the failing case, its severity,
 the fix now in the design (or the reason for none) and the test or run that covers it. A test
 named here runs in ``make test`` unless the row says otherwise.
@@ -173,21 +174,25 @@ named here runs in ``make test`` unless the row says otherwise.
      - divider reuse cases of the lane testbench (``dv/unit/lane``), and ``make fi-div-replay``
        (worst divide replay 7 cycles)
    * - R16
-     - Self-test groups carry no operations, so the gate's ECC, resume-PC and slot inputs are
+     - Self-test groups carry no operations, so the commit gate's ECC, resume-PC and slot inputs are
        never driven and its write enables never observed.
      - medium
-     - The self-test drives every checker and gate input and reads the gate's enables back
-       through a capture register. Its groups carry the committed loop state and a lane layout
-       that the gate's lane-layout and loop rules accept, so those rules apply to them too.
-     - ``make test-unit-selftest`` (full pattern rounds pass on the clean checker and gate, and
-       stuck-at faults forced into two comparators and four points of the gate are reported),
-       ``make selftest-top`` (thirteen programs in every mode with the self-test running,
-       ``hwloop`` among them), ``selftest_run`` in every mode (the self-test beside loads, MACs,
-       divides, stores, branches and CSR writes, with the model's results), ``selftest_stuck_compare``
-       and ``selftest_stuck_gate`` (a comparator and a gate compare of pair 0 held at 0 for the
-       whole run, found by the self-test with a count, both syndromes and a held
-       ``fault_fatal_o``) and ``make selftest-coverage`` (outside CI, target missed, see known
-       issues)
+     - The self-test drives every checker and gate input, the loop registers, privilege and trap
+       targets included, and observes every output of both. The enables, the verdict, the trap
+       and the interrupt entry are compared with the pattern's outcome, the WB records and
+       write data with the pattern, and the trap cause, EPC and value, CSR write, BTB update,
+       retired count, next resume PC and the other outputs go into a signature whose expected
+       value is a generated table.
+     - ``make test-unit-selftest`` (a clean round of every pair passes in every build and mode,
+       from two bundle PCs, and stuck values forced on a comparator, the ECC collection, the
+       resume-PC match, a control compare, a trap-cause bit, an EPC bit, a CSR-data bit, the
+       BTB update and a next-PC bit are each reported after a rerun), ``make selftest-table``
+       (the table equals the model's), ``make selftest-top`` (programs in every mode with the
+       self-test running), ``selftest_stuck_compare``, ``selftest_stuck_gate``,
+       ``selftest_stuck_cause``, ``selftest_stuck_epc``, ``selftest_stuck_csr`` and
+       ``selftest_stuck_btb`` (a net held for the whole run, found by the self-test with a
+       count, both syndromes and a held ``fault_fatal_o``), and ``make selftest-coverage``
+       (outside CI, figure in the self-test coverage guide)
    * - R17
      - A bundle reads a device FIFO. Its read has been issued when an interrupt arrives, the
        trap discards the response, and after MRET the load pops the FIFO again. One word is
@@ -329,3 +334,24 @@ named here runs in ``make test`` unless the row says otherwise.
        ``no_enable_before_reset`` of both TCMs, and the bus-domain block by
        ``nothing_taken_when_blocked`` of the AXI slave and ``a_blocked_refused`` of the
        configuration APB.
+   * - R28
+     - A stuck mismatch bit on pair 2 gets the pair marked faulty and re-paired. The next
+       self-test, checked against one constant per build, flags pair 2 and raises the fatal
+       fault after every reset.
+     - high
+     - One test sequence per pair, each with its own signature for every set of healthy pairs.
+       The sequences of faulty pairs are skipped and their lanes are idle in the others.
+     - the faulty-pair cases of ``make test-unit-selftest`` (pair 1 marked faulty before the
+       round and pair 0 during a sequence, in every build, with every other sequence passing
+       and no rerun counted)
+   * - R29
+     - One flip of the signature register, or of an observed output flop during a test group,
+       misses the expected signature and raises the fatal fault, where the same flip in
+       normal operation costs one replay.
+     - high
+     - A failed check clears the signature and reruns the sequence once. Only a second failure
+       is a self-test failure, and the first is counted in ``ST_STATUS``.
+     - the upset cases of ``make test-unit-selftest`` (single flips of the self-test's control,
+       pattern, capture, expected-value, observation, resume-PC and signature flops at random
+       times, none raising a failure, and one test with a wrong trap cause costing exactly one
+       rerun)

@@ -437,7 +437,7 @@ when a syndrome is recorded.
 Self-test registers
 ~~~~~~~~~~~~~~~~~~~
 
-The self-test registers are at ``0xE00`` to ``0xE0F`` and are reset by the core reset. A write
+The self-test registers are at ``0xE00`` to ``0xE13`` and are reset by the core reset. A write
 to a read-only register and an access to an offset that the table does not list answer
 ``PSLVERR`` with no effect. The specification's section "Self-test" gives the patterns and
 what is compared.
@@ -463,7 +463,9 @@ what is compared.
    * - ``0xE08``
      - ST_STATUS
      - RO
-     - Bit 0 the last test passed, bits 31:16 completed tests (saturating at ``0xFFFF``)
+     - Bit 0 the last check passed, bit 1 the current sequence is a rerun, bits 5:4 the pair
+       under test, bits 15:8 reruns after a failed check (saturating at ``0xFF``), bits 31:16
+       completed tests (saturating at ``0xFFFF``)
    * - ``0xE0C``
      - ST_CAPTURE
      - RO
@@ -471,6 +473,10 @@ what is compared.
        accumulator write enables, 13:12 store commits, 14 CSR write, 17:15 withhold cause,
        18 withhold, 19 commit, 20 trap, 21 machine check, 22 interrupt entry, 23 data check
        passed, 27:24 checker mismatch vector, 28 checker fast verdict
+   * - ``0xE10``
+     - ST_SIGNATURE
+     - RO
+     - Signature of the current sequence so far (cleared at the start of every sequence)
 
 Debug registers
 ~~~~~~~~~~~~~~~

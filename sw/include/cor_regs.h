@@ -55,6 +55,7 @@
 #define COR_ST_PERIOD  0xe04u
 #define COR_ST_STATUS  0xe08u
 #define COR_ST_CAPTURE 0xe0cu
+#define COR_ST_SIGNATURE 0xe10u
 
 /* Fields */
 #define COR_MODE_OFF           0u
@@ -82,6 +83,9 @@
 #define COR_ST_CTRL_ENABLE 0x1u
 
 #define COR_ST_STATUS_PASSED(status) ((status) & 0x1u)
+#define COR_ST_STATUS_RERUN(status)  (((status) >> 1) & 0x1u)
+#define COR_ST_STATUS_PAIR(status)   (((status) >> 4) & 0x3u)
+#define COR_ST_STATUS_RERUNS(status) (((status) >> 8) & 0xffu)
 #define COR_ST_STATUS_TESTS(status)  (((status) >> 16) & 0xffffu)
 
 #define COR_ST_CAPTURE_GPR_WE(cap)   ((cap) & 0xffu)

@@ -265,25 +265,29 @@ class FaultSim:
 
 
 def simulate(arguments):
-    """Detected faults of one share of the list, first on a sample of the patterns."""
-    netlist, platform, patterns, faults, share, jobs = arguments
+    """Detected faults of one share of the list. The patterns are split into interleaved chunks,
+    and a fault is dropped at the first chunk that detects it."""
+    netlist, platform, patterns, faults, share, jobs, chunks = arguments
     text = Path(netlist).read_text()
     circuit, _ = load(text, platform)
     tests = read_patterns(patterns)
     observed_ports, pc_registers = observation(circuit, text)
-    stride = max(1, len(tests) // 256)
-    quick = FaultSim(circuit, text, tests[::stride], observed_ports, pc_registers)
-    full = FaultSim(circuit, text, tests, observed_ports, pc_registers)
-    quick_good = quick.run()
-    full_good = full.run()
+    sims = [FaultSim(circuit, text, tests[index::chunks], observed_ports, pc_registers)
+            for index in range(chunks)]
+    good = [sim.run() for sim in sims]
     detected = []
     began = time.time()
     mine = faults[share::jobs]
     for count, (line, model) in enumerate(mine, 1):
-        found = np.any(quick.run(line, model) != quick_good) or np.any(full.run(line, model) != full_good)
-        detected.append(bool(found))
-        if share == 0 and count % 1000 == 0:
-            log("%d of %d faults in this share, %.0f s" % (count, len(mine), time.time() - began))
+        found = False
+        for sim, expected in zip(sims, good):
+            if np.any(sim.run(line, model) != expected):
+                found = True
+                break
+        detected.append(found)
+        if share == 0 and count % 250 == 0:
+            log("%d of %d faults in this share, %d detected, %.0f s" %
+                (count, len(mine), sum(detected), time.time() - began))
     return share, detected
 
 
@@ -360,6 +364,7 @@ def main():
     parser.add_argument("--faults", type=int, default=0, help="sampled faults, 0 for all")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--chunks", type=int, default=16, help="pattern chunks for fault dropping")
     parser.add_argument("--target", type=float, default=95.0)
     parser.add_argument("--report", default=None)
     args = parser.parse_args()
@@ -394,7 +399,7 @@ def main():
                                   2 * dead_lines, dead_lines))
 
     began = time.time()
-    work = [(args.netlist, args.platform, args.patterns, sample, share, args.jobs)
+    work = [(args.netlist, args.platform, args.patterns, sample, share, args.jobs, args.chunks)
             for share in range(args.jobs)]
     detected = [False] * len(sample)
     with multiprocessing.Pool(args.jobs) as pool:
