@@ -207,20 +207,20 @@ module cor_selftest_pattern
   // Lay out both records of every pair, then flip the chosen bit
   always_comb begin
     for (int p = 0; p < NUM_PAIRS; p++) begin
-      ck_rec_t base;
-      base = spread(pattern_i.seed, p);
-      base.valid = 1'b1;
-      base.op = (base.op == OP_NONE) ? OP_ADD : base.op;
-      base.slot = active_i[p] ? place[p] : '0;
-      base.checked = active_i[p];
-      base.grp = group;
-      base.br_target = branch_target;
-      base.exc_valid = trap_pairs_o[p];
-      base.ecc_err = 1'b0;
-      base.ecc_fatal = 1'b0;
-      test_rec_o[p] = base;
+      ck_rec_t record;
+      record = spread(pattern_i.seed, p);
+      record.valid = 1'b1;
+      record.op = (record.op == OP_NONE) ? OP_ADD : record.op;
+      record.slot = active_i[p] ? place[p] : '0;
+      record.checked = active_i[p];
+      record.grp = group;
+      record.br_target = branch_target;
+      record.exc_valid = trap_pairs_o[p];
+      record.ecc_err = 1'b0;
+      record.ecc_fatal = 1'b0;
+      test_rec_o[p] = record;
       test_rec_o[p].role = active_i[p] ? ROLE_MAIN : ROLE_IDLE;
-      test_rec_o[p+NUM_PAIRS] = base;
+      test_rec_o[p+NUM_PAIRS] = record;
       test_rec_o[p+NUM_PAIRS].role = active_i[p] ? ROLE_SHADOW : ROLE_IDLE;
       if (flip_class && pick_o[p]) begin
         if (flip_main) begin
