@@ -10,7 +10,8 @@ Measurement
 -----------
 
 You run the measurement with ``make selftest-coverage``. It is not part of CI, because it takes
-far longer than the CI budget. It needs kyupy and numba in a virtual environment:
+far longer than the CI budget. It needs kyupy and numba in a virtual environment (measured
+with kyupy 0.0.5 and numba 0.68.1):
 
 .. code-block:: sh
 

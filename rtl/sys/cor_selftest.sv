@@ -30,10 +30,10 @@ module cor_selftest
     output reg_rsp_t reg_rsp_o,
 
     // Start of fetch, the gate's resume PC and replay state, and the faulty pairs
-    input logic                 fetch_enable_i,
-    input word_t                arch_pc_i,
-    input logic                 replay_pending_i,
-    input logic [NUM_PAIRS-1:0] faulty_pairs_i,
+    input logic                  fetch_enable_i,
+    input word_t                 arch_pc_i,
+    input logic                  replay_pending_i,
+    input logic  [NUM_PAIRS-1:0] faulty_pairs_i,
 
     // Test group request to D
     output logic gap_o,
@@ -84,43 +84,43 @@ module cor_selftest
     input logic    [  NUM_MEM-1:0][3:0] wb_st_strb_i,
 
     // Gate outputs read back in the test group
-    input gpr_wr_t     [  NUM_WR-1:0] gpr_wr_i,
-    input acc_wr_t     [ NUM_MAC-1:0] acc_wr_i,
-    input logic        [ NUM_MEM-1:0] commit_st_i,
-    input logic                       csr_we_i,
-    input logic        [   CSR_W-1:0] csr_waddr_i,
-    input word_t                      csr_wdata_i,
-    input logic                       trap_i,
-    input logic        [    XLEN-1:0] trap_cause_i,
-    input word_t                      trap_epc_i,
-    input word_t                      trap_tval_i,
-    input logic                       mret_i,
-    input logic                       serialize_i,
-    input logic                       fence_i_i,
-    input logic        [   INC_W-1:0] instret_inc_i,
-    input logic                       fatal_i,
-    input logic                       commit_i,
-    input logic                       withhold_i,
-    input withhold_e                  withhold_cause_i,
-    input logic                       withhold_fast_i,
-    input logic                       irq_take_i,
-    input logic                       dbg_take_i,
-    input logic                       dbg_ebreak_i,
-    input logic                       bundle_done_i,
-    input logic                       loop_setup_i,
-    input logic        [   CSR_W-1:0] loop_setup_field_i,
-    input word_t                      loop_setup_count_i,
-    input logic        [NUM_LOOPS-1:0] loop_counted_i,
-    input logic                       btb_upd_valid_i,
-    input word_t                      btb_upd_pc_i,
-    input logic                       btb_upd_taken_i,
-    input word_t                      btb_upd_target_i,
-    input word_t                      next_pc_i,
-    input logic                       gate_copy_err_i,
+    input gpr_wr_t   [   NUM_WR-1:0] gpr_wr_i,
+    input acc_wr_t   [  NUM_MAC-1:0] acc_wr_i,
+    input logic      [  NUM_MEM-1:0] commit_st_i,
+    input logic                      csr_we_i,
+    input logic      [    CSR_W-1:0] csr_waddr_i,
+    input word_t                     csr_wdata_i,
+    input logic                      trap_i,
+    input logic      [     XLEN-1:0] trap_cause_i,
+    input word_t                     trap_epc_i,
+    input word_t                     trap_tval_i,
+    input logic                      mret_i,
+    input logic                      serialize_i,
+    input logic                      fence_i_i,
+    input logic      [    INC_W-1:0] instret_inc_i,
+    input logic                      fatal_i,
+    input logic                      commit_i,
+    input logic                      withhold_i,
+    input withhold_e                 withhold_cause_i,
+    input logic                      withhold_fast_i,
+    input logic                      irq_take_i,
+    input logic                      dbg_take_i,
+    input logic                      dbg_ebreak_i,
+    input logic                      bundle_done_i,
+    input logic                      loop_setup_i,
+    input logic      [    CSR_W-1:0] loop_setup_field_i,
+    input word_t                     loop_setup_count_i,
+    input logic      [NUM_LOOPS-1:0] loop_counted_i,
+    input logic                      btb_upd_valid_i,
+    input word_t                     btb_upd_pc_i,
+    input logic                      btb_upd_taken_i,
+    input word_t                     btb_upd_target_i,
+    input word_t                     next_pc_i,
+    input logic                      gate_copy_err_i,
 
     // Commit record. Only the fields that the rest of the core reads are observed.
     /* verilator lint_off UNUSEDSIGNAL */
-    input commit_t                    commit_rec_i,
+    input commit_t commit_rec_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Failure report
@@ -184,8 +184,7 @@ module cor_selftest
       unique case (1'b1)
         hit_ctrl: reg_rsp_o.rdata = word_t'(ctrl_q);
         hit_period: reg_rsp_o.rdata = period_q;
-        hit_status:
-        reg_rsp_o.rdata = {done_q, reruns_q, 2'd0, 2'(pair_q), 2'd0, retry_q, passed_q};
+        hit_status: reg_rsp_o.rdata = {done_q, reruns_q, 2'd0, 2'(pair_q), 2'd0, retry_q, passed_q};
         hit_capture: reg_rsp_o.rdata = capture_q;
         hit_signature: reg_rsp_o.rdata = signature;
         default: reg_rsp_o.rdata = '0;
@@ -212,10 +211,10 @@ module cor_selftest
   // Place the test group when RR to WB hold no group, so that the resume PC holds still and no
   // group follows it. The resume PC must start a bundle with no replay pending, so that the
   // outcome depends on the pattern alone. Otherwise D is let go until the pipeline drains again.
-  logic ck_empty;
-  logic drained;
-  logic ready;
-  logic fire;
+  logic  ck_empty;
+  logic  drained;
+  logic  ready;
+  logic  fire;
   word_t base_pc;
 
   always_comb begin
@@ -401,16 +400,16 @@ module cor_selftest
     for (int p = 0; p < NUM_PAIRS; p++) begin
       observed.mask[NUM_FIELDS*p+:NUM_FIELDS] = mask_i[p];
     end
-    observed.flags[0] = btb_upd_taken_i;
-    observed.flags[1] = btb_upd_valid_i;
-    observed.flags[2] = mret_i;
-    observed.flags[3] = serialize_i;
-    observed.flags[4] = fence_i_i;
-    observed.flags[5] = bundle_done_i;
-    observed.flags[6] = withhold_fast_i;
-    observed.flags[7] = dbg_ebreak_i;
-    observed.flags[8] = dbg_take_i;
-    observed.flags[9] = loop_setup_i;
+    observed.flags[0]  = btb_upd_taken_i;
+    observed.flags[1]  = btb_upd_valid_i;
+    observed.flags[2]  = mret_i;
+    observed.flags[3]  = serialize_i;
+    observed.flags[4]  = fence_i_i;
+    observed.flags[5]  = bundle_done_i;
+    observed.flags[6]  = withhold_fast_i;
+    observed.flags[7]  = dbg_ebreak_i;
+    observed.flags[8]  = dbg_take_i;
+    observed.flags[9]  = loop_setup_i;
     observed.flags[10] = ck_copy_err_i;
     observed.flags[11] = gate_copy_err_i;
     observed.flags[12] = commit_rec_i.valid;

@@ -203,8 +203,8 @@ module cor_selftest_expect
     end
 
     // The checker's own verdict, read before the gate inputs are forced
-    expected_o.data_ok = 1'b1;
-    expected_o.ck_fail = flip_class;
+    expected_o.data_ok  = 1'b1;
+    expected_o.ck_fail  = flip_class;
     expected_o.mismatch = (flip_class && !ecc_err_bit && !ecc_fatal_bit) ? 4'(pick_i) : '0;
   end
 

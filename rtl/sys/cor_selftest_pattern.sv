@@ -12,8 +12,8 @@ module cor_selftest_pattern
     parameter int unsigned NUM_LANES = 8,
     parameter int unsigned NUM_PAIRS = 4
 ) (
-    input pattern_t                   pattern_i,
-    input logic     [            1:0] pair_i,
+    input pattern_t                 pattern_i,
+    input logic     [          1:0] pair_i,
     input logic     [NUM_PAIRS-1:0] active_i,
 
     // Bundle PC of the resume PC, which starts a bundle in every test
@@ -31,16 +31,16 @@ module cor_selftest_pattern
     output logic                    pc_flip_o,
 
     // Gate inputs while the group is in WB
-    output logic    [NUM_PAIRS-1:0] compared_flip_o,
-    output logic    [NUM_PAIRS-1:0] mismatch_set_o,
-    output logic                    ck_fail_flip_o,
-    output logic                    irq_valid_o,
-    output irq_id_t                 irq_source_o,
-    output logic                    irq_hold_o,
-    output priv_e                   priv_o,
-    output word_t                   mtvec_o,
-    output word_t                   mepc_o,
-    output loop_regs_t              loop_o
+    output logic       [NUM_PAIRS-1:0] compared_flip_o,
+    output logic       [NUM_PAIRS-1:0] mismatch_set_o,
+    output logic                       ck_fail_flip_o,
+    output logic                       irq_valid_o,
+    output irq_id_t                    irq_source_o,
+    output logic                       irq_hold_o,
+    output priv_e                      priv_o,
+    output word_t                      mtvec_o,
+    output word_t                      mepc_o,
+    output loop_regs_t                 loop_o
 );
 
   // Record bits that hold a PC, which the signature takes relative to the bundle PC
@@ -105,7 +105,7 @@ module cor_selftest_pattern
         default: loop_o.count[i] = system[i];
       endcase
       loop_o.start[i] = base + system[2+i];
-      loop_o.last[i] = base;
+      loop_o.last[i]  = base;
       if (!system[4][4+i]) begin
         loop_o.last[i] = base + {system[2+i][15:0], system[2+i][31:16]};
       end
@@ -113,8 +113,8 @@ module cor_selftest_pattern
   end
 
   assign mtvec_o = base + system[5];
-  assign mepc_o = base + {system[5][15:0], system[4][31:16]};
-  assign priv_o = system[4][8] ? PRIV_M : PRIV_U;
+  assign mepc_o  = base + {system[5][15:0], system[4][31:16]};
+  assign priv_o  = system[4][8] ? PRIV_M : PRIV_U;
 
   // Pick the pair under test, and the pairs that trap
   logic flip_class;
@@ -235,21 +235,21 @@ module cor_selftest_pattern
   // Change one verdict bit of the pair under test, or the fast verdict
   always_comb begin
     compared_flip_o = '0;
-    mismatch_set_o = '0;
-    ck_fail_flip_o = 1'b0;
+    mismatch_set_o  = '0;
+    ck_fail_flip_o  = 1'b0;
     if (pattern_i.kind == CLASS_VERDICT) begin
       unique case (pattern_i.pos)
         POS_W'(0): compared_flip_o = pick_o;
         POS_W'(1): mismatch_set_o = pick_o;
-        default: ck_fail_flip_o = 1'b1;
+        default:   ck_fail_flip_o = 1'b1;
       endcase
     end
   end
 
   // Request an interrupt, held back in the second test of the class
-  assign irq_valid_o = pattern_i.kind == CLASS_IRQ;
+  assign irq_valid_o  = pattern_i.kind == CLASS_IRQ;
   assign irq_source_o = irq_id_t'(pattern_i.seed[15:10]);
-  assign irq_hold_o = pattern_i.kind == CLASS_IRQ && pattern_i.pos[0];
+  assign irq_hold_o   = pattern_i.kind == CLASS_IRQ && pattern_i.pos[0];
 
   `COR_STATIC_ASSERT(g_lanes_paired, NUM_LANES == 2 * NUM_PAIRS, "self-test: lanes must be paired")
   `COR_STATIC_ASSERT(g_pairs_fit, NUM_PAIRS <= NUM_SLOTS && NUM_PAIRS <= 4,

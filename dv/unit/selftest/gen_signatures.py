@@ -652,12 +652,11 @@ def render(rows):
         lines.append("      // %s, %d slots" % ("dedicated" if dedicated else "paired", slots))
         lines.append("      '{")
         for pair, values in enumerate(row):
-            words = ["32'h%04x_%04x" % (value >> 16, value & 0xFFFF) for value in values]
-            for start in range(0, len(words), 4):
-                opening = "'{" if start == 0 else "  "
-                closing = "}" + ("," if pair < len(row) - 1 else "") if start == 12 else ","
-                lines.append("          %s%s%s" % (opening, ", ".join(words[start:start + 4]),
-                                                 closing))
+            lines.append("          '{")
+            for position, value in enumerate(values):
+                lines.append("              32'h%04x_%04x%s" % (value >> 16, value & 0xFFFF,
+                                                         "," if position < len(values) - 1 else ""))
+            lines.append("          }%s" % ("," if pair < len(row) - 1 else ""))
         lines.append("      }%s" % ("," if index < len(rows) - 1 else ""))
     lines += ["  };", "", "endpackage", ""]
     return "\n".join(lines)

@@ -346,8 +346,8 @@ module tb_selftest_build
 
   always @(posedge clk) begin
     if (trace_folds && rst_n && u_selftest.check_q && u_selftest.pair_q == 0) begin
-      $display("fold %0d %0d %08x %h", u_selftest.pattern_q.kind, u_selftest.pattern_q.pos,
-               fold(u_selftest.u_signature.relative), u_selftest.u_signature.relative);
+      $display("fold %0d %0d %08x %h", u_selftest.pattern_q.kind, u_selftest.pattern_q.pos, fold(
+               u_selftest.u_signature.relative), u_selftest.u_signature.relative);
     end
   end
 
@@ -369,8 +369,8 @@ module tb_selftest_build
 
   function automatic void check(string what, logic [31:0] seen, logic [31:0] expected);
     if (seen !== expected) begin
-      $display("%m: %s expected %08x, seen %08x at %0t (first failure %08x)", what,
-               expected, seen, $time, first_fail);
+      $display("%m: %s expected %08x, seen %08x at %0t (first failure %08x)", what, expected, seen,
+               $time, first_fail);
       errors++;
     end
   endfunction
@@ -446,8 +446,8 @@ module tb_selftest_build
       $display("%m: %s reported without a rerun", name);
       errors++;
     end else begin
-      $display("%m: %s reported by pattern %08x after %0d tests and %0d reruns", name,
-               first_fail, tests, reruns);
+      $display("%m: %s reported by pattern %08x after %0d tests and %0d reruns", name, first_fail,
+               tests, reruns);
     end
   endtask
 
@@ -550,10 +550,9 @@ module tb_selftest_build
       access (1'b0, BASE + 12'h008, '0, rdata, err);
       check("ST_STATUS passed bit", 32'(rdata[0]), 1);
       check("ST_STATUS count", 32'(rdata[31:16]), tests > 32'hffff ? 32'hffff : tests);
-      $display("%m: %0d tests, %0d withheld, %0d committed, %0d trapped, %0d took the %s",
-               tests, withheld, committed, trapped, entered, "interrupt");
-      $display("%m: modes off %0d, opportunistic %0d, mandatory %0d", modes[0], modes[1],
-               modes[2]);
+      $display("%m: %0d tests, %0d withheld, %0d committed, %0d trapped, %0d took the %s", tests,
+               withheld, committed, trapped, entered, "interrupt");
+      $display("%m: modes off %0d, opportunistic %0d, mandatory %0d", modes[0], modes[1], modes[2]);
       if (withheld == 0 || committed == 0 || trapped == 0 || entered == 0) begin
         $display("%m: the round did not reach every outcome");
         errors++;
