@@ -1463,8 +1463,8 @@ CNT_DTCM_UNCORR       a load leaving EX2 read a DTCM word with an uncorrectable 
 CNT_ICACHE_PARITY     an I-cache check in F2 invalidates a way for a parity error
 CNT_FAULTY_PAIRS      a withhold marks one or more pairs permanently faulty (see "Retry
                       counting")
-CNT_SELFTEST_FAIL     the periodic self-test finds a test group whose outcome differs from the
-                      expected one (see "Self-test")
+CNT_SELFTEST_FAIL     the periodic self-test fails a check in the rerun of a sequence (see
+                      "Self-test")
 CNT_COPY_FIX          a triplicated register of the CSRs, the interrupt controller, the MPU, the
                       safety manager, the self-test, the configuration port, the commit gate
                       (resume PC and its flags), the rollback controller or the checker's WB
@@ -1500,8 +1500,8 @@ Withheld group                  the gate's withhold cause: the lowest mismatchin
                                 4 resume PC
 Machine check                   5 uncorrectable ECC        pair 0, mask 0, the group's bundle PC
 Self-test failure               7 self-test failure        pair 0, mask 0, and in the PC field the
-                                                           failing pattern: its class in bits 18:16
-                                                           and its position in bits 15:0
+                                                           failing test (see "Patterns" under
+                                                           "Self-test")
 Bus write error                 6 bus write error          pair 0, mask 0, and in the PC field the
                                                            byte address of the device store
 Phase-table parity error        8 phase-table parity       pair 0, mask 0, PC 0
