@@ -34,19 +34,20 @@ help:
 	@echo "make lint        Verilator -Wall and slang on every build"
 	@echo "make test        unit testbenches, top-level programs, self-test and injection campaigns"
 	@echo "make elab        synthesis lint of every build"
+	@echo "make formal      SymbiYosys proofs of the commit, store-buffer, arbiter and AXI units"
 	@echo "make synth       synthesis and timing of the large build (synth-small for the small one)"
 	@echo "make mutants     deliberate one-line RTL faults against their tests"
 	@echo "make model       protocol models (outside CI)"
-	@echo "make ci          lint, test, elab and mutants, JOBS targets at a time"
+	@echo "make ci          lint, test, elab, formal and mutants, JOBS targets at a time"
 
 # Everything CI runs: the checks side by side, then the mutants
 ci:
-	@echo "ci: lint, test and elab, $(JOBS) jobs at a time"
+	@echo "ci: lint, test, elab and formal, $(JOBS) jobs at a time"
 	@$(MAKE) --no-print-directory -j$(JOBS) --output-sync=target ci-checks
 	@echo "ci: mutants, builds scheduled by memory"
 	@$(MAKE) --no-print-directory mutants
 
-ci-checks: lint test elab
+ci-checks: lint test elab formal
 
 # Lint, one target per build and tool
 lint: lint-verilator lint-slang
@@ -104,6 +105,7 @@ include dv/tb/faults.mk
 include dv/fi/fi.mk
 include dv/mutants/mutants.mk
 include tools/tools.mk
+include formal/formal.mk
 include dv/unit/selftest/selftest.mk
 
 # Top-level programs: bundle rules, simulator comparison, then every build in every mode

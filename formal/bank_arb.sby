@@ -1,0 +1,16 @@
+[options]
+mode prove
+timeout 240
+
+[engines]
+abc pdr
+
+[script]
+read_slang -D SYNTHESIS -I . cor_bank_arb.sv cor_bank_arb_fv.sv --top cor_bank_arb_fv
+prep -top cor_bank_arb_fv
+async2sync
+
+[files]
+../rtl/include/cor_assert.svh
+../rtl/lsu/cor_bank_arb.sv
+cor_bank_arb_fv.sv
