@@ -344,4 +344,14 @@ module cor_axi_master
   `COR_ASSERT(read_address_with_request, ar_valid_q |-> (ar_refill_q ? rf_out_q : ld_out_q), clk_i,
               bus_rst_ni)
 
+  // Every request taken reaches the bus, and its response reaches the core
+  `COR_ASSERT(load_answered, ld_wait_q && r_device && !ld_stale_q |-> ld_done_o, clk_i,
+              core_rst_ni && bus_rst_ni)
+  `COR_ASSERT(store_answered, st_wait_q && b_device && !st_stale_q |-> st_done_o, clk_i,
+              core_rst_ni && bus_rst_ni)
+  `COR_ASSERT(refill_answered, rf_wait_q && r_refill && !rf_stale_q |-> rf_beat_o, clk_i,
+              core_rst_ni && bus_rst_ni)
+  `COR_ASSERT(read_issued, ld_take || rf_take |=> arvalid_o, clk_i, bus_rst_ni && raw_bus_rst_ni)
+  `COR_ASSERT(write_issued, st_take |=> awvalid_o && wvalid_o, clk_i, bus_rst_ni && raw_bus_rst_ni)
+
 endmodule

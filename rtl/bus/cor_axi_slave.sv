@@ -685,4 +685,27 @@ module cor_axi_slave
   `COR_ASSERT_KNOWN(requests_known, {awvalid_i, wvalid_i, arvalid_i, bready_i, rready_i}, clk_i,
                     rst_ni && raw_rst_ni)
 
+  // Count the responses owed: one B per write burst, and each read burst's beats
+`ifndef SYNTHESIS
+  logic [ 7:0] b_owed_q;
+  logic [ 7:0] r_bursts_q;
+  logic [11:0] r_beats_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_owed_q   <= '0;
+      r_bursts_q <= '0;
+      r_beats_q  <= '0;
+    end else begin
+      b_owed_q   <= b_owed_q + 8'(w_take && wlast_i) - 8'(bvalid_o && bready_i);
+      r_bursts_q <= r_bursts_q + 8'(ar_take) - 8'(rvalid_o && rready_i && rlast_o);
+      r_beats_q  <= r_beats_q + (ar_take ? 12'(arlen_i) + 12'd1 : 12'd0)
+                    - 12'(rvalid_o && rready_i);
+    end
+  end
+`endif
+
+  `COR_ASSERT(b_once, bvalid_o |-> b_owed_q != '0, clk_i, rst_ni && raw_rst_ni)
+  `COR_ASSERT(r_once, rvalid_o |-> r_beats_q != '0 && r_bursts_q != '0, clk_i, rst_ni && raw_rst_ni)
+
 endmodule

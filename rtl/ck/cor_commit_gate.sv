@@ -711,4 +711,29 @@ module cor_commit_gate
   `COR_ASSERT(a_pc_aligned, started |-> arch_pc[1:0] == 2'b00)
   `COR_ASSERT_KNOWN(a_decision_known, {withhold_o, commit, trap, arch_pc})
 
+  // Slots committed once each, inside the group, and pairs a checked group needs
+`ifndef SYNTHESIS
+  logic [MAX_SLOTS-1:0] slot_done;
+  logic [NUM_PAIRS-1:0] pair_busy;
+
+  always_comb begin
+    pair_busy = '0;
+    for (int s = 0; s < MAX_SLOTS; s++) begin
+      slot_done[s] = commit_o.slot[s].valid;
+    end
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (lane_busy[l]) begin
+        pair_busy[l%NUM_PAIRS] = 1'b1;
+      end
+    end
+  end
+`endif
+
+  `COR_ASSERT(a_slots_once, commit |-> instret_inc_o == INC_W'($countones(slot_done)))
+  `COR_ASSERT(a_slots_in_group, commit |-> (slot_done & ~((MAX_SLOTS'(1) << (grp.last_slot + 1))
+                                - (MAX_SLOTS'(1) << grp.first_slot))) == '0)
+  `COR_ASSERT(a_checked_region_compared, commit && checks_all |-> (pair_busy & ~compared_i) == '0
+                                         && (pair_busy & mismatch_i) == '0)
+  `COR_ASSERT(a_resume_from_group, commit && !test_i && !dbg_pc_we_i |=> arch_pc == $past(next_pc))
+
 endmodule

@@ -226,4 +226,23 @@ module cor_rollback
   `COR_ASSERT_KNOWN(a_redirect_known, {redirect_valid_o, kill_all_o, sb_flush_o})
   `COR_ASSERT_KNOWN(a_fault_known, {faulty_pairs_o, fatal_o, halt_o})
 
+  // Count withholds since the last commit
+`ifndef SYNTHESIS
+  logic [RETRY_W:0] withholds_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      withholds_q <= '0;
+    end else if (withhold_i && !(&withholds_q)) begin
+      withholds_q <= withholds_q + 1'b1;
+    end else if (commit_i) begin
+      withholds_q <= '0;
+    end
+  end
+`endif
+
+  `COR_ASSERT(a_replay_bounded, withhold_i && replay_limit_i != '0
+                                && withholds_q + 1'b1 >= (RETRY_W + 1)'(replay_limit_i) |=> fatal_o)
+  `COR_ASSERT(a_redirect_to_resume, redirect_pc_o == arch_pc_i)
+
 endmodule

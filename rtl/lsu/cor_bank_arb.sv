@@ -103,4 +103,27 @@ module cor_bank_arb #(
   `COR_ASSERT(no_start_in_reserved,
               reserved_i |-> !(await_gnt_o || scrub_gnt_o || drain_gnt_o || dma_gnt_o))
 
+  // Count the steps a DMA request has waited
+`ifndef SYNTHESIS
+  logic [AGE_W:0] dma_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dma_wait_q <= '0;
+    end else if (!dma_i || dma_gnt_o) begin
+      dma_wait_q <= '0;
+    end else if (step_i && dma_wait_q <= (AGE_W + 1)'(DMA_AGE_LIMIT)) begin
+      dma_wait_q <= dma_wait_q + 1'b1;
+    end
+  end
+`endif
+
+  `COR_ASSERT(grant_asked,
+              ({cont_gnt_o, await_gnt_o, load_gnt_o, scrub_gnt_o, drain_gnt_o, dma_gnt_o}
+               & ~{cont_i, await_i, load_i, scrub_i, drain_i, dma_i}) == '0)
+  `COR_ASSERT(dma_aged_first, dma_i && dma_wait_q >= (AGE_W + 1)'(DMA_AGE_LIMIT) && step_i
+                              && !reserved_i && !cont_i && !await_i && !replay_window_i
+                              |-> dma_gnt_o)
+  `COR_ASSERT(dma_outside_replay, dma_gnt_o |-> !replay_window_i && !reserved_i)
+
 endmodule

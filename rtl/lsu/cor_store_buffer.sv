@@ -279,5 +279,19 @@ module cor_store_buffer
   `COR_ASSERT(no_alloc_on_flush, flush_i |-> alloc_i == '0)
   `COR_ASSERT(valid_matches_pointers, $countones(valid) == 32'(used))
   `COR_ASSERT_KNOWN(stall_known, sb_stall_o)
+  `COR_ASSERT(head_ready_committed, head_ready_o |-> valid[head_idx] && committed[head_idx])
+  `COR_ASSERT(flush_keeps_committed, flush_i |=> tail == $past(cmt_d) && cmt == $past(cmt_d))
+
+  // Head entry as the drain sees it
+`ifndef SYNTHESIS
+  logic  head_valid;
+  word_t head_addr;
+
+  assign head_valid = valid[head_idx];
+  assign head_addr  = cor_secded_pkg::secded39_check(head_meta_o).data;
+`endif
+
+  `COR_ASSERT(head_kept, $past(head_valid && !pop_i && !fix_i) |-> $stable(head_data_o) && $stable
+                         (head_addr) && $stable({head_device_o, head_size_o, head_machine_o}))
 
 endmodule
