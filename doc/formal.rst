@@ -1,0 +1,243 @@
+Formal proofs
+=============
+
+The formal proofs cover the units where a fault in ordering or ownership is easy to miss in
+simulation: the commit gate with the rollback controller, the store buffer, the DTCM bank
+arbiter and both AXI ports. Each unit has a harness under ``formal/`` that instantiates it at
+small sizes, drives its inputs with free values constrained by the interface rules, and keeps
+shadow models and ghost counters where a property needs history. The harness never constrains
+the unit's own state. SymbiYosys runs every proof, with Yosys reading the sources through its
+slang front end.
+
+You run every proof with ``make formal``, or one of them with ``make formal-<proof>`` (for
+example ``make formal-store_buffer``). Each run leaves its log in ``build/formal/<proof>.log``
+and its SymbiYosys folder, with any counterexample trace, in ``build/formal/<proof>/``. The
+target fails unless every proof passes, so a failed, undecided or timed-out proof, a missing
+tool or a parse error fails it. Each proof stops after 240 seconds. ``make ci`` runs
+``make formal`` beside lint, test and elab.
+
+Writing a property
+------------------
+
+The proof flow takes immediate assertions and a clocked ``assert property`` of one expression
+only, without implications or sequences. Every harness property is therefore written as an
+immediate assertion in an ``always`` block, with ``$past`` for the properties that span two
+cycles. Each one also has a concurrent twin near the end of its unit's RTL, written with the
+macros of ``rtl/include/cor_assert.svh``, which the unit testbenches check in Verilator
+(``make test-unit-<name>``) and in the simulator (``make sva-unit-<name>``, see
+``tools/README.rst``). The harnesses define ``SYNTHESIS``, so the twins and their ghost
+counters stay out of the proofs.
+
+A harness may also assert relations between the unit's internal state and its shadow model
+(for example that the three copies of the store-buffer pointers agree). These strengthen the
+induction and are proved like every other assertion.
+
+Proofs
+------
+
+A k-induction proof with SymbiYosys's ``smtbmc`` engine and an ``abc pdr`` proof hold for
+every depth. A bounded proof (``bmc``) only shows that no counterexample exists within its
+depth, counted in clock cycles from reset. The results below are from ``make formal``.
+
+================== ============================== ==================== ============ ======
+Proof              Unit and sizes                 Kind                 Depth        Result
+================== ============================== ==================== ============ ======
+commit-paired4     commit gate and rollback,      k-induction, yices   2            proved
+                   paired scheme, 4 slots (4
+                   lanes, 2 pairs, 2 memory
+                   slots)
+commit-dedicated2  commit gate and rollback,      k-induction, yices   2            proved
+                   dedicated scheme, 2 slots (4
+                   lanes, 2 pairs)
+store_buffer       store buffer, 2 ports, 8       k-induction, yices   2            proved
+                   entries, 4-bit values
+bank_arb           bank arbiter, 2 load ports,    abc pdr              unbounded    proved
+                   DMA age limit 16
+axi_master         AXI master, 4-bit IDs          k-induction, yices   3            proved
+axi_slave          AXI slave, 2-bit IDs, bursts   bounded model check, 10 cycles    passed
+                   of up to 4 beats, 2-deep       yices
+                   queues, 2 beats in flight,
+                   22-bit addresses, 2-bit data
+================== ============================== ==================== ============ ======
+
+The store buffer needs at least 8 entries, so its proof runs at that size. The bank arbiter's
+proof uses the specification's age limit of 16 steps. The AXI slave's proof is bounded because
+k-induction did not close within the CPU budget of the target.
+
+Properties
+----------
+
+Commit gate and rollback (``formal/cor_commit_fv.sv``):
+
+========================== ============================================== ==========================
+Property                   Meaning                                        Concurrent twin
+========================== ============================================== ==========================
+``withheld_no_write``      A withheld group writes no GPR, accumulator,   ``a_no_write_when_withheld``
+                           store, CSR or loop register, traps nothing,
+                           trains no branch predictor and counts nothing
+``withheld_flushes``       A withhold flushes the store buffer and the    ``a_withhold_kills``
+                           pipeline and opens the replay window
+``commit_or_withhold``     No group is both committed and withheld        ``a_commit_or_withhold``
+``resume_follows``         The resume PC equals the shadow resume PC,     ``a_resume_from_group``,
+                           which starts at the boot address and moves     ``a_pc_moves_on_commit``
+                           only on a commit, to the group's next resume
+                           PC or its taken branch
+``commit_in_order``        A group commits only at the shadow resume PC,  ``a_commit_in_order``
+                           bundle and first slot, so each group commits
+                           once and in program order
+``slots_once``             No slot of a committed group commits twice     ``a_slots_once``
+``slots_of_group``         Only slots between the group's first and last  ``a_slots_in_group``
+                           slot commit
+``redirect_to_resume``     Every redirect goes to the resume PC           ``a_redirect_to_resume``
+``checked_pairs_compared`` A committed group has every pair compared and  ``a_checked_region_compared``,
+                           clean that a lane of it occupies (mandatory    ``a_required_pairs_compared``,
+                           mode and the dedicated scheme), that its       ``a_checked_pair_compared``
+                           steering requires, or that a lane claims as
+                           checked
+``replay_bounded``         With a nonzero replay limit, the withhold      ``a_replay_bounded``
+                           that brings the withholds since the last
+                           commit to the limit raises the fatal fault
+``replay_counted``         The replay count equals the withholds since    none
+                           the last commit, saturated at 15
+========================== ============================================== ==========================
+
+A withheld group therefore either commits or raises the fatal fault within ``REPLAY_LIMIT``
+withholds (8 after reset, 15 at most). A limit of zero turns the rule off, and the property
+then states nothing. The bound is counted in withholds, not in cycles. How long each replay
+takes depends on the pipeline and is given in the specification's section "Replay timing".
+
+Store buffer (``formal/cor_store_buffer_fv.sv``). The harness keeps a shadow queue of
+allocated, committed and drained entries and follows one store, chosen freely at its
+allocation, until it drains or a flush removes it:
+
+========================== ============================================ ==========================
+Property                   Meaning                                      Concurrent twin
+========================== ============================================ ==========================
+``tail_matches``           The tail matches the shadow queue            ``valid_matches_pointers``
+``empty_matches``          The buffer is empty exactly when the shadow  ``valid_matches_pointers``
+                           queue is, so no entry is lost or added
+``uncommitted_matches``    The buffer holds an uncommitted entry        ``valid_matches_pointers``
+                           exactly when the shadow queue does
+``drain_committed``        The head is offered to the drain only when   ``head_ready_committed``,
+                           it is committed                              ``pop_only_committed``
+``kept_in_window``         The chosen store stays between head and      ``valid_matches_pointers``
+                           tail until it drains or is flushed
+``kept_visible``           A DTCM store stays valid in the forwarding   ``head_kept``
+                           view of its entry
+``kept_data``              Its data codeword stays unchanged            ``head_kept``
+``head_meta_kept``         At the head it shows its own address and     ``head_kept``
+                           strobe codeword, so entries drain in order
+                           and each once
+``head_data_kept``         At the head it shows its own data codeword   ``head_kept``
+``head_kind_kept``         At the head it shows its own kind            ``head_kept``
+``head_only_committed``    It is offered to the drain only after its    ``head_ready_committed``
+                           commit
+``flush_leaves_committed`` A flush removes every uncommitted entry and  ``flush_leaves_committed``,
+                           keeps every committed one                    ``flush_keeps_committed``
+========================== ============================================ ==========================
+
+Bank arbiter (``formal/cor_bank_arb_fv.sv``):
+
+====================== ================================================= ======================
+Property               Meaning                                           Concurrent twin
+====================== ================================================= ======================
+``one_owner``          At most one requester holds the bank in a cycle   ``one_grant``
+``grant_asked``        Only a requester that asks is granted             ``grant_asked``
+``grant_on_step``      Nothing is granted outside a step                 ``no_grant_off_step``
+``dma_aged_first``     A DMA request that has waited 16 steps is         ``dma_aged_first``
+                       granted at the first step in which the bank is
+                       neither reserved nor held by a read-modify-write,
+                       no drain is awaited and no replay window is open
+``dma_outside_replay`` No DMA is granted in a replay window or a         ``dma_outside_replay``
+                       reserved bank
+====================== ================================================= ======================
+
+AXI master (``formal/cor_axi_master_fv.sv``):
+
+======================== =============================================== ==============================
+Property                 Meaning                                         Concurrent twin
+======================== =============================================== ==============================
+``ar_held``              AR stays valid until its handshake, with a      ``ar_held``
+                         stable payload
+``aw_held``              The same for AW                                 ``aw_held``
+``w_held``               The same for W                                  ``w_held``
+``read_issued``          A load or refill taken from the core is on AR   ``read_issued``
+                         in the next cycle, with its ID
+``write_issued``         A store taken from the core is on AW and W in   ``write_issued``
+                         the next cycle
+``read_issued_once``     AR carries only a request that the core handed  ``read_address_with_request``
+                         over and that has not yet been accepted
+``write_issued_once``    AW and W carry only a store that the core       ``write_data_with_address``
+                         handed over and that has not yet been accepted
+``load_answered_once``   The core gets a load response only while it     ``load_answered_once``
+                         waits for one, and then stops waiting
+``store_answered_once``  The same for stores                             ``store_answered_once``
+``refill_answered_once`` The same for refill beats                       ``refill_answered_once``
+``load_answered``        The response to a waiting load reaches the      ``load_answered``
+                         core in the cycle it arrives
+``store_answered``       The same for stores                             ``store_answered``
+``refill_answered``      The same for refill beats                       ``refill_answered``
+``refill_last_beat``     The last refill beat toward the core is the     ``refill_last_on_fourth``
+                         beat with RLAST
+``one_read_address``     A load and a refill are never taken in the      ``one_read_address``
+                         same cycle
+======================== =============================================== ==============================
+
+AXI slave (``formal/cor_axi_slave_fv.sv``):
+
+================ ===================================================== =====================
+Property         Meaning                                               Concurrent twin
+================ ===================================================== =====================
+``b_held``,      B and R stay valid until their handshake, with a      ``b_held``, ``r_held``
+``r_held``       stable payload
+``b_once``       Each write burst gets one B, after its last beat, in  ``b_once``
+                 burst order and with its ID
+``r_once``       Each read burst gets exactly its number of R beats,   ``r_once``,
+                 in order, with its ID and RLAST on the last beat      ``rlast_counts_beats``
+``port_bounded`` A TCM port never holds more beats than the slave      ``write_done_expected``,
+                 tracks                                                ``read_done_expected``
+================ ===================================================== =====================
+
+Input constraints
+-----------------
+
+Every constraint is a rule of the interface or of the pipeline that drives the unit, or it
+narrows a size. What the constraints leave out is not covered by the proofs.
+
+* Commit gate and rollback: the harness leaves out exceptions, machine checks, MRET,
+  interrupts, debug halts and PC writes, and self-test groups, because their targets come from
+  other units. At most one main lane carries a taken branch, as decode allows branches in the
+  last slot only, and the group mode is one of the three defined modes. The retry limits stay
+  fixed between resets.
+* Store buffer: issue stalls before the buffer overflows, WB commits only allocated stores, a
+  flush allocates nothing, and the drain and device sequencers pop only a ready head.
+  Allocated codewords are clean with values of 4 bits, and no correction is requested, so the
+  in-place corrections of the unit are not covered here (the ``lsu`` unit testbench covers
+  them).
+* Bank arbiter: no constraint.
+* AXI master: the subordinate answers only accepted requests, with one R beat for a device
+  read, four for a refill with RLAST on the fourth, and B after both AW and W. One reset
+  drives the bus and core sides with no block in between, so resets of one side alone are not
+  covered (the ``axi_master`` unit testbench covers them).
+* AXI slave: the manager keeps VALID until READY with a stable payload, sends a burst's data
+  after its address with WLAST on its last beat, and uses WRAP lengths of 2 or 4. Bursts have
+  at most 4 beats. Each TCM port finishes every beat once and in order, reports idle only with
+  no beat held, and drops the beats it holds from the cycle after the core side stops being
+  live. The bus reset pin and the synchronized reset are one input, with no block.
+
+Run time
+--------
+
+``make formal`` took 109 CPU seconds on one core (commit-paired4 49 s, commit-dedicated2 30 s,
+store_buffer 12 s, axi_slave 11 s, bank_arb and axi_master 1 s each, plus the parsing of each
+run), within the 300 CPU seconds that CI allows the target.
+
+Simulation of the twins
+-----------------------
+
+The unit testbenches of the commit, ``lsu``, ``axi_slave`` and ``axi_master`` units run with
+assertions on in Verilator (``make test-unit-<name>``) and pass with every twin. In the
+simulator, ``make sva-unit-commit``, ``make sva-unit-lsu`` and ``make sva-unit-axi_master``
+pass. ``make sva-unit-axi_slave`` fails: every phase of its testbench up to the upsets in the
+DMA path runs without an assertion failure, and then the simulator stops because the design
+does not settle. The same happens without the twins.
