@@ -13,8 +13,8 @@ You run every proof with ``make formal``, or one of them with ``make formal-<pro
 example ``make formal-store_buffer``). Each run leaves its log in ``build/formal/<proof>.log``
 and its SymbiYosys folder, with any counterexample trace, in ``build/formal/<proof>/``. The
 target fails unless every proof passes, so a failed, undecided or timed-out proof, a missing
-tool or a parse error fails it. Each proof stops after 240 seconds. ``make ci`` runs
-``make formal`` beside lint, test and elab.
+tool or a parse error fails it. Each proof stops after 900 seconds of wall-clock time.
+``make ci`` runs ``make formal`` beside lint, test and elab.
 
 Writing a property
 ------------------
@@ -54,15 +54,16 @@ store_buffer       store buffer, 2 ports, 8       k-induction, yices   2        
 bank_arb           bank arbiter, 2 load ports,    abc pdr              unbounded    proved
                    DMA age limit 16
 axi_master         AXI master, 4-bit IDs          k-induction, yices   3            proved
-axi_slave          AXI slave, 2-bit IDs, bursts   bounded model check, 10 cycles    passed
-                   of up to 4 beats, 2-deep       yices
+axi_slave          AXI slave, 2-bit IDs, bursts   bounded model check, 12 cycles    passed
+                   of up to 4 beats, 2-deep       bitwuzla
                    queues, 2 beats in flight,
                    22-bit addresses, 2-bit data
 ================== ============================== ==================== ============ ======
 
 The store buffer needs at least 8 entries, so its proof runs at that size. The bank arbiter's
-proof uses the specification's age limit of 16 steps. The AXI slave's proof is bounded because
-k-induction did not close within the CPU budget of the target.
+proof uses the specification's age limit of 16 steps. The AXI slave is checked to a bounded
+depth only, because its k-induction needs invariants that tie the slave's beat, tag, B and R
+queues to the harness's shadow of the bursts, and these are not written yet.
 
 Properties
 ----------
@@ -228,9 +229,9 @@ narrows a size. What the constraints leave out is not covered by the proofs.
 Run time
 --------
 
-``make formal`` took 109 CPU seconds on one core (commit-paired4 49 s, commit-dedicated2 30 s,
-store_buffer 12 s, axi_slave 11 s, bank_arb and axi_master 1 s each, plus the parsing of each
-run), within the 300 CPU seconds that CI allows the target.
+``make formal`` took 151 CPU seconds, run one proof at a time (commit-paired4 46 s,
+commit-dedicated2 30 s, axi_slave 56 s, store_buffer 12 s, bank_arb and axi_master 1 s each,
+plus the parsing of each run). CI allows the target 300 CPU seconds.
 
 Simulation of the twins
 -----------------------

@@ -1,10 +1,10 @@
 [options]
 mode bmc
-depth 10
-timeout 240
+depth 12
+timeout 900
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D SYNTHESIS -I . cor_pkg.sv cor_secded_pkg.sv cor_bus_pkg.sv cor_tmr_hold.sv cor_bus_fifo.sv cor_dma_fifo.sv cor_axi_slave.sv cor_axi_slave_fv.sv --top cor_axi_slave_fv

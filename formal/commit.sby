@@ -4,7 +4,7 @@ dedicated2
 
 [options]
 mode prove
-timeout 240
+timeout 900
 depth 2
 
 [engines]
