@@ -65,6 +65,31 @@ proof uses the specification's age limit of 16 steps. The AXI slave is checked t
 depth only, because its k-induction needs invariants that tie the slave's beat, tag, B and R
 queues to the harness's shadow of the bursts, and these are not written yet.
 
+Reachability
+------------
+
+A proof holds trivially when the constraints leave nothing to check, so each harness also has
+cover points that a cover run (``<unit>-cover``, or ``commit-cover`` for the paired 4-slot
+harness) must reach from reset. The run fails if one of them is not reached within its depth.
+
+============================ ===================================================== =====
+Cover point                  Reached                                               Step
+============================ ===================================================== =====
+``reach_withhold``           a withheld group                                      1
+``reach_commit``             a committed group                                     2
+``reach_checked_commit``     a committed group with a pair it needs compared       2
+``reach_replay_commit``      a commit after a withhold                             2
+``reach_replay_limit``       the fatal fault from the replay limit alone           2
+``reach_flush_kept``         a flush that keeps the chosen, committed store        3
+``reach_drain``              the drain of the chosen store                         4
+``reach_aged_dma``           an aged DMA grant over a waiting load                 17
+``reach_load_done``          a device load answered without error                  3
+``reach_store_done``         a device store answered without error                 3
+``reach_refill_done``        the last beat of a refill answered without error      6
+``reach_r_last``             the last R beat of a read burst, ``OKAY``             5
+``reach_b``                  a B response, ``OKAY``                                6
+============================ ===================================================== =====
+
 Properties
 ----------
 
@@ -229,9 +254,10 @@ narrows a size. What the constraints leave out is not covered by the proofs.
 Run time
 --------
 
-``make formal`` took 151 CPU seconds, run one proof at a time (commit-paired4 46 s,
+``make formal`` took 151 CPU seconds for the proofs, run one at a time (commit-paired4 46 s,
 commit-dedicated2 30 s, axi_slave 56 s, store_buffer 12 s, bank_arb and axi_master 1 s each,
-plus the parsing of each run). CI allows the target 300 CPU seconds.
+plus the parsing of each run), and the cover runs add 48 CPU seconds (commit 26 s, axi_slave
+11 s, store_buffer 5 s, the others 1 s or less). CI allows the target 300 CPU seconds.
 
 Simulation of the twins
 -----------------------

@@ -1,7 +1,13 @@
+[tasks]
+proof
+cover
+
 [options]
-mode prove
+proof: mode prove
 timeout 900
-depth 3
+proof: depth 3
+cover: mode cover
+cover: depth 8
 
 [engines]
 smtbmc yices

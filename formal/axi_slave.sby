@@ -1,7 +1,13 @@
+[tasks]
+proof
+cover
+
 [options]
-mode bmc
-depth 12
+proof: mode bmc
+proof: depth 12
 timeout 900
+cover: mode cover
+cover: depth 12
 
 [engines]
 smtbmc bitwuzla

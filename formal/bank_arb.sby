@@ -1,9 +1,16 @@
+[tasks]
+proof
+cover
+
 [options]
-mode prove
+proof: mode prove
 timeout 900
+cover: mode cover
+cover: depth 20
 
 [engines]
-abc pdr
+proof: abc pdr
+cover: smtbmc yices
 
 [script]
 read_slang -D SYNTHESIS -I . cor_bank_arb.sv cor_bank_arb_fv.sv --top cor_bank_arb_fv

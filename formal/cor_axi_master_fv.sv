@@ -321,4 +321,13 @@ module cor_axi_master_fv
     end
   end
 
+  // Reach an answer of each kind
+  always_comb begin
+    if (rst_ni) begin
+      reach_load_done : cover (ld_done && !ld_err);
+      reach_store_done : cover (st_done && !st_err);
+      reach_refill_done : cover (rf_beat && rf_last && !rf_err);
+    end
+  end
+
 endmodule

@@ -323,4 +323,12 @@ module cor_axi_slave_fv
     end
   end
 
+  // Reach a B response and the last R beat of a burst
+  always_comb begin
+    if (rst_ni) begin
+      reach_b : cover (b_take && bresp == RESP_OKAY);
+      reach_r_last : cover (r_take && rlast && rresp == RESP_OKAY);
+    end
+  end
+
 endmodule

@@ -108,4 +108,11 @@ module cor_bank_arb_fv #(
     end
   end
 
+  // Reach an aged DMA grant
+  always_comb begin
+    if (rst_ni) begin
+      reach_aged_dma : cover (dma_gnt && dma_wait_q >= WAIT_W'(DMA_AGE_LIMIT) && load_i != '0);
+    end
+  end
+
 endmodule

@@ -384,4 +384,16 @@ module cor_commit_fv
     end
   end
 
+  // Reach a commit, a withhold, a replay that commits and the replay limit from reset
+  always_comb begin
+    if (rst_ni) begin
+      reach_commit : cover (commit);
+      reach_checked_commit : cover (commit && checked_region && pairs_needed != '0);
+      reach_withhold : cover (withhold);
+      reach_replay_commit : cover (commit && replay_count != '0);
+      reach_replay_limit : cover (replay_limit_i != '0 && withholds_q >= WH_W'(replay_limit_i)
+                                  && rollback_fatal && !fatal_event_i && !gate_fatal);
+    end
+  end
+
 endmodule

@@ -270,4 +270,12 @@ module cor_store_buffer_fv
     end
   end
 
+  // Reach the drain of the chosen store, and a flush that keeps it
+  always_comb begin
+    if (rst_ni) begin
+      reach_drain : cover (track_q && pop_i && head_q == track_pos_q);
+      reach_flush_kept : cover (track_q && track_cmt_q && flush_i && pending != '0);
+    end
+  end
+
 endmodule

@@ -1,7 +1,13 @@
+[tasks]
+proof
+cover
+
 [options]
-mode prove
-depth 2
+proof: mode prove
+proof: depth 2
 timeout 900
+cover: mode cover
+cover: depth 10
 
 [engines]
 smtbmc yices
