@@ -35,9 +35,10 @@ induction and are proved like every other assertion.
 Proofs
 ------
 
-A k-induction proof with SymbiYosys's ``smtbmc`` engine and an ``abc pdr`` proof hold for
-every depth. A bounded proof (``bmc``) only shows that no counterexample exists within its
-depth, counted in clock cycles from reset. The results below are from ``make formal``.
+Every proof below is unbounded: a k-induction proof with SymbiYosys's ``smtbmc`` engine or an
+``abc pdr`` proof holds for every depth. For k-induction the depth is the induction length in
+clock cycles, and the base case checks the same number of cycles from reset. The results are
+from ``make formal``.
 
 ================== ============================== ==================== ============ ======
 Proof              Unit and sizes                 Kind                 Depth        Result
@@ -54,16 +55,16 @@ store_buffer       store buffer, 2 ports, 8       k-induction, yices   2        
 bank_arb           bank arbiter, 2 load ports,    abc pdr              unbounded    proved
                    DMA age limit 16
 axi_master         AXI master, 4-bit IDs          k-induction, yices   3            proved
-axi_slave          AXI slave, 2-bit IDs, bursts   bounded model check, 12 cycles    passed
-                   of up to 4 beats, 2-deep       bitwuzla
+axi_slave          AXI slave, 2-bit IDs, bursts   k-induction, yices   2            proved
+                   of up to 4 beats, 2-deep
                    queues, 2 beats in flight,
                    22-bit addresses, 2-bit data
 ================== ============================== ==================== ============ ======
 
 The store buffer needs at least 8 entries, so its proof runs at that size. The bank arbiter's
-proof uses the specification's age limit of 16 steps. The AXI slave is checked to a bounded
-depth only, because its k-induction needs invariants that tie the slave's beat, tag, B and R
-queues to the harness's shadow of the bursts, and these are not written yet.
+proof uses the specification's age limit of 16 steps. For the AXI slave, the invariants list the
+IDs owed a B response from the slave's B queue, its beats with a TCM and its queued beats, and
+tie the open read burst and the shadow of each TCM port to the R queue and the beats in flight.
 
 Reachability
 ------------
@@ -254,10 +255,11 @@ narrows a size. What the constraints leave out is not covered by the proofs.
 Run time
 --------
 
-``make formal`` took 151 CPU seconds for the proofs, run one at a time (commit-paired4 46 s,
-commit-dedicated2 30 s, axi_slave 56 s, store_buffer 12 s, bank_arb and axi_master 1 s each,
-plus the parsing of each run), and the cover runs add 48 CPU seconds (commit 26 s, axi_slave
-11 s, store_buffer 5 s, the others 1 s or less). CI allows the target 300 CPU seconds.
+``make formal`` took 139 CPU seconds, with one proof at a time. The proofs took 94 of them
+(commit-paired4 47 s, commit-dedicated2 29 s, store_buffer 11 s, axi_slave 5 s, bank_arb and
+axi_master 1 s each), the cover runs 35 (commit 26 s, store_buffer 5 s, axi_slave 3 s, the
+others 1 s or less), and the rest went to starting each run. CI allows the target 300 CPU
+seconds.
 
 Simulation of the twins
 -----------------------

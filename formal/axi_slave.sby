@@ -3,14 +3,14 @@ proof
 cover
 
 [options]
-proof: mode bmc
-proof: depth 12
+proof: mode prove
+proof: depth 2
 timeout 900
 cover: mode cover
 cover: depth 12
 
 [engines]
-smtbmc bitwuzla
+smtbmc yices
 
 [script]
 read_slang -D SYNTHESIS -I . cor_pkg.sv cor_secded_pkg.sv cor_bus_pkg.sv cor_tmr_hold.sv cor_bus_fifo.sv cor_dma_fifo.sv cor_axi_slave.sv cor_axi_slave_fv.sv --top cor_axi_slave_fv

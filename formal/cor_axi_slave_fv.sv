@@ -8,10 +8,10 @@ module cor_axi_slave_fv
     parameter  int unsigned LEN_W    = 2,
     parameter  int unsigned DATA_W   = 2,
     parameter  int unsigned ADDR_W   = 22,
-    parameter  int unsigned W_DEPTH  = 2,
-    parameter  int unsigned INFLIGHT = 2,
-    parameter  int unsigned B_DEPTH  = 2,
-    parameter  int unsigned R_DEPTH  = 2,
+    localparam int unsigned W_DEPTH  = 2,
+    localparam int unsigned INFLIGHT = 2,
+    localparam int unsigned B_DEPTH  = 2,
+    localparam int unsigned R_DEPTH  = 2,
     localparam int unsigned QUEUE    = 8,
     localparam int unsigned QUEUE_W  = $clog2(QUEUE + 1)
 ) (
@@ -257,7 +257,6 @@ module cor_axi_slave_fv
     assume (arburst_i != BURST_WRAP || arlen_i inside {8'd1, 8'd3});
     if (rst_ni) begin
       assume (!wvalid_i || (w_open_q && wlast_i == (w_left_q == '0)));
-      assume (b_owed_q < QUEUE_W'(QUEUE) && r_owed_q < QUEUE_W'(QUEUE));
     end
   end
 
@@ -320,6 +319,203 @@ module cor_axi_slave_fv
     if (rst_ni) begin
       port_bounded :
       assert (port_count_q[0] <= PORT_W'(PORT_DEPTH) && port_count_q[1] <= PORT_W'(PORT_DEPTH));
+    end
+  end
+
+  // Hold the unit's queues and burst state to their invariants, so that induction closes. The
+  // invariants are written for the queues of two entries that this harness builds.
+  always_comb begin
+    if (rst_ni) begin
+      b_queue_ok :
+      assert (dut.u_b.count_q <= 2 && dut.u_b.tail_q == dut.u_b.head_q + dut.u_b.count_q[0]);
+      r_queue_ok :
+      assert (dut.u_r.count_q <= 2 && dut.u_r.tail_q == dut.u_r.head_q + dut.u_r.count_q[0]);
+      tag_queue_ok :
+      assert (dut.u_wtag.count_q <= 2
+                             && dut.u_wtag.tail_q == dut.u_wtag.head_q + dut.u_wtag.count_q[0]);
+      beat_queue_ok :
+      assert (dut.u_wq.u_pointers.copies_q[0] == dut.u_wq.u_pointers.copies_q[1]
+                              && dut.u_wq.u_pointers.copies_q[0] == dut.u_wq.u_pointers.copies_q[2]
+                              && dut.u_wq.count <= 2
+                              && dut.u_wq.tail == dut.u_wq.head + dut.u_wq.count[0]);
+      open_ok :
+      assert (dut.u_aw_open.copies_q[0] == dut.u_aw_open.copies_q[1]
+                        && dut.u_aw_open.copies_q[0] == dut.u_aw_open.copies_q[2]
+                        && dut.u_ar_open.copies_q[0] == dut.u_ar_open.copies_q[1]
+                        && dut.u_ar_open.copies_q[0] == dut.u_ar_open.copies_q[2]);
+      parity_ok : assert (dut.aw_par_q == ^dut.aw_q && dut.ar_par_q == ^dut.ar_q);
+      w_burst_ok :
+      assert (w_open_q == dut.aw_open_q && (!w_open_q || (w_id_q == dut.aw_q.id
+                           && w_left_q == dut.aw_q.len - dut.aw_q.count
+                           && dut.aw_q.len[7:LEN_W] == '0 && dut.aw_q.count <= dut.aw_q.len)));
+    end
+  end
+
+  // Tie the read shadow to the R queue and the open read burst
+  logic [        1:0] r_fifo_count;
+  logic               r_e0_last;
+  logic               r_e1_last;
+  logic [   ID_W-1:0] r_e0_id;
+  logic [   ID_W-1:0] r_e1_id;
+  logic [QUEUE_W-1:0] r_in_fifo;
+  logic [        1:0] r_trailing;
+
+  assign r_fifo_count = dut.u_r.count_q;
+  assign r_e0_last    = dut.u_r.entries_q[dut.u_r.head_q].last;
+  assign r_e1_last    = dut.u_r.entries_q[!dut.u_r.head_q].last;
+  assign r_e0_id      = dut.u_r.entries_q[dut.u_r.head_q].id;
+  assign r_e1_id      = dut.u_r.entries_q[!dut.u_r.head_q].id;
+
+  // Count the beats queued behind the last RLAST, which belong to the open burst
+  always_comb begin
+    r_trailing = '0;
+    if (r_fifo_count >= 1) begin
+      r_trailing = r_e0_last ? 2'd0 : 2'd1;
+    end
+    if (r_fifo_count == 2) begin
+      r_trailing = r_e1_last ? 2'd0 : r_trailing + 2'd1;
+    end
+  end
+
+  assign r_in_fifo = QUEUE_W'(r_fifo_count >= 1 && r_e0_last)
+      + QUEUE_W'(r_fifo_count == 2 && r_e1_last);
+
+  always_comb begin
+    if (rst_ni) begin
+      owed_bounded : assert (b_owed_q < QUEUE_W'(QUEUE) && r_owed_q < QUEUE_W'(QUEUE));
+      r_beat_ok : assert ((r_owed_q != '0 || r_beat_q == '0) && r_beat_q <= r_lens_q[0]);
+      r_owed_ok : assert (r_owed_q == r_in_fifo + QUEUE_W'(dut.ar_open_q));
+      r_open_ok :
+      assert (!dut.ar_open_q || (r_ids_q[r_owed_q-1] == dut.ar_q.id
+                          && r_lens_q[r_owed_q-1] == dut.ar_q.len[LEN_W-1:0]
+                          && dut.ar_q.len[7:LEN_W] == '0 && dut.r_pushed_q <= dut.ar_q.len));
+      if (r_fifo_count >= 1) begin
+        r_e0_ok : assert (r_e0_id == r_ids_q[0] && r_e0_last == (r_beat_q == r_lens_q[0]));
+      end
+      if (r_fifo_count == 2 && r_e0_last) begin
+        r_e1_next_ok : assert (r_e1_id == r_ids_q[1] && r_e1_last == (r_lens_q[1] == '0));
+      end
+      if (r_fifo_count == 2 && !r_e0_last) begin
+        r_e1_same_ok :
+        assert (r_e1_id == r_ids_q[0] && r_e1_last == (r_beat_q + 1'b1 == r_lens_q[0]));
+      end
+      if (dut.ar_open_q) begin
+        r_pushed_ok :
+        assert (dut.r_pushed_q == 8'(r_trailing) + ((r_owed_q == 1) ? 8'(r_beat_q) : 8'd0));
+      end
+      if (!dut.ar_open_q) begin
+        r_closed_ok :
+        assert (r_fifo_count == '0 || (r_fifo_count == 2'd1 && r_e0_last)
+                              || (r_fifo_count == 2'd2 && r_e1_last));
+      end
+    end
+  end
+
+  // Tie the beats in flight to the shadow of each TCM port
+  logic [NUM_DMA_TCMS-1:0][PORT_W-1:0] port_reads;
+  logic [NUM_DMA_TCMS-1:0][PORT_W-1:0] port_writes;
+
+  always_comb begin
+    for (int unsigned t = 0; t < NUM_DMA_TCMS; t++) begin
+      port_reads[t]  = '0;
+      port_writes[t] = '0;
+      for (int unsigned k = 0; k < PORT_DEPTH; k++) begin
+        if (PORT_W'(k) < port_count_q[t]) begin
+          port_reads[t]  = port_reads[t] + PORT_W'(!port_write_q[t][k]);
+          port_writes[t] = port_writes[t] + PORT_W'(port_write_q[t][k]);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      reads_room_ok : assert (32'(dut.r_inflight_q) + 32'(dut.r_count) <= R_DEPTH);
+      reads_port_ok :
+      assert (dut.r_lost_q ? (port_reads[0] == '0 && port_reads[1] == '0)
+                              : (PORT_W'(dut.r_inflight_q) == port_reads[dut.ar_q.tcm]
+                                 && port_reads[!dut.ar_q.tcm] == '0));
+      writes_port_ok :
+      assert (dut.w_lost_q ? (port_writes[0] == '0 && port_writes[1] == '0)
+                               : (PORT_W'(dut.w_inflight) == port_writes[dut.w_tcm_q]
+                                  && port_writes[!dut.w_tcm_q] == '0));
+      read_count_ok :
+      assert (dut.ar_open_q
+                              ? (dut.r_pushed_q + 8'(dut.r_inflight_q) == dut.ar_q.count
+                                 && dut.ar_issued_q == (dut.ar_q.count == dut.ar_q.len + 1'b1)
+                                 && dut.ar_q.count <= dut.ar_q.len + 1'b1)
+                              : dut.r_inflight_q == '0);
+      flush_ok :
+      assert (!dut.flush_q || (port_count_q == '0 && !dut.aw_open_q && !dut.ar_open_q
+                         && dut.u_wq.count == '0 && dut.w_inflight == '0 && dut.r_inflight_q == '0
+                         && dut.u_b.count_q == '0 && dut.u_r.count_q == '0 && b_owed_q == '0
+                         && r_owed_q == '0));
+      lost_ok :
+      assert ((!dut.r_lost_q || dut.r_inflight_q != '0) && (!dut.w_lost_q || dut.w_inflight != '0));
+    end
+  end
+
+  // Tie the write shadow to the B queue and the beats not yet answered, oldest first
+  logic [  QUEUE-1:0][ID_W-1:0] w_pend_ids;
+  logic [QUEUE_W-1:0]           w_pend_count;
+  logic                         w_trailing;
+  logic                         w_trailing_id_ok;
+
+  // List the IDs of the bursts owed a B, from the B queue, then the last beats with a TCM, then
+  // the last beats still queued
+  always_comb begin
+    w_pend_ids = '0;
+    w_pend_count = '0;
+    w_trailing = 1'b0;
+    w_trailing_id_ok = 1'b1;
+    for (int unsigned k = 0; k < B_DEPTH; k++) begin
+      if (k < 32'(dut.u_b.count_q)) begin
+        w_pend_ids[w_pend_count] = dut.u_b.entries_q[(dut.u_b.head_q+k)%B_DEPTH].id;
+        w_pend_count = w_pend_count + 1'b1;
+      end
+    end
+    for (int unsigned k = 0; k < INFLIGHT; k++) begin
+      if (k < 32'(dut.u_wtag.count_q)) begin
+        if (dut.u_wtag.entries_q[(dut.u_wtag.head_q+k)%INFLIGHT].last) begin
+          w_pend_ids[w_pend_count] = dut.u_wtag.entries_q[(dut.u_wtag.head_q+k)%INFLIGHT].id;
+          w_pend_count = w_pend_count + 1'b1;
+          w_trailing = 1'b0;
+          w_trailing_id_ok = 1'b1;
+        end else begin
+          w_trailing = 1'b1;
+          if (dut.u_wtag.entries_q[(dut.u_wtag.head_q+k)%INFLIGHT].id != w_id_q) begin
+            w_trailing_id_ok = 1'b0;
+          end
+        end
+      end
+    end
+    for (int unsigned k = 0; k < W_DEPTH; k++) begin
+      if (k < 32'(dut.u_wq.count)) begin
+        if (dut.u_wq.entries_q[(dut.u_wq.head+k)%W_DEPTH].last) begin
+          w_pend_ids[w_pend_count] = dut.u_wq.entries_q[(dut.u_wq.head+k)%W_DEPTH].id;
+          w_pend_count = w_pend_count + 1'b1;
+          w_trailing = 1'b0;
+          w_trailing_id_ok = 1'b1;
+        end else begin
+          w_trailing = 1'b1;
+          if (dut.u_wq.entries_q[(dut.u_wq.head+k)%W_DEPTH].id != w_id_q) begin
+            w_trailing_id_ok = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      b_room_ok : assert (32'(dut.b_count) + 32'(dut.w_inflight) <= B_DEPTH);
+      w_pend_ok : assert (w_pend_count == b_owed_q);
+      for (int unsigned k = 0; k < QUEUE; k++) begin
+        if (QUEUE_W'(k) < b_owed_q) begin
+          assert (w_pend_ids[k] == b_ids_q[k]);
+        end
+      end
+      w_trailing_ok : assert (!w_trailing || (w_open_q && w_trailing_id_ok));
     end
   end
 

@@ -391,7 +391,8 @@ module cor_commit_fv
       reach_checked_commit : cover (commit && checked_region && pairs_needed != '0);
       reach_withhold : cover (withhold);
       reach_replay_commit : cover (commit && replay_count != '0);
-      reach_replay_limit : cover (replay_limit_i != '0 && withholds_q >= WH_W'(replay_limit_i)
+      reach_replay_limit :
+      cover (replay_limit_i != '0 && withholds_q >= WH_W'(replay_limit_i)
                                   && rollback_fatal && !fatal_event_i && !gate_fatal);
     end
   end
