@@ -264,9 +264,14 @@ seconds.
 Simulation of the twins
 -----------------------
 
-The unit testbenches of the commit, ``lsu``, ``axi_slave`` and ``axi_master`` units run with
-assertions on in Verilator (``make test-unit-<name>``) and pass with every twin. In the
-simulator, ``make sva-unit-commit``, ``make sva-unit-lsu`` and ``make sva-unit-axi_master``
-pass. ``make sva-unit-axi_slave`` fails: every phase of its testbench up to the upsets in the
-DMA path runs without an assertion failure, and then the simulator stops because the design
-does not settle. The same happens without the twins.
+The twins of the commit gate and the rollback controller run in the ``commit`` unit testbench,
+those of the store buffer and the bank arbiter in the ``lsu`` testbench, and those of the AXI
+ports in the ``axi_slave`` and ``axi_master`` testbenches. All four pass with assertions on in
+Verilator (``make test-unit-<name>``), and the top-level programs of the large build pass with
+them (``make tb-test-large``). In the simulator, ``make sva-unit-commit``,
+``make sva-unit-lsu`` and ``make sva-unit-axi_master`` pass. ``make sva-unit-axi_slave`` fails:
+every phase of its testbench up to the upsets in the DMA path runs without an assertion
+failure, and then the simulator stops because the design does not settle. The same happens
+without the twins. The top-level harness does not build in the simulator at present
+(``make tb-sva-build``), because the fault-injection support of its C++ harness needs
+Verilator's symbol table, so the twins have not run there.
