@@ -77,6 +77,8 @@ harness) must reach from reset. The run fails if one of them is not reached with
 Cover point                  Reached                                               Step
 ============================ ===================================================== =====
 ``reach_withhold``           a withheld group                                      1
+``reach_trap``               a committed group that traps after committing a slot  2
+``reach_device_retry``       a committed group that resumes at a device load       2
 ``reach_commit``             a committed group                                     2
 ``reach_checked_commit``     a committed group with a pair it needs compared       2
 ``reach_replay_commit``      a commit after a withhold                             2
@@ -107,14 +109,21 @@ Property                   Meaning                                        Concur
 ``commit_or_withhold``     No group is both committed and withheld        ``a_commit_or_withhold``
 ``resume_follows``         The resume PC equals the shadow resume PC,     ``a_resume_from_group``,
                            which starts at the boot address and moves     ``a_pc_moves_on_commit``
-                           only on a commit, to the group's next resume
-                           PC or its taken branch
+                           only on a commit: to the trap vector, to the
+                           slot of a device load that must wait, to the
+                           taken branch or to the group's next resume PC
 ``commit_in_order``        A group commits only at the shadow resume PC,  ``a_commit_in_order``
                            bundle and first slot, so each group commits
                            once and in program order
 ``slots_once``             No slot of a committed group commits twice     ``a_slots_once``
 ``slots_of_group``         Only slots between the group's first and last  ``a_slots_in_group``
                            slot commit
+``slot_precise``           A committed group commits exactly the slots    ``a_slot_precise``
+                           its main lanes hold below its lowest
+                           exception, or all of them
+``trap_on_exception``      A committed group traps exactly when one of    ``a_trap_one_slot``
+                           its slots raises an exception other than a
+                           device load that must wait
 ``redirect_to_resume``     Every redirect goes to the resume PC           ``a_redirect_to_resume``
 ``checked_pairs_compared`` A committed group has every pair compared and  ``a_checked_region_compared``,
                            clean that a lane of it occupies (mandatory    ``a_required_pairs_compared``,
@@ -231,11 +240,12 @@ Input constraints
 Every constraint is a rule of the interface or of the pipeline that drives the unit, or it
 narrows a size. What the constraints leave out is not covered by the proofs.
 
-* Commit gate and rollback: the harness leaves out exceptions, machine checks, MRET,
-  interrupts, debug halts and PC writes, and self-test groups, because their targets come from
+* Commit gate and rollback: the harness leaves out machine checks, MRET, interrupts, debug
+  halts, PC writes and EBREAK halts, and self-test groups, because their targets come from
   other units. At most one main lane carries a taken branch, as decode allows branches in the
-  last slot only, and the group mode is one of the three defined modes. The retry limits stay
-  fixed between resets.
+  last slot only. Steering numbers every slot inside the bundle, the group mode is one of the
+  three defined modes and the trap vector is bundle aligned. The retry limits stay fixed
+  between resets.
 * Store buffer: issue stalls before the buffer overflows, WB commits only allocated stores, a
   flush allocates nothing, and the drain and device sequencers pop only a ready head.
   Allocated codewords are clean with values of 4 bits, and no correction is requested, so the
@@ -255,9 +265,9 @@ narrows a size. What the constraints leave out is not covered by the proofs.
 Run time
 --------
 
-``make formal`` took 139 CPU seconds, with one proof at a time. The proofs took 94 of them
-(commit-paired4 47 s, commit-dedicated2 29 s, store_buffer 11 s, axi_slave 5 s, bank_arb and
-axi_master 1 s each), the cover runs 35 (commit 26 s, store_buffer 5 s, axi_slave 3 s, the
+``make formal`` took 173 CPU seconds, with one proof at a time. The proofs took 95 of them
+(commit-paired4 47 s, commit-dedicated2 31 s, store_buffer 10 s, axi_slave 5 s, bank_arb and
+axi_master 1 s each), the cover runs 69 (commit 60 s, store_buffer 5 s, axi_slave 3 s, the
 others 1 s or less), and the rest went to starting each run. CI allows the target 300 CPU
 seconds.
 

@@ -7,7 +7,7 @@ cover paired
 proof: mode prove
 proof: depth 2
 cover: mode cover
-cover: depth 6
+cover: depth 3
 timeout 900
 
 [engines]

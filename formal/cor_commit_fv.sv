@@ -214,8 +214,9 @@ module cor_commit_fv
     pair_fail_limit_q <= pair_fail_limit_i;
   end
 
-  // Leave out traps, returns, interrupts, debug and self-test, whose targets come from other
-  // units. Decode lets only the last slot branch, so at most one lane has a taken branch.
+  // Leave out machine checks, returns, interrupts, debug and self-test, whose targets come from
+  // other units. Decode lets only the last slot branch, so at most one lane has a taken branch.
+  // Steering numbers slots inside the bundle, and the trap vector is bundle aligned.
   logic [NUM_LANES-1:0] lane_branch;
 
   always_comb begin
@@ -232,14 +233,41 @@ module cor_commit_fv
       assume (replay_limit_i == replay_limit_q && pair_fail_limit_i == pair_fail_limit_q);
     end
     assume ((lane_branch & (lane_branch - 1'b1)) == '0);
+    assume (!dbg_ebreak_en_i && mtvec_i[OFFSET_W-1:0] == '0);
     for (int unsigned l = 0; l < NUM_LANES; l++) begin
-      assume (!wb_i[l].exc_valid && !wb_i[l].ecc_fatal && wb_i[l].op != OP_MRET);
+      assume (!wb_i[l].ecc_fatal && wb_i[l].op != OP_MRET);
+      assume (wb_i[l].slot < slot_t'(NUM_SLOTS) && wb_i[l].grp.last_slot < slot_t'(NUM_SLOTS));
       assume (wb_i[l].grp.mode != mode_e'(2'd3));
     end
   end
 
-  // Shadow resume PC: the boot address once fetch starts, then the agreed next resume PC or the
-  // taken branch of each committed group
+  // Find the lowest slot of the group that raises an exception, and the slots that main lanes
+  // hold
+  logic  [MAX_SLOTS-1:0] slot_owned;
+  logic                  has_exc;
+  slot_t                 exc_slot;
+  logic                  exc_retry;
+
+  always_comb begin
+    slot_owned = '0;
+    has_exc    = 1'b0;
+    exc_slot   = '0;
+    exc_retry  = 1'b0;
+    for (int unsigned l = 0; l < NUM_WR; l++) begin
+      if (wb_i[l].valid && wb_i[l].role == ROLE_MAIN) begin
+        slot_owned[wb_i[l].slot] = 1'b1;
+        if (wb_i[l].exc_valid && (!has_exc || wb_i[l].slot < exc_slot)) begin
+          has_exc   = 1'b1;
+          exc_slot  = wb_i[l].slot;
+          exc_retry = wb_i[l].exc_cause == EXC_DEVICE_RETRY;
+        end
+      end
+    end
+  end
+
+  // Shadow resume PC: the boot address once fetch starts, then for each committed group the
+  // trap vector, the slot of a device load that must wait, the taken branch or the agreed next
+  // resume PC
   logic  started_q;
   word_t resume_q;
   word_t next_resume;
@@ -250,6 +278,10 @@ module cor_commit_fv
       if (lane_branch[l]) begin
         next_resume = wb_i[l].br_target;
       end
+    end
+    if (has_exc) begin
+      next_resume = exc_retry
+          ? {wb_i[0].grp.bundle_pc[XLEN-1:OFFSET_W], (OFFSET_W - 2)'(exc_slot), 2'b00} : mtvec_i;
     end
   end
 
@@ -352,6 +384,10 @@ module cor_commit_fv
                                    == resume_q[XLEN-1:OFFSET_W]
                                 && wb_i[0].grp.first_slot == slot_t'(resume_q[OFFSET_W-1:2])));
       slots_once : assert (!commit || slot_count == instret_inc);
+      slot_precise :
+      assert (!commit || slot_done == (slot_owned
+                             & (has_exc ? (MAX_SLOTS'(1) << exc_slot) - 1'b1 : '1)));
+      trap_on_exception : assert (!commit || trap == (has_exc && !exc_retry));
       slots_of_group : assert (!commit || slots_in_group);
       redirect_to_resume : assert (redirect_pc == arch_pc);
     end
@@ -390,6 +426,8 @@ module cor_commit_fv
       reach_commit : cover (commit);
       reach_checked_commit : cover (commit && checked_region && pairs_needed != '0);
       reach_withhold : cover (withhold);
+      reach_trap : cover (commit && trap && slot_done != '0);
+      reach_device_retry : cover (commit && has_exc && exc_retry);
       reach_replay_commit : cover (commit && replay_count != '0);
       reach_replay_limit :
       cover (replay_limit_i != '0 && withholds_q >= WH_W'(replay_limit_i)
