@@ -734,6 +734,8 @@ module cor_commit_gate
                                 - (MAX_SLOTS'(1) << grp.first_slot))) == '0)
   `COR_ASSERT(a_checked_region_compared, commit && checks_all |-> (pair_busy & ~compared_i) == '0
                                          && (pair_busy & mismatch_i) == '0)
+  `COR_ASSERT(a_slot_precise, commit |-> (slot_done & ~slot_clear) == '0)
+  `COR_ASSERT(a_trap_on_exception, commit && (|lane_exc) && !device_retry |-> trap)
   `COR_ASSERT(a_resume_from_group, commit && !test_i && !dbg_pc_we_i |=> arch_pc == $past(next_pc))
 
 endmodule

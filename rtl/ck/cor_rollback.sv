@@ -243,6 +243,8 @@ module cor_rollback
 
   `COR_ASSERT(a_replay_bounded, withhold_i && replay_limit_i != '0
                                 && withholds_q + 1'b1 >= (RETRY_W + 1)'(replay_limit_i) |=> fatal_o)
+  `COR_ASSERT(a_replay_counted, replay_count_o == (withholds_q[RETRY_W] ? {RETRY_W{1'b1}}
+                                                  : RETRY_W'(withholds_q)))
   `COR_ASSERT(a_redirect_to_resume, redirect_pc_o == arch_pc_i)
 
 endmodule
