@@ -121,7 +121,7 @@ Property                   Meaning                                        Concur
 ``slot_precise``           A committed group commits exactly the slots    ``a_slot_precise``
                            its main lanes hold below its lowest
                            exception, or all of them
-``trap_on_exception``      A committed group traps exactly when one of    ``a_trap_one_slot``
+``trap_on_exception``      A committed group traps exactly when one of    ``a_trap_on_exception``
                            its slots raises an exception other than a
                            device load that must wait
 ``redirect_to_resume``     Every redirect goes to the resume PC           ``a_redirect_to_resume``
@@ -133,7 +133,7 @@ Property                   Meaning                                        Concur
 ``replay_bounded``         With a nonzero replay limit, the withhold      ``a_replay_bounded``
                            that brings the withholds since the last
                            commit to the limit raises the fatal fault
-``replay_counted``         The replay count equals the withholds since    none
+``replay_counted``         The replay count equals the withholds since    ``a_replay_counted``
                            the last commit, saturated at 15
 ========================== ============================================== ==========================
 
