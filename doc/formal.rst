@@ -10,7 +10,7 @@ the unit's own state. SymbiYosys runs every proof, with Yosys reading the source
 slang front end.
 
 You run every proof with ``make formal``, or one of them with ``make formal-<proof>`` (for
-example ``make formal-store_buffer``). Each run leaves its log in ``build/formal/<proof>.log``
+example ``make formal-store_buffer-proof``). Each run leaves its log in ``build/formal/<proof>.log``
 and its SymbiYosys folder, with any counterexample trace, in ``build/formal/<proof>/``. The
 target fails unless every proof passes, so a failed, undecided or timed-out proof, a missing
 tool or a parse error fails it. Each proof stops after 900 seconds of wall-clock time.
@@ -50,12 +50,12 @@ commit-paired4     commit gate and rollback,      k-induction, yices   2        
 commit-dedicated2  commit gate and rollback,      k-induction, yices   2            proved
                    dedicated scheme, 2 slots (4
                    lanes, 2 pairs)
-store_buffer       store buffer, 2 ports, 8       k-induction, yices   2            proved
+store_buffer-proof store buffer, 2 ports, 8       k-induction, yices   2            proved
                    entries, 4-bit values
-bank_arb           bank arbiter, 2 load ports,    abc pdr              unbounded    proved
+bank_arb-proof     bank arbiter, 2 load ports,    abc pdr              unbounded    proved
                    DMA age limit 16
-axi_master         AXI master, 4-bit IDs          k-induction, yices   3            proved
-axi_slave          AXI slave, 2-bit IDs, bursts   k-induction, yices   2            proved
+axi_master-proof   AXI master, 4-bit IDs          k-induction, yices   3            proved
+axi_slave-proof    AXI slave, 2-bit IDs, bursts   k-induction, yices   2            proved
                    of up to 4 beats, 2-deep
                    queues, 2 beats in flight,
                    22-bit addresses, 2-bit data
@@ -70,8 +70,10 @@ Reachability
 ------------
 
 A proof holds trivially when the constraints leave nothing to check, so each harness also has
-cover points that a cover run (``<unit>-cover``, or ``commit-cover`` for the paired 4-slot
-harness) must reach from reset. The run fails if one of them is not reached within its depth.
+cover points that a cover run must reach from reset (``make formal-<unit>-cover``, with the
+commit harness in its paired 4-slot form). The run fails if one of them is not reached within
+its depth: 3 cycles for the commit harness, 10 for the store buffer, 20 for the bank arbiter,
+8 for the AXI master and 12 for the AXI slave.
 
 ============================ ===================================================== =====
 Cover point                  Reached                                               Step
@@ -266,10 +268,10 @@ Run time
 --------
 
 ``make formal`` took 173 CPU seconds, with one proof at a time. The proofs took 95 of them
-(commit-paired4 47 s, commit-dedicated2 31 s, store_buffer 10 s, axi_slave 5 s, bank_arb and
-axi_master 1 s each), the cover runs 69 (commit 60 s, store_buffer 5 s, axi_slave 3 s, the
-others 1 s or less), and the rest went to starting each run. CI allows the target 300 CPU
-seconds.
+(commit-paired4 47 s, commit-dedicated2 31 s, store_buffer-proof 10 s, axi_slave-proof 5 s,
+bank_arb-proof and axi_master-proof 1 s each), the cover runs 69 (commit 60 s, store_buffer
+5 s, axi_slave 3 s, the others 1 s or less), and the rest went to starting each run. CI allows
+the target 300 CPU seconds.
 
 Simulation of the twins
 -----------------------
