@@ -11,6 +11,7 @@
 #include <cstdlib>
 #include <cstring>
 #include <deque>
+#include <filesystem>
 #include <fstream>
 #include <functional>
 #include <map>
@@ -1412,6 +1413,29 @@ int main(int argc, char** argv) {
   context->fatalOnError(false);
   context->commandArgs(argc, argv);
   auto top = std::make_unique<Vtb_top>(context.get(), "tb");
+#if VM_COVERAGE
+  // Write the coverage counters on every way out of the run
+  struct CoverageWriter {
+    VerilatedContext* context;
+    std::string folder;
+    std::string build;
+    ~CoverageWriter() {
+      if (folder.empty()) return;
+      std::error_code error;
+      std::filesystem::create_directories(folder, error);
+      std::string path = folder + "/" + build + "-XXXXXX.dat";
+      int handle = ::mkstemps(path.data(), 4);
+      if (handle < 0) {
+        std::printf("harness: cannot write coverage into %s\n", folder.c_str());
+        return;
+      }
+      ::close(handle);
+      context->coveragep()->write(path.c_str());
+    }
+  };
+  const char* coverageFolder = std::getenv("COR_COVERAGE_DIR");
+  CoverageWriter coverageWriter{context.get(), coverageFolder ? coverageFolder : "", build};
+#endif
   Harness checker(config);
   harness = &checker;
   if (gprDoubleUpset) checker.model().armGprUpset(7, 0x5afe0003u);
