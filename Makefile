@@ -35,14 +35,18 @@ help:
 	@echo "make test        unit testbenches, top-level programs, self-test and injection campaigns"
 	@echo "make elab        synthesis lint of every build"
 	@echo "make synth       synthesis and timing of the large build (synth-small for the small one)"
+	@echo "make coverage    line, branch and cover-point coverage of make test"
 	@echo "make mutants     deliberate one-line RTL faults against their tests"
 	@echo "make model       protocol models (outside CI)"
-	@echo "make ci          lint, test, elab and mutants, JOBS targets at a time"
+	@echo "make ci          lint, test, elab, coverage and mutants, JOBS targets at a time"
 
-# Everything CI runs: the checks side by side, then the mutants
+# Everything CI runs: the checks side by side, the coverage that the tests left, then the mutants
 ci:
 	@echo "ci: lint, test and elab, $(JOBS) jobs at a time"
+	@$(MAKE) --no-print-directory coverage-clean
 	@$(MAKE) --no-print-directory -j$(JOBS) --output-sync=target ci-checks
+	@echo "ci: coverage of the tests"
+	@$(MAKE) --no-print-directory coverage-report
 	@echo "ci: mutants, builds scheduled by memory"
 	@$(MAKE) --no-print-directory mutants
 
@@ -74,7 +78,7 @@ UNIT_OPT_lsu_device := -O1
 UNIT_OPT_mpu := -O1
 UNIT_OPT_phase := -O1
 
-unit_vflags = $(UNIT_VFLAGS) -CFLAGS $(or $(UNIT_OPT_$(1)),$(UNIT_OPT))
+unit_vflags = $(UNIT_VFLAGS) $(COVER_VFLAGS) -CFLAGS $(or $(UNIT_OPT_$(1)),$(UNIT_OPT))
 
 test-unit: $(addprefix test-unit-,$(UNIT_TESTS))
 
@@ -86,8 +90,9 @@ test-unit-%:
 	  && $(MAKE) --no-print-directory $(model_jobs) -C $(BUILD_DIR)/unit/$* -f Vtb_$*.mk; } \
 	  > $(BUILD_DIR)/unit-$*.log 2>&1 || { cat $(BUILD_DIR)/unit-$*.log; exit 1; }
 	@echo "unit: running $*"
+	@mkdir -p $(COVER_DATA)/unit
 	@status=0; $(BUILD_DIR)/unit/$*/sim +verilator+rand+reset+2 +verilator+seed+$(SEED) \
-	  > $(BUILD_DIR)/unit/$*/run.log 2>&1 || status=$$?; \
+	  +verilator+coverage+file+$(COVER_DATA)/unit/$*.dat > $(BUILD_DIR)/unit/$*/run.log 2>&1 || status=$$?; \
 	tail -5 $(BUILD_DIR)/unit/$*/run.log; \
 	if [ $$status != 0 ] || ! grep -q "TEST PASSED" $(BUILD_DIR)/unit/$*/run.log; then \
 	  echo "unit: $* FAILED with exit code $$status, see $(BUILD_DIR)/unit/$*/run.log"; exit 1; \
@@ -98,6 +103,7 @@ $(BUILD_DIR):
 
 test: $(BUILD_DIR) test-unit test-top test-faults fi-smoke fi-div-replay fi-ci selftest-top
 
+include dv/cover/cover.mk
 include dv/tests/tests.mk
 include dv/tb/tb.mk
 include dv/tb/faults.mk

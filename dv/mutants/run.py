@@ -24,6 +24,9 @@ RECORD = ROOT / "dv" / "mutants" / "results.tsv"
 TESTS_BUILD = "build/tests"
 LINKS = ("dv", "tools", "Makefile")
 
+# Build the copies without coverage counters, which only make test reads
+NO_COVERAGE = ["COVER_VFLAGS=", "COVER_SOURCES="]
+
 # Messages that show a check, an assertion or a watchdog stopped the test
 FAILURE = re.compile(r"TEST FAILED|^FAIL|Assertion failed|%Error|%Fatal|watchdog", re.M)
 
@@ -81,7 +84,7 @@ class Budget:
 
 def make_value(expression):
     result = subprocess.run(["make", "-s", "--no-print-directory", "--eval", "print-value: ; @echo %s" % expression,
-                             "print-value"], cwd=ROOT, capture_output=True, text=True, check=True)
+                             "print-value"] + NO_COVERAGE, cwd=ROOT, capture_output=True, text=True, check=True)
     return result.stdout.split()
 
 
@@ -331,7 +334,7 @@ def commands(row, args, shared=False):
         run = ["obj/sim", "+verilator+rand+reset+2", "+verilator+seed+%d" % args.seed]
     else:
         _, build_name, program, mode = test
-        options = ["BUILD=" + build_name, "TB_OUT=obj"] + ["TB_EXTRA=" + name for name in sources]
+        options = ["BUILD=" + build_name, "TB_OUT=obj"] + ["TB_EXTRA=" + name for name in sources] + NO_COVERAGE
         build = ["make", "-s", "-j%d" % args.jobs, "--no-print-directory", "tb-build",
                  "TB_OPT_FAST=" + args.top_opt] + options
         run = ["obj/Vtb_top", "+elf=%s" % args.elfs[(program, build_name)], "+mode=" + mode,

@@ -1,0 +1,30 @@
+# Line, branch and cover-point coverage
+
+# Every unit testbench and top-level harness is built with the counters, and make test leaves
+# their data in COVER_DATA. Set COVER_VFLAGS empty to build without them.
+COVER_VFLAGS ?= --coverage-line --coverage-user
+COVER_SOURCES ?= dv/cover/cor_cover.sv
+COVER_OUT ?= $(BUILD_DIR)/cover
+COVER_DATA ?= $(COVER_OUT)/data
+COVER_PYTHON ?= python3
+COVER_MIN ?= 90
+
+# Harness runs write their counters here, one file per run
+export COR_COVERAGE_DIR := $(CURDIR)/$(COVER_DATA)/top
+
+.PHONY: coverage coverage-report coverage-clean
+
+# Tests from empty data, then the figures
+coverage: coverage-clean
+	@$(MAKE) --no-print-directory test
+	@$(MAKE) --no-print-directory coverage-report
+
+# Merge what make test left and check it against the targets
+coverage-report:
+	@echo "coverage: merging and checking $(COVER_DATA)"
+	@$(COVER_PYTHON) dv/cover/report.py --data $(COVER_DATA) --out $(COVER_OUT) --min $(COVER_MIN) \
+	  --exclusions dv/cover/exclusions.txt --units "$(UNIT_TESTS)" --builds "$(BUILDS)" \
+	  --filelists "$(addprefix rtl/cor_,$(addsuffix .f,$(BUILDS)))" --points $(COVER_SOURCES)
+
+coverage-clean:
+	@rm -rf $(COVER_DATA) $(COVER_OUT)/merged.dat
