@@ -16,7 +16,7 @@ export COR_COVERAGE_DIR := $(CURDIR)/$(COVER_DATA)/top
 
 # Tests from empty data, then the figures
 coverage: coverage-clean
-	@$(MAKE) --no-print-directory test
+	@$(MAKE) --no-print-directory -j$(JOBS) --output-sync=target test
 	@$(MAKE) --no-print-directory coverage-report
 
 # Merge what make test left and check it against the targets

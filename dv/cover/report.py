@@ -9,7 +9,6 @@ from collections import defaultdict
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
-BRANCH_KINDS = {"if", "else", "elsif", "case"}
 MERGE_BATCH = 200
 MODULE = re.compile(r"^\s*module\s+\w+", re.M)
 COVER = re.compile(r"^\s*(\w+)\s*:\s*cover\s+property\b", re.M)
@@ -148,9 +147,11 @@ def main():
     used = set()
     for name, line, _ in exclusions:
         for point in points:
-            if point.get("f") == name and point.get("page", "").startswith("v_line/") and int(point["l"]) == line:
+            if point.get("f") == name and point.get("page", "").startswith(("v_line/", "v_branch/")) \
+                    and int(point["l"]) == line:
                 point["excluded"] = True
-                excluded[name] |= span(point.get("S", point["l"]))
+                if point["page"].startswith("v_line/"):
+                    excluded[name] |= span(point.get("S") or point["l"])
                 used.add((name, line))
     problems += ["exclusion %s:%d matches no counter" % (name, line) for name, line, _ in exclusions
                  if (name, line) not in used]
@@ -160,13 +161,13 @@ def main():
     branch_hits = defaultdict(lambda: defaultdict(int))
     for point in points:
         name = point.get("f", "")
-        if not name.startswith("rtl/") or not point.get("page", "").startswith("v_line/"):
+        page = point.get("page", "").split("/")[0]
+        if not name.startswith("rtl/") or page not in ("v_line", "v_branch") or point.get("excluded"):
             continue
-        if point.get("excluded"):
-            continue
-        for line in span(point.get("S", point["l"])) - excluded[name]:
-            line_hits[name][line] = max(line_hits[name][line], point["count"])
-        if point.get("o") in BRANCH_KINDS:
+        if page == "v_line":
+            for line in span(point.get("S") or point["l"]) - excluded[name]:
+                line_hits[name][line] = max(line_hits[name][line], point["count"])
+        if page == "v_branch" or point.get("o") == "case":
             key = (point["l"], point.get("n", ""), point["o"])
             branch_hits[name][key] = max(branch_hits[name][key], point["count"])
 
@@ -209,8 +210,11 @@ def main():
                                               percent(figures[2], figures[3])))
     print()
     log("%d lines and %d branches excluded by %s" % (sum(len(lines) for lines in excluded.values()),
-                                                     sum(1 for point in points if point.get("excluded")
-                                                         and point.get("o") in BRANCH_KINDS), args.exclusions))
+                                                     len({(point["f"], point["l"], point.get("n"), point["o"])
+                                                          for point in points if point.get("excluded")
+                                                          and (point["page"].startswith("v_branch/")
+                                                               or point.get("o") == "case")}),
+                                                     args.exclusions))
     log("per file in %s, unreached lines and branches in %s" % (out / "files.txt", out / "unreached.txt"))
     for kind, hit, count in (("line", total[0], total[1]), ("branch", total[2], total[3])):
         if percent(hit, count) < args.min:
