@@ -173,6 +173,7 @@ module cor_cover_bank (
     input logic load,
     input logic load_gnt,
     input logic await,
+    input logic await_gnt,
     input logic drain,
     input logic scrub,
     input logic dma,
@@ -182,7 +183,7 @@ module cor_cover_bank (
   c_bank_load_drain: cover property (@(posedge clk_i) disable iff (!rst_ni) load && drain);
   c_bank_load_scrub: cover property (@(posedge clk_i) disable iff (!rst_ni) load && scrub);
   c_bank_load_dma: cover property (@(posedge clk_i) disable iff (!rst_ni) load && dma);
-  c_bank_awaited_drain: cover property (@(posedge clk_i) disable iff (!rst_ni) load && await);
+  c_bank_awaited_drain: cover property (@(posedge clk_i) disable iff (!rst_ni) await && await_gnt);
   c_bank_dma_before_load: cover property (@(posedge clk_i) disable iff (!rst_ni) load && !load_gnt && dma_gnt);
 
 endmodule
@@ -253,15 +254,16 @@ bind cor_rollback cor_cover_rollback u_cover (
 );
 
 bind cor_bank_arb cor_cover_bank u_cover (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .load    (|load_i),
-    .load_gnt(|load_gnt_o),
-    .await   (await_i),
-    .drain   (drain_i),
-    .scrub   (scrub_i),
-    .dma     (dma_i),
-    .dma_gnt (dma_gnt_o)
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .load     (|load_i),
+    .load_gnt (|load_gnt_o),
+    .await    (await_i),
+    .await_gnt(await_gnt_o),
+    .drain    (drain_i),
+    .scrub    (scrub_i),
+    .dma      (dma_i),
+    .dma_gnt  (dma_gnt_o)
 );
 
 bind cor_lsu cor_cover_lsu u_cover (

@@ -11,6 +11,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 MERGE_BATCH = 200
 MODULE = re.compile(r"^\s*module\s+\w+", re.M)
+PROCEDURE = re.compile(r"\b(always(_ff|_comb|_latch)?|initial|function|task)\b")
 COVER = re.compile(r"^\s*(\w+)\s*:\s*cover\s+property\b", re.M)
 
 
@@ -103,6 +104,24 @@ def rtl_files(filelists):
     return files
 
 
+def synthesized(text):
+    """The text without comments and without its `ifndef SYNTHESIS regions."""
+    kept = []
+    depth = 0
+    for line in text.splitlines():
+        line = strip_comment(line)
+        if depth:
+            if line.startswith(("`ifdef", "`ifndef")):
+                depth += 1
+            elif line.startswith("`endif"):
+                depth -= 1
+        elif line.startswith("`ifndef SYNTHESIS"):
+            depth = 1
+        else:
+            kept.append(line)
+    return "\n".join(kept)
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -171,10 +190,12 @@ def main():
             key = (point["l"], point.get("n", ""), point["o"])
             branch_hits[name][key] = max(branch_hits[name][key], point["count"])
 
-    # Require counters in every design file that holds a module
+    # Require counters in every design file whose modules hold procedural code outside the
+    # simulation-only checks
     for name in sorted(rtl_files(args.filelists.split())):
-        if name not in line_hits and MODULE.search((ROOT / name).read_text()):
-            problems.append("%s holds a module but no counter" % name)
+        text = synthesized((ROOT / name).read_text())
+        if name not in line_hits and MODULE.search(text) and PROCEDURE.search(text):
+            problems.append("%s holds procedural code but no counter" % name)
 
     # Sum the figures per unit, a unit being a folder of rtl/
     units = defaultdict(lambda: [0, 0, 0, 0])
