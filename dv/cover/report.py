@@ -71,7 +71,8 @@ def span(text):
 
 
 def read_exclusions(path):
-    """Rows of file:line, source text and reason, each located at the nearest line with that text."""
+    """Rows of file:line, source text and reason, each located at the nearest line with that text.
+    A row whose text opens a function stands for the lines up to its endfunction."""
     rows = []
     problems = []
     for number, line in enumerate(path.read_text().splitlines(), 1):
@@ -88,7 +89,12 @@ def read_exclusions(path):
         if not found or not hint.isdigit():
             problems.append("%s:%d matches no line of %s" % (path, number, name))
             continue
-        rows.append((name, min(found, key=lambda index: abs(index - int(hint))), fields[2].strip()))
+        first = min(found, key=lambda index: abs(index - int(hint)))
+        last = first
+        if strip_comment(text[first - 1]).startswith("function"):
+            last = next((index for index in range(first, len(text) + 1)
+                         if strip_comment(text[index - 1]).startswith("endfunction")), first)
+        rows.append((name, first, last, fields[2].strip()))
     return rows, problems
 
 
@@ -164,16 +170,16 @@ def main():
     exclusions, problems = read_exclusions(Path(args.exclusions))
     excluded = defaultdict(set)
     used = set()
-    for name, line, _ in exclusions:
+    for name, first, last, _ in exclusions:
         for point in points:
             if point.get("f") == name and point.get("page", "").startswith(("v_line/", "v_branch/")) \
-                    and int(point["l"]) == line:
+                    and first <= int(point["l"]) <= last:
                 point["excluded"] = True
                 if point["page"].startswith("v_line/"):
                     excluded[name] |= span(point.get("S") or point["l"])
-                used.add((name, line))
-    problems += ["exclusion %s:%d matches no counter" % (name, line) for name, line, _ in exclusions
-                 if (name, line) not in used]
+                used.add((name, first))
+    problems += ["exclusion %s:%d matches no counter" % (name, first) for name, first, _, _ in exclusions
+                 if (name, first) not in used]
 
     # Tally lines and branches of the RTL, merged over instances, builds and tests
     line_hits = defaultdict(lambda: defaultdict(int))
