@@ -78,7 +78,7 @@ UNIT_OPT_lsu_device := -O1
 UNIT_OPT_mpu := -O1
 UNIT_OPT_phase := -O1
 
-unit_vflags = $(UNIT_VFLAGS) $(COVER_VFLAGS) -CFLAGS $(or $(UNIT_OPT_$(1)),$(UNIT_OPT))
+unit_vflags = $(UNIT_VFLAGS) $(call cover_unit_flags,$(1)) -CFLAGS $(or $(UNIT_OPT_$(1)),$(UNIT_OPT))
 
 test-unit: $(addprefix test-unit-,$(UNIT_TESTS))
 

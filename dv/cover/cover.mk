@@ -9,6 +9,14 @@ COVER_DATA ?= $(COVER_OUT)/data
 COVER_PYTHON ?= python3
 COVER_MIN ?= 90
 
+# Models that make test runs without counters, because their lines are reached elsewhere and
+# the counters cost more there than anywhere else (doc/ci.rst)
+COVER_SKIP_UNITS ?=
+COVER_SKIP_BUILDS ?=
+
+cover_unit_flags = $(if $(filter $(1),$(COVER_SKIP_UNITS)),,$(COVER_VFLAGS))
+cover_harness_flags = $(if $(filter $(BUILD),$(COVER_SKIP_BUILDS)),,$(COVER_VFLAGS) $(COVER_SOURCES))
+
 # Harness runs write their counters here, one file per run
 export COR_COVERAGE_DIR := $(CURDIR)/$(COVER_DATA)/top
 
@@ -23,7 +31,8 @@ coverage: coverage-clean
 coverage-report:
 	@echo "coverage: merging and checking $(COVER_DATA)"
 	@$(COVER_PYTHON) dv/cover/report.py --data $(COVER_DATA) --out $(COVER_OUT) --min $(COVER_MIN) \
-	  --exclusions dv/cover/exclusions.txt --units "$(UNIT_TESTS)" --builds "$(BUILDS)" \
+	  --exclusions dv/cover/exclusions.txt --units "$(filter-out $(COVER_SKIP_UNITS),$(UNIT_TESTS))" \
+	  --builds "$(filter-out $(COVER_SKIP_BUILDS),$(BUILDS))" \
 	  --filelists "$(addprefix rtl/cor_,$(addsuffix .f,$(BUILDS)))" --points $(COVER_SOURCES)
 
 coverage-clean:

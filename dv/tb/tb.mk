@@ -37,7 +37,7 @@ tb-build: $(TB_OUT)/Vtb_top
 
 $(TB_OUT)/Vtb_top: $(TB_FILELIST) $(TB_SOURCES) $(COVER_SOURCES) $(TB_CXX_SOURCES) $(TB_HEADERS) $(filter %.sv %.svh %.v,$(shell cat $(TB_FILELIST) rtl/cor_rtl.f 2>/dev/null))
 	@mkdir -p $(TB_OUT)
-	verilator $(TB_VERILATOR_COMMON) $(COVER_VFLAGS) $(COVER_SOURCES) --output-groups 0 --Mdir $(TB_OUT)/obj -o ../Vtb_top
+	verilator $(TB_VERILATOR_COMMON) $(cover_harness_flags) --output-groups 0 --Mdir $(TB_OUT)/obj -o ../Vtb_top
 	$(MAKE) --no-print-directory $(model_jobs) -C $(TB_OUT)/obj -f Vtb_top.mk \
 		OPT_FAST=$(TB_OPT_FAST) OPT_SLOW=$(TB_OPT_SLOW) OPT_GLOBAL=$(TB_OPT_GLOBAL) \
 		--eval 'tb_main.o: CPPFLAGS += -DCOR_BUILD=\"$(BUILD)\"'
