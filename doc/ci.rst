@@ -3,9 +3,10 @@ Continuous integration
 
 CI runs ``.ci/run`` on a clean clone. The script installs the Debian packages that the flow
 needs, checks that the tools of the machine image are present and calls ``make ci``. That
-target runs ``make lint``, ``make test`` and ``make elab`` side by side, ``JOBS`` targets at a
-time (``nproc`` by default), and then ``make mutants``. CI fails if any of them fails. At the
-end the script prints the wall-clock time of the run and the CPU time of its children.
+target deletes old coverage data, runs ``make lint``, ``make test`` and ``make elab`` side by
+side, ``JOBS`` targets at a time (``nproc`` by default), then ``make coverage-report`` on the
+data that the tests left, and then ``make mutants``. CI fails if any of them fails. At the end
+the script prints the wall-clock time of the run and the CPU time of its children.
 
 Models and caches
 -----------------
@@ -31,6 +32,15 @@ mutant harness     ``-O0`` for the evaluation code, because each row runs one sh
 unit testbenches   ``-O0``, because each runs for a few seconds at most (``-O1`` for
                    ``lane``, ``lsu_device``, ``mpu`` and ``phase``, whose runs grow more)
 ================== ==========================================================================
+
+Every unit testbench and harness is built with line and user-coverage counters, and ``make
+test`` runs those builds (see ``doc/coverage.rst``). A second set of builds for coverage alone
+would have cost more, because the coverage data needs the same runs. On the paired 8-slot
+harness (``tb-build BUILD=p8``, no compiler cache) the counters raised the compile from 360 to
+538 CPU seconds, and 29 programs in three modes took 130 CPU seconds against 59
+(``dv/tb/run_modes.sh``). Of the 0.41 CPU seconds that each run gained, about 0.14 go to
+registering the counters at start and 0.16 to writing them at the end, so short runs pay the
+most. The mutant copies are built without counters.
 
 The harness took 13 % less CPU time to compile at ``-O1`` than at ``-O2`` (296 against 341 CPU
 seconds for the paired 8-slot build, ``tb-harness-p8``), and eight programs run in three modes

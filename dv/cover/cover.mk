@@ -9,10 +9,11 @@ COVER_DATA ?= $(COVER_OUT)/data
 COVER_PYTHON ?= python3
 COVER_MIN ?= 90
 
-# Models that make test runs without counters, because their lines are reached elsewhere and
-# the counters cost more there than anywhere else (doc/ci.rst)
-COVER_SKIP_UNITS ?=
-COVER_SKIP_BUILDS ?=
+# Models that make test runs without counters. The paired 8-slot harness reached no counter
+# that the other builds missed, and the two core-level testbenches, which compile the whole
+# large build, cost more with counters than any other model (doc/ci.rst).
+COVER_SKIP_UNITS ?= irqcore privcore
+COVER_SKIP_BUILDS ?= p8
 
 cover_unit_flags = $(if $(filter $(1),$(COVER_SKIP_UNITS)),,$(COVER_VFLAGS))
 cover_harness_flags = $(if $(filter $(BUILD),$(COVER_SKIP_BUILDS)),,$(COVER_VFLAGS) $(COVER_SOURCES))
