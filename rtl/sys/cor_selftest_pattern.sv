@@ -137,10 +137,11 @@ module cor_selftest_pattern
   slot_t [NUM_PAIRS-1:0] place;
 
   always_comb begin
-    int unsigned gap;
+    int gap;
     gap = 0;
     for (int p = 0; p < NUM_PAIRS; p++) begin
-      if (system[7][p] && gap < SPARE_SLOTS) begin
+      // A signed count, because builds with no slots to spare compare it with zero
+      if (system[7][p] && gap < int'(SPARE_SLOTS)) begin
         gap++;
       end
       place[p] = slot_t'(32'(p) + gap);
