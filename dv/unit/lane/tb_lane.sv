@@ -928,11 +928,11 @@ module tb_lane;
     bit    leave_ex1;
 
     // Start or reuse the EX1 group's divide unless an older divide holds its engine, or EX2 is
-    // held and the divide sits in an upper slot
+    // held and the divide is not a second group's (every divide waits then when bundles split)
     if (st_ex1.valid && !div_ex1.active && !kill_ex1) begin
       s = ops[st_ex1.index];
       if (fresh_divide(s) && !(hold_ex2 && !s.rec.grp.second
-                               && (div_ex2.active || 32'(s.rec.slot) >= NUM_PAIRS))) begin
+                               && (div_ex2.active || NUM_SLOTS > NUM_PAIRS))) begin
         div_ex1.active = 1'b1;
         div_ex1.engine = s.rec.grp.second;
         div_ex1.reused = keep_hit(s);
