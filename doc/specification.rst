@@ -2596,6 +2596,18 @@ JALR, store data and load and store addresses. Seeds 1 to 4 each take a quarter 
 combinations, and the body runs twice so that its branches also meet a trained BTB. They run
 without interrupts and are held to the cycle-count rules.
 
+The programs ``randpipe_BUILD_SEED`` come from the generator's ``--pipeline`` option. Their body
+overlaps short motifs: two to four writers of one register in one bundle (sometimes entered
+between the writers) read 1 to 4 bundles later, producers and readers with a divide, a bank
+conflict, a drain or a window load between them, accumulator chains across the halves of the
+bundle with the saturation edges as operands, JALR whose target comes from AUIPC, a table, a
+multiply or a divide and changes with the pass (misaligned targets included), branches behind
+held groups, CSR writes read back in the next bundle, window stores read back at once, divides
+in both halves of a bundle, and the marks that arm ``+gpr_upset`` and ``+acc_upset``. The body
+runs three times. Seeds 3 and 4 run with both upsets armed (their ``.args`` sidecars), and
+``--motifs`` narrows a program to some of the motifs. They run without interrupts and are held
+to the cycle-count rules.
+
 Known deviations and limits
 ---------------------------
 

@@ -76,6 +76,9 @@ class Bundle:
     def can_write(self, register):
         return register == "x0" or register not in self.reads
 
+    def acc_ok(self, acc):
+        return acc not in self.reads and acc not in self.writes
+
 
 class Generator:
     def __init__(self, build, seed, iss, bundles, exceptions, device=False, dma_window=False):
@@ -993,6 +996,924 @@ class HazardGenerator(Generator):
         return "\n".join(out) + "\n"
 
 
+# Pipeline programs: last writers, bypass across holds, accumulator edges, JALR, CSR and window
+# writes, and divides in both halves of split bundles
+
+PIPE_MOTIF = [f"x{n}" for n in (1, 3, 4, 5, 6, 10, 11, 12, 13, 14, 15, 16, 17)]
+PIPE_FILLER = [f"x{n}" for n in (2, 24, 25, 28, 29)]
+PIPE_EDGE = ["x20", "x21", "x22", "x23"]
+PIPE_UPSET = "x7"
+PIPE_PARITY = "x18"
+PIPE_ONE = "x19"
+PIPE_TABLE = "x26"
+PIPE_WINDOW = "x27"
+PIPE_PASSES = 3
+
+# Motifs and their weights, which --motifs can narrow
+PIPE_MOTIFS = [
+    ("writers", 5), ("acc_writers", 1), ("held", 5), ("chain", 2), ("jalr", 2), ("branch", 1),
+    ("csr", 1), ("window", 1), ("divides", 2), ("upset", 1),
+]
+PIPE_POINTERS = 48
+PIPE_EDGE_WORDS = [
+    0x00000000, 0x00000001, 0xffffffff, 0x7fffffff, 0x80000000, 0x80000001, 0x00008000,
+    0xffff8000, 0x00007fff, 0x00004000, 0xffffc000, 0xffffbfff, 0x40000000, 0xc0000000,
+    0x0000ffff, 0x00010000, 0x3fffffff, 0xfffffffe, 0x00018000, 0x7fff8000,
+]
+ACCRD_SHIFTS = [0, 1, 15, 16, 31, 32, 33, 62, 63]
+LRW_BASE = 0x00200000
+
+
+class PipelineGenerator(Generator):
+    """Overlapping motifs aimed at the last-writer marks, one-hot bypass, holds and branch parts."""
+
+    def __init__(self, build, seed, bundles, motifs=None):
+        super().__init__(build, seed, False, bundles, True)
+        self.rng = random.Random(f"{build}-{seed}-pipeline")
+        self.motifs = motifs
+        self.half = self.slots // 2
+        self.paired = build in PHASE_ENTRIES
+        self.upper_pool = [f"x{n}" for n in range(32, self.num_regs)]
+        self.future = {}
+        self.busy = {}
+        self.acc_busy = {}
+        self.jumps = []
+        self.labels_at = {}
+
+        # The first four edge words are the edge registers: -1, the largest, the smallest and one more
+        extra = [self.rng.getrandbits(32) for _ in range(4)]
+        self.edge_words = [0xffffffff, 0x7fffffff, 0x80000000, self.rng.choice(PIPE_EDGE_WORDS)] + PIPE_EDGE_WORDS + extra
+        self.jump_base = 4 * (PIPE_POINTERS + len(self.edge_words))
+
+    # Bundles ahead of the current one
+
+    def bundle_at(self, index):
+        if index not in self.future:
+            bundle = Bundle(self.slots)
+            bundle.filler_only = False
+            bundle.motif = False
+            self.future[index] = bundle
+        return self.future[index]
+
+    def open_window(self, first, last):
+        """True when bundles first to last may take motif operations."""
+        return all(not self.bundle_at(index).filler_only for index in range(first, last + 1))
+
+    def quiet(self, first, last):
+        """Mark bundles that a jump skips or enters in the middle, which must hold no motif."""
+        if any(self.bundle_at(index).motif for index in range(first, last + 1)):
+            return False
+        for index in range(first, last + 1):
+            self.bundle_at(index).filler_only = True
+        return True
+
+    def take(self, pool, index, until):
+        choices = [r for r in pool if self.busy.get(r, -1) < index]
+        if not choices:
+            return None
+        register = self.rng.choice(choices)
+        self.busy[register] = until
+        return register
+
+    def take_acc(self, index, until):
+        choices = [a for a in ACCS if self.acc_busy.get(a, -1) < index]
+        if not choices:
+            return None
+        acc = self.rng.choice(choices)
+        self.acc_busy[acc] = until
+        return acc
+
+    def label_at(self, index, slot):
+        self.bundle_at(index)
+        label = self.new_label()
+        self.labels_at.setdefault(index, []).append((slot, label))
+        return label
+
+    def readable(self, bundle, avoid=(), wide=False):
+        pool = PIPE_FILLER + PIPE_MOTIF + PIPE_EDGE + [PIPE_ONE, PIPE_PARITY, BASE, "x0"]
+        if wide:
+            pool = pool + self.upper_pool
+        return [r for r in pool if bundle.can_read(r) and r not in avoid]
+
+    def operand(self, bundle, avoid=(), wide=False, edge=0.4):
+        edges = [r for r in PIPE_EDGE + ["x0"] if bundle.can_read(r) and r not in avoid]
+        if edges and self.rng.random() < edge:
+            return self.rng.choice(edges)
+        return self.rng.choice(self.readable(bundle, avoid, wide))
+
+    def filler_dest(self, bundle):
+        choices = [r for r in PIPE_FILLER if bundle.can_write(r)]
+        return self.rng.choice(choices) if choices else "x0"
+
+    def free_slots(self, bundle, slots=None):
+        return [s for s in (range(self.slots) if slots is None else slots) if bundle.free(s)]
+
+    @staticmethod
+    def wide(register):
+        return int(register[1:]) >= 32
+
+    # Producers of a register
+
+    def produce(self, bundle, slot, rd, avoid=(), address=False, kinds=None):
+        """Write rd from slot with an operation that the slot can run, and return its kind."""
+        avoid = set(avoid) | {rd}
+        if address:
+            options = ["addi", "table"] if slot in self.mem_slots else ["addi"]
+            if slot in self.mul_slots:
+                options += ["mul", "divu"]
+            options.append("mov")
+        elif self.wide(rd):
+            options = ["dsp", "dsp"]
+            if slot in self.mul_slots:
+                options += ["mulq", "accrd"]
+        else:
+            options = ["alu", "alu", "imm", "dsp", "upper"]
+            if slot in self.mem_slots:
+                options += ["load", "load"]
+            if slot in self.mul_slots:
+                options += ["mul", "mulq", "accrd", "div"]
+            if slot == self.last and self.slots > 1:
+                options.append("csr")
+        if kinds:
+            options = [k for k in options if k in kinds] or options
+        kind = self.rng.choice(options)
+        offset = 4 * self.rng.randrange(48)
+        if kind == "addi":
+            bundle.place(slot, f"addi {rd}, {BASE}, {offset}", (BASE,), (rd,))
+        elif kind == "table":
+            bundle.place(slot, f"lw {rd}, {4 * self.rng.randrange(PIPE_POINTERS)}({PIPE_TABLE})", (PIPE_TABLE,), (rd,))
+        elif kind == "mul" and address:
+            bundle.place(slot, f"mul {rd}, {BASE}, {PIPE_ONE}", (BASE, PIPE_ONE), (rd,))
+        elif kind == "divu":
+            bundle.place(slot, f"divu {rd}, {BASE}, {PIPE_ONE}", (BASE, PIPE_ONE), (rd,))
+        elif kind == "mov":
+            bundle.place(slot, f"mov {rd}, {BASE}", (BASE,), (rd,))
+        elif kind == "alu":
+            rs1, rs2 = self.operand(bundle, avoid), self.operand(bundle, avoid)
+            bundle.place(slot, f"{self.rng.choice(ALU_RR)} {rd}, {rs1}, {rs2}", (rs1, rs2), (rd,))
+        elif kind == "imm":
+            rs1 = self.operand(bundle, avoid)
+            if self.rng.random() < 0.6:
+                text = f"{self.rng.choice(ALU_RI)} {rd}, {rs1}, {self.rng.randint(-2048, 2047)}"
+            else:
+                text = f"{self.rng.choice(SHIFT_RI)} {rd}, {rs1}, {self.rng.randint(0, 31)}"
+            bundle.place(slot, text, (rs1,), (rd,))
+        elif kind == "upper":
+            if self.rng.random() < 0.5:
+                bundle.place(slot, f"lui {rd}, 0x{self.rng.getrandbits(20):x}", (), (rd,))
+            else:
+                bundle.place(slot, f"auipc {rd}, 0x{self.rng.getrandbits(8):x}", (), (rd,))
+        elif kind == "dsp":
+            wide = bool(self.upper_pool)
+            rs1, rs2 = self.operand(bundle, avoid, wide), self.operand(bundle, avoid, wide)
+            choice = self.rng.random()
+            if choice < 0.5:
+                text, reads = f"{self.rng.choice(DSP_RR)} {rd}, {rs1}, {rs2}", (rs1, rs2)
+            elif choice < 0.8:
+                text, reads = f"{self.rng.choice(DSP_R)} {rd}, {rs1}", (rs1,)
+            else:
+                text, reads = f"{self.rng.choice(DSP_RI)} {rd}, {rs1}, {self.rng.randint(0, 31)}", (rs1,)
+            bundle.place(slot, text, reads, (rd,))
+        elif kind == "load":
+            op, size = self.rng.choice(list(LOADS.items()))
+            bundle.place(slot, f"{op} {rd}, {self.rng.randrange(0, WINDOW_BYTES, size)}({BASE})", (BASE,), (rd,))
+        elif kind in ("mul", "mulq"):
+            wide = self.wide(rd) or kind == "mulq"
+            rs1, rs2 = self.operand(bundle, avoid, wide, 0.7), self.operand(bundle, avoid, wide, 0.7)
+            if kind == "mul" and not self.wide(rs1) and not self.wide(rs2):
+                op = self.rng.choice(MUL_RR)
+            else:
+                op, kind = self.rng.choice(DSP_MULQ), "mulq"
+            bundle.place(slot, f"{op} {rd}, {rs1}, {rs2}", (rs1, rs2), (rd,))
+        elif kind == "div":
+            rs1, rs2 = self.operand(bundle, avoid, False, 0.5), self.operand(bundle, avoid, False, 0.5)
+            bundle.place(slot, f"{self.rng.choice(DIV_RR)} {rd}, {rs1}, {rs2}", (rs1, rs2), (rd,))
+        elif kind == "accrd":
+            accs = [a for a in ACCS if bundle.can_read(a)]
+            acc = self.rng.choice(accs)
+            choice = self.rng.random()
+            if choice < 0.6:
+                text = f"accrd {rd}, {acc}, {self.rng.choice(ACCRD_SHIFTS + [self.rng.randint(0, 63)])}"
+            else:
+                text = f"{'accrdl' if choice < 0.8 else 'accrdh'} {rd}, {acc}"
+            bundle.place(slot, text, (acc,), (rd,))
+        elif kind == "csr":
+            if self.rng.random() < 0.5:
+                bundle.place(slot, f"csrr {rd}, minstret", (), (rd,))
+            else:
+                source = self.operand(bundle, avoid)
+                bundle.place(slot, f"csrrw {rd}, mscratch, {source}", (source,), (rd,))
+        self.count(f"producer_{kind}")
+        return kind
+
+    # Consumers of a register
+
+    def consume(self, bundle, slot, register, address=False, index=None):
+        """Read register in slot, as rs1 or rs2 of whatever the slot can run."""
+        wide = self.wide(register)
+        if address:
+            options = ["address"] if slot in self.mem_slots else []
+            options += ["alu"] if not wide else []
+        elif wide:
+            options = ["dsp"]
+            if slot in self.mul_slots:
+                options += ["mulq", "mac", "accwr"]
+        else:
+            options = ["alu", "alu", "dsp", "imm"]
+            if slot in self.mem_slots:
+                options += ["store"]
+            if slot in self.mul_slots:
+                options += ["mul", "mac", "div", "accwr"]
+            if slot == self.last and self.slots > 1 and index is not None:
+                options += ["branch", "branch"]
+        if slot in self.mul_slots:
+            accs = [a for a in ACCS if self.acc_busy.get(a, -1) < self.index and bundle.acc_ok(a)]
+            if not accs:
+                options = [k for k in options if k not in ("mac", "accwr")] or ["dsp"]
+        if not options:
+            return None
+        kind = self.rng.choice(options)
+        other = self.operand(bundle, (), wide)
+        pair = (register, other) if self.rng.random() < 0.5 else (other, register)
+        if kind in ("alu", "dsp", "mul", "mulq", "div") and self.wide(pair[0]) + self.wide(pair[1]) and kind != "dsp":
+            kind = "mulq" if slot in self.mul_slots else "dsp"
+        if kind == "address":
+            op, size = self.rng.choice(list(LOADS.items()) + list(STORES.items()))
+            offset = self.rng.randrange(0, 64, size)
+            if op in STORES:
+                data = self.operand(bundle)
+                bundle.place(slot, f"{op} {data}, {offset}({register})", (data, register), ())
+            else:
+                dest = self.filler_dest(bundle)
+                bundle.place(slot, f"{op} {dest}, {offset}({register})", (register,), (dest,))
+        elif kind == "alu":
+            if self.wide(other):
+                other = "x0"
+                pair = (register, other)
+            dest = self.filler_dest(bundle)
+            bundle.place(slot, f"{self.rng.choice(ALU_RR)} {dest}, {pair[0]}, {pair[1]}", pair, (dest,))
+        elif kind == "imm":
+            dest = self.filler_dest(bundle)
+            bundle.place(slot, f"{self.rng.choice(ALU_RI)} {dest}, {register}, {self.rng.randint(-2048, 2047)}",
+                         (register,), (dest,))
+        elif kind == "dsp":
+            dest = self.filler_dest(bundle)
+            bundle.place(slot, f"{self.rng.choice(DSP_RR)} {dest}, {pair[0]}, {pair[1]}", pair, (dest,))
+        elif kind == "store":
+            op, size = self.rng.choice(list(STORES.items()))
+            bundle.place(slot, f"{op} {register}, {self.rng.randrange(0, WINDOW_BYTES, size)}({BASE})",
+                         (register, BASE), ())
+        elif kind in ("mul", "mulq", "div"):
+            dest = self.filler_dest(bundle)
+            op = {"mul": MUL_RR, "mulq": DSP_MULQ, "div": DIV_RR}[kind]
+            bundle.place(slot, f"{self.rng.choice(op)} {dest}, {pair[0]}, {pair[1]}", pair, (dest,))
+        elif kind in ("mac", "accwr"):
+            accs = [a for a in ACCS if self.acc_busy.get(a, -1) < self.index and bundle.acc_ok(a)]
+            acc = self.rng.choice(accs)
+            if kind == "mac":
+                bundle.place(slot, f"{self.rng.choice(ACC_MAC)} {acc}, {pair[0]}, {pair[1]}", pair + (acc,), (acc,))
+            else:
+                bundle.place(slot, f"accwr {acc}, {pair[0]}, {pair[1]}", pair, (acc,))
+        elif kind == "branch":
+            after = index + 2
+            if not self.quiet(index + 1, index + 1):
+                dest = self.filler_dest(bundle)
+                bundle.place(slot, f"add {dest}, {pair[0]}, {pair[1]}", pair, (dest,))
+                kind = "alu"
+            else:
+                target_slot = self.rng.randrange(self.slots) if self.rng.random() < 0.25 else 0
+                if target_slot and not self.quiet(after, after):
+                    target_slot = 0
+                label = self.label_at(after, target_slot)
+                bundle.place(slot, f"{self.rng.choice(BRANCHES)} {pair[0]}, {pair[1]}, {label}", pair, ())
+        self.count(f"consumer_{kind}")
+        return kind
+
+    # Holds placed between a producer and its consumer
+
+    def hold(self, index, kind=None):
+        bundle = self.bundle_at(index)
+        if bundle.filler_only:
+            return None
+        kinds = ["bank", "overlap", "burst", "window"]
+        if self.free_slots(bundle, self.mul_slots):
+            kinds += ["divide", "divide"]
+        kind = kind or self.rng.choice(kinds)
+        mem = self.free_slots(bundle, self.mem_slots)
+        if kind == "divide":
+            slots = self.free_slots(bundle, self.mul_slots)
+            if not slots:
+                return None
+            rs1, rs2 = self.operand(bundle, (), False, 0.5), self.operand(bundle, (), False, 0.5)
+            rd = self.filler_dest(bundle)
+            bundle.place(self.rng.choice(slots), f"{self.rng.choice(DIV_RR)} {rd}, {rs1}, {rs2}", (rs1, rs2), (rd,))
+        elif kind == "bank" and len(mem) > 1:
+            word = self.rng.randrange(0, WINDOW_BYTES - 32, 4)
+            first = self.filler_dest(bundle)
+            bundle.place(0, f"lw {first}, {word}({BASE})", (BASE,), (first,))
+            second = self.filler_dest(bundle)
+            bundle.place(1, f"lw {second}, {word + 32}({BASE})", (BASE,), (second,))
+        elif kind in ("overlap", "bank") and 0 in mem:
+            # A byte store and a word load of one word in the next bundle wait for the drain
+            after = self.bundle_at(index + 1)
+            if after.filler_only or not after.free(0):
+                return None
+            word = self.rng.randrange(0, WINDOW_BYTES, 4)
+            data = self.operand(bundle)
+            bundle.place(0, f"sb {data}, {word + self.rng.randrange(4)}({BASE})", (data, BASE), ())
+            rd = self.filler_dest(after)
+            after.place(0, f"lw {rd}, {word}({BASE})", (BASE,), (rd,))
+            kind = "overlap"
+        elif kind == "burst":
+            for step in range(self.rng.randint(2, 5)):
+                target = self.bundle_at(index + step)
+                if target.filler_only:
+                    break
+                for slot in self.free_slots(target, self.mem_slots):
+                    op, size = self.rng.choice([("sb", 1), ("sh", 2), ("sb", 1), ("sw", 4)])
+                    data = self.operand(target)
+                    target.place(slot, f"{op} {data}, {self.rng.randrange(0, WINDOW_BYTES, size)}({BASE})",
+                                 (data, BASE), ())
+        elif kind == "window" and mem:
+            rd = self.filler_dest(bundle)
+            offset = self.rng.choice([0, 4])
+            bundle.place(mem[0], f"lw {rd}, {offset}({PIPE_WINDOW})", (PIPE_WINDOW,), (rd,))
+        else:
+            return None
+        self.count(f"hold_{kind}")
+        return kind
+
+    # Motifs
+
+    def motif_writers(self, index):
+        """Several slots of one bundle write one register, read 1 to 4 bundles later."""
+        distance = self.rng.randint(1, 4)
+        address = self.rng.random() < 0.25
+        pool = PIPE_MOTIF + (self.upper_pool if not address and self.rng.random() < 0.3 else [])
+        if not self.open_window(index, index + distance):
+            return False
+        bundle, target = self.bundle_at(index), self.bundle_at(index + distance)
+        slots = self.free_slots(bundle)
+        if len(slots) < 2:
+            return False
+        rd = self.take(pool, index, index + distance)
+        if rd is None:
+            return False
+        if not bundle.can_write(rd) or not target.can_read(rd):
+            self.busy[rd] = index - 1
+            return False
+        writers = sorted(self.rng.sample(slots, self.rng.randint(2, min(4, len(slots)))))
+        inside = not bundle.motif and self.rng.random() < 0.3
+        bundle.writes.add(rd)
+        for slot in writers:
+            self.produce(bundle, slot, rd, address=address)
+
+        # Enter the bundle between two writers, so that only the issued ones count
+        before = self.bundle_at(index - 1)
+        if inside and before.free(self.last) and not before.filler_only:
+            entry = self.rng.randint(writers[0] + 1, writers[-1])
+            label = self.label_at(index, entry)
+            before.place(self.last, f"jal x0, {label}" if self.rng.random() < 0.5 else f"beq x0, x0, {label}")
+            bundle.filler_only = True
+            self.count("writers_entered_inside")
+
+        consumers = self.free_slots(target)
+        if address:
+            consumers = self.free_slots(target, self.mem_slots) or consumers
+        if consumers:
+            slot = self.rng.choice(consumers)
+            self.consume(target, slot, rd, address=address, index=index + distance)
+        bundle.motif = target.motif = True
+        self.count(f"writers_{len(writers)}_d{distance}")
+        return True
+
+    def motif_acc_writers(self, index):
+        """Two accumulator writers in one bundle, read by a MAC or an ACCRD later."""
+        slots = [s for s in self.mul_slots if s < self.slots]
+        distance = self.rng.randint(1, 3)
+        if len(slots) < 2 or not self.open_window(index, index + distance):
+            return False
+        bundle, target = self.bundle_at(index), self.bundle_at(index + distance)
+        free = self.free_slots(bundle, slots)
+        if len(free) < 2:
+            return False
+        acc = self.take_acc(index, index + distance)
+        if acc is None or not bundle.can_write(acc) or not target.can_read(acc):
+            return False
+        for slot in sorted(self.rng.sample(free, 2)):
+            if self.rng.random() < 0.8:
+                low, high = self.operand(bundle, (), True, 0.8), self.operand(bundle, (), True, 0.8)
+                bundle.place(slot, f"accwr {acc}, {low}, {high}", (low, high), (acc,))
+            else:
+                bundle.place(slot, f"accclr {acc}", (), (acc,))
+        free = self.free_slots(target, slots)
+        if free and target.acc_ok(acc):
+            slot = self.rng.choice(free)
+            if self.rng.random() < 0.5:
+                rs1, rs2 = self.operand(target, (), True, 0.8), self.operand(target, (), True, 0.8)
+                target.place(slot, f"{self.rng.choice(ACC_MAC)} {acc}, {rs1}, {rs2}", (rs1, rs2, acc), (acc,))
+            else:
+                dest = self.filler_dest(target)
+                target.place(slot, f"accrd {dest}, {acc}, {self.rng.choice(ACCRD_SHIFTS)}", (acc,), (dest,))
+        bundle.motif = target.motif = True
+        self.count("acc_writers")
+        return True
+
+    def motif_held(self, index):
+        """A producer and its consumer with a divide, bank, drain or window hold between them."""
+        distance = self.rng.randint(1, 5)
+        address = self.rng.random() < 0.25
+        if not self.open_window(index, index + distance):
+            return False
+        bundle, target = self.bundle_at(index), self.bundle_at(index + distance)
+        slots, consumers = self.free_slots(bundle), self.free_slots(target)
+        if not slots or not consumers:
+            return False
+        rd = self.take(PIPE_MOTIF, index, index + distance)
+        if rd is None:
+            return False
+        if not bundle.can_write(rd) or not target.can_read(rd):
+            self.busy[rd] = index - 1
+            return False
+        slot = self.rng.choice(slots)
+        kinds = ["div", "load", "mul", "accrd"] if self.rng.random() < 0.5 else None
+        self.produce(bundle, slot, rd, address=address, kinds=kinds)
+        self.hold(self.rng.randint(index, index + distance))
+        consumers = self.free_slots(target)
+        if address:
+            consumers = self.free_slots(target, self.mem_slots) or consumers
+        if consumers:
+            self.consume(target, self.rng.choice(consumers), rd, address=address, index=index + distance)
+        bundle.motif = target.motif = True
+        self.count(f"held_d{distance}")
+        return True
+
+    def motif_chain(self, index):
+        """Accumulator chain with edge operands across the halves, and its reads."""
+        slots = [s for s in self.mul_slots if s < self.slots]
+        length = self.rng.randint(2, 6)
+        reads = self.rng.randint(1, 2)
+        last = index + length + reads
+        if not self.open_window(index, last):
+            return False
+        acc = self.take_acc(index, last)
+        if acc is None:
+            return False
+        start = self.bundle_at(index)
+        free = self.free_slots(start, slots)
+        if not free or not start.can_write(acc):
+            self.acc_busy[acc] = index - 1
+            return False
+        low, high = self.operand(start, (), False, 0.9), self.operand(start, (), False, 0.9)
+        if self.rng.random() < 0.85:
+            start.place(self.rng.choice(free), f"accwr {acc}, {low}, {high}", (low, high), (acc,))
+        else:
+            start.place(self.rng.choice(free), f"accclr {acc}", (), (acc,))
+        start.motif = True
+        step = index + 1
+        for link in range(length):
+            bundle = self.bundle_at(step)
+            upper = link % 2 == 1
+            free = [s for s in self.free_slots(bundle, slots) if (s >= self.half) == upper] or self.free_slots(bundle, slots)
+            if not free or not bundle.acc_ok(acc):
+                break
+            rs1, rs2 = self.operand(bundle, (), True, 0.8), self.operand(bundle, (), True, 0.8)
+            bundle.place(self.rng.choice(free), f"{self.rng.choice(ACC_MAC)} {acc}, {rs1}, {rs2}", (rs1, rs2, acc), (acc,))
+            bundle.motif = True
+            self.count("chain_link")
+
+            # A multiply beside the chain, read by the next link or by an ALU
+            free = self.free_slots(bundle, slots)
+            if free and self.rng.random() < 0.3:
+                rd = self.take(PIPE_MOTIF, step, step + 1)
+                after = self.bundle_at(step + 1)
+                if rd and bundle.can_write(rd) and after.can_read(rd):
+                    rs1, rs2 = self.operand(bundle, (rd,), True, 0.9), self.operand(bundle, (rd,), True, 0.9)
+                    bundle.place(self.rng.choice(free), f"{self.rng.choice(DSP_MULQ)} {rd}, {rs1}, {rs2}",
+                                 (rs1, rs2), (rd,))
+                    consumers = self.free_slots(after)
+                    if consumers and not after.filler_only:
+                        self.consume(after, self.rng.choice(consumers), rd)
+                    self.count("chain_mulq")
+            step += 1 + (self.rng.random() < 0.2)
+        for read in range(reads):
+            bundle = self.bundle_at(step + read)
+            free = self.free_slots(bundle, slots)
+            if not free or not bundle.can_read(acc):
+                break
+            rd = self.take(PIPE_MOTIF + self.upper_pool, step + read, step + read + 1)
+            if rd is None or not bundle.can_write(rd):
+                rd = self.filler_dest(bundle)
+            choice = self.rng.random()
+            if choice < 0.6:
+                text = f"accrd {rd}, {acc}, {self.rng.choice(ACCRD_SHIFTS)}"
+            else:
+                text = f"{'accrdl' if choice < 0.8 else 'accrdh'} {rd}, {acc}"
+            bundle.place(self.rng.choice(free), text, (acc,), (rd,))
+            bundle.motif = True
+            after = self.bundle_at(step + read + 1)
+            consumers = self.free_slots(after)
+            if rd in PIPE_MOTIF + self.upper_pool and consumers and after.can_read(rd) and not after.filler_only:
+                self.consume(after, self.rng.choice(consumers), rd)
+        self.acc_busy[acc] = step + reads
+        self.count(f"chain_{length}")
+        return True
+
+    def motif_jalr(self, index):
+        """JALR whose target comes from auipc, the table or a unit, predicted or not."""
+        distance = self.rng.randint(1, 3)
+        land = index + distance + self.rng.randint(1, 2)
+        if self.slots == 1 or not self.open_window(index, index + distance):
+            return False
+        bundle, jump = self.bundle_at(index), self.bundle_at(index + distance)
+        if not jump.free(self.last) or not self.quiet(index + distance + 1, land):
+            return False
+        slots = [s for s in self.free_slots(bundle) if s != self.last or distance > 0]
+        if not slots:
+            return False
+        rd = self.take(PIPE_MOTIF, index, index + distance)
+        if rd is None:
+            return False
+        if not bundle.can_write(rd) or not jump.can_read(rd):
+            self.busy[rd] = index - 1
+            return False
+        entry = self.rng.randrange(self.slots) if self.rng.random() < 0.3 else 0
+        kind = self.rng.choice(["auipc", "table", "alternate", "unit"])
+        if kind in ("table", "alternate", "unit") and not self.free_slots(bundle, self.mem_slots):
+            kind = "auipc"
+        offset = 0
+        if kind == "auipc":
+            slot = self.rng.choice(slots)
+            bundle.place(slot, f"auipc {rd}, 0", (), (rd,))
+            offset = (land - index) * 4 * self.slots + 4 * entry - 4 * slot
+            label = self.label_at(land, entry)
+        elif kind == "alternate":
+            # The target follows the pass parity, so the BTB mispredicts on every later pass
+            first = self.label_at(land, entry)
+            other = self.label_at(land - 1, 0) if land - 1 > index + distance else first
+            table = self.jump_base + 4 * len(self.jumps)
+            self.jumps += [other, first]
+            pointer = self.take(PIPE_MOTIF, index - 1, index)
+            before = self.bundle_at(index - 1)
+            if pointer and before.free(0) and not before.filler_only \
+                    and before.can_write(pointer) and bundle.can_read(pointer):
+                before.place(0, f"add {pointer}, {PIPE_TABLE}, {PIPE_PARITY}", (PIPE_TABLE, PIPE_PARITY), (pointer,))
+                before.motif = True
+                slot = self.rng.choice(self.free_slots(bundle, self.mem_slots))
+                bundle.place(slot, f"lw {rd}, {table}({pointer})", (pointer,), (rd,))
+            else:
+                slot = self.rng.choice(self.free_slots(bundle, self.mem_slots))
+                bundle.place(slot, f"lw {rd}, {table + 4}({PIPE_TABLE})", (PIPE_TABLE,), (rd,))
+            label = first
+        else:
+            label = self.label_at(land, entry)
+            table = self.jump_base + 4 * len(self.jumps)
+            self.jumps.append(label)
+            slot = self.rng.choice(self.free_slots(bundle, self.mem_slots))
+            bundle.place(slot, f"lw {rd}, {table}({PIPE_TABLE})", (PIPE_TABLE,), (rd,))
+            if kind == "unit" and distance > 1:
+                # Pass the target through a multiply, a divide or a DSP move on its way
+                middle = self.bundle_at(index + 1)
+                hop = self.take(PIPE_MOTIF, index + 1, index + distance)
+                units = self.free_slots(middle, self.mul_slots)
+                if hop and middle.can_read(rd) and middle.can_write(hop) and jump.can_read(hop):
+                    op = self.rng.choice(["mul", "divu", "mov", "addi"] if units else ["mov", "addi"])
+                    unit_slot = self.rng.choice(units) if op in ("mul", "divu") else self.rng.choice(self.free_slots(middle) or [None])
+                    if unit_slot is not None:
+                        text = {"mul": f"mul {hop}, {rd}, {PIPE_ONE}", "divu": f"divu {hop}, {rd}, {PIPE_ONE}",
+                                "mov": f"mov {hop}, {rd}", "addi": f"addi {hop}, {rd}, 0"}[op]
+                        middle.place(unit_slot, text, (rd, PIPE_ONE) if op in ("mul", "divu") else (rd,), (hop,))
+                        middle.motif = True
+                        rd = hop
+                        self.count(f"jalr_through_{op}")
+
+        # Misaligned targets trap, offsets of 1 are cleared to the word
+        skew = self.rng.choice([0, 0, 0, 1, 2, 3])
+        link = self.take(PIPE_MOTIF, index + distance, land) if self.rng.random() < 0.4 else None
+        if link and not jump.can_write(link):
+            link = None
+        jump.place(self.last, f"jalr {link or 'x0'}, {offset + skew}({rd})", (rd,), (link,) if link else ())
+        if self.rng.random() < 0.5:
+            self.hold(index + distance - 1 if distance > 1 else index)
+        if link:
+            landing = self.bundle_at(land)
+            self.busy[link] = land
+            slots = [s for s in self.free_slots(landing) if s >= entry]
+            if slots and landing.can_read(link):
+                landing.filler_only = False
+                self.consume(landing, self.rng.choice(slots), link)
+                landing.filler_only = True
+        bundle.motif = jump.motif = True
+        self.count(f"jalr_{kind}{'_misaligned' if skew >= 2 else ''}")
+        return True
+
+    def motif_branch(self, index):
+        """Branch on the pass parity or a fresh value behind a held group."""
+        if self.slots == 1 or not self.open_window(index, index + 1):
+            return False
+        held, branch = self.bundle_at(index), self.bundle_at(index + 1)
+        if not branch.free(self.last) or not self.quiet(index + 2, index + 2):
+            return False
+        self.hold(index, self.rng.choice(["divide", "divide", "bank", "overlap", "window"]))
+        rs1, rs2 = PIPE_PARITY, "x0"
+        free = self.free_slots(held, self.mul_slots)
+        if free and self.rng.random() < 0.4:
+            rd = self.take(PIPE_MOTIF, index, index + 1)
+            if rd and held.can_write(rd) and branch.can_read(rd):
+                op = self.rng.choice(["divu", "remu", "mul"])
+                held.place(self.rng.choice(free), f"{op} {rd}, {PIPE_PARITY}, {PIPE_ONE}", (PIPE_PARITY, PIPE_ONE), (rd,))
+                rs1 = rd
+        entry = self.rng.randrange(self.slots) if self.rng.random() < 0.3 else 0
+        label = self.label_at(index + 3 if self.quiet(index + 3, index + 3) else index + 2, entry)
+        op = self.rng.choice(["beq", "bne"])
+        branch.place(self.last, f"{op} {rs1}, {rs2}, {label}", (rs1, rs2), ())
+        held.motif = branch.motif = True
+        self.count("branch_held")
+        return True
+
+    def motif_csr(self, index):
+        """CSR write read back at once, and minstret after a split bundle."""
+        if self.slots == 1 or not self.open_window(index, index + 2):
+            return False
+        first, second, third = (self.bundle_at(index + step) for step in range(3))
+        if not first.free(self.last) or not second.free(self.last):
+            return False
+        rd = self.take(PIPE_MOTIF, index, index + 2)
+        if rd is None or not second.can_write(rd) or not third.can_read(rd):
+            if rd:
+                self.busy[rd] = index - 1
+            return False
+        source = self.operand(first)
+        csr = self.rng.choice(["mscratch", "mscratch", "minstret", "mepc", "mtval", "mcause"])
+        first.place(self.last, f"csrw {csr}, {source}", (source,), ())
+        second.place(self.last, f"csrr {rd}, {csr}", (), (rd,))
+        consumers = self.free_slots(third)
+        if consumers:
+            self.consume(third, self.rng.choice(consumers), rd, index=index + 2)
+        first.motif = second.motif = third.motif = True
+        self.count(f"csr_{csr}")
+        return True
+
+    def motif_window(self, index):
+        """Window store read back in the same group, the next bundle and the one after."""
+        if not self.open_window(index, index + 2):
+            return False
+        first = self.bundle_at(index)
+        if not first.free(0):
+            return False
+        if self.paired:
+            entry = PHASE_ENTRIES[self.build] - 1
+            offset = PH_BASE + PH_STRIDE * entry + self.rng.choice([0, 4, 8])
+            source = self.operand(first)
+            if offset % 16 == 8:
+                # Keep the entry not valid, so no bundle changes its mode
+                value = self.take(PIPE_MOTIF, index - 1, index)
+                before = self.bundle_at(index - 1)
+                if not value or before.filler_only or not before.free(0) or not before.can_write(value):
+                    if value:
+                        self.busy[value] = index - 2
+                    return False
+                before.place(0, f"andi {value}, {source}, -2", (source,), (value,))
+                before.motif = True
+                source = value
+            first.place(0, f"sw {source}, {offset}({PIPE_WINDOW})", (source, PIPE_WINDOW), ())
+        else:
+            # CFG_MODE written back with the value it holds
+            value = self.take(PIPE_MOTIF, index - 1, index)
+            before = self.bundle_at(index - 1)
+            if not value or before.filler_only or not before.free(0) or not before.can_write(value):
+                if value:
+                    self.busy[value] = index - 2
+                return False
+            before.place(0, f"lw {value}, 0({PIPE_WINDOW})", (PIPE_WINDOW,), (value,))
+            before.motif = True
+            offset = 0
+            first.place(0, f"sw {value}, 0({PIPE_WINDOW})", (value, PIPE_WINDOW), ())
+        readers = [(index, 1)] if 1 in self.mem_slots and first.free(1) else []
+        readers += [(index + 1, 0), (index + 2, 0)]
+        for where, slot in readers[:self.rng.randint(1, len(readers))]:
+            bundle = self.bundle_at(where)
+            if bundle.free(slot):
+                rd = self.filler_dest(bundle)
+                bundle.place(slot, f"lw {rd}, {offset}({PIPE_WINDOW})", (PIPE_WINDOW,), (rd,))
+                bundle.motif = True
+        first.motif = True
+        self.count("window_store")
+        return True
+
+    def motif_divides(self, index):
+        """Divides in both halves of a bundle, maybe behind a waiting slot-0 load, and their readers."""
+        slots = [s for s in self.mul_slots if s < self.slots]
+        distance = self.rng.randint(1, 3)
+        if not self.open_window(index, index + distance):
+            return False
+        bundle = self.bundle_at(index)
+        lower = [s for s in self.free_slots(bundle, slots) if s < self.half]
+        upper = [s for s in self.free_slots(bundle, slots) if s >= self.half]
+        picks = []
+        if lower:
+            picks.append(self.rng.choice(lower))
+        if upper:
+            picks.append(self.rng.choice(upper))
+        rest = [s for s in self.free_slots(bundle, slots) if s not in picks]
+        if rest and self.rng.random() < 0.5:
+            picks.append(self.rng.choice(rest))
+        if not picks:
+            return False
+        rs1, rs2 = self.operand(bundle, (), False, 0.6), self.operand(bundle, (), False, 0.6)
+        results = []
+        for slot in sorted(picks):
+            rd = self.take(PIPE_MOTIF, index, index + distance)
+            if rd is None or not bundle.can_write(rd) or rd in (rs1, rs2):
+                continue
+            if self.rng.random() < 0.4:
+                rs1, rs2 = self.operand(bundle, (rd,), False, 0.6), self.operand(bundle, (rd,), False, 0.6)
+            if not bundle.can_read(rs1) or not bundle.can_read(rs2):
+                continue
+            bundle.place(slot, f"{self.rng.choice(DIV_RR)} {rd}, {rs1}, {rs2}", (rs1, rs2), (rd,))
+            results.append(rd)
+        if not results:
+            return False
+        # A slot-0 load that waits for the drain of a byte store just before it
+        before = self.bundle_at(index - 1)
+        if 0 in self.mem_slots and bundle.free(0) and before.free(0) and not before.filler_only \
+                and self.rng.random() < 0.5:
+            word = self.rng.randrange(0, WINDOW_BYTES, 4)
+            data = self.operand(before)
+            before.place(0, f"sb {data}, {word + self.rng.randrange(4)}({BASE})", (data, BASE), ())
+            rd = self.filler_dest(bundle)
+            bundle.place(0, f"lw {rd}, {word}({BASE})", (BASE,), (rd,))
+            self.count("divides_behind_drain")
+        if self.slots > 1 and bundle.free(self.last) and self.rng.random() < 0.3 and self.quiet(index + 1, index + 1):
+            label = self.label_at(index + 2, 0)
+            bundle.place(self.last, f"bne {PIPE_PARITY}, x0, {label}", (PIPE_PARITY,), ())
+        target = self.bundle_at(index + distance)
+        for rd in results:
+            consumers = self.free_slots(target)
+            if consumers and target.can_read(rd) and not target.filler_only:
+                self.consume(target, self.rng.choice(consumers), rd, index=None)
+        bundle.motif = target.motif = True
+        self.count(f"divides_{len(results)}")
+        return True
+
+    def motif_upset(self, index):
+        """The marks that arm the testbench's register-file upsets, read by a later split bundle."""
+        # The testbench flips the stored word one cycle after the write, so the reader must
+        # read the file rather than the bypass: eight bundles leave room for that.
+        gap = 8
+        if not self.open_window(index, index + gap + 2):
+            return False
+        if self.busy.get(PIPE_UPSET, -1) >= index:
+            return False
+        use_acc = self.rng.random() < 0.4 and self.acc_busy.get("acc1", -1) < index
+        first, second = self.bundle_at(index), self.bundle_at(index + 1)
+        reader, after = self.bundle_at(index + gap), self.bundle_at(index + gap + 1)
+        if not first.free(0) or not second.free(0) or not after.free(0):
+            return False
+        slots = [s for s in self.mul_slots if s < self.slots and reader.free(s)]
+        high = [s for s in slots if s >= self.half] or slots
+        if not high or not first.can_write(PIPE_UPSET) or not second.can_write(PIPE_UPSET):
+            return False
+        self.busy[PIPE_UPSET] = index + gap + 1
+        mark = 0x5AFE0002 if use_acc else 0x5AFE0001
+        first.place(0, f"lui {PIPE_UPSET}, 0x{mark >> 12:x}", (), (PIPE_UPSET,))
+        second.place(0, f"addi {PIPE_UPSET}, {PIPE_UPSET}, {mark & 0xfff}", (PIPE_UPSET,), (PIPE_UPSET,))
+        slot = self.rng.choice(high)
+        if use_acc:
+            self.acc_busy["acc1"] = index + gap + 1
+            arm = self.bundle_at(index + 2)
+            free = [s for s in self.mul_slots if s < self.slots and arm.free(s)]
+            if not free or not arm.can_read(PIPE_UPSET) or not arm.acc_ok("acc1"):
+                return False
+            arm.place(free[0], f"accwr acc1, {PIPE_UPSET}, {PIPE_UPSET}", (PIPE_UPSET,), ("acc1",))
+            arm.motif = True
+            rs1, rs2 = self.operand(reader, (), False, 0.8), self.operand(reader, (), False, 0.8)
+            reader.place(slot, f"{self.rng.choice(ACC_MAC)} acc1, {rs1}, {rs2}", (rs1, rs2, "acc1"), ("acc1",))
+        else:
+            rd = self.filler_dest(reader)
+            rs2 = self.operand(reader, (), False, 0.5)
+            reader.place(slot, f"{self.rng.choice(DIV_RR)} {rd}, {PIPE_UPSET}, {rs2}", (PIPE_UPSET, rs2), (rd,))
+        lower = [s for s in self.mul_slots if s < self.half and reader.free(s)]
+        if lower and self.rng.random() < 0.7:
+            rd = self.filler_dest(reader)
+            rs1, rs2 = self.operand(reader, (), False, 0.5), self.operand(reader, (), False, 0.5)
+            reader.place(lower[0], f"{self.rng.choice(DIV_RR)} {rd}, {rs1}, {rs2}", (rs1, rs2), (rd,))
+        if after.can_write(PIPE_UPSET):
+            after.place(0, f"addi {PIPE_UPSET}, x0, {self.rng.randint(1, 2047)}", (), (PIPE_UPSET,))
+        first.motif = second.motif = reader.motif = after.motif = True
+        self.count(f"upset_{'acc' if use_acc else 'gpr'}")
+        return True
+
+    # Filler
+
+    def filler(self, bundle, density):
+        for slot in range(self.slots):
+            if not bundle.free(slot) or self.rng.random() > density:
+                continue
+            if slot == self.last and self.rng.random() < 0.3:
+                continue
+            rd = self.filler_dest(bundle)
+            choice = self.rng.random()
+            if slot in self.mem_slots and choice < 0.15:
+                if self.rng.random() < 0.5:
+                    op, size = self.rng.choice(list(STORES.items()))
+                    data = self.operand(bundle)
+                    bundle.place(slot, f"{op} {data}, {self.rng.randrange(0, WINDOW_BYTES, size)}({BASE})", (data, BASE), ())
+                else:
+                    op, size = self.rng.choice(list(LOADS.items()))
+                    bundle.place(slot, f"{op} {rd}, {self.rng.randrange(0, WINDOW_BYTES, size)}({BASE})", (BASE,), (rd,))
+            elif self.upper_pool and choice < 0.3:
+                rd = self.rng.choice([r for r in self.upper_pool if bundle.can_write(r) and self.busy.get(r, -1) < self.index] or ["x0"])
+                rs1, rs2 = self.operand(bundle, (), True), self.operand(bundle, (), True)
+                bundle.place(slot, f"{self.rng.choice(DSP_RR)} {rd}, {rs1}, {rs2}", (rs1, rs2), (rd,))
+            elif choice < 0.8:
+                rs1, rs2 = self.operand(bundle, (), False, 0.2), self.operand(bundle, (), False, 0.2)
+                bundle.place(slot, f"{self.rng.choice(ALU_RR)} {rd}, {rs1}, {rs2}", (rs1, rs2), (rd,))
+            else:
+                rs1 = self.operand(bundle, (), False, 0.2)
+                bundle.place(slot, f"addi {rd}, {rs1}, {self.rng.randint(-2048, 2047)}", (rs1,), (rd,))
+            self.count("filler")
+
+    # Program
+
+    def body(self):
+        weights = {name: weight for name, weight in PIPE_MOTIFS}
+        chosen = self.motifs or list(weights)
+        functions = [getattr(self, f"motif_{name}") for name in chosen for _ in range(weights[name])]
+        self.index = 0
+        while self.index < self.target_bundles or any(index >= self.index for index in self.future):
+            index = self.index
+            bundle = self.bundle_at(index)
+            if index < self.target_bundles:
+                for _ in range(self.rng.choice([1, 1, 2, 3])):
+                    self.rng.choice(functions)(index + 1)
+            self.filler(bundle, self.rng.choice([0.3, 0.6, 1.0]))
+            for slot, label in self.labels_at.pop(index, []):
+                bundle.labels.setdefault(slot, []).append(label)
+            self.flush(bundle)
+            del self.future[index]
+            self.index += 1
+
+    def program(self):
+        self.emit("  la32 x8, rand_window")
+        self.emit(f"  la32 {PIPE_TABLE}, pipe_table")
+        self.emit(f"  li32 {PIPE_WINDOW}, 0x{LRW_BASE:08x}")
+        self.emit(f"  op1 addi {PIPE_ONE}, x0, 1")
+        self.emit(f"  op1 addi {COUNT}, x0, {PIPE_PASSES}")
+        self.emit("  la32 x31, rand_trap")
+        self.emit("  opl csrw mtvec, x31")
+        registers = PIPE_MOTIF + PIPE_FILLER + [PIPE_UPSET]
+        for group in range(0, len(registers), self.slots):
+            chunk = registers[group:group + self.slots]
+            self.emit("  bundle")
+            for register in chunk:
+                self.emit(f"  lui {register}, 0x{self.rng.getrandbits(20):x}")
+            self.emit("  endb")
+        edges = 4 * PIPE_POINTERS
+        for number, register in enumerate(PIPE_EDGE):
+            self.emit(f"  op1 lw {register}, {edges + 4 * number}({PIPE_TABLE})")
+        for register in self.upper_pool:
+            self.emit(f"  op1 mov {register}, {self.rng.choice(PIPE_FILLER + PIPE_EDGE)}")
+        for acc in ACCS:
+            self.emit(f"  op1 accwr {acc}, {self.rng.choice(PIPE_EDGE)}, {self.rng.choice(PIPE_EDGE)}")
+
+        # Several passes, the branch and jump targets following the pass parity
+        self.emit(".Lpipe_pass:")
+        self.emit(f"  op1 andi {PIPE_PARITY}, {COUNT}, 1")
+        self.emit(f"  op1 slli {PIPE_PARITY}, {PIPE_PARITY}, 2")
+        self.body()
+        self.emit(f"  op1 addi {COUNT}, {COUNT}, -1")
+        for register in PIPE_FILLER:
+            self.emit(f"  op1 xori {register}, {register}, {self.rng.randint(1, 2047)}")
+        self.emit(f"  opl beq {COUNT}, x0, .Lpipe_done")
+        self.emit("  opl j .Lpipe_pass")
+        self.emit(".Lpipe_done:")
+        self.emit("  test_pass")
+
+    def text(self):
+        self.program()
+        words = [self.rng.getrandbits(32) for _ in range(WINDOW_BYTES // 4 + 16)]
+        out = [
+            f"/* Pipeline program, {self.build} build, seed {self.seed} */",
+            "",
+            '#include "bundle.h"',
+            "",
+            "  .data",
+            "  .balign 16",
+            "rand_window:",
+        ]
+        for start in range(0, len(words), 4):
+            out.append("  .word " + ", ".join(f"0x{w:08x}" for w in words[start:start + 4]))
+        out += ["", "  .balign 4", "pipe_table:"]
+        out += [f"  .word rand_window + {4 * self.rng.randrange(48)}" for _ in range(PIPE_POINTERS)]
+        out += [f"  .word 0x{word:08x}" for word in self.edge_words]
+        out += [f"  .word {label}" for label in self.jumps]
+        out += ["", "  .text", "  .globl test_main", "test_main:"]
+        out += self.lines
+        out += self.handler()
+        return "\n".join(out) + "\n"
+
+
 def text_bundles(lines):
     """Rough bundle count of the program, start-up and handler included."""
     count = 40
@@ -1059,6 +1980,10 @@ def main():
                         help="access only the lower halfword of each window word, for DMA into the upper one")
     parser.add_argument("--hazard", type=int, metavar="SEEDS", default=0,
                         help="dense producer-consumer hazards, the seed's share of every combination out of SEEDS")
+    parser.add_argument("--pipeline", action="store_true",
+                        help="last writers, bypass across holds, accumulator edges, JALR, CSR and window writes")
+    parser.add_argument("--motifs", help="comma-separated motifs of --pipeline, all of them unless given: "
+                        + ", ".join(name for name, _ in PIPE_MOTIFS))
     parser.add_argument("-o", "--output", required=True)
     parser.add_argument("--cfg", help="also write a random phase table here (paired builds)")
     parser.add_argument("--stats", action="store_true", help="print the operation counts")
@@ -1066,6 +1991,12 @@ def main():
 
     if args.hazard:
         generator = HazardGenerator(args.build, args.seed, args.bundles, args.hazard)
+    elif args.pipeline:
+        motifs = args.motifs.split(",") if args.motifs else None
+        unknown = [name for name in motifs or [] if name not in dict(PIPE_MOTIFS)]
+        if unknown:
+            parser.error("unknown motifs: " + ", ".join(unknown))
+        generator = PipelineGenerator(args.build, args.seed, args.bundles, motifs)
     else:
         generator = Generator(args.build, args.seed, args.iss, args.bundles, not args.no_exceptions, args.device,
                               args.dma_window)

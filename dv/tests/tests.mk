@@ -88,6 +88,10 @@ $(TESTS_BUILD)/gen/randdma_$(1)_%.S: $(TESTS_GEN)
 $(TESTS_BUILD)/gen/randhaz_$(1)_%.S: $(TESTS_GEN)
 	@mkdir -p $$(@D)
 	$(TESTS_PYTHON) $(TESTS_GEN) --build $(1) --seed $$* --hazard $(TESTS_HAZARD_SEEDS) -o $$@
+
+$(TESTS_BUILD)/gen/randpipe_$(1)_%.S: $(TESTS_GEN)
+	@mkdir -p $$(@D)
+	$(TESTS_PYTHON) $(TESTS_GEN) --build $(1) --seed $$* --pipeline -o $$@
 endef
 
 $(foreach build,$(TESTS_BUILDS),$(eval $(call tests_gen_rules,$(build))))
