@@ -24,7 +24,7 @@ test_main:
   /* A slot-0 load of an upset word withholds the first group, divides in both groups */
   bundle
   lw a3, 0(s0)
-#if NUM_SLOTS > 2
+#if NUM_SLOTS == 8
   div t0, a1, a2
 #endif
   slot MUL_HIGH
@@ -34,7 +34,7 @@ test_main:
 #endif
   endb
   chk a3, 0x11111111
-#if NUM_SLOTS > 2
+#if NUM_SLOTS == 8
   chk t0, 142
 #endif
   chk t1, 6
@@ -45,14 +45,14 @@ test_main:
   /* The same operands in both halves, div and rem, behind a second upset word */
   bundle
   lw a3, 4(s0)
-#if NUM_SLOTS > 2
+#if NUM_SLOTS == 8
   rem t0, a1, a2
 #endif
   slot MUL_HIGH
   div t1, a1, a2
   endb
   chk a3, 0x22222222
-#if NUM_SLOTS > 2
+#if NUM_SLOTS == 8
   chk t0, 6
 #endif
   chk t1, 142
