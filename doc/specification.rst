@@ -2604,9 +2604,10 @@ bundle with the saturation edges as operands, JALR whose target comes from AUIPC
 multiply or a divide and changes with the pass (misaligned targets included), branches behind
 held groups, CSR writes read back in the next bundle, window stores read back at once, divides
 in both halves of a bundle, and the marks that arm ``+gpr_upset`` and ``+acc_upset``. The body
-runs three times. Seeds 3 and 4 run with both upsets armed (their ``.args`` sidecars), and
-``--motifs`` narrows a program to some of the motifs. They run without interrupts and are held
-to the cycle-count rules.
+runs three times. Seeds 3 and 4 run with both upsets armed, and seed 5 runs with the checker
+self-test every 40 cycles and is not held to the cycle-count rules (their ``.args`` and
+``.cfg`` sidecars). ``--motifs`` narrows a program to some of the motifs. They run without
+interrupts, and seeds 1 to 4 are held to the cycle-count rules.
 
 Known deviations and limits
 ---------------------------
