@@ -1528,7 +1528,7 @@ class PipelineGenerator(Generator):
         bundle, jump = self.bundle_at(index), self.bundle_at(index + distance)
         if not jump.free(self.last) or not self.quiet(index + distance + 1, land):
             return False
-        slots = [s for s in self.free_slots(bundle) if s != self.last or distance > 0]
+        slots = self.free_slots(bundle)
         if not slots:
             return False
         rd = self.take(PIPE_MOTIF, index, index + distance)
