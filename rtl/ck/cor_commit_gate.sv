@@ -290,6 +290,51 @@ module cor_commit_gate
   assign loop_differs = grp.loop.count != loop_i.count
       || (grp.bundle_end && (grp.loop.counted != loop_expect.counted || grp.next_pc != loop_next));
 
+  // Apply this group's own loop write ahead of its count-down
+  loop_regs_t loop_after;
+  loop_step_t loop_after_step;
+  logic       loop_written;
+  logic       loop_count_down;
+  logic [NUM_LOOPS-1:0] count_written;
+  word_t      loop_after_next;
+
+  always_comb begin
+    loop_after = loop_i;
+    loop_written = 1'b0;
+    count_written = '0;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (lane_keep[l] && wb_i[l].op == OP_LPSETUP) begin
+        loop_written = 1'b1;
+        loop_after.start[wb_i[l].csr[LOOP_SEL_BIT]] = grp.bundle_pc + word_t'(4 * NUM_SLOTS);
+        loop_after.last[wb_i[l].csr[LOOP_SEL_BIT]] = grp.bundle_pc + word_t'(4 * NUM_SLOTS)
+            + (word_t'(wb_i[l].csr[LOOP_IMM_W-1:0]) << $clog2(4 * NUM_SLOTS));
+        loop_after.count[wb_i[l].csr[LOOP_SEL_BIT]] = wb_i[l].csr_wdata;
+      end else if (lane_keep[l] && wb_i[l].csr_we) begin
+        unique case (wb_i[l].csr)
+          CSR_LPSTART0, CSR_LPSTART0 + 1: begin
+            loop_written = 1'b1;
+            loop_after.start[wb_i[l].csr[0]] = {wb_i[l].csr_wdata[XLEN-1:2], 2'b00};
+          end
+          CSR_LPEND0, CSR_LPEND0 + 1: begin
+            loop_written = 1'b1;
+            loop_after.last[wb_i[l].csr[0]] = {wb_i[l].csr_wdata[XLEN-1:2], 2'b00};
+          end
+          CSR_LPCOUNT0, CSR_LPCOUNT0 + 1: begin
+            loop_written = 1'b1;
+            count_written[wb_i[l].csr[0]] = 1'b1;
+            loop_after.count[wb_i[l].csr[0]] = wb_i[l].csr_wdata;
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  assign loop_after_step = loop_step(grp.bundle_pc, loop_after.count, loop_after.start,
+                                     loop_after.last);
+  assign loop_after_next = loop_after_step.back ? loop_after_step.target
+                                                : grp.bundle_pc + word_t'(4 * NUM_SLOTS);
+
   assign control_differs = valid_differs || grp_differs || (|pair_differs) || verdict_differs
       || steer_differs || pair_unchecked || lane_stray || loop_differs;
 
@@ -462,6 +507,8 @@ module cor_commit_gate
       next_pc = mepc_i;
     end else if (branch) begin
       next_pc = branch_target;
+    end else if (grp.bundle_end && loop_written) begin
+      next_pc = loop_after_next;
     end else begin
       next_pc = grp.next_pc;
     end
@@ -562,6 +609,9 @@ module cor_commit_gate
         csr_wdata_o = wb_i[l].csr_wdata;
       end
     end
+    if (loop_count_down && |(count_written & loop_after_step.counted)) begin
+      csr_wdata_o = csr_wdata_o - word_t'(1);
+    end
   end
 
   // Set up a hardware loop
@@ -579,8 +629,10 @@ module cor_commit_gate
   end
 
   // Count down the loops of a bundle that falls through its end
-  assign loop_counted_o = (commit && grp.bundle_end && !trap && !branch && !mret)
-      ? loop_expect.counted : '0;
+  // A written count is counted down here, in the write data, because the CSR file applies a
+  // write over its own count-down.
+  assign loop_count_down = commit && grp.bundle_end && !trap && !branch && !mret;
+  assign loop_counted_o = loop_count_down ? loop_after_step.counted & ~count_written : '0;
 
   // Count committed operations
   always_comb begin
