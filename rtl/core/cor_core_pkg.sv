@@ -8,6 +8,7 @@ package cor_core_pkg;
     logic             rd;
     logic [CSR_W-1:0] addr;
     logic             will_write;
+    logic             debug;
   } csr_rd_t;
 
   // CSR write at commit

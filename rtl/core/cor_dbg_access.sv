@@ -39,6 +39,7 @@ module cor_dbg_access
     output logic    [      CSR_W-1:0] csr_raddr_o,
     output logic                      csr_rd_o,
     output logic                      csr_will_write_o,
+    output logic                      csr_debug_o,
     output logic                      csr_we_o,
     output logic    [      CSR_W-1:0] csr_waddr_o,
     output word_t                     csr_wdata_o,
@@ -72,6 +73,7 @@ module cor_dbg_access
     csr_raddr_o = csr_raddr_i;
     csr_rd_o = csr_rd_i;
     csr_will_write_o = csr_will_write_i;
+    csr_debug_o = 1'b0;
     csr_we_o = csr_we_i;
     csr_waddr_o = csr_waddr_i;
     csr_wdata_o = csr_wdata_i;
@@ -97,6 +99,7 @@ module cor_dbg_access
           csr_raddr_o = cmd_i.index;
           csr_rd_o = 1'b1;
           csr_will_write_o = cmd_i.write;
+          csr_debug_o = 1'b1;
           csr_we_o = cmd_i.write && !csr_illegal_i;
           csr_waddr_o = cmd_i.index;
           csr_wdata_o = cmd_i.data[XLEN-1:0];

@@ -167,6 +167,7 @@ module cor_execute
   logic [CSR_W-1:0] csr_raddr_port;
   logic csr_rd_port;
   logic csr_will_write_port;
+  logic csr_debug_port;
   logic csr_we_port;
   logic [CSR_W-1:0] csr_waddr_port;
   word_t csr_wdata_port;
@@ -272,6 +273,7 @@ module cor_execute
       .csr_raddr_o     (csr_raddr_port),
       .csr_rd_o        (csr_rd_port),
       .csr_will_write_o(csr_will_write_port),
+      .csr_debug_o     (csr_debug_port),
       .csr_we_o        (csr_we_port),
       .csr_waddr_o     (csr_waddr_port),
       .csr_wdata_o     (csr_wdata_port),
@@ -281,7 +283,12 @@ module cor_execute
       .csr_illegal_i   (csr_illegal_i)
   );
 
-  assign csr_rd_o = '{rd: csr_rd_port, addr: csr_raddr_port, will_write: csr_will_write_port};
+  assign csr_rd_o = '{
+          rd: csr_rd_port,
+          addr: csr_raddr_port,
+          will_write: csr_will_write_port,
+          debug: csr_debug_port
+      };
   assign csr_wr_o = '{we: csr_we_port, addr: csr_waddr_port, data: csr_wdata_port};
 
   // Lanes

@@ -107,6 +107,7 @@ module cor_system
       .raddr_i           (csr_rd_i.addr),
       .rd_i              (csr_rd_i.rd),
       .will_write_i      (csr_rd_i.will_write),
+      .debug_i           (csr_rd_i.debug),
       .rdata_o           (csr_rdata_o),
       .illegal_o         (csr_illegal_o),
       .mpu_hit_i         (mpu_hit),

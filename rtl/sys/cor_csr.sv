@@ -19,6 +19,7 @@ module cor_csr
     input  logic  [CSR_W-1:0] raddr_i,
     input  logic              rd_i,
     input  logic              will_write_i,
+    input  logic              debug_i,
     output word_t             rdata_o,
     output logic              illegal_o,
 
@@ -127,8 +128,9 @@ module cor_csr
     endcase
   end
 
-  // User mode reaches no CSR
-  assign illegal_o = rd_i && (state_q.priv == PRIV_U || !known || (will_write_i && read_only));
+  // User mode reaches no CSR, but a debug command is not bound by the halted mode
+  assign illegal_o = rd_i && ((state_q.priv == PRIV_U && !debug_i) || !known
+      || (will_write_i && read_only));
 
   // Apply trap entry, return and software writes
   always_comb begin

@@ -17,6 +17,7 @@ module tb_sys;
   // CSR ports
   logic [CSR_W-1:0] raddr;
   logic rd, will_write;
+  logic debug = 1'b0;
   word_t rdata;
   logic illegal;
   logic we;
@@ -67,6 +68,7 @@ module tb_sys;
       .raddr_i      (raddr),
       .rd_i         (rd),
       .will_write_i (will_write),
+      .debug_i      (debug),
       .rdata_o      (rdata),
       .illegal_o    (illegal),
       .mpu_hit_i    (1'b0),
@@ -407,6 +409,21 @@ module tb_sys;
       csr_read(addr, 1'b1, value, bad);
       check(bad, $sformatf("user-mode write of %h must be illegal", addr));
     end
+
+    // Give a debug command every CSR in user mode, and keep the other refusals
+    debug = 1'b1;
+    csr_read(CSR_MSCRATCH, 1'b1, value, bad);
+    check(!bad, "a debug write of mscratch in user mode is allowed");
+    csr_write(CSR_MSCRATCH, 32'h0bad_cafe);
+    expect_csr(CSR_MSCRATCH, 32'h0bad_cafe, "a debug write of mscratch in user mode lands");
+    csr_read(CSR_MSTATUS, 1'b0, value, bad);
+    check(!bad && value[3], "a debug read of mstatus in user mode is allowed");
+    csr_read(CSR_MISA, 1'b1, value, bad);
+    check(bad, "a debug write of misa in user mode is still illegal");
+    csr_read(12'h7f0, 1'b0, value, bad);
+    check(bad, "a debug read of an unknown CSR in user mode is still illegal");
+    debug = 1'b0;
+    check(priv == PRIV_U, "debug access leaves the mode alone");
     @(negedge clk);
     trap  = 1'b1;
     cause = 32'd8;
