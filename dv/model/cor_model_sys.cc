@@ -62,7 +62,7 @@ uint32_t Model::sysCsrRead(uint32_t csr, bool& unknown) const {
   }
   if (csr >= CSR_MPUBASE0 && csr < CSR_MPUBASE0 + MPU_REGIONS) return sys_.mpuBase[csr - CSR_MPUBASE0];
   if (csr >= CSR_MPULIMIT0 && csr < CSR_MPULIMIT0 + MPU_REGIONS) {
-    return sys_.mpuLimit[csr - CSR_MPULIMIT0];
+    return sys_.mpuLimit[csr - CSR_MPULIMIT0] | (config_.bundleBytes() - 4);
   }
   if (csr >= CSR_MPUCFG0 && csr < CSR_MPUCFG0 + MPU_REGIONS / 4) {
     unsigned first = 4 * (csr - CSR_MPUCFG0);
@@ -96,12 +96,12 @@ void Model::sysCsrWrite(uint32_t csr, uint32_t value) {
   // Locked regions keep their base, limit and fields until the core reset
   if (csr >= CSR_MPUBASE0 && csr < CSR_MPUBASE0 + MPU_REGIONS) {
     unsigned region = csr - CSR_MPUBASE0;
-    if (!(sys_.mpuCfg[region] & MPU_LOCK)) sys_.mpuBase[region] = value & ~3u;
+    if (!(sys_.mpuCfg[region] & MPU_LOCK)) sys_.mpuBase[region] = value & ~(config_.bundleBytes() - 1);
     return;
   }
   if (csr >= CSR_MPULIMIT0 && csr < CSR_MPULIMIT0 + MPU_REGIONS) {
     unsigned region = csr - CSR_MPULIMIT0;
-    if (!(sys_.mpuCfg[region] & MPU_LOCK)) sys_.mpuLimit[region] = value & ~3u;
+    if (!(sys_.mpuCfg[region] & MPU_LOCK)) sys_.mpuLimit[region] = value & ~(config_.bundleBytes() - 1);
     return;
   }
   if (csr >= CSR_MPUCFG0 && csr < CSR_MPUCFG0 + MPU_REGIONS / 4) {
@@ -137,14 +137,15 @@ void Model::sysReturn() {
   sys_.mppUnknown = false;
 }
 
-// Lowest-numbered region that holds the word decides
+// Lowest-numbered region that holds the bundle decides
 bool Model::mpuAllows(uint32_t address, uint8_t permission) const {
   const unsigned units = config_.units;
   const bool user = (units & UNIT_PRIV) && sys_.priv == PRIV_USER;
   if (!(units & UNIT_MPU)) return true;
+  const uint32_t bundleBytes = config_.bundleBytes();
   for (unsigned region = 0; region < MPU_REGIONS; ++region) {
-    uint32_t word = address >> 2;
-    if (word < (sys_.mpuBase[region] >> 2) || word > (sys_.mpuLimit[region] >> 2)) continue;
+    uint32_t bundle = address / bundleBytes;
+    if (bundle < sys_.mpuBase[region] / bundleBytes || bundle > sys_.mpuLimit[region] / bundleBytes) continue;
     uint8_t fields = sys_.mpuCfg[region];
     bool granted = (fields & permission) != 0;
     if (user) return granted && (fields & MPU_USER);

@@ -144,7 +144,8 @@ module cor_system
 
   // Memory protection unit
   cor_mpu #(
-      .NUM_PORTS(NUM_MPU_PORTS)
+      .NUM_PORTS(NUM_MPU_PORTS),
+      .NUM_SLOTS(NUM_SLOTS)
   ) u_mpu (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),

@@ -9,7 +9,8 @@ module cor_mpu
   import cor_pkg::*;
   import cor_sys_pkg::*;
 #(
-    parameter int unsigned NUM_PORTS = 4
+    parameter int unsigned NUM_PORTS = 4,
+    parameter int unsigned NUM_SLOTS = 8
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -44,6 +45,10 @@ module cor_mpu
   localparam int unsigned CFG_PER_WORD = XLEN / CFG_BITS;
   localparam int unsigned LOCK_BIT = 7;
 
+  // Regions hold whole bundles, so the word address bits inside a bundle take no part
+  localparam int unsigned GRAIN_W = $clog2(NUM_SLOTS);
+  localparam logic [WADDR_W-1:0] GRAIN_MASK = {{(WADDR_W - GRAIN_W) {1'b1}}, {GRAIN_W{1'b0}}};
+
   mpu_region_t [NUM_REGIONS-1:0] region_d, region_q;
 
   // Pack the fields of one region as mpucfg holds them
@@ -72,7 +77,8 @@ module cor_mpu
     found = 1'b0;
     perm  = '0;
     for (int r = NUM_REGIONS - 1; r >= 0; r--) begin
-      if (waddr >= regions[r].base && waddr <= regions[r].limit) begin
+      if (waddr[WADDR_W-1:GRAIN_W] >= regions[r].base[WADDR_W-1:GRAIN_W]
+          && waddr[WADDR_W-1:GRAIN_W] <= regions[r].limit[WADDR_W-1:GRAIN_W]) begin
         found = 1'b1;
         perm  = regions[r].perm;
       end
@@ -99,7 +105,7 @@ module cor_mpu
     if (raddr_i[CSR_W-1:REGION_SEL_W] == CSR_MPUBASE0[CSR_W-1:REGION_SEL_W]) begin
       rdata_o = {region_q[read_region].base, 2'b00};
     end else if (raddr_i[CSR_W-1:REGION_SEL_W] == CSR_MPULIMIT0[CSR_W-1:REGION_SEL_W]) begin
-      rdata_o = {region_q[read_region].limit, 2'b00};
+      rdata_o = {region_q[read_region].limit | ~GRAIN_MASK, 2'b00};
     end else if (raddr_i == CSR_MPUCFG0 || raddr_i == CSR_MPUCFG1) begin
       for (int k = 0; k < CFG_PER_WORD; k++) begin
         rdata_o[CFG_BITS*k+:CFG_BITS] = cfg_byte(region_q[CFG_PER_WORD*raddr_i[0]+k].perm);
@@ -118,9 +124,9 @@ module cor_mpu
     region_d = region_q;
     if (we_i && !region_q[write_region].perm.lock) begin
       if (waddr_i[CSR_W-1:REGION_SEL_W] == CSR_MPUBASE0[CSR_W-1:REGION_SEL_W]) begin
-        region_d[write_region].base = wdata_i[XLEN-1:2];
+        region_d[write_region].base = wdata_i[XLEN-1:2] & GRAIN_MASK;
       end else if (waddr_i[CSR_W-1:REGION_SEL_W] == CSR_MPULIMIT0[CSR_W-1:REGION_SEL_W]) begin
-        region_d[write_region].limit = wdata_i[XLEN-1:2];
+        region_d[write_region].limit = wdata_i[XLEN-1:2] & GRAIN_MASK;
       end
     end
     if (we_i && (waddr_i == CSR_MPUCFG0 || waddr_i == CSR_MPUCFG1)) begin
@@ -142,7 +148,7 @@ module cor_mpu
       .err_o (err_o)
   );
 
-  // Check the fetch and every data port. Regions hold whole words, so the byte offset is unused.
+  // Check the fetch and every data port. Regions hold whole bundles, so the offset is unused.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_PORTS:0][1:0] unused_offset;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -165,6 +171,11 @@ module cor_mpu
   // A locked region keeps its fields
   for (genvar r = 0; r < NUM_REGIONS; r++) begin : g_lock
     `COR_ASSERT(a_locked_holds, region_q[r].perm.lock |=> $stable(region_q[r]))
+  end
+
+  // Stored bounds keep the bits inside a bundle clear
+  for (genvar r = 0; r < NUM_REGIONS; r++) begin : g_grain
+    `COR_ASSERT(a_grain_clear, ((region_q[r].base | region_q[r].limit) & ~GRAIN_MASK) == '0)
   end
 
   `COR_ASSERT_KNOWN(a_deny_known, {fetch_deny_o, data_deny_o})

@@ -5,6 +5,8 @@ module tb_mpu;
   import cor_sys_pkg::*;
 
   localparam int unsigned NUM_PORTS = 4;
+  localparam int unsigned NUM_SLOTS = 8;
+  localparam word_t BUNDLE_BYTES = word_t'(4 * NUM_SLOTS);
   localparam int unsigned RANDOM_CHECKS = 20000;
 
   logic clk = 1'b0;
@@ -28,7 +30,8 @@ module tb_mpu;
   logic err;
 
   cor_mpu #(
-      .NUM_PORTS(NUM_PORTS)
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_SLOTS(NUM_SLOTS)
   ) u_dut (
       .clk_i       (clk),
       .rst_ni      (rst_n),
@@ -61,10 +64,16 @@ module tb_mpu;
     end
   endtask
 
-  // Decide an access from the reference registers
+  // Read a limit as the last word of its bundle
+  function automatic word_t ref_last(int r);
+    return ref_limit[r] | (BUNDLE_BYTES - 4);
+  endfunction
+
+  // Decide an access from the reference registers, which hold whole bundles
   function automatic bit ref_deny(word_t addr, int access, priv_e level);
     for (int r = 0; r < NUM_REGIONS; r++) begin
-      if (addr[31:2] >= ref_base[r][31:2] && addr[31:2] <= ref_limit[r][31:2]) begin
+      if (addr / BUNDLE_BYTES >= ref_base[r] / BUNDLE_BYTES
+          && addr / BUNDLE_BYTES <= ref_limit[r] / BUNDLE_BYTES) begin
         bit allowed;
         allowed = ref_cfg[r][access==0?2 : access==1?0 : 1];
         if (level == PRIV_U) begin
@@ -83,9 +92,9 @@ module tb_mpu;
     waddr = addr;
     wdata = value;
     if (addr >= 12'h7d0 && addr <= 12'h7d7 && !ref_cfg[addr-12'h7d0][7]) begin
-      ref_base[addr-12'h7d0] = value & 32'hffff_fffc;
+      ref_base[addr-12'h7d0] = value & ~(BUNDLE_BYTES - 1);
     end else if (addr >= 12'h7d8 && addr <= 12'h7df && !ref_cfg[addr-12'h7d8][7]) begin
-      ref_limit[addr-12'h7d8] = value & 32'hffff_fffc;
+      ref_limit[addr-12'h7d8] = value & ~(BUNDLE_BYTES - 1);
     end else if (addr == 12'h7e0 || addr == 12'h7e1) begin
       for (int k = 0; k < 4; k++) begin
         if (!ref_cfg[4*(addr-12'h7e0)+k][7]) begin
@@ -129,10 +138,10 @@ module tb_mpu;
     unique case ($urandom_range(
         4
     ))
-      0: return ref_base[r] + word_t'($urandom_range(3));
-      1: return ref_base[r] - 4;
-      2: return ref_limit[r] + word_t'($urandom_range(3));
-      3: return ref_limit[r] + 4;
+      0: return ref_base[r] + word_t'($urandom_range(BUNDLE_BYTES - 1));
+      1: return ref_base[r] - word_t'($urandom_range(4) + 1);
+      2: return ref_limit[r] + word_t'($urandom_range(BUNDLE_BYTES - 1));
+      3: return ref_last(r) + word_t'($urandom_range(4) + 4);
       default: return $urandom();
     endcase
   endfunction
@@ -171,7 +180,8 @@ module tb_mpu;
       csr_read(12'(a), value, known);
       check(known == (a >= 12'h7d0 && a <= 12'h7e1), $sformatf("CSR %h hit %0b", a, known));
       if (known) begin
-        check(value == '0, $sformatf("CSR %h resets to %h", a, value));
+        check(value == ((a >= 12'h7d8 && a < 12'h7e0) ? BUNDLE_BYTES - 4 : '0),
+              $sformatf("CSR %h resets to %h", a, value));
       end
     end
     for (int trial = 0; trial < 200; trial++) begin
@@ -184,9 +194,12 @@ module tb_mpu;
     csr_write(12'h7db, 32'h1234_9ffe);
     csr_write(12'h7e0, 32'hff8f_0f7f);
     csr_read(12'h7d3, value, known);
-    check(value == 32'h1234_5674, $sformatf("mpubase3 reads %h", value));
+    check(value == 32'h1234_5660, $sformatf("mpubase3 reads %h", value));
     csr_read(12'h7db, value, known);
     check(value == 32'h1234_9ffc, $sformatf("mpulimit3 reads %h", value));
+    csr_write(12'h7dc, 32'h1234_9f00);
+    csr_read(12'h7dc, value, known);
+    check(value == 32'h1234_9f1c, $sformatf("mpulimit4 reads %h", value));
     csr_read(12'h7e0, value, known);
     check(value == 32'h8f8f_0f0f, $sformatf("mpucfg0 reads %h", value));
 
@@ -223,7 +236,7 @@ module tb_mpu;
       csr_read(12'h7d0 + 12'(r), value, known);
       check(value == ref_base[r], $sformatf("mpubase%0d %h expected %h", r, value, ref_base[r]));
       csr_read(12'h7d8 + 12'(r), value, known);
-      check(value == ref_limit[r], $sformatf("mpulimit%0d %h expected %h", r, value, ref_limit[r]));
+      check(value == ref_last(r), $sformatf("mpulimit%0d %h expected %h", r, value, ref_last(r)));
     end
 
     $display("MPU: a locked region denies machine mode and keeps its fields");
@@ -267,7 +280,7 @@ module tb_mpu;
     csr_write(12'h7d8, 32'h0001_fffc);
     csr_write(12'h7e0, 32'h0000_008d);
     ref_cfg[0]   = 8'h8d;
-    ref_limit[0] = 32'h0001_fffc;
+    ref_limit[0] = 32'h0001_ffe0;
     for (int trial = 0; trial < 100; trial++) begin
       logic [$bits(u_dut.region_q)-1:0] flipped;
       int copy;
