@@ -27,6 +27,7 @@ module cor_dbg_access
     input logic    [      CSR_W-1:0] csr_raddr_i,
     input logic                      csr_rd_i,
     input logic                      csr_will_write_i,
+    input logic                      csr_debug_i,
     input logic                      csr_we_i,
     input logic    [      CSR_W-1:0] csr_waddr_i,
     input word_t                     csr_wdata_i,
@@ -73,7 +74,7 @@ module cor_dbg_access
     csr_raddr_o = csr_raddr_i;
     csr_rd_o = csr_rd_i;
     csr_will_write_o = csr_will_write_i;
-    csr_debug_o = 1'b0;
+    csr_debug_o = csr_debug_i;
     csr_we_o = csr_we_i;
     csr_waddr_o = csr_waddr_i;
     csr_wdata_o = csr_wdata_i;

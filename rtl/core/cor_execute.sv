@@ -263,6 +263,7 @@ module cor_execute
       .csr_raddr_i     (csr_rd.addr),
       .csr_rd_i        (csr_rd.rd),
       .csr_will_write_i(csr_rd.will_write),
+      .csr_debug_i     (csr_rd.debug),
       .csr_we_i        (csr_wr_i.we),
       .csr_waddr_i     (csr_wr_i.addr),
       .csr_wdata_i     (csr_wr_i.data),

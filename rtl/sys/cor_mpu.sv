@@ -69,16 +69,16 @@ module cor_mpu
   endfunction
 
   // Decide one access: the lowest region that holds the address rules
-  function automatic logic deny(mpu_region_t [NUM_REGIONS-1:0] regions, logic [WADDR_W-1:0] waddr,
-                                access_e access, priv_e priv);
+  function automatic logic deny(mpu_region_t [NUM_REGIONS-1:0] regions,
+                                logic [WADDR_W-GRAIN_W-1:0] bundle, access_e access, priv_e priv);
     logic found;
     logic allowed;
     mpu_perm_t perm;
     found = 1'b0;
     perm  = '0;
     for (int r = NUM_REGIONS - 1; r >= 0; r--) begin
-      if (waddr[WADDR_W-1:GRAIN_W] >= regions[r].base[WADDR_W-1:GRAIN_W]
-          && waddr[WADDR_W-1:GRAIN_W] <= regions[r].limit[WADDR_W-1:GRAIN_W]) begin
+      if (bundle >= regions[r].base[WADDR_W-1:GRAIN_W]
+          && bundle <= regions[r].limit[WADDR_W-1:GRAIN_W]) begin
         found = 1'b1;
         perm  = regions[r].perm;
       end
@@ -150,18 +150,18 @@ module cor_mpu
 
   // Check the fetch and every data port. Regions hold whole bundles, so the offset is unused.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [NUM_PORTS:0][1:0] unused_offset;
+  logic [NUM_PORTS:0][GRAIN_W+1:0] unused_offset;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign fetch_deny_o = deny(region_q, fetch_addr_i[XLEN-1:2], ACCESS_FETCH, priv_i);
+  assign fetch_deny_o = deny(region_q, fetch_addr_i[XLEN-1:GRAIN_W+2], ACCESS_FETCH, priv_i);
 
   always_comb begin
-    unused_offset[NUM_PORTS] = fetch_addr_i[1:0];
+    unused_offset[NUM_PORTS] = fetch_addr_i[GRAIN_W+1:0];
     for (int port = 0; port < NUM_PORTS; port++) begin
-      unused_offset[port] = data_addr_i[port][1:0];
+      unused_offset[port] = data_addr_i[port][GRAIN_W+1:0];
       data_deny_o[port] = deny(
         region_q,
-        data_addr_i[port][XLEN-1:2],
+        data_addr_i[port][XLEN-1:GRAIN_W+2],
         data_store_i[port] ? ACCESS_STORE : ACCESS_LOAD,
         priv_i
       );
