@@ -91,6 +91,8 @@ module cor_front
   logic                       de_ready;
   logic                       de_drained;
   logic                       branch_ahead;
+  logic                       redirect_ahead;
+  logic                       redirect_ahead_q;
   word_t                      itcm_fix_addr;
   word_t      [NUM_LOOPS-1:0] loop_ex1_count_q;
   word_t      [NUM_LOOPS-1:0] loop_ex1_through_q;
@@ -134,6 +136,26 @@ module cor_front
     end
   end
 
+  // Hold refills from a group that traps or serializes in RR until the pipeline has drained,
+  // because that group redirects fetch from WB
+  always_comb begin
+    redirect_ahead = redirect_ahead_q;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (rr_rec_o[lane].valid
+          && (rr_rec_o[lane].serialize || rr_rec_o[lane].exc_valid || rr_rec_o[lane].dec.fu == FU_SYS)) begin
+        redirect_ahead = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      redirect_ahead_q <= 1'b0;
+    end else begin
+      redirect_ahead_q <= redirect_ahead && !pipe_empty_i && !rollback_redirect_valid_i;
+    end
+  end
+
   cor_fetch #(
       .NUM_SLOTS    (NUM_SLOTS),
       .SCHEME       (SCHEME),
@@ -153,7 +175,7 @@ module cor_front
       .fe_valid_o        (fe_valid),
       .fe_bundle_o       (fe_bundle),
       .de_ready_i        (de_ready),
-      .ahead_done_i      (de_drained && !branch_ahead),
+      .ahead_done_i      (de_drained && !branch_ahead && !redirect_ahead),
       .btb_upd_valid_i   (btb_upd_i.valid),
       .btb_upd_pc_i      (btb_upd_i.pc),
       .btb_upd_taken_i   (btb_upd_i.taken),
