@@ -552,7 +552,9 @@ Each new command clears the error bit first. A write to DBG_CMD, DBG_DATA0 or DB
 the busy bit is set is ignored. A read of a GPR or CSR returns the value in
 DBG_DATA0, and an accumulator read returns bits 31:0 in DBG_DATA0 and bits 63:32 in DBG_DATA1.
 A write takes its value from the same registers. CSR commands follow the machine-mode rules of
-the CSR instructions, so a write to a read-only CSR is an error. A CSR write has the effect of
+the CSR instructions whatever mode the core halted in, so a command reads and writes every CSR
+of the build while the core is halted in user mode, and a write to a read-only CSR is an
+error. A CSR write has the effect of
 a CSRRW at that point of the program.
 
 Debug reset
@@ -604,8 +606,10 @@ Requests that meet
        operation, and writes only if the fresh word still shows the error, so it never undoes
        the drain.
    * - DMA write against a core store to one word
-     - The order is free and no byte is lost. Both are atomic in the bank, a partial word as
-       a read-modify-write that reserves its bank.
+     - The order is free. Both are atomic in the bank, a partial word as a read-modify-write
+       that reserves its bank, so one takes effect wholly before the other. Every byte that
+       both write ends holding the later write's value, and a byte that only one of them
+       writes ends holding that write's value, so neither loses a byte of the other.
    * - DMA write against a core load of one word
      - The order is free. The load returns the word either wholly before or wholly after the
        DMA write.

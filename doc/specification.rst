@@ -237,8 +237,15 @@ differ from the committed counts, and a bundle-end group whose count-down or nex
 from what the committed registers give. The replay then fetches with the committed counts,
 so a flip in the fetch copy costs one replay and never changes the number of passes.
 
-An LPSETUP or a write to a loop CSR in the last bundle of a running body takes effect after
-that bundle's count-down, which is computed from the registers before the write. Avoid both.
+An LPSETUP or a write to a loop CSR in the last bundle of a body takes effect before that
+bundle's count-down, which then follows the steps above with the new registers. A count written
+there is counted down at once, so writing ``n`` leaves ``n - 1`` and goes back to ``lpstart``
+unless ``n`` is 0 or 1. A new ``lpend`` that no longer names the bundle, and an LPSETUP of the
+loop that ends there, leave the bundle without counting that loop. A new ``lpstart`` is where
+the loop goes back to. Because the write serializes, the bundles after it are fetched with the
+new registers, and the commit gate checks the bundle's carried loop state against the
+registers from before the write. When the write sits in the first group of a split bundle, the
+second group is refetched after it and counts down with the new registers in the usual way.
 
 Pipeline
 --------
@@ -875,6 +882,34 @@ register written while halted is seen by the first bundle. The debug registers, 
 step flags and the command registers are held in three copies with a voter, in the debug reset
 domain. The interface guide gives the register map and the command rules.
 
+A halt request, the halt at the end of a single step and a breakpoint all reach the commit gate
+as one halt request, so each is taken exactly where an interrupt would be:
+
+* Between the two groups of a split bundle, the halt waits until the second group has
+  committed. A step counts the whole bundle.
+* A group that the commit gate withholds is replayed before any halt. A halt request or the
+  halt of a step is then taken at the bundle boundary after the replayed bundle. A breakpoint
+  on the bundle of a withheld group does not halt there, because the replay commits that bundle
+  and the resume PC has passed the breakpoint by the time the halt could be taken.
+* Once a device load's request has been issued, the halt waits until the load's bundle has
+  committed.
+
+Register commands are not bound by the mode in which the core halted. A CSR command follows the
+machine-mode rules of the CSR instructions also when the core halted in user mode, so it reads
+and writes every CSR that exists, and only a write to a read-only CSR or an access to a CSR
+that does not exist is an error.
+
+With EBREAK entry set, an EBREAK that would raise a breakpoint exception halts the core
+instead. The slots before it commit, and the EBREAK and the slots after it do not. No trap is
+taken, so ``mepc``, ``mcause``, ``mtval``, ``mstatus`` and the mode are left as they were, and
+``minstret`` counts the committed slots only. The halt shows halted with cause 4, and the
+resume PC (DBG_PC) is the address of the EBREAK's own slot. A resume that does not write DBG_PC
+runs the EBREAK again, which halts again while EBREAK entry is set. An EBREAK in the second
+group of a split bundle halts after the first group has committed, at a resume PC inside the
+bundle, and the resume enters the bundle at the EBREAK's slot. An EBREAK reached during a single
+step halts with cause 4. A group that holds an EBREAK and is withheld is replayed first, and the
+replay halts.
+
 Privilege and memory protection
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -884,10 +919,13 @@ mode every CSR access is an illegal instruction, and so is MRET. The privilege l
 three copies with a voter, like the CSRs.
 
 The MPU has 8 regions, each with a base, an inclusive limit and read, write, execute, user and
-lock fields (CSRs ``mpubase``, ``mpulimit`` and ``mpucfg``). Addresses are compared as word
-addresses (bits 31:2), and a region holds every word from its base to its limit. A region whose
-limit is below its base holds nothing. The lowest-numbered region that holds the address
-decides:
+lock fields (CSRs ``mpubase``, ``mpulimit`` and ``mpucfg``). Regions hold whole bundles on
+every build, so a region of the 8-slot builds covers 32-byte steps, the 4-slot build 16-byte
+steps and the 2-slot builds 8-byte steps. The base is rounded down to the start of its bundle
+and the limit up to the last word of its bundle, as the CSR table shows, and a region holds
+every bundle from its base to its limit. A region whose limit is below its base holds nothing,
+which takes a base at least one bundle above the limit. The lowest-numbered region that holds
+the address decides:
 
 * In user mode an access is allowed only when a region holds the address, its user field is
   set and it grants the access (execute for a fetch, read for a load, write for a store).
@@ -897,11 +935,12 @@ decides:
 Once its lock bit is set, a region ignores every write to its base, limit and fields, the lock
 bit included, until the core reset. The other regions of the same ``mpucfg`` word can still be
 written. After
-reset every field is 0, so machine mode may access every address and user mode none.
+reset every base is 0, every limit reads as the last word of the first bundle and every field
+is 0, so each region holds the first bundle of the address space without a field, machine mode may access every address and user mode none.
 
 A fetch is checked in F1 at the fetch address, which is the address of the first slot that
-issues from the bundle, so a region that holds code should start and end on bundle
-boundaries. A denied fetch is an instruction access fault on that slot (``mtval`` is the slot
+issues from the bundle. Because a region holds whole bundles, that check decides for every slot
+that issues from the bundle. A denied fetch is an instruction access fault on that slot (``mtval`` is the slot
 address), and fetch stops until it is redirected, as for a fetch from an address that holds no
 code. A denied fetch never starts a refill. A denied fetch from the ITCM still reads the bundle,
 so the MPU check stays out of the ITCM address path, and the word it reads is dropped. A load or
@@ -969,9 +1008,12 @@ Address          Name            Contents
 ``0x7C4``        lpstart0, 1     hardware-loop start (``0x7C4`` and ``0x7C5``), bits 1:0 read 0
 ``0x7C6``        lpend0, 1       hardware-loop end (``0x7C6`` and ``0x7C7``), bits 1:0 read 0
 ``0x7C8``        lpcount0, 1     hardware-loop count (``0x7C8`` and ``0x7C9``)
-``0x7D0``        mpubase0 to 7   MPU region base (``0x7D0`` to ``0x7D7``), bits 1:0 read 0
-``0x7D8``        mpulimit0 to 7  MPU region limit, inclusive (``0x7D8`` to ``0x7DF``), bits 1:0
-                                 read 0
+``0x7D0``        mpubase0 to 7   MPU region base (``0x7D0`` to ``0x7D7``). The bits below the
+                                 bundle size read 0 (bits 4:0 on the 8-slot builds, 3:0 on the
+                                 4-slot build, 2:0 on the 2-slot builds).
+``0x7D8``        mpulimit0 to 7  MPU region limit, inclusive (``0x7D8`` to ``0x7DF``). Bits 1:0
+                                 read 0 and the other bits below the bundle size read 1, so
+                                 the limit reads as the last word of its bundle.
 ``0x7E0``        mpucfg0, 1      MPU fields, 8 bits per region, regions 0 to 3 in
                                  ``mpucfg0``: read (bit 0), write (1), execute (2),
                                  user (3), lock (7). Regions 4 to 7 are in ``mpucfg1``
@@ -1091,9 +1133,15 @@ on every kept refill the way is marked as the most recently used of its set.
 
 On a miss the bundle is held back, the bundle fetched behind it is dropped, and fetch waits at
 the missed PC. The refill goes to an invalid way (way 0 first), or else to the least recently
-used way. It is released only when every bundle ahead of the missed one has left D and no
-branch is left in RR or EX1. The missed bundle is then the next one that D would take, and no
-older branch can still send fetch elsewhere. Because the release follows D and the branches,
+used way. It is released only when every bundle ahead of the missed one has left D, no branch
+is left in RR or EX1, and no group that traps or serializes is left between RR and WB. Such a
+group is one with a system operation or with an exception raised by D, and it is recognized as
+it enters RR. It redirects fetch from WB, and the redirect drops the miss, so the refill never
+reads a line off the program's path on its account. If an older branch flushes such a group
+instead, the refill waits until the pipeline and the store buffer are empty. The missed bundle
+is then the next one that D would take, and no older group can still send fetch elsewhere,
+except through an exception raised in EX1 (a load or store access fault or a misaligned
+access), an interrupt, a halt or a replay. Because the release follows D and the branches,
 it falls at the same point of the bundle stream in every checking mode (see "Cycle-count
 rules"). A redirect or FENCE.I before the release drops the miss and leaves the cache as it
 was. A
@@ -1787,6 +1835,8 @@ Three rules make the split's extra cycle a pure delay:
    and ITCM code reaches D one cycle later. An I-cache refill is released only when the
    bundles ahead of the miss have left D and their branches have resolved, so it starts one
    cycle later for every split bundle ahead of it, like the code around it (see "I-cache").
+   A miss behind a bundle that traps or serializes is never released before that bundle's
+   redirect drops it, so its refill wait absorbs no split cycle.
 3. The memory back end (bank grants, drains, read-modify-writes, scrubs and the full-buffer
    check) advances in steps. A step is every cycle except the one in which a split bundle's
    second group leaves EX1. That is the second group's first EX1 cycle, unless the first group
