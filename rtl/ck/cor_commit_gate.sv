@@ -291,12 +291,12 @@ module cor_commit_gate
       || (grp.bundle_end && (grp.loop.counted != loop_expect.counted || grp.next_pc != loop_next));
 
   // Apply this group's own loop write ahead of its count-down
-  loop_regs_t loop_after;
-  loop_step_t loop_after_step;
-  logic       loop_written;
-  logic       loop_count_down;
-  logic [NUM_LOOPS-1:0] count_written;
-  word_t      loop_after_next;
+  loop_regs_t                 loop_after;
+  loop_step_t                 loop_after_step;
+  logic                       loop_written;
+  logic                       loop_count_down;
+  logic       [NUM_LOOPS-1:0] count_written;
+  word_t                      loop_after_next;
 
   always_comb begin
     loop_after = loop_i;
@@ -330,8 +330,9 @@ module cor_commit_gate
     end
   end
 
-  assign loop_after_step = loop_step(grp.bundle_pc, loop_after.count, loop_after.start,
-                                     loop_after.last);
+  assign loop_after_step = loop_step(
+      grp.bundle_pc, loop_after.count, loop_after.start, loop_after.last
+  );
   assign loop_after_next = loop_after_step.back ? loop_after_step.target
                                                 : grp.bundle_pc + word_t'(4 * NUM_SLOTS);
 
@@ -632,7 +633,7 @@ module cor_commit_gate
   // A written count is counted down here, in the write data, because the CSR file applies a
   // write over its own count-down.
   assign loop_count_down = commit && grp.bundle_end && !trap && !branch && !mret;
-  assign loop_counted_o = loop_count_down ? loop_after_step.counted & ~count_written : '0;
+  assign loop_counted_o  = loop_count_down ? loop_after_step.counted & ~count_written : '0;
 
   // Count committed operations
   always_comb begin

@@ -141,8 +141,8 @@ module cor_front
   always_comb begin
     redirect_ahead = redirect_ahead_q;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      if (rr_rec_o[lane].valid
-          && (rr_rec_o[lane].serialize || rr_rec_o[lane].exc_valid || rr_rec_o[lane].dec.fu == FU_SYS)) begin
+      if (rr_rec_o[lane].valid && (rr_rec_o[lane].serialize || rr_rec_o[lane].exc_valid
+                                   || rr_rec_o[lane].dec.fu == FU_SYS)) begin
         redirect_ahead = 1'b1;
       end
     end

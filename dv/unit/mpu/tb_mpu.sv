@@ -180,8 +180,8 @@ module tb_mpu;
       csr_read(12'(a), value, known);
       check(known == (a >= 12'h7d0 && a <= 12'h7e1), $sformatf("CSR %h hit %0b", a, known));
       if (known) begin
-        check(value == ((a >= 12'h7d8 && a < 12'h7e0) ? BUNDLE_BYTES - 4 : '0),
-              $sformatf("CSR %h resets to %h", a, value));
+        check(value == ((a >= 12'h7d8 && a < 12'h7e0) ? BUNDLE_BYTES - 4 : '0), $sformatf(
+              "CSR %h resets to %h", a, value));
       end
     end
     for (int trial = 0; trial < 200; trial++) begin
