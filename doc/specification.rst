@@ -116,7 +116,8 @@ the RISC-V unprivileged and privileged specifications define them, with these ex
   ``funct3`` field of the MISC-MEM opcode and ignores every other field. ``funct3`` 0 is FENCE,
   1 is FENCE.I, and every other value is an illegal instruction.
 * WFI acts as a NOP until the interrupt controller is present.
-* ECALL raises environment call from M-mode (cause 11). EBREAK raises breakpoint (cause 3).
+* ECALL raises environment call from M-mode (cause 11). EBREAK raises breakpoint (cause 3), or
+  halts the core when EBREAK entry is set (see "Debug").
 * Multiply and divide operations are legal only in the multiply slots (rule 5).
 
 DSP operation format
