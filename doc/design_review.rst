@@ -4,8 +4,9 @@ Design review
 The architecture was reviewed before design work by reviewers who had no part in it. They
 worked concrete cases through the plan and reported only faults they could show. A second
 review of the plan added R17 to R22, the review of the divider, reset and write-port changes
-added R23 to R27, and the protocol models added the rules listed in the specification's
-chapter on them. Each row gives the failing case, its severity,
+added R23 to R27, the review of the divide reuse, uncorrectable DTCM read, self-test
+observation and timing changes added R28 to R32, and the protocol models added the rules listed
+in the specification's chapter on them. Each row gives the failing case, its severity,
 the fix now in the design (or the reason for none) and the test or run that covers it. A test
 named here runs in ``make test`` unless the row says otherwise.
 
@@ -173,21 +174,25 @@ named here runs in ``make test`` unless the row says otherwise.
      - divider reuse cases of the lane testbench (``dv/unit/lane``), and ``make fi-div-replay``
        (worst divide replay 7 cycles)
    * - R16
-     - Self-test groups carry no operations, so the gate's ECC, resume-PC and slot inputs are
+     - Self-test groups carry no operations, so the commit gate's ECC, resume-PC and slot inputs are
        never driven and its write enables never observed.
      - medium
-     - The self-test drives every checker and gate input and reads the gate's enables back
-       through a capture register. Its groups carry the committed loop state and a lane layout
-       that the gate's lane-layout and loop rules accept, so those rules apply to them too.
-     - ``make test-unit-selftest`` (full pattern rounds pass on the clean checker and gate, and
-       stuck-at faults forced into two comparators and four points of the gate are reported),
-       ``make selftest-top`` (thirteen programs in every mode with the self-test running,
-       ``hwloop`` among them), ``selftest_run`` in every mode (the self-test beside loads, MACs,
-       divides, stores, branches and CSR writes, with the model's results), ``selftest_stuck_compare``
-       and ``selftest_stuck_gate`` (a comparator and a gate compare of pair 0 held at 0 for the
-       whole run, found by the self-test with a count, both syndromes and a held
-       ``fault_fatal_o``) and ``make selftest-coverage`` (outside CI, target missed, see known
-       issues)
+     - The self-test drives every checker and gate input, the loop registers, privilege and trap
+       targets included, and observes every output of both. The enables, the verdict, the trap
+       and the interrupt entry are compared with the pattern's outcome, the WB records and
+       write data with the pattern, and the trap cause, EPC and value, CSR write, BTB update,
+       retired count, next resume PC and the other outputs go into a signature whose expected
+       value is a generated table.
+     - ``make test-unit-selftest`` (a clean round of every pair passes in every build and mode,
+       from two bundle PCs, and stuck values forced on a comparator, the ECC collection, the
+       resume-PC match, a control compare, a trap-cause bit, an EPC bit, a CSR-data bit, the
+       BTB update and a next-PC bit are each reported after a rerun), ``make selftest-table``
+       (the table equals the model's), ``make selftest-top`` (programs in every mode with the
+       self-test running), ``selftest_stuck_compare``, ``selftest_stuck_gate``,
+       ``selftest_stuck_cause``, ``selftest_stuck_epc``, ``selftest_stuck_csr`` and
+       ``selftest_stuck_btb`` (a net held for the whole run, found by the self-test with a
+       count, both syndromes and a held ``fault_fatal_o``), and ``make selftest-coverage``
+       (outside CI, figure in the self-test coverage guide)
    * - R17
      - A bundle reads a device FIFO. Its read has been issued when an interrupt arrives, the
        trap discards the response, and after MRET the load pops the FIFO again. One word is
@@ -259,8 +264,12 @@ named here runs in ``make test`` unless the row says otherwise.
      - A group held in EX1 or EX2 keeps taking older results from the bypass. A group that waits
        for a quotient in EX2 takes its load data and accumulate in its first EX2 cycle.
      - ``div_pqr`` in every mode on every build (accumulator, GPR, load, forwarded-store and
-       drained-store variants), and the EX2 capture cases of the lane testbench
-       (``dv/unit/lane``)
+       drained-store variants), ``hold_pqr`` (the same consumers held behind a bank wait, a load
+       waiting for a partial store and a full store buffer, also in second groups), the
+       ``randhaz_BUILD_1`` to ``randhaz_BUILD_4`` programs of the generator's dense-hazard mode
+       (every producer slot, consumer slot, operand and distance 1 to 4 with divides, bank
+       conflicts, partial overlaps and store bursts in between), and the EX2 capture cases of the
+       lane testbench (``dv/unit/lane``)
    * - R24
      - A replay of a divide in mandatory mode finds its kept operands overwritten by the next
        bundle's divide and divides again. A split bundle ``{div, rem}`` of the same operands
@@ -283,8 +292,11 @@ named here runs in ``make test`` unless the row says otherwise.
        only behind its own first group, redirects in its first EX1 cycle, and D and RR are
        frozen for the cycle in which it then leaves EX1. Only that cycle is skipped as a memory
        step.
-     - ``div_mispredict`` and the cycle comparison of the three modes on every program
-       (``make test``)
+     - ``div_mispredict``, ``branch_bypass`` (branch and JALR operands from the bypass, and a
+       mispredict right behind a divide), ``split_hold_divide`` and the cycle comparison of the
+       three modes on every program (``make test``). ``split_hold_divide``, ``randhaz_large_1``
+       and ``randhaz_large_2`` show the split costing more than one cycle where a divide follows
+       a split bundle whose first group waits in EX2 (see known issues)
    * - R26
      - The bus domain alone is reset while a device load or a refill is outstanding. Its
        response never reaches the core, the load's group is the oldest, interrupts and halts
@@ -329,3 +341,71 @@ named here runs in ``make test`` unless the row says otherwise.
        ``no_enable_before_reset`` of both TCMs, and the bus-domain block by
        ``nothing_taken_when_blocked`` of the AXI slave and ``a_blocked_refused`` of the
        configuration APB.
+   * - R28
+     - A stuck-at fault in one lane's divider engine. The pair's quotients differ, both divides
+       restart on the same engines and differ again, without end. The group never reaches CK, no
+       retry is counted, and interrupts and halts wait forever.
+     - critical
+     - One restart. If the quotients differ again the group goes on to CK with the pair's
+       mismatch flagged, so the fault is replayed, counted and marked like any other.
+     - ``make test-faults-divider``: result bit 0 of each engine of lanes 0, 1, 4 and 5 held at 1
+       on ``div_engines``. The large build marks the pair and ends with the model's state in
+       every mode. The small build raises the fatal fault. A stuck second engine is seen and
+       replayed but never marked, because the replay of a second group divides on the first
+       engine (see known issues). Also the stuck-engine case of the divider pair testbench
+       (``make test-unit-div``), where a quotient bit of one engine is held at 1: both lanes
+       restart once, the group leaves EX2 after 2 x 33 + 1 cycles, and the two results go to CK different. The planted flips of
+       the lane testbench (``make test-unit-lane``).
+   * - R29
+     - Mandatory mode, ``div`` in slot 0 and ``div`` in slot 4, so the bundle splits onto the
+       two engines. One kept result per lane lets the second group replace the first, so an
+       upset in the first group replays a divide that matches no tag. A correctable GPR error
+       on a divide operand also leaves both lanes' tags on the raw word, so the replay
+       recomputes.
+     - high
+     - One kept result and tag per engine, kept in the compare cycle whether or not the pair
+       agreed, and looked up on the lane's own engines and then on its partner's. The divider
+       starts from the register-file operands after SECDED correction, so a corrected read
+       keeps its tag.
+     - ``make fi-div-replay``: upsets in every cycle of ``div_replay`` (split bundles with
+       divides in slots 0 and 4) of the CK result, the register-file words of the operands,
+       the decode record, the EX1 operand registers, the engines' operand registers, the tags
+       and a kept result, in lane 0 and lane 4, 2,884 runs with no failure and every replay
+       within 8 cycles. The operand-correction, partner-reuse and discard cases of the divider
+       pair testbench (``make test-unit-div``) and the operand-correction and reuse cases of
+       the lane testbench (``make test-unit-lane``).
+   * - R30
+     - A stuck mismatch bit on pair 2 gets the pair marked faulty and re-paired. The next
+       self-test, checked against one constant per build, flags pair 2 and raises the fatal
+       fault after every reset.
+     - high
+     - One test sequence per pair, each with its own signature for every set of healthy pairs.
+       The sequences of faulty pairs are skipped and their lanes are idle in the others.
+     - the faulty-pair cases of ``make test-unit-selftest`` (pair 1 marked faulty before the
+       round and pair 0 during a sequence, in every build, with every other sequence passing
+       and no rerun counted)
+   * - R31
+     - One flip of the signature register, or of an observed output flop during a test group,
+       misses the expected signature and raises the fatal fault, where the same flip in
+       normal operation costs one replay.
+     - high
+     - A failed check clears the signature and reruns the sequence once. Only a second failure
+       is a self-test failure, and the first is counted in ``ST_STATUS``.
+     - the upset cases of ``make test-unit-selftest`` (single flips of the self-test's control,
+       pattern, capture, expected-value, observation, resume-PC and signature flops at random
+       times, none raising a failure, and one test with a wrong trap cause costing exactly one
+       rerun)
+   * - R32
+     - A DTCM load in slot 0 reads a real double error and a FIFO device load sits in slot 1.
+       The uncorrectable read is a withhold, so the device load issues, the replay traps, the
+       trap drops the held response and the handler's return pops the FIFO again.
+     - medium
+     - A device load also waits for no DTCM ECC flag in an older slot of its group.
+     - ``dtcm_uncorr_fifo`` (that bundle with ``+device_bus=1``, one pop checked by the harness
+       and by the FIFO count) on the large, small, paired 8-slot and dedicated 2-slot builds in
+       every mode. ``dtcm_uncorr_replay`` checks that such a load replays before it faults,
+       ``dtcm_row_replay`` that a one-cycle upset of a bank's row address replays and commits
+       the right word, and ``dtcm_row_fifo`` the same upset with a FIFO load in slot 1, which
+       must pop once. The last three fail until the design replays an uncorrectable DTCM read
+       (see known issues), and ``dtcm_uncorr_fifo`` passes today only because the read still
+       traps at once

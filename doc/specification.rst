@@ -266,9 +266,10 @@ D       Per-lane decode and check of every instruction word, bundle-rule check, 
 RR      GPR and accumulator read with the SECDED syndrome computed beside it, bypass from CK
         and WB
 EX1     ALU, branch resolution, address generation and MPU data check, DTCM bank request,
-        multiply stage 1, divide start, bypass from EX2 and CK
-EX2     Multiply-accumulate stage 2, DTCM data and load alignment, store-buffer forwarding and
-        slot-0 merge, store-buffer allocation, wait for the quotient
+        multiply to a carry-save sum and carry, divide start, bypass from EX2 and CK
+EX2     Accumulate or round in carry-save form, carry-propagate add and saturation, DTCM data
+        and load alignment, store-buffer forwarding and slot-0 merge, store-buffer allocation,
+        wait for the quotient
 CK      Checker compares every checked pair, results are SECDED encoded, verdict registered
 WB      Commit gate decides, and every architectural write of the group takes effect
 ======= =========================================================================================
@@ -299,11 +300,11 @@ Block                Instance           Contains
                                         (``u_irq``), safety events and the trace
 ==================== ================== ============================================================
 
-Inside the self-test, ``u_test_group`` builds the test records and verdict changes of the
-current pattern, with the lane layout taken from the resume PC and the loop state from the
-committed loop registers. ``u_expect`` derives the expected outcome from the pattern alone, and
-``u_readback`` captures the gate outputs and checks the WB records. The self-test's registers
-stay in ``u_selftest`` itself.
+Inside the self-test, ``u_test_group`` builds the test records, the gate inputs and the
+verdict changes of the current pattern. ``u_expect`` derives the expected value of the directly
+compared outputs from the pattern alone, ``u_readback`` captures those outputs and checks the WB
+records, and ``u_signature`` compacts the other outputs. The self-test's registers stay in
+``u_selftest`` itself.
 
 Latencies
 ~~~~~~~~~
@@ -333,10 +334,12 @@ bundle's last group, so a consumer waits for the same number of cycles in every 
 
 The divider is iterative with a fixed latency of ``DIV_CYCLES`` = 33 cycles that does not
 depend on the operands. A divide starts in EX1, and its group then waits in EX2 until the
-quotient is ready, 32 cycles after the group entered EX2. The next group enters EX1 meanwhile
+quotient is ready, 32 cycles after the group entered EX2, and for one more cycle in which the
+registered compare of the pair (see "Divider compare") is taken. This cycle is spent in every
+mode, checked or not, so that the modes keep one timeline. The next group enters EX1 meanwhile
 and waits there, so it can resolve its branch. A reader of the quotient in the next bundle
-waits in RR until the divide reaches CK (33 stall cycles), and a bundle that does not read it
-leaves EX1 when the divide leaves EX2 (32 stall cycles).
+waits in RR until the divide reaches CK (34 stall cycles), and a bundle that does not read it
+leaves EX1 when the divide leaves EX2 (33 stall cycles).
 
 Each multiply lane has two divider engines. A split bundle's first group, and every bundle
 that is not split, uses the first engine, and the second group uses the second one. The second
@@ -347,32 +350,69 @@ bundle is in flight, which is the case once the older divide's group leaves EX2.
 every mode, so the engines' timeline in mandatory mode is that of off mode with the split
 cycles inserted.
 
-A divide in slot ``H`` or above also waits while the group in EX2 is held for any other reason
-(a bank, a drain or a device access), and starts in the cycle its group leaves EX1. Mandatory
-mode runs that slot in the second group, which waits in RR behind its first group until EX2
-moves, so off and opportunistic mode start it no earlier. This does not apply to a second
-group, whose divides start in its first EX1 cycle as described above, or to the dedicated
-scheme, which has no such slots. Note that an upper-slot divide right behind a device load
-therefore does not overlap the load's bus access in any mode.
+In the paired scheme a divide also waits while the group in EX2 is held for any other reason
+(a bank, a drain or a device access), and starts in the cycle that group leaves EX2. Mandatory
+mode runs an upper slot in the second group, which waits in RR behind its first group until EX2
+moves, and a split bundle's second group holds EX1 while its first group waits in EX2, so the
+next bundle's divide cannot start earlier there. Off and opportunistic mode therefore start it
+no earlier either. This does not apply to a second group, whose divides start in its first EX1
+cycle as described above, or to the dedicated scheme, which has no split bundles. Note that a
+divide right behind a device load therefore does not overlap the load's bus access in any mode,
+and that off mode loses the cycles in which such a divide would have run during the wait.
 
 A divide in a later slot than an exception of its own group is not waited for, because it
 will not commit. Its engine is released as the group leaves EX2.
 
-In a checked pair both lanes divide, and their quotients are compared in EX2 when they are
-ready. A difference restarts both divides from operands held in SECDED form before the group
-leaves EX2, so an upset inside a divider costs ``DIV_CYCLES`` cycles and no replay. A second
-difference after the restart lets the group go on, and the checker then withholds it.
-
 CSR accesses and the other system operations serialize. Their bundle waits in D until every
 older group has committed and the store buffer and the window queue are empty, and the
 bundles after it are refetched once it has committed.
+
+Divider compare
+~~~~~~~~~~~~~~~
+
+In a checked pair both lanes divide. When both engines of a group have their results, each lane
+compares its divide tag and result with the partner lane's, and the verdict is registered. The
+tag holds the slot address (bundle PC plus four times the slot), the operation and both
+operands, each as a SECDED codeword. The group leaves EX2 in the cycle after the compare.
+
+=================================== ==========================================================
+Compare                             Action
+=================================== ==========================================================
+equal tags, equal results           The group goes on to CK.
+equal tags, different results       Both engines restart from the tag's operands, once. This is
+                                    an upset inside a divider, which costs ``DIV_CYCLES``
+                                    cycles and no replay.
+equal tags, different results after The group goes on to CK, where the checker flags the pair's
+the restart                         result mismatch. A divider engine with a permanent fault is
+                                    therefore replayed, counted and marked like any other fault.
+different tags                      Nothing restarts and the group goes on to CK. An operand or
+                                    decode upset differs in more than the result, and the
+                                    checker withholds the group.
+=================================== ==========================================================
+
+A lane whose partner runs no divide on the same engine compares nothing and goes on, because
+an upset in the partner's decode must not hold the group. The checker then sees the pair
+disagree. In an unchecked group each lane goes on one cycle after its own result is ready.
+
+A divide takes its register-file operands after SECDED correction. The check bits of each
+file read travel with the operand from RR to EX1, and a divide in a lane whose operands carry a
+correctable error flag starts from the corrected words. The correction lies in series with the
+start of the divide, whose latency hides it. The group is withheld as for any correctable read
+error, and the tag of the divide is that of the corrected operands, so the replay, which reads
+the word that the rollback wrote back, finds the kept result. A bypassed operand has no check
+bits of its own. Its word is only corrected in a group that is withheld anyway, so a wrong
+correction costs a recomputation on the replay and never a wrong result.
 
 Branches
 ~~~~~~~~
 
 The BTB predicts taken branches and jumps in F1, so a correctly predicted taken branch costs
 no cycle. Branches resolve in EX1. A mispredicted branch redirects fetch one cycle later
-through a register, so a mispredict costs 4 cycles. The redirect is taken in the cycle the
+through a register, so a mispredict costs 4 cycles. RR computes from each lane record the
+predicted next PC, a direct branch's target, and whether the target and the fall-through each
+equal the prediction, and registers them with the group. EX1 then only evaluates the condition
+and, for JALR, the register target, whose equality with the prediction is tested beside its
+add. The redirect is taken in the cycle the
 branch's group leaves EX1, so a branch held behind a waiting divide redirects when the divide
 is done, in every mode. The second group of a split bundle is held in EX1 only behind its own
 first group, so it redirects in its first EX1 cycle and stays there until it can move on. The
@@ -404,10 +444,23 @@ accumulator operands. A group in EX2 takes its load data (with forwarded store d
 slot-0 merge) and its multiply-accumulate results in its first EX2 cycle without a memory
 wait, and keeps them while it waits for a quotient.
 
-The youngest older writer of a register wins, and inside one group the writer in the higher
+The youngest older writer of a register wins, and inside one bundle the writer in the highest
 slot wins. A shadow lane takes every bypassed operand from the producer's shadow copy when the
 producer was checked, and from the main copy otherwise. Main and shadow copies of every result
 travel to WB for this purpose, so a flip in either copy makes the consumer pair disagree.
+
+The EX1 bypass is decided one cycle early. D marks in each lane record whether its slot is the
+last writer of its destination register and of its accumulator in the bundle, counting only
+the issued slots. In RR every lane compares its own source registers with the destinations of
+the marked writers in EX1 and EX2, which are the groups that will sit in EX2 and CK when the RR
+group enters EX1, and registers the outcome beside the operand as a one-hot select: one bit per
+EX2 lane, one per CK lane, and one for the value read in RR. An EX2 writer takes precedence
+over a CK writer. EX1 then forms each GPR operand as an AND-OR of the EX2 and CK results and
+the operand register, and each accumulator operand from the CK results and the operand
+register. While a group is held in EX1, the EX2 group is held with it and keeps its select,
+and a value taken from CK is moved into the operand register, because CK empties behind the
+hold. The marks change no result, since a register that two slots of a bundle write ends with
+the higher slot's value.
 
 Checking modes and issue groups
 -------------------------------
@@ -487,18 +540,19 @@ is wrong in D runs in mandatory mode. Both groups of a split bundle run in the m
 first group. A bundle that is flushed and fetched again, for a replay or after serialization,
 is looked up again.
 
-Every entry keeps even parity over its start, over its end and over its valid bit and mode. An
-entry with a parity error acts as a valid entry that holds every PC in mandatory mode, so the
-bundles that no lower-numbered entry holds run in mandatory mode. ``PH_CTRL(n)`` bit 8 reads 1
-while the entry holds the error, and the error is reported to the safety manager once, as a
-phase-table parity syndrome, in the cycle after it first appears. Writing the failing register
-clears the error.
+Every entry is held in three copies behind a bitwise voter, and the lookup and the register
+reads see the vote. Each copy is loaded from the vote, or from a write, at every clock edge, so
+an upset in one copy changes neither a lookup nor a read, and the next edge rewrites it. An
+entry whose copies disagree is reported to the safety manager once, as a phase-table syndrome
+(cause 8), in the cycle after the disagreement appears.
 
 Table writes
 ~~~~~~~~~~~~
 
 A write to ``PH_START(n)``, ``PH_END(n)``, ``PH_CTRL(n)`` or ``CFG_MODE`` takes effect at the
-clock edge that ends its transfer. Every bundle that enters F1 after that edge is looked up in
+clock edge that ends its transfer. The configuration port takes the write's address, data and
+strobes into a register in the setup phase, and the table decodes the write from that register
+in the access phase, so the timing of the write is that of the bus transfer. Every bundle that enters F1 after that edge is looked up in
 the new table. A bundle fetched before that edge keeps the mode it was looked up with until it
 commits, unless it is flushed and fetched again.
 
@@ -611,7 +665,10 @@ main-shadow pair, so a flip of one role or checked bit shows as a mismatch of fi
 of turning the check off. Results bound for the GPRs, the accumulators and the store buffer
 are SECDED encoded in CK, so a flip between CK and the storage becomes a correctable error.
 The GPR and accumulator write ports correct the codeword they are given before it is stored,
-so a flip in the WB register reaches the register file clean. A consumer that took the flipped
+so a flip in the WB register reaches the register file clean. Each write port carries an
+armed bit beside its enable. Armed is the enable without the group's commit decision, and a
+committing group enables exactly its armed ports. The files pick the row and the data of a
+write from the armed bits and take only the row strobe from the enables. A consumer that took the flipped
 value through the WB bypass mismatches its shadow and replays once, and the replay reads a
 clean word. The commit record shows the corrected value.
 
@@ -731,16 +788,25 @@ of these halts the core. Both limits are programmed in ``SAFE_LIMITS`` of the sa
 Divider reuse
 ~~~~~~~~~~~~~
 
-Each multiply lane keeps the result of its last divide on each engine, with a tag made of the
-slot address, the operation and both operands. Tag and result are held in SECDED form. A
-result is kept once its divide leaves EX2 after a clean compare, and only a later divide on
-the same engine replaces it, which cannot happen before the bundle has committed or been
-withheld. A withhold marks every kept result as reusable. A divide whose tag equals a reusable
-kept result on either engine takes that result instead of dividing, and its group leaves EX2
-after one cycle. The tag compare uses codewords, so a flip in a kept tag only causes a
-recomputation, and the kept result is corrected when it is used. Because the tag holds the slot
-and the operation, a bundle ``{div, rem}`` of the same operands replayed from the ``rem`` slot
-divides again instead of taking the quotient.
+Each engine of a multiply lane keeps the result of its last compared divide with its tag, in
+SECDED form, whether or not the pair agreed. The result is kept in the cycle of the compare, so
+an upset of the engine after the compare reaches only the CK record. Only a later divide on the
+same engine replaces the kept result, which cannot happen before the bundle has committed or
+been withheld. A withhold marks every kept result as reusable, and a result kept in the cycle
+of a withhold is reusable at once. Marking a pair faulty discards the kept results of both its
+lanes.
+
+A divide whose tag equals a reusable kept result takes that result instead of dividing. The
+lane looks at its own two engines first and then at the two engines of its partner lane. Its
+group stays two cycles in EX2, one for the kept result and one for the compare.
+Under a single upset the partner's kept result is the one computed from the correct operands,
+so a divide replayed after an operand, decode or steering upset in one lane takes it from the
+partner and never recomputes. The tag compare uses codewords, so a flip in a kept tag only
+makes the lane take the partner's result or recompute, and the kept result is corrected when
+it is used. The look-up uses the operands as they reach EX1, uncorrected, so a replay that reads
+a word with a correctable error again divides again. Because the tag holds the slot and the
+operation, a bundle ``{div, rem}`` of the same operands replayed from the ``rem`` slot divides
+again instead of taking the quotient.
 
 Exceptions and traps
 --------------------
@@ -922,11 +988,10 @@ three copies with a voter, like the CSRs.
 The MPU has 8 regions, each with a base, an inclusive limit and read, write, execute, user and
 lock fields (CSRs ``mpubase``, ``mpulimit`` and ``mpucfg``). Regions hold whole bundles on
 every build, so a region of the 8-slot builds covers 32-byte steps, the 4-slot build 16-byte
-steps and the 2-slot builds 8-byte steps. The base is rounded down to the start of its bundle
-and the limit up to the last word of its bundle, as the CSR table shows, and a region holds
-every bundle from its base to its limit. A region whose limit is below its base holds nothing,
-which takes a base at least one bundle above the limit. The lowest-numbered region that holds
-the address decides:
+steps and the 2-slot builds 8-byte steps. The base and the limit are both held as bundle
+addresses with the bits below the bundle size read as 0, and a region holds every bundle from
+the base bundle to the limit bundle, the limit bundle included. A region whose limit is below
+its base holds nothing. The lowest-numbered region that holds the address decides:
 
 * In user mode an access is allowed only when a region holds the address, its user field is
   set and it grants the access (execute for a fetch, read for a load, write for a store).
@@ -935,20 +1000,23 @@ the address decides:
 
 Once its lock bit is set, a region ignores every write to its base, limit and fields, the lock
 bit included, until the core reset. The other regions of the same ``mpucfg`` word can still be
-written. After
-reset every base is 0, every limit reads as the last word of the first bundle and every field
-is 0, so each region holds the first bundle of the address space without a field, machine mode may access every address and user mode none.
+written. After reset every base, limit and field is 0, so each region holds the first bundle
+of the address space without a field. Machine mode may then access every address and user mode
+none.
 
 A fetch is checked in F1 at the fetch address, which is the address of the first slot that
 issues from the bundle. Because a region holds whole bundles, that check decides for every slot
-that issues from the bundle. A denied fetch is an instruction access fault on that slot (``mtval`` is the slot
-address), and fetch stops until it is redirected, as for a fetch from an address that holds no
-code. A denied fetch never starts a refill. A denied fetch from the ITCM still reads the bundle,
-so the MPU check stays out of the ITCM address path, and the word it reads is dropped. A load or
-store is checked in EX1 at its address in the main and in the shadow lane, each with its own
-check, and a denied access is a load or store access fault on that slot with the address in
-``mtval``. The regions are held in three copies with a voter, like the CSRs. A write to the
-MPU CSRs serializes, so the bundles after it are fetched and checked with the new regions.
+that issues from the bundle. A denied fetch is an instruction access fault on that slot
+(``mtval`` is the slot address), and fetch stops until it is redirected, as for a fetch from an
+address that holds no code. A denied fetch never starts a refill. A denied fetch from the ITCM
+still reads the bundle, so the MPU check stays out of the ITCM address path, and the word it
+reads is dropped. A load or store is checked in EX1 at its address in the main and in the
+shadow lane, each with its own check, and a denied access is a load or store access fault on
+that slot with the address in ``mtval``. The data check compares the base register and the
+offset with each region's base and with the last byte of its limit bundle, beside the address
+add, and the carry of the add tells whether the address wrapped. A fetch is compared at its
+bundle address. The regions are held in three copies with a voter, like the CSRs. A write to
+the MPU CSRs serializes, so the bundles after it are fetched and checked with the new regions.
 
 Control and status registers
 ----------------------------
@@ -990,14 +1058,22 @@ operations, and a slot that traps does not count. A read of ``minstret`` returns
 committed before it in program order, so the earlier slots of its own bundle are counted, as if
 the slots ran one after the other. A read of ``minstreth`` does not see a carry out of those
 earlier slots. A write to ``minstret`` or ``minstreth``
-replaces that word of the count when the bundle commits, and the writing bundle's own
-operations are not added. ``mcycle`` counts every clock cycle after the core reset, and a write
-to one of its words sets that word when the bundle commits.
+replaces that word of the count, and the writing bundle's own operations are not added.
+``mcycle`` counts every clock cycle after the core reset, and a write to one of its words sets
+that word in the cycle after the bundle commits, so the first cycle after the commit still
+counts the old value up.
 
 Every writable CSR field, the counters included, is held in three copies. A read returns the
 bitwise majority of the copies, and every copy is loaded with the next value computed from the
 majority in every cycle. A flip in one copy is therefore never seen by software or by the trap
 logic, and it is overwritten at the next clock edge.
+
+The CSR writes, trap entries, MRETs and retired-operation counts of WB are taken into a
+triplicated register and applied to the CSRs in the next cycle. No bundle can see the delay,
+because CSR accesses, traps and MRET all flush the bundles behind them, and a read of
+``minstret`` or ``minstreth`` adds the count of the previous cycle. Fetch restarts in that next
+cycle, so the MPU's fetch check takes the regions and the privilege level as that cycle's
+update leaves them, and fetch sees a written ``lpstart``, ``lpend`` or ``lpcount`` at once.
 
 The CSRs below belong to the interrupt controller, the MPU and the hardware loops.
 
@@ -1012,9 +1088,8 @@ Address          Name            Contents
 ``0x7D0``        mpubase0 to 7   MPU region base (``0x7D0`` to ``0x7D7``). The bits below the
                                  bundle size read 0 (bits 4:0 on the 8-slot builds, 3:0 on the
                                  4-slot build, 2:0 on the 2-slot builds).
-``0x7D8``        mpulimit0 to 7  MPU region limit, inclusive (``0x7D8`` to ``0x7DF``). Bits 1:0
-                                 read 0 and the other bits below the bundle size read 1, so
-                                 the limit reads as the last word of its bundle.
+``0x7D8``        mpulimit0 to 7  MPU region limit, the last bundle held (``0x7D8`` to ``0x7DF``).
+                                 The bits below the bundle size read 0, as for the base.
 ``0x7E0``        mpucfg0, 1      MPU fields, 8 bits per region, regions 0 to 3 in
                                  ``mpucfg0``: read (bit 0), write (1), execute (2),
                                  user (3), lock (7). Regions 4 to 7 are in ``mpucfg1``
@@ -1365,18 +1440,33 @@ between two beats, which reads them afresh under the port lock and writes them b
 One read beat asks for one correction at a time, so the lowest corrected DTCM word of a beat is
 reported, and an ITCM correction that is still waiting makes a later read skip its own.
 
-Every field of the DMA path that selects a TCM word, a byte or a response is protected, so that
-a single upset in it never writes a good codeword to the wrong word or drops a strobed byte:
+Every field of the DMA path that selects a TCM word, a byte, a response ID or a last flag is
+protected, so that a single upset in it never writes a good codeword to the wrong word, drops a
+strobed byte, gives a wrong ``BID`` or ``RID``, moves ``RLAST`` or a write response, or leaves a
+burst open:
 
 =============================== ==================== =========================================
 State                           Protection           Effect of an error
 =============================== ==================== =========================================
-Burst address, length, size,    parity               the beat and the rest of the burst answer
-type, ID and response of each                        ``SLVERR`` and write nothing
-open burst
-Open-burst flags                three copies, voted  none
+Burst address, length, size,    three copies, voted  none
+type, count, TCM, ID and
+response of each open burst
+Open-burst flags, flush flag    three copies, voted  none
+Beat in the slave's queue (ID   three copies, voted  none
+and last flag)
 Beat in the slave's queue (TCM  parity               the beat answers ``SLVERR`` and writes
-select, response, last flag)                         nothing
+select, response)                                    nothing, with its own ID and last flag
+Write tags in flight (ID, last  three copies, voted  none
+flag), TCM of the writes in
+flight, lost-beat flags,
+stale-beat count, collected
+burst response
+Write responses (ID, response)  three copies, voted  none
+Read beat count, reads in       three copies, voted  none
+flight, last-issue flag
+Read beats waiting for R (ID,   three copies, voted  none
+response, last flag)
+Read beats waiting for R (data) SECDED per word      corrected on the way out
 Beat in a TCM queue (address,   parity               the beat answers ``SLVERR`` and no word
 fold address, word mask,                             is written after the error, a pending
 strobes, direction)                                  read-modify-write included
@@ -1385,11 +1475,22 @@ Word states, done words, error  three copies, voted  none
 flag, row part, correction flag
 =============================== ==================== =========================================
 
+Each voted register rewrites its three copies from the vote in every cycle, so a flipped copy
+is outvoted at once and healed in the next cycle. The order in which the channels take a TCM
+port is held once, because a flip there only changes which channel goes first.
+
 Each beat carries its word address twice. The DTCM takes the bank and row from one copy and
 the address fold of the check bits from the other, so a word written to the wrong row by a fault
 that passes the parity check reads back with an ECC error. A write burst ends on ``WLAST``, not
-on its beat count, so a flipped count cannot make the rest of its data the data of the next
-burst.
+on its beat count.
+
+``make test-unit-axi_slave`` flips one bit of one randomly chosen slave flop (any copy of a
+voted register, a queue entry or its spare copies, a pointer, the port order) at a random cycle
+of each of 400 runs of a write burst and a read burst, with the slave's protocol assertions on.
+A run passes when the B and every R beat carry the burst's ID, ``RLAST`` marks exactly the last
+beat, no write response comes before the burst's last W beat and none is left over, both bursts
+complete within 4,000 cycles, every ``OKAY`` write is found in the TCM and every ``OKAY`` read
+returns the reference bytes. ``SLVERR`` counts as the safe error.
 
 A full-width INCR burst into an idle TCM moves one beat per clock cycle in both directions,
 except into the ITCM of the paired 2-slot build, which takes two cycles per beat. A 16-beat
@@ -1512,16 +1613,16 @@ CNT_DTCM_UNCORR       a load leaving EX2 read a DTCM word with an uncorrectable 
 CNT_ICACHE_PARITY     an I-cache check in F2 invalidates a way for a parity error
 CNT_FAULTY_PAIRS      a withhold marks one or more pairs permanently faulty (see "Retry
                       counting")
-CNT_SELFTEST_FAIL     the periodic self-test finds a test group whose outcome differs from the
-                      expected one (see "Self-test")
+CNT_SELFTEST_FAIL     the periodic self-test fails a check in the rerun of a sequence (see
+                      "Self-test")
 CNT_COPY_FIX          a triplicated register of the CSRs, the interrupt controller, the MPU, the
                       safety manager, the self-test, the configuration port, the commit gate
                       (resume PC and its flags), the rollback controller or the checker's WB
                       store strobes holds a copy
                       that differs from the other two, or the checker corrects its WB store-data
                       codeword. The voter masks the copy and the next clock edge rewrites it.
-CNT_PHASE_PARITY      an entry of the phase table first shows a parity error (the event that
-                      records its syndrome)
+CNT_PHASE_PARITY      the copies of a phase-table entry first disagree (the event that records
+                      its syndrome)
 CNT_BUS_WRITE         a device store completes with a write error, from an error response or
                       from a bus reset alone (the events that set the bus-error flag)
 ===================== ==========================================================================
@@ -1549,14 +1650,14 @@ Withheld group                  the gate's withhold cause: the lowest mismatchin
                                 4 resume PC
 Machine check                   5 uncorrectable ECC        pair 0, mask 0, the group's bundle PC
 Self-test failure               7 self-test failure        pair 0, mask 0, and in the PC field the
-                                                           failing pattern: its class in bits 18:16
-                                                           and its position in bits 15:0
+                                                           failing test (see "Patterns" under
+                                                           "Self-test")
 Bus write error                 6 bus write error          pair 0, mask 0, and in the PC field the
                                                            byte address of the device store
-Phase-table parity error        8 phase-table parity       pair 0, mask 0, PC 0
+Phase-table copy error          8 phase-table entry        pair 0, mask 0, PC 0
 =============================== ========================== ===========================================
 
-A phase-table parity error in the cycle of a withhold, a machine check, a self-test failure or
+A phase-table copy error in the cycle of a withhold, a machine check, a self-test failure or
 a recorded bus write error leaves no syndrome, and a self-test failure in the cycle of a withhold or a machine check is
 counted but leaves no syndrome. A bus write error in the cycle of a withhold, a machine check or
 a self-test failure is kept and recorded in the first later cycle that records none of these. A
@@ -1612,14 +1713,17 @@ guide.
 While it is on, the self-test counts the cycles since its last test ended. When the count
 reaches ``ST_PERIOD`` it asks D for a test group, and D issues nothing until the test group has
 been placed. The test group carries no operation. It is placed in the first cycle in which RR
-to WB hold no group and fetch has started, so the resume PC cannot move under it and no group
-follows it down the pipeline. In that
-cycle the self-test drives the lane record of every lane at the checker's inputs. In the next
-cycle the group is in WB, and the self-test drives the gate's verdict inputs (the compared and
-mismatch vectors and the fast verdict), its interrupt inputs, the privilege level, ``mtvec``
-and ``mepc``. The gate's outputs of that cycle are captured and compared one cycle later with
-the outcome that the pattern predicts. The boot address and fetch enable of the gate are not
-driven, because the gate reads them only before fetch starts.
+to WB hold no group, fetch has started, the resume PC starts a bundle and the gate has no
+replay pending, so the resume PC cannot move under it, no group follows it down the pipeline,
+and its outcome depends on the pattern alone. When the pipeline has drained but the resume PC
+lies inside a bundle or a replay is pending, the request lets D issue again from the next cycle
+until the pipeline next drains. In the cycle of placement the self-test drives the lane record
+of every lane at the checker's inputs. In the next cycle the group is in WB, and the self-test
+drives the gate's verdict inputs (the compared and mismatch vectors and the fast verdict), its
+interrupt inputs, the privilege level, ``mtvec``, ``mepc`` and the hardware-loop registers, and
+holds its debug halt request and EBREAK enable low, so a halt waits for the next group. The
+boot address and fetch enable of the gate are not driven, because the gate reads them only
+before fetch starts.
 
 The test group is marked while it is in WB. The marker is triplicated. It keeps the gate's
 resume PC and replay state as they were, and the core clears every write enable, the commit,
@@ -1627,118 +1731,138 @@ withhold and trap reports, the checker's verdict and the safety events of that c
 group therefore reaches no storage and no counter. The bypass and stall logic see the test
 group in WB, but no group behind it can take its values.
 
-Each test costs issue cycles. D waits from the request until the youngest group has left WB,
-which takes six cycles when every stage holds a group, fewer when the pipeline has bubbles and
-more behind a divide that waits in EX2. With a test every 40 cycles, the directed programs of
-``make selftest-top`` took 1.1 to 6.7 cycles more per test than without the self-test, in every
-mode (``ecc_meet`` left out, because its timed bit flip lands on other bundles). The cycle-count rules hold with the
-self-test off only.
+Every output of the checker and the gate is read in the WB cycle and registered there, so the
+self-test adds no logic behind the gate's own paths. In the next cycle two kinds of check are
+made:
+
+- Direct compare. The GPR, accumulator, store and CSR write enables, the commit, the withhold
+  and its cause, the trap, the machine check, the interrupt entry, the checker's mismatch
+  vector and fast verdict are compared with the outcome that the pattern predicts. So is a data
+  check: every pair that is not idle was compared, the checker's WB record of every lane and the
+  store data and strobes equal the pattern (results and accumulator results in their SECDED
+  encoding), and the codeword and register number at every GPR and accumulator write port equal
+  those of the lane behind the port. The resume PC must still be the one the test was placed at.
+- Signature. The trap cause, EPC and value, the CSR write address and data, the BTB update, the
+  retired-operation count, the next resume PC, the return, serialization, FENCE.I, bundle-done,
+  fast-withhold and debug-entry flags, the loop setup and count-down outputs, the fields of the
+  commit record that the core reads (its bundle PC and each slot's valid and load bits), the
+  copy-error flags and the checker's field masks are folded into a 32-bit word and compacted
+  in a MISR with the polynomial x^32 + x^22 + x^2 + x + 1. The PC-valued words are taken
+  relative to the test group's bundle PC, so the signature does not depend on where the program
+  runs. A test that flips a PC bit leaves those words out.
+
+Sequences
+^^^^^^^^^
+
+The self-test runs one sequence per healthy pair, in turn. A sequence starts with the signature
+cleared and the LFSR at ``0x5EEDC0DE`` with the pair number in bits 25:24, applies the patterns
+of the table below in order, and ends by comparing the signature with a constant. The
+constants are a table in the RTL with one entry per build, pair under test and set of healthy
+pairs. ``dv/unit/selftest/gen_signatures.py`` computes it from its own model of the patterns,
+the checker and the gate, as described here, and ``make selftest-table`` (part of
+``make test``) regenerates it and fails if it differs from the committed one.
+
+The sequence of a pair marked faulty is skipped, and its lanes are idle in the other sequences,
+so a re-paired core goes on testing its healthy pairs. When the faulty-pair vector changes, the
+current sequence restarts with the new set, and nothing is counted. With no healthy pair the
+self-test requests no test.
+
+A failed check, direct or signature, clears the signature and runs the same sequence again from
+its start, and the rerun is counted in ``ST_STATUS``. Only a failure in the rerun is a self-test
+failure. It clears bit 0 of ``ST_STATUS``, counts in ``CNT_SELFTEST_FAIL``, records syndrome
+cause 7 and raises ``fault_fatal_o``, and the self-test then moves to the next pair. A single
+upset in the self-test's own flops, or in a flop that it observes, therefore costs a rerun and
+never a fatal fault. The control and pattern registers are triplicated as well.
 
 Patterns
 ^^^^^^^^
 
-Every test applies one pattern, and the patterns run in the order of the table, then start
-again. One round takes 956 + 2P tests, where P is the number of pairs (964 in the large
-build). The lane records of a pattern are built from
-a 32-bit LFSR (polynomial x^32 + x^22 + x^2 + x + 1, ``0x5EEDC0DE`` after reset) that steps
-after every test. Every lane carries the same group fields, which hold the bundle PC and first
-slot of the resume PC. Pair ``p`` sits on the slot ``p`` places after the first slot, with both
-lanes valid, checked and of the main and shadow role. A pair that would run past the end of the
-bundle is idle in both lanes and is not compared. This happens when the resume PC lies inside
-a bundle. The last slot is no lower than that of the highest pair. Off mode requires no pair,
-mandatory mode (always used in the dedicated scheme) requires every pair that is not idle, and
-opportunistic mode requires a random subset of them. The loop counts are those of the
-committed loop registers, and the counted loops and, at a bundle end, the next resume PC are
-those that the loop registers give for the bundle PC. A test group therefore meets the gate's
-lane-layout and loop rules, and the gate applies them to test groups as to any other group.
-The ECC flags and the exception flag are clear, and every other field comes from the LFSR. A
-pattern that flips a bit flips it in the pairs whose LFSR bit is set (bit ``p`` for pair
-``p``, idle pairs left out, at least one pair),
-in the main lane when LFSR bit 31 is set and in the shadow lane otherwise.
+Every test applies one pattern. The lane records are built from the 32-bit LFSR (polynomial
+x^32 + x^22 + x^2 + x + 1), which steps after every test. Every lane carries the same group
+fields, which hold the bundle PC of the resume PC and first slot 0. Pair ``p`` sits on a slot
+above that of pair ``p - 1``, with gaps where the bundle has more slots than pairs, and both
+its lanes are valid, checked and of the main and shadow role. A faulty pair is idle in both
+lanes and is not compared. The last slot is no lower than that of the highest pair. Off mode
+requires no pair, mandatory mode (always used in the dedicated scheme) requires every healthy
+pair, and opportunistic mode requires a random subset of them. The loop registers that the
+self-test drives end a loop on the test bundle or elsewhere, with counts of 0, 1, small or
+random, and the group carries the loop state and next resume PC that they give. Branch targets,
+the next resume PC, ``mtvec``, ``mepc`` and the loop addresses are the bundle PC plus a random
+offset. The ECC flags and the exception flag are clear, the privilege level is random, and
+every other field comes from the LFSR.
 
 =========================== ========== ========================================================
 Class                       Patterns   Stimulus and expected outcome
 =========================== ========== ========================================================
-record flip (0)             455        One bit of the 455-bit lane record, one pattern per bit.
-                                       The flipped pairs mismatch and the group is withheld for
-                                       a mismatch. A flipped ECC flag withholds the group for
-                                       ECC, and a flipped uncorrectable flag commits the slots
-                                       ahead of the first flipped pair and raises a machine
-                                       check.
-record flip, verdict        455        The same flips with the mismatch vector and the fast
-forced clean (1)                       verdict forced to zero at the gate. A flip in a field
-                                       that the gate compares, or in the group fields, is
-                                       withheld for the write controls. A flip in the result,
-                                       accumulator result, or store data and strobes commits.
-                                       An ECC flag withholds for ECC,
-                                       and an uncorrectable flag for the write controls.
-resume PC (2)               35         One bit of the bundle PC or the first slot flipped in
-                                       every record. Withheld for the resume PC, or for the
-                                       write controls when the first slot is raised above a
-                                       pair's slot.
-verdict (3)                 2P + 1     A compared bit flipped, a mismatch bit set, or the fast
-                                       verdict flipped, on clean records. A flipped compared
-                                       bit or fast verdict is withheld for the write controls,
-                                       and a set mismatch bit for a mismatch.
-trap (4)                    4          The exception flag set in both lanes of the flipped
-                                       pairs. Commits the slots ahead of the first of them and
-                                       traps.
-interrupt (5)               2          An interrupt request, and the same request held. The
-                                       first is entered when the resume PC starts a bundle and
-                                       no replay is pending, and commits otherwise. The second
-                                       commits.
-clean (6)                   4          No change. Commits.
+record flip (0)             455        One bit of the 455-bit lane record of the pair under
+                                       test flipped in its main lane, one pattern per bit. The
+                                       pair mismatches and the group is withheld for a
+                                       mismatch. A flipped ECC flag withholds the group for
+                                       ECC, and a flipped uncorrectable flag for the write
+                                       controls.
+record flip, verdict        455        The same flips in the shadow lane, with the mismatch
+forced clean (1)                       vector and the fast verdict forced to zero at the gate.
+                                       A flip in a field that the gate compares, or in the
+                                       group fields, is withheld for the write controls. A flip
+                                       in the result, accumulator result, or store data and
+                                       strobes commits. An ECC flag withholds for ECC, and an
+                                       uncorrectable flag for the write controls.
+resume PC (2)               35 + 32    One bit of the bundle PC or the first slot flipped in
+                                       every record, on a group that does not end its bundle.
+                                       Withheld for the resume PC, or for the write controls
+                                       when the first slot is raised above a pair's slot. Then
+                                       32 groups built around a random bundle PC, withheld for
+                                       the resume PC, whose PC words the signature takes
+                                       relative to that bundle PC.
+verdict (3)                 3          The compared bit of the pair under test flipped, its
+                                       mismatch bit set, or the fast verdict flipped, on clean
+                                       records. A flipped compared bit or fast verdict is
+                                       withheld for the write controls, and a set mismatch bit
+                                       for a mismatch.
+trap (4)                    16         The exception flag set in both lanes of the pair under
+                                       test and of a random set of other pairs. Commits the
+                                       slots ahead of the first of them and traps, or resumes
+                                       at that slot for a device retry.
+interrupt (5)               2          An interrupt request, entered in place of the group, and
+                                       the same request held, which commits.
+clean (6)                   32         No change. Commits.
 =========================== ========== ========================================================
 
-A committing pattern writes every GPR and accumulator whose lane commits and whose record has
-its write enable set, and every store and CSR write likewise. The compare covers the GPR,
-accumulator, store and CSR write enables, the commit, withhold and its cause, the trap, the
-machine check, the interrupt entry, the checker's mismatch vector and fast verdict, and a data
-check. The data check requires every pair that is not idle to have been compared, the
-checker's WB record of every lane and the store data and strobes of the memory lanes to equal
-the pattern (results and accumulator results in their SECDED encoding), and the codeword and
-register number at every GPR and accumulator write port to equal those of the lane behind the
-port.
+A sequence is 1,030 tests in every build. A committing pattern writes every GPR and
+accumulator whose lane commits and whose record has its write enable set, except where a
+higher slot writes the same register, and every store and CSR write likewise. A slot raises an
+exception when its exception flag is set, or when it holds MRET in user mode. A group built
+around a random bundle PC that happens to equal the resume PC (one chance in 2^27 per such
+test) commits, misses the signature and costs a rerun.
 
-A test whose outcome differs clears bit 0 of ``ST_STATUS``, counts in ``CNT_SELFTEST_FAIL``,
-records syndrome cause 7 and raises ``fault_fatal_o``. The core goes on running, and the later
-tests go on as well.
+A failure is reported in the syndrome's PC field as the class in bits 18:16, the pair in bits
+13:12 and the position in bits 8:0 of the failing test. Bit 15 is set when the direct compares
+of the sequence passed and the signature missed, and the class and position are then those of
+the last test.
+
+Cost
+^^^^
+
+Each test costs issue cycles. D waits from the request until the youngest group has left WB,
+which takes six cycles when every stage holds a group, fewer when the pipeline has bubbles and
+more behind a divide that waits in EX2. A request that finds the resume PC inside a bundle
+waits for the next drain. With a test every 40 cycles, the directed programs of
+``make selftest-top`` took the cycles per test given in the README (``ecc_meet`` left out,
+because its timed bit flip lands on other bundles). The cycle-count rules hold with the
+self-test off only.
 
 Coverage
 ^^^^^^^^
 
 The patterns must reach 95 % stuck-at coverage of the synthesized checker and commit-gate
-netlist. ``make selftest-coverage`` measures it outside CI with kyupy 0.0.5 and numba 0.68.1,
-which you install with pip into a virtual environment at ``build/venv``. It synthesizes the
-checker and the gate of the large build alone, takes the test groups that the unit testbench
-applies in its first clean sweep (1,712 groups, the interrupt patterns left out), and simulates
-a random sample of stuck-at faults over three cycles from the reset state: fetch start, the
-test group in CK and the test group in WB. A fault is detected when an output that the
-self-test compares differs from the fault-free run. These outputs are the gate's GPR and
-accumulator write ports, store commits, CSR write enable, trap, machine check, commit,
-withhold and its cause and interrupt entry, and the checker's compared and mismatch vectors,
-fast verdict and WB records. Faults sit on every line of the gate-level model, in which each
-cell is split into simple gates, at 0 and at 1. The lines behind unused cell outputs (the carry
-of a full adder that nothing reads) are left out.
-
-================================ ===============================================================
-Figure                           Value
-================================ ===============================================================
-netlist                          16,115 cells, 3,627 registers
-fault sites                      354,882 faults on 177,441 lines, 23,904 faults of unused
-                                 outputs left out
-sample                           1,000 faults, seed 1
-stuck-at coverage                64.0 % (640 of 1,000), plus or minus 3.0 % at 95 % confidence,
-                                 60.0 % with the faults of unused outputs counted as undetected
-target                           95 %, missed
-================================ ===============================================================
-
-The first version of the self-test read the gate's outputs only. Its coverage run was not
-completed. The second version, measured above, also compares the checker's WB records with the
-pattern. The gate's other outputs are not read by the self-test: the trap cause, EPC and value,
-the CSR write address and data, the return and serialization flags, the retired-operation
-count, the BTB update and the next resume PC, which the test group keeps out of the resume PC
-registers. Their logic is most of what stays undetected.
+netlist. ``make selftest-coverage`` measures it outside CI with kyupy, which you install with
+pip into a virtual environment at ``build/venv``. It synthesizes the checker and the gate of
+the large build alone, takes the test groups of one clean round of the unit testbench (four
+sequences at resume PC ``0x1000``), and simulates stuck-at faults over three cycles from the
+reset state: fetch start, the test group in CK and the test group in WB. A fault is detected
+when an output that the self-test reads, or the resume PC that the gate loads, differs from
+the fault-free run. The results and the undetected faults are listed in the self-test
+coverage guide.
 
 Resets
 ------
@@ -1857,7 +1981,7 @@ Three rules make the split's extra cycle a pure delay:
    allocates them only when the whole bundle leaves EX2.
 
 The divider engines follow the same timeline because a bundle's divides start only after every
-older divide has left EX2, and an upper-slot divide only once EX2 moves (see "Latencies").
+older divide has left EX2, and in the paired scheme only once EX2 moves (see "Latencies").
 Branches redirect as described under "Branches".
 
 These figures hold with the self-test off and no DMA transfers. Device accesses keep them
@@ -1920,6 +2044,16 @@ smoke                           both builds, mandatory,     100 per build
                                 all three classes
 =============================== =========================== =================================
 
+A campaign draws every injection from its seed before it runs any, splits them into batches of
+one program, and runs the batches on as many harness processes as the machine has cores. The
+results of each batch are kept under the campaign's output folder, keyed by the harness, the
+flop list, the programs, the counts and the seed, so a campaign that is stopped and called again
+runs only the batches that have no complete result. Its report gives the count of each class
+per flop class (a flow failure that did not end within the bound is counted apart as a hang),
+every failure with its flop, bit and cycle, every replay time by cause, the worst replay, and
+the CPU time per run. Every campaign fails a run in which a replay takes more than 10 cycles
+from the mismatch or withhold to the next commit, divide bundles included.
+
 The allowance is fixed before any campaign runs. In the full campaign, data failures plus flow
 failures must stay under 0.1 % (fewer than 20), and flow failures alone under 0.05 % (fewer
 than 10), because the control state of the pipeline is triplicated or held once per lane, so a
@@ -1959,6 +2093,30 @@ wb_store_strobe          Bit 1 of one of the three copies of the checker's WB st
 A case passes when every run is masked or corrected, at least one run shows a withhold (two for
 the second upset, none for the two WB store cases), and no replay takes more than 10 cycles. With a second upset the time from
 the first mismatch to the commit may reach 20 cycles, one replay budget for each upset.
+
+``make fi-div-replay`` runs ``div_replay``, whose three bundles each split into a first group
+with a divide in slot 0 and a second group with a divide of the same operands in slot 4. Each of
+the upsets below is applied in every cycle from the first to the last commit of the golden run
+in mandatory mode, so each group is replayed after an upset in the other as well as in its own.
+
+=============================== ===============================================================
+Upset                           Flops
+=============================== ===============================================================
+CK result                       bits 0 and 7 of the result in lane 0's CK record
+operand read                    bits of the register-file words of ``a1``, ``a2`` and ``a3``,
+                                which the divides read with a correctable error
+decode record                   the operation field of lane 0's and lane 4's EX1 record
+EX1 operands                    the first operand of lane 0 and the second of lane 4 in the
+                                EX1 register
+EX2 operands                    the divisor of lane 0's first engine and the dividend of lane
+                                4's second engine
+tags and kept result            an operand of the tag of lane 0's first engine and of lane 4's
+                                second engine, and the kept result of lane 0's second engine
+=============================== ===============================================================
+
+The target passes when every run is masked or corrected, the CK result, operand read, decode
+and EX1 operand upsets each replay a divide bundle at least once, and no replay takes more
+than 10 cycles.
 
 Permanent faults
 ~~~~~~~~~~~~~~~~
@@ -2200,7 +2358,7 @@ Register                               Expected value
 ``SAFE_FIRST``, ``SAFE_LAST`` bit 31   set exactly when a group was withheld or a
                                        mismatch was reported, because test programs
                                        raise no machine check and no phase-table
-                                       parity error
+                                       copy error
 ``SAFE_FIRST``, ``SAFE_LAST`` fields   of the first and the latest withheld group:
                                        the cause that the trace gives, the lowest
                                        pair that mismatched (0 for other causes),
@@ -2269,6 +2427,19 @@ Plusarg                     Effect
 ``+safety_preset=1``        Sets all three copies of every safety counter to ``0xFFFF_FFFE`` in
                             the 16th cycle after the core reset, so that two events saturate a
                             counter.
+``+acc_upset=2``            Flips bits 40 and 41 of the stored ``acc1`` once, one cycle after a
+                            write of ``0x5AFE_0004_5AFE_0004``. The reference model then raises
+                            a machine check on the first slot that reads ``acc1`` until it is
+                            written again.
+``+div_stuck_lane=L``       Holds result bit ``+div_stuck_bit`` (0) of divider engine
+                            ``+div_stuck_engine`` (0 or 1) of lane ``L`` at
+                            ``+div_stuck_value`` (1) for the whole run. ``make
+                            test-faults-divider`` runs it on ``div_engines``.
+``+dtcm_row_upset=ADDR``    Inverts bit 0 of the row address of the DTCM bank that holds the
+                            word at ``ADDR`` (hexadecimal) while the first load of that word
+                            asks for its bank, so the load reads the next row of the bank once.
+``+dtcm_replay_first=1``    Fails a load access fault on a planted uncorrectable DTCM word that
+                            does not follow a withhold of its group.
 =========================== ===================================================================
 
 The programs that use them read the safety and self-test registers through the local window
@@ -2466,6 +2637,15 @@ window on the lower halfword of its word (a word access becomes a halfword acces
 with 48 random DMA transfers, half of them into the upper halfwords of that window
 (``+dma_race=rand_window``), and with random interrupts.
 
+The programs ``randhaz_BUILD_SEED`` come from the generator's ``--hazard`` option. Each pairs a
+producer and a consumer of one register at every producer slot, consumer slot, operand (rs1,
+rs2 or accumulator) and distance of 1 to 4 bundles, several at once, with two writers of one
+register in one bundle, and places divides, same-bank loads, loads behind partial stores and
+sub-word store bursts between them. Consumers are ALU, multiply and MAC operations, branches,
+JALR, store data and load and store addresses. Seeds 1 to 4 each take a quarter of the
+combinations, and the body runs twice so that its branches also meet a trained BTB. They run
+without interrupts and are held to the cycle-count rules.
+
 Known deviations and limits
 ---------------------------
 
@@ -2473,5 +2653,10 @@ Known deviations and limits
   stays on the bus for more than about 510 cycles can therefore let mandatory mode gain cycles
   on the rule.
 * A divide whose two engines' quotients still differ after one restart is passed to the
-  checker, which withholds it, and its replay divides again. Two upsets in one divide are
-  needed for this.
+  checker, which withholds it. Both lanes keep their own results, so the replay finds the
+  results different again and restarts once, which takes more than the replay target. Two
+  upsets in one divide are needed for this.
+* A withhold that holds no real group (for example an upset of a WB valid bit while WB is
+  empty) while a younger divide waits in EX2 flushes that divide before it is compared. The
+  replayed bundle then divides again, so its commit comes up to ``DIV_CYCLES`` + 8 cycles after
+  the withhold.

@@ -79,6 +79,64 @@ tool's own forecast of the same netlist after placement, clock tree and bufferin
 for comparison only. Run times depend on the load of the machine. Note that a small change of the RTL can move both figures by some tens of
 picoseconds either way.
 
+Pipeline rules
+--------------
+
+Three rules keep the paths of the pipeline stages short. They are described below as they are
+built. The bypass, hold and branch behaviour that software sees is that of the specification,
+and no latency changed.
+
+EX1 operand selects
+~~~~~~~~~~~~~~~~~~~
+
+EX1 starts from registers. D marks each lane record when its slot is the last writer of its
+destination register and of its accumulator in the bundle. In RR each lane compares its own
+source registers with the marked destinations of the groups in EX1 and EX2, which will be in
+EX2 and CK when the RR group moves on, and registers the result as a one-hot select beside the
+operand (``cor_rr_stage``). EX1 then sees an AND-OR of registered results in front of its ALU,
+branch unit, address adder and multiplier, with no register or slot compare. Each lane
+computes its selects from its own record, so a flipped select makes the pair disagree, and a
+shadow lane selects the shadow copy of a checked producer. A group held in EX1 keeps its EX2
+select, because the EX2 group is held with it, and moves the value it took from CK into the
+operand register.
+
+Every select is asserted to be one-hot, and in simulation the selected value is compared with
+a pick by slot over the same sources. The RR bypass over the register-file read still compares
+slot numbers. Its path meets the clock with margin, so it was left as it was.
+
+Holds and kills
+~~~~~~~~~~~~~~~
+
+The pipeline holds are formed from registered state (the bank wait in EX2, the divide wait,
+the store buffer's partial overlap and the device and window waits), but not yet from a
+register of their own, so each hold is a cone of several levels in front of a net of several
+thousand enables. Two parts of that cone were taken out. The skip of a divide behind an older
+slot's exception is decided as the group enters EX2 and held in a register per lane, which
+removes the slot compare of the EX2 records. A held load word in the load-store unit takes a
+bank write one cycle late from a register, so the bank grant no longer reaches it.
+
+The rest of the cone is not known a cycle ahead. The divide wait is formed from the divider's
+state and a compare of the two lanes' quotients in the same cycle, and the store buffer's
+partial overlap, the window wait and the device wait are found in EX2 from the EX2 address.
+Turning them into waits of a later stage is a change of the EX2 and CK load path that has
+not been made.
+
+A kill clears valid bits only in the RR and EX1 registers, whose records, operands, selects
+and branch parts load on the hold alone. The multiplier's partial products and the
+accumulator operand also load on the hold alone, and the EX2 capture and the CK payload load
+without the hold. The EX2 record still loads only with a group.
+
+Branch resolution
+~~~~~~~~~~~~~~~~~
+
+RR computes from each lane record the predicted next PC, a direct branch's target and
+whether the target and the fall-through each equal the prediction, and registers them with
+the group. EX1 evaluates the condition and, for JALR, the register target. Whether that
+target equals the prediction is tested beside the add, without the carry chain, from the
+identity that a sum equals a given word exactly when the carry that each bit needs is the
+carry that the bit below produces. The mispredict register (``mispredict_q`` of
+``cor_pipe_ctrl``) then takes a few gates of these.
+
 Results
 -------
 
@@ -220,6 +278,148 @@ The run reported 408,476 cells, 54,401 registers, 224,131 um2, a worst setup sla
 and a total negative slack of -553,554 ps. Every copy of the 49 triplicated registers and the
 held-apart pair kept its own flops, and the I-cache F2 paths had +367 ps of slack.
 
+Multiply split
+--------------
+
+The multiply-accumulate unit (``cor_mac``) spreads every multiply over EX1 and EX2. EX1 extends
+both operands to 33 bits (by their sign, or by zero for MULHU and the unsigned operand of
+MULHSU) and recodes the multiplier into 17 radix-4 Booth digits. The 17 partial product rows and
+one row of sign-extension constants are reduced by six levels of 3:2 compressors to a 66-bit
+sum and carry vector, which is registered. MSU and MSUS negate every digit, so their rows
+already sum to the negated product. MULQ15 extends the low half of the multiplicand and clears
+the Booth digits above the low half of the multiplier.
+
+EX2 merges the accumulator (MAC, MSU, MACS, MSUS) or the rounding constant (2^14 for MULQ15,
+2^30 for MULQ31) into the pair with one row of 3:2 compressors, resolves the carries in a 66-bit
+Kogge-Stone adder and saturates. The carry network is written out in the RTL, because synthesis
+builds its own adders as ripple chains wherever its layout estimate shows time to spare.
+
+The budget below starts from the figures of the timing rules (a 16x16 multiply in 1.5 ns and a
+32-bit add stage in 1.1 ns at the slow corner). A 32x32 product has 17 Booth rows and needs six
+compressor levels where a 16x16 product needs four, and its carry-propagate add is 66 bits
+wide. In one stage the product alone would take about 2.4 ns, so the stages are split at the
+carry-save pair.
+
+===== ======================================================== ===
+Stage Work                                                     Budget
+===== ======================================================== ==========
+EX1   operand select, Booth recoding and row select, six 3:2   1.6 ns
+      levels, the register's load select
+EX2   accumulator select, one 3:2 level, 66-bit prefix add,    2.0 ns
+      saturation and the result select
+===== ======================================================== ==========
+
+Each lane of a pair has its own multiplier, so a flip of the sum, carry or control flops makes
+the pair disagree. The stage register holds 132 bits of sum and carry per lane, where the
+earlier split held 208 bits of partial products.
+
+Register-file write ports
+-------------------------
+
+The GPR and accumulator write ports take their row, their data and their strobe from the
+commit gate in WB. Each port carries an armed bit beside its enable, which is the enable
+without the gate's commit decision (the lane is kept, writes its register, and is not
+overwritten by a higher slot). The files pick the row and data of every write from the armed
+bits and take only the row strobe from the OR of the enables, so the commit decision drives one
+select in front of each row. The SECDED correction of the write data runs beside the row
+decode, and the entry that the scrub picks is written back whether or not it needed a fix, so
+neither the syndrome nor the scrub pick waits for the strobe.
+
+Results of the multiply split and the write ports
+-------------------------------------------------
+
+``make synth`` was run on the release before these changes and twice with them. The second
+run, on the final RTL, gave 400,377 cells, 54,069 registers, 223,274 um2, a worst setup slack
+of -394 ps (load-store unit) and a total negative slack of -500,785 ps. Its layout estimate
+meets the clock with 13 ps to spare. Every triplicated copy kept its own flops.
+
+=============================== ================== ================== ==================
+Endpoints                       Before (ps)        First run (ps)     Second run (ps)
+=============================== ================== ================== ==================
+multiplier stage registers      -427, 213 of 816   -125, 129 of 500   -175, 164 of 500
+accumulator result into CK      -147, 246 of 256   -140               -220, 149 of 256
+multiply result into CK         -232               -165               -190
+GPR writes                      -41, 2 of 2,457    -281, 1,725        +29, none
+accumulator writes              +196               +106               +191
+register-file pending set       +58                -207               -35, 2 of 63
+=============================== ================== ================== ==================
+
+Each entry gives the worst slack and, where known, the failing endpoints out of all. The
+multiplier registers are ``sum_q`` and ``carry_q`` (``pp_*_q`` before). Every failing path
+into them starts at the EX1 record and passes the EX1 operand bypass ahead of the Booth
+recoding. The accumulator and multiply results into CK start at the WB record or at the EX2
+record's accumulator index, and pass the accumulator bypass select ahead of the accumulate.
+These three groups still miss the clock and are listed as known issues. The first run's GPR
+writes missed because the scrub waited for the syndrome of the picked entry, which the second
+run no longer does. The pending set misses on the register read path from D's RR register,
+which these changes do not touch.
+
+Registered writes and the system units
+--------------------------------------
+
+Timing rule 5 of the design is met as follows. The CSR writes, trap entries, MRETs and
+retired-operation counts of WB are taken into a triplicated register and applied to the CSRs and
+the MPU regions in the next cycle. Fetch restarts in that cycle, so the MPU's fetch check, the
+privilege level it uses and the committed loop registers that fetch reads are taken from the
+next-state view of the CSRs. A configuration write over the APB is taken into a triplicated
+register in its setup phase, and the phase table, the interrupt controller and the safety
+manager decode it from that register, or from the head of the window queue, in the access phase.
+Only the commit comes from the bus in that cycle, so no documented order changes. The MPU data
+check compares the base register and the offset with every region bound beside the EX1 address
+add, instead of after it, starting from a half-adder layer of its own so that the sixteen
+compares of a port do not load the lane's operand. The phase-table entries are held in three
+copies, which adds about 7,200 registers to the large build.
+
+Two ``make synth`` runs of the large build measured these changes. The first had the CSR and MPU
+changes, the second all of them. Slack is the worst setup slack of the unit's endpoints.
+
+============================== ================ ================ ================
+Unit (endpoints)               Before           First run        Second run
+============================== ================ ================ ================
+CSRs (``u_csr``)               -221 ps, 807     -104 ps, 24      -92 ps, 162
+MPU regions                    -42 ps, 540      met              met
+phase table                    -142 ps, 344     -163 ps, 252     met
+configuration port             +179 ps          +215 ps          +151 ps
+safety manager event register  -8 ps, 3         +44 ps           -62 ps, 3
+I-cache ``side_rdata_q``       +86 ps           +44 ps           +179 ps
+I-cache LRU bits               +262 ps          -0.3 ps, 3       +304 ps
+I-cache refill control         +50 ps           met              -62 ps, 6
+interrupt controller           +245 ps          met              +446 ps
+============================== ================ ================ ================
+
+The column "Before" is ``make synth`` of the release before these changes.
+
+The first run reported 414,248 cells, 54,923 registers, 224,485 um2, a worst setup slack of
+-519 ps and a total negative slack of -542,812 ps. The second reported 446,162 cells, 62,158
+registers, 229,651 um2, a worst setup slack of -497 ps (lanes) and a total negative slack of
+-1,138,017 ps, with the layout estimate met by 63 ps. Every copy of the 115 triplicated
+registers kept its own flops. Several units outside these changes (accumulator file, register
+read, register file, the AXI master) moved by 150 to 350 ps between the two runs, on paths
+through the commit gate, the divider and the store buffer.
+
+The paths that still miss in these units, each after two attempts:
+
+* CSRs, -92 ps. The end address of a committed LPSETUP (bundle PC plus the body length) is added
+  after the commit gate has picked the lane of the LPSETUP, and it reaches the loop registers
+  late. In the second run the 64-bit ``mcycle`` incrementer was also built as a chain of AND
+  gates and missed by 67 ps. The first run did not show it.
+* MPU data check. The worst path through the compare ends in the shadow load path of the
+  load-store unit at -485 ps. The compare now takes about 650 ps from the EX1 operand, as long
+  as the address add beside it, but the operand itself arrives at about 1,230 ps through the
+  EX1 bypass, so the path depends on the EX1 operand select.
+* Safety manager event register, -62 ps, and the I-cache refill control, -62 ps. Neither was
+  changed. The first ends at the accumulator file's correction report, the second at the refill
+  start from the RR record, and both met the clock in the first run.
+
+``make synth-small`` on the same sources reported 324,641 cells, 46,852 registers,
+91,880 um2, a worst setup slack of -487 ps (lanes) and a total negative slack of -307,485 ps,
+with the layout estimate met by 29 ps and every copy of the 51 triplicated registers on flops of
+its own. In these units the small build misses on the I-cache's F1 side, where the parity read
+registers (``side_rdata_q``) miss by 317 ps, the chip enables of the I-cache macros by 218 ps
+and the LRU bits by 67 ps, all behind the fetch fire, whose worst path in that build starts at
+the debug reset synchronizer. The CSRs miss by 54 ps in the ``mcycle`` incrementer and the
+safety manager's event register by 79 ps at the register file's correction report.
+
 I-cache F2 path
 ---------------
 
@@ -246,9 +446,10 @@ An earlier run, before the refill waited for the branches in RR and EX1 and befo
 held cached branches, gave +471 ps for the same paths. Neither change is on the F2 path, and
 the run above also holds the work merged from the other units since then.
 
-The F1 side of the I-cache does not meet the clock in this run. Ten of the parity read
-registers beside the data macros (``side_rdata_q``) miss by up to 24 ps, on a path from the
-self-test control through the fetch fire into their enable. The same run gave 405,830 cells,
+The F1 side of the I-cache did not meet the clock in that run. Ten of the parity read
+registers beside the data macros (``side_rdata_q``) missed by up to 24 ps, on a path from the
+self-test control through the fetch fire into their enable. Later runs met it with 44 ps to
+179 ps to spare (see "Registered writes and the system units"), with no change to that path. The same run gave 405,830 cells,
 54,122 registers, 223,589 um2, a worst setup slack of -421 ps (load-store unit) and a total
 negative slack of -635,156 ps for the whole design.
 

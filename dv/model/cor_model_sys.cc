@@ -62,7 +62,7 @@ uint32_t Model::sysCsrRead(uint32_t csr, bool& unknown) const {
   }
   if (csr >= CSR_MPUBASE0 && csr < CSR_MPUBASE0 + MPU_REGIONS) return sys_.mpuBase[csr - CSR_MPUBASE0];
   if (csr >= CSR_MPULIMIT0 && csr < CSR_MPULIMIT0 + MPU_REGIONS) {
-    return sys_.mpuLimit[csr - CSR_MPULIMIT0] | (config_.bundleBytes() - 4);
+    return sys_.mpuLimit[csr - CSR_MPULIMIT0];
   }
   if (csr >= CSR_MPUCFG0 && csr < CSR_MPUCFG0 + MPU_REGIONS / 4) {
     unsigned first = 4 * (csr - CSR_MPUCFG0);

@@ -10,7 +10,8 @@ TB_MAX_CYCLES ?= 200000
 TB_EXTRA ?=
 TB_CXXFLAGS := -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/fi
 
-TB_SOURCES := dv/tb/tb_faults.sv dv/tb/tb_top.sv dv/tb/tb_steer_force.sv dv/tb/tb_device_force.sv dv/tb/tb_selftest_force.sv dv/tb/tb_gate_stuck.sv dv/tb/tb_safety_preset.sv dv/tb/tb_mismatch_force.sv dv/tb/tb_gpr_upset.sv dv/tb/tb_acc_upset.sv
+TB_SOURCES := dv/tb/tb_faults.sv dv/tb/tb_top.sv dv/tb/tb_steer_force.sv dv/tb/tb_device_force.sv dv/tb/tb_selftest_force.sv dv/tb/tb_gate_stuck.sv dv/tb/tb_safety_preset.sv dv/tb/tb_mismatch_force.sv dv/tb/tb_gpr_upset.sv dv/tb/tb_acc_upset.sv \
+	dv/tb/tb_div_stuck.sv dv/tb/tb_dtcm_row_upset.sv
 TB_CXX_SOURCES := $(CURDIR)/dv/tb/tb_main.cc $(CURDIR)/dv/model/cor_model.cc \
 	$(CURDIR)/dv/model/cor_model_sys.cc $(CURDIR)/dv/model/cor_elf.cc
 TB_HEADERS := $(wildcard dv/model/*.h dv/fi/*.h dv/tb/*.h)
@@ -35,9 +36,9 @@ TB_OPT_GLOBAL ?= -O2
 
 tb-build: $(TB_OUT)/Vtb_top
 
-$(TB_OUT)/Vtb_top: $(TB_FILELIST) $(TB_SOURCES) $(TB_CXX_SOURCES) $(TB_HEADERS) $(filter %.sv %.svh %.v,$(shell cat $(TB_FILELIST) rtl/cor_rtl.f 2>/dev/null))
+$(TB_OUT)/Vtb_top: $(TB_FILELIST) $(TB_SOURCES) $(COVER_SOURCES) $(TB_CXX_SOURCES) $(TB_HEADERS) $(filter %.sv %.svh %.v,$(shell cat $(TB_FILELIST) rtl/cor_rtl.f 2>/dev/null))
 	@mkdir -p $(TB_OUT)
-	verilator $(TB_VERILATOR_COMMON) --output-groups 0 --Mdir $(TB_OUT)/obj -o ../Vtb_top
+	verilator $(TB_VERILATOR_COMMON) $(cover_harness_flags) --output-groups 0 --Mdir $(TB_OUT)/obj -o ../Vtb_top
 	$(MAKE) --no-print-directory $(model_jobs) -C $(TB_OUT)/obj -f Vtb_top.mk \
 		OPT_FAST=$(TB_OPT_FAST) OPT_SLOW=$(TB_OPT_SLOW) OPT_GLOBAL=$(TB_OPT_GLOBAL) \
 		--eval 'tb_main.o: CPPFLAGS += -DCOR_BUILD=\"$(BUILD)\"'

@@ -101,6 +101,10 @@ module cor_commit_gate
     output word_t   arch_pc_o,
     output commit_t commit_o,
 
+    // Self-test taps: the pending replay and the next resume PC
+    output logic  replay_pending_o,
+    output word_t next_pc_o,
+
     // A copy of the resume PC or its flags differs and is rewritten from the vote
     output logic copy_err_o
 );
@@ -542,6 +546,8 @@ module cor_commit_gate
   end
 
   assign arch_pc_o = arch_pc;
+  assign replay_pending_o = replay_pending;
+  assign next_pc_o = next_pc;
 
   // Drop a write that a higher slot of the group overwrites. The register files give the
   // higher port priority, and a re-paired slot can sit on a lower lane than an earlier slot.
@@ -576,16 +582,18 @@ module cor_commit_gate
   // Register file writes
   always_comb begin
     for (int w = 0; w < NUM_WR; w++) begin
-      gpr_wr_o[w].en   = lane_commit[w] && wb_i[w].rd_we && !rd_overwritten[w];
-      gpr_wr_o[w].addr = wb_i[w].rd;
-      gpr_wr_o[w].data = wb_i[w].result_cw;
+      gpr_wr_o[w].armed = lane_keep[w] && wb_i[w].rd_we && !rd_overwritten[w];
+      gpr_wr_o[w].en    = commit && gpr_wr_o[w].armed;
+      gpr_wr_o[w].addr  = wb_i[w].rd;
+      gpr_wr_o[w].data  = wb_i[w].result_cw;
     end
   end
 
   // Accumulator writes
   always_comb begin
     for (int k = 0; k < NUM_MAC; k++) begin
-      acc_wr_o[k].en = lane_commit[mac_lane(k)] && wb_i[mac_lane(k)].acc_we && !acc_overwritten[k];
+      acc_wr_o[k].armed = lane_keep[mac_lane(k)] && wb_i[mac_lane(k)].acc_we && !acc_overwritten[k];
+      acc_wr_o[k].en = commit && acc_wr_o[k].armed;
       acc_wr_o[k].addr = wb_i[mac_lane(k)].acc;
       acc_wr_o[k].data = wb_i[mac_lane(k)].acc_cw;
     end
@@ -763,5 +771,32 @@ module cor_commit_gate
   `COR_ASSERT(a_trap_one_slot, $onehot0(trap_slot))
   `COR_ASSERT(a_pc_aligned, started |-> arch_pc[1:0] == 2'b00)
   `COR_ASSERT_KNOWN(a_decision_known, {withhold_o, commit, trap, arch_pc})
+
+  // Slots committed once each, inside the group, and pairs a checked group needs
+`ifndef SYNTHESIS
+  logic [MAX_SLOTS-1:0] slot_done;
+  logic [NUM_PAIRS-1:0] pair_busy;
+
+  always_comb begin
+    pair_busy = '0;
+    for (int s = 0; s < MAX_SLOTS; s++) begin
+      slot_done[s] = commit_o.slot[s].valid;
+    end
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (lane_busy[l]) begin
+        pair_busy[l%NUM_PAIRS] = 1'b1;
+      end
+    end
+  end
+`endif
+
+  `COR_ASSERT(a_slots_once, commit |-> instret_inc_o == INC_W'($countones(slot_done)))
+  `COR_ASSERT(a_slots_in_group, commit |-> (slot_done & ~((MAX_SLOTS'(1) << (grp.last_slot + 1))
+                                - (MAX_SLOTS'(1) << grp.first_slot))) == '0)
+  `COR_ASSERT(a_checked_region_compared, commit && checks_all |-> (pair_busy & ~compared_i) == '0
+                                         && (pair_busy & mismatch_i) == '0)
+  `COR_ASSERT(a_slot_precise, commit |-> (slot_done & ~slot_clear) == '0)
+  `COR_ASSERT(a_trap_on_exception, commit && (|lane_exc) && !device_retry |-> trap)
+  `COR_ASSERT(a_resume_from_group, commit && !test_i && !dbg_pc_we_i |=> arch_pc == $past(next_pc))
 
 endmodule

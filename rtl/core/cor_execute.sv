@@ -29,6 +29,7 @@ module cor_execute
     input logic kill_ck_i,
     input logic div_block_i,
     input logic withhold_i,
+    input logic [NUM_PAIRS-1:0] faulty_pairs_i,
 
     // Stage records
     input  lane_rec_t [NUM_LANES-1:0] rr_rec_i,
@@ -41,6 +42,8 @@ module cor_execute
     output logic  [NUM_LANES-1:0] br_valid_o,
     output logic  [NUM_LANES-1:0] br_taken_o,
     output word_t [NUM_LANES-1:0] br_target_o,
+    output logic  [NUM_LANES-1:0] br_agrees_o,
+    output logic                  ex1_fall_agrees_o,
     output logic  [NUM_LANES-1:0] div_ex2_o,
     output logic  [NUM_LANES-1:0] div_wait_o,
     output logic  [NUM_LANES-1:0] div_exc_o,
@@ -71,7 +74,8 @@ module cor_execute
     output logic                  dbg_restart_o,
 
     // Data permission, one port per memory lane
-    output word_t [2*NUM_MEM-1:0] mpu_addr_o,
+    output word_t [2*NUM_MEM-1:0] mpu_base_o,
+    output word_t [2*NUM_MEM-1:0] mpu_offset_o,
     output logic  [2*NUM_MEM-1:0] mpu_store_o,
     input  logic  [2*NUM_MEM-1:0] mpu_deny_i,
 
@@ -116,6 +120,7 @@ module cor_execute
 
   // Operands
   word_t [NUM_LANES-1:0] ex1_a;
+  br_pre_t [NUM_LANES-1:0] ex1_br;
   word_t [NUM_LANES-1:0] ex1_b;
   dword_t [NUM_LANES-1:0] ex1_acc;
   logic [NUM_LANES-1:0] ex1_ecc_err;
@@ -123,6 +128,9 @@ module cor_execute
 
   // Bypass views
   fwd_t [NUM_LANES-1:0] ex2_fwd;
+  acc_fwd_t [NUM_LANES-1:0] ex2_acc_fwd;
+  logic [NUM_LANES-1:0] ex2_rd_last;
+  logic [NUM_LANES-1:0] ex2_acc_last;
   fwd_t [NUM_LANES-1:0] ck_fwd;
   acc_fwd_t [NUM_LANES-1:0] ck_acc_fwd;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -157,9 +165,10 @@ module cor_execute
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Divider engines of the lanes
-  logic [NUM_LANES-1:0] div_done;
   logic [NUM_LANES-1:0] div_skip;
-  word_t [NUM_LANES-1:0] div_result;
+  logic [NUM_LANES-1:0] ex1_exc;
+  cor_ex_pkg::div_peer_t [NUM_LANES-1:0] div_peer;
+  cor_secded_pkg::chk32_t [2*NUM_LANES-1:0] gpr_rcheck;
 
   // CSR port
   csr_rd_t csr_rd;
@@ -184,6 +193,7 @@ module cor_execute
       .rdata_o     (gpr_rdata),
       .rerr_o      (gpr_rerr),
       .rfatal_o    (gpr_rfatal),
+      .rcheck_o    (gpr_rcheck),
       .rtaken_i    (gpr_rtaken),
       .wr_i        (gpr_wr_port),
       .scrub_busy_o(),
@@ -226,6 +236,9 @@ module cor_execute
       .acc_rfatal_i   (acc_rfatal),
       .acc_rtaken_o   (acc_rtaken),
       .ex2_fwd_i      (ex2_fwd),
+      .ex2_acc_fwd_i  (ex2_acc_fwd),
+      .ex2_rd_last_i  (ex2_rd_last),
+      .ex2_acc_last_i (ex2_acc_last),
       .ck_fwd_i       (ck_fwd),
       .wb_fwd_i       (wb_fwd_i),
       .ck_acc_fwd_i   (ck_acc_fwd),
@@ -233,6 +246,7 @@ module cor_execute
       .hold_ex1_i     (hold_ex1_i),
       .kill_ex1_i     (kill_ex1_i),
       .ex1_rec_o      (ex1_rec_o),
+      .ex1_br_o       (ex1_br),
       .ex1_a_o        (ex1_a),
       .ex1_b_o        (ex1_b),
       .ex1_acc_o      (ex1_acc),
@@ -313,7 +327,8 @@ module cor_execute
     if (MEM_LANES[lane]) begin : g_mpu
       localparam int unsigned MpuPort = ShadowSide ? NUM_MEM + Port : Port;
 
-      assign mpu_addr_o[MpuPort] = lane_mem_req[lane].addr;
+      assign mpu_base_o[MpuPort] = ex1_a[lane];
+      assign mpu_offset_o[MpuPort] = ex1_rec_o[lane].dec.imm;
       assign mpu_store_o[MpuPort] = lane_mem_req[lane].store;
       assign lane_mpu_deny = mpu_deny_i[MpuPort];
     end else begin : g_no_mpu
@@ -337,6 +352,7 @@ module cor_execute
         .ex1_acc_i        (ex1_acc[lane]),
         .ex1_ecc_err_i    (ex1_ecc_err[lane] || ex1_rec_o[lane].ifetch_ecc),
         .ex1_ecc_fatal_i  (ex1_ecc_fatal[lane]),
+        .ex1_br_i         (ex1_br[lane]),
         .hold_ex1_i       (hold_ex1_i),
         .kill_ex1_i       (kill_ex1_i),
         .hold_ex2_i       (hold_ex2_i),
@@ -346,6 +362,7 @@ module cor_execute
         .br_valid_o       (br_valid_o[lane]),
         .br_taken_o       (br_taken_o[lane]),
         .br_target_o      (br_target_o[lane]),
+        .br_agrees_o      (br_agrees_o[lane]),
         .mem_req_o        (lane_mem_req[lane]),
         .csr_raddr_o      (lane_csr_raddr[lane]),
         .csr_rd_o         (lane_csr_rd[lane]),
@@ -357,19 +374,24 @@ module cor_execute
         .mpu_deny_i       (lane_mpu_deny),
         .div_block_i      (div_block_i),
         .withhold_i       (withhold_i),
-        .div_peer_done_i  (div_done[Peer]),
-        .div_peer_result_i(div_result[Peer]),
+        .div_a_check_i    (gpr_rcheck[2*lane]),
+        .div_b_check_i    (gpr_rcheck[2*lane+1]),
+        .div_peer_i       (div_peer[Peer]),
+        .div_peer_o       (div_peer[lane]),
+        .div_discard_i    (faulty_pairs_i[Port]),
         .div_ex2_o        (div_ex2_o[lane]),
-        .div_done_o       (div_done[lane]),
-        .div_result_o     (div_result[lane]),
         .div_wait_o       (div_wait_o[lane]),
         .div_exc_o        (div_exc_o[lane]),
+        .ex1_exc_o        (ex1_exc[lane]),
         .div_skip_i       (div_skip[lane]),
         .mem_rsp_i        (lane_rsp),
         .mem_wait_i       (mem_wait_i),
         .ex2_acc_base_o   (ex2_acc_base[lane]),
         .ex2_acc_i        (ex2_acc[lane]),
         .ex2_fwd_o        (ex2_fwd[lane]),
+        .ex2_acc_fwd_o    (ex2_acc_fwd[lane]),
+        .ex2_rd_last_o    (ex2_rd_last[lane]),
+        .ex2_acc_last_o   (ex2_acc_last[lane]),
         .ck_fwd_o         (ck_fwd[lane]),
         .ck_acc_fwd_o     (ck_acc_fwd[lane]),
         .ck_rec_o         (ck_rec_o[lane])
@@ -396,6 +418,8 @@ module cor_execute
 
     assign ex2_valid_o[lane] = ex2_fwd[lane].valid;
   end
+
+  assign ex1_fall_agrees_o = ex1_br[0].fall_agrees;
 
   // Memory requests come from the main lanes of the memory slots
   for (genvar port = 0; port < NUM_MEM; port++) begin : g_mem
@@ -432,16 +456,52 @@ module cor_execute
   end
 
   // Skip the divides of an EX2 group behind an older slot's exception
+  // The skip is decided as the group enters EX2 and held in a register per lane, because it
+  // feeds the divide wait and with it every pipeline hold.
+  logic [NUM_LANES-1:0] skip_d;
+  logic [NUM_LANES-1:0] skip_q;
+
   always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      div_skip[lane] = 1'b0;
+      skip_d[lane] = 1'b0;
       for (int other = 0; other < NUM_LANES; other++) begin
-        if (div_exc_o[other] && ex2_fwd[other].slot < ex2_fwd[lane].slot) begin
-          div_skip[lane] = 1'b1;
+        if (ex1_exc[other] && ex1_rec_o[other].slot < ex1_rec_o[lane].slot) begin
+          skip_d[lane] = 1'b1;
         end
       end
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skip_q <= '0;
+    end else if (kill_ex2_i) begin
+      skip_q <= '0;
+    end else if (!hold_ex2_i) begin
+      skip_q <= (hold_ex1_i || kill_ex1_i) ? '0 : skip_d;
+    end
+  end
+
+  assign div_skip = skip_q;
+
+`ifndef SYNTHESIS
+  logic [NUM_LANES-1:0] skip_ref;
+
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      skip_ref[lane] = 1'b0;
+      for (int other = 0; other < NUM_LANES; other++) begin
+        if (div_exc_o[other] && ex2_fwd[other].slot < ex2_fwd[lane].slot) begin
+          skip_ref[lane] = 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_skip_check
+    `COR_ASSERT(skip_register_matches, div_ex2_o[lane] |-> skip_q[lane] == skip_ref[lane])
+  end
+`endif
 
   // CSR read port serves the system operation of the EX1 group
   always_comb begin
@@ -456,7 +516,8 @@ module cor_execute
   end
 
   // Count the earlier operations of the reading bundle into a read of minstret. A serialized
-  // bundle runs alone, so only its own first group can be in EX2.
+  // bundle runs alone, so the groups in EX2, CK and WB are its own earlier groups. A re-paired
+  // bundle can have three or four groups.
   logic [$clog2(MAX_SLOTS+1)-1:0] csr_earlier_ops;
   slot_t csr_slot;
 
@@ -474,6 +535,13 @@ module cor_execute
         csr_earlier_ops = csr_earlier_ops + 1'b1;
       end
       if (ex2_fwd[lane].valid && ex2_fwd[lane].role == ROLE_MAIN) begin
+        csr_earlier_ops = csr_earlier_ops + 1'b1;
+      end
+      if (ck_fwd[lane].valid && ck_fwd[lane].role == ROLE_MAIN && ck_fwd[lane].slot < csr_slot) begin
+        csr_earlier_ops = csr_earlier_ops + 1'b1;
+      end
+      if (wb_fwd_i[lane].valid && wb_fwd_i[lane].role == ROLE_MAIN && wb_fwd_i[lane].slot < csr_slot)
+      begin
         csr_earlier_ops = csr_earlier_ops + 1'b1;
       end
     end

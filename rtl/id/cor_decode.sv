@@ -280,6 +280,29 @@ module cor_decode
     end
   end
 
+  // Mark the last writer of each register in the bundle
+  // A later bypass then finds at most one writer per stage without comparing slots. The marks
+  // leave out the steering: every slot after an issued one is issued unless it is a NOP, and a
+  // NOP writes neither a register other than x0 nor an accumulator.
+  logic [MAX_SLOTS-1:0] rd_last;
+  logic [MAX_SLOTS-1:0] acc_last;
+
+  always_comb begin
+    for (int unsigned s = 0; s < MAX_SLOTS; s++) begin
+      rd_last[s]  = 1'b1;
+      acc_last[s] = 1'b1;
+      for (int unsigned later = s + 1; later < MAX_SLOTS; later++) begin
+        if (slot_dec[later].rd_we && slot_dec[later].rd == slot_dec[s].rd
+            && slot_dec[s].rd != '0) begin
+          rd_last[s] = 1'b0;
+        end
+        if (slot_dec[later].acc_we && slot_dec[later].acc == slot_dec[s].acc) begin
+          acc_last[s] = 1'b0;
+        end
+      end
+    end
+  end
+
   logic bundle_system;
   logic bundle_ecc;
   logic group_store;
@@ -457,6 +480,8 @@ module cor_decode
 
       if (!idle) begin
         rec[l].dec        = lane_dec;
+        rec[l].rd_last    = rd_last[slot];
+        rec[l].acc_last   = acc_last[slot];
         rec[l].ifetch_ecc = !fetch_fault && (lane_err || bundle_ecc);
         rec[l].exc_tval   = lane_word;
 
@@ -482,17 +507,38 @@ module cor_decode
   end
 
   // RR register
+  // A kill clears the valid bits only, so the records load on the hold alone.
   lane_rec_t [NUM_LANES-1:0] rr_q;
+  // The valid bits of the data copy are replaced by their own register
+  /* verilator lint_off UNUSEDSIGNAL */
+  lane_rec_t [NUM_LANES-1:0] rr_data_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      [NUM_LANES-1:0] rr_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rr_q <= '0;
+      rr_valid_q <= '0;
     end else if (kill_rr_i) begin
-      for (int unsigned l = 0; l < NUM_LANES; l++) begin
-        rr_q[l].valid <= 1'b0;
-      end
+      rr_valid_q <= '0;
     end else if (!hold_rr_i) begin
-      rr_q <= rec;
+      for (int unsigned l = 0; l < NUM_LANES; l++) begin
+        rr_valid_q[l] <= rec[l].valid;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rr_data_q <= '0;
+    end else if (!hold_rr_i) begin
+      rr_data_q <= rec;
+    end
+  end
+
+  always_comb begin
+    rr_q = rr_data_q;
+    for (int unsigned l = 0; l < NUM_LANES; l++) begin
+      rr_q[l].valid = rr_valid_q[l];
     end
   end
 
