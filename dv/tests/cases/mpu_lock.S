@@ -46,7 +46,7 @@ test_main:
   opl csrr a2, CSR_MPUBASE(1)
   chka a2, lock_data
   opl csrr a2, CSR_MPULIMIT(1)
-  chka a2, lock_data + 252
+  chka a2, lock_data + 256 - BUNDLE_BYTES
   opl csrr a2, CSR_MPUCFG0
   chk a2, 0x00818900
   chk s11, .Ltraps

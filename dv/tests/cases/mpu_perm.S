@@ -56,7 +56,7 @@ test_main:
   opl csrr a2, CSR_MPUBASE(0)
   chka a2, mpu_data
   opl csrr a2, CSR_MPULIMIT(1)
-  chka a2, mpu_stub + BUNDLE_BYTES - 4
+  chka a2, mpu_stub
   li32 a1, 0x0b0d0f0f
   opl csrw CSR_MPUCFG0, a1
   opl csrr a2, CSR_MPUCFG0
