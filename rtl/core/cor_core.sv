@@ -228,6 +228,8 @@ module cor_core
   logic acc_fix;
   logic itcm_fix;
   logic itcm_lost;
+  logic flag_err;
+  word_t flag_pc;
   logic icache_parity;
   logic split_second;
   logic st_gap;
@@ -288,6 +290,8 @@ module cor_core
       .itcm_fix_o               (itcm_fix),
       .itcm_lost_o              (itcm_lost),
       .icache_parity_o          (icache_parity),
+      .flag_err_o               (flag_err),
+      .flag_pc_o                (flag_pc),
       .mpu_addr_o               (mpu_fetch_addr),
       .mpu_deny_i               (mpu_fetch_deny),
       .dma_valid_i              (dma_valid_i[cor_bus_pkg::DMA_ITCM]),
@@ -621,6 +625,8 @@ module cor_core
       .icache_parity_i  (icache_parity),
       .itcm_fix_i       (itcm_fix),
       .itcm_lost_i      (itcm_lost),
+      .flag_err_i       (flag_err),
+      .flag_pc_i        (flag_pc),
       .gpr_fix_i        (gpr_fix),
       .acc_fix_i        (acc_fix),
       .load_corr_i      (load_corr),

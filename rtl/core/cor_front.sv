@@ -63,6 +63,8 @@ module cor_front
     output logic itcm_fix_o,
     output logic itcm_lost_o,
     output logic icache_parity_o,
+    output logic flag_err_o,
+    output word_t flag_pc_o,
 
     // Fetch permission
     output word_t mpu_addr_o,
@@ -235,6 +237,8 @@ module cor_front
       .itcm_fix_valid_o(itcm_fix_o),
       .itcm_fix_addr_o (itcm_fix_addr),
       .itcm_lost_o     (itcm_lost_o),
+      .flag_err_o      (flag_err_o),
+      .flag_pc_o       (flag_pc_o),
       .split_second_o  (split_second_o)
   );
 

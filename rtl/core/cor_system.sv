@@ -71,6 +71,8 @@ module cor_system
     input logic                        icache_parity_i,
     input logic                        itcm_fix_i,
     input logic                        itcm_lost_i,
+    input logic                        flag_err_i,
+    input word_t                       flag_pc_i,
     input logic                        gpr_fix_i,
     input logic                        acc_fix_i,
     input logic                        load_corr_i,
@@ -245,6 +247,27 @@ module cor_system
     end
   end
 
+  // Hold the bundle PC of a fetch-flag parity error until a withhold, trap or interrupt
+  // flushes the bundle. A withhold for a correctable error at that PC is then recorded with the
+  // flag's own cause, because the lanes carry one fetch error flag for both.
+  logic  flag_valid_q;
+  word_t flag_pc_q;
+  logic  flag_withheld;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flag_valid_q <= 1'b0;
+      flag_pc_q    <= '0;
+    end else if (withhold_i || trap_i.valid || irq_take_i) begin
+      flag_valid_q <= 1'b0;
+    end else if (flag_err_i) begin
+      flag_valid_q <= 1'b1;
+      flag_pc_q    <= flag_pc_i;
+    end
+  end
+
+  assign flag_withheld = flag_valid_q && flag_pc_q == wb_pc_i;
+
   always_comb begin
     safety_ev_o = '0;
 
@@ -256,7 +279,7 @@ module cor_system
       safety_ev_o.syndrome.pc = wb_pc_i;
       unique case (withhold_cause_i)
         WH_MISMATCH: safety_ev_o.syndrome.cause = SYN_MISMATCH;
-        WH_ECC: safety_ev_o.syndrome.cause = SYN_ECC_CORR;
+        WH_ECC: safety_ev_o.syndrome.cause = flag_withheld ? SYN_FETCH_FLAG : SYN_ECC_CORR;
         WH_CONTROL: safety_ev_o.syndrome.cause = SYN_CONTROL;
         WH_RESUME_PC: safety_ev_o.syndrome.cause = SYN_RESUME_PC;
         default: safety_ev_o.syndrome.cause = SYN_NONE;

@@ -34,6 +34,8 @@ module cor_decode
     output logic                       itcm_fix_valid_o,
     output word_t                      itcm_fix_addr_o,
     output logic                       itcm_lost_o,
+    output logic                       flag_err_o,
+    output word_t                      flag_pc_o,
     output logic                       split_second_o
 );
 
@@ -325,6 +327,10 @@ module cor_decode
   assign issue = d_valid_q && !kill_d_i && !hold_rr_i && !stall_serial && !stall_store
                  && !stall_late && !map_busy_main && !map_busy_shadow && !halt_i && !gap_i;
   assign bundle_done = issue && !more;
+
+  // Report a bundle whose flags fail their parity as its first group issues
+  assign flag_err_o = issue && flag_bad && !second;
+  assign flag_pc_o  = grp_main.bundle_pc;
 
   // Remember the late results of the bundle now entering RR. It follows the RR register,
   // so a held RR keeps the stall alive until the producer moves on to EX1.

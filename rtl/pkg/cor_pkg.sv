@@ -592,7 +592,8 @@ package cor_pkg;
     SYN_ECC_UNCORR = 4'd5,
     SYN_BUS_WRITE = 4'd6,
     SYN_SELFTEST = 4'd7,
-    SYN_PHASE_PARITY = 4'd8
+    SYN_PHASE_PARITY = 4'd8,
+    SYN_FETCH_FLAG = 4'd9
   } syn_cause_e;
 
   typedef struct packed {
