@@ -161,8 +161,9 @@ module cor_debug
       end
     end
 
-    // Count the stepped bundle and leave the resumed breakpoint behind
-    if (bundle_done_i && state_q.step_pending) begin
+    // Count the stepped bundle and leave the resumed breakpoint behind. An EBREAK halt ends the
+    // step in the same cycle, so its bundle leaves no step to count after the next resume.
+    if (bundle_done_i && state_q.step_pending && !ebreak_take_i) begin
       state_d.stepped = 1'b1;
     end
     if (commit_i) begin
