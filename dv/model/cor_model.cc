@@ -986,7 +986,14 @@ BundleResult Model::step() {
         trapped = true;
         break;
       case OP_EBREAK:
-        enterTrap(result, CAUSE_BREAKPOINT, slotPc, 0);
+        // With EBREAK entry set, halt before the EBREAK and leave the trap CSRs alone
+        if (ebreakEntry_) {
+          result.debugHalt = true;
+          result.epc = slotPc;
+          result.nextPc = slotPc;
+        } else {
+          enterTrap(result, CAUSE_BREAKPOINT, slotPc, 0);
+        }
         trapped = true;
         break;
       case OP_MRET: {
@@ -1130,7 +1137,7 @@ BundleResult Model::step() {
     result.slots.push_back(effect);
   }
 
-  if (!result.trap) result.nextPc = redirected ? nextPc : sysLoopEnd(bundlePc, nextPc);
+  if (!result.trap && !result.debugHalt) result.nextPc = redirected ? nextPc : sysLoopEnd(bundlePc, nextPc);
 
   // A committed serializing operation orders the window stores of the bundles before it
   bool serialized = false;
@@ -1147,8 +1154,8 @@ BundleResult Model::step() {
   }
   pc_ = result.nextPc;
 
-  // A trap in the first group flushes the second, so the split costs no cycle
-  if (result.split && result.trap && (result.epc - bundlePc) / 4 < config_.halfSlots()) {
+  // A trap or an EBREAK halt in the first group flushes the second, so the split costs no cycle
+  if (result.split && (result.trap || result.debugHalt) && (result.epc - bundlePc) / 4 < config_.halfSlots()) {
     result.split = false;
   }
   if (result.split) ++splits_;

@@ -140,6 +140,9 @@ struct BundleResult {
   unsigned mode = MODE_MANDATORY;
   bool modeFromTable = false;
   bool split = false;
+
+  // An EBREAK with EBREAK entry set halts the core at its own slot (epc and nextPc)
+  bool debugHalt = false;
 };
 
 class Model {
@@ -248,6 +251,9 @@ class Model {
   bool debugRead(unsigned space, uint32_t index, uint64_t& value) const;
   void debugWrite(unsigned space, uint32_t index, uint64_t value);
 
+  // EBREAK entry of the debug control register, which a core reset leaves alone
+  void setEbreakEntry(bool on) { ebreakEntry_ = on; }
+
  private:
   struct Decoded;
 
@@ -340,6 +346,7 @@ class Model {
 
   uint64_t splits_ = 0;
   uint64_t bundles_ = 0;
+  bool ebreakEntry_ = false;
 };
 
 }  // namespace cor

@@ -11,7 +11,7 @@ TB_EXTRA ?=
 TB_CXXFLAGS := -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/fi
 
 TB_SOURCES := dv/tb/tb_faults.sv dv/tb/tb_top.sv dv/tb/tb_steer_force.sv dv/tb/tb_device_force.sv dv/tb/tb_selftest_force.sv dv/tb/tb_gate_stuck.sv dv/tb/tb_safety_preset.sv dv/tb/tb_mismatch_force.sv dv/tb/tb_gpr_upset.sv dv/tb/tb_acc_upset.sv \
-	dv/tb/tb_div_stuck.sv dv/tb/tb_dtcm_row_upset.sv
+	dv/tb/tb_div_stuck.sv dv/tb/tb_dtcm_row_upset.sv dv/tb/tb_flag_upset.sv
 TB_CXX_SOURCES := $(CURDIR)/dv/tb/tb_main.cc $(CURDIR)/dv/model/cor_model.cc \
 	$(CURDIR)/dv/model/cor_model_sys.cc $(CURDIR)/dv/model/cor_elf.cc
 TB_HEADERS := $(wildcard dv/model/*.h dv/fi/*.h dv/tb/*.h)

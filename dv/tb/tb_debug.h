@@ -73,6 +73,7 @@ class DebugDriver {
     std::function<void(unsigned space, uint32_t index, uint64_t value)> modelWrite;
     std::function<void(unsigned slot, uint32_t address, bool enable)> breakpoint;
     std::function<void()> stepStarted;
+    std::function<void(uint32_t control)> control;
   };
 
   explicit DebugDriver(const Hooks& hooks) : hooks_(hooks) {}
@@ -195,7 +196,7 @@ class DebugDriver {
         {"halt", 0},      {"resume", 0},    {"step", 0},      {"expect-halt", 1}, {"check-pc", 0},
         {"set-pc", 1},    {"check-gpr", 1}, {"set-gpr", 2},   {"check-acc", 1},   {"set-acc", 2},
         {"check-csr", 1}, {"set-csr", 2},   {"break", 2},     {"unbreak", 1},     {"ctrl", 1},
-        {"command-error", 1}};
+        {"command-error", 1}, {"step-cause", 1}};
     for (const auto& entry : table) {
       if (entry.first == command.name) return entry.second == command.arguments.size();
     }
@@ -294,11 +295,11 @@ class DebugDriver {
     } else if (name == "resume") {
       write(DBG_CTRL, 2u | sticky_);
       poll(DBG_HALTED, 0, 200);
-    } else if (name == "step") {
+    } else if (name == "step" || name == "step-cause") {
       if (hooks_.stepStarted) hooks_.stepStarted();
       write(DBG_CTRL, 6u | sticky_);
       poll(DBG_HALTED, DBG_HALTED, 2000);
-      expectCause(2);
+      expectCause(name == "step" ? 2 : static_cast<unsigned>(args[0]));
     } else if (name == "expect-halt") {
       poll(DBG_HALTED, DBG_HALTED, 5000);
       expectCause(static_cast<unsigned>(args[0]));
@@ -324,6 +325,10 @@ class DebugDriver {
     } else if (name == "ctrl") {
       sticky_ = static_cast<uint32_t>(args[0]) & DBG_STICKY;
       write(DBG_CTRL, sticky_);
+      uint32_t control = sticky_;
+      read(DBG_STATUS, [this, control](uint32_t) {
+        if (hooks_.control) hooks_.control(control);
+      });
     } else if (name == "command-error") {
       // A register command while running must set the error bit and change nothing
       write(DBG_CMD, static_cast<uint32_t>(args[0]) | (SPACE_GPR << 12));

@@ -52,6 +52,12 @@ constexpr unsigned STORE_BUFFER_ENTRIES = 16;
 // Cycles after a bus reset pin rises in which a device access may still complete with its error
 constexpr uint64_t BUS_RESET_WINDOW = 32;
 constexpr uint32_t BUS_WRITE_CAUSE = 6;
+constexpr unsigned WITHHOLD_ECC = 2;
+
+// A DMA write may meet a core store to the same byte while the store can still be in the
+// buffer, that is when the DMA write's response comes within this many cycles of its commit
+constexpr uint64_t RACE_WINDOW = 64;
+constexpr uint32_t FETCH_FLAG_CAUSE = 9;
 
 struct DutSlot {
   bool valid = false;
@@ -125,6 +131,14 @@ class Harness {
   const std::string& message() const { return message_; }
   std::function<void(uint32_t)> onCommit;
 
+  // Committed store bytes, kept for the DMA writes that may meet them
+  std::function<void(uint32_t address, uint8_t value)> onStoreByte;
+  void trackStores() { trackStores_ = true; }
+  bool storedWithin(uint32_t byteAddress, uint64_t window) const {
+    auto found = storeCycles_.find(byteAddress);
+    return found != storeCycles_.end() && cycle_ <= found->second + window;
+  }
+
   void fail(const std::string& message) {
     if (failed_) return;
     failed_ = true;
@@ -141,6 +155,10 @@ class Harness {
     if (failed_) return;
     if (halted_) {
       fail("bundle " + hex(dut.bundlePc) + " committed while the core reports halted");
+      return;
+    }
+    if (ebreakHalt_) {
+      fail("bundle " + hex(dut.bundlePc) + " committed after the EBREAK at " + hex(model_.pc()) + " without a halt");
       return;
     }
     if (!active_ && breakpointMissed()) return;
@@ -165,6 +183,7 @@ class Harness {
       pending_ = model_.step();
       next_ = 0;
       active_ = true;
+      firstGroupSeen_ = false;
       // Table regions split in every run, so only the splits that CFG_MODE adds count
       if (pending_.split && !pending_.modeFromTable) ++splits_;
       ++bundles_;
@@ -224,6 +243,11 @@ class Harness {
         return;
       }
       finishBundle(where, dut);
+      return;
+    }
+    // An EBREAK halt in the second group of a split bundle ends the bundle with that group's record
+    if (expected.debugHalt && expected.split && !firstGroupSeen_) {
+      firstGroupSeen_ = true;
       return;
     }
     if (next_ == expected.slots.size() && !expected.trap) {
@@ -303,6 +327,13 @@ class Harness {
   }
   void plantItcm(uint32_t address) { plantedCode_[address & ~(config_.bundleBytes() - 1)] = false; }
   void plantDtcm(uint32_t address) { plantedData_[address & ~3u] = 0; }
+
+  // A fetch-flag parity upset of the bundle in D, which its withhold must record with the flag's cause
+  void plantFlag(uint32_t bundlePc) {
+    flagPlanted_ = true;
+    flagPc_ = bundlePc & ~(config_.bundleBytes() - 1);
+  }
+  bool flagPending() const { return flagPlanted_; }
   unsigned plantedCodeRun() const {
     unsigned count = 0;
     for (const auto& [bundlePc, run] : plantedCode_) count += run;
@@ -319,6 +350,7 @@ class Harness {
     active_ = false;
     afterWithhold_ = false;
     halted_ = false;
+    ebreakHalt_ = false;
     stepping_ = false;
     haltValid_ = false;
     mismatches_ = 0;
@@ -463,6 +495,10 @@ class Harness {
     syndrome.cause = cause;
     syndrome.pair = cause == 1 && failingPairs_ ? __builtin_ctz(failingPairs_) : 0;
     syndrome.bundlePc = active_ ? pending_.bundlePc : model_.pc() & ~(config_.bundleBytes() - 1);
+    if (flagPlanted_ && cause == WITHHOLD_ECC && syndrome.bundlePc == flagPc_) {
+      syndrome.cause = FETCH_FLAG_CAUSE;
+      flagPlanted_ = false;
+    }
     if (!firstSyndrome_.valid) firstSyndrome_ = syndrome;
     lastSyndrome_ = syndrome;
     uint32_t limits = model_.configReg(0xc00);
@@ -485,6 +521,12 @@ class Harness {
     }
     if (seen.store) {
       lastStoreCycle_ = cycle_;
+      for (unsigned byte = 0; trackStores_ && byte < 4; ++byte) {
+        if (!((seen.strobe >> byte) & 1u)) continue;
+        uint32_t byteAddress = (seen.address & ~3u) + byte;
+        storeCycles_[byteAddress] = cycle_;
+        if (onStoreByte) onStoreByte(byteAddress, static_cast<uint8_t>(seen.storeData >> (8 * byte)));
+      }
       unsigned size = __builtin_popcount(seen.strobe);
       uint32_t address = (seen.address & ~3u) | (seen.strobe ? __builtin_ctz(seen.strobe) : 0);
       cor::traceStore(trace_, pc, address, size, seen.storeData);
@@ -569,6 +611,7 @@ class Harness {
   // A halt lands between bundles, and a step runs exactly one
   void haltEntry() {
     if (active_) fail("halt between the groups of bundle " + hex(pending_.bundlePc));
+    ebreakHalt_ = false;
     if (stepping_ && stepBundles_ != 1) {
       fail("single step ran " + std::to_string(stepBundles_) + " bundles before halting at " + hex(model_.pc()));
     }
@@ -716,6 +759,7 @@ class Harness {
     bool accessFault = pending_.trap && (pending_.cause == cor::CAUSE_INSTR_ACCESS || pending_.cause == cor::CAUSE_LOAD_ACCESS);
     if (accessFault && uncorrectable_.count(pending_.tval & ~3u)) uncorrectable_[pending_.tval & ~3u] = true;
     ++stepBundles_;
+    ebreakHalt_ = pending_.debugHalt;
     if (pending_.nextPcUnknown) {
       model_.adoptNextPc(pending_, dut.nextPc);
     } else if (dut.nextPc != pending_.nextPc) {
@@ -761,6 +805,10 @@ class Harness {
   std::map<uint32_t, bool> plantedCode_;
   std::map<uint32_t, bool> uncorrectable_;
   std::map<uint32_t, unsigned> plantedData_;
+  bool flagPlanted_ = false;
+  uint32_t flagPc_ = 0;
+  bool trackStores_ = false;
+  std::map<uint32_t, uint64_t> storeCycles_;
   uint64_t splitIssues_ = 0;
   std::vector<uint32_t> dutGprs_;
   DutCommit record_;
@@ -770,6 +818,8 @@ class Harness {
   bool dtcmReplayFirst_ = false;
   uint64_t irqEntries_ = 0;
   bool halted_ = false;
+  bool ebreakHalt_ = false;
+  bool firstGroupSeen_ = false;
   bool stepping_ = false;
   unsigned stepBundles_ = 0;
   uint32_t haltPc_ = 0;
@@ -1349,6 +1399,10 @@ extern "C" void cor_tb_commit(int bundlePc, svBit trap, int cause, int epc, int 
   }
 }
 
+extern "C" void cor_tb_flag_upset(int bundlePc) {
+  if (harness) harness->plantFlag(static_cast<uint32_t>(bundlePc));
+}
+
 extern "C" void cor_tb_sys(svBit irqTaken, int irqSource, svBit halted, int priv) {
   if (harness) harness->sysEvents(irqTaken, static_cast<unsigned>(irqSource), halted, priv != 0);
 }
@@ -1391,6 +1445,8 @@ int main(int argc, char** argv) {
   bool dmaMailbox = plusarg(argc, argv, "dma_mailbox", "0") != "0";
   bool dmaShared = plusarg(argc, argv, "dma_data", "0") != "0";
   std::string dmaRace = plusarg(argc, argv, "dma_race", "");
+  uint16_t dmaRaceLanes = static_cast<uint16_t>(
+      std::strtoul(plusarg(argc, argv, "dma_race_lanes", std::to_string(tb::RACE_LANES)).c_str(), nullptr, 0));
   std::string flopFlipText = plusarg(argc, argv, "flop_flip", "");
   unsigned icacheParity =
       static_cast<unsigned>(std::strtoul(plusarg(argc, argv, "icache_parity", "0").c_str(), nullptr, 0));
@@ -1481,6 +1537,7 @@ int main(int argc, char** argv) {
     checker.debugBreakpoint(slot, address, enable);
   };
   debugHooks.stepStarted = [&checker]() { checker.debugStep(); };
+  debugHooks.control = [&checker](uint32_t control) { checker.model().setEbreakEntry((control & 0x10u) != 0); };
   cor::DebugDriver debugDriver(debugHooks);
   std::string debugPath = plusarg(argc, argv, "dbg_file", "");
   std::map<std::string, uint32_t> symbols;
@@ -1515,6 +1572,46 @@ int main(int argc, char** argv) {
   bool resetsLive = false;
   std::set<uint32_t> flippedWords;
   std::map<uint32_t, std::set<uint8_t>> uncertainBytes;
+
+  // DMA bytes of the current cycle by word, and the words where a DMA write met a core store to
+  // the same bytes, with the values that the other orders leave
+  bool byteRace = false;
+  std::map<uint32_t, std::vector<std::pair<uint32_t, uint8_t>>> raceBytes;
+  std::map<uint32_t, std::set<uint32_t>> raceAlternates;
+  auto setByte = [](uint32_t word, uint32_t address, uint8_t value) {
+    unsigned shift = 8 * (address & 3);
+    return (word & ~(0xffu << shift)) | (static_cast<uint32_t>(value) << shift);
+  };
+
+  // Apply each word's DMA bytes once per cycle. The model takes them last, and a word whose bytes
+  // a core store wrote within the window also keeps the value with that store's bytes last.
+  auto raceFlush = [&]() {
+    for (const auto& [address, bytes] : raceBytes) {
+      uint32_t offset = (address - cor::DTCM_BASE) / 4;
+      std::set<uint32_t> candidates = raceAlternates[address];
+      candidates.insert(checker.model().dtcmWord(offset));
+      uint8_t raced = 0;
+      for (const auto& [byteAddress, value] : bytes) {
+        if (checker.storedWithin(byteAddress, RACE_WINDOW)) raced |= static_cast<uint8_t>(1u << (byteAddress & 3));
+        checker.model().dmaWrite(byteAddress, value);
+      }
+      std::set<uint32_t> alternates;
+      for (uint32_t candidate : candidates) {
+        uint32_t dmaLast = candidate;
+        uint32_t storeLast = candidate;
+        for (const auto& [byteAddress, value] : bytes) {
+          dmaLast = setByte(dmaLast, byteAddress, value);
+          if (!((raced >> (byteAddress & 3)) & 1u)) storeLast = setByte(storeLast, byteAddress, value);
+        }
+        alternates.insert(dmaLast);
+        alternates.insert(storeLast);
+      }
+      alternates.erase(checker.model().dtcmWord(offset));
+      if (alternates.empty()) raceAlternates.erase(address);
+      else raceAlternates[address] = alternates;
+    }
+    raceBytes.clear();
+  };
 
   bool debugRequest = false;
   bool debugWrite = false;
@@ -1682,6 +1779,7 @@ int main(int argc, char** argv) {
     }
     device.sample(*top, cycle);
     if (dma) dma->sample(*top, cycle);
+    raceFlush();
     top->clk_i = 1;
     top->eval();
     if (upset) {
@@ -1889,7 +1987,8 @@ int main(int argc, char** argv) {
     dma->onWriteBegin = [&]() { checker.model().dmaWriteBegin(); };
     dma->onWrite = [&](uint32_t address, uint8_t byte) {
       uncertainBytes.erase(address);
-      checker.model().dmaWrite(address, byte);
+      if (byteRace && address - cor::DTCM_BASE < config.dtcmBytes) raceBytes[address & ~3u].push_back({address, byte});
+      else checker.model().dmaWrite(address, byte);
     };
     dma->onUncertain = [&](uint32_t address, uint8_t byte) {
       std::set<uint8_t>& values = uncertainBytes[address];
@@ -1917,9 +2016,22 @@ int main(int argc, char** argv) {
         std::printf("FAIL: +dma_race names %s, which is no 16-byte aligned symbol\n", dmaRace.c_str());
         return 1;
       }
-      dma->race({found->second, tb::RACE_BYTES}, tb::RACE_LANES);
-      std::printf("harness: half of the DMA writes go to the upper halfwords of %s at %08x\n", dmaRace.c_str(),
+      dma->race({found->second, tb::RACE_BYTES}, dmaRaceLanes);
+      std::printf("harness: half of the DMA writes go to lanes %04x of %s at %08x\n", dmaRaceLanes, dmaRace.c_str(),
                   found->second);
+
+      // Where DMA writes the bytes that the program stores, either order of a meeting pair is allowed
+      byteRace = (dmaRaceLanes & ~tb::RACE_LANES) != 0;
+      if (byteRace) {
+        checker.trackStores();
+        checker.onStoreByte = [&](uint32_t address, uint8_t value) {
+          auto found = raceAlternates.find(address & ~3u);
+          if (found == raceAlternates.end()) return;
+          std::set<uint32_t> updated;
+          for (uint32_t alternate : found->second) updated.insert(setByte(alternate, address, value));
+          found->second = updated;
+        };
+      }
     }
 
     // Flip one bit in a few DTCM words of the area, which DMA reads must return corrected
@@ -2186,6 +2298,11 @@ int main(int argc, char** argv) {
   }
   if (resetsAsked) std::printf("harness: %u configuration transfers beside the program\n", cfgTraffic.transfers());
 
+  if (pass && checker.flagPending()) {
+    std::printf("harness: the bundle with the planted fetch-flag upset was never withheld\n");
+    pass = false;
+  }
+
   // Read the safety manager back and compare it with the events seen
   if (pass && safety) {
     std::vector<std::pair<uint32_t, uint64_t>> expected = {
@@ -2303,6 +2420,26 @@ int main(int argc, char** argv) {
     pass = false;
   }
   if (pass && !checker.compareGprs()) pass = false;
+
+  // A word where a DMA write met a core store holds the result of one of the orders
+  unsigned otherOrder = 0;
+  for (const auto& [address, alternates] : raceAlternates) {
+    uint32_t seen = 0;
+    bool readable = true;
+    for (unsigned byte = 0; byte < 4; ++byte) {
+      uint8_t value = 0;
+      readable = readable && tcmByte(config, address + byte, value);
+      seen |= static_cast<uint32_t>(value) << (8 * byte);
+    }
+    if (readable && alternates.count(seen)) {
+      checker.model().setDtcmWord((address - cor::DTCM_BASE) / 4, seen);
+      ++otherOrder;
+    }
+  }
+  if (byteRace) {
+    std::printf("harness: %zu words where DMA met a core store, %u of them ended in another order than the model's\n",
+                raceAlternates.size(), otherOrder);
+  }
 
   // Bytes that a reset cut from a DMA write hold their old or their new value
   for (const auto& [address, values] : uncertainBytes) {
