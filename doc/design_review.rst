@@ -54,7 +54,9 @@ named here runs in ``make test`` unless the row says otherwise.
      - Each group carries its speculative loop state. EX1 redirects restore from the branch
        group's copy and WB redirects from the committed copy.
      - ``hwloop`` (a data-dependent branch in a body of count 9, nested loops, a split loop
-       end), ``hwloop_irq`` (interrupts in the body) and ``hwloop_mpu``, every build and mode,
+       end), ``hwloop_irq`` (interrupts in the body), ``hwloop_mpu``, and ``hwloop_write`` and
+       ``hwloop_lastwrite`` (loop CSR writes and LPSETUP in the last bundle of a running body),
+       every build and mode,
        ``hwloop_mismatch`` in every mode (the loop-end bundle, and the first bundle of a nested
        body, replayed on every third pass), and the random restores of ``make
        test-unit-hwloop``

@@ -370,7 +370,8 @@ when a syndrome is recorded.
      - RO
      - First and latest syndrome: bit 31 valid, bits 27:16 field mask, bits 9:8 pair,
        bits 3:0 cause (1 mismatch, 2 correctable ECC, 3 write controls, 4 resume PC,
-       5 uncorrectable ECC, 6 bus write error, 7 self-test failure, 8 phase-table entry)
+       5 uncorrectable ECC, 6 bus write error, 7 self-test failure, 8 phase-table entry,
+       9 fetch-flag parity)
    * - ``0xC14``, ``0xC1C``
      - SAFE_FIRST_PC, SAFE_LAST_PC
      - RO
@@ -615,7 +616,9 @@ Requests that meet
      - The order is free. Both are atomic in the bank, a partial word as a read-modify-write
        that reserves its bank, so one takes effect wholly before the other. Every byte that
        both write ends holding the later write's value, and a byte that only one of them
-       writes ends holding that write's value, so neither loses a byte of the other.
+       writes ends holding that write's value, so neither loses a byte of the other. Where
+       both write the same bytes, either value may remain, but every such byte of one word
+       ends holding the value of the same write.
    * - DMA write against a core load of one word
      - The order is free. The load returns the word either wholly before or wholly after the
        DMA write.

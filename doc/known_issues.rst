@@ -17,7 +17,7 @@ Missed targets and open results
 
 * The cycle rules hold on every program that is held to them, on every build (``make
   test-top``, which fails a program whose opportunistic count differs from off mode or whose
-  mandatory count differs from off mode plus one per split bundle). The 43 programs that run
+  mandatory count differs from off mode plus one per split bundle). The 54 programs that run
   without them are listed under "Weaknesses" with their reasons, so the rules are not shown
   for interrupts, DMA traffic, resets, debug commands or forced faults.
 * An upper-slot divide now waits in every mode while the group in EX2 is held, so it no longer
@@ -140,12 +140,12 @@ Weaknesses
   loads. Device loads are tested in the device port's own testbench (``make
   test-unit-lsu_device``), which drives the store-buffer head from a model, and by the
   top-level device programs.
-* An I-cache refill is released once the bundles ahead of the miss have left D and no branch
-  is left in RR or EX1, but it does not wait for an older bundle that traps or serializes. Such
-  a bundle redirects fetch from WB after the refill has gone out, so the line is read off the
-  program's path. If split bundles then run before that line is fetched, the refill's wait can
-  absorb their cycles, and mandatory mode can take fewer cycles than the rule. Found by
-  reasoning, no test program shows it.
+* An I-cache refill waits for older groups that trap or serialize only where D raised the
+  exception or decoded the system operation. A load or store access fault or a misaligned
+  access raised in EX1, an interrupt, a halt or a replay still redirects fetch after the
+  refill has gone out, so that line is read off the program's path, and its refill wait can
+  absorb the cycles of split bundles that run before the line is fetched. ``refill_hold``
+  covers the ECALL and CSR-write cases only.
 * Holding a refill until the branches ahead have left EX1 slows code outside the ITCM in every
   mode. ``ext_calls`` on the large build took 822 cycles in off mode with refills that started
   at the miss and 880 with the release, both before the BTB held cached branches
@@ -169,10 +169,12 @@ Weaknesses
   marked faulty by a shadow-load mismatch that is fixed since, ``csrr minstret`` at bundle
   ``0x2280`` read one less than the model expects. The cause is not found, and no stuck-lane
   run reads ``minstret`` after re-pairing.
-* A fetch fault flag that fails its parity withholds the group with the ECC cause (2), so its
-  syndrome reads as a corrected ECC error although no TCM word changed. The flag reaches the
-  gate as the lanes' fetch ECC flag, and a cause of its own would need a new field carried from
-  D through EX1, EX2 and CK in every lane record.
+* The bundle PC of a fetch-flag parity error is held once, without parity, from the issue of
+  the bundle's first group until the next withhold, trap or interrupt entry. When a
+  mispredicted branch flushes that bundle before it is withheld, the PC stays, and a later
+  correctable ECC withhold at the same bundle PC, with no withhold in between, records cause 9
+  instead of 2. A flip of the held PC or its valid bit gives the same kind of wrong cause.
+  ``safety_fetch_flag`` covers one upset on a bundle that is not flushed.
 * A flagged register read whose group is flushed by an older group after the operand entered
   EX1 still has its entry rewritten and counted in ``CNT_GPR_CORR`` or ``CNT_ACC_CORR``. The
   replay reads a clean word, so no syndrome records that bundle.
@@ -188,13 +190,8 @@ Weaknesses
   once without parity. A flip there gives a wrong ``BID``, ``RID`` or response, a B response
   early or late, an early or late ``RLAST``, or a burst that never completes, but never a TCM
   write. The same holds for a flip of the last flag of a beat that fails its parity check.
-* The harness still clears the assertion errors of the first reset cycles
-  (``context->gotError(false)`` in ``dv/tb/tb_main.cc``) although the assertions no longer fire
-  there, so an assertion that did fire in those cycles would go uncounted.
 * A flip of bit 41 of a phase-table entry ended in a flow failure in the partial full
   campaign, although each entry carries parity. The cause is not found.
-* The MPU checks a fetch at the address of the first slot that issues, so a region boundary
-  inside a bundle is not checked for the later slots of that bundle.
 * The MPU data check sits in EX1 between the address add and the bank request, one of the long
   paths of the design, and has not been timed.
 * Synthesis joins registers that are equal from reset on. It merged the F2 fault flag of fetch
@@ -205,7 +202,7 @@ Weaknesses
   of another iteration (an assertion on phase entry 1 fired after a write to entry 0). The phase
   table's assertions avoid that form, but assertions elsewhere that use it may check the wrong
   signal.
-* 43 programs run without the cycle rules (their ``.args`` sidecars say ``no-cycle-rule`` and
+* 54 programs run without the cycle rules (their ``.args`` sidecars say ``no-cycle-rule`` and
   give the reason), because something outside the program meets each mode at a different
   bundle or costs a mode cycles that the rule does not count:
 
@@ -215,18 +212,20 @@ Weaknesses
   ``irq_basic``, ``irq_nest``, ``irq_divide``,              interrupts arrive at fixed cycles
   ``irq_mismatch``, ``irq_device``, ``hwloop_irq``
   ``dbg_run``, ``dbg_break``, ``dbg_loop``,                 the debug driver polls the status
-  ``dbg_mismatch``, ``reset_dbg_halt``                      over APB, or the halt lands at a
-                                                            fixed cycle
+  ``dbg_mismatch``, ``dbg_ebreak``, ``dbg_user_csr``,       over APB, or the halt lands at a
+  ``dbg_split_withhold``, ``reset_dbg_halt``                fixed cycle
   ``dma_mailbox``, ``dma_shared``, ``dma_store_race``,      DMA takes TCM ports at fixed cycles
+  ``dma_byte_race``,
   ``rand_BUILD_9``, ``randdma_BUILD_1``,
   ``reset_bus_apb``, ``reset_bus_dma``,
   ``reset_bus_narrow``, ``reset_dbg_device``
   ``reset_bus_device``, ``reset_bus_refill``,               a reset meets each mode at another
   ``reset_bus_store``                                       access, and a cut access costs a trap
-  ``reset_core_*``, ``safety_machine_check``                every run after a core reset takes
-                                                            the reset value of ``CFG_MODE``
+  ``reset_core_*``, ``safety_machine_check``,               every run after a core reset takes
+  ``safety_acc_uncorr``                                     the reset value of ``CFG_MODE``
   ``hwloop_mismatch``, ``device_shadow``,                   forced upsets or a stuck lane replay
-  ``safety_repair_count``                                   in the checked modes only
+  ``safety_repair_count``, ``repair_minstret``,             in the checked modes only
+  ``repair_minstret_main``
   ``selftest_*``                                            each self-test takes issue cycles
   ========================================================= =====================================
 
@@ -234,8 +233,14 @@ Weaknesses
   run on the paired 8-slot build, the core-reset programs not on the paired 2-slot build either,
   and ``dma_shared``, whose DMA rewrites words that the program loads, runs on the large and
   small builds only. In ``dma_store_race`` and the ``randdma_*`` programs DMA and the core write
-  the same words at the same time but never the same bytes (DMA the upper halfword, the core the
-  lower one), so the free order of a DMA write and a core store to one byte is not run.
+  the same words at the same time but never the same bytes. ``dma_byte_race`` writes the same
+  bytes from both sides, and the testbench accepts either order for a DMA write whose response
+  comes within 64 cycles after a store to the same byte has committed. It does not see when the
+  store drained, so it also accepts the store's value for a store that drained before the DMA
+  write within that window, and a store that stayed in the buffer longer than 64 cycles would
+  fail the run although its order is allowed. The program loads none of these words, so a core
+  load that meets a DMA write to the same bytes is run only in ``dma_shared``, with full-word
+  DMA writes.
 * The first request of the AXI master after a reset is the program's next device access or
   refill, a few cycles after the pin rises, because only the core makes requests on that port.
   The master's own testbench (``make test-unit-axi_master``) makes one in the first cycle.
@@ -254,13 +259,6 @@ Weaknesses
 Hardware loops and debug
 ------------------------
 
-* An LPSETUP or a write to a loop CSR in the last bundle of a running loop body counts the
-  bundle down with the registers from before the write, where the reference model applies the
-  write first. The specification tells you to avoid both, and no test runs them.
-* The CSR port refuses every access in user mode, so a CSR register command while the core is
-  halted in user mode answers with the error bit.
-* EBREAK entry is covered by the debug unit's testbench only (``make test-unit-debug``). No
-  top-level program enables it, and the reference model does not follow it.
 * An upset in the fetch copy of a loop count is tested in the core-level testbench (``make
   test-unit-irqcore``) only. Halts and interrupts that meet a withheld group run at the top level
   in ``dbg_mismatch`` and ``irq_mismatch``, where the testbench flips one result of a marked
@@ -285,6 +283,3 @@ question for the specification, and the model changes with its answer.
   bundle leaves the loop without counting.
 * Resuming from a breakpoint commits the bundle at the breakpoint before the breakpoint can
   halt again.
-* A breakpoint at the bundle of a withheld group does not halt before the replay, because a
-  halt follows the interrupt's boundary rule and the replay commits first. The testbench takes
-  this reading (``dbg_mismatch``).

@@ -1174,7 +1174,8 @@ from a second copy of the flag. D checks the flag against it. A bundle whose fla
 check decodes as fetched, and every lane of its groups carries a correctable fetch error, so
 the gate withholds the group and the bundle is fetched again. One flip of the flag in F2, in
 the skid entries of fetch or D, or in D's bundle register therefore costs a replay and never
-raises a false instruction access fault.
+raises a false instruction access fault. The withhold records a syndrome with cause 9 (see
+"Syndromes") rather than the correctable-ECC cause, and no ITCM word is corrected for it.
 
 I-cache
 ~~~~~~~
@@ -1647,7 +1648,10 @@ Event                           Cause                      Pair, mask and PC
 Withheld group                  the gate's withhold cause: the lowest mismatching pair and its field
                                 1 mismatch, 2 correctable  mask (pair 0 and mask 0 when no pair
                                 ECC, 3 write controls,     mismatched), and the group's bundle PC
-                                4 resume PC
+                                4 resume PC, or 9 when a
+                                correctable fetch error
+                                comes from fetch flags
+                                that failed their parity
 Machine check                   5 uncorrectable ECC        pair 0, mask 0, the group's bundle PC
 Self-test failure               7 self-test failure        pair 0, mask 0, and in the PC field the
                                                            failing test (see "Patterns" under
@@ -1656,6 +1660,12 @@ Bus write error                 6 bus write error          pair 0, mask 0, and i
                                                            byte address of the device store
 Phase-table copy error          8 phase-table entry        pair 0, mask 0, PC 0
 =============================== ========================== ===========================================
+
+The lanes carry one flag for a correctable fetch error, whether it comes from an ITCM word or
+from the fetch flags. The core therefore keeps the bundle PC of the last bundle whose flags
+failed their parity, from the cycle its first group leaves D until the next withhold, trap or
+interrupt entry, and a withhold with the correctable-ECC cause at that bundle PC records
+cause 9.
 
 A phase-table copy error in the cycle of a withhold, a machine check, a self-test failure or
 a recorded bus write error leaves no syndrome, and a self-test failure in the cycle of a withhold or a machine check is
@@ -2333,6 +2343,16 @@ DTCM holds both. Each write is given to the reference model at its write respons
 final DTCM comparison finds any byte that one of them lost. ``dma_store_race`` runs this with a
 directed loop of halfword and byte stores and loads.
 
+``+dma_race_lanes=MASK`` replaces the upper-halfword lanes of those bursts with the lanes of
+``MASK`` (``0xFFFF`` for every lane), so that DMA and the core write the same bytes. The
+testbench then records the cycle in which each store byte commits. A DMA write whose response
+comes within 64 cycles after a store to one of its bytes has committed may have met that store
+in the buffer, so for that word the testbench keeps, besides the model's value (the DMA write
+last), the value with the store's bytes last, and it carries every later write into both. At the
+end of the run each such word must hold one of its values, so a word whose bytes come partly
+from each order, or a byte that neither wrote, fails. Programs must not load these words.
+``dma_byte_race`` runs this with word, halfword and byte stores to pseudo-random words.
+
 Safety registers and fault outputs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2440,6 +2460,11 @@ Plusarg                     Effect
                             asks for its bank, so the load reads the next row of the bank once.
 ``+dtcm_replay_first=1``    Fails a load access fault on a planted uncorrectable DTCM word that
                             does not follow a withhold of its group.
+``+flag_upset=1``           Inverts the flag parity of the bundle whose slot 0 holds
+                            ``0x7EC0_2FB7`` (``lui x31, 0x7ec02``) on its way from fetch to D,
+                            until its first group issues with it, once per run. The testbench
+                            then expects that bundle's withhold to record cause 9, and fails a
+                            run in which it is never withheld.
 =========================== ===================================================================
 
 The programs that use them read the safety and self-test registers through the local window
@@ -2449,6 +2474,8 @@ show. ``safety_machine_check`` reads ``x7`` after the double upset, expects the 
 and is then reset by the testbench, after which it finds the counters and syndromes empty.
 ``safety_icache_parity`` flips the parity flop of the first word of a cached line after the line
 has run once, and expects one count in CNT_ICACHE_PARITY, no replay and no syndrome.
+``safety_fetch_flag`` runs its marked bundle with the flag parity inverted, and expects one
+replay, no ITCM correction and a cause-9 syndrome at that bundle.
 ``safety_repair_count`` holds result bit 0 of lane 6 at 1 until pair 2 is marked, and expects
 ``SAFE_FAULTY`` to read ``0x4`` and CNT_FAULTY_PAIRS 1. The replay of a withheld group commits before any halt, so the testbench does not expect
 a breakpoint to halt before it.
@@ -2622,8 +2649,12 @@ program rewrites with device stores runs in its new form after a FENCE.I.
 
 The programs ``ext_calls`` (a loop that calls out of the ITCM and is called back, an entry in
 the middle of an outside bundle, and a loop over two cache lines outside the ITCM),
-``ext_fence_i`` and ``ext_refill_error`` run with ``+icache=1``. They take the device RAM as
-the cacheable region until the interface guide states the I-cache's address map.
+``ext_fence_i``, ``ext_refill_error`` and ``refill_hold`` run with ``+icache=1``. They take the
+device RAM as the cacheable region until the interface guide states the I-cache's address map.
+In ``refill_hold`` the last bundle of an outside cache line holds an ECALL or a CSR write, and
+the next line is not cached. The ECALL's handler runs split bundles before it returns to that
+line, so a refill that went out ahead of the redirect would hide their cycles from the cycle
+rule.
 
 Random programs with DMA
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -117,7 +117,7 @@ module tb_safety;
       {ev.itcm_corr, ev.itcm_uncorr, ev.dtcm_corr, ev.dtcm_uncorr} = 4'($urandom);
       {ev.icache_parity, ev.pair_faulty, ev.selftest_fail, ev.phase_parity} = 4'($urandom);
       ev.syndrome.valid = $urandom_range(0, 1);
-      ev.syndrome.cause = syn_cause_e'($urandom_range(1, 8));
+      ev.syndrome.cause = syn_cause_e'($urandom_range(1, 9));
       ev.syndrome.pair = 2'($urandom);
       ev.syndrome.mask = field_mask_t'($urandom);
       ev.syndrome.pc = $urandom & ~32'h3;

@@ -132,7 +132,7 @@ unless the row says otherwise.
 | directed and random programs against the reference model, three modes each | large 122 of 122, small 107 of 107, paired 2-slot 105 of 105, paired 8-slot 114 of 114, dedicated 2-slot 104 of 104 pass; no known failure is listed | `make test-top` |
 | programs free of DSP operations against `qemu-riscv32`, commit by commit | 123 of 123 match | `make tests-iss-compare` |
 | opportunistic mode cycles equal to off mode | on every program that finishes | `make test-top` |
-| mandatory mode cycles equal to off mode plus one per split bundle | on every program held to the rule; 43 programs whose interrupts, DMA, resets, debug commands or forced faults meet each mode at a different bundle run without it, each with its reason (`doc/known_issues.rst`) | `make test-top` |
+| mandatory mode cycles equal to off mode plus one per split bundle | on every program held to the rule; 54 programs whose interrupts, DMA, resets, debug commands or forced faults meet each mode at a different bundle run without it, each with its reason (`doc/known_issues.rst`) | `make test-top` |
 | stuck result bit on every lane of the large build, re-paired | 26 of 26 runs finish with the model's state | `make test-faults` |
 | stuck result bit on a lane of the small build | 2 of 2 runs reach the fatal fault with the pair marked | `make test-faults` |
 | smoke injection campaign, large build, mandatory mode | 140 injections: 113 masked, 27 corrected, no data or flow failure, worst replay 8 cycles | `make fi-smoke` |
