@@ -955,7 +955,8 @@ as one halt request, so each is taken exactly where an interrupt would be:
 * Between the two groups of a split bundle, the halt waits until the second group has
   committed. A step counts the whole bundle.
 * A group that the commit gate withholds is replayed before any halt. A halt request or the
-  halt of a step is then taken at the bundle boundary after the replayed bundle. A breakpoint
+  halt of a step is then taken at the bundle boundary after the replayed bundle, so a step
+  whose halt meets a withheld group also runs that group's bundle. A breakpoint
   on the bundle of a withheld group does not halt there, because the replay commits that bundle
   and the resume PC has passed the breakpoint by the time the halt could be taken.
 * Once a device load's request has been issued, the halt waits until the load's bundle has

@@ -184,6 +184,7 @@ class Harness {
       next_ = 0;
       active_ = true;
       firstGroupSeen_ = false;
+      pendingReplayed_ = replayed;
       // Table regions split in every run, so only the splits that CFG_MODE adds count
       if (pending_.split && !pending_.modeFromTable) ++splits_;
       ++bundles_;
@@ -758,7 +759,8 @@ class Harness {
     if (plantedCode_.count(pending_.bundlePc)) plantedCode_[pending_.bundlePc] = true;
     bool accessFault = pending_.trap && (pending_.cause == cor::CAUSE_INSTR_ACCESS || pending_.cause == cor::CAUSE_LOAD_ACCESS);
     if (accessFault && uncorrectable_.count(pending_.tval & ~3u)) uncorrectable_[pending_.tval & ~3u] = true;
-    ++stepBundles_;
+    // The replay of a withheld group commits before the halt of a step, so it adds no step
+    if (!(stepping_ && stepBundles_ >= 1 && pendingReplayed_)) ++stepBundles_;
     ebreakHalt_ = pending_.debugHalt;
     if (pending_.nextPcUnknown) {
       model_.adoptNextPc(pending_, dut.nextPc);
@@ -820,6 +822,7 @@ class Harness {
   bool halted_ = false;
   bool ebreakHalt_ = false;
   bool firstGroupSeen_ = false;
+  bool pendingReplayed_ = false;
   bool stepping_ = false;
   unsigned stepBundles_ = 0;
   uint32_t haltPc_ = 0;

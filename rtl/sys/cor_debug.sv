@@ -259,7 +259,6 @@ module cor_debug
   `COR_ASSERT(no_take_while_halted, !(halt_take_i && state_q.halted))
   `COR_ASSERT(no_commit_while_halted, state_q.halted && !block_i |-> !commit_i)
   `COR_ASSERT(done_needs_command, cmd_done_i |-> state_q.busy)
-  `COR_ASSERT(step_counts_one_bundle, state_q.stepped |-> !bundle_done_i)
   `COR_ASSERT_KNOWN(outputs_known, {halt_req_o, halted_o, pc_we_o, cmd_valid_o, pslverr_o})
 
 endmodule
