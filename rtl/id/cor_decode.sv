@@ -250,7 +250,6 @@ module cor_decode
 
   // Collect bundle and group properties
   logic [MAX_SLOTS-1:0] slot_system;
-  logic [MAX_SLOTS-1:0] slot_branch;
   logic [MAX_SLOTS-1:0] slot_store;
   logic [MAX_SLOTS-1:0] slot_late;
   logic [MAX_SLOTS-1:0] slot_reads_late;
@@ -260,7 +259,6 @@ module cor_decode
 
   for (genvar s = 0; s < MAX_SLOTS; s++) begin : gen_props
     assign slot_system[s] = slot_live[s] && slot_dec[s].fu == FU_SYS;
-    assign slot_branch[s] = slot_dec[s].fu == FU_BRANCH;
     assign slot_store[s] = slot_live[s] && slot_dec[s].op inside {OP_SB, OP_SH, OP_SW};
     assign slot_late[s] = slot_live[s] && slot_dec[s].rd_we
                           && slot_dec[s].op inside {OP_LB, OP_LH, OP_LW, OP_LBU, OP_LHU,
@@ -364,12 +362,9 @@ module cor_decode
 
   assign de_ready_o = ready_q;
 
-  // Tell fetch when D holds no bundle after this cycle, counting a bundle with a branch until
-  // it reaches RR, where fetch sees the branch itself
-  logic bundle_branch;
-
-  assign bundle_branch = |(slot_live & slot_branch);
-  assign drained_o = !skid_valid_q && (!d_valid_q || (bundle_done && !bundle_branch));
+  // Tell fetch when D holds no bundle. The last bundle ahead of a miss counts until it has
+  // reached RR, where fetch sees its branches and the groups that trap or serialize.
+  assign drained_o = !skid_valid_q && !d_valid_q;
 
   // Request one ITCM correction per bundle
   logic  [MAX_SLOTS-1:0] fix_slots;
