@@ -145,9 +145,10 @@ Weaknesses
   access raised in EX1, an interrupt, a halt or a replay still redirects fetch after the
   refill has gone out, so that line is read off the program's path, and its refill wait can
   absorb the cycles of split bundles that run before the line is fetched. ``refill_hold``
-  covers the ECALL and CSR-write cases only.
+  covers an illegal word, an ECALL and a CSR write only.
 * Holding a refill until the branches ahead have left EX1 slows code outside the ITCM in every
-  mode. ``ext_calls`` on the large build took 822 cycles in off mode with refills that started
+  mode, and so does the cycle that a refill waits after the last bundle ahead of it has left
+  D, until that bundle's groups are in RR. ``ext_calls`` on the large build took 822 cycles in off mode with refills that started
   at the miss and 880 with the release, both before the BTB held cached branches
   (``make tb-modes BUILD=large ELFS=build/tests/8/ext_calls.elf``, seed 1).
 * The bank request of a load, its grant and the bank word are shared by both lanes of a pair.

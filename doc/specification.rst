@@ -1212,9 +1212,10 @@ on every kept refill the way is marked as the most recently used of its set.
 On a miss the bundle is held back, the bundle fetched behind it is dropped, and fetch waits at
 the missed PC. The refill goes to an invalid way (way 0 first), or else to the least recently
 used way. It is released only when every bundle ahead of the missed one has left D, no branch
-is left in RR or EX1, and no group that traps or serializes is left between RR and WB. Such a
-group is one with a system operation or with an exception raised by D, and it is recognized as
-it enters RR. It redirects fetch from WB, and the redirect drops the miss, so the refill never
+is left in RR or EX1, and no group that traps or serializes is left between RR and WB. D
+counts as left from the cycle after its last bundle issued, when that bundle's groups are in
+RR. A group that traps or serializes is one with a system operation or with an exception
+raised by D, and it is recognized as it enters RR. It redirects fetch from WB, and the redirect drops the miss, so the refill never
 reads a line off the program's path on its account. If an older branch flushes such a group
 instead, the refill waits until the pipeline and the store buffer are empty. The missed bundle
 is then the next one that D would take, and no older group can still send fetch elsewhere,
@@ -2652,10 +2653,13 @@ The programs ``ext_calls`` (a loop that calls out of the ITCM and is called back
 the middle of an outside bundle, and a loop over two cache lines outside the ITCM),
 ``ext_fence_i``, ``ext_refill_error`` and ``refill_hold`` run with ``+icache=1``. They take the
 device RAM as the cacheable region until the interface guide states the I-cache's address map.
-In ``refill_hold`` the last bundle of an outside cache line holds an ECALL or a CSR write, and
-the next line is not cached. The ECALL's handler runs split bundles before it returns to that
-line, so a refill that went out ahead of the redirect would hide their cycles from the cycle
-rule.
+In ``refill_hold`` the last bundle of an outside cache line holds an illegal word, an ECALL
+or a CSR write, and the next line is not cached. After the two traps the handler returns
+behind the call, so the next line is off the program's path, and split bundles run before the
+program calls into another uncached line. A refill of the off-path line that went out ahead of
+the redirect would make that call's refill wait for it, which hides the split cycles from the
+cycle rule. The refills are slow (``+bus_delay=100``), so that the wait outlasts the split
+bundles.
 
 Random programs with DMA
 ~~~~~~~~~~~~~~~~~~~~~~~~
