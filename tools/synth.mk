@@ -3,6 +3,9 @@
 GATESYN_THREADS ?= 4
 SYNTH_DIR := $(BUILD_DIR)/synth
 
+# SYNTH_STAGES=1 keeps the inner stages of the run in stages/, which eqcheck reads
+SYNTH_STAGES ?=
+
 .PHONY: synth selftest-netlist
 
 synth: synth-large
@@ -15,6 +18,7 @@ synth-%:
 	@echo "synth: gatesyn on the $* build, $(GATESYN_THREADS) threads, log in $(SYNTH_DIR)/$*/synth.log"
 	@start=$$(date +%s); \
 	nice -n 10 $(GATESYN) tools/synth.tcl $* $(SYNTH_DIR)/$* $(GATESYN_THREADS) \
+	  $(if $(SYNTH_STAGES),$(SYNTH_DIR)/$*/stages) \
 	  > $(SYNTH_DIR)/$*/synth.log 2>&1 \
 	  || { tail -20 $(SYNTH_DIR)/$*/synth.log; echo "synth: $* FAILED"; exit 1; }; \
 	echo "run time $$(( $$(date +%s) - start )) s" >> $(SYNTH_DIR)/$*/summary.txt

@@ -1,10 +1,10 @@
 # Synthesis and timing of one build at the ASAP7 slow corner
 
-if {[llength $argv] != 3} {
-  puts stderr "usage: gatesyn tools/synth.tcl BUILD OUT_DIR THREADS"
+if {[llength $argv] < 3 || [llength $argv] > 4} {
+  puts stderr "usage: gatesyn tools/synth.tcl BUILD OUT_DIR THREADS \[STAGES_DIR\]"
   exit 2
 }
-lassign $argv build out_dir threads
+lassign $argv build out_dir threads stages_dir
 
 if {[info exists env(PLATFORM_DIR)]} {
   set platform $env(PLATFORM_DIR)
@@ -93,7 +93,13 @@ if {[llength $copies] != 2} {
 }
 set_dont_touch $copies
 
-synthesize
+# Keep the inner stages for eqcheck when asked
+if {$stages_dir ne ""} {
+  file delete -force $stages_dir
+  synthesize -stages $stages_dir
+} else {
+  synthesize
+}
 write_netlist $out_dir/cor_top.v
 
 # Reports
