@@ -17,3 +17,5 @@ elab-%:
 	  || { cat $(BUILD_DIR)/elab/$*.log; echo "elab: $* FAILED"; exit 1; }
 	@echo "elab: $* clean"
 include tools/synth.mk
+include tools/pnr.mk
+include tools/gl.mk
