@@ -36,6 +36,10 @@ help:
 	@echo "make elab        synthesis lint of every build"
 	@echo "make formal      SymbiYosys proofs of the commit, store-buffer, arbiter and AXI units"
 	@echo "make synth       synthesis and timing of the large build (synth-small for the small one)"
+	@echo "make pnr         layout of the paired 2-slot build, with its sign-off check (outside CI)"
+	@echo "make pnr-eqcheck the routed netlist of make pnr against the RTL (outside CI)"
+	@echo "make gl-reset    the large build's netlist from unknowns through reset (after make synth)"
+	@echo "make gl-test     one program on the large build's netlist (after make synth)"
 	@echo "make coverage    line, branch and cover-point coverage of make test"
 	@echo "make mutants     deliberate one-line RTL faults against their tests"
 	@echo "make model       protocol models (outside CI)"
@@ -108,6 +112,7 @@ include dv/cover/cover.mk
 include dv/tests/tests.mk
 include dv/tb/tb.mk
 include dv/tb/faults.mk
+include dv/gl/gl.mk
 include dv/fi/fi.mk
 include dv/mutants/mutants.mk
 include tools/tools.mk
