@@ -29,7 +29,7 @@ SDC_KNOWN = {"current_design", "set_units", "create_clock", "set_propagated_cloc
              "set_clock_uncertainty", "set_clock_transition", "set_input_delay", "set_output_delay",
              "set_false_path", "set_driving_cell", "set_load", "set_input_transition", "set_max_fanout",
              "set_max_transition", "set_max_capacitance", "set_timing_derate"}
-GET_PORTS = re.compile(r"\[get_ports \{?([^\]}]*)\}?\]")
+GET_PORTS = re.compile(r"\[get_ports (?:\{([^}]*)\}|([^\s\]]+))\]")
 PORT_DECLARATION = re.compile(r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s+)?([\w$]+)\s*;")
 
 
@@ -113,8 +113,8 @@ def check_ports(sdc_path, netlist_path, problems):
             fail(problems, f"{sdc_path.name}:{number}: unparsed command: {command[:80]}")
             continue
         named = set()
-        for group in GET_PORTS.findall(command):
-            named.update(group.replace("{", " ").replace("}", " ").split())
+        for braced, bare in GET_PORTS.findall(command):
+            named.update((braced or bare).split())
         if match["command"] in ("set_input_delay", "set_output_delay"):
             direction = "input" if match["command"] == "set_input_delay" else "output"
             sides = [side for side in ("min", "max") if f"-{side}" in command.split()] or ["min", "max"]
