@@ -37,7 +37,8 @@ Missed targets and open results
   -553,554 ps total, with failing endpoints in the lanes (-427 ps), the load-store unit
   (-361 ps), decode (-244 ps), the CSRs (-221 ps), the core pipeline (-181 ps), fetch
   (-142 ps), the register file (-41 ps) and the safety manager (-8 ps). ``doc/timing.rst``
-  lists the paths and the changes. ``make pnr`` does not exist yet.
+  lists the paths and the changes. The large build is not laid out. The paired 2-slot build,
+  which is, meets the clock at both corners after routing (``make pnr``, ``doc/layout.rst``).
 * The I-cache's F1 side misses the clock in the latest ``make synth`` of the large build. Ten
   parity read registers beside the data macros (``side_rdata_q``) miss by up to 24 ps, on a path
   from the self-test control through the fetch fire into their enable. The F2 path meets it with
@@ -134,6 +135,10 @@ These events are not counted, or not counted where the register name says:
 Weaknesses
 ----------
 
+* ``s_axi_rlast_o`` is unknown in a four-state run of the netlist from reset until the first
+  read burst, because it comes from the unreset head of the AXI slave's read-response queue
+  (``make gl-reset``). AXI reads it only with ``s_axi_rvalid_o``, which is known and low, but an
+  interconnect or checker that flags unknown values on idle channels will flag it.
 * A device that never answers holds the oldest group in EX2 for good, and with it every
   interrupt and halt. The master has no time-out.
 * The load-store unit testbench (``make test-unit-lsu``) makes device stores but no device

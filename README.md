@@ -95,6 +95,8 @@ What is missing or misses its target is listed in `doc/known_issues.rst`.
 - `doc/design_review.rst`: review findings and their covering tests.
 - `doc/known_issues.rst`: what is missing, failing or open.
 - `doc/timing.rst`: synthesis constraints and timing results.
+- `doc/layout.rst`: layout of the paired 2-slot build, equivalence of its routed netlist, and
+  the gate-level runs.
 - `doc/ci.rst`: how CI runs and what each stage costs.
 - `sw/include/cor_regs.h`: the registers that software sees.
 
@@ -113,6 +115,14 @@ What is missing or misses its target is listed in `doc/known_issues.rst`.
 | `make selftest-coverage` | stuck-at coverage of the self-test patterns on the synthesized checker and gate (outside CI, needs kyupy in `build/venv`) |
 | `make model` | the two protocol models (outside CI, needs the rumur package) |
 | `make synth`, `make synth-small` | synthesis and timing of a build at 400 MHz at the ASAP7 slow corner, with the worst paths by unit |
+| `make pnr` | layout of the paired 2-slot build on ASAP7 by the stock OpenROAD flow, with its sign-off check (outside CI) |
+| `make pnr-eqcheck` | the routed netlist of `make pnr` against the RTL (outside CI) |
+| `make gl-reset`, `make gl-test` | the netlist of `make synth` from unknown values through reset, and one program on it (outside CI) |
+
+The layout is of the paired 2-slot build, which has every unit of the large build at two
+slots and 212,758 cells, because the large build's 400,000 cells would take hours to lay out on
+a shared machine and it misses its clock in synthesis already. `doc/layout.rst` gives the
+reasons and the settings.
 
 The top-level test needs Debian's `gcc-riscv64-unknown-elf` and `qemu-user`. Spike is not
 served here, so programs free of DSP operations and machine CSRs are compared against
@@ -147,6 +157,9 @@ unless the row says otherwise.
 | checker self-test beside 13 programs in three modes, a test every 40 cycles | 39 of 39 runs pass with the model's results; 0.6 to 6.7 cycles per test | `make selftest-top` |
 | checker self-test stuck-at coverage of the checker and gate netlist | 64.0 % (plus or minus 3.0 %) against the target of 95 % (measured on an earlier release, not run again on this one) | `make selftest-coverage` |
 | synthesis of the large build at 400 MHz, ASAP7 slow corner | 408,476 cells, 224,131 um2, worst setup slack -427 ps, total negative slack -553,554 ps (missed; -333 ps after two attempts at each path on the release before, see `doc/timing.rst`) | `make synth` |
+| layout of the paired 2-slot build at 400 MHz, ASAP7, slow and fast corners | every net routed, no router DRC violation, worst setup slack +171.2 ps (slow) and +996.4 ps (fast), worst hold slack +60.3 ps (slow) and +15.3 ps (fast), 73,873 um2 of cells in a 140,911 um2 core | `make pnr` |
+| large build's netlist from unknown values through reset | every control output known from the first cycle after reset | `make gl-reset` |
+| `mul_div` on the large build's netlist, mandatory mode | passes with the model's registers and DTCM; `alu_rv32i`, `load_store`, `dsp_mulq`, `mac_chain` and `branches` pass too | `make gl-test` |
 | protocol models | no error: 6,664 and 9,784,289 states (not run again on this release) | `make model` |
 | deliberate RTL faults (mutants) | 54 rows: 50 killed, m12 and m38 proved equivalent, m09 and m18 waived; m62 to m65 replace four rows whose lines are gone | `make mutants` |
 | CI run time, clean clone, empty HOME, cold compiler cache, 8 cores | 1,049 s in all, of them 311 s for the mutants (1,983 CPU seconds), and 6,538 CPU seconds in all, which is about 55 minutes on 2 cores | `.ci/run` |
