@@ -87,6 +87,7 @@ def sdc_commands(path):
 
 
 def check_ports(sdc_path, netlist_path, problems):
+    # Read the port bits of the routed netlist
     ports = {}
     with netlist_path.open() as netlist:
         for line in netlist:
@@ -105,6 +106,7 @@ def check_ports(sdc_path, netlist_path, problems):
         fail(problems, f"{netlist_path.name}: no port declarations")
         return 0, set()
 
+    # Collect the ports of each delay command, and the clock and false-path starts
     delays = {("input", "min"): set(), ("input", "max"): set(), ("output", "min"): set(), ("output", "max"): set()}
     untimed = set()
     for number, command in sdc_commands(sdc_path):
@@ -123,6 +125,7 @@ def check_ports(sdc_path, netlist_path, problems):
         elif match["command"] == "create_clock" or (match["command"] == "set_false_path" and "-from" in command):
             untimed.update(named)
 
+    # Name every port without both delays
     missing = []
     for port, direction in sorted(ports.items()):
         if port in untimed:
@@ -144,6 +147,7 @@ def main():
     args = parser.parse_args()
     problems = []
 
+    # Find every report first
     paths = {
         "signoff": args.reports / "6_signoff.rpt",
         "drc": args.reports / "5_route_drc.rpt",
@@ -163,7 +167,7 @@ def main():
     print("pnr: checking the port delays")
     port_count, untimed = check_ports(paths["sdc"], paths["netlist"], problems)
 
-    # Figures
+    # Print the figures and judge them
     print(f"{'corner':8} {'check':6} {'worst slack ps':>15} {'total negative ps':>18}")
     for (corner, check), (wns, tns) in sorted(figures["timing"].items()):
         print(f"{CORNERS.get(corner, corner):8} {check:6} {wns:15.1f} {tns:18.1f}")

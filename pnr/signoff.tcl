@@ -3,7 +3,7 @@
 set signoff_report $::env(REPORTS_DIR)/6_signoff.rpt
 set channel [open $signoff_report w]
 
-# Setup and hold at each corner
+# Report setup and hold at each corner
 foreach corner $::env(CORNERS) {
   foreach {check side} {setup max hold min} {
     puts $channel [format "timing %s %s worst_slack %.1f total_negative_slack %.1f" $corner $check \
@@ -13,7 +13,7 @@ foreach corner $::env(CORNERS) {
 puts $channel [format "violations setup %d hold %d" \
   [sta::endpoint_violation_count max] [sta::endpoint_violation_count min]]
 
-# Signal nets with two or more pins and no wire
+# Count the signal nets with two or more pins and no wire
 set routed 0
 set unrouted 0
 foreach net [[ord::get_db_block] getNets] {
@@ -28,7 +28,7 @@ foreach net [[ord::get_db_block] getNets] {
 }
 puts $channel "nets routed $routed unrouted $unrouted"
 
-# Instances and area
+# Report the instances and the area
 set block [ord::get_db_block]
 puts $channel [format "instances %d" [llength [$block getInsts]]]
 puts $channel [format "core_area %.0f die_area %.0f" \
@@ -36,6 +36,6 @@ puts $channel [format "core_area %.0f die_area %.0f" \
   [expr {[ord::dbu_to_microns 1] ** 2 * [[$block getDieArea] area]}]]
 close $channel
 
-# Constraints as the sign-off run holds them, for the port check
+# Write the constraints as the sign-off run holds them, for the port check
 write_sdc $::env(REPORTS_DIR)/6_signoff.sdc
 puts "signoff: figures in $signoff_report"
