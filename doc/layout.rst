@@ -3,9 +3,9 @@ Layout and gate-level checks
 
 The core is laid out on ASAP7 by the stock OpenROAD-flow-scripts flow, from the netlist that
 synthesis writes. The layout is of the paired 2-slot build (``rtl/cor_p2_syn.f``), not of the
-large build. The large build synthesizes to about 400,000 cells and misses its clock in
-synthesis (``doc/timing.rst``), so a layout of it would take hours on the shared machines and
-would only confirm that miss. The paired 2-slot build has every unit of the large build,
+large build. The large build synthesizes to about 440,000 cells, twice as many, and misses its
+clock in synthesis (``doc/timing.rst``), so a layout of it would take over an hour on the shared
+machines and would only confirm that miss. The paired 2-slot build has every unit of the large build,
 with the same pipeline, checker, commit gate, self-test and bus interfaces, at two slots,
 16 KiB TCMs and eight phase-table entries. Its netlist has 212,758 cells. Laying out the large
 build unit by unit was not chosen, because the units have no port constraints of their own and

@@ -120,9 +120,9 @@ What is missing or misses its target is listed in `doc/known_issues.rst`.
 | `make gl-reset`, `make gl-test` | the netlist of `make synth` from unknown values through reset, and one program on it (outside CI) |
 
 The layout is of the paired 2-slot build, which has every unit of the large build at two
-slots and 212,758 cells, because the large build's 400,000 cells would take hours to lay out on
-a shared machine and it misses its clock in synthesis already. `doc/layout.rst` gives the
-reasons and the settings.
+slots and 212,758 cells. The large build has twice as many cells, would take over an hour to
+lay out on a shared machine, and misses its clock in synthesis already. `doc/layout.rst` gives
+the reasons and the settings.
 
 The top-level test needs Debian's `gcc-riscv64-unknown-elf` and `qemu-user`. Spike is not
 served here, so programs free of DSP operations and machine CSRs are compared against
