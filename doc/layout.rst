@@ -51,7 +51,7 @@ corners                  ``WC`` (slow: SS, 0.63 V, 100 C) and ``BC`` (fast: FF, 
 macros                   ten ``fakeram7_2048x39`` (two ITCM columns, eight DTCM banks), two
                          ``fakeram7_256x256`` (I-cache data) and one ``fakeram7_128x64``
                          (I-cache tags), placed by the flow with a halo of 2 um
-core utilization         50 % of the standard-cell area
+core utilization         50 % of the cell area of the netlist, macros included
 placement density        0.60
 hooks                    ``pnr/time_resets.tcl`` before clock tree synthesis,
                          ``pnr/signoff.tcl`` after the final report
