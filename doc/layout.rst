@@ -107,13 +107,15 @@ port delays                    1,078 ports with both, clock and three resets unt
 core and die area              140,911 um2 and 142,516 um2
 cell area                      73,873 um2, of it 39,817 um2 of macros (52 % of the core)
 clock tree                     latency 426 to 453 ps, skew 27 ps at the slow corner
-hold buffers                   15,795 (10,158 after the clock tree, 5,637 after global routing)
+hold buffers                   15,740 in the routed netlist (10,158 put in after the clock
+                               tree, 5,637 after global routing)
 run time                       2,048 s with three threads on a shared machine
 ============================== ===================================================================
 
-Most hold buffers sit on the input paths. An input's minimum delay of 50 ps is counted from the
-ideal clock at the port, while the registers that capture it see a clock tree latency of about
-440 ps, so the router pads each such path by some 400 ps. The cells, wires and timing of each
+About a third of the hold buffers (5,612) sit in chains that start at an input port. An
+input's minimum delay of 50 ps is counted from the ideal clock at the port, while the registers
+that capture it see a clock tree latency of about 440 ps, so the router pads each such path by
+some 400 ps. The rest sit on paths between registers and macros. The cells, wires and timing of each
 step are in the flow's reports (``3_detailed_place.rpt`` to ``6_finish.rpt``).
 
 Equivalence
