@@ -29,7 +29,13 @@ HEADER = """\
 # line is gone: m04 (device stores drain through the store buffer), m34 (the
 # window write queue is triplicated), m44 (the DMA beats carry parity) and m48
 # (window loads wait for older window stores); m62 to m65 replace them in the
-# same units.
+# same units. Removed because the line is gone: m01 and m33 (configuration
+# writes are decoded from a register), m06, m15 and m32 (the register files
+# pick their rows from an armed bit), m35, m42 and m49 (CSR and MPU writes come
+# from registered commit events), m45 (the phase table holds three copies of
+# each entry), m51 (the self-test runs one sequence per pair) and m64 (the AXI
+# slave votes its burst state); m66 to m76 replace them in the same units.
+# Rows from m77 on are drawn from the files that those changes rewrote.
 """
 
 SEED = 20261220
@@ -468,6 +474,16 @@ def shuffle(items, seed, label):
     return [line for line in result.stdout.splitlines() if line]
 
 
+def locate(lines, row):
+    """Line number of the row's old text at its line, or at the nearest line that holds it. Spaces
+    inside the line do not count, because the formatter realigns them."""
+    wanted = int(row["line"])
+    wanted_text = " ".join(row["old"].split())
+    matches = [index for index, text in enumerate(lines, 1)
+               if " ".join(strip_comment(text).split()) == wanted_text]
+    return min(matches, key=lambda index: abs(index - wanted)) if matches else None
+
+
 def read_table():
     rows = []
     if TABLE.exists():
@@ -499,6 +515,8 @@ def main():
     parser.add_argument("--list", action="store_true", help="print the candidate pool only")
     parser.add_argument("--unit", action="append",
                         help="draw only from these units, for units that join the table later")
+    parser.add_argument("--file", action="append",
+                        help="draw only from these RTL files, for files that a change rewrote")
     args = parser.parse_args()
 
     existing = read_table()
@@ -512,6 +530,8 @@ def main():
     for rel in rtl_files():
         unit = owners.get(rel, "top")
         if args.unit and unit not in args.unit:
+            continue
+        if args.file and rel not in args.file:
             continue
         for number, text, lhs, function in candidate_lines(rel):
             kind = classify(text, lhs)
@@ -529,7 +549,12 @@ def main():
         return
 
     # Draw each kind with shuf, taking the units in turn
-    taken = {(row["file"], row["line"]) for row in existing}
+    # Lines that a row already holds, where they are now
+    taken = set()
+    for row in existing:
+        path = ROOT / row["file"]
+        number = locate(path.read_text().splitlines(), row) if path.exists() else None
+        taken.add((row["file"], str(number or row["line"])))
     next_id = max([int(row["id"][1:]) for row in existing] + [0]) + 1
     units = shuffle(sorted({entry.split("\t")[2] for kind in pool for entry in pool[kind]}), args.seed, "units")
     rows = list(existing)

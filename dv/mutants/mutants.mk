@@ -14,7 +14,7 @@ MUTANTS_BUILD_TIMEOUT ?= 3600
 MUTANTS_RUN_TIMEOUT ?= 1200
 
 # Units whose rows run, each added once its own tests pass
-MUTANTS_UNITS ?= axi_master axi_slave commit debug decoder fetch hwloop icache irq lane lrw lsu lsu_device mpu phase regfile safety secded selftest sys top
+MUTANTS_UNITS ?= axi_master axi_slave commit debug decoder div fetch hwloop icache irq lane lrw lsu lsu_device mpu phase regfile safety secded selftest sys top
 
 .PHONY: mutants mutants-baseline
 

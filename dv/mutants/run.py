@@ -118,11 +118,7 @@ def prepare(row, folder):
 
 
 def locate(lines, row):
-    """Line number of the row's old text at its line, or at the nearest line that holds it."""
-    wanted = int(row["line"])
-    matches = [index for index, text in enumerate(lines, 1)
-               if draw.strip_comment(text).strip() == row["old"]]
-    return min(matches, key=lambda index: abs(index - wanted)) if matches else None
+    return draw.locate(lines, row)
 
 
 def copy_rtl(folder):
