@@ -65,6 +65,9 @@ The store buffer needs at least 8 entries, so its proof runs at that size. The b
 proof uses the specification's age limit of 16 steps. For the AXI slave, the invariants list the
 IDs owed a B response from the slave's B queue, its beats with a TCM and its queued beats, and
 tie the open read burst and the shadow of each TCM port to the R queue and the beats in flight.
+They also hold the three copies of each of the slave's triplicated registers equal, and the voted
+ID, response and last fields of each queued entry equal to their two spare copies. Without
+these, induction starts from states whose copies disagree, which no run from reset reaches.
 
 Reachability
 ------------

@@ -323,33 +323,45 @@ module cor_axi_slave_fv
   end
 
   // Hold the unit's queues and burst state to their invariants, so that induction closes. The
-  // invariants are written for the queues of two entries that this harness builds.
+  // invariants are written for the queues of two entries that this harness builds. Every
+  // triplicated register, and the voted fields of every queued entry, hold three equal copies.
+  `define FV_HOLD_OK(hold) (hold.copies_q[0] == hold.copies_q[1] && hold.copies_q[0] == hold.copies_q[2])
+  `define FV_POINTERS_OK(queue) (`FV_HOLD_OK(queue.u_pointers) && queue.count <= 2 \
+      && queue.tail == queue.head + queue.count[0])
+  `define FV_SPARES_OK(queue, index, top) (queue.gen_vote.spare_q[0][index] == (top) \
+      && queue.gen_vote.spare_q[1][index] == (top))
+  `define FV_VOTED_OK(queue, TOP) ((queue.count == 0 || `FV_SPARES_OK(queue, queue.head, `TOP(queue.head))) \
+      && (queue.count != 2 || `FV_SPARES_OK(queue, !queue.head, `TOP(!queue.head))))
+  `define FV_B_TOP(index) dut.u_b.entries_q[index]
+  `define FV_TAG_TOP(index) dut.u_wtag.entries_q[index]
+  `define FV_WQ_TOP(index) {dut.u_wq.entries_q[index].id, dut.u_wq.entries_q[index].last}
+  `define FV_R_TOP(index) {dut.u_r.entries_q[index].id, dut.u_r.entries_q[index].resp, dut.u_r.entries_q[index].last}
+
   always_comb begin
     if (rst_ni) begin
-      b_queue_ok :
-      assert (dut.u_b.count_q <= 2 && dut.u_b.tail_q == dut.u_b.head_q + dut.u_b.count_q[0]);
-      r_queue_ok :
-      assert (dut.u_r.count_q <= 2 && dut.u_r.tail_q == dut.u_r.head_q + dut.u_r.count_q[0]);
-      tag_queue_ok :
-      assert (dut.u_wtag.count_q <= 2
-                             && dut.u_wtag.tail_q == dut.u_wtag.head_q + dut.u_wtag.count_q[0]);
-      beat_queue_ok :
-      assert (dut.u_wq.u_pointers.copies_q[0] == dut.u_wq.u_pointers.copies_q[1]
-                              && dut.u_wq.u_pointers.copies_q[0] == dut.u_wq.u_pointers.copies_q[2]
-                              && dut.u_wq.count <= 2
-                              && dut.u_wq.tail == dut.u_wq.head + dut.u_wq.count[0]);
-      open_ok :
-      assert (dut.u_aw_open.copies_q[0] == dut.u_aw_open.copies_q[1]
-                        && dut.u_aw_open.copies_q[0] == dut.u_aw_open.copies_q[2]
-                        && dut.u_ar_open.copies_q[0] == dut.u_ar_open.copies_q[1]
-                        && dut.u_ar_open.copies_q[0] == dut.u_ar_open.copies_q[2]);
-      parity_ok : assert (dut.aw_par_q == ^dut.aw_q && dut.ar_par_q == ^dut.ar_q);
+      b_queue_ok : assert (`FV_POINTERS_OK(dut.u_b) && `FV_VOTED_OK(dut.u_b, FV_B_TOP));
+      r_queue_ok : assert (`FV_POINTERS_OK(dut.u_r) && `FV_VOTED_OK(dut.u_r, FV_R_TOP));
+      tag_queue_ok : assert (`FV_POINTERS_OK(dut.u_wtag) && `FV_VOTED_OK(dut.u_wtag, FV_TAG_TOP));
+      beat_queue_ok : assert (`FV_POINTERS_OK(dut.u_wq) && `FV_VOTED_OK(dut.u_wq, FV_WQ_TOP));
+      held_ok :
+      assert (`FV_HOLD_OK(dut.u_aw) && `FV_HOLD_OK(dut.u_aw_open) && `FV_HOLD_OK(dut.u_ar_open)
+              && `FV_HOLD_OK(dut.u_w_state) && `FV_HOLD_OK(dut.u_r_state)
+              && `FV_HOLD_OK(dut.u_resp_acc) && `FV_HOLD_OK(dut.u_flush));
       w_burst_ok :
       assert (w_open_q == dut.aw_open_q && (!w_open_q || (w_id_q == dut.aw_q.id
                            && w_left_q == dut.aw_q.len - dut.aw_q.count
                            && dut.aw_q.len[7:LEN_W] == '0 && dut.aw_q.count <= dut.aw_q.len)));
     end
   end
+
+  `undef FV_R_TOP
+  `undef FV_WQ_TOP
+  `undef FV_TAG_TOP
+  `undef FV_B_TOP
+  `undef FV_VOTED_OK
+  `undef FV_SPARES_OK
+  `undef FV_POINTERS_OK
+  `undef FV_HOLD_OK
 
   // Tie the read shadow to the R queue and the open read burst
   logic [        1:0] r_fifo_count;
@@ -360,11 +372,11 @@ module cor_axi_slave_fv
   logic [QUEUE_W-1:0] r_in_fifo;
   logic [        1:0] r_trailing;
 
-  assign r_fifo_count = dut.u_r.count_q;
-  assign r_e0_last    = dut.u_r.entries_q[dut.u_r.head_q].last;
-  assign r_e1_last    = dut.u_r.entries_q[!dut.u_r.head_q].last;
-  assign r_e0_id      = dut.u_r.entries_q[dut.u_r.head_q].id;
-  assign r_e1_id      = dut.u_r.entries_q[!dut.u_r.head_q].id;
+  assign r_fifo_count = dut.u_r.count;
+  assign r_e0_last    = dut.u_r.entries_q[dut.u_r.head].last;
+  assign r_e1_last    = dut.u_r.entries_q[!dut.u_r.head].last;
+  assign r_e0_id      = dut.u_r.entries_q[dut.u_r.head].id;
+  assign r_e1_id      = dut.u_r.entries_q[!dut.u_r.head].id;
 
   // Count the beats queued behind the last RLAST, which belong to the open burst
   always_comb begin
@@ -448,7 +460,7 @@ module cor_axi_slave_fv
       flush_ok :
       assert (!dut.flush_q || (port_count_q == '0 && !dut.aw_open_q && !dut.ar_open_q
                          && dut.u_wq.count == '0 && dut.w_inflight == '0 && dut.r_inflight_q == '0
-                         && dut.u_b.count_q == '0 && dut.u_r.count_q == '0 && b_owed_q == '0
+                         && dut.u_b.count == '0 && dut.u_r.count == '0 && b_owed_q == '0
                          && r_owed_q == '0));
       lost_ok :
       assert ((!dut.r_lost_q || dut.r_inflight_q != '0) && (!dut.w_lost_q || dut.w_inflight != '0));
@@ -469,21 +481,21 @@ module cor_axi_slave_fv
     w_trailing = 1'b0;
     w_trailing_id_ok = 1'b1;
     for (int unsigned k = 0; k < B_DEPTH; k++) begin
-      if (k < 32'(dut.u_b.count_q)) begin
-        w_pend_ids[w_pend_count] = dut.u_b.entries_q[(dut.u_b.head_q+k)%B_DEPTH].id;
+      if (k < 32'(dut.u_b.count)) begin
+        w_pend_ids[w_pend_count] = dut.u_b.entries_q[(dut.u_b.head+k)%B_DEPTH].id;
         w_pend_count = w_pend_count + 1'b1;
       end
     end
     for (int unsigned k = 0; k < INFLIGHT; k++) begin
-      if (k < 32'(dut.u_wtag.count_q)) begin
-        if (dut.u_wtag.entries_q[(dut.u_wtag.head_q+k)%INFLIGHT].last) begin
-          w_pend_ids[w_pend_count] = dut.u_wtag.entries_q[(dut.u_wtag.head_q+k)%INFLIGHT].id;
+      if (k < 32'(dut.u_wtag.count)) begin
+        if (dut.u_wtag.entries_q[(dut.u_wtag.head+k)%INFLIGHT].last) begin
+          w_pend_ids[w_pend_count] = dut.u_wtag.entries_q[(dut.u_wtag.head+k)%INFLIGHT].id;
           w_pend_count = w_pend_count + 1'b1;
           w_trailing = 1'b0;
           w_trailing_id_ok = 1'b1;
         end else begin
           w_trailing = 1'b1;
-          if (dut.u_wtag.entries_q[(dut.u_wtag.head_q+k)%INFLIGHT].id != w_id_q) begin
+          if (dut.u_wtag.entries_q[(dut.u_wtag.head+k)%INFLIGHT].id != w_id_q) begin
             w_trailing_id_ok = 1'b0;
           end
         end
