@@ -43,7 +43,7 @@ help:
 
 # Everything CI runs: the checks side by side, the coverage that the tests left, then the mutants
 ci:
-	@echo "ci: lint, test, elab and formal, $(JOBS) jobs at a time"
+	@echo "ci: lint, test, elab, formal and the assertion twins in the simulator, $(JOBS) jobs at a time"
 	@$(MAKE) --no-print-directory coverage-clean
 	@$(MAKE) --no-print-directory -j$(JOBS) --output-sync=target ci-checks
 	@echo "ci: coverage of the tests"
@@ -51,7 +51,7 @@ ci:
 	@echo "ci: mutants, builds scheduled by memory"
 	@$(MAKE) --no-print-directory mutants
 
-ci-checks: lint test elab formal
+ci-checks: lint test elab formal sva-units
 
 # Lint, one target per build and tool
 lint: lint-verilator lint-slang

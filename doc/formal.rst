@@ -14,7 +14,7 @@ example ``make formal-store_buffer-proof``). Each run leaves its log in ``build/
 and its SymbiYosys folder, with any counterexample trace, in ``build/formal/<proof>/``. The
 target fails unless every proof passes, so a failed, undecided or timed-out proof, a missing
 tool or a parse error fails it. Each proof stops after 900 seconds of wall-clock time.
-``make ci`` runs ``make formal`` beside lint, test and elab.
+``make ci`` runs ``make formal`` and ``make sva-units`` beside lint, test and elab.
 
 Writing a property
 ------------------
@@ -281,12 +281,11 @@ Simulation of the twins
 
 The twins of the commit gate and the rollback controller run in the ``commit`` unit testbench,
 those of the store buffer and the bank arbiter in the ``lsu`` testbench, and those of the AXI
-ports in the ``axi_slave`` and ``axi_master`` testbenches. All four pass with assertions on in
-Verilator (``make test-unit-<name>``), and the top-level programs of the large build pass with
-them (``make tb-test-large``). In the simulator, ``make sva-unit-commit``,
-``make sva-unit-lsu`` and ``make sva-unit-axi_master`` pass. ``make sva-unit-axi_slave`` fails:
-every phase of its testbench up to the upsets in the DMA path runs without an assertion
-failure, and then the simulator stops because the design does not settle. The same happens
-without the twins. The top-level harness does not build in the simulator at present
+ports in the ``axi_slave`` and ``axi_master`` testbenches. Each testbench runs with assertions on
+in Verilator (``make test-unit-<name>``, part of ``make test``) and in the simulator
+(``make sva-unit-<name>``, and ``make sva-units`` for all four, see ``tools/README.rst``). CI runs
+both. All four pass in both simulators, including every phase of the ``axi_slave`` testbench up
+to and past its upsets in the DMA path. The top-level programs of every build also run with the
+twins on in Verilator (``make tb-test``). The top-level harness does not build in the simulator
 (``make tb-sva-build``), because the fault-injection support of its C++ harness needs
-Verilator's symbol table, so the twins have not run there.
+Verilator's symbol table, so the twins have not run there at the top level.
