@@ -22,7 +22,7 @@ OUT = ROOT / "build" / "mutants"
 LOGS = OUT / "logs"
 RECORD = ROOT / "dv" / "mutants" / "results.tsv"
 TESTS_BUILD = "build/tests"
-LINKS = ("dv", "tools", "Makefile")
+LINKS = ("dv", "tools", "formal", "Makefile")
 
 # Build the copies without coverage counters, which only make test reads
 NO_COVERAGE = ["COVER_VFLAGS=", "COVER_SOURCES="]

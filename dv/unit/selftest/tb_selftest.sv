@@ -763,4 +763,16 @@ module tb_selftest
     $finish;
   end
 
+  // Stop at the first error. A build whose self-test never runs would otherwise wait out every
+  // bounded step, which takes many times the length of a passing run.
+  initial begin
+    forever begin
+      #1000;
+      if (errors.sum() != 0) begin
+        $display("TEST FAILED: %0d errors, stopped at the first", errors.sum());
+        $finish;
+      end
+    end
+  end
+
 endmodule
