@@ -80,14 +80,17 @@ and each changed statement keeps its old form for every other value, as in these
 A case label that a row changes becomes a conditional expression in the same way. Each row's
 new text is compiled as it stands, so a change that the compiler rejects shows up as an error
 at its line of the shared copy. The shared copy must pass its test unchanged (``+mutant=0``)
-before any row is run on it.
+before any row is run on it. If it fails, every row of that test is reported as not run,
+because a test that fails without a fault kills nothing.
 
 A row is built alone, as before, when the runner cannot express its change as a run-time
 choice, when the shared build reports an error at the row's line, and for every row of a test
-whose shared build fails for another reason or whose unchanged run fails. A row whose change is
-in a function that sets a parameter (``m31``) is one of these, because a run-time choice is not
-a constant. A row built alone that fails to build is reported as not run. Rows with a proof script (``m12``, ``m38``) run their proof as
-before. ``--alone`` builds every row on its own.
+whose shared build fails for another reason. A row whose change is in a function that sets a
+parameter (``m31``) or in a return statement (``m79``) is one of these. A row built alone that
+fails to build is reported as not run. Note that a row built alone has no unchanged run of its
+own, so its test must pass in ``make test`` (or ``make mutants-baseline``) for its kill to
+count. Rows with a proof script (``m12``, ``m38``, ``m72``) run their proof as before.
+``--alone`` builds every row on its own.
 
 A top-level row builds the plain harness of its build, without the public flops of the
 injection harness, and compiles its evaluation code at ``-O0`` (``--top-opt``), because each row

@@ -415,7 +415,7 @@ def run_one(row, args):
 def run_shared(rows, args):
     """Build the rows of one test into one copy, each change chosen at run time by +mutant, and
     run the test once for each row. A row that the copy cannot hold or that stops it from
-    building is built alone, and so is every row if the unchanged run on the copy fails."""
+    building is built alone. If the unchanged run on the copy fails, no row is run."""
     name = "shared-" + rows[0]["test"].split(":")[1]
     folder = OUT / name
     start = time.monotonic()
@@ -454,8 +454,15 @@ def run_shared(rows, args):
         cpu += run_cpu
         if outcome_of(code, (folder / "baseline.log").read_text(errors="replace"))[0] != "survived":
             problem = "unchanged run failed"
-            log("%s %s, building its rows alone" % (name, problem))
+            log("%s %s, so none of its rows can be judged" % (name, problem))
             break
+
+    # A test that fails without a fault kills nothing, so its rows are reported as not run
+    if problem == "unchanged run failed":
+        seconds = time.monotonic() - start
+        keep_logs(name, folder, args)
+        return [dict(row, result="not-run", detail="test fails on the unchanged copy",
+                     seconds="%.0f" % (seconds / len(rows)), cpu="%.0f" % (cpu / len(rows))) for row in rows]
     if problem:
         held = []
 
