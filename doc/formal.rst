@@ -270,11 +270,12 @@ narrows a size. What the constraints leave out is not covered by the proofs.
 Run time
 --------
 
-``make formal`` took 173 CPU seconds, with one proof at a time. The proofs took 95 of them
-(commit-paired4 47 s, commit-dedicated2 31 s, store_buffer-proof 10 s, axi_slave-proof 5 s,
-bank_arb-proof and axi_master-proof 1 s each), the cover runs 69 (commit 60 s, store_buffer
-5 s, axi_slave 3 s, the others 1 s or less), and the rest went to starting each run. CI allows
-the target 300 CPU seconds.
+``make formal`` took 152 CPU seconds, with one proof at a time, on the shared 8-core machine
+under a load average of about 25. The proofs took 90 of them (commit-paired4 38 s,
+commit-dedicated2 27 s, axi_slave-proof 15 s, store_buffer-proof 8 s, bank_arb-proof and
+axi_master-proof 1 s each), the cover runs 53 (commit 44 s, store_buffer and axi_slave 4 s each,
+the others 1 s or less), and the rest went to starting each run. CI allows the target 300 CPU
+seconds. ``make sva-units`` took 21 CPU seconds for the four testbenches in the simulator.
 
 Simulation of the twins
 -----------------------
