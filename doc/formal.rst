@@ -14,7 +14,7 @@ example ``make formal-store_buffer-proof``). Each run leaves its log in ``build/
 and its SymbiYosys folder, with any counterexample trace, in ``build/formal/<proof>/``. The
 target fails unless every proof passes, so a failed, undecided or timed-out proof, a missing
 tool or a parse error fails it. Each proof stops after 900 seconds of wall-clock time.
-``make ci`` runs ``make formal`` beside lint, test and elab.
+``make ci`` runs ``make formal`` and ``make sva-units`` beside lint, test and elab.
 
 Writing a property
 ------------------
@@ -65,6 +65,9 @@ The store buffer needs at least 8 entries, so its proof runs at that size. The b
 proof uses the specification's age limit of 16 steps. For the AXI slave, the invariants list the
 IDs owed a B response from the slave's B queue, its beats with a TCM and its queued beats, and
 tie the open read burst and the shadow of each TCM port to the R queue and the beats in flight.
+They also hold the three copies of each of the slave's triplicated registers equal, and the voted
+ID, response and last fields of each queued entry equal to their two spare copies. Without
+these, induction starts from states whose copies disagree, which no run from reset reaches.
 
 Reachability
 ------------
@@ -267,23 +270,23 @@ narrows a size. What the constraints leave out is not covered by the proofs.
 Run time
 --------
 
-``make formal`` took 173 CPU seconds, with one proof at a time. The proofs took 95 of them
-(commit-paired4 47 s, commit-dedicated2 31 s, store_buffer-proof 10 s, axi_slave-proof 5 s,
-bank_arb-proof and axi_master-proof 1 s each), the cover runs 69 (commit 60 s, store_buffer
-5 s, axi_slave 3 s, the others 1 s or less), and the rest went to starting each run. CI allows
-the target 300 CPU seconds.
+``make formal`` took 152 CPU seconds, with one proof at a time, on the shared 8-core machine
+under a load average of about 25. The proofs took 90 of them (commit-paired4 38 s,
+commit-dedicated2 27 s, axi_slave-proof 15 s, store_buffer-proof 8 s, bank_arb-proof and
+axi_master-proof 1 s each), the cover runs 53 (commit 44 s, store_buffer and axi_slave 4 s each,
+the others 1 s or less), and the rest went to starting each run. CI allows the target 300 CPU
+seconds. ``make sva-units`` took 21 CPU seconds for the four testbenches in the simulator.
 
 Simulation of the twins
 -----------------------
 
 The twins of the commit gate and the rollback controller run in the ``commit`` unit testbench,
 those of the store buffer and the bank arbiter in the ``lsu`` testbench, and those of the AXI
-ports in the ``axi_slave`` and ``axi_master`` testbenches. All four pass with assertions on in
-Verilator (``make test-unit-<name>``), and the top-level programs of the large build pass with
-them (``make tb-test-large``). In the simulator, ``make sva-unit-commit``,
-``make sva-unit-lsu`` and ``make sva-unit-axi_master`` pass. ``make sva-unit-axi_slave`` fails:
-every phase of its testbench up to the upsets in the DMA path runs without an assertion
-failure, and then the simulator stops because the design does not settle. The same happens
-without the twins. The top-level harness does not build in the simulator at present
+ports in the ``axi_slave`` and ``axi_master`` testbenches. Each testbench runs with assertions on
+in Verilator (``make test-unit-<name>``, part of ``make test``) and in the simulator
+(``make sva-unit-<name>``, and ``make sva-units`` for all four, see ``tools/README.rst``). CI runs
+both. All four pass in both simulators, including every phase of the ``axi_slave`` testbench up
+to and past its upsets in the DMA path. The top-level programs of every build also run with the
+twins on in Verilator (``make tb-test``). The top-level harness does not build in the simulator
 (``make tb-sva-build``), because the fault-injection support of its C++ harness needs
-Verilator's symbol table, so the twins have not run there.
+Verilator's symbol table, so the twins have not run there at the top level.
