@@ -352,7 +352,8 @@ module tb_selftest_build
   end
 
   // Write the patterns of one clean round for the coverage run: the checker inputs of the test
-  // cycle, then the gate inputs of the next
+  // cycle, the gate inputs and the signature's bundle PC of the next, and the capture and folded
+  // word of the check
   int   dump_file = 0;
   logic dumping = 1'b0;
 
@@ -361,9 +362,14 @@ module tb_selftest_build
       $fwrite(dump_file, "ck %h\n", ck_rec);
     end
     if (dump_file != 0 && dumping && rst_n && test_wb) begin
-      $fwrite(dump_file, "gate %0d %h %h %h %h %h %h %h %h %h %h %h %h\n",
-              u_selftest.pattern_q.kind, arch_pc, gate_compared, gate_mismatch, gate_ck_fail,
-              irq_valid, irq_source, irq_enable, irq_hold, priv, mtvec, mepc, gate_loop);
+      $fwrite(dump_file, "gate %0d %0d %h %0d %h %h %h %h %h %h %h %h %h %h %h %h\n",
+              u_selftest.pattern_q.kind, u_selftest.pattern_q.pos, u_selftest.pattern_pc,
+              u_selftest.pc_flip, arch_pc, gate_compared, gate_mismatch, gate_ck_fail, irq_valid,
+              irq_source, irq_enable, irq_hold, priv, mtvec, mepc, gate_loop);
+    end
+    if (dump_file != 0 && dumping && rst_n && u_selftest.check_q) begin
+      $fwrite(dump_file, "check %h %h\n", u_selftest.capture_q,
+              fold(u_selftest.u_signature.relative));
     end
   end
 
