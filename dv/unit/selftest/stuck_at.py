@@ -610,27 +610,34 @@ def evaluate(kind, out, a, b, c, d):
 
 
 @numba.njit(cache=True)
-def simulate_faults(faults, kinds, outs, ins, c_locs, driver, reader_start, reader_ops, flop_of,
-                    ppi_offset, output_kind, good, work, stamp, op_stamp,
-                    cone, stack, touched, dirty, carried, voted_flop, copy_rows, words,
-                    relative, select, base, pc_flip, detected):
-    """Detection of each fault over the CK and WB frames, evaluating only the logic that the
-    fault and the registers it changed reach."""
+def simulate_faults(faults, kinds, outs, ins, c_locs, driver, reader_start, reader_ops, level,
+                    flop_of, ppi_offset, output_kind, good, work, stamp, op_stamp, head, following,
+                    touched, dirty, carried, voted_flop, copy_rows, words, relative, select, base,
+                    pc_flip, detected):
+    """Detection of each fault over the CK and WB frames. Operations are evaluated level by level
+    from the fault site and the registers it changed, and only while their values differ from
+    the fault-free run."""
     width = good.shape[2]
-    epoch = stamp.max()
+    epoch = max(stamp.max(), op_stamp.max())
     for index in range(faults.shape[0]):
         line = faults[index, 0]
         value = faults[index, 1]
         found = False
+        need_signature = False
         dirty_count = 0
         for frame in range(2):
             epoch += 1
             values = good[frame]
+            lowest = level.shape[0]
+            highest = -1
 
-            # Take the registers that the fault changed in the previous frame
-            top = 0
-            stack[top] = driver[line]
-            top += 1
+            # Schedule the fault site and the readers of the registers it changed
+            op = driver[line]
+            op_stamp[op] = epoch
+            following[op] = head[level[op]]
+            head[level[op]] = op
+            lowest = min(lowest, level[op])
+            highest = max(highest, level[op])
             for entry in range(dirty_count):
                 flop = dirty[entry]
                 row = c_locs[ppi_offset + flop]
@@ -638,64 +645,64 @@ def simulate_faults(faults, kinds, outs, ins, c_locs, driver, reader_start, read
                 stamp[row] = epoch
                 for position in range(reader_start[ppi_offset + flop],
                                       reader_start[ppi_offset + flop + 1]):
-                    stack[top] = reader_ops[position]
-                    top += 1
+                    op = reader_ops[position]
+                    if op_stamp[op] != epoch:
+                        op_stamp[op] = epoch
+                        following[op] = head[level[op]]
+                        head[level[op]] = op
+                        lowest = min(lowest, level[op])
+                        highest = max(highest, level[op])
 
-            # Collect the operations that the fault reaches, and the registers and outputs
-            size = 0
+            # Evaluate level by level, and go on only from values that differ
             reached = 0
-            while top > 0:
-                top -= 1
-                op = stack[top]
-                if op_stamp[op] == epoch:
-                    continue
-                op_stamp[op] = epoch
-                cone[size] = op
-                size += 1
-                target = outs[op]
-                for position in range(reader_start[target], reader_start[target + 1]):
-                    stack[top] = reader_ops[position]
-                    top += 1
-                if flop_of[target] >= 0 or output_kind[target] > 0:
-                    touched[reached] = target
-                    reached += 1
-            order = np.sort(cone[:size])
+            current = lowest
+            while current <= highest:
+                op = head[current]
+                head[current] = -1
+                while op >= 0:
+                    for pin in range(4):
+                        row = c_locs[ins[op, pin]]
+                        if stamp[row] != epoch:
+                            work[row, :] = values[row]
+                            stamp[row] = epoch
+                    target = outs[op]
+                    out_row = c_locs[target]
+                    evaluate(kinds[op], work[out_row], work[c_locs[ins[op, 0]]],
+                             work[c_locs[ins[op, 1]]], work[c_locs[ins[op, 2]]],
+                             work[c_locs[ins[op, 3]]])
+                    stamp[out_row] = epoch
+                    if target == line:
+                        if value:
+                            work[out_row, :] = ~np.uint64(0)
+                        else:
+                            work[out_row, :] = 0
+                    differs = False
+                    for w in range(width):
+                        if work[out_row, w] != values[out_row, w]:
+                            differs = True
+                            break
+                    if differs:
+                        for position in range(reader_start[target], reader_start[target + 1]):
+                            reader = reader_ops[position]
+                            if op_stamp[reader] != epoch:
+                                op_stamp[reader] = epoch
+                                following[reader] = head[level[reader]]
+                                head[level[reader]] = reader
+                                highest = max(highest, level[reader])
+                        if flop_of[target] >= 0 or output_kind[target] > 0:
+                            touched[reached] = target
+                            reached += 1
+                    op = following[op]
+                current += 1
 
-            # Evaluate them in order, with every other line at its fault-free value
-            for op in order:
-                for pin in range(4):
-                    row = c_locs[ins[op, pin]]
-                    if stamp[row] != epoch:
-                        work[row, :] = values[row]
-                        stamp[row] = epoch
-                out_row = c_locs[outs[op]]
-                evaluate(kinds[op], work[out_row], work[c_locs[ins[op, 0]]],
-                         work[c_locs[ins[op, 1]]], work[c_locs[ins[op, 2]]],
-                         work[c_locs[ins[op, 3]]])
-                stamp[out_row] = epoch
-                if outs[op] == line:
-                    if value:
-                        work[out_row, :] = ~np.uint64(0)
-                    else:
-                        work[out_row, :] = 0
-
-            # Compare registers and outputs
+            # Carry the changed registers, and look for a difference that the self-test reads
             dirty_count = 0
-            need_signature = False
             for entry in range(reached):
                 target = touched[entry]
-                row = c_locs[target]
-                differs = False
-                for w in range(width):
-                    if work[row, w] != values[row, w]:
-                        differs = True
-                        break
-                if not differs:
-                    continue
                 flop = flop_of[target]
                 if flop >= 0:
                     if frame == 0:
-                        carried[dirty_count, :] = work[row]
+                        carried[dirty_count, :] = work[c_locs[target]]
                         dirty[dirty_count] = flop
                         dirty_count += 1
                     elif voted_flop[flop]:
@@ -792,6 +799,17 @@ class Faults:
         self.reader_start[1:] = np.cumsum(self.reader_count)
         self.reader_ops = np.array([op for entry in readers for op in entry], dtype=np.int64)
 
+        # Levels of the operations, every reader on a higher level than its driver
+        self.levels = len(sim.level_starts)
+        self.level = np.zeros(len(ops), dtype=np.int64)
+        for number, (first, last) in enumerate(zip(sim.level_starts, sim.level_stops)):
+            self.level[first:last] = number
+        for op in range(len(ops)):
+            target = self.outs[op]
+            readers_of = self.reader_ops[self.reader_start[target]:self.reader_start[target + 1]]
+            if len(readers_of) and self.level[readers_of].min() <= self.level[op]:
+                sys.exit("coverage: operation %d is read on its own level or below" % op)
+
         # Registers and outputs by the line that they read
         s_nodes = circuit.s_nodes
         self.flop_of = np.full(size, -1, dtype=np.int64)
@@ -886,8 +904,8 @@ def simulate_share(arguments):
     work = np.zeros((model.good.shape[1], model.width), dtype=np.uint64)
     stamp = np.zeros(model.good.shape[1], dtype=np.int64)
     op_stamp = np.zeros(ops, dtype=np.int64)
-    cone = np.zeros(ops, dtype=np.int64)
-    stack = np.zeros(ops + len(table.reader_ops) + 1, dtype=np.int64)
+    head = np.full(table.levels, -1, dtype=np.int64)
+    following = np.full(ops, -1, dtype=np.int64)
     touched = np.zeros(ops, dtype=np.int64)
     dirty = np.zeros(len(model.circuit.s_nodes), dtype=np.int64)
     carried = np.zeros((len(model.circuit.s_nodes), model.width), dtype=np.uint64)
@@ -897,9 +915,9 @@ def simulate_share(arguments):
         part = slice(start, start + chunk)
         result = np.zeros(len(faults[part]), dtype=np.bool_)
         simulate_faults(faults[part], table.kinds, table.outs, table.ins, table.c_locs,
-                        table.driver, table.reader_start, table.reader_ops, table.flop_of,
-                        table.ppi_offset, table.output_kind,
-                        model.good, work, stamp, op_stamp, cone, stack, touched, dirty, carried,
+                        table.driver, table.reader_start, table.reader_ops, table.level,
+                        table.flop_of, table.ppi_offset, table.output_kind, model.good, work, stamp,
+                        op_stamp, head, following, touched, dirty, carried,
                         table.voted_flop, table.copy_rows, data["observe"]["words"],
                         data["observe"]["relative"], data["observe"]["select"], data["base"],
                         data["pc_flip"], result)
