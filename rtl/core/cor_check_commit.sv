@@ -352,6 +352,8 @@ module cor_check_commit
       .wb_i              (wb_rec_o),
       .wb_st_data_i      (wb_st_data_o),
       .wb_st_strb_i      (wb_st_strb),
+      .wb_fwd_i          (wb_fwd_o),
+      .wb_acc_fwd_i      (wb_acc_fwd_o),
       .gpr_wr_i          (gate_gpr_wr),
       .acc_wr_i          (gate_acc_wr),
       .commit_st_i       (gate_commit_st),

@@ -79,9 +79,11 @@ module cor_selftest
     output logic       dbg_ebreak_en_o,
 
     // WB records and store data of the checker
-    input wb_rec_t [NUM_LANES-1:0]      wb_i,
-    input word_t   [  NUM_MEM-1:0]      wb_st_data_i,
-    input logic    [  NUM_MEM-1:0][3:0] wb_st_strb_i,
+    input wb_rec_t  [NUM_LANES-1:0]      wb_i,
+    input word_t    [  NUM_MEM-1:0]      wb_st_data_i,
+    input logic     [  NUM_MEM-1:0][3:0] wb_st_strb_i,
+    input fwd_t     [NUM_LANES-1:0]      wb_fwd_i,
+    input acc_fwd_t [NUM_LANES-1:0]      wb_acc_fwd_i,
 
     // Gate outputs read back in the test group
     input gpr_wr_t   [   NUM_WR-1:0] gpr_wr_i,
@@ -257,10 +259,10 @@ module cor_selftest
   // Lay out the test group
   ck_rec_t [NUM_LANES-1:0] test_rec;
   logic [NUM_PAIRS-1:0] pick;
-  logic [NUM_PAIRS-1:0] trap_pairs;
   logic forced;
   logic stray;
   logic pc_flip;
+  logic loop_flip;
   logic [NUM_PAIRS-1:0] compared_flip;
   logic [NUM_PAIRS-1:0] mismatch_set;
   logic ck_fail_flip;
@@ -286,10 +288,10 @@ module cor_selftest
       .pattern_pc_o   (pattern_pc),
       .test_rec_o     (test_rec),
       .pick_o         (pick),
-      .trap_pairs_o   (trap_pairs),
       .forced_o       (forced),
       .stray_o        (stray),
       .pc_flip_o      (pc_flip),
+      .loop_flip_o    (loop_flip),
       .compared_flip_o(compared_flip),
       .mismatch_set_o (mismatch_set),
       .ck_fail_flip_o (ck_fail_flip),
@@ -351,11 +353,10 @@ module cor_selftest
       .kind_i        (pattern_q.kind),
       .pos_i         (pattern_q.pos),
       .test_rec_i    (test_rec),
-      .active_i      (healthy_q),
       .stray_i       (stray),
       .pick_i        (pick),
-      .trap_pairs_i  (trap_pairs),
       .forced_i      (forced),
+      .loop_flip_i   (loop_flip),
       .mismatch_set_i(mismatch_set),
       .priv_i        (pattern_priv),
       .expected_o    (expected_d)
@@ -371,13 +372,14 @@ module cor_selftest
   ) u_readback (
       .test_wb_i       (test_wb_q),
       .test_rec_i      (test_rec),
-      .active_i        (healthy_q),
       .compared_i      (compared_i),
       .mismatch_i      (mismatch_i),
       .ck_fail_i       (ck_fail_i),
       .wb_i            (wb_i),
       .wb_st_data_i    (wb_st_data_i),
       .wb_st_strb_i    (wb_st_strb_i),
+      .wb_fwd_i        (wb_fwd_i),
+      .wb_acc_fwd_i    (wb_acc_fwd_i),
       .gpr_wr_i        (gpr_wr_i),
       .acc_wr_i        (acc_wr_i),
       .commit_st_i     (commit_st_i),
@@ -417,6 +419,12 @@ module cor_selftest
     for (int s = 0; s < MAX_SLOTS; s++) begin
       observed.slot_valid[s] = commit_rec_i.slot[s].valid;
       observed.slot_load[s]  = commit_rec_i.slot[s].ld_en;
+    end
+    for (int w = 0; w < NUM_WR; w++) begin
+      observed.gpr_armed[w] = gpr_wr_i[w].armed;
+    end
+    for (int k = 0; k < NUM_MAC; k++) begin
+      observed.acc_armed[k] = acc_wr_i[k].armed;
     end
     observed.csr_waddr = csr_waddr_i;
     observed.loop_field = loop_setup_field_i;

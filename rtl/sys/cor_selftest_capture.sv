@@ -17,7 +17,6 @@ module cor_selftest_capture
 
     // Test group from the pattern
     input ck_rec_t [NUM_LANES-1:0] test_rec_i,
-    input logic    [NUM_PAIRS-1:0] active_i,
 
     // Checker outputs
     input logic    [NUM_PAIRS-1:0]      compared_i,
@@ -26,6 +25,8 @@ module cor_selftest_capture
     input wb_rec_t [NUM_LANES-1:0]      wb_i,
     input word_t   [  NUM_MEM-1:0]      wb_st_data_i,
     input logic    [  NUM_MEM-1:0][3:0] wb_st_strb_i,
+    input fwd_t     [NUM_LANES-1:0]      wb_fwd_i,
+    input acc_fwd_t [NUM_LANES-1:0]      wb_acc_fwd_i,
 
     // Gate outputs. Only the captured fields are read.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -79,11 +80,48 @@ module cor_selftest_capture
     end
   end
 
-  // Check the WB records and the written data against the pattern
+  // Build the bypass views that the WB records give
+  fwd_t     [NUM_LANES-1:0] want_fwd;
+  acc_fwd_t [NUM_LANES-1:0] want_acc_fwd;
+
+  always_comb begin
+    for (int l = 0; l < NUM_LANES; l++) begin
+      want_fwd[l].valid = want[l].valid;
+      want_fwd[l].role = want[l].role;
+      want_fwd[l].slot = want[l].slot;
+      want_fwd[l].checked = want[l].checked;
+      want_fwd[l].rd = want[l].rd;
+      want_fwd[l].rd_we = want[l].rd_we;
+      want_fwd[l].ready = 1'b1;
+      want_fwd[l].data = test_rec_i[l].result;
+      want_acc_fwd[l].valid = want[l].valid;
+      want_acc_fwd[l].role = want[l].role;
+      want_acc_fwd[l].slot = want[l].slot;
+      want_acc_fwd[l].checked = want[l].checked;
+      want_acc_fwd[l].acc = want[l].acc;
+      want_acc_fwd[l].acc_we = want[l].acc_we;
+      want_acc_fwd[l].data = test_rec_i[l].acc_result;
+    end
+  end
+
+  // Compare a pair that forms main and shadow or that has a checked lane
+  logic [NUM_PAIRS-1:0] want_compared;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      want_compared[p] = (test_rec_i[p].valid && test_rec_i[p+NUM_PAIRS].valid
+          && test_rec_i[p].role == ROLE_MAIN && test_rec_i[p+NUM_PAIRS].role == ROLE_SHADOW)
+          || (test_rec_i[p].valid && test_rec_i[p].checked)
+          || (test_rec_i[p+NUM_PAIRS].valid && test_rec_i[p+NUM_PAIRS].checked);
+    end
+  end
+
+  // Check the WB records, their bypass views and the written data against the pattern
   logic data_ok;
 
   always_comb begin
-    data_ok = compared_i == active_i && wb_i == want;
+    data_ok = compared_i == want_compared && wb_i == want && wb_fwd_i == want_fwd
+        && wb_acc_fwd_i == want_acc_fwd;
     for (int m = 0; m < NUM_MEM; m++) begin
       data_ok = data_ok && wb_st_data_i[m] == test_rec_i[m].st_data
           && wb_st_strb_i[m] == test_rec_i[m].st_strb;

@@ -19,11 +19,10 @@ module cor_selftest_expect
     /* verilator lint_off UNUSEDSIGNAL */
     input ck_rec_t [NUM_LANES-1:0] test_rec_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic    [NUM_PAIRS-1:0] active_i,
     input logic                    stray_i,
     input logic    [NUM_PAIRS-1:0] pick_i,
-    input logic    [NUM_PAIRS-1:0] trap_pairs_i,
     input logic                    forced_i,
+    input logic                    loop_flip_i,
     input logic    [NUM_PAIRS-1:0] mismatch_set_i,
     input priv_e                   priv_i,
 
@@ -64,52 +63,53 @@ module cor_selftest_expect
   logic ecc_err_bit;
   logic ecc_fatal_bit;
   logic data_bit;
-  logic [NUM_PAIRS-1:0] pair_fatal;
-  logic [NUM_PAIRS-1:0] pair_exc;
-  logic [NUM_PAIRS:0] stop_scan;
-  int unsigned stop;
+  logic [NUM_LANES-1:0] lane_main;
+  logic [NUM_LANES-1:0] lane_exc;
+  logic [NUM_LANES-1:0] lane_fatal;
+  logic [NUM_LANES-1:0] lane_ecc;
+  logic [NUM_LANES-1:0] lane_commit;
+  logic [SLOT_W:0] stop;
   logic stop_fatal;
   logic stop_retry;
-  logic [NUM_LANES-1:0] lane_commit;
 
   assign flip_class = kind_i == CLASS_FLIP || forced_i;
   assign ecc_err_bit = ECC_ERR_BITS[pos_i];
   assign ecc_fatal_bit = ECC_FATAL_BITS[pos_i];
   assign data_bit = DATA_BITS[pos_i];
 
-  // Find the first slot that stops the group: an exception, MRET in user mode or a fatal ECC flag
+  // Classify the lanes: a main lane commits, a main lane with an exception or MRET in user mode
+  // stops the group, and so does any busy lane with an uncorrectable operand
   always_comb begin
-    for (int p = 0; p < NUM_PAIRS; p++) begin
-      pair_exc[p] = active_i[p] && (trap_pairs_i[p]
-          || (priv_i == PRIV_U && test_rec_i[p].op == OP_MRET));
-      pair_fatal[p] = flip_class && !forced_i && ecc_fatal_bit && pick_i[p];
-      stop_scan[p] = pair_exc[p] || pair_fatal[p];
-    end
-    stop_scan[NUM_PAIRS] = 1'b1;
-    stop = NUM_PAIRS;
-    for (int p = NUM_PAIRS; p >= 0; p--) begin
-      if (stop_scan[p]) begin
-        stop = p;
-      end
+    for (int l = 0; l < NUM_LANES; l++) begin
+      lane_main[l] = test_rec_i[l].valid && test_rec_i[l].role == ROLE_MAIN && l < NUM_WR;
+      lane_exc[l] = lane_main[l]
+          && (test_rec_i[l].exc_valid || (priv_i == PRIV_U && test_rec_i[l].op == OP_MRET));
+      lane_fatal[l] = test_rec_i[l].valid && test_rec_i[l].role != ROLE_IDLE
+          && test_rec_i[l].ecc_fatal;
+      lane_ecc[l] = test_rec_i[l].valid && test_rec_i[l].role != ROLE_IDLE
+          && (test_rec_i[l].ecc_err || test_rec_i[l].ecc_fatal);
     end
   end
 
-  // A device load that waits for the slots before it resumes there instead of trapping
+  // Find the first slot that stops the group, and whether it traps, checks or retries there
   always_comb begin
+    stop = (SLOT_W + 1)'(MAX_SLOTS);
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if ((lane_exc[l] || lane_fatal[l]) && {1'b0, test_rec_i[l].slot} < stop) begin
+        stop = {1'b0, test_rec_i[l].slot};
+      end
+    end
     stop_fatal = 1'b0;
     stop_retry = 1'b0;
-    for (int p = 0; p < NUM_PAIRS; p++) begin
-      if (stop == p) begin
-        stop_fatal = pair_fatal[p];
-        stop_retry = trap_pairs_i[p] && test_rec_i[p].exc_cause == EXC_DEVICE_RETRY;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if ({1'b0, test_rec_i[l].slot} == stop) begin
+        stop_fatal = stop_fatal || lane_fatal[l];
+        stop_retry = stop_retry || (lane_exc[l] && test_rec_i[l].exc_valid
+            && test_rec_i[l].exc_cause == EXC_DEVICE_RETRY);
       end
     end
-  end
-
-  always_comb begin
-    lane_commit = '0;
-    for (int l = 0; l < NUM_PAIRS; l++) begin
-      lane_commit[l] = l < stop && active_i[l];
+    for (int l = 0; l < NUM_LANES; l++) begin
+      lane_commit[l] = lane_main[l] && {1'b0, test_rec_i[l].slot} < stop;
     end
   end
 
@@ -117,8 +117,8 @@ module cor_selftest_expect
     capture_t commit_view;
     commit_view = '0;
     commit_view.commit = 1'b1;
-    commit_view.trap = stop < NUM_PAIRS && (stop_fatal || !stop_retry);
-    commit_view.fatal = stop < NUM_PAIRS && stop_fatal;
+    commit_view.trap = stop < (SLOT_W + 1)'(MAX_SLOTS) && (stop_fatal || !stop_retry);
+    commit_view.fatal = stop < (SLOT_W + 1)'(MAX_SLOTS) && stop_fatal;
     for (int w = 0; w < NUM_WR; w++) begin
       commit_view.gpr_we[w] = lane_commit[w] && test_rec_i[w].rd_we;
       // A higher slot that writes the same register takes the write
@@ -146,7 +146,7 @@ module cor_selftest_expect
     for (int m = 0; m < NUM_MEM; m++) begin
       commit_view.store[m] = lane_commit[m] && test_rec_i[m].st_en;
     end
-    for (int l = 0; l < NUM_PAIRS; l++) begin
+    for (int l = 0; l < NUM_LANES; l++) begin
       commit_view.csr_we = commit_view.csr_we
           || (lane_commit[l] && test_rec_i[l].csr_we && test_rec_i[l].op != OP_LPSETUP);
     end
@@ -180,9 +180,10 @@ module cor_selftest_expect
         expected_o.cause = WH_RESUME_PC;
       end
       CLASS_VERDICT: begin
+        // A flipped loop register bit differs from the loop state that the group carries
         expected_o = '0;
         expected_o.withhold = 1'b1;
-        expected_o.cause = (mismatch_set_i != '0) ? WH_MISMATCH : WH_CONTROL;
+        expected_o.cause = (mismatch_set_i != '0 && !loop_flip_i) ? WH_MISMATCH : WH_CONTROL;
       end
       CLASS_IRQ: begin
         // Entering an interrupt commits nothing and reports a trap
@@ -204,7 +205,7 @@ module cor_selftest_expect
 
     // The checker's own verdict, read before the gate inputs are forced
     expected_o.data_ok  = 1'b1;
-    expected_o.ck_fail  = flip_class;
+    expected_o.ck_fail  = flip_class || lane_ecc != '0;
     expected_o.mismatch = (flip_class && !ecc_err_bit && !ecc_fatal_bit) ? 4'(pick_i) : '0;
   end
 

@@ -25,10 +25,10 @@ module cor_selftest_pattern
     // Records for the checker
     output ck_rec_t [NUM_LANES-1:0] test_rec_o,
     output logic    [NUM_PAIRS-1:0] pick_o,
-    output logic    [NUM_PAIRS-1:0] trap_pairs_o,
     output logic                    forced_o,
     output logic                    stray_o,
     output logic                    pc_flip_o,
+    output logic                    loop_flip_o,
 
     // Gate inputs while the group is in WB
     output logic       [NUM_PAIRS-1:0] compared_flip_o,
@@ -43,7 +43,13 @@ module cor_selftest_pattern
     output loop_regs_t                 loop_o
 );
 
-  // Record bits that hold a PC, which the signature takes relative to the bundle PC
+  localparam int unsigned OWNER_W = (NUM_LANES > 1) ? $clog2(NUM_LANES) : 1;
+  localparam int unsigned OFFSET_W = $clog2(4 * NUM_SLOTS);
+  localparam int unsigned SPARE_SLOTS = NUM_SLOTS - NUM_PAIRS;
+  localparam int unsigned LOOP_POS_W = $clog2(LOOP_W);
+
+  // Record bits that hold a PC, which the signature takes relative to the bundle PC, and the
+  // role bits, which differ between main and shadow
   function automatic ck_rec_t pc_field();
     ck_rec_t mask;
     mask = '0;
@@ -53,7 +59,15 @@ module cor_selftest_pattern
     return mask;
   endfunction
 
+  function automatic ck_rec_t role_field();
+    ck_rec_t mask;
+    mask = '0;
+    mask.role = role_e'(2'b11);
+    return mask;
+  endfunction
+
   localparam logic [REC_W-1:0] PC_BITS = pc_field();
+  localparam logic [REC_W-1:0] ROLE_BITS = role_field();
 
   // Expand the seed over a record or a group. The last word is cut to the record's width.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -74,16 +88,13 @@ module cor_selftest_pattern
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Words of the loop registers, trap targets and branch target
-  localparam int unsigned OFFSET_W = $clog2(4 * NUM_SLOTS);
-  localparam int unsigned SPARE_SLOTS = NUM_SLOTS - NUM_PAIRS;
-
-  word_t [8:0] system;
+  // Words of the loop registers, trap targets, branch target and test choices
+  word_t [SYSTEM_WORDS-1:0] system;
   logic sweep;
   word_t base;
 
   always_comb begin
-    for (int unsigned w = 0; w < 9; w++) begin
+    for (int unsigned w = 0; w < SYSTEM_WORDS; w++) begin
       system[w] = pattern_word(pattern_i.seed ^ SYSTEM_KEY, w, SYSTEM_LANE);
     end
   end
@@ -94,29 +105,77 @@ module cor_selftest_pattern
   assign base = sweep ? {system[8][XLEN-1:OFFSET_W], OFFSET_W'(0)} : base_pc_i;
   assign pattern_pc_o = base;
 
+  // Choose the layout and the variant of the test
+  logic trap_class;
+  logic commit_class;
+  logic unpaired;
+  logic focus;
+  logic same_dest;
+  logic [2:0] trap_kind;
+  logic extra_traps;
+  logic [OWNER_W-1:0] slot_key;
+  logic [OWNER_W-1:0] focus_owner;
+  logic [OWNER_W-1:0] trap_owner;
+  logic [LOOP_POS_W-1:0] loop_bit;
+  logic hit_loop;
+
+  always_comb begin
+    trap_class = pattern_i.kind == CLASS_TRAP;
+    commit_class = pattern_i.kind == CLASS_CLEAN;
+    unpaired = SCHEME == SCHEME_PAIRED && (trap_class || commit_class) && pattern_i.pos[0];
+    focus = commit_class && pattern_i.pos[1];
+    same_dest = commit_class && !pattern_i.pos[1] && pattern_i.pos[2];
+    trap_kind = pattern_i.pos[3:1];
+    extra_traps = trap_class && pattern_i.pos[5];
+    slot_key = OWNER_W'(system[10]);
+    focus_owner = unpaired ? OWNER_W'(system[10][6:4]) : OWNER_W'(32'(system[10][6:4]) % NUM_PAIRS);
+    trap_owner = OWNER_W'(pair_i);
+    if (unpaired && pattern_i.pos[4]) begin
+      trap_owner = OWNER_W'(32'(pair_i) + NUM_PAIRS);
+    end
+    loop_flip_o = pattern_i.kind == CLASS_VERDICT && 32'(pattern_i.pos) >= NUM_VERDICT;
+    loop_bit = LOOP_POS_W'(32'(pattern_i.pos) - NUM_VERDICT);
+    hit_loop = loop_bit[5];
+  end
+
   // Drive the loop registers. A loop ends on the test bundle, or elsewhere, with a count of 0,
-  // 1, a small count or any count.
+  // 1, a small count or any count. A test that flips a loop register bit ends the bundle on the
+  // loop of that bit and keeps the other loop elsewhere, so that every bit decides the outcome.
+  loop_regs_t loop;
+
   always_comb begin
     for (int unsigned i = 0; i < NUM_LOOPS; i++) begin
       unique case (system[4][2*i+:2])
-        2'd0: loop_o.count[i] = '0;
-        2'd1: loop_o.count[i] = word_t'(1);
-        2'd2: loop_o.count[i] = word_t'(system[i][3:0]);
-        default: loop_o.count[i] = system[i];
+        2'd0: loop.count[i] = '0;
+        2'd1: loop.count[i] = word_t'(1);
+        2'd2: loop.count[i] = word_t'(system[i][3:0]);
+        default: loop.count[i] = system[i];
       endcase
-      loop_o.start[i] = base + system[2+i];
-      loop_o.last[i]  = base;
+      loop.start[i] = base + system[2+i];
+      loop.last[i]  = base;
       if (!system[4][4+i]) begin
-        loop_o.last[i] = base + {system[2+i][15:0], system[2+i][31:16]};
+        loop.last[i] = base + {system[2+i][15:0], system[2+i][31:16]};
       end
+      if (loop_flip_o) begin
+        if (i == 32'(hit_loop)) begin
+          loop.count[i] = system[i] | word_t'(2);
+          loop.last[i]  = base;
+        end else begin
+          loop.last[i] = base + (system[2+i] | word_t'(1));
+        end
+      end
+    end
+    loop_o = loop;
+    if (loop_flip_o) begin
+      loop_o = loop ^ (LOOP_W'(1) << loop_bit);
     end
   end
 
   assign mtvec_o = base + system[5];
   assign mepc_o  = base + {system[5][15:0], system[4][31:16]};
-  assign priv_o  = system[4][8] ? PRIV_M : PRIV_U;
+  assign priv_o  = (system[4][8] && !(trap_class && trap_kind == 3'd3)) ? PRIV_M : PRIV_U;
 
-  // Pick the pair under test, and the pairs that trap
+  // Pick the pair under test
   logic flip_class;
   logic flip_main;
   logic [REC_W-1:0] flip_bits;
@@ -127,8 +186,6 @@ module cor_selftest_pattern
     flip_bits = REC_W'(1) << pattern_i.pos;
     forced_o = pattern_i.kind == CLASS_FLIP_FORCED;
     flip_class = pattern_i.kind == CLASS_FLIP || forced_o;
-    trap_pairs_o = (pattern_i.kind == CLASS_TRAP)
-        ? ((pattern_i.seed[NUM_PAIRS-1:0] | pick_o) & active_i) : '0;
     pc_flip_o = (pattern_i.kind == CLASS_RESUME_PC && !sweep)
         || (flip_class && PC_BITS[pattern_i.pos]);
   end
@@ -162,8 +219,15 @@ module cor_selftest_pattern
     if (group.last_slot < place[NUM_PAIRS-1]) begin
       group.last_slot = place[NUM_PAIRS-1];
     end
+    if (unpaired) begin
+      group.last_slot = slot_t'(NUM_SLOTS - 1);
+      group.mode = MODE_OFF;
+    end
     if (32'(group.last_slot) >= NUM_SLOTS) begin
       group.last_slot = slot_t'(NUM_SLOTS - 1);
+    end
+    if (loop_flip_o) begin
+      group.bundle_end = 1'b1;
     end
 
     // Require every active pair of a mandatory group, as steering does
@@ -177,8 +241,8 @@ module cor_selftest_pattern
     endcase
 
     // Carry the loop counts, and the count-down and next PC of a loop end
-    loop_expect = loop_step(group.bundle_pc, loop_o.count, loop_o.start, loop_o.last);
-    group.loop.count = loop_o.count;
+    loop_expect = loop_step(group.bundle_pc, loop.count, loop.start, loop.last);
+    group.loop.count = loop.count;
     group.loop.counted = loop_expect.counted;
     if (group.bundle_end) begin
       group.next_pc = loop_expect.back ? loop_expect.target
@@ -205,31 +269,113 @@ module cor_selftest_pattern
     end
   end
 
-  // Lay out both records of every pair, then flip the chosen bit
+  // Lay out the records. A record belongs to a pair in the paired layout and to a lane in the
+  // unpaired one, where every lane of a healthy pair is a main lane on a slot of its own.
+  ck_rec_t [NUM_LANES-1:0] owner_rec;
+  slot_t   [NUM_LANES-1:0] owner_slot;
+
   always_comb begin
-    for (int p = 0; p < NUM_PAIRS; p++) begin
+    for (int o = 0; o < NUM_LANES; o++) begin
       ck_rec_t record;
-      record = spread(pattern_i.seed, p);
+      word_t own_target;
+      logic [3:0] special;
+      logic trapping;
+
+      owner_slot[o] = unpaired ? slot_t'(OWNER_W'(o) ^ slot_key) : place[o%NUM_PAIRS];
+      record = spread(pattern_i.seed, o);
       record.valid = 1'b1;
       record.op = (record.op == OP_NONE) ? OP_ADD : record.op;
-      record.slot = active_i[p] ? place[p] : '0;
-      record.checked = active_i[p];
       record.grp = group;
+      own_target = record.br_target;
       record.br_target = branch_target;
-      record.exc_valid = trap_pairs_o[p];
+      record.exc_valid = 1'b0;
       record.ecc_err = 1'b0;
       record.ecc_fatal = 1'b0;
-      test_rec_o[p] = record;
-      test_rec_o[p].role = active_i[p] ? ROLE_MAIN : ROLE_IDLE;
-      test_rec_o[p+NUM_PAIRS] = record;
-      test_rec_o[p+NUM_PAIRS].role = active_i[p] ? ROLE_SHADOW : ROLE_IDLE;
-      if (flip_class && pick_o[p]) begin
-        if (flip_main) begin
-          test_rec_o[p] = test_rec_o[p] ^ flip_bits;
-        end else begin
-          test_rec_o[p+NUM_PAIRS] = test_rec_o[p+NUM_PAIRS] ^ flip_bits;
+
+      // Place the operations of the commit class, each at its own effect on the gate
+      special = system[9][4*(o%8)+:4];
+      if (commit_class && !focus && !special[3]) begin
+        record.op = SPECIAL_OPS[special[2:0]];
+      end
+
+      // Give one lane alone the CSR write or loop setup, the taken branch and the load
+      if (focus) begin
+        record.csr_we   = OWNER_W'(o) == focus_owner;
+        record.br_taken = OWNER_W'(o) == focus_owner;
+        record.ld_en    = OWNER_W'(o) == focus_owner;
+        if (OWNER_W'(o) == focus_owner) begin
+          record.br_target = base + own_target;
+          if (pattern_i.pos[2]) begin
+            record.op = OP_LPSETUP;
+          end
         end
       end
+
+      // Stop the group at the lane under test, and at random later lanes
+      trapping = trap_class && OWNER_W'(o) == trap_owner;
+      if (trapping) begin
+        unique case (trap_kind)
+          3'd1: begin
+            record.exc_valid = 1'b1;
+            record.exc_cause = EXC_ECALL_M;
+          end
+          3'd2: begin
+            record.exc_valid = 1'b1;
+            record.exc_cause = EXC_DEVICE_RETRY;
+          end
+          3'd3: record.op = OP_MRET;
+          3'd4: record.ecc_fatal = 1'b1;
+          default: record.exc_valid = 1'b1;
+        endcase
+      end
+      owner_rec[o] = record;
+    end
+
+    // Raise exceptions in some lanes above the one under test, and give every lane the first
+    // one's destinations
+    for (int o = 0; o < NUM_LANES; o++) begin
+      if (extra_traps && system[10][8+o%8] && owner_slot[o] > owner_slot[trap_owner]) begin
+        owner_rec[o].exc_valid = 1'b1;
+      end
+      if (same_dest) begin
+        owner_rec[o].rd  = owner_rec[0].rd;
+        owner_rec[o].acc = owner_rec[0].acc;
+      end
+    end
+  end
+
+  // Take the records into the lanes, then set and clear the chosen bit of the pair under test:
+  // set in its main lane and clear in its shadow for a mismatch, the reverse when the verdict is
+  // forced clean. A role bit is flipped instead, because the two roles differ.
+  always_comb begin
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      ck_rec_t main_rec;
+      ck_rec_t shadow_rec;
+      main_rec = owner_rec[p];
+      shadow_rec = owner_rec[unpaired ? p + NUM_PAIRS : p];
+      main_rec.slot = active_i[p] ? owner_slot[p] : '0;
+      shadow_rec.slot = active_i[p] ? owner_slot[unpaired ? p + NUM_PAIRS : p] : '0;
+      main_rec.checked = active_i[p] && !unpaired;
+      shadow_rec.checked = active_i[p] && !unpaired;
+      main_rec.role = active_i[p] ? ROLE_MAIN : ROLE_IDLE;
+      shadow_rec.role = active_i[p] ? (unpaired ? ROLE_MAIN : ROLE_SHADOW) : ROLE_IDLE;
+      if (flip_class && pick_o[p]) begin
+        if ((ROLE_BITS & flip_bits) != '0) begin
+          if (flip_main) begin
+            main_rec = main_rec ^ flip_bits;
+          end else begin
+            shadow_rec = shadow_rec ^ flip_bits;
+          end
+        end else if (flip_main) begin
+          main_rec   = main_rec | flip_bits;
+          shadow_rec = shadow_rec & ~flip_bits;
+        end else begin
+          main_rec   = main_rec & ~flip_bits;
+          shadow_rec = shadow_rec | flip_bits;
+        end
+      end
+      test_rec_o[p] = main_rec;
+      test_rec_o[p+NUM_PAIRS] = shadow_rec;
     end
   end
 
@@ -238,7 +384,7 @@ module cor_selftest_pattern
     compared_flip_o = '0;
     mismatch_set_o  = '0;
     ck_fail_flip_o  = 1'b0;
-    if (pattern_i.kind == CLASS_VERDICT) begin
+    if (pattern_i.kind == CLASS_VERDICT && !loop_flip_o) begin
       unique case (pattern_i.pos)
         POS_W'(0): compared_flip_o = pick_o;
         POS_W'(1): mismatch_set_o = pick_o;
@@ -247,7 +393,7 @@ module cor_selftest_pattern
     end
   end
 
-  // Request an interrupt, held back in the second test of the class
+  // Request an interrupt, held back in every second test of the class
   assign irq_valid_o  = pattern_i.kind == CLASS_IRQ;
   assign irq_source_o = irq_id_t'(pattern_i.seed[15:10]);
   assign irq_hold_o   = pattern_i.kind == CLASS_IRQ && pattern_i.pos[0];
@@ -255,5 +401,7 @@ module cor_selftest_pattern
   `COR_STATIC_ASSERT(g_lanes_paired, NUM_LANES == 2 * NUM_PAIRS, "self-test: lanes must be paired")
   `COR_STATIC_ASSERT(g_pairs_fit, NUM_PAIRS <= NUM_SLOTS && NUM_PAIRS <= 4,
                      "self-test: every pair needs a slot of its own")
+  `COR_STATIC_ASSERT(g_unpaired_fit, SCHEME != SCHEME_PAIRED || NUM_LANES == NUM_SLOTS,
+                     "self-test: the unpaired layout needs a slot per lane")
 
 endmodule

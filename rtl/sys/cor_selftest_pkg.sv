@@ -12,9 +12,10 @@ package cor_selftest_pkg;
   // Tests per class in one sequence
   localparam int unsigned NUM_SWEEP = 32;
   localparam int unsigned NUM_VERDICT = 3;
-  localparam int unsigned NUM_TRAP = 16;
-  localparam int unsigned NUM_IRQ = 2;
-  localparam int unsigned NUM_CLEAN = 32;
+  localparam int unsigned LOOP_W = 3 * NUM_LOOPS * XLEN;
+  localparam int unsigned NUM_TRAP = 64;
+  localparam int unsigned NUM_IRQ = 8;
+  localparam int unsigned NUM_CLEAN = 64;
 
   // Sequence seeds, and the generator and signature polynomials
   localparam word_t SEED_BASE = 32'h5eed_c0de;
@@ -27,6 +28,7 @@ package cor_selftest_pkg;
   localparam word_t SYSTEM_KEY = 32'h9e37_79b9;
   localparam int unsigned GROUP_LANE = 5;
   localparam int unsigned SYSTEM_LANE = 6;
+  localparam int unsigned SYSTEM_WORDS = 12;
   localparam word_t WORD_KEYS[8] = '{
       32'h0000_0000,
       32'hf0f0_0ff0,
@@ -49,6 +51,11 @@ package cor_selftest_pkg;
     CLASS_CLEAN = 3'd6
   } class_e;
 
+  // Operations that the commit class places, each with its own effect at the gate
+  localparam op_e SPECIAL_OPS[8] = '{
+      OP_CSRRW, OP_CSRRS, OP_CSRRC, OP_MRET, OP_WFI, OP_FENCE, OP_FENCE_I, OP_LPSETUP
+  };
+
   // What the self-test compares directly, laid out as ST_CAPTURE
   typedef struct packed {
     logic [2:0] zero;
@@ -70,7 +77,9 @@ package cor_selftest_pkg;
   // Outputs that go into the signature, one word each. The PC words are taken relative to the
   // test group's bundle PC.
   typedef struct packed {
-    logic [15:0] zero;
+    logic [3:0] zero;
+    logic [3:0] acc_armed;
+    logic [7:0] gpr_armed;
     logic [7:0] slot_load;
     logic [7:0] slot_valid;
     word_t commit_pc;
@@ -125,7 +134,7 @@ package cor_selftest_pkg;
     unique case (kind)
       CLASS_FLIP, CLASS_FLIP_FORCED: return REC_W;
       CLASS_RESUME_PC: return PC_FLIPS + NUM_SWEEP;
-      CLASS_VERDICT: return NUM_VERDICT;
+      CLASS_VERDICT: return NUM_VERDICT + LOOP_W;
       CLASS_TRAP: return NUM_TRAP;
       CLASS_IRQ: return NUM_IRQ;
       default: return NUM_CLEAN;

@@ -63,7 +63,13 @@ REC_W = sum(width for _, width in RECORD_FIELDS)
 REC_WORDS = (REC_W + XLEN - 1) // XLEN
 PC_FLIPS = XLEN + 3
 NUM_SWEEP = 32
-CLASS_LENGTHS = [REC_W, REC_W, PC_FLIPS + NUM_SWEEP, 3, 16, 2, 32]
+NUM_VERDICT = 3
+LOOP_W = 3 * 2 * XLEN
+SYSTEM_WORDS = 12
+CLASS_LENGTHS = [REC_W, REC_W, PC_FLIPS + NUM_SWEEP, NUM_VERDICT + LOOP_W, 64, 8, 64]
+
+# Operations that the commit class places
+SPECIAL_OPS = [OP_CSRRW, OP_CSRRS, OP_CSRRC, OP_MRET, OP_WFI, OP_FENCE, OP_FENCE_I, OP_LPSETUP]
 
 # Compared fields of the checker, by mask bit
 CHECKED_FIELDS = [
@@ -112,6 +118,7 @@ def field_bits(names):
     return bits
 
 
+ROLE_BITS = field_bits(["role"])
 PC_BITS = field_bits(["br_target"]) | (((1 << 32) - 1) << (RECORD_LAYOUT["grp"][0] +
                                                           GROUP_LAYOUT["bundle_pc"][0])) \
     | (((1 << 32) - 1) << (RECORD_LAYOUT["grp"][0] + GROUP_LAYOUT["next_pc"][0]))
@@ -183,14 +190,32 @@ class Build:
 
     def pattern(self, kind, pos, seed, pair, base):
         """The parts of a test group that do not depend on the healthy pairs."""
-        system = [pattern_word(seed ^ SYSTEM_KEY, word, SYSTEM_LANE) for word in range(9)]
+        system = [pattern_word(seed ^ SYSTEM_KEY, word, SYSTEM_LANE) for word in range(SYSTEM_WORDS)]
 
         # The last tests of the resume PC class take a random bundle PC
         sweep = kind == CLASS_RESUME_PC and pos >= PC_FLIPS
         if sweep:
             base = system[8] & ~((1 << self.offset_bits) - 1)
 
-        # Loop registers, trap targets and privilege driven into the gate
+        # Layout and variant of the test
+        trap_class = kind == CLASS_TRAP
+        commit_class = kind == CLASS_CLEAN
+        unpaired = not self.dedicated and (trap_class or commit_class) and pos & 1
+        focus = commit_class and (pos >> 1) & 1
+        same_dest = commit_class and not (pos >> 1) & 1 and (pos >> 2) & 1
+        trap_kind = (pos >> 1) & 7
+        extra_traps = trap_class and (pos >> 5) & 1
+        owner_mask = self.lanes - 1
+        slot_key = system[10] & owner_mask
+        focus_owner = ((system[10] >> 4) & 7) & owner_mask if unpaired \
+            else ((system[10] >> 4) & 7) % self.pairs
+        trap_owner = pair + (self.pairs if unpaired and (pos >> 4) & 1 else 0)
+        loop_flip = kind == CLASS_VERDICT and pos >= NUM_VERDICT
+        loop_bit = (pos - NUM_VERDICT) & 0xFF
+        hit_loop = (loop_bit >> 5) & 1
+
+        # Loop registers, trap targets and privilege driven into the gate. A loop register flip
+        # ends the bundle on the loop of the flipped bit and keeps the other loop elsewhere.
         count, start, last = [], [], []
         for index in range(2):
             select = (system[4] >> (2 * index)) & 3
@@ -201,18 +226,29 @@ class Build:
             else:
                 turned = ((system[2 + index] & 0xFFFF) << 16) | (system[2 + index] >> 16)
                 last.append((base + turned) & MASK32)
+            if loop_flip:
+                if index == hit_loop:
+                    count[index] = system[index] | 2
+                    last[index] = base
+                else:
+                    last[index] = (base + (system[2 + index] | 1)) & MASK32
+        registers = (count[0] | count[1] << 32 | last[0] << 64 | last[1] << 96 | start[0] << 128
+                     | start[1] << 160)
+        if loop_flip:
+            registers ^= 1 << loop_bit
         flip_class = kind in (CLASS_FLIP, CLASS_FLIP_FORCED)
         drive = {
             "mtvec": (base + system[5]) & MASK32,
             "mepc": (base + (((system[5] & 0xFFFF) << 16) | (system[4] >> 16))) & MASK32,
-            "priv": PRIV_M if (system[4] >> 8) & 1 else PRIV_U,
-            "loop_count": count,
-            "loop_start": start,
-            "loop_last": last,
+            "priv": PRIV_M if (system[4] >> 8) & 1 and not (trap_class and trap_kind == 3)
+            else PRIV_U,
+            "loop_count": [(registers >> shift) & MASK32 for shift in (0, 32)],
+            "loop_last": [(registers >> shift) & MASK32 for shift in (64, 96)],
+            "loop_start": [(registers >> shift) & MASK32 for shift in (128, 160)],
             "forced": kind == CLASS_FLIP_FORCED,
             "compared_flip": (1 << pair) if kind == CLASS_VERDICT and pos == 0 else 0,
             "mismatch_set": (1 << pair) if kind == CLASS_VERDICT and pos == 1 else 0,
-            "ck_fail_flip": kind == CLASS_VERDICT and pos > 1,
+            "ck_fail_flip": kind == CLASS_VERDICT and pos == 2,
             "irq_valid": kind == CLASS_IRQ,
             "irq_source": (seed >> 10) & 0x3F,
             "irq_hold": kind == CLASS_IRQ and pos & 1,
@@ -226,11 +262,17 @@ class Build:
                 gap += 1
             place.append(p + gap)
 
-        # Group fields other than the required pairs
+        # Group fields other than the required pairs, from the loop registers before the flip
         group = unpack(spread(seed ^ GROUP_KEY, GROUP_LANE, GROUP_W), GROUP_LAYOUT)
         group["bundle_pc"] = base
         group["first_slot"] = 0
-        group["last_slot"] = min(max(group["last_slot"], place[-1]), self.slots - 1)
+        group["last_slot"] = max(group["last_slot"], place[-1])
+        if unpaired:
+            group["last_slot"] = self.slots - 1
+            group["mode"] = MODE_OFF
+        group["last_slot"] = min(group["last_slot"], self.slots - 1)
+        if loop_flip:
+            group["bundle_end"] = 1
         if self.dedicated:
             group["mode"] = MODE_MANDATORY
         counted, back, target = loop_step(base, count, start, last)
@@ -245,25 +287,54 @@ class Build:
             joined = ((group["bundle_pc"] << 3) | group["first_slot"]) ^ (1 << pos)
             group["bundle_pc"], group["first_slot"] = joined >> 3, joined & 7
 
-        # Lane records before the roles, and the bit that the pattern flips
+        # Records of the pairs, or of every lane in the unpaired layout
         branch_target = (base + system[6]) & MASK32
+        owner_slot = [(o ^ slot_key) if unpaired else place[o % self.pairs]
+                      for o in range(self.lanes)]
         records = []
-        for p in range(self.pairs):
-            record = unpack(spread(seed, p, REC_W), RECORD_LAYOUT)
+        for o in range(self.lanes):
+            record = unpack(spread(seed, o, REC_W), RECORD_LAYOUT)
             record["valid"] = 1
             if record["op"] == OP_NONE:
                 record["op"] = OP_ADD
+            own_target = record["br_target"]
             record["br_target"] = branch_target
+            record["exc_valid"] = 0
             record["ecc_err"] = 0
             record["ecc_fatal"] = 0
+            special = (system[9] >> (4 * (o % 8))) & 0xF
+            if commit_class and not focus and not special & 8:
+                record["op"] = SPECIAL_OPS[special & 7]
+            if focus:
+                chosen = int(o == focus_owner)
+                record["csr_we"] = record["br_taken"] = record["ld_en"] = chosen
+                if chosen:
+                    record["br_target"] = (base + own_target) & MASK32
+                    if (pos >> 2) & 1:
+                        record["op"] = OP_LPSETUP
+            if trap_class and o == trap_owner:
+                if trap_kind == 1:
+                    record["exc_valid"], record["exc_cause"] = 1, EXC_ECALL_M
+                elif trap_kind == 2:
+                    record["exc_valid"], record["exc_cause"] = 1, EXC_DEVICE_RETRY
+                elif trap_kind == 3:
+                    record["op"] = OP_MRET
+                elif trap_kind == 4:
+                    record["ecc_fatal"] = 1
+                else:
+                    record["exc_valid"] = 1
             records.append(record)
-        flip = None
-        if flip_class:
-            lane = pair if kind == CLASS_FLIP else pair + self.pairs
-            flip = (lane, pos)
-        trap_seed = seed & ((1 << self.pairs) - 1) if kind == CLASS_TRAP else None
+        for o, record in enumerate(records):
+            if extra_traps and (system[10] >> (8 + o % 8)) & 1 \
+                    and owner_slot[o] > owner_slot[trap_owner]:
+                record["exc_valid"] = 1
+            if same_dest:
+                record["rd"] = records[0]["rd"]
+                record["acc"] = records[0]["acc"]
+        flip = (pair, pos, kind == CLASS_FLIP) if flip_class else None
         return {"drive": drive, "pc_flip": pc_flip, "group": group, "records": records,
-                "flip": flip, "trap_seed": trap_seed, "pair": pair, "place": place, "base": base}
+                "flip": flip, "pair": pair, "owner_slot": owner_slot, "unpaired": unpaired,
+                "base": base}
 
     def test_group(self, raw, active):
         """Lane records of the test group for the given healthy pairs."""
@@ -275,37 +346,40 @@ class Build:
         else:
             group["req_pairs"] &= active
         group_value = pack(group, GROUP_LAYOUT)
-        trap_pairs = 0
-        if raw["trap_seed"] is not None:
-            trap_pairs = (raw["trap_seed"] | (1 << raw["pair"])) & active
+        unpaired = raw["unpaired"]
+        records, owner_slot = raw["records"], raw["owner_slot"]
 
         lanes = [None] * self.lanes
-        for p, record in enumerate(raw["records"]):
+        for p in range(self.pairs):
             is_active = (active >> p) & 1
-            lane = dict(record)
-            lane["slot"] = raw["place"][p] if is_active else 0
-            lane["checked"] = is_active
-            lane["grp"] = group
-            lane["grp_value"] = group_value
-            lane["exc_valid"] = (trap_pairs >> p) & 1
-            lane["role"] = ROLE_MAIN if is_active else ROLE_IDLE
-            lanes[p] = lane
-            lane = dict(lane)
-            lane["role"] = ROLE_SHADOW if is_active else ROLE_IDLE
-            lanes[p + self.pairs] = lane
+            values = []
+            for lane, owner, role in ((p, p, ROLE_MAIN),
+                                      (p + self.pairs, p + self.pairs if unpaired else p,
+                                       ROLE_MAIN if unpaired else ROLE_SHADOW)):
+                record = dict(records[owner])
+                record["grp"] = group_value
+                record["slot"] = owner_slot[owner] if is_active else 0
+                record["checked"] = int(is_active and not unpaired)
+                record["role"] = role if is_active else ROLE_IDLE
+                values.append(pack(record, RECORD_LAYOUT))
 
-        # Flip one bit of one lane, which may fall in its copy of the group fields
-        if raw["flip"] is not None:
-            index, pos = raw["flip"]
-            lane = dict(lanes[index])
-            name, bit = RECORD_BITS[pos]
-            if name == "grp":
-                grp_value = lane["grp_value"] ^ (1 << bit)
-                lane["grp_value"] = grp_value
-                lane["grp"] = unpack(grp_value, GROUP_LAYOUT)
-            else:
-                lane[name] ^= 1 << bit
-            lanes[index] = lane
+            # Set the chosen bit in one lane and clear it in the other, or flip a role bit
+            if raw["flip"] is not None and raw["flip"][0] == p:
+                _, pos, in_main = raw["flip"]
+                bit = 1 << pos
+                if ROLE_BITS & bit:
+                    values[0 if in_main else 1] ^= bit
+                elif in_main:
+                    values[0] |= bit
+                    values[1] &= ~bit
+                else:
+                    values[0] &= ~bit
+                    values[1] |= bit
+            for lane, value in zip((p, p + self.pairs), values):
+                record = unpack(value, RECORD_LAYOUT)
+                record["grp_value"] = record["grp"]
+                record["grp"] = unpack(record["grp"], GROUP_LAYOUT)
+                lanes[lane] = record
         return lanes
 
     # Checker
@@ -508,6 +582,22 @@ class Build:
 
         loop_counted = counted if (commit and grp["bundle_end"] and not trap and not branch
                                    and not mret) else 0
+
+        # Write ports armed before the commit decision, a higher slot taking a shared register
+        gpr_armed = acc_armed = 0
+        for w in range(self.write_ports):
+            lane = lanes[w]
+            taken = any(v != w and keep[v] and lanes[v]["rd_we"] and lanes[v]["rd"] == lane["rd"]
+                        and lanes[v]["slot"] > lane["slot"] for v in range(self.write_ports))
+            if keep[w] and lane["rd_we"] and not taken:
+                gpr_armed |= 1 << w
+        for k in range(self.mac):
+            own = lanes[self.mac_lane(k)]
+            taken = any(j != k and keep[self.mac_lane(j)] and lanes[self.mac_lane(j)]["acc_we"]
+                        and lanes[self.mac_lane(j)]["acc"] == own["acc"]
+                        and lanes[self.mac_lane(j)]["slot"] > own["slot"] for j in range(self.mac))
+            if keep[self.mac_lane(k)] and own["acc_we"] and not taken:
+                acc_armed |= 1 << k
         bundle_end = grp["bundle_end"]
         slot_valid = slot_load = 0
         for l, lane in enumerate(lanes):
@@ -518,6 +608,8 @@ class Build:
             "commit_pc": grp["bundle_pc"] if commit else 0,
             "slot_valid": slot_valid,
             "slot_load": slot_load,
+            "gpr_armed": gpr_armed,
+            "acc_armed": acc_armed,
             "withhold": withhold,
             "cause": cause,
             "commit": commit,
@@ -590,7 +682,8 @@ class Build:
             ((mask & 0xFFFF) << 16) | flags,
             mask >> 16,
             relative["commit_pc"],
-            (out["slot_load"] << 8) | out["slot_valid"],
+            (out["acc_armed"] << 24) | (out["gpr_armed"] << 16) | (out["slot_load"] << 8)
+            | out["slot_valid"],
         ]
         folded = 0
         for index, word in enumerate(words):

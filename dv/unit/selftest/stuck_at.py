@@ -37,14 +37,15 @@ WORD = 64
 # Outputs that the self-test compares directly: the capture register and the data check
 DIRECT = {"gpr_wr_o", "acc_wr_o", "commit_st_o", "csr_we_o", "withhold_cause_o", "withhold_o",
           "commit_valid_o", "trap_o", "fatal_o", "irq_take_o", "mismatch_o", "ck_fail_o",
-          "compared_o", "wb_o", "wb_st_data_o", "wb_st_strb_o", "arch_pc_o"}
+          "compared_o", "wb_o", "wb_st_data_o", "wb_st_strb_o", "wb_fwd_o", "wb_acc_fwd_o",
+          "arch_pc_o"}
 
-# Outputs that the self-test does not read: the bypass views repeat the WB records, and the
-# pending replay only holds a test back
-UNOBSERVED = {"wb_fwd_o", "wb_acc_fwd_o", "replay_pending_o"}
+# The pending replay only holds a test back, so the self-test does not read it
+UNOBSERVED = {"replay_pending_o"}
 
-# Bits of the write ports that are not read, by port: (element width, bit inside the element)
-UNREAD_BITS = {"gpr_wr_o": (47, [45]), "acc_wr_o": (76, [74])}
+# Bits of the compared write ports that go into the signature instead: the armed enables, by
+# port (element width, bit inside the element)
+SIGNED_BITS = {"gpr_wr_o": (47, 45), "acc_wr_o": (76, 74)}
 
 # Signature words: (word, lowest bit, port, width, lowest port bit)
 SIGNATURE = [
@@ -70,6 +71,8 @@ FLAGS = ["btb_upd_taken_o", "btb_upd_valid_o", "mret_o", "serialize_o", "fence_i
          "bundle_done_o", "withhold_fast_o", "dbg_ebreak_o", "dbg_take_o", "loop_setup_o",
          "ck_copy_err_o", "gate_copy_err_o", "commit_valid_o"]
 SIGNATURE += [(9, bit, name, 1, 0) for bit, name in enumerate(FLAGS)]
+SIGNATURE += [(12, 16 + port, "gpr_wr_o", 1, 47 * port + 45) for port in range(8)]
+SIGNATURE += [(12, 24 + port, "acc_wr_o", 1, 76 * port + 74) for port in range(4)]
 SIGNATURE_WORDS = 13
 
 # PC words, taken relative to the bundle PC, always or when a flag is set, and left out of a
@@ -419,12 +422,8 @@ def observation(model, args):
             unread += rows
             continue
         if name in DIRECT:
-            element, skipped = UNREAD_BITS.get(name, (len(rows), []))
-            for bit, row in enumerate(rows):
-                if bit % element in skipped:
-                    unread.append(row)
-                else:
-                    direct_rows.append(row)
+            element, signed = SIGNED_BITS.get(name, (len(rows), -1))
+            direct_rows += [row for bit, row in enumerate(rows) if bit % element != signed]
         elif not any(name == entry[2] for entry in SIGNATURE):
             sys.exit("coverage: output %s is neither compared, signed nor listed as unread" % name)
 

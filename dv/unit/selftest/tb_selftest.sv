@@ -22,7 +22,8 @@ module tb_selftest_build
   localparam int unsigned NUM_MAC = (NUM_PAIRS == 1) ? 2 : 4;
   localparam int unsigned INC_W = $clog2(MAX_SLOTS + 1);
   localparam logic [11:0] BASE = 12'he00;
-  localparam int unsigned SEQUENCE_TESTS = 2 * REC_W + PC_FLIPS + NUM_SWEEP + NUM_VERDICT + NUM_TRAP + NUM_IRQ
+  localparam int unsigned SEQUENCE_TESTS = 2 * REC_W + PC_FLIPS + NUM_SWEEP + NUM_VERDICT + LOOP_W
+                                           + NUM_TRAP + NUM_IRQ
                                            + NUM_CLEAN;
   localparam int unsigned SEQUENCE_CYCLES = 8 * SEQUENCE_TESTS;
   localparam int unsigned NUM_UPSETS = 24;
@@ -50,6 +51,8 @@ module tb_selftest_build
   field_mask_t [NUM_PAIRS-1:0] mask;
   logic ck_fail;
   logic ck_copy_err;
+  fwd_t [NUM_LANES-1:0] wb_fwd;
+  acc_fwd_t [NUM_LANES-1:0] wb_acc_fwd;
   logic [NUM_PAIRS-1:0] gate_compared;
   logic [NUM_PAIRS-1:0] gate_mismatch;
   logic gate_ck_fail;
@@ -129,8 +132,8 @@ module tb_selftest_build
       .mask_o      (mask),
       .ck_fail_o   (ck_fail),
       .copy_err_o  (ck_copy_err),
-      .wb_fwd_o    (),
-      .wb_acc_fwd_o()
+      .wb_fwd_o    (wb_fwd),
+      .wb_acc_fwd_o(wb_acc_fwd)
   );
 
   cor_commit_gate #(
@@ -248,6 +251,8 @@ module tb_selftest_build
       .wb_i              (wb_rec),
       .wb_st_data_i      (wb_st_data),
       .wb_st_strb_i      (wb_st_strb),
+      .wb_fwd_i          (wb_fwd),
+      .wb_acc_fwd_i      (wb_acc_fwd),
       .gpr_wr_i          (gpr_wr),
       .acc_wr_i          (acc_wr),
       .commit_st_i       (commit_st),
