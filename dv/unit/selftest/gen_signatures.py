@@ -334,7 +334,7 @@ class Build:
         flip = (pair, pos, kind == CLASS_FLIP) if flip_class else None
         return {"drive": drive, "pc_flip": pc_flip, "group": group, "records": records,
                 "flip": flip, "pair": pair, "owner_slot": owner_slot, "unpaired": unpaired,
-                "base": base}
+                "base": base, "place": place, "loop_flip": loop_flip, "registers": registers}
 
     def test_group(self, raw, active):
         """Lane records of the test group for the given healthy pairs."""
@@ -632,6 +632,11 @@ class Build:
             "loop_counted": loop_counted,
             "bundle_done": (commit and (bundle_end or trap)) or irq_take,
             "withhold_fast": withhold and ck_fail,
+            "gpr_en": gpr_armed if commit else 0,
+            "acc_en": acc_armed if commit else 0,
+            "store": sum(1 << m for m in range(self.mem) if lane_commit[m] and lanes[m]["st_en"]),
+            "csr_we": any(lane_commit[l] and lane["csr_we"] and lane["op"] != OP_LPSETUP
+                          for l, lane in enumerate(lanes)),
             "btb_valid": commit and bundle_end and not trap and not device_retry,
             "btb_pc": grp["bundle_pc"],
             "btb_taken": branch,
@@ -642,10 +647,16 @@ class Build:
     # One test and the signature word it adds
 
     def observe(self, raw, active, resume_pc):
+        result = self.outcome(raw, active, resume_pc)
+        return result["folded"], result["out"]
+
+    def outcome(self, raw, active, resume_pc):
+        """Records, checker verdict, gate outputs and the observed words of one test."""
         lanes = self.test_group(raw, active)
         base = raw["base"]
         drive = raw["drive"]
         compared, mismatch, masks, ck_fail = self.checker(lanes)
+        verdict = {"compared": compared, "mismatch": mismatch, "ck_fail": ck_fail}
         compared ^= drive["compared_flip"]
         if drive["forced"]:
             mismatch, ck_fail = 0, False
@@ -654,6 +665,8 @@ class Build:
             ck_fail = bool(ck_fail) != bool(drive["ck_fail_flip"])
         out = self.gate(lanes, compared, mismatch, ck_fail, drive, resume_pc)
 
+        pcs = {name: out[name] for name in ("trap_epc", "btb_pc", "next_pc", "btb_target",
+                                             "commit_pc")}
         relative = {name: (out[name] - base) & MASK32 for name in ("trap_epc", "btb_pc", "next_pc")}
         relative["btb_target"] = ((out["btb_target"] - base) & MASK32 if out["btb_taken"]
                                   else out["btb_target"])
@@ -668,27 +681,33 @@ class Build:
         mask = 0
         for p, value in enumerate(masks):
             mask |= value << (NUM_FIELDS * p)
-        words = [
-            out["trap_cause"],
-            relative["trap_epc"],
-            out["trap_tval"],
-            out["csr_wdata"],
-            relative["btb_pc"],
-            relative["btb_target"],
-            relative["next_pc"],
-            out["loop_count"],
-            (out["csr_waddr"] << 20) | (out["loop_field"] << 8) | (out["instret"] << 4)
-            | out["loop_counted"],
-            ((mask & 0xFFFF) << 16) | flags,
-            mask >> 16,
-            relative["commit_pc"],
-            (out["acc_armed"] << 24) | (out["gpr_armed"] << 16) | (out["slot_load"] << 8)
-            | out["slot_valid"],
-        ]
+        def words_of(pc):
+            return [
+                out["trap_cause"],
+                pc["trap_epc"],
+                out["trap_tval"],
+                out["csr_wdata"],
+                pc["btb_pc"],
+                pc["btb_target"],
+                pc["next_pc"],
+                out["loop_count"],
+                (out["csr_waddr"] << 20) | (out["loop_field"] << 8) | (out["instret"] << 4)
+                | out["loop_counted"],
+                ((mask & 0xFFFF) << 16) | flags,
+                mask >> 16,
+                pc["commit_pc"],
+                (out["acc_armed"] << 24) | (out["gpr_armed"] << 16) | (out["slot_load"] << 8)
+                | out["slot_valid"],
+            ]
+
         folded = 0
-        for index, word in enumerate(words):
+        for index, word in enumerate(words_of(relative)):
             folded ^= rotate_left(word, 5 * index)
-        return folded, out
+        observed = 0
+        for index, word in enumerate(words_of(pcs)):
+            observed |= word << (XLEN * index)
+        return {"lanes": lanes, "verdict": verdict, "out": out, "folded": folded,
+                "observed": observed}
 
     def sequences(self, pair, masks, base):
         """Signatures of the sequence of a pair, one for each set of healthy pairs."""
@@ -704,6 +723,80 @@ class Build:
                     signatures[active] = ((signature << 1) & MASK32) ^ feedback ^ folded
                 seed = lfsr_step(seed)
         return signatures
+
+
+# Vectors for the block testbench: the pattern records and gate inputs, the expected capture
+# and the observed outputs with the signature after each test
+
+CAPTURE_FIELDS = [("gpr_we", 8), ("acc_we", 4), ("store", 2), ("csr_we", 1), ("cause", 3),
+                  ("withhold", 1), ("commit", 1), ("trap", 1), ("fatal", 1), ("irq_take", 1),
+                  ("data_ok", 1), ("mismatch", 4), ("ck_fail", 1)]
+VECTOR_BUILDS = {"p8": 2, "d4": 4, "p2": 0}
+VECTOR_FIELDS = {"role", "valid", "checked", "ecc_err", "ecc_fatal", "exc_valid"}
+
+
+def vector_runs(build):
+    """Pair under test, healthy pairs and resume bundle PC of every run."""
+    every = (1 << build.pairs) - 1
+    runs = [(0, every, 0x0000_1000)]
+    if build.pairs > 1:
+        last = build.pairs - 1
+        runs.append((last, every & ~(1 << (last - 1)), 0x0003_ffe0 & ~(4 * build.slots - 1)))
+    return runs
+
+
+def write_vectors(folder, log):
+    folder.mkdir(parents=True, exist_ok=True)
+    for name, index in VECTOR_BUILDS.items():
+        build = Build(*BUILDS[index])
+        lines = []
+        for pair, active, base in vector_runs(build):
+            lines.append("run %d %x %08x" % (pair, active, base))
+            seed = SEED_BASE ^ (pair << 24)
+            signature = 0
+            for kind, length in enumerate(CLASS_LENGTHS):
+                for pos in range(length):
+                    flip_class = kind in (CLASS_FLIP, CLASS_FLIP_FORCED)
+                    chosen = not flip_class or pos % 5 == 0 or RECORD_BITS[pos][0] in VECTOR_FIELDS
+                    if chosen:
+                        raw = build.pattern(kind, pos, seed, pair, base)
+                        result = build.outcome(raw, active, base)
+                        out, verdict, drive = result["out"], result["verdict"], raw["drive"]
+                        feedback = MISR_POLY if signature >> 31 else 0
+                        signature = ((signature << 1) & MASK32) ^ feedback ^ result["folded"]
+                        records = 0
+                        for lane, record in enumerate(result["lanes"]):
+                            packed = pack(dict(record, grp=record["grp_value"]), RECORD_LAYOUT)
+                            records |= packed << (REC_W * lane)
+                        capture = {"gpr_we": out["gpr_en"], "acc_we": out["acc_en"],
+                                   "store": out["store"], "csr_we": int(out["csr_we"]),
+                                   "cause": out["cause"], "withhold": int(out["withhold"]),
+                                   "commit": int(out["commit"]), "trap": int(out["trap"]),
+                                   "fatal": int(out["fatal"]), "irq_take": int(out["irq_take"]),
+                                   "data_ok": 1, "mismatch": verdict["mismatch"],
+                                   "ck_fail": int(bool(verdict["ck_fail"]))}
+                        packed_capture, low = 0, 0
+                        for field, width in CAPTURE_FIELDS:
+                            packed_capture |= capture[field] << low
+                            low += width
+                        stray = any((active >> p) & 1 and raw["place"][p] < raw["group"]["first_slot"]
+                                    for p in range(build.pairs))
+                        lines.append(" ".join([
+                            "v %d %d %08x %x %08x %x" % (kind, pos, seed, records, raw["base"],
+                                                        1 << pair),
+                            "%d %d %d %d" % (drive["forced"], stray, raw["pc_flip"],
+                                             raw["loop_flip"]),
+                            "%x %x %d %d %x %d %d" % (drive["compared_flip"], drive["mismatch_set"],
+                                                      drive["ck_fail_flip"], drive["irq_valid"],
+                                                      drive["irq_source"], drive["irq_hold"],
+                                                      drive["priv"]),
+                            "%08x %08x %x" % (drive["mtvec"], drive["mepc"], raw["registers"]),
+                            "%08x %x %08x" % (packed_capture, result["observed"], signature),
+                        ]))
+                    seed = lfsr_step(seed)
+        path = folder / ("vectors_%s.txt" % name)
+        path.write_text("\n".join(lines) + "\n")
+        log("%s: %d vectors in %s" % (name, sum(1 for line in lines if line[0] == "v"), path))
 
 
 def pair_signatures(job):
@@ -763,10 +856,16 @@ def main():
     parser.add_argument("--base", type=lambda text: int(text, 0), default=None,
                         help="also compute every signature at this bundle PC and require the same")
     parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--vectors", default=None,
+                        help="write the block testbench's vectors into this folder instead")
     args = parser.parse_args()
 
     def log(message):
         print("signatures: " + message, flush=True)
+
+    if args.vectors:
+        write_vectors(Path(args.vectors), log)
+        return 0
 
     began = time.time()
     rows = table(0x0000_1000, args.jobs, log)

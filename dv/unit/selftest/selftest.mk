@@ -10,7 +10,7 @@ SELFTEST_UNDETECTED := $(BUILD_DIR)/unit/selftest/undetected.txt
 # The unit testbench runs whole sequences, which take minutes at -O0
 UNIT_OPT_selftest := -O1
 
-.PHONY: selftest-table selftest-top selftest-coverage
+.PHONY: selftest-table selftest-vectors selftest-top selftest-coverage
 
 # Regenerate the signature table from the model and require the committed one
 selftest-table:
@@ -18,6 +18,13 @@ selftest-table:
 	@python3 dv/unit/selftest/gen_signatures.py --check --jobs $(BUILD_JOBS)
 
 test-unit-selftest: selftest-table
+
+# Vectors of the pattern, expected-value and signature block testbench, from the model
+test-unit-selftest_blocks: selftest-vectors
+
+selftest-vectors:
+	@echo "selftest: block vectors from the model"
+	@python3 dv/unit/selftest/gen_signatures.py --vectors $(BUILD_DIR)/unit/selftest_blocks
 
 # Programs of the large build in every mode, with the self-test every 40 cycles, on the
 # harness that the large programs already run on
