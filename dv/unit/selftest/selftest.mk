@@ -19,12 +19,13 @@ selftest-table:
 
 test-unit-selftest: selftest-table
 
-# Vectors of the pattern, expected-value and signature block testbench, from the model
+# Regenerate the vectors of the pattern, expected-value and signature block testbench from the
+# model and require the committed ones
 test-unit-selftest_blocks: selftest-vectors
 
 selftest-vectors:
-	@echo "selftest: block vectors from the model"
-	@python3 dv/unit/selftest/gen_signatures.py --vectors $(BUILD_DIR)/unit/selftest_blocks
+	@echo "selftest: block vectors against the model"
+	@python3 dv/unit/selftest/gen_signatures.py --vectors dv/tests/cases/selftest_vectors --check
 
 # Programs of the large build in every mode, with the self-test every 40 cycles, on the
 # harness that the large programs already run on

@@ -1057,17 +1057,29 @@ def main():
                        "without them %.2f %% (%d of %d)" %
                        (pin_count, 100.0 * rest_hits / rest, rest_hits, rest))
 
+    # Undetected faults whose line holds the stuck value in every test, which no read-back finds
+    rows = table.c_locs[np.array([line for line, _ in sample], dtype=np.int64)]
+    values = np.array([value for _, value in sample], dtype=np.uint64)
+    stuck = np.where(values[:, None] == 1, ~np.uint64(0), np.uint64(0))
+    excited = np.zeros(len(sample), dtype=np.bool_)
+    for frame in range(2):
+        excited |= np.any(model.good[frame][rows] != stuck, axis=1)
+    quiet = int(np.sum(~excited & ~detected))
+    summary.append("%d undetected collapsed faults are never excited (their line holds the stuck "
+                   "value in every test), %d are excited and not seen" %
+                   (quiet, len(sample) - hits - quiet))
+
     # Group the undetected faults by the outputs and registers they reach
     reach, names = reach_groups(model, table)
     groups = {}
     missed = []
-    for (line, value), found in zip(sample, detected):
+    for (line, value), found, active in zip(sample, detected, excited):
         if found:
             continue
         key = ("set or reset pin at its inactive value" if (line, value) in table.inactive_pin
                else describe(reach[line], names))
         groups.setdefault(key, [0, 0])[value] += 1
-        missed.append((line, value, key))
+        missed.append((line, value, key, active))
     summary.append("undetected collapsed faults by the outputs and registers they reach "
                    "(stuck at 0, stuck at 1):")
     for key, counts in sorted(groups.items(), key=lambda item: -sum(item[1])):
@@ -1078,10 +1090,11 @@ def main():
         Path(args.report).write_text("\n".join(summary) + "\n")
     if args.undetected:
         rows = []
-        for line, value, key in missed:
+        for line, value, key, active in missed:
             driver = circuit.lines[line].driver
             reader = circuit.lines[line].reader
-            rows.append("%d %d %s -> %s | %s" % (line, value, driver.name, reader.name, key))
+            rows.append("%d %d %s %s -> %s | %s" % (line, value, "excited" if active else "quiet",
+                                                    driver.name, reader.name, key))
         Path(args.undetected).write_text("\n".join(rows) + "\n")
     return 0 if share >= args.target else 1
 

@@ -78,8 +78,7 @@ module tb_selftest_blocks_build
       .loop_o         (loop)
   );
 
-  // Expected-value block, driven from the model's records
-  ck_rec_t [NUM_LANES-1:0] want_rec;
+  // Expected-value block, driven from the pattern's records once they match the model's
   logic want_stray;
   logic [NUM_PAIRS-1:0] want_pick;
   logic want_forced;
@@ -97,7 +96,7 @@ module tb_selftest_blocks_build
   ) u_expect (
       .kind_i        (pattern.kind),
       .pos_i         (pattern.pos),
-      .test_rec_i    (want_rec),
+      .test_rec_i    (test_rec),
       .stray_i       (want_stray),
       .pick_i        (want_pick),
       .forced_i      (want_forced),
@@ -136,7 +135,7 @@ module tb_selftest_blocks_build
   int kind;
   int pos;
   word_t seed;
-  ck_rec_t [NUM_LANES-1:0] v_rec;
+  word_t v_records;
   word_t v_pattern_pc;
   logic [NUM_PAIRS-1:0] v_pick;
   int v_forced;
@@ -167,16 +166,18 @@ module tb_selftest_blocks_build
     end
   endfunction
 
-  function automatic void check_records();
+  // Compact the records word by word, lane 0 first, as the model does
+  function automatic word_t compact(ck_rec_t [NUM_LANES-1:0] records);
+    logic [REC_WORDS*XLEN-1:0] bits;
+    word_t result;
+    result = '0;
     for (int l = 0; l < NUM_LANES; l++) begin
-      if (test_rec[l] !== v_rec[l]) begin
-        if (errors < 20) begin
-          $display("%m: %s lane %0d record, class %0d position %0d: expected %h, seen %h", NAME, l,
-                   kind, pos, v_rec[l], test_rec[l]);
-        end
-        errors++;
+      bits = (REC_WORDS * XLEN)'(records[l]);
+      for (int w = 0; w < REC_WORDS; w++) begin
+        result = misr_step(result, bits[w*XLEN+:XLEN]);
       end
     end
+    return result;
   endfunction
 
   int file;
@@ -202,7 +203,6 @@ module tb_selftest_blocks_build
     pair = '0;
     active = '1;
     base_pc = '0;
-    want_rec = '0;
     want_stray = 1'b0;
     want_pick = '0;
     want_forced = 1'b0;
@@ -211,7 +211,7 @@ module tb_selftest_blocks_build
     want_priv = PRIV_U;
     vectors = 0;
     runs = 0;
-    if (!$value$plusargs("vectors=%s", folder)) folder = "build/unit/selftest_blocks";
+    if (!$value$plusargs("vectors=%s", folder)) folder = "dv/tests/cases/selftest_vectors";
     file = $fopen({folder, "/vectors_", NAME, ".txt"}, "r");
     if (file == 0) begin
       $display("%m: cannot read %s/vectors_%s.txt", folder, NAME);
@@ -221,7 +221,10 @@ module tb_selftest_blocks_build
       repeat (2) @(posedge clk);
       #1 rst_n = 1'b1;
       while ($fscanf(file, " %s", tag) == 1) begin
-        if (tag == "run") begin
+        if (tag == "#") begin
+          // Skip the header
+          void'($fgets(tag, file));
+        end else if (tag == "run") begin
           // Start a run with the signature cleared
           if ($fscanf(file, " %d %h %h", run_pair, run_active, run_base) != 3) begin
             $display("%m: %s cannot read a run line", NAME);
@@ -241,7 +244,7 @@ module tb_selftest_blocks_build
                    active, base_pc);
         end else begin
           if ($fscanf(file, " %d %d %h %h %h %h %d %d %d %d %h %h %d %d %h %d %d %h %h %h %h %h %h",
-                      kind, pos, seed, v_rec, v_pattern_pc, v_pick, v_forced, v_stray, v_pc_flip,
+                      kind, pos, seed, v_records, v_pattern_pc, v_pick, v_forced, v_stray, v_pc_flip,
                       v_loop_flip, v_compared_flip, v_mismatch_set, v_ck_fail_flip, v_irq_valid,
                       v_irq_source, v_irq_hold, v_priv, v_mtvec, v_mepc, v_loop, v_capture,
                       v_observed, v_signature) != 23) begin
@@ -255,7 +258,7 @@ module tb_selftest_blocks_build
           @(negedge clk);
           pattern = '{kind: class_e'(kind), pos: POS_W'(pos), seed: seed};
           #1;
-          check_records();
+          check("records", 1024'(compact(test_rec)), 1024'(v_records));
           check("bundle PC", 1024'(pattern_pc), 1024'(v_pattern_pc));
           check("pair under test", 1024'(pick), 1024'(v_pick));
           check("forced verdict", 1024'(forced), 1024'(v_forced));
@@ -273,8 +276,7 @@ module tb_selftest_blocks_build
           check("mepc", 1024'(mepc), 1024'(v_mepc));
           check("loop registers", 1024'(loop), 1024'(v_loop));
 
-          // Expected outcome from the model's records
-          want_rec = v_rec;
+          // Expected outcome
           want_stray = v_stray[0];
           want_pick = v_pick;
           want_forced = v_forced[0];
