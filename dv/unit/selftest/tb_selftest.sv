@@ -22,7 +22,8 @@ module tb_selftest_build
   localparam int unsigned NUM_MAC = (NUM_PAIRS == 1) ? 2 : 4;
   localparam int unsigned INC_W = $clog2(MAX_SLOTS + 1);
   localparam logic [11:0] BASE = 12'he00;
-  localparam int unsigned SEQUENCE_TESTS = 2 * REC_W + PC_FLIPS + NUM_SWEEP + NUM_VERDICT + NUM_TRAP + NUM_IRQ
+  localparam int unsigned SEQUENCE_TESTS = 2 * REC_W + PC_FLIPS + NUM_SWEEP + NUM_VERDICT + LOOP_W
+                                           + NUM_TRAP + NUM_IRQ
                                            + NUM_CLEAN;
   localparam int unsigned SEQUENCE_CYCLES = 8 * SEQUENCE_TESTS;
   localparam int unsigned NUM_UPSETS = 24;
@@ -50,6 +51,8 @@ module tb_selftest_build
   field_mask_t [NUM_PAIRS-1:0] mask;
   logic ck_fail;
   logic ck_copy_err;
+  fwd_t [NUM_LANES-1:0] wb_fwd;
+  acc_fwd_t [NUM_LANES-1:0] wb_acc_fwd;
   logic [NUM_PAIRS-1:0] gate_compared;
   logic [NUM_PAIRS-1:0] gate_mismatch;
   logic gate_ck_fail;
@@ -129,8 +132,8 @@ module tb_selftest_build
       .mask_o      (mask),
       .ck_fail_o   (ck_fail),
       .copy_err_o  (ck_copy_err),
-      .wb_fwd_o    (),
-      .wb_acc_fwd_o()
+      .wb_fwd_o    (wb_fwd),
+      .wb_acc_fwd_o(wb_acc_fwd)
   );
 
   cor_commit_gate #(
@@ -248,6 +251,8 @@ module tb_selftest_build
       .wb_i              (wb_rec),
       .wb_st_data_i      (wb_st_data),
       .wb_st_strb_i      (wb_st_strb),
+      .wb_fwd_i          (wb_fwd),
+      .wb_acc_fwd_i      (wb_acc_fwd),
       .gpr_wr_i          (gpr_wr),
       .acc_wr_i          (acc_wr),
       .commit_st_i       (commit_st),
@@ -352,7 +357,8 @@ module tb_selftest_build
   end
 
   // Write the patterns of one clean round for the coverage run: the checker inputs of the test
-  // cycle, then the gate inputs of the next
+  // cycle, the gate inputs and the signature's bundle PC of the next, and the capture and folded
+  // word of the check
   int   dump_file = 0;
   logic dumping = 1'b0;
 
@@ -361,9 +367,14 @@ module tb_selftest_build
       $fwrite(dump_file, "ck %h\n", ck_rec);
     end
     if (dump_file != 0 && dumping && rst_n && test_wb) begin
-      $fwrite(dump_file, "gate %0d %h %h %h %h %h %h %h %h %h %h %h %h\n",
-              u_selftest.pattern_q.kind, arch_pc, gate_compared, gate_mismatch, gate_ck_fail,
-              irq_valid, irq_source, irq_enable, irq_hold, priv, mtvec, mepc, gate_loop);
+      $fwrite(dump_file, "gate %0d %0d %h %0d %h %h %h %h %h %h %h %h %h %h %h %h\n",
+              u_selftest.pattern_q.kind, u_selftest.pattern_q.pos, u_selftest.pattern_pc,
+              u_selftest.pc_flip, arch_pc, gate_compared, gate_mismatch, gate_ck_fail, irq_valid,
+              irq_source, irq_enable, irq_hold, priv, mtvec, mepc, gate_loop);
+    end
+    if (dump_file != 0 && dumping && rst_n && u_selftest.check_q) begin
+      $fwrite(dump_file, "check %h %h\n", u_selftest.capture_q,
+              fold(u_selftest.u_signature.relative));
     end
   end
 
