@@ -103,11 +103,12 @@ These events are not counted, or not counted where the register name says:
   counted in ``CNT_BUS_WRITE`` but leaves no syndrome.
 * ``CNT_PHASE_PARITY`` and ``CNT_BUS_WRITE`` are read back by the safety manager's own
   testbench only. No top-level program reads them, and the saturation preset leaves them out.
-* ``CNT_ITCM_CORR`` and ``CNT_ITCM_UNCORR`` count bundles in D, and ``CNT_DTCM_CORR`` and
-  ``CNT_DTCM_UNCORR`` count loads as they leave EX2, including bundles and loads that are
-  flushed later, for example behind a mispredicted branch. Errors that DMA reads correct, and
-  store-buffer entries that the drain finds uncorrectable, are not counted (the latter raise
-  ``fault_fatal_o``).
+* ``CNT_ITCM_CORR`` and ``CNT_ITCM_UNCORR`` count bundles in D, and ``CNT_DTCM_CORR`` counts
+  loads as they leave EX2, including bundles and loads that are flushed later, for example
+  behind a mispredicted branch. Errors that DMA reads correct, and store-buffer entries that the
+  drain finds uncorrectable, are not counted (the latter raise ``fault_fatal_o``). A DTCM read
+  that is uncorrectable only in the first pass of its group (a wrong-row read) shows in
+  ``CNT_REPLAY`` and the syndrome, not in ``CNT_DTCM_UNCORR``.
 * The testbench checks the corrected pulse, the fatal level and the faulty-pair vector in every
   cycle, and the syndromes' cause, pair and bundle PC, the replay and mismatch counters and
   ``SAFE_FAULTY`` at the end of every run. It bounds the ITCM and DTCM correction counters only
@@ -154,9 +155,6 @@ Weaknesses
   A flip that drops a load's request before its grant gives both lanes the word held from the
   previous cycle, and the address fold catches it only when that word came from another
   address.
-* A DTCM word read with an uncorrectable syndrome raises a load access fault at once, even when
-  the cause was a transient wrong-address read, so such an upset is a flow failure rather than
-  a replay.
 * A window load is read once through the shared register port and held as a codeword for both
   lanes of a pair, so a fault in that read before the encoder is seen by both lanes alike. The
   access-fault decision of a window access is held once for both lanes too, so a flip of it

@@ -221,12 +221,24 @@ module cor_commit_gate
     end
   end
 
+  // Mark uncorrectable DTCM reads
+  logic [NUM_LANES-1:0] lane_lost;
+
+  always_comb begin
+    for (int l = 0; l < NUM_LANES; l++) begin
+      lane_lost[l] = wb_i[l].ecc_err && wb_i[l].exc_valid && wb_i[l].exc_cause == EXC_LOAD_UNCORR;
+    end
+  end
+
   // Collect operand ECC flags
+  // An uncorrectable DTCM read withholds its group only on the first pass, because an upset in
+  // the address path reads another row. The replay reads it again and traps if it is still bad.
   always_comb begin
     ecc_err_any  = 1'b0;
     ecc_flag_any = 1'b0;
     for (int l = 0; l < NUM_LANES; l++) begin
-      ecc_err_any  = ecc_err_any || (lane_busy[l] && wb_i[l].ecc_err);
+      ecc_err_any = ecc_err_any
+          || (lane_busy[l] && wb_i[l].ecc_err && !(replay_pending && lane_lost[l]));
       ecc_flag_any = ecc_flag_any || (lane_busy[l] && (wb_i[l].ecc_err || wb_i[l].ecc_fatal));
     end
   end
@@ -414,6 +426,9 @@ module cor_commit_gate
           trap_tval  = trap_tval | MRET_WORD;
         end else if (lane_trap[l] && wb_i[l].exc_cause == EXC_ECALL_M && priv_i == PRIV_U) begin
           trap_cause = trap_cause | XLEN'(EXC_ECALL_U);
+        end else if (lane_trap[l] && lane_lost[l]) begin
+          trap_cause = trap_cause | XLEN'(EXC_LOAD_ACCESS);
+          trap_tval  = trap_tval | wb_i[l].exc_tval;
         end else if (lane_trap[l]) begin
           trap_cause = trap_cause | XLEN'(wb_i[l].exc_cause);
           trap_tval  = trap_tval | wb_i[l].exc_tval;

@@ -45,6 +45,7 @@ module cor_check_commit
     input  logic lsu_stall_ex2_i,
     input  logic sb_empty_i,
     input  logic sb_fatal_i,
+    output logic load_uncorr_o,
     output logic sb_flush_o,
     output logic replay_window_o,
     output logic older_clear_o,
@@ -455,6 +456,23 @@ module cor_check_commit
           target: btb_upd_target
       };
   assign loop_setup_o = '{valid: loop_setup, field: loop_setup_field, count: loop_setup_count};
+
+  // Count a load access fault taken on an uncorrectable DTCM word
+  localparam int unsigned OFFSET_W = $clog2(4 * NUM_SLOTS);
+  logic trap_lost;
+
+  always_comb begin
+    trap_lost = 1'b0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (wb_rec_o[lane].valid && wb_rec_o[lane].role == ROLE_MAIN && wb_rec_o[lane].ecc_err
+          && wb_rec_o[lane].exc_valid && wb_rec_o[lane].exc_cause == EXC_LOAD_UNCORR
+          && wb_rec_o[lane].slot == slot_t'(trap_epc[OFFSET_W-1:2])) begin
+        trap_lost = 1'b1;
+      end
+    end
+  end
+
+  assign load_uncorr_o = trap_valid && trap_cause == XLEN'(EXC_LOAD_ACCESS) && trap_lost;
 
   `COR_ASSERT(selftest_group_leaves_no_write,
               st_test_wb |-> !commit_valid_o && !withhold_o && commit_st_o == '0 && !csr_we)

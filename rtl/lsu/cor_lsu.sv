@@ -43,7 +43,6 @@ module cor_lsu
 
     // Loads that read a DTCM word with an error
     output logic load_corr_o,
-    output logic load_uncorr_o,
 
     // TCM zeroing
     input  logic tcm_init_i,
@@ -204,7 +203,6 @@ module cor_lsu
   waddr_t [NUM_MEM-1:0] report_waddr_q;
   cw32_t [NUM_MEM-1:0] report_cw_q;
   logic [NUM_MEM-1:0] report;
-  logic [NUM_MEM-1:0] load_lost;
 
   logic await;
 
@@ -613,17 +611,11 @@ module cor_lsu
     /* verilator lint_off UNUSEDSIGNAL */
     cor_secded_pkg::secded32_res_t res;
     /* verilator lint_on UNUSEDSIGNAL */
-    logic res_err;
-    logic res_fatal;
-    assign res          = cor_secded_pkg::dtcm_check(report_cw_q[m], report_waddr_q[m]);
-    assign res_err      = res.err;
-    assign res_fatal    = res.fatal;
-    assign report[m]    = report_q[m] && res_err && !res_fatal;
-    assign load_lost[m] = report_q[m] && res_fatal;
+    assign res       = cor_secded_pkg::dtcm_check(report_cw_q[m], report_waddr_q[m]);
+    assign report[m] = report_q[m] && res.err;
   end
 
-  assign load_corr_o   = |report;
-  assign load_uncorr_o = |load_lost;
+  assign load_corr_o = |report;
 
   cor_lsu_scrub #(
       .NUM_MEM(NUM_MEM)

@@ -235,6 +235,9 @@ package cor_pkg;
     EXC_ECALL_U = 5'd8,
     EXC_ECALL_M = 5'd11,
     EXC_MACHINE_CHECK = 5'd24,
+    // Internal: an uncorrectable DTCM read, which always carries its lane's ECC flag as well.
+    // The commit gate withholds its group once and reports a load access fault on the replay.
+    EXC_LOAD_UNCORR = 5'd30,
     // Internal: a device load that must wait for the slots before it to commit. It never
     // reaches mcause, because the commit gate resumes at the load's slot instead of trapping.
     EXC_DEVICE_RETRY = 5'd31

@@ -129,12 +129,16 @@ test_main:
   op1 lw a1, SAFE_LAST_PC(s9)
   chka a1, .Lload4
 
-  /* An uncorrectable load counts and traps, and leaves no syndrome */
-  op1 lw a2, 20(s0)
+  /* An uncorrectable load is withheld once, which leaves a syndrome, then traps and counts */
+  bundle
+.Lload5:
+  lw a2, 20(s0)
+  endb
   chk s11, 5
   safety_chk CNT_DTCM_UNCORR, 1
+  safety_chk SAFE_LAST, SYNDROME_VALID | CAUSE_ECC
   op1 lw a1, SAFE_LAST_PC(s9)
-  chka a1, .Lload4
+  chka a1, .Lload5
 
   /* The limits read back what was written, and a store to SAFE_FAULTY faults with no effect */
   safety_chk SAFE_LIMITS, 0x803
