@@ -107,13 +107,14 @@ module cor_lane_ex2
 
     // Raise load faults found in EX2
     if (load_checked) begin
-      live.ecc_err = ex2_i.ecc_err || dtcm_result.err || dtcm_result.fatal || mem_rsp_i.fwd_err;
+      live.ecc_err = ex2_i.ecc_err || dtcm_result.err || mem_rsp_i.fwd_err;
       if (mem_rsp_i.exc_valid) begin
         live.exc_valid = 1'b1;
         live.exc_cause = mem_rsp_i.exc_cause;
         live.exc_tval  = ex2_i.mem_addr;
       end else if (dtcm_result.fatal) begin
         // A read behind an operand or forwarding error is withheld on every pass instead
+        live.ecc_err   = 1'b1;
         live.exc_valid = 1'b1;
         live.exc_cause = (ex2_i.ecc_err || mem_rsp_i.fwd_err) ? EXC_LOAD_ACCESS : EXC_LOAD_UNCORR;
         live.exc_tval  = ex2_i.mem_addr;

@@ -414,8 +414,11 @@ package tb_lane_ref_pkg;
           e.rec.exc_cause = EXC_LOAD_ACCESS;
           e.rec.exc_tval  = addr;
         end else if (s.flip_count == 2 || s.wrong_row) begin
+          // An uncorrectable word is replayed once, unless an operand or forwarding flag
+          // withholds the group on every pass anyway
+          e.rec.ecc_err   = 1'b1;
           e.rec.exc_valid = 1'b1;
-          e.rec.exc_cause = EXC_LOAD_ACCESS;
+          e.rec.exc_cause = (s.ecc_err || s.fwd_err) ? EXC_LOAD_ACCESS : EXC_LOAD_UNCORR;
           e.rec.exc_tval  = addr;
         end
       end
