@@ -69,16 +69,11 @@ if [ "$kind" = div-repair ] || [ "$kind" = div-fatal ]; then
         else
           extra=(+allow_mismatch=1)
           [ $mode != mand ] && extra+=(+stuck_detect_mand=1)
-          # A second group replays from its first slot as a bundle of one group, which divides
-          # on the first engine and commits, so a stuck second engine costs a replay each time
-          # and its pair is never marked. The run must still see it and end with the model's state.
+          # Every stuck engine must get its pair marked, the second one too, whose group replays
+          # as a group of its own on the engine of its kept result
           if run "$log" "${stuck[@]}" "${extra[@]}" && grep -q '^PASS' "$log"; then
             if marked "$log"; then
               printf '%-6s %-5s %-7s %8s %8s\n' $mode "$lane" "$engine" "$(field cycles "$log")" "$base"
-              continue
-            elif [ $engine = 1 ] && [ "$(field mismatches "$log")" -gt 0 ]; then
-              printf '%-6s %-5s %-7s %8s %8s  not marked, %s replays\n' $mode "$lane" "$engine" \
-                "$(field cycles "$log")" "$base" "$(field withholds "$log")"
               continue
             fi
           fi

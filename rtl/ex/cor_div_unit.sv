@@ -103,8 +103,11 @@ module cor_div_unit
   logic                          [DIV_ENGINES-1:0] write_keep;
   logic                                            hit;
   word_t                                           hit_result;
+  logic                                            own_hit;
+  div_engine_t                                     own_hit_engine;
+  div_engine_t                                     ex1_pick;
+  div_engine_t                                     ex1_engine_q;
 
-  assign ex1_engine = div_engine_t'(ex1_second_i);
   assign ex1_go = ex1_div_i && !ex1_own_q && !ex1_block_i && !kill_ex1_i;
   assign ex1_takes = ex1_go || ex1_own_q;
 
@@ -160,6 +163,47 @@ module cor_div_unit
       end
     end
   end
+
+  // Find the engine of this lane's matching kept result
+  // The partner's results stay out of it, because the partner's bundle also carries the
+  // ownership that follows from this choice.
+  always_comb begin
+    own_hit = 1'b0;
+    own_hit_engine = '0;
+    for (int e = 0; e < DIV_ENGINES; e++) begin
+      // Only the fatal flag is read here
+      /* verilator lint_off UNUSEDSIGNAL */
+      cor_secded_pkg::secded32_res_t kept;
+      /* verilator lint_on UNUSEDSIGNAL */
+      kept = cor_secded_pkg::secded39_check(keep_q[e].result_cw);
+      if (!own_hit && keep_valid_q[e] && keep_reusable_q[e] && keep_q[e].tag == ex1_tag
+          && !kept.fatal) begin
+        own_hit = 1'b1;
+        own_hit_engine = div_engine_t'(e);
+      end
+    end
+  end
+
+  // Pick the engine of a new divide
+  // A divide that finds its own lane's kept result runs on that result's engine. The replay of a
+  // split bundle's second group issues as a group of its own, and it must meet a stuck second
+  // engine again so that the pair's failures add up and the pair is marked. A second group takes
+  // the engine that its first group left free.
+  always_comb begin
+    ex1_pick = own_hit ? own_hit_engine : div_engine_t'(ex1_second_i);
+    if (ex1_second_i && ex2_own_q && ex2_engine_q == ex1_pick) begin
+      ex1_pick = ~ex1_pick;
+    end
+  end
+
+  // Keep the engine while the group owns it, since bypassed operands can change its tag
+  always_ff @(posedge clk_i) begin
+    if (ex1_go) begin
+      ex1_engine_q <= ex1_pick;
+    end
+  end
+
+  assign ex1_engine = ex1_own_q ? ex1_engine_q : ex1_pick;
 
   // Compare each engine with the partner's once both results are ready
   // The verdict is registered, and the group leaves EX2 in the cycle after it. Different tags

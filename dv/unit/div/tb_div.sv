@@ -18,6 +18,7 @@ module tb_div;
   logic hold_ex1;
   logic hold_ex2;
   logic kill;
+  logic second;
   logic withhold;
   logic discard;
   logic [LANES-1:0] ex1_div;
@@ -51,7 +52,7 @@ module tb_div;
         .ex1_b_i      (b[lane]),
         .ex1_ecc_err_i(ecc_err[lane]),
         .ex1_where_i  (where[lane]),
-        .ex1_second_i (1'b0),
+        .ex1_second_i (second),
         .ex1_checked_i(1'b1),
         .ex1_block_i  (1'b0),
         .ex1_leave_i  (leave[lane]),
@@ -96,7 +97,8 @@ module tb_div;
 
   // One divide of both lanes from EX1 to the cycle it leaves EX2
   // The upset runs once the divide has started: 0 none, 1 a stuck quotient bit in lane 1's
-  // engine, 2 a different first operand in lane 1. Flag marks a corrected read of the first
+  // first engine, 2 a different first operand in lane 1, 3 a stuck quotient bit in lane 1's
+  // second engine. Flag marks a corrected read of the first
   // operand in both lanes. The result is the number of EX2 cycles and the two results.
   task automatic run_divide(op_e kind, word_t dividend, word_t divisor, int upset, bit flag,
                             output int cycles, output word_t result_main,
@@ -124,6 +126,7 @@ module tb_div;
     ecc_err = '0;
     a = {2{32'hdead_beef}};
     if (upset == 1) force g_lane[1].u_div.gen_engine[0].u_engine.quotient_q[3] = 1'b1;
+    if (upset == 3) force g_lane[1].u_div.gen_engine[1].u_engine.quotient_q[3] = 1'b1;
 
     // EX2 until the shared hold drops
     cycles = 1;
@@ -136,6 +139,7 @@ module tb_div;
     if (cycles >= WAIT_LIMIT) fail($sformatf("a divide waited %0d cycles in EX2", cycles));
     @(negedge clk);
     if (upset == 1) release g_lane[1].u_div.gen_engine[0].u_engine.quotient_q[3];
+    if (upset == 3) release g_lane[1].u_div.gen_engine[1].u_engine.quotient_q[3];
   endtask
 
   // Mark the kept results for reuse, as a withhold does
@@ -164,6 +168,7 @@ module tb_div;
     rst_n = 1'b0;
     hold_ex1 = 1'b0;
     kill = 1'b0;
+    second = 1'b0;
     withhold = 1'b0;
     discard = 1'b0;
     ex1_div = '0;
@@ -230,6 +235,34 @@ module tb_div;
     run_divide(OP_DIVU, 32'h1357_9bdf, 32'd77, 0, 1'b0, cycles, main_result, shadow_result);
     expect_run("divide after a discard", cycles, DIV_CYCLES + 1, main_result, shadow_result, want,
                want);
+
+    // A stuck second engine fails a second group. Its replay issues as a first group, takes
+    // the second engine of its kept result and fails again, so the pair's failures add up.
+    want = reference(OP_DIVU, 32'h00ab_cdef, 32'd19);
+    second = 1'b1;
+    run_divide(OP_DIVU, 32'h00ab_cdef, 32'd19, 3, 1'b0, cycles, main_result, shadow_result);
+    second = 1'b0;
+    if (cycles != 2 * DIV_CYCLES + 1) begin
+      fail($sformatf("stuck second engine: %0d EX2 cycles, expected %0d", cycles,
+                     2 * DIV_CYCLES + 1));
+    end
+    if (main_result != want || shadow_result == want) begin
+      fail($sformatf("stuck second engine: results %h %h, expected %h and another", main_result,
+                     shadow_result, want));
+    end
+    pulse_withhold();
+    run_divide(OP_DIVU, 32'h00ab_cdef, 32'd19, 3, 1'b0, cycles, main_result, shadow_result);
+    if (main_result != want || shadow_result == want) begin
+      fail($sformatf("replay on the stuck second engine: results %h %h, expected %h and another",
+                     main_result, shadow_result, want));
+    end
+    $display("tb_div: replay of a second group on its stuck engine: %0d EX2 cycles, results %h %h",
+             cycles, main_result, shadow_result);
+    pulse_withhold();
+    run_divide(OP_DIVU, 32'h00ab_cdef, 32'd19, 0, 1'b0, cycles, main_result, shadow_result);
+    if (main_result != shadow_result) begin
+      fail("divide after the stuck second engine was released: results differ");
+    end
 
     // Random unsigned divides and remainders, every one checked against the reference
     for (int run = 0; run < RANDOM_RUNS; run++) begin

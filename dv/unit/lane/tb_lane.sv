@@ -836,6 +836,21 @@ module tb_lane;
     return 1'b0;
   endfunction
 
+  // Engine of a new divide: that of a kept result it reuses, else the second engine for a
+  // second group, and never the engine that the group in EX2 holds
+  function automatic bit pick_engine(stim_t s);
+    bit engine = s.rec.grp.second;
+    for (int e = 1; e >= 0; e--) begin
+      if (keep_model[e].valid && keep_model[e].reusable && keep_model[e].op == s.rec.dec.op &&
+          keep_model[e].a == divide_operand(s) && keep_model[e].b == s.b &&
+          keep_model[e].where == where_of(s)) begin
+        engine = 1'(e);
+      end
+    end
+    if (s.rec.grp.second && div_ex2.active && div_ex2.engine == engine) engine = !engine;
+    return engine;
+  endfunction
+
   // Check the divider wait before the clock edge
   task automatic check_divider();
     bit want_wait;
@@ -927,14 +942,14 @@ module tb_lane;
     stim_t s;
     bit    leave_ex1;
 
-    // Start or reuse the EX1 group's divide unless an older divide holds its engine, or EX2 is
-    // held and the divide sits in an upper slot
+    // Start or reuse the EX1 group's divide unless EX2 is held, which split issue (these lanes
+    // sit in an 8-slot paired build) turns into a hold of every divide but a second group's
     if (st_ex1.valid && !div_ex1.active && !kill_ex1) begin
       s = ops[st_ex1.index];
       if (fresh_divide(s) && !(hold_ex2 && !s.rec.grp.second
-                               && (div_ex2.active || 32'(s.rec.slot) >= NUM_PAIRS))) begin
+                               && (div_ex2.active || NUM_SLOTS > NUM_PAIRS))) begin
         div_ex1.active = 1'b1;
-        div_ex1.engine = s.rec.grp.second;
+        div_ex1.engine = pick_engine(s);
         div_ex1.reused = keep_hit(s);
         div_ex1.faulted = 1'b0;
         div_ex1.done_at = cycle + (div_ex1.reused ? 1 : DIV_CYCLES);
