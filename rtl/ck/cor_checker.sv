@@ -164,6 +164,32 @@ module cor_checker
     return any;
   endfunction
 
+  // Hold the WB group's valid bit in three copies
+  // The lanes' own valid bits still show a lane dropped from a group, but a single flip can no
+  // longer make a group out of an empty WB stage. Such a phantom group was withheld, which
+  // flushed a divide waiting in EX2 and cost its whole latency again on the replay.
+  logic wb_group_d;
+  logic wb_group;
+  logic wb_group_fix;
+
+  always_comb begin
+    wb_group_d = 1'b0;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      wb_group_d = wb_group_d || ck_i[l].valid;
+    end
+    wb_group_d = advance && wb_group_d;
+  end
+
+  cor_tmr_reg #(
+      .WIDTH(1)
+  ) u_wb_group (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (wb_group_d),
+      .q_o   (wb_group),
+      .err_o (wb_group_fix)
+  );
+
   // WB register
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -181,7 +207,13 @@ module cor_checker
     end
   end
 
-  assign wb_o = wb_q;
+  always_comb begin
+    wb_o = wb_q;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      wb_o[l].valid = wb_q[l].valid && wb_group;
+    end
+  end
+
   assign compared_o = compared_q;
   assign mask_o = mask_q;
   assign mismatch_o = diff_any(mask_q);
@@ -210,12 +242,12 @@ module cor_checker
       .err_o (st_strb_fix)
   );
 
-  assign copy_err_o = st_strb_fix || (|st_data_fix);
+  assign copy_err_o = st_strb_fix || (|st_data_fix) || wb_group_fix;
 
   // Bypass views of the WB results
   always_comb begin
     for (int l = 0; l < NUM_LANES; l++) begin
-      wb_fwd_o[l].valid = wb_q[l].valid;
+      wb_fwd_o[l].valid = wb_o[l].valid;
       wb_fwd_o[l].role = wb_q[l].role;
       wb_fwd_o[l].slot = wb_q[l].slot;
       wb_fwd_o[l].checked = wb_q[l].checked;
@@ -223,7 +255,7 @@ module cor_checker
       wb_fwd_o[l].rd_we = wb_q[l].rd_we;
       wb_fwd_o[l].ready = 1'b1;
       wb_fwd_o[l].data = wb_q[l].result_cw[XLEN-1:0];
-      wb_acc_fwd_o[l].valid = wb_q[l].valid;
+      wb_acc_fwd_o[l].valid = wb_o[l].valid;
       wb_acc_fwd_o[l].role = wb_q[l].role;
       wb_acc_fwd_o[l].slot = wb_q[l].slot;
       wb_acc_fwd_o[l].checked = wb_q[l].checked;
@@ -239,11 +271,11 @@ module cor_checker
 
   always_comb begin
     for (int l = 0; l < NUM_LANES; l++) begin
-      wb_valid[l] = wb_q[l].valid;
+      wb_valid[l] = wb_o[l].valid;
     end
     for (int p = 0; p < NUM_PAIRS; p++) begin
-      wb_formed[p] = wb_q[p].valid && wb_q[p+NUM_PAIRS].valid && wb_q[p].role == ROLE_MAIN
-          && wb_q[p+NUM_PAIRS].role == ROLE_SHADOW;
+      wb_formed[p] = wb_o[p].valid && wb_o[p+NUM_PAIRS].valid && wb_o[p].role == ROLE_MAIN
+          && wb_o[p+NUM_PAIRS].role == ROLE_SHADOW;
     end
   end
 
