@@ -25,6 +25,12 @@ CASES = (
     # the compare for slot 0's store. Both are corrected without a withhold.
     ("wb_store_data", "load_store", "dut.u_core.u_check_commit.u_checker.st_cw_q", 21, None, 0),
     ("wb_store_strobe", "load_store", "dut.u_core.u_check_commit.u_checker.u_st_strb.copy_q", 1, None, 0),
+    # The valid bit of the highest lane in WB (the top bit of the register) around split divide
+    # bundles. In an empty WB stage the voted group bit masks it, so no waiting divide is
+    # flushed, and in a real group it withholds that group.
+    ("wb_valid", "div_replay", "dut.u_core.u_check_commit.u_checker.wb_q", 3471, None, 1),
+    # One copy of the voted group bit, masked in every cycle
+    ("wb_group_copy", "div_replay", "dut.u_core.u_check_commit.u_checker.u_wb_group.copy_q", 0, None, 0),
 )
 REPLAY_LIMIT = 10
 

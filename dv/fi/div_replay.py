@@ -92,7 +92,7 @@ def main():
         return found[0]
 
     layout = Layout(args.tree)
-    records = flop(r"u_core\.u_execute\.u_rr_stage\.ex1_rec_q")
+    records = flop(r"u_core\.u_execute\.u_rr_stage\.ex1_data_q")
     lanes = 2 * 4
     lane_width = widths[records] // lanes
     op_low, _ = layout.field("lane_rec_t", ["dec", "op"], lane_width)

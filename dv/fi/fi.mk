@@ -12,6 +12,7 @@ FI_PYTHON ?= python3
 # Programs per campaign, chosen for sub-word store traffic
 FI_SMOKE_PROGRAMS ?= load_store rand_large_1
 FI_SMOKE_SMALL_PROGRAMS ?= load_store rand_small_1
+FI_DIRECTED_PROGRAMS := fi_branch_store fi_serial_store load_store div_replay
 FI_CI_PROGRAMS ?= load_store mem_same_bundle store_drain_split mac_chain dsp_acc mul_div rand_large_1 rand_large_2 randiss_large_3
 FI_FULL_PROGRAMS ?= $(filter-out $(FI_FULL_SKIP),$(call tests_for_build,large)) \
 	$(foreach seed,$(TESTS_SEEDS),rand_large_$(seed) randiss_large_$(seed))
@@ -55,7 +56,7 @@ fi_campaign = $(FI_PYTHON) dv/fi/campaign.py --harness $(FI_OUT)/tb_$(1)/Vtb_top
 	--elf-dir $(TESTS_BUILD)/$(tests_slots_$(1)) --seed $(FI_SEED) --jobs $(FI_JOBS)
 fi_elfs = $(addprefix $(TESTS_BUILD)/$(tests_slots_$(1))/,$(addsuffix .elf,$(2)))
 
-fi-smoke: fi-build-large fi-build-small $(call fi_elfs,large,$(FI_SMOKE_PROGRAMS) fi_branch_store fi_serial_store) \
+fi-smoke: fi-build-large fi-build-small $(call fi_elfs,large,$(FI_SMOKE_PROGRAMS) $(FI_DIRECTED_PROGRAMS)) \
 		$(call fi_elfs,small,$(FI_SMOKE_SMALL_PROGRAMS))
 	@status=0; \
 	$(call fi_campaign,large) --allowance smoke --programs "$(FI_SMOKE_PROGRAMS)" --out-dir $(FI_OUT)/smoke/large \
@@ -67,7 +68,7 @@ fi-smoke: fi-build-large fi-build-small $(call fi_elfs,large,$(FI_SMOKE_PROGRAMS
 	if [ $$status = 0 ]; then echo "fi-smoke: PASS"; else echo "fi-smoke: FAIL"; fi; exit $$status
 
 # Directed upsets for the mission corner cases, also run by fi-smoke
-fi-directed: fi-build-large $(call fi_elfs,large,fi_branch_store fi_serial_store)
+fi-directed: fi-build-large $(call fi_elfs,large,$(FI_DIRECTED_PROGRAMS))
 	$(FI_PYTHON) dv/fi/directed.py --harness $(FI_OUT)/tb_large/Vtb_top --elf-dir $(TESTS_BUILD)/8 \
 		--out-dir $(FI_OUT)/directed
 
