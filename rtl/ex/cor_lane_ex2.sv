@@ -113,8 +113,10 @@ module cor_lane_ex2
         live.exc_cause = mem_rsp_i.exc_cause;
         live.exc_tval  = ex2_i.mem_addr;
       end else if (dtcm_result.fatal) begin
+        // A read behind an operand or forwarding error is withheld on every pass instead
+        live.ecc_err   = 1'b1;
         live.exc_valid = 1'b1;
-        live.exc_cause = EXC_LOAD_ACCESS;
+        live.exc_cause = (ex2_i.ecc_err || mem_rsp_i.fwd_err) ? EXC_LOAD_ACCESS : EXC_LOAD_UNCORR;
         live.exc_tval  = ex2_i.mem_addr;
       end
     end
