@@ -281,7 +281,7 @@ module cor_selftest_pattern
       logic [3:0] special;
       logic trapping;
 
-      owner_slot[o] = unpaired ? slot_t'(OWNER_W'(o) ^ slot_key) : place[o%NUM_PAIRS];
+      owner_slot[o] = unpaired ? slot_t'({OWNER_W'(o) ^ slot_key}) : place[o%NUM_PAIRS];
       record = spread(pattern_i.seed, o);
       record.valid = 1'b1;
       record.op = (record.op == OP_NONE) ? OP_ADD : record.op;
