@@ -391,7 +391,7 @@ when a syndrome is recorded.
    * - ``0xC58``
      - CNT_GPR_UNCORR
      - RO
-     - Machine checks, which are uncorrectable GPR or accumulator errors
+     - Machine checks for uncorrectable GPR errors
    * - ``0xC5C``
      - CNT_ACC_CORR
      - RO
@@ -399,7 +399,7 @@ when a syndrome is recorded.
    * - ``0xC60``
      - CNT_ACC_UNCORR
      - RO
-     - Reads zero. Uncorrectable accumulator errors count in CNT_GPR_UNCORR.
+     - Machine checks for uncorrectable accumulator errors
    * - ``0xC64``, ``0xC68``
      - CNT_ITCM_CORR, CNT_ITCM_UNCORR
      - RO

@@ -97,8 +97,6 @@ Safety counting
 
 These events are not counted, or not counted where the register name says:
 
-* ``CNT_ACC_UNCORR`` never counts. The lanes carry one flag for an uncorrectable operand, so
-  every machine check counts in ``CNT_GPR_UNCORR``, accumulator errors included.
 * A second bus write error that arrives while the first waits for its syndrome record is
   counted in ``CNT_BUS_WRITE`` but leaves no syndrome.
 * ``CNT_PHASE_PARITY`` and ``CNT_BUS_WRITE`` are read back by the safety manager's own
@@ -128,8 +126,8 @@ These events are not counted, or not counted where the register name says:
   ``safety_machine_check`` reads ``CNT_GPR_UNCORR`` and both syndromes after a machine check on
   an uncorrectable ``x7``, and then resets the core after the fatal fault. ``safety_repair_count``
   reads ``CNT_FAULTY_PAIRS`` after a re-pairing. ``CNT_GPR_CORR`` and ``CNT_ACC_CORR`` are read
-  after a testbench upset in ``safety_rf_upset``. The machine check is only made from the GPR
-  file, so an uncorrectable accumulator is not run at the top level.
+  after a testbench upset in ``safety_rf_upset``. ``safety_acc_uncorr`` reads ``CNT_ACC_UNCORR``
+  after a machine check on an uncorrectable ``acc1``.
 
 Weaknesses
 ----------

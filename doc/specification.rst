@@ -454,6 +454,19 @@ and a value taken from CK is moved into the operand register, because CK empties
 hold. The marks change no result, since a register that two slots of a bundle write ends with
 the higher slot's value.
 
+The other two bypass paths are decided one cycle early in the same way. D compares the source
+registers of each lane's slot with the marked writers in EX2 and CK, which will sit in CK and WB
+when the group enters RR, and RR then forms each operand as an AND-OR of the CK and WB results
+and the register-file read. While a group is held in RR, its CK writer moves to WB and its WB
+writer into the file, and the selects follow them. EX1 selects the accumulate operand of EX2
+from the marked accumulator writers in EX2 and CK, which will sit in CK and WB. A group held in
+EX2 keeps the value it selected in its first cycle of the hold, because no newer writer can
+reach CK or WB behind it.
+
+An operand that a bypass supplies, in RR, EX1 or EX2, carries no ECC flag, and the file read it
+replaces marks nothing for a rewrite. An uncorrectable error in such a read therefore raises no
+machine check.
+
 Checking modes and issue groups
 -------------------------------
 
@@ -1553,10 +1566,10 @@ CNT_MISMATCH(p)       a valid group is in WB and the checker's registered verdic
 CNT_REPLAY            the commit gate withholds a group, whatever the cause
 CNT_GPR_CORR          the GPR file writes a corrected word back (its self-scrub after a read
                       that took a flagged operand into EX1)
-CNT_GPR_UNCORR        the commit gate raises a machine check, which is an uncorrectable GPR
-                      or accumulator operand error
+CNT_GPR_UNCORR        the commit gate raises a machine check for an uncorrectable GPR operand
 CNT_ACC_CORR          the accumulator file writes a corrected word back
-CNT_ACC_UNCORR        never (see below)
+CNT_ACC_UNCORR        the commit gate raises a machine check for an uncorrectable accumulator
+                      operand
 CNT_ITCM_CORR         D sends a correction of an ITCM word to the fetch unit
 CNT_ITCM_UNCORR       a bundle in D first shows an ITCM word with an uncorrectable error
                       (its slots raise instruction access faults)
@@ -1579,9 +1592,9 @@ CNT_BUS_WRITE         a device store completes with a write error, from an error
                       from a bus reset alone (the events that set the bus-error flag)
 ===================== ==========================================================================
 
-The lanes carry one flag for an uncorrectable operand error and do not tell the GPR file from
-the accumulator file, so every machine check counts in CNT_GPR_UNCORR and CNT_ACC_UNCORR stays
-zero. The ITCM counters count once per visit of a bundle to D, and the DTCM counters count
+The lanes carry one uncorrectable-operand flag for each file. A machine check counts the files
+of the lowest slot that reports one, so a slot whose GPR and accumulator operands both fail
+counts in both counters. The ITCM counters count once per visit of a bundle to D, and the DTCM counters count
 loads as they leave EX2, so a bundle or a load that is later flushed still counts. In the same
 way a register-file rewrite counts when the group that read the entry is flushed by an older
 group after its operand entered EX1. The replay then reads a clean word and is not withheld. Corrections

@@ -135,6 +135,7 @@ module cor_core
 
   // Stage records
   lane_rec_t [NUM_LANES-1:0] rr_rec;
+  src_regs_t [NUM_LANES-1:0] d_src;
   logic [NUM_LANES-1:0] rr_valid;
   lane_rec_t [NUM_LANES-1:0] ex1_rec;
   logic ex1_new;
@@ -283,6 +284,7 @@ module cor_core
       .halt_i                   (halt || dbg_halted_i),
       .gap_i                    (st_gap),
       .rr_rec_o                 (rr_rec),
+      .d_src_o                  (d_src),
       .rr_valid_o               (rr_valid),
       .split_second_o           (split_second),
       .itcm_fix_o               (itcm_fix),
@@ -319,6 +321,7 @@ module cor_core
   ) u_execute (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
+      .hold_rr_i       (hold_rr),
       .kill_rr_i       (kill_rr),
       .hold_ex1_i      (hold_ex1),
       .kill_ex1_i      (kill_ex1),
@@ -330,6 +333,7 @@ module cor_core
       .withhold_i      (withhold),
       .faulty_pairs_i  (faulty_pairs),
       .rr_rec_i        (rr_rec),
+      .d_src_i         (d_src),
       .ex1_rec_o       (ex1_rec),
       .ex1_new_o       (ex1_new),
       .ex2_valid_o     (ex2_valid),
@@ -445,6 +449,27 @@ module cor_core
       lrw_wr_o[m]       = commit_st[m] && addr_region(wb_rec[m].mem_addr) == REGION_LRW;
       lrw_wr_addr_o[m]  = wb_rec[m].mem_addr[REG_ADDR_W-1:0];
       lrw_wr_data_o[m]  = wb_st_data[m];
+    end
+  end
+
+  // Name the files behind a machine check from the lowest slot with an uncorrectable operand.
+  // The lanes put them in the exception value, bit 0 the GPRs and bit 1 the accumulators.
+  logic [1:0] uncorr_files;
+
+  always_comb begin
+    uncorr_files = '0;
+    for (int slot = MAX_SLOTS - 1; slot >= 0; slot--) begin
+      logic [1:0] files;
+      files = '0;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (wb_rec[lane].valid && wb_rec[lane].role != ROLE_IDLE && wb_rec[lane].ecc_fatal
+            && wb_rec[lane].slot == slot_t'(slot)) begin
+          files = files | wb_rec[lane].exc_tval[1:0];
+        end
+      end
+      if (files != '0) begin
+        uncorr_files = files;
+      end
     end
   end
 
@@ -625,6 +650,7 @@ module cor_core
       .acc_fix_i        (acc_fix),
       .load_corr_i      (load_corr),
       .load_uncorr_i    (load_uncorr),
+      .uncorr_files_i   (uncorr_files),
       .dev_write_err_i  (dev_write_err),
       .dev_err_addr_i   (dev_err_addr),
       .split_second_i   (split_second),

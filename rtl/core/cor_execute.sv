@@ -20,6 +20,7 @@ module cor_execute
     input logic rst_ni,
 
     // Stage controls
+    input logic hold_rr_i,
     input logic kill_rr_i,
     input logic hold_ex1_i,
     input logic kill_ex1_i,
@@ -33,6 +34,7 @@ module cor_execute
 
     // Stage records
     input  lane_rec_t [NUM_LANES-1:0] rr_rec_i,
+    input  src_regs_t [NUM_LANES-1:0] d_src_i,
     output lane_rec_t [NUM_LANES-1:0] ex1_rec_o,
     output logic                      ex1_new_o,
     output logic      [NUM_LANES-1:0] ex2_valid_o,
@@ -124,7 +126,8 @@ module cor_execute
   word_t [NUM_LANES-1:0] ex1_b;
   dword_t [NUM_LANES-1:0] ex1_acc;
   logic [NUM_LANES-1:0] ex1_ecc_err;
-  logic [NUM_LANES-1:0] ex1_ecc_fatal;
+  logic [NUM_LANES-1:0] ex1_gpr_fatal;
+  logic [NUM_LANES-1:0] ex1_acc_fatal;
 
   // Bypass views
   fwd_t [NUM_LANES-1:0] ex2_fwd;
@@ -133,9 +136,12 @@ module cor_execute
   logic [NUM_LANES-1:0] ex2_acc_last;
   fwd_t [NUM_LANES-1:0] ck_fwd;
   acc_fwd_t [NUM_LANES-1:0] ck_acc_fwd;
+  logic [NUM_LANES-1:0] ck_rd_last;
+  logic [NUM_LANES-1:0] ck_acc_last;
   /* verilator lint_off UNUSEDSIGNAL */
   dword_t [NUM_LANES-1:0] ex2_acc_base;
   acc_t [NUM_LANES-1:0] ex2_acc_index;
+  logic [NUM_LANES-1:0] ex2_acc_read;
   /* verilator lint_on UNUSEDSIGNAL */
   dword_t [NUM_LANES-1:0] ex2_acc;
 
@@ -223,6 +229,8 @@ module cor_execute
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .rr_i           (rr_rec_i),
+      .d_src_i        (d_src_i),
+      .hold_rr_i      (hold_rr_i),
       .kill_rr_i      (kill_rr_i),
       .gpr_raddr_o    (gpr_raddr),
       .gpr_rdata_i    (gpr_rdata),
@@ -239,6 +247,8 @@ module cor_execute
       .ex2_rd_last_i  (ex2_rd_last),
       .ex2_acc_last_i (ex2_acc_last),
       .ck_fwd_i       (ck_fwd),
+      .ck_rd_last_i   (ck_rd_last),
+      .ck_acc_last_i  (ck_acc_last),
       .wb_fwd_i       (wb_fwd_i),
       .ck_acc_fwd_i   (ck_acc_fwd),
       .wb_acc_fwd_i   (wb_acc_fwd_i),
@@ -250,7 +260,8 @@ module cor_execute
       .ex1_b_o        (ex1_b),
       .ex1_acc_o      (ex1_acc),
       .ex1_ecc_err_o  (ex1_ecc_err),
-      .ex1_ecc_fatal_o(ex1_ecc_fatal),
+      .ex1_gpr_fatal_o(ex1_gpr_fatal),
+      .ex1_acc_fatal_o(ex1_acc_fatal),
       .ex1_new_o      (ex1_new_o)
   );
 
@@ -343,7 +354,8 @@ module cor_execute
         .ex1_b_i          (ex1_b[lane]),
         .ex1_acc_i        (ex1_acc[lane]),
         .ex1_ecc_err_i    (ex1_ecc_err[lane] || ex1_rec_o[lane].ifetch_ecc),
-        .ex1_ecc_fatal_i  (ex1_ecc_fatal[lane]),
+        .ex1_gpr_fatal_i  (ex1_gpr_fatal[lane]),
+        .ex1_acc_fatal_i  (ex1_acc_fatal[lane]),
         .ex1_br_i         (ex1_br[lane]),
         .hold_ex1_i       (hold_ex1_i),
         .kill_ex1_i       (kill_ex1_i),
@@ -359,7 +371,7 @@ module cor_execute
         .csr_raddr_o      (lane_csr_raddr[lane]),
         .csr_rd_o         (lane_csr_rd[lane]),
         .csr_will_write_o (lane_csr_will_write[lane]),
-        .ex2_acc_re_o     (),
+        .ex2_acc_re_o     (ex2_acc_read[lane]),
         .ex2_acc_o        (ex2_acc_index[lane]),
         .csr_rdata_i      (csr_rdata),
         .csr_illegal_i    (csr_illegal_i),
@@ -386,24 +398,84 @@ module cor_execute
         .ex2_acc_last_o   (ex2_acc_last[lane]),
         .ck_fwd_o         (ck_fwd[lane]),
         .ck_acc_fwd_o     (ck_acc_fwd[lane]),
+        .ck_rd_last_o     (ck_rd_last[lane]),
+        .ck_acc_last_o    (ck_acc_last[lane]),
         .ck_rec_o         (ck_rec_o[lane])
     );
 
-    // Bypass the accumulate operand in EX2
+    // Select the EX2 accumulate operand from the groups now in EX2 and CK
+    // When the EX1 group moves on, the EX2 group moves to CK and the CK group to WB, so the
+    // selects name the lane whose result will sit there. A CK writer beats a WB writer. While
+    // the group waits in EX2 the lane keeps the selected value as its base, because CK empties
+    // behind the hold and no new writer can reach CK or WB.
     if (MAC_LANES[lane]) begin : g_ex2_acc
+      logic [NUM_LANES-1:0] acc_ck_d;
+      logic [NUM_LANES-1:0] acc_wb_d;
+      logic [NUM_LANES-1:0] acc_ck_q;
+      logic [NUM_LANES-1:0] acc_wb_q;
+      logic                 acc_base_q;
+
+      always_comb begin
+        for (int src = 0; src < NUM_LANES; src++) begin
+          acc_ck_d[src] = bypass_acc_writer(ex2_acc_fwd[src], ex2_acc_last[src],
+                                            ex1_rec_o[lane].dec.acc, ShadowSide);
+          acc_wb_d[src] = bypass_acc_writer(ck_acc_fwd[src], ck_acc_last[src],
+                                            ex1_rec_o[lane].dec.acc, ShadowSide);
+        end
+        if (|acc_ck_d) begin
+          acc_wb_d = '0;
+        end
+      end
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          acc_ck_q <= '0;
+          acc_wb_q <= '0;
+          acc_base_q <= 1'b1;
+        end else if (!hold_ex2_i) begin
+          acc_ck_q <= acc_ck_d;
+          acc_wb_q <= acc_wb_d;
+          acc_base_q <= !(|acc_ck_d) && !(|acc_wb_d);
+        end else begin
+          acc_ck_q <= '0;
+          acc_wb_q <= '0;
+          acc_base_q <= 1'b1;
+        end
+      end
+
+      // Take the operand as an AND-OR of registered results
+      always_comb begin
+        ex2_acc[lane] = acc_base_q ? ex2_acc_base[lane] : '0;
+        for (int src = 0; src < NUM_LANES; src++) begin
+          ex2_acc[lane] = ex2_acc[lane] | ({64{acc_ck_q[src]}} & ck_acc_fwd[src].data)
+                          | ({64{acc_wb_q[src]}} & wb_acc_fwd_i[src].data);
+        end
+      end
+
+      `COR_ASSERT(ex2_acc_select_one_hot, $onehot({acc_base_q, acc_ck_q, acc_wb_q}))
+
+`ifndef SYNTHESIS
+      // Check the selects against a pick by slot over the same sources
+      dword_t acc_ref;
+
       cor_acc_pick #(
           .NUM_LANES(NUM_LANES),
           .NUM_SRC  (2)
-      ) u_ex2_acc (
+      ) u_ex2_acc_ref (
           .clk_i        (clk_i),
           .rst_ni       (rst_ni),
           .acc_i        (ex2_acc_index[lane]),
           .shadow_side_i(ShadowSide),
           .views_i      ({wb_acc_fwd_i, ck_acc_fwd}),
           .fallback_i   (ex2_acc_base[lane]),
-          .data_o       (ex2_acc[lane]),
+          .data_o       (acc_ref),
           .hit_o        ()
       );
+
+      `COR_ASSERT(ex2_acc_select_matches_pick,
+                  ex2_acc_fwd[lane].valid && ex2_acc_fwd[lane].role != ROLE_IDLE
+                  && ex2_acc_read[lane] |-> ex2_acc[lane] == acc_ref)
+`endif
     end else begin : g_no_ex2_acc
       assign ex2_acc[lane] = '0;
     end
@@ -435,7 +507,8 @@ module cor_execute
     ex2_exc_slots_o = '0;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       if (ex1_rec_o[lane].valid && ex1_rec_o[lane].role != ROLE_IDLE
-          && (ex1_ecc_err[lane] || ex1_ecc_fatal[lane] || ex1_rec_o[lane].ifetch_ecc)) begin
+          && (ex1_ecc_err[lane] || ex1_gpr_fatal[lane] || ex1_acc_fatal[lane]
+              || ex1_rec_o[lane].ifetch_ecc)) begin
         ex1_group_ecc_o = 1'b1;
       end
       if (div_exc_o[lane] && ex2_fwd[lane].role == ROLE_MAIN) begin

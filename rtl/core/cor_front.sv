@@ -56,6 +56,7 @@ module cor_front
     input  logic                      halt_i,
     input  logic                      gap_i,
     output lane_rec_t [NUM_LANES-1:0] rr_rec_o,
+    output src_regs_t [NUM_LANES-1:0] d_src_o,
     output logic      [NUM_LANES-1:0] rr_valid_o,
     output logic                      split_second_o,
 
@@ -204,6 +205,7 @@ module cor_front
       .hold_rr_i       (hold_rr_i),
       .kill_rr_i       (kill_rr_i),
       .rr_o            (rr_rec_o),
+      .d_src_o         (d_src_o),
       .pipe_empty_i    (pipe_empty_i),
       .sb_stall_i      (sb_stall_i),
       .faulty_i        (faulty_pairs_i),

@@ -12,8 +12,10 @@ module cor_rr_stage
     input logic clk_i,
     input logic rst_ni,
 
-    // RR group from decode
+    // RR group from decode, and the source registers of the group in D
     input lane_rec_t [NUM_LANES-1:0] rr_i,
+    input src_regs_t [NUM_LANES-1:0] d_src_i,
+    input logic                      hold_rr_i,
     input logic                      kill_rr_i,
 
     // GPR read ports, two per lane
@@ -32,12 +34,14 @@ module cor_rr_stage
     input  logic   [NUM_LANES-1:0] acc_rfatal_i,
     output logic   [NUM_LANES-1:0] acc_rtaken_o,
 
-    // Bypass views, with the last-writer marks of the EX2 group
+    // Bypass views, with the last-writer marks of the EX2 and CK groups
     input fwd_t     [NUM_LANES-1:0] ex2_fwd_i,
     input acc_fwd_t [NUM_LANES-1:0] ex2_acc_fwd_i,
     input logic     [NUM_LANES-1:0] ex2_rd_last_i,
     input logic     [NUM_LANES-1:0] ex2_acc_last_i,
     input fwd_t     [NUM_LANES-1:0] ck_fwd_i,
+    input logic     [NUM_LANES-1:0] ck_rd_last_i,
+    input logic     [NUM_LANES-1:0] ck_acc_last_i,
     input fwd_t     [NUM_LANES-1:0] wb_fwd_i,
     input acc_fwd_t [NUM_LANES-1:0] ck_acc_fwd_i,
     input acc_fwd_t [NUM_LANES-1:0] wb_acc_fwd_i,
@@ -53,7 +57,8 @@ module cor_rr_stage
     output word_t     [NUM_LANES-1:0] ex1_b_o,
     output dword_t    [NUM_LANES-1:0] ex1_acc_o,
     output logic      [NUM_LANES-1:0] ex1_ecc_err_o,
-    output logic      [NUM_LANES-1:0] ex1_ecc_fatal_o,
+    output logic      [NUM_LANES-1:0] ex1_gpr_fatal_o,
+    output logic      [NUM_LANES-1:0] ex1_acc_fatal_o,
     output logic                      ex1_new_o
 );
 
@@ -69,18 +74,37 @@ module cor_rr_stage
   dword_t [NUM_LANES-1:0] acc_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_LANES-1:0] ecc_err_q;
-  logic [NUM_LANES-1:0] ecc_fatal_q;
+  logic [NUM_LANES-1:0] gpr_fatal_q;
+  logic [NUM_LANES-1:0] acc_fatal_q;
   logic ex1_new_q;
 
   word_t [NUM_LANES-1:0] rr_a;
   word_t [NUM_LANES-1:0] rr_b;
   dword_t [NUM_LANES-1:0] rr_acc;
-  logic [NUM_LANES-1:0] rr_a_hit;
-  logic [NUM_LANES-1:0] rr_b_hit;
-  logic [NUM_LANES-1:0] rr_acc_hit;
+  logic [NUM_LANES-1:0] a_from_file;
+  logic [NUM_LANES-1:0] b_from_file;
+  logic [NUM_LANES-1:0] acc_from_file;
   logic [NUM_LANES-1:0] rr_ecc_err;
-  logic [NUM_LANES-1:0] rr_ecc_fatal;
+  logic [NUM_LANES-1:0] rr_gpr_fatal;
+  logic [NUM_LANES-1:0] rr_acc_fatal;
   logic rr_taken;
+
+  // RR operand selects, one bit per source lane, decided in D
+  logic [NUM_LANES-1:0][NUM_LANES-1:0] rr_a_ck_d;
+  logic [NUM_LANES-1:0][NUM_LANES-1:0] rr_a_wb_d;
+  logic [NUM_LANES-1:0][NUM_LANES-1:0] rr_b_ck_d;
+  logic [NUM_LANES-1:0][NUM_LANES-1:0] rr_b_wb_d;
+  logic [NUM_LANES-1:0][NUM_LANES-1:0] rr_acc_ck_d;
+  logic [NUM_LANES-1:0][NUM_LANES-1:0] rr_acc_wb_d;
+  logic [NUM_LANES-1:0][NUM_LANES-1:0] rr_a_ck_q;
+  logic [NUM_LANES-1:0][NUM_LANES-1:0] rr_a_wb_q;
+  logic [NUM_LANES-1:0][NUM_LANES-1:0] rr_b_ck_q;
+  logic [NUM_LANES-1:0][NUM_LANES-1:0] rr_b_wb_q;
+  logic [NUM_LANES-1:0][NUM_LANES-1:0] rr_acc_ck_q;
+  logic [NUM_LANES-1:0][NUM_LANES-1:0] rr_acc_wb_q;
+  logic [NUM_LANES-1:0] rr_a_file_q;
+  logic [NUM_LANES-1:0] rr_b_file_q;
+  logic [NUM_LANES-1:0] rr_acc_file_q;
 
   word_t [NUM_LANES-1:0] ex1_a;
   word_t [NUM_LANES-1:0] ex1_b;
@@ -102,21 +126,8 @@ module cor_rr_stage
   logic [NUM_LANES-1:0] acc_keep_q;
   logic [NUM_LANES-1:0] ex2_ready;
 
-  fwd_t [1:0][NUM_LANES-1:0] rr_views;
-  acc_fwd_t [1:0][NUM_LANES-1:0] acc_views;
-
-  // Writers that a lane of this side may take a result from
-  function automatic logic side_writer(logic shadow_side, role_e role, logic checked);
-    return shadow_side ? (role == ROLE_SHADOW || (role == ROLE_MAIN && !checked))
-                       : role == ROLE_MAIN;
-  endfunction
-
   // Move the RR group into EX1 this cycle
   assign rr_taken  = !kill_rr_i && !kill_ex1_i && !hold_ex1_i;
-
-  // Order the sources youngest first
-  assign rr_views  = {wb_fwd_i, ck_fwd_i};
-  assign acc_views = {wb_acc_fwd_i, ck_acc_fwd_i};
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
     localparam logic ShadowSide = lane >= NUM_PAIRS;
@@ -126,79 +137,109 @@ module cor_rr_stage
     assign gpr_raddr_o[2*lane+1] = rr_i[lane].dec.rs2;
     assign acc_raddr_o[lane] = rr_i[lane].dec.acc;
 
-    // Bypass from CK and WB in RR
-    cor_fwd_pick #(
-        .NUM_LANES(NUM_LANES),
-        .NUM_SRC  (2)
-    ) u_rr_a (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .reg_i        (rr_i[lane].dec.rs1),
-        .shadow_side_i(ShadowSide),
-        .views_i      (rr_views),
-        .fallback_i   (gpr_rdata_i[2*lane]),
-        .data_o       (rr_a[lane]),
-        .hit_o        (rr_a_hit[lane]),
-        .stale_o      ()
-    );
+    // Select the RR operands from the groups now in EX2 and CK
+    // When the D group moves on, the EX2 group moves to CK and the CK group to WB, so the
+    // selects name the lane whose result will sit there. A CK writer beats a WB writer.
+    always_comb begin
+      for (int src = 0; src < NUM_LANES; src++) begin
+        rr_a_ck_d[lane][src] = bypass_gpr_writer(ex2_fwd_i[src], ex2_rd_last_i[src],
+            d_src_i[lane].rs1, ShadowSide);
+        rr_b_ck_d[lane][src] = bypass_gpr_writer(ex2_fwd_i[src], ex2_rd_last_i[src],
+            d_src_i[lane].rs2, ShadowSide);
+        rr_a_wb_d[lane][src] = bypass_gpr_writer(ck_fwd_i[src], ck_rd_last_i[src],
+            d_src_i[lane].rs1, ShadowSide);
+        rr_b_wb_d[lane][src] = bypass_gpr_writer(ck_fwd_i[src], ck_rd_last_i[src],
+            d_src_i[lane].rs2, ShadowSide);
+      end
+      if (|rr_a_ck_d[lane]) begin
+        rr_a_wb_d[lane] = '0;
+      end
+      if (|rr_b_ck_d[lane]) begin
+        rr_b_wb_d[lane] = '0;
+      end
+    end
 
-    cor_fwd_pick #(
-        .NUM_LANES(NUM_LANES),
-        .NUM_SRC  (2)
-    ) u_rr_b (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .reg_i        (rr_i[lane].dec.rs2),
-        .shadow_side_i(ShadowSide),
-        .views_i      (rr_views),
-        .fallback_i   (gpr_rdata_i[2*lane+1]),
-        .data_o       (rr_b[lane]),
-        .hit_o        (rr_b_hit[lane]),
-        .stale_o      ()
-    );
+    // Take the RR operands as an AND-OR of the file read and registered results
+    always_comb begin
+      rr_a[lane] = rr_a_file_q[lane] ? gpr_rdata_i[2*lane] : '0;
+      rr_b[lane] = rr_b_file_q[lane] ? gpr_rdata_i[2*lane+1] : '0;
+      for (int src = 0; src < NUM_LANES; src++) begin
+        rr_a[lane] = rr_a[lane] | ({XLEN{rr_a_ck_q[lane][src]}} & ck_fwd_i[src].data)
+                     | ({XLEN{rr_a_wb_q[lane][src]}} & wb_fwd_i[src].data);
+        rr_b[lane] = rr_b[lane] | ({XLEN{rr_b_ck_q[lane][src]}} & ck_fwd_i[src].data)
+                     | ({XLEN{rr_b_wb_q[lane][src]}} & wb_fwd_i[src].data);
+      end
+    end
 
-    // Report the file reads that enter EX1 with their flags
+    // Keep the file's flags only for operands that no bypass replaces, in RR or in EX1
+    assign a_from_file[lane] = rr_i[lane].dec.rs1_re && rr_a_file_q[lane]
+                               && !(|a_ex2_d[lane]) && !(|a_ck_d[lane]);
+    assign b_from_file[lane] = rr_i[lane].dec.rs2_re && rr_b_file_q[lane]
+                               && !(|b_ex2_d[lane]) && !(|b_ck_d[lane]);
+
+    // Report the file reads that enter EX1
+    // A read that EX1 or EX2 then bypasses may mark its entry too. The rewrite reads the entry
+    // again, so it keeps a newer value, and the compares stay off the file's pending set.
     assign gpr_rtaken_o[2*lane] = rr_taken && rr_i[lane].valid && rr_i[lane].dec.rs1_re
-        && !rr_a_hit[lane];
+                                  && rr_a_file_q[lane];
     assign gpr_rtaken_o[2*lane+1] = rr_taken && rr_i[lane].valid && rr_i[lane].dec.rs2_re
-        && !rr_b_hit[lane];
+                                    && rr_b_file_q[lane];
     assign acc_rtaken_o[lane] = MAC_LANES[lane] && rr_taken && rr_i[lane].valid
-        && rr_i[lane].dec.acc_re && !rr_acc_hit[lane];
+                                && rr_i[lane].dec.acc_re && rr_acc_file_q[lane];
 
-    // Flag read errors of operands that came from the file
-    assign rr_ecc_err[lane] =
-        (rr_i[lane].dec.rs1_re && !rr_a_hit[lane] && gpr_rerr_i[2*lane])
-        || (rr_i[lane].dec.rs2_re && !rr_b_hit[lane] && gpr_rerr_i[2*lane+1])
-        || (MAC_LANES[lane] && rr_i[lane].dec.acc_re && !rr_acc_hit[lane] && acc_rerr_i[lane]);
-    assign rr_ecc_fatal[lane] =
-        (rr_i[lane].dec.rs1_re && !rr_a_hit[lane] && gpr_rfatal_i[2*lane])
-        || (rr_i[lane].dec.rs2_re && !rr_b_hit[lane] && gpr_rfatal_i[2*lane+1])
-        || (MAC_LANES[lane] && rr_i[lane].dec.acc_re && !rr_acc_hit[lane] && acc_rfatal_i[lane]);
+    // Flag read errors of operands that came from the files
+    assign rr_ecc_err[lane] = (a_from_file[lane] && gpr_rerr_i[2*lane])
+                              || (b_from_file[lane] && gpr_rerr_i[2*lane+1])
+                              || (acc_from_file[lane] && acc_rerr_i[lane]);
+    assign rr_gpr_fatal[lane] = (a_from_file[lane] && gpr_rfatal_i[2*lane])
+                                || (b_from_file[lane] && gpr_rfatal_i[2*lane+1]);
+    assign rr_acc_fatal[lane] = acc_from_file[lane] && acc_rfatal_i[lane];
 
     // Bypass the accumulator in RR
     if (MAC_LANES[lane]) begin : g_acc
-      cor_acc_pick #(
-          .NUM_LANES(NUM_LANES),
-          .NUM_SRC  (2)
-      ) u_rr_acc (
-          .clk_i        (clk_i),
-          .rst_ni       (rst_ni),
-          .acc_i        (rr_i[lane].dec.acc),
-          .shadow_side_i(ShadowSide),
-          .views_i      (acc_views),
-          .fallback_i   (acc_rdata_i[lane]),
-          .data_o       (rr_acc[lane]),
-          .hit_o        (rr_acc_hit[lane])
-      );
+      always_comb begin
+        for (int src = 0; src < NUM_LANES; src++) begin
+          rr_acc_ck_d[lane][src] = bypass_acc_writer(ex2_acc_fwd_i[src], ex2_acc_last_i[src],
+              d_src_i[lane].acc, ShadowSide);
+          rr_acc_wb_d[lane][src] = bypass_acc_writer(ck_acc_fwd_i[src], ck_acc_last_i[src],
+              d_src_i[lane].acc, ShadowSide);
+        end
+        if (|rr_acc_ck_d[lane]) begin
+          rr_acc_wb_d[lane] = '0;
+        end
+      end
+
+      always_comb begin
+        rr_acc[lane] = rr_acc_file_q[lane] ? acc_rdata_i[lane] : '0;
+        for (int src = 0; src < NUM_LANES; src++) begin
+          rr_acc[lane] = rr_acc[lane] | ({64{rr_acc_ck_q[lane][src]}} & ck_acc_fwd_i[src].data)
+                         | ({64{rr_acc_wb_q[lane][src]}} & wb_acc_fwd_i[src].data);
+        end
+      end
+
+      // Find an accumulator writer in the EX1 group, which EX2 takes from CK
+      logic acc_ex1_hit;
+
+      always_comb begin
+        acc_ex1_hit = 1'b0;
+        for (int src = 0; src < NUM_LANES; src++) begin
+          if (ex1_rec_q[src].valid && ex1_rec_q[src].role != ROLE_IDLE
+              && ex1_rec_q[src].dec.acc_we && ex1_rec_q[src].acc_last
+              && ex1_rec_q[src].dec.acc == rr_i[lane].dec.acc
+              && bypass_side(ShadowSide, ex1_rec_q[src].role, ex1_rec_q[src].checked)) begin
+            acc_ex1_hit = 1'b1;
+          end
+        end
+      end
+
+      assign acc_from_file[lane] = rr_i[lane].dec.acc_re && rr_acc_file_q[lane]
+                                   && !(|acc_ck_d[lane]) && !acc_ex1_hit;
 
       // Select the accumulator of the group now in EX2, which will be in CK
       always_comb begin
         for (int src = 0; src < NUM_LANES; src++) begin
-          acc_ck_d[lane][src] = ex2_acc_fwd_i[src].valid && ex2_acc_fwd_i[src].acc_we
-                                && ex2_acc_last_i[src]
-                                && ex2_acc_fwd_i[src].acc == rr_i[lane].dec.acc
-                                && side_writer(ShadowSide, ex2_acc_fwd_i[src].role,
-                                               ex2_acc_fwd_i[src].checked);
+          acc_ck_d[lane][src] = bypass_acc_writer(ex2_acc_fwd_i[src], ex2_acc_last_i[src],
+              rr_i[lane].dec.acc, ShadowSide);
         end
       end
 
@@ -209,8 +250,10 @@ module cor_rr_stage
         end
       end
     end else begin : g_no_acc
+      assign rr_acc_ck_d[lane] = '0;
+      assign rr_acc_wb_d[lane] = '0;
       assign rr_acc[lane] = '0;
-      assign rr_acc_hit[lane] = 1'b0;
+      assign acc_from_file[lane] = 1'b0;
       assign acc_ck_d[lane] = '0;
       assign ex1_acc[lane] = '0;
     end
@@ -225,24 +268,18 @@ module cor_rr_stage
                              && ex1_rec_q[src].dec.rd_we && ex1_rec_q[src].rd_last
                              && ex1_rec_q[src].dec.rd == rr_i[lane].dec.rs1
                              && rr_i[lane].dec.rs1 != '0
-                             && side_writer(ShadowSide, ex1_rec_q[src].role,
+                             && bypass_side(ShadowSide, ex1_rec_q[src].role,
                                             ex1_rec_q[src].checked);
         b_ex2_d[lane][src] = ex1_rec_q[src].valid && ex1_rec_q[src].role != ROLE_IDLE
                              && ex1_rec_q[src].dec.rd_we && ex1_rec_q[src].rd_last
                              && ex1_rec_q[src].dec.rd == rr_i[lane].dec.rs2
                              && rr_i[lane].dec.rs2 != '0
-                             && side_writer(ShadowSide, ex1_rec_q[src].role,
+                             && bypass_side(ShadowSide, ex1_rec_q[src].role,
                                             ex1_rec_q[src].checked);
-        a_ck_d[lane][src] = ex2_fwd_i[src].valid && ex2_fwd_i[src].rd_we && ex2_rd_last_i[src]
-                            && ex2_fwd_i[src].rd == rr_i[lane].dec.rs1
-                            && rr_i[lane].dec.rs1 != '0
-                            && side_writer(ShadowSide, ex2_fwd_i[src].role,
-                                           ex2_fwd_i[src].checked);
-        b_ck_d[lane][src] = ex2_fwd_i[src].valid && ex2_fwd_i[src].rd_we && ex2_rd_last_i[src]
-                            && ex2_fwd_i[src].rd == rr_i[lane].dec.rs2
-                            && rr_i[lane].dec.rs2 != '0
-                            && side_writer(ShadowSide, ex2_fwd_i[src].role,
-                                           ex2_fwd_i[src].checked);
+        a_ck_d[lane][src] = bypass_gpr_writer(ex2_fwd_i[src], ex2_rd_last_i[src],
+            rr_i[lane].dec.rs1, ShadowSide);
+        b_ck_d[lane][src] = bypass_gpr_writer(ex2_fwd_i[src], ex2_rd_last_i[src],
+            rr_i[lane].dec.rs2, ShadowSide);
       end
       if (|a_ex2_d[lane]) begin
         a_ck_d[lane] = '0;
@@ -274,8 +311,85 @@ module cor_rr_stage
                 !(ex1_rec_q[lane].valid && ex1_rec_q[lane].role != ROLE_IDLE
                   && ex1_rec_q[lane].dec.rs2_re && |(b_ex2_q[lane] & ~ex2_ready)))
 
+    `COR_ASSERT(rr_a_select_one_hot,
+                $onehot({rr_a_file_q[lane], rr_a_ck_q[lane], rr_a_wb_q[lane]}))
+    `COR_ASSERT(rr_b_select_one_hot,
+                $onehot({rr_b_file_q[lane], rr_b_ck_q[lane], rr_b_wb_q[lane]}))
+    `COR_ASSERT(rr_acc_select_one_hot,
+                $onehot({rr_acc_file_q[lane], rr_acc_ck_q[lane], rr_acc_wb_q[lane]}))
+
 `ifndef SYNTHESIS
-    // Check the selects against a pick by slot over the same sources
+    // Check the RR selects against a pick by slot over the same sources, where EX1 keeps the
+    // RR value. A writer in CK or WB that the marks leave out has a marked writer later in its
+    // bundle, which EX1 takes from EX2 or CK instead. A group that needs its check bits may
+    // have decoded other source registers in D, and is withheld anyway.
+    word_t rr_ref_a;
+    word_t rr_ref_b;
+    logic  rr_checked;
+
+    assign rr_checked = rr_i[lane].valid && rr_i[lane].role != ROLE_IDLE
+                        && !rr_i[lane].exc_valid && !rr_i[lane].ifetch_ecc;
+
+    cor_fwd_pick #(
+        .NUM_LANES(NUM_LANES),
+        .NUM_SRC  (2)
+    ) u_rr_ref_a (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .reg_i        (rr_i[lane].dec.rs1),
+        .shadow_side_i(ShadowSide),
+        .views_i      ({wb_fwd_i, ck_fwd_i}),
+        .fallback_i   (gpr_rdata_i[2*lane]),
+        .data_o       (rr_ref_a),
+        .hit_o        (),
+        .stale_o      ()
+    );
+
+    cor_fwd_pick #(
+        .NUM_LANES(NUM_LANES),
+        .NUM_SRC  (2)
+    ) u_rr_ref_b (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .reg_i        (rr_i[lane].dec.rs2),
+        .shadow_side_i(ShadowSide),
+        .views_i      ({wb_fwd_i, ck_fwd_i}),
+        .fallback_i   (gpr_rdata_i[2*lane+1]),
+        .data_o       (rr_ref_b),
+        .hit_o        (),
+        .stale_o      ()
+    );
+
+    `COR_ASSERT(rr_a_select_matches_pick,
+                rr_checked && rr_i[lane].dec.rs1_re && !(|a_ex2_d[lane]) && !(|a_ck_d[lane])
+                |-> rr_a[lane] == rr_ref_a)
+    `COR_ASSERT(rr_b_select_matches_pick,
+                rr_checked && rr_i[lane].dec.rs2_re && !(|b_ex2_d[lane]) && !(|b_ck_d[lane])
+                |-> rr_b[lane] == rr_ref_b)
+
+    if (MAC_LANES[lane]) begin : g_rr_ref_acc
+      dword_t rr_ref_acc;
+
+      cor_acc_pick #(
+          .NUM_LANES(NUM_LANES),
+          .NUM_SRC  (2)
+      ) u_rr_ref_acc (
+          .clk_i        (clk_i),
+          .rst_ni       (rst_ni),
+          .acc_i        (rr_i[lane].dec.acc),
+          .shadow_side_i(ShadowSide),
+          .views_i      ({wb_acc_fwd_i, ck_acc_fwd_i}),
+          .fallback_i   (acc_rdata_i[lane]),
+          .data_o       (rr_ref_acc),
+          .hit_o        ()
+      );
+
+      `COR_ASSERT(rr_acc_select_matches_pick,
+                  rr_checked && rr_i[lane].dec.acc_re && !(|acc_ck_d[lane]) && !g_acc.acc_ex1_hit
+                  |-> rr_acc[lane] == rr_ref_acc)
+    end
+
+    // Check the EX1 selects against a pick by slot over the same sources
     word_t ref_a;
     word_t ref_b;
     logic  ref_a_stale;
@@ -325,6 +439,48 @@ module cor_rr_stage
   for (genvar src = 0; src < NUM_LANES; src++) begin : g_ready
     assign ex2_ready[src] = ex2_fwd_i[src].ready;
   end
+
+  // RR select register
+  // A held RR group has EX2 held with it, so CK empties, its CK writer moves to WB and its WB
+  // writer reaches the file.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rr_a_ck_q <= '0;
+      rr_a_wb_q <= '0;
+      rr_b_ck_q <= '0;
+      rr_b_wb_q <= '0;
+      rr_acc_ck_q <= '0;
+      rr_acc_wb_q <= '0;
+      rr_a_file_q <= '1;
+      rr_b_file_q <= '1;
+      rr_acc_file_q <= '1;
+    end else if (!hold_rr_i) begin
+      rr_a_ck_q <= rr_a_ck_d;
+      rr_a_wb_q <= rr_a_wb_d;
+      rr_b_ck_q <= rr_b_ck_d;
+      rr_b_wb_q <= rr_b_wb_d;
+      rr_acc_ck_q <= rr_acc_ck_d;
+      rr_acc_wb_q <= rr_acc_wb_d;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        rr_a_file_q[lane] <= !(|rr_a_ck_d[lane]) && !(|rr_a_wb_d[lane]);
+        rr_b_file_q[lane] <= !(|rr_b_ck_d[lane]) && !(|rr_b_wb_d[lane]);
+        rr_acc_file_q[lane] <= !(|rr_acc_ck_d[lane]) && !(|rr_acc_wb_d[lane]);
+      end
+    end else begin
+      rr_a_ck_q <= '0;
+      rr_a_wb_q <= rr_a_ck_q;
+      rr_b_ck_q <= '0;
+      rr_b_wb_q <= rr_b_ck_q;
+      rr_acc_ck_q <= '0;
+      rr_acc_wb_q <= rr_acc_ck_q;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        rr_a_file_q[lane] <= !(|rr_a_ck_q[lane]);
+        rr_b_file_q[lane] <= !(|rr_b_ck_q[lane]);
+        rr_acc_file_q[lane] <= !(|rr_acc_ck_q[lane]);
+      end
+    end
+  end
+
   // EX1 register
   // A kill clears the valid bits only, so the data registers load on the hold alone. A group
   // held in EX1 keeps its EX2 selects, because the EX2 group is held with it. The result it
@@ -356,7 +512,8 @@ module cor_rr_stage
       b_q <= '0;
       acc_q <= '0;
       ecc_err_q <= '0;
-      ecc_fatal_q <= '0;
+      gpr_fatal_q <= '0;
+      acc_fatal_q <= '0;
       a_ex2_q <= '0;
       a_ck_q <= '0;
       b_ex2_q <= '0;
@@ -377,7 +534,8 @@ module cor_rr_stage
       b_q <= rr_b;
       acc_q <= rr_acc;
       ecc_err_q <= rr_ecc_err;
-      ecc_fatal_q <= rr_ecc_fatal;
+      gpr_fatal_q <= rr_gpr_fatal;
+      acc_fatal_q <= rr_acc_fatal;
       a_ex2_q <= a_ex2_d;
       a_ck_q <= a_ck_d;
       b_ex2_q <= b_ex2_d;
@@ -411,7 +569,8 @@ module cor_rr_stage
   assign ex1_b_o = ex1_b;
   assign ex1_acc_o = ex1_acc;
   assign ex1_ecc_err_o = ecc_err_q;
-  assign ex1_ecc_fatal_o = ecc_fatal_q;
+  assign ex1_gpr_fatal_o = gpr_fatal_q;
+  assign ex1_acc_fatal_o = acc_fatal_q;
   assign ex1_new_o = ex1_new_q;
 
 endmodule

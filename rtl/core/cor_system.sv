@@ -75,6 +75,7 @@ module cor_system
     input logic                        acc_fix_i,
     input logic                        load_corr_i,
     input logic                        load_uncorr_i,
+    input logic        [            1:0] uncorr_files_i,
     input logic                        dev_write_err_i,
     input word_t                       dev_err_addr_i,
     input logic                        split_second_i,
@@ -276,7 +277,8 @@ module cor_system
     safety_ev_o.mismatch[NUM_PAIRS-1:0] = wb_valid_i ? mismatch_i : '0;
     safety_ev_o.replay = withhold_i;
     safety_ev_o.gpr_corr = gpr_fix_i;
-    safety_ev_o.gpr_uncorr = machine_check;
+    safety_ev_o.gpr_uncorr = machine_check && (uncorr_files_i[0] || !uncorr_files_i[1]);
+    safety_ev_o.acc_uncorr = machine_check && uncorr_files_i[1];
     safety_ev_o.acc_corr = acc_fix_i;
     safety_ev_o.itcm_corr = itcm_fix_i;
     safety_ev_o.itcm_uncorr = itcm_lost_i;

@@ -31,7 +31,8 @@ module cor_lane
     input word_t     ex1_b_i,
     input dword_t    ex1_acc_i,
     input logic      ex1_ecc_err_i,
-    input logic      ex1_ecc_fatal_i,
+    input logic      ex1_gpr_fatal_i,
+    input logic      ex1_acc_fatal_i,
     input br_pre_t   ex1_br_i,
 
     // Hold and kill
@@ -88,7 +89,9 @@ module cor_lane
     // CK
     output ck_rec_t  ck_rec_o,
     output fwd_t     ck_fwd_o,
-    output acc_fwd_t ck_acc_fwd_o
+    output acc_fwd_t ck_acc_fwd_o,
+    output logic     ck_rd_last_o,
+    output logic     ck_acc_last_o
 );
 
   // Operation classes
@@ -156,7 +159,10 @@ module cor_lane
   logic            ex2_valid_q;
   logic            ex2_rd_last_q;
   logic            ex2_acc_last_q;
+  logic            ck_rd_last_q;
+  logic            ck_acc_last_q;
   dword_t          ex2_acc_base_q;
+  logic            ecc_fatal;
 
   // EX2 outcome
   logic            ex2_work;
@@ -170,6 +176,7 @@ module cor_lane
   assign work = ex1_rec_i.valid && (ex1_rec_i.role != ROLE_IDLE);
   assign slot_pc = ex1_rec_i.grp.bundle_pc + {{(XLEN - SLOT_W - 2) {1'b0}}, ex1_rec_i.slot, 2'b00};
   assign b_value = dec.b_imm ? dec.imm : ex1_b_i;
+  assign ecc_fatal = ex1_gpr_fatal_i || ex1_acc_fatal_i;
 
   // Classify the operation
   assign is_alu = in_range(op, OP_ADD, OP_AUIPC);
@@ -274,9 +281,10 @@ module cor_lane
       ex1_exc_cause = ex1_rec_i.exc_cause;
     end else if (unit_missing) begin
       ex1_exc_cause = EXC_ILLEGAL;
-    end else if (ex1_ecc_fatal_i) begin
+    end else if (ecc_fatal) begin
+      // Name the files in the value, which the commit gate replaces by zero
       ex1_exc_cause = EXC_MACHINE_CHECK;
-      ex1_exc_tval  = '0;
+      ex1_exc_tval  = word_t'({ex1_acc_fatal_i, ex1_gpr_fatal_i});
     end else if (is_csr && csr_illegal_i) begin
       ex1_exc_cause = EXC_ILLEGAL;
     end else if (is_branch && branch_misaligned) begin
@@ -322,7 +330,7 @@ module cor_lane
   // Run the divider
   // A divide starts in EX1 and its group waits for the quotient in EX2. The second group of a
   // split bundle takes the second engine, so it can start while the first group waits.
-  assign div_valid = work && is_div && !ex1_rec_i.exc_valid && !ex1_ecc_fatal_i;
+  assign div_valid = work && is_div && !ex1_rec_i.exc_valid && !ecc_fatal;
   assign div_leave = ex1_rec_i.valid && !hold_ex1_i && !kill_ex1_i;
 
   // Hold back a divide while EX2 is held
@@ -440,7 +448,7 @@ module cor_lane
     ex2_d.exc_cause = ex1_exc_cause;
     ex2_d.exc_tval  = ex1_exc_tval;
     ex2_d.ecc_err   = work && ex1_ecc_err_i;
-    ex2_d.ecc_fatal = work && ex1_ecc_fatal_i;
+    ex2_d.ecc_fatal = work && ecc_fatal;
   end
 
   // EX2 register
@@ -478,6 +486,17 @@ module cor_lane
 
   assign ex2_rd_last_o  = ex2_rd_last_q;
   assign ex2_acc_last_o = ex2_acc_last_q;
+
+  // Carry the marks to CK beside the payload
+  always_ff @(posedge clk_i) begin
+    if (!hold_ck_i) begin
+      ck_rd_last_q  <= ex2_rd_last_q;
+      ck_acc_last_q <= ex2_acc_last_q;
+    end
+  end
+
+  assign ck_rd_last_o  = ck_rd_last_q;
+  assign ck_acc_last_o = ck_acc_last_q;
 
   // Carry the accumulator operand
   // While EX2 is held the carried value is refreshed from the bypassed operand. A writer that

@@ -25,6 +25,7 @@ module cor_decode
     input  logic                       hold_rr_i,
     input  logic                       kill_rr_i,
     output lane_rec_t  [NUM_LANES-1:0] rr_o,
+    output src_regs_t  [NUM_LANES-1:0] d_src_o,
     input  logic                       pipe_empty_i,
     input  logic                       sb_stall_i,
     input  logic       [NUM_PAIRS-1:0] faulty_i,
@@ -466,6 +467,11 @@ module cor_decode
         .instr_i(lane_word),
         .dec_o  (lane_dec)
     );
+
+    // Name the source registers from the slot's unchecked decode, which is ready before the
+    // lane's own. A word that needs its check bits withholds its group anyway.
+    assign d_src_o[l] = '{rs1: slot_dec[slot].rs1, rs2: slot_dec[slot].rs2,
+                          acc: slot_dec[slot].acc};
 
     always_comb begin
       rec[l]           = '0;

@@ -470,6 +470,33 @@ package cor_pkg;
     dword_t data;
   } acc_fwd_t;
 
+  // Bypass writers that a lane of one side may take a result from
+  function automatic logic bypass_side(logic shadow_side, role_e role, logic checked);
+    return shadow_side ? (role == ROLE_SHADOW || (role == ROLE_MAIN && !checked))
+                       : role == ROLE_MAIN;
+  endfunction
+
+  // Match the marked writer of a register or an accumulator
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic bypass_gpr_writer(fwd_t view, logic last, reg_t rs, logic shadow_side);
+    return view.valid && view.rd_we && last && view.rd == rs && rs != '0
+           && bypass_side(shadow_side, view.role, view.checked);
+  endfunction
+
+  function automatic logic bypass_acc_writer(acc_fwd_t view, logic last, acc_t acc,
+                                             logic shadow_side);
+    return view.valid && view.acc_we && last && view.acc == acc
+           && bypass_side(shadow_side, view.role, view.checked);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Source registers of a lane's group in D, for the RR bypass selects
+  typedef struct packed {
+    reg_t rs1;
+    reg_t rs2;
+    acc_t acc;
+  } src_regs_t;
+
   // Memory request from a main lane in EX1
   typedef struct packed {
     logic valid;

@@ -50,6 +50,7 @@ module tb_lane;
   dword_t    ex1_acc;
   logic      ex1_ecc_err;
   logic      ex1_ecc_fatal;
+  logic      ex1_acc_fatal;
   logic      hold_ex1;
   logic      kill_ex1;
   logic      hold_ex2;
@@ -122,7 +123,8 @@ module tb_lane;
       .ex1_b_i         (ex1_b),
       .ex1_acc_i       (ex1_acc),
       .ex1_ecc_err_i   (ex1_ecc_err),
-      .ex1_ecc_fatal_i (ex1_ecc_fatal),
+      .ex1_gpr_fatal_i (ex1_ecc_fatal),
+      .ex1_acc_fatal_i (ex1_acc_fatal),
       .hold_ex1_i      (hold_ex1),
       .kill_ex1_i      (kill_ex1),
       .hold_ex2_i      (hold_ex2),
@@ -180,7 +182,8 @@ module tb_lane;
       .ex1_b_i         (ex1_b),
       .ex1_acc_i       (ex1_acc),
       .ex1_ecc_err_i   (ex1_ecc_err),
-      .ex1_ecc_fatal_i (ex1_ecc_fatal),
+      .ex1_gpr_fatal_i (ex1_ecc_fatal),
+      .ex1_acc_fatal_i (ex1_acc_fatal),
       .hold_ex1_i      (hold_ex1),
       .kill_ex1_i      (kill_ex1),
       .hold_ex2_i      (hold_ex2),
@@ -237,7 +240,8 @@ module tb_lane;
       .ex1_b_i          (ex1_b),
       .ex1_acc_i        (ex1_acc),
       .ex1_ecc_err_i    (ex1_ecc_err),
-      .ex1_ecc_fatal_i  (ex1_ecc_fatal),
+      .ex1_gpr_fatal_i  (ex1_ecc_fatal),
+      .ex1_acc_fatal_i  (ex1_acc_fatal),
       .hold_ex1_i       (hold_ex1),
       .kill_ex1_i       (kill_ex1),
       .hold_ex2_i       (hold_ex2),
@@ -453,6 +457,7 @@ module tb_lane;
     s.rec = '0;
     s.ecc_err = 1'b0;
     s.ecc_fatal = 1'b0;
+    s.acc_fatal = 1'b0;
     s.csr_rdata = '0;
     s.csr_illegal = 1'b0;
     s.bank_data = '0;
@@ -602,6 +607,7 @@ module tb_lane;
     // Rare errors and decode exceptions
     s.ecc_err   = $urandom_range(0, 49) == 0;
     s.ecc_fatal = $urandom_range(0, 49) == 0;
+    s.acc_fatal = $urandom_range(0, 49) == 0;
     if ($urandom_range(0, 49) == 0) begin
       s.rec.exc_valid = 1'b1;
       s.rec.exc_cause = (coin()) ? EXC_ILLEGAL : EXC_INSTR_ACCESS;
@@ -624,6 +630,7 @@ module tb_lane;
     first.rec.exc_valid = 1'b0;
     first.ecc_err = 1'b0;
     first.ecc_fatal = 1'b0;
+    first.acc_fatal = 1'b0;
     first.rec.slot = '0;
     first.rec.grp.second = 1'b0;
     second = first;
@@ -822,7 +829,7 @@ module tb_lane;
 
   function automatic bit fresh_divide(stim_t s);
     return s.rec.role != ROLE_IDLE && is_in(s.rec.dec.op, OP_DIV, OP_REMU) && !s.rec.exc_valid &&
-        !s.ecc_fatal;
+        !s.ecc_fatal && !s.acc_fatal;
   endfunction
 
   function automatic bit keep_hit(stim_t s);
@@ -1052,6 +1059,7 @@ module tb_lane;
     ex1_acc = {$urandom(), $urandom()};
     ex1_ecc_err = 1'b0;
     ex1_ecc_fatal = 1'b0;
+    ex1_acc_fatal = 1'b0;
     csr_rdata = $urandom();
     csr_illegal = coin();
     if (st_ex1.valid) begin
@@ -1060,6 +1068,7 @@ module tb_lane;
       ex1_acc = s.acc_rr;
       ex1_ecc_err = s.ecc_err;
       ex1_ecc_fatal = s.ecc_fatal;
+      ex1_acc_fatal = s.acc_fatal;
       csr_rdata = s.csr_rdata;
       csr_illegal = s.csr_illegal;
       // Operands may change once the divide has started, the divider keeps its own copy

@@ -15,6 +15,7 @@ package tb_lane_ref_pkg;
     dword_t    acc_ex2;
     logic      ecc_err;
     logic      ecc_fatal;
+    logic      acc_fatal;
     word_t     csr_rdata;
     logic      csr_illegal;
     word_t     bank_data;
@@ -374,8 +375,10 @@ package tb_lane_ref_pkg;
       end else if ((is_mul && !has_mac) || (is_mem && !has_mem)) begin
         e.rec.exc_cause = EXC_ILLEGAL;
         e.rec.exc_tval  = s.rec.exc_tval;
-      end else if (s.ecc_fatal) begin
+      end else if (s.ecc_fatal || s.acc_fatal) begin
+        // The value names the files, bit 0 the GPRs and bit 1 the accumulators
         e.rec.exc_cause = EXC_MACHINE_CHECK;
+        e.rec.exc_tval  = word_t'({s.acc_fatal, s.ecc_fatal});
       end else if (is_csr && s.csr_illegal) begin
         e.rec.exc_cause = EXC_ILLEGAL;
         e.rec.exc_tval  = s.rec.exc_tval;
@@ -396,7 +399,7 @@ package tb_lane_ref_pkg;
 
     // Load data and its check in EX2
     e.rec.ecc_err = e.work && s.ecc_err;
-    e.rec.ecc_fatal = e.work && s.ecc_fatal;
+    e.rec.ecc_fatal = e.work && (s.ecc_fatal || s.acc_fatal);
     if (is_load) begin
       raw = s.rsp_word >> (8 * (addr % 4));
       case (op)
