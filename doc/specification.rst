@@ -1136,9 +1136,10 @@ ITCM
 
 The ITCM is ``NUM_SLOTS`` word columns of 2048 x 39 macros, as many rows deep as its size
 needs, so one access returns a whole bundle with its check bits. Instruction words keep their
-check bits until D, where each lane checks its own copy and every word of the bundle is
-checked, NOPs included. A correctable error withholds the group, and the word is corrected in
-the ITCM in the cycle after D detects it.
+check bits until D, where every word of the bundle is checked and decoded as fetched, NOPs
+included, and each lane takes the check and the decode of its slot. A correctable error
+withholds the group, so its corrected form is never decoded, and the word is corrected in the
+ITCM in the cycle after D detects it.
 
 The fetch fault flag of a bundle travels from F2 to D with an even parity bit that F2 takes
 from a second copy of the flag. D checks the flag against it. A bundle whose flag fails the

@@ -321,14 +321,12 @@ module cor_rr_stage
 `ifndef SYNTHESIS
     // Check the RR selects against a pick by slot over the same sources, where EX1 keeps the
     // RR value. A writer in CK or WB that the marks leave out has a marked writer later in its
-    // bundle, which EX1 takes from EX2 or CK instead. A group that needs its check bits may
-    // have decoded other source registers in D, and is withheld anyway.
+    // bundle, which EX1 takes from EX2 or CK instead.
     word_t rr_ref_a;
     word_t rr_ref_b;
     logic  rr_checked;
 
-    assign rr_checked = rr_i[lane].valid && rr_i[lane].role != ROLE_IDLE
-                        && !rr_i[lane].exc_valid && !rr_i[lane].ifetch_ecc;
+    assign rr_checked = rr_i[lane].valid && rr_i[lane].role != ROLE_IDLE;
 
     cor_fwd_pick #(
         .NUM_LANES(NUM_LANES),

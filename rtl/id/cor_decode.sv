@@ -435,7 +435,6 @@ module cor_decode
     slot_t slot;
     grp_t  grp;
     logic  checked;
-    cw32_t lane_cw;
     word_t lane_word;
     logic  lane_err;
     logic  lane_fatal;
@@ -448,30 +447,18 @@ module cor_decode
     assign checked = IS_SHADOW ? checked_shadow[PAIR] : checked_main[PAIR];
     assign grp     = IS_SHADOW ? grp_shadow : grp_main;
     assign idle    = role == ROLE_IDLE;
-    assign lane_cw = d_q.cw[slot];
-    assign slot_pc = grp.bundle_pc + word_t'({slot, 2'b00});
+    assign slot_pc = grp.bundle_pc | word_t'({slot, 2'b00});
 
-    cor_secded39_dec #(
-        .ADDR_FOLD(1'b0)
-    ) u_check (
-        .cw_i       (lane_cw),
-        .word_addr_i('0),
-        .data_o     (lane_word),
-        .err_o      (lane_err),
-        .fatal_o    (lane_fatal)
-    );
+    // Take the slot's decode and check, which do not wait for the steering
+    // The decode is of the word as fetched. A word with a correctable error withholds its
+    // group, so its corrected form is never needed.
+    assign lane_word  = d_q.cw[slot][XLEN-1:0];
+    assign lane_dec   = slot_dec[slot];
+    assign lane_err   = slot_err[slot];
+    assign lane_fatal = slot_fatal[slot];
 
-    cor_decoder #(
-        .NUM_REGS(NUM_REGS)
-    ) u_decoder (
-        .instr_i(lane_word),
-        .dec_o  (lane_dec)
-    );
-
-    // Name the source registers from the slot's unchecked decode, which is ready before the
-    // lane's own. A word that needs its check bits withholds its group anyway.
-    assign d_src_o[l] = '{rs1: slot_dec[slot].rs1, rs2: slot_dec[slot].rs2,
-                          acc: slot_dec[slot].acc};
+    // Name the source registers for the RR bypass selects
+    assign d_src_o[l] = '{rs1: lane_dec.rs1, rs2: lane_dec.rs2, acc: lane_dec.acc};
 
     always_comb begin
       rec[l]           = '0;

@@ -396,7 +396,8 @@ module decode_env
             if (live[later] && d[later].acc_we && d[later].acc == d[s].acc) rec.acc_last = 0;
           end
           seen_not_last += !rec.rd_last || !rec.acc_last;
-          grp.check_dec[l] = !fault && !fatal[s];
+          // A word with a flipped data bit decodes as fetched, and its group is withheld
+          grp.check_dec[l] = !fault && !fatal[s] && item.fe.cw[s][XLEN-1:0] == item.ins[s].word;
           rec.exc_tval     = item.ins[s].word;
           if (fault || fatal[s]) begin
             rec.exc_valid = 1;
