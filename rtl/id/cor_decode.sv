@@ -55,11 +55,18 @@ module cor_decode
   logic       ready_q;
   logic       transfer;
   logic       issue;
+  logic       issue_ready;
   logic       bundle_done;
   logic       d_free;
+  logic       take;
+  logic       d_take;
 
   assign transfer = fe_valid_i && ready_q && !kill_d_i;
   assign d_free   = !d_valid_q || bundle_done;
+
+  // The bundle registers load without the kill, which clears only the valid bits
+  assign take     = fe_valid_i && ready_q;
+  assign d_take   = !d_valid_q || (issue_ready && !more);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -80,16 +87,16 @@ module cor_decode
     if (!rst_ni) begin
       d_q    <= '0;
       skid_q <= '0;
-    end else if (d_free) begin
+    end else if (d_take) begin
       if (skid_valid_q) begin
         d_q <= skid_q;
-      end else if (transfer) begin
+      end else if (take) begin
         d_q <= fe_bundle_i;
       end
-      if (skid_valid_q && transfer) begin
+      if (skid_valid_q && take) begin
         skid_q <= fe_bundle_i;
       end
-    end else if (transfer) begin
+    end else if (take) begin
       skid_q <= fe_bundle_i;
     end
   end
@@ -323,8 +330,9 @@ module cor_decode
 
   // Hold issue while either copy reloads its slot maps, for good once halted, and while the
   // checker self-test waits for an empty CK and WB
-  assign issue = d_valid_q && !kill_d_i && !hold_rr_i && !stall_serial && !stall_store
-                 && !stall_late && !map_busy_main && !map_busy_shadow && !halt_i && !gap_i;
+  assign issue_ready = d_valid_q && !hold_rr_i && !stall_serial && !stall_store && !stall_late
+                       && !map_busy_main && !map_busy_shadow && !halt_i && !gap_i;
+  assign issue = issue_ready && !kill_d_i;
   assign bundle_done = issue && !more;
 
   // Remember the late results of the bundle now entering RR. It follows the RR register,
