@@ -4,6 +4,7 @@
 
 module cor_alu
   import cor_pkg::*;
+  import cor_ex_pkg::*;
 (
     input  op_e   op_i,
     input  word_t a_i,
@@ -17,14 +18,21 @@ module cor_alu
   logic  [SHAMT_W-1:0] shamt;
   word_t               sum;
   word_t               difference;
+  // The carry out of the sum is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                sum_carry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                no_borrow;
   logic                less_signed;
   logic                less_unsigned;
 
   assign shamt = b_i[SHAMT_W-1:0];
-  assign sum = a_i + b_i;
-  assign difference = a_i - b_i;
-  assign less_signed = $signed(a_i) < $signed(b_i);
-  assign less_unsigned = a_i < b_i;
+
+  // Add and subtract over explicit carry networks, and compare from the difference
+  assign {sum_carry, sum} = prefix_add(a_i, b_i, 1'b0);
+  assign {no_borrow, difference} = prefix_add(a_i, ~b_i, 1'b1);
+  assign less_unsigned = !no_borrow;
+  assign less_signed = (a_i[XLEN-1] != b_i[XLEN-1]) ? a_i[XLEN-1] : difference[XLEN-1];
 
   // Select the operation
   always_comb begin

@@ -13,6 +13,24 @@ package cor_ex_pkg;
 
   typedef logic [DIV_ENGINE_W-1:0] div_engine_t;
 
+  // Add two words and a carry with a Kogge-Stone carry network, carry out on top
+  // Synthesis builds a plain add as a ripple chain wherever its own layout estimate shows time,
+  // which the EX1 adders behind the operand bypass do not have.
+  function automatic logic [XLEN:0] prefix_add(word_t x, word_t y, logic carry_in);
+    logic [XLEN:0] generate_bits;
+    logic [XLEN:0] propagate_bits;
+    generate_bits  = {x & y, carry_in};
+    propagate_bits = {x ^ y, 1'b0};
+    for (int span = 1; span <= XLEN; span = 2 * span) begin
+      for (int position = XLEN; position >= span; position--) begin
+        generate_bits[position] = generate_bits[position]
+            | (propagate_bits[position] & generate_bits[position-span]);
+        propagate_bits[position] = propagate_bits[position] & propagate_bits[position-span];
+      end
+    end
+    return {generate_bits[XLEN], (x ^ y) ^ generate_bits[XLEN-1:0]};
+  endfunction
+
   typedef enum logic [1:0] {
     DIV_IDLE = 2'd0,
     DIV_BUSY = 2'd1,

@@ -221,7 +221,11 @@ module cor_lane
   );
 
   // Generate the address and check it
-  assign mem_addr = ex1_a_i + dec.imm;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic mem_carry;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign {mem_carry, mem_addr} = prefix_add(ex1_a_i, dec.imm, 1'b0);
 
   always_comb begin
     unique case (op)
