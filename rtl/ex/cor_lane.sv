@@ -468,9 +468,10 @@ module cor_lane
     end
   end
 
-  // Load the EX2 record only with a group
+  // Load the EX2 record only with a group, a killed one too, so the kill clears the valid bit
+  // alone
   always_ff @(posedge clk_i) begin
-    if (!hold_ex2_i && ex1_advance) begin
+    if (!hold_ex2_i && ex1_rec_i.valid) begin
       ex2_q <= ex2_d;
       ex2_rd_last_q <= ex1_rec_i.rd_last;
       ex2_acc_last_q <= ex1_rec_i.acc_last;
