@@ -25,6 +25,7 @@ module cor_decode
     input  logic                       hold_rr_i,
     input  logic                       kill_rr_i,
     output lane_rec_t  [NUM_LANES-1:0] rr_o,
+    output src_regs_t  [NUM_LANES-1:0] d_src_o,
     input  logic                       pipe_empty_i,
     input  logic                       sb_stall_i,
     input  logic       [NUM_PAIRS-1:0] faulty_i,
@@ -56,11 +57,18 @@ module cor_decode
   logic       ready_q;
   logic       transfer;
   logic       issue;
+  logic       issue_ready;
   logic       bundle_done;
   logic       d_free;
+  logic       take;
+  logic       d_take;
 
   assign transfer = fe_valid_i && ready_q && !kill_d_i;
   assign d_free   = !d_valid_q || bundle_done;
+
+  // The bundle registers load without the kill, which clears only the valid bits
+  assign take     = fe_valid_i && ready_q;
+  assign d_take   = !d_valid_q || (issue_ready && !more);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -81,16 +89,16 @@ module cor_decode
     if (!rst_ni) begin
       d_q    <= '0;
       skid_q <= '0;
-    end else if (d_free) begin
+    end else if (d_take) begin
       if (skid_valid_q) begin
         d_q <= skid_q;
-      end else if (transfer) begin
+      end else if (take) begin
         d_q <= fe_bundle_i;
       end
-      if (skid_valid_q && transfer) begin
+      if (skid_valid_q && take) begin
         skid_q <= fe_bundle_i;
       end
-    end else if (transfer) begin
+    end else if (take) begin
       skid_q <= fe_bundle_i;
     end
   end
@@ -322,8 +330,9 @@ module cor_decode
 
   // Hold issue while either copy reloads its slot maps, for good once halted, and while the
   // checker self-test waits for an empty CK and WB
-  assign issue = d_valid_q && !kill_d_i && !hold_rr_i && !stall_serial && !stall_store
-                 && !stall_late && !map_busy_main && !map_busy_shadow && !halt_i && !gap_i;
+  assign issue_ready = d_valid_q && !hold_rr_i && !stall_serial && !stall_store && !stall_late
+                       && !map_busy_main && !map_busy_shadow && !halt_i && !gap_i;
+  assign issue = issue_ready && !kill_d_i;
   assign bundle_done = issue && !more;
 
   // Report a bundle whose flags fail their parity as its first group issues
@@ -435,7 +444,6 @@ module cor_decode
     slot_t slot;
     grp_t  grp;
     logic  checked;
-    cw32_t lane_cw;
     word_t lane_word;
     logic  lane_err;
     logic  lane_fatal;
@@ -448,25 +456,18 @@ module cor_decode
     assign checked = IS_SHADOW ? checked_shadow[PAIR] : checked_main[PAIR];
     assign grp     = IS_SHADOW ? grp_shadow : grp_main;
     assign idle    = role == ROLE_IDLE;
-    assign lane_cw = d_q.cw[slot];
-    assign slot_pc = grp.bundle_pc + word_t'({slot, 2'b00});
+    assign slot_pc = grp.bundle_pc | word_t'({slot, 2'b00});
 
-    cor_secded39_dec #(
-        .ADDR_FOLD(1'b0)
-    ) u_check (
-        .cw_i       (lane_cw),
-        .word_addr_i('0),
-        .data_o     (lane_word),
-        .err_o      (lane_err),
-        .fatal_o    (lane_fatal)
-    );
+    // Take the slot's decode and check, which do not wait for the steering
+    // The decode is of the word as fetched. A word with a correctable error withholds its
+    // group, so its corrected form is never needed.
+    assign lane_word  = d_q.cw[slot][XLEN-1:0];
+    assign lane_dec   = slot_dec[slot];
+    assign lane_err   = slot_err[slot];
+    assign lane_fatal = slot_fatal[slot];
 
-    cor_decoder #(
-        .NUM_REGS(NUM_REGS)
-    ) u_decoder (
-        .instr_i(lane_word),
-        .dec_o  (lane_dec)
-    );
+    // Name the source registers for the RR bypass selects
+    assign d_src_o[l] = '{rs1: lane_dec.rs1, rs2: lane_dec.rs2, acc: lane_dec.acc};
 
     always_comb begin
       rec[l]           = '0;
