@@ -62,6 +62,7 @@ module cor_decode
   logic       d_free;
   logic       take;
   logic       d_take;
+  logic       more;
 
   assign transfer = fe_valid_i && ready_q && !kill_d_i;
   assign d_free   = !d_valid_q || bundle_done;
@@ -129,7 +130,6 @@ module cor_decode
   logic [MAX_SLOTS-1:0] active;
   logic [MAX_SLOTS-1:0] group_slots;
   logic second;
-  logic more;
   logic map_busy_main;
   logic map_busy_shadow;
 
