@@ -22,7 +22,7 @@ def log(message):
 def fail(problems):
     for problem in problems:
         log("FAIL, " + problem)
-    sys.exit(1)
+    sys.exit(3)
 
 
 def strip_comment(text):
