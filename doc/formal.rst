@@ -250,7 +250,9 @@ narrows a size. What the constraints leave out is not covered by the proofs.
   other units. At most one main lane carries a taken branch, as decode allows branches in the
   last slot only. Steering numbers every slot inside the bundle, the group mode is one of the
   three defined modes and the trap vector is bundle aligned. The retry limits stay fixed
-  between resets.
+  between resets. No group sets up a hardware loop or writes a loop register, because a loop
+  write at a bundle end moves the resume PC by the loop state after the write, which the
+  harness does not model (the ``hwloop`` programs cover it in simulation).
 * Store buffer: issue stalls before the buffer overflows, WB commits only allocated stores, a
   flush allocates nothing, and the drain and device sequencers pop only a ready head.
   Allocated codewords are clean with values of 4 bits, and no correction is requested, so the

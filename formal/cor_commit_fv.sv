@@ -238,6 +238,14 @@ module cor_commit_fv
       assume (!wb_i[l].ecc_fatal && wb_i[l].op != OP_MRET);
       assume (wb_i[l].slot < slot_t'(NUM_SLOTS) && wb_i[l].grp.last_slot < slot_t'(NUM_SLOTS));
       assume (wb_i[l].grp.mode != mode_e'(2'd3));
+
+      // Loop writes at a bundle end move the resume PC by the loop state after the write,
+      // which this harness does not model, so the hwloop programs cover them
+      assume (wb_i[l].op != OP_LPSETUP);
+      assume (!wb_i[l].csr_we || !(wb_i[l].csr == CSR_LPSTART0 || wb_i[l].csr == CSR_LPSTART0 + 1
+                                   || wb_i[l].csr == CSR_LPEND0 || wb_i[l].csr == CSR_LPEND0 + 1
+                                   || wb_i[l].csr == CSR_LPCOUNT0
+                                   || wb_i[l].csr == CSR_LPCOUNT0 + 1));
     end
   end
 
