@@ -54,8 +54,10 @@ EQ_THREADS ?= $(PNR_THREADS)
 .PHONY: pnr-eqcheck
 
 # eqcheck refuses inputs in its working folder and paths through links, so it runs in the real
-# folder with every input one folder below. Selftest reads past the end of a table give x in
-# the reference, so an x there may take any value (golden_x: dont_care).
+# folder with every input one folder below. Self-test reads past the end of a table give x in
+# the reference, so an x there may take any value (golden_x: dont_care). The three resets are
+# held for eight cycles, twice what the synchronizers need, because without a reset the check
+# found no relation between the registers and ended with no answer.
 pnr-eqcheck:
 	@command -v eqcheck > /dev/null || { echo "eqcheck: eqcheck not found"; exit 1; }
 	@test -f $(EQ_NETLIST) || { echo "eqcheck: no netlist $(EQ_NETLIST), run make pnr"; exit 1; }
@@ -78,6 +80,8 @@ pnr-eqcheck:
 	  echo "golden_x: dont_care"; \
 	  echo "coarse_cells: true"; \
 	  echo "clock: ['clk_i']"; \
+	  echo "reset: {rst_ni: 0, bus_rst_ni: 0, dbg_rst_ni: 0}"; \
+	  echo "reset_cycles: 8"; \
 	  echo "hints: ['in/stages']"; \
 	  echo "threads: $(EQ_THREADS)"; \
 	  echo "budget_wall_s: 7200"; \
