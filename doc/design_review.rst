@@ -350,9 +350,9 @@ named here runs in ``make test`` unless the row says otherwise.
        mismatch flagged, so the fault is replayed, counted and marked like any other.
      - ``make test-faults-divider``: result bit 0 of each engine of lanes 0, 1, 4 and 5 held at 1
        on ``div_engines``. The large build marks the pair and ends with the model's state in
-       every mode. The small build raises the fatal fault. A stuck second engine is seen and
-       replayed but never marked, because the replay of a second group divides on the first
-       engine (see known issues). Also the stuck-engine case of the divider pair testbench
+       every mode, for a stuck second engine too, because the replay of a second group runs its
+       divide on the engine of its own kept result. The small build raises the fatal fault.
+       Also the stuck-engine and stuck-second-engine cases of the divider pair testbench
        (``make test-unit-div``), where a quotient bit of one engine is held at 1: both lanes
        restart once, the group leaves EX2 after 2 x 33 + 1 cycles, and the two results go to CK different. The planted flips of
        the lane testbench (``make test-unit-lane``).
@@ -400,12 +400,14 @@ named here runs in ``make test`` unless the row says otherwise.
        The uncorrectable read is a withhold, so the device load issues, the replay traps, the
        trap drops the held response and the handler's return pops the FIFO again.
      - medium
-     - A device load also waits for no DTCM ECC flag in an older slot of its group.
+     - A device load also waits for no DTCM ECC flag in an older slot of its group. It never
+       issues in the pass of an older memory access of its group, so the uncorrectable read is
+       withheld, replayed and trapped before the device is read, and the FIFO load runs only
+       after the handler.
      - ``dtcm_uncorr_fifo`` (that bundle with ``+device_bus=1``, one pop checked by the harness
        and by the FIFO count) on the large, small, paired 8-slot and dedicated 2-slot builds in
-       every mode. ``dtcm_uncorr_replay`` checks that such a load replays before it faults,
-       ``dtcm_row_replay`` that a one-cycle upset of a bank's row address replays and commits
-       the right word, and ``dtcm_row_fifo`` the same upset with a FIFO load in slot 1, which
-       must pop once. The last three fail until the design replays an uncorrectable DTCM read
-       (see known issues), and ``dtcm_uncorr_fifo`` passes today only because the read still
-       traps at once
+       every mode. ``dtcm_uncorr_replay`` (``+dtcm_replay_first=1``) checks that such a load
+       replays before it faults, ``dtcm_row_replay`` that a one-cycle upset of a bank's row
+       address replays and commits the right word, and ``dtcm_row_fifo`` the same upset with a
+       FIFO load in slot 1, which pops once. ``ecc_uncorrectable`` and ``safety_counters`` show
+       that a real double-bit word still traps and counts once

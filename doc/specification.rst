@@ -337,7 +337,11 @@ Each multiply lane has two divider engines. A split bundle's first group, and ev
 that is not split, uses the first engine, and the second group uses the second one. The second
 group therefore starts its divides in its first EX1 cycle, one cycle after the first group,
 while the first group waits in EX2. A third or fourth group of a re-paired bundle uses the
-first engine again and is treated like a bundle that is not split. A bundle's divides start only when no divide of an older
+first engine again and is treated like a bundle that is not split. A divide whose own lane
+keeps a reusable result with the same tag (see "Divider reuse") runs on that result's engine
+instead. The replay of a second group issues as a group of its own, and this rule sends its
+divides to the second engine again, so a permanent fault there is replayed until its pair is
+marked. A second group takes the engine that its first group does not hold. A bundle's divides start only when no divide of an older
 bundle is in flight, which is the case once the older divide's group leaves EX2. This holds in
 every mode, so the engines' timeline in mandatory mode is that of off mode with the split
 cycles inserted.
@@ -669,13 +673,20 @@ holds its own SECDED copy from EX2. The store data is held as a SECDED codeword 
 on its way out of the checker, and the strobes are held in three copies with a voter, so a
 flip in WB reaches neither a window store nor the commit record.
 
+The WB register also holds the group's valid bit in three copies with a voter, beside each
+lane's own valid bit. A lane's valid bit counts, for the gate and for the WB bypass, only while
+the voted bit is set. One flip therefore cannot make a group out of an empty WB stage, and a
+lane whose bit drops out of a real group still makes the gate withhold it (cause 3).
+
 Commit gate
 ~~~~~~~~~~~
 
 The commit gate in WB commits a group only when all five conditions hold:
 
 1. Every checked pair had a clean registered verdict.
-2. No operand of the group carried a correctable ECC error.
+2. No operand of the group carried a correctable ECC error, and no load read an uncorrectable
+   DTCM word. The second part does not apply to the replay of a withheld group (see "DTCM
+   banks").
 3. The main and shadow copies of the write controls agree in this cycle. The write controls
    are the destination and its write enables, the load and store enables, the load or store
    address and size, branch taken and target, the CSR write, the exception, the
@@ -836,8 +847,8 @@ Cause Exception                          mtval
       or accumulator error)
 ===== ================================== =================================================
 
-An uncorrectable ITCM error is an instruction access fault on that slot, and an uncorrectable
-DTCM error on a load is a load access fault. A window access to an offset that no register
+An uncorrectable ITCM error is an instruction access fault on that slot, and a DTCM word that a
+load reads uncorrectable again in the replay of its group is a load access fault. A window access to an offset that no register
 decodes, or a window store to a read-only register, is a load or store access fault (see
 "Window access faults"). A machine check also raises the fatal fault
 output. ECALL raises cause 8 in user mode and cause 11 in machine mode. An illegal MRET has
@@ -1227,7 +1238,18 @@ mismatch. When the shadow lane of slot 0 runs another slot (off and opportunisti
 shadow load path takes slot 0's store from the main lane. Slot 0's store is unchecked in that
 case anyway. Each lane checks its copy of the bank word against its own address beside its use,
 as for register reads. A correctable error withholds the group and the rollback corrects the
-word, so the replay reads it clean. An uncorrectable error is a load access fault.
+word, so the replay reads it clean.
+
+An uncorrectable word also withholds the group first, because an upset in the address path
+(a bank's row address, its request or a lane's address register) reads another row, which the
+address fold shows as an uncorrectable word. The lane raises its ECC flag together with an
+internal exception cause for the read. The gate withholds a group with that flag like any
+correctable error, and nothing is written back. In the replay of that group the gate takes the
+same flag as a load access fault on the lowest slot that holds one, with the load's address in
+``mtval``. A word that really holds two flipped bits therefore traps on its second read, and a
+wrong-row read costs one replay. A load whose operand or store-buffer forwarding also carries
+an error flag keeps the plain load access cause, so its group is withheld on every pass until
+the flagged value is corrected.
 
 A load asks for its bank in the cycle its group leaves EX1 and reads it once. A load that is
 not granted then (another load of the group in the same bank, a bank held by a read-modify-write
@@ -1326,7 +1348,10 @@ shadow address is the reason, the commit gate withholds the group and it replays
 slot faults, the trap is taken at that slot. When an older slot of the group holds a store or
 another load, the gate commits the slots before the load and fetches again from the load's slot,
 where the load is now the first slot of its group. A slot-0 store followed by a slot-1 device load
-therefore commits the store, drains it, and then issues the load.
+therefore commits the store, drains it, and then issues the load. In the same way a device load
+never issues in the pass of an older DTCM load of its group, so a DTCM ECC flag in an older slot
+withholds or traps the group before the device is read. A FIFO load in the slot after a load
+of a DTCM word with two flipped bits therefore pops the FIFO once, when it runs after the trap.
 
 The response is held as a codeword, tagged with the load's slot address (bundle PC and slot) and
 its address, and given to both lanes of the pair with each lane's own address folded into the
@@ -1561,7 +1586,8 @@ CNT_ITCM_CORR         D sends a correction of an ITCM word to the fetch unit
 CNT_ITCM_UNCORR       a bundle in D first shows an ITCM word with an uncorrectable error
                       (its slots raise instruction access faults)
 CNT_DTCM_CORR         a load leaving EX2 read a DTCM word with a correctable error
-CNT_DTCM_UNCORR       a load leaving EX2 read a DTCM word with an uncorrectable error
+CNT_DTCM_UNCORR       a load takes a load access fault on an uncorrectable DTCM word, which
+                      happens in the replay of its group (see "DTCM banks")
 CNT_ICACHE_PARITY     an I-cache check in F2 invalidates a way for a parity error
 CNT_FAULTY_PAIRS      a withhold marks one or more pairs permanently faulty (see "Retry
                       counting")
@@ -1581,7 +1607,7 @@ CNT_BUS_WRITE         a device store completes with a write error, from an error
 
 The lanes carry one flag for an uncorrectable operand error and do not tell the GPR file from
 the accumulator file, so every machine check counts in CNT_GPR_UNCORR and CNT_ACC_UNCORR stays
-zero. The ITCM counters count once per visit of a bundle to D, and the DTCM counters count
+zero. The ITCM counters count once per visit of a bundle to D, and ``CNT_DTCM_CORR`` counts
 loads as they leave EX2, so a bundle or a load that is later flushed still counts. In the same
 way a register-file rewrite counts when the group that read the entry is flushed by an older
 group after its operand entered EX1. The replay then reads a clean word and is not withheld. Corrections
@@ -2019,8 +2045,9 @@ Three corner cases of the requirements run as directed upsets on the program
 ``fi_branch_store``, whose loop bundles each hold a store in slot 0 and a taken branch in the
 last slot. A fourth runs on ``fi_serial_store``, whose loop bundles split into a first group
 with a byte store and a second group that reads a CSR. Two more flip the store data and
-strobes that the checker keeps in WB, on ``load_store``. Each case sweeps the upset over every
-cycle of its program in mandatory mode.
+strobes that the checker keeps in WB, on ``load_store``, and two more the WB valid bits on
+``div_replay`` (see below). Each case sweeps the upset over every cycle of its program in
+mandatory mode.
 
 ======================== ==================================================================
 Case                     Upset
@@ -2038,10 +2065,16 @@ wb_store_data            Bit 21 of the checker's WB store-data codeword of slot 
                          corrected on its way out without a withhold.
 wb_store_strobe          Bit 1 of one of the three copies of the checker's WB store strobes,
                          which the vote hides.
+wb_valid                 The valid bit of the highest lane in WB. In an empty WB stage the
+                         voted group bit hides it, so a divide waiting in EX2 is not flushed,
+                         and a real group without it is withheld.
+wb_group_copy            Bit 0 of one of the three copies of the WB group's valid bit, which
+                         the vote hides.
 ======================== ==================================================================
 
 A case passes when every run is masked or corrected, at least one run shows a withhold (two for
-the second upset, none for the two WB store cases), and no replay takes more than 10 cycles. With a second upset the time from
+the second upset, none for the two WB store cases and the group-bit copy), and no replay takes
+more than 10 cycles (none at all where no withhold is required). With a second upset the time from
 the first mismatch to the commit may reach 20 cycles, one replay budget for each upset.
 
 ``make fi-div-replay`` runs ``div_replay``, whose three bundles each split into a first group
@@ -2606,7 +2639,9 @@ Known deviations and limits
   checker, which withholds it. Both lanes keep their own results, so the replay finds the
   results different again and restarts once, which takes more than the replay target. Two
   upsets in one divide are needed for this.
-* A withhold that holds no real group (for example an upset of a WB valid bit while WB is
-  empty) while a younger divide waits in EX2 flushes that divide before it is compared. The
-  replayed bundle then divides again, so its commit comes up to ``DIV_CYCLES`` + 8 cycles after
-  the withhold.
+* A withhold that holds no real group (an upset of one lane's CK valid bit while CK is empty)
+  while a younger divide waits in EX2 flushes that divide before it is compared. The replayed
+  bundle then divides again, so its commit comes up to ``DIV_CYCLES`` + 8 cycles after the
+  withhold. The CK valid bits are held once per lane, and a phantom CK record must still be
+  withheld, because the CK bypass offers its stale result to the group held in EX1. The WB
+  valid bits no longer cause this (see "Checker").
