@@ -135,6 +135,13 @@ These events are not counted, or not counted where the register name says:
 Weaknesses
 ----------
 
+* A flip of one lane's CK valid bit while CK is empty makes a phantom group, which the gate
+  withholds. When a divide waits in EX2 at that moment, the withhold flushes it and its replay
+  divides again, so the commit can come up to ``DIV_CYCLES`` + 8 (41) cycles after the
+  withhold, over the replay target. The WB stage no longer does this, because its group valid
+  bit is voted. The CK valid bits are held once per lane and are not voted in the same way,
+  because the CK bypass and the RR interlocks read them. A phantom CK record must therefore be
+  flushed together with every consumer that took its stale result. Found by reasoning.
 * A device that never answers holds the oldest group in EX2 for good, and with it every
   interrupt and halt. The master has no time-out.
 * The load-store unit testbench (``make test-unit-lsu``) makes device stores but no device
