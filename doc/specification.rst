@@ -2024,7 +2024,8 @@ A campaign draws every injection from its seed before it runs any, splits them i
 one program, and runs the batches on as many harness processes as the machine has cores. The
 results of each batch are kept under the campaign's output folder, keyed by the harness, the
 flop list, the programs, the counts and the seed, so a campaign that is stopped and called again
-runs only the batches that have no complete result. Its report gives the count of each class
+runs only the batches that have no complete result. A batch in which a run reached the
+wall-clock limit of the harness counts as incomplete, because a busy machine can cause it. Its report gives the count of each class
 per flop class (a flow failure that did not end within the bound is counted apart as a hang),
 every failure with its flop, bit and cycle, every replay time by cause, the worst replay, and
 the CPU time per run. Every campaign fails a run in which a replay takes more than 10 cycles

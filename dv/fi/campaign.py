@@ -164,9 +164,14 @@ def finished_batch(base, batch):
     except (OSError, ValueError):
         return None
     rows = read_rows(base + ".csv")
-    if set(rows) != {item["id"] for item in batch}:
+    if set(rows) != {item["id"] for item in batch} or timed_out(rows):
         return None
     return rows, record
+
+
+def timed_out(rows):
+    """Whether a run of the batch hit the wall-clock limit, which a busy machine can cause"""
+    return any(fields[4] == "timeout" for fields in rows.values())
 
 
 def batch_run(args, state_dir, batch_number, program, golden_path, batch):
@@ -189,8 +194,9 @@ def batch_run(args, state_dir, batch_number, program, golden_path, batch):
     wall = time.time() - started
     rows = read_rows(base + ".csv")
 
-    # Mark the batch finished only when every injection has its row
-    if status == 0 and set(rows) == {item["id"] for item in batch}:
+    # Mark the batch finished only when every injection has its row, and run a batch with a
+    # wall-clock time-out again on the next call
+    if status == 0 and set(rows) == {item["id"] for item in batch} and not timed_out(rows):
         with open(base + ".done", "w") as handle:
             json.dump({"status": status, "cpu": cpu, "wall": wall, "runs": len(batch)}, handle)
     return batch_number, status, rows, cpu, wall, False
