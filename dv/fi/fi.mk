@@ -7,6 +7,9 @@ FI_JOBS ?= $(JOBS)
 # batches. Results stay under FI_OUT, so a second call runs only the batches without one.
 FI_FULL_JOBS ?= $(shell nproc 2> /dev/null || echo 2)
 FI_FULL_LIMIT ?= 0
+# Wall-clock seconds per run of the full campaign. It runs at a low priority on a shared machine,
+# where a run of one CPU second can wait minutes, and a run at the limit is run again anyway.
+FI_FULL_RUN_TIMEOUT ?= 1800
 FI_PYTHON ?= python3
 
 # Programs per campaign, chosen for sub-word store traffic
@@ -78,7 +81,8 @@ fi-ci: fi-build-large $(call fi_elfs,large,$(FI_CI_PROGRAMS))
 
 fi-full: fi-build-large $(call fi_elfs,large,$(FI_FULL_PROGRAMS))
 	$(call fi_campaign,large) --allowance full --programs "$(FI_FULL_PROGRAMS)" --out-dir $(FI_OUT)/full \
-		--pipeline 20000 --regfile 2000 --tcm 2000 --batch-size 100 --jobs $(FI_FULL_JOBS) --limit $(FI_FULL_LIMIT)
+		--pipeline 20000 --regfile 2000 --tcm 2000 --batch-size 100 --jobs $(FI_FULL_JOBS) --limit $(FI_FULL_LIMIT) \
+		--run-timeout $(FI_FULL_RUN_TIMEOUT) --batch-timeout $$(( 100 * $(FI_FULL_RUN_TIMEOUT) ))
 
 # Upsets of split divide bundles in either group, with the replay target
 .PHONY: fi-div-replay
