@@ -935,6 +935,9 @@ module tb_lane;
     if (csr_rd_a !== (ea.csr_read && !kill_ex1) || (ea.csr_read && csr_raddr_a !== s.rec.dec.csr)) begin
       fail("CSR read request differs");
     end
+    if (csr_will_write_a !== ea.csr_will_write || csr_will_write_c !== ea.csr_will_write) begin
+      fail($sformatf("CSR write notice differs (op %s)", s.rec.dec.op.name()));
+    end
   endtask
 
   // Advance the testbench pipeline model at a clock edge

@@ -34,6 +34,7 @@ package tb_lane_ref_pkg;
     logic    work;
     logic    mem_valid;
     logic    csr_read;
+    logic    csr_will_write;
     logic    branch_valid;
     logic    ready;
   } expect_t;
@@ -188,6 +189,7 @@ package tb_lane_ref_pkg;
     e.work = 1'b0;
     e.mem_valid = 1'b0;
     e.csr_read = 1'b0;
+    e.csr_will_write = 1'b0;
     e.branch_valid = 1'b0;
     e.ready = 1'b0;
     e.work = s.rec.valid && s.rec.role != ROLE_IDLE;
@@ -364,6 +366,7 @@ package tb_lane_ref_pkg;
           (s.csr_rdata & ~csr_src);
     end
     e.csr_read = e.work && is_csr && !s.rec.exc_valid;
+    e.csr_will_write = is_csr && csr_writes;
 
     // Exceptions, the earliest cause wins
     if (e.work) begin
