@@ -57,7 +57,9 @@ and dedicated 2-slot are linted and tested as well. Each build has a file list
 - Two divider engines per multiply lane, with the quotients of a checked pair compared when
   ready and a kept, tagged, SECDED divide result that a replay reuses.
 - SECDED GPR and accumulator files with self-scrub, SECDED ITCM and DTCM with the word address
-  folded into the DTCM check bits, and atomic TCM corrections. Triplicated CSRs, privilege,
+  folded into the DTCM check bits, and atomic TCM corrections. An uncorrectable DTCM read is
+  replayed once before it faults, so a read of the wrong row after an address upset costs one
+  replay. Triplicated CSRs, privilege,
   interrupt and MPU state.
 - Load-store unit with eight DTCM banks, a 16-entry store buffer shared by DTCM and device
   stores, forwarding, same-bundle merge and partial-overlap waits, a load path of its own for
@@ -95,6 +97,7 @@ What is missing or misses its target is listed in `doc/known_issues.rst`.
 - `doc/design_review.rst`: review findings and their covering tests.
 - `doc/known_issues.rst`: what is missing, failing or open.
 - `doc/timing.rst`: synthesis constraints and timing results.
+- `doc/fault_injection.rst`: how to run the injection campaigns, and their results.
 - `doc/ci.rst`: how CI runs and what each stage costs.
 - `sw/include/cor_regs.h`: the registers that software sees.
 
@@ -137,9 +140,9 @@ unless the row says otherwise.
 | stuck result bit on a lane of the small build | 2 of 2 runs reach the fatal fault with the pair marked | `make test-faults` |
 | smoke injection campaign, large build, mandatory mode | 140 injections: 113 masked, 27 corrected, no data or flow failure, worst replay 8 cycles | `make fi-smoke` |
 | smoke injection campaign, small build | 100 injections: 79 masked, 21 corrected, no failure, worst replay 8 cycles | `make fi-smoke` |
-| directed upsets: a mismatch in a bundle with a taken branch and a store, a second upset during replay, an ECC flag on one read port, a replay behind a sub-word store, the checker's WB store data and strobes | no failure; worst replay 7, 14 (two withholds), 7 and 9 cycles, and every WB store-data and strobe flip masked | `make fi-smoke` |
-| directed upsets of a split divide bundle (CK result of lane 0, every cycle) | 406 injections: 334 masked, 72 corrected, no failure, worst divide replay 7 cycles | `make fi-div-replay` |
-| 1,000-injection subset, large build | 849 masked, 151 corrected, no data or flow failure, worst replay 8 cycles without a divide and 39 cycles with one (over the target, listed) | `make fi-ci` |
+| directed upsets: a mismatch in a bundle with a taken branch and a store, a second upset during replay, an ECC flag on one read port, a replay behind a sub-word store, the checker's WB store data and strobes, a WB valid bit and a copy of the voted WB group bit around split divides | no failure; worst replay 7, 14 (two withholds), 7, 9 and 9 cycles, and every WB store-data, strobe and group-bit flip masked (`doc/fault_injection.rst`) | `make fi-directed`, part of `make fi-smoke` |
+| directed upsets of split divide bundles: CK result, register-file operands, decode record, EX1 and engine operands, tags and a kept result, every cycle | 2,884 injections, no failure, worst of 509 replays 8 cycles | `make fi-div-replay` |
+| 1,000-injection subset, large build | 873 masked, 127 corrected, no data or flow failure, worst replay 9 cycles (a divide bundle) | `make fi-ci` |
 | full campaign, large build, mandatory mode | not finished: 20,368 of 24,000 runs, 5 pipeline failures (0.03 %), none from register-file or TCM flips, worst replay 10 cycles without a divide and 40 with one (measured on an earlier release) | `make fi-full` |
 | I-cache miss to decode with a memory that never waits | 9 cycles | `make test-unit-icache` |
 | full-width DMA burst into an idle TCM | one beat per cycle (two on the paired 2-slot ITCM); 16-beat write 20 cycles from AW to B, 16-beat read 19 cycles from AR to the last beat | `make test-unit-axi_slave` |
