@@ -13,14 +13,14 @@
 [options]
 
 [gold]
-read_slang -DSYNTHESIS -I rtl/include -G NUM_SLOTS=4 -G PHASE_ENTRIES=8 --top cor_phase_table rtl/pkg/cor_pkg.sv rtl/fe/cor_phase_table.sv
+read_slang -DSYNTHESIS -I rtl/include -G NUM_SLOTS=4 -G PHASE_ENTRIES=8 --top cor_phase_table rtl/pkg/cor_pkg.sv rtl/sys/cor_tmr_reg.sv rtl/fe/cor_phase_table.sv
 hierarchy -top cor_phase_table
 proc
 flatten
 prep -top cor_phase_table
 
 [gate]
-read_slang -DSYNTHESIS -I build/mutants/m38/rtl/include -G NUM_SLOTS=4 -G PHASE_ENTRIES=8 --top cor_phase_table build/mutants/m38/rtl/pkg/cor_pkg.sv build/mutants/m38/rtl/fe/cor_phase_table.sv
+read_slang -DSYNTHESIS -I build/mutants/m38/rtl/include -G NUM_SLOTS=4 -G PHASE_ENTRIES=8 --top cor_phase_table build/mutants/m38/rtl/pkg/cor_pkg.sv build/mutants/m38/rtl/sys/cor_tmr_reg.sv build/mutants/m38/rtl/fe/cor_phase_table.sv
 hierarchy -top cor_phase_table
 proc
 flatten

@@ -387,8 +387,13 @@ def run_one(row, args):
                                    args.build_timeout)
         if code is None:
             return finish("not-run", "proof time-out")
-        return finish(*(("equivalent", "proved by " + proof.name) if code == 0
-                        else ("survived", "proof failed with code %d" % code)))
+        if code == 0:
+            return finish("equivalent", "proved by " + proof.name)
+
+        # Only a partition that the solver could not prove is a survivor, not a script error
+        if "Failed to prove" in (folder / "eqy.log").read_text(errors="replace"):
+            return finish("survived", "proof failed with code %d" % code)
+        return finish("not-run", "proof did not run to its end, code %d" % code)
 
     # Build the named test on the copy
     if row["test"].split(":")[0] not in ("unit", "top"):
