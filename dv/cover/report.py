@@ -197,9 +197,13 @@ def main():
             branch_hits[name][key] = max(branch_hits[name][key], point["count"])
 
     # Require counters in every design file whose modules hold procedural code outside the
-    # simulation-only checks
+    # simulation-only checks and the excluded functions
     for name in sorted(rtl_files(args.filelists.split())):
-        text = synthesized((ROOT / name).read_text())
+        lines = (ROOT / name).read_text().splitlines()
+        for excluded_name, first, last, _ in exclusions:
+            if excluded_name == name:
+                lines[first - 1:last] = [""] * (last - first + 1)
+        text = synthesized("\n".join(lines))
         if name not in line_hits and MODULE.search(text) and PROCEDURE.search(text):
             problems.append("%s holds procedural code but no counter" % name)
 
