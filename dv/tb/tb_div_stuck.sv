@@ -2,15 +2,17 @@
 
 // The divider is being reworked, so its engine result is named here and nowhere else
 `define TB_DIV_ENGINE_RESULT(LANE, ENGINE) \
-  cor_core.u_execute.g_lane[LANE].u_lane.gen_div.u_div.gen_engine[ENGINE].u_engine.result_o
+  cor_execute.g_lane[LANE].u_lane.gen_div.u_div.gen_engine[ENGINE].u_engine.result_o
 
+// The lanes with a divider come from the execute block's own mask, so that a build with a
+// different mask still elaborates
 module tb_div_stuck
   import cor_pkg::*;
-();
+#(
+    parameter int unsigned          NUM_LANES = 8,
+    parameter logic [NUM_LANES-1:0] MAC_LANES = '1
+) ();
 
-  localparam int unsigned NUM_LANES = (cor_cfg_pkg::SCHEME == SCHEME_PAIRED) ? cor_cfg_pkg::NUM_SLOTS
-                                                                             : 2 * cor_cfg_pkg::NUM_SLOTS;
-  localparam int unsigned HALF = NUM_LANES / 2;
   localparam int unsigned ENGINES = 2;
 
   // Read the fault from the plusargs before any process starts, no fault by default
@@ -20,9 +22,8 @@ module tb_div_stuck
     return fallback;
   endfunction
 
-  // Lanes of pairs 0 and 1 hold the dividers
   function automatic bit divider_lane(int lane);
-    return lane == 0 || lane == 1 || lane == int'(HALF) || lane == int'(HALF) + 1;
+    return MAC_LANES[lane];
   endfunction
 
   int   stuck_lane = plusarg_int("div_stuck_lane", -1);
@@ -45,7 +46,7 @@ module tb_div_stuck
 
   // Hold the engine's result bit for the whole run
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
-    if (lane == 0 || lane == 1 || lane == HALF || lane == HALF + 1) begin : g_divider
+    if (MAC_LANES[lane]) begin : g_divider
       for (genvar engine = 0; engine < ENGINES; engine++) begin : g_engine
         for (genvar b = 0; b < XLEN; b++) begin : g_bit
           initial begin
@@ -62,4 +63,7 @@ endmodule
 
 `undef TB_DIV_ENGINE_RESULT
 
-bind cor_core tb_div_stuck u_div_stuck ();
+bind cor_execute tb_div_stuck #(
+    .NUM_LANES(NUM_LANES),
+    .MAC_LANES(MAC_LANES)
+) u_div_stuck ();
