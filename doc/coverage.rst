@@ -38,6 +38,58 @@ File                 Contents
 ``unreached.txt``    every line and branch that no test reached, as file:line
 ==================== ==========================================================================
 
+Measured figures
+----------------
+
+The figures below come from ``make coverage`` on the merged tree, that is ``make test`` and then
+the report, on the shared 8-core machine with ``JOBS=2``. The ``lane`` unit testbench failed in
+that run and wrote no counters, so ``make coverage-report`` stopped for want of its data. The
+figures were then read with the same report and ``lane`` left out of its list of testbenches,
+after the programs ``cov_bank_dma_age``, ``cov_bank_scrub`` and ``cov_replay_limit`` had run on
+the same harnesses (see below). Because of the
+missing ``lane`` data they understate what the full suite reaches, mostly in ``rtl/ex``.
+
+=========== ========= ======== ========== =========
+Unit        Lines     Line %   Branches   Branch %
+=========== ========= ======== ========== =========
+``bus``     323       98.1     190        96.8
+``ck``      339       99.4     104        98.1
+``common``  27        100.0    22         100.0
+``core``    409       99.5     99         96.0
+``ex``      447       100.0    222        98.6
+``fe``      159       100.0    92         100.0
+``id``      455       100.0    234        99.6
+``lsu``     437       100.0    241        99.2
+``rf``      88        100.0    32         100.0
+``sys``     686       99.9     337        97.9
+``top``     1         100.0    0          100.0
+total       3,371     99.7     1,573      98.4
+=========== ========= ======== ========== =========
+
+Both figures are over the 90 % target. The exclusions take out 107 lines and 22 branches, all of
+them in constant functions. The check still fails on one design file:
+``rtl/bus/cor_bus_fifo.sv`` is in ``rtl/cor_rtl.f`` but no module instantiates it since the AXI
+slave moved to voted queues, so it holds no counter. The file is listed in
+``doc/known_issues.rst``.
+
+What the tests leave unreached is listed in ``build/cover/unreached.txt``. In this run it comes
+to 9 lines and 25 branches, of these kinds:
+
+* arms that return from a function, which Verilator never counts (see below): ``next_addr`` and
+  ``transfer_resp`` of the AXI slave, ``no_pair_left`` of the rollback controller, ``pick`` of
+  the interrupt controller, ``decide`` of the MPU and ``saturate33`` of the DSP ALU,
+* the saturated state of two cycle counters (``div_wait_cycles_q`` in the pipeline control and
+  ``stall_ex2_cycles_q`` in the load-store unit), which no program holds long enough,
+* a withhold for the resume PC as seen by the safety syndrome, and a phase-table parity error
+  recorded as a syndrome, in ``cor_system``,
+* a write of ``mcycleh``, the next PC of an EBREAK halt in the commit gate, a debug data
+  register written while a command is busy, partial-strobe writes of the self-test period and
+  of the debug write merge, the default state of the ITCM DMA port, the skid register of decode
+  and the held-word correction of a device load.
+
+The resume-PC withhold has a program since this run (``cov_resume_pc``). No tests have been
+written for the other items yet.
+
 Lines and branches
 ------------------
 
@@ -73,6 +125,8 @@ Test plan cover points
 The cover points are cover properties in ``dv/cover/cor_cover.sv``, bound into the design
 modules. Only the top-level harness carries them. Verilator counts a cover property in the same
 database, so the report reads its hits from there (``get_coverage()`` returns 0 in Verilator).
+The points at the commit gate count the core's own groups only. The self-test drives the gate
+with test groups whose withholds, traps and mismatches never leave it, so they are left out.
 
 ============================== ===============================================================
 Cover points                   Condition
