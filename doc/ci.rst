@@ -3,10 +3,11 @@ Continuous integration
 
 CI runs ``.ci/run`` on a clean clone. The script installs the Debian packages that the flow
 needs, checks that the tools of the machine image are present and calls ``make ci``. That
-target deletes old coverage data, runs ``make lint``, ``make test`` and ``make elab`` side by
-side, ``JOBS`` targets at a time (``nproc`` by default), then ``make coverage-report`` on the
-data that the tests left, and then ``make mutants``. CI fails if any of them fails. At the end
-the script prints the wall-clock time of the run and the CPU time of its children.
+target deletes old coverage data, runs ``make lint``, ``make test``, ``make elab``, ``make
+formal`` and ``make sva-units`` side by side, ``JOBS`` targets at a time (``nproc`` by default),
+then ``make coverage-report`` on the data that the tests left, and then ``make mutants``. CI
+fails if any of them fails. At the end the script prints the wall-clock time of the run and the
+CPU time of its children.
 
 Models and caches
 -----------------
@@ -107,69 +108,52 @@ a row that did not run fails CI.
 CPU time
 --------
 
-The figures are CPU seconds (user and system), measured phase by phase with ``/usr/bin/time`` on
-the shared 8-core machine with ``JOBS=3``, each side in a clean clone with an empty compiler
-cache of its own. The machine was busy with other builds throughout, which moves the figures, as
-the notes below the table show. The before column is the release. The after column is this
-change merged with the RTL of the same day. The mutants ran in a clone of their own, so they
-took nothing from the cache of the harness builds. The unit testbenches were not measured again
-as a whole: the after figure repeats the before figure of each testbench except ``regfile`` and
-``secded``, whose build changed and which were measured again. The before figure of the mutants
-is the runner's total in the clean CI run of the release, and lint and synthesis lint were
-measured once.
+The figures are CPU seconds (user and system) of each phase, measured with ``/usr/bin/time`` on
+the shared 8-core machine in a clean worktree with an empty compiler cache of its own, with
+``JOBS=2`` and ``BUILD_JOBS`` at 1 or 2. Other builds and simulations shared the machine
+throughout, and the load average stayed between 25 and 43, so every figure is larger than it
+would be on an idle machine. The previous column repeats the after column of the
+last measurement, which had a load average of about 25 and no formal proofs.
 
-============================================================== ======== ========
-Phase (make target)                                            Before   After
-============================================================== ======== ========
-lint, five builds (``lint``)                                   122      122
-program builds and checks (``tests``, ``tests-iss-compare``)   99       78
-harness builds (``tb-harness-<build>``, five builds)           2,231    1,437
-programs in three modes (``tb-test-<build>``, five builds)     607      949
-stuck-at lane runs (``test-faults``)                           6        10
-smoke campaign (``fi-smoke``)                                  206      239
-divide replay (``fi-div-replay``)                              39       45
-1,000-injection campaign (``fi-ci``)                           221      278
-self-test programs (``selftest-top``)                          28       39
-synthesis lint (``elab``, five builds)                         7        7
-24 unit testbenches (``test-unit-<name>``)                     1,557    1,525
-mutant rows (``mutants``)                                      4,007    2,217
-total                                                          9,130    6,946
-============================================================== ======== ========
+============================================================== ========= =========
+Phase (make target)                                            Previous  Measured
+============================================================== ========= =========
+lint, five builds (``lint``)                                   122       184
+synthesis lint, five builds (``elab``)                         7         13
+tests with coverage counters (``test``)                        4,600     8,740
+formal proofs and cover runs (``formal``)                      not run   152
+assertion twins in the simulator (``sva-units``)               not run   21
+coverage report (``coverage-report``)                          not run   90
+mutant rows (``mutants``)                                      2,217     2,612
+total                                                          6,946     11,812
+============================================================== ========= =========
 
-The runner's own total for the mutants fell from 4,007 to 2,201 CPU seconds. Its 54 rows took
-19 shared builds, three builds of a single row (``m31``, and ``m41`` and ``m45``, each the only
-row of its test that ran) and the two proofs. The three top-level rows took 474 CPU
-seconds in all, against 1,385 before, and the decoder rows 205 against about 420. Three rows
-(``m04``, ``m34`` and ``m48``) did not run because their lines are gone from the merged RTL, so
-``make mutants`` fails until the table is brought up to date. They would add little to the
-figure, because each would run on a shared build that is already counted.
+The ``test`` figure is one run of ``make -k -j2 test`` from an empty coverage folder, which is
+what ``make coverage`` runs. It was not split by phase. In that run the ``lane`` unit testbench
+and ``fi-div-replay`` failed, the first after its full run and the second at its start, so the
+figure leaves out about 45 CPU seconds of the divide replay. The previous figure is the sum of
+the test phases of the last measurement (program builds, harness builds, programs, stuck-at runs,
+campaigns, self-test programs and unit testbenches).
 
-The harness builds fell by 36 %. Part of that is ``-O1`` and the shared model objects, and part
-may be the load of the machine, which differed between the two runs. The phases that only run
-the harnesses (programs, stuck-at runs, campaigns and self-test) went up by 10 % to 55 %,
-because the merged RTL has about 10 % more programs and because the machine was more loaded
-during the after run (a load average of 25 against 15 on 8 cores), which makes each thread
-slower. Run side by side under the same load, the large injection harness of the after column
-ran 27 program runs (nine programs in three modes) in 16.8 CPU seconds, and that of the before
-column in 21.7.
+The mutant figure is ``make mutants`` with ``MUTANTS_PARALLEL=1`` and ``BUILD_JOBS=1`` (2,081
+CPU seconds for 61 rows in 25 builds), plus the two rows that did not complete in that run and
+were run again on their own after a fix: ``m31`` (279) and the proof of ``m38`` (252). The rows
+of the ``lane`` testbench were not run, because the testbench fails unchanged, so their four
+runs on the shared build are missing from the figure. The three proofs took 487 CPU seconds
+together (``m12`` 46, ``m38`` 252, ``m72`` 189).
 
 Run time on two cores
 ---------------------
 
-The estimate divides the total by 1.8, for two cores kept busy 90 % of the time. The after
-column gives about 6,946 / 1.8 = 3,860 s (64 minutes), against 9,130 / 1.8 = 5,070 s (85
-minutes) before. This is within the 120-minute limit of CI, with more margin than before, but it
-does not reach the 6,000 CPU seconds (56 minutes on two cores) that were aimed at, and the
-harness-run phases were measured under a heavier load than the before column. The README gives the time of a clean run.
+The estimate divides the total by 1.8, for two cores kept busy 90 % of the time:
+11,812 / 1.8 = 6,560 s, or 109 minutes. This is within the 120-minute limit of CI, but not
+within the margin of a quarter that CI must keep, which allows 10,800 CPU seconds, and far from
+the aim of half an hour (about 3,200 CPU seconds). The target is therefore missed by about
+1,000 CPU seconds as measured, and ``doc/known_issues.rst`` lists it.
 
-What remains is mostly model compiles. Verilator inlines a function at every call, and the
-unit testbenches of ``lsu``, ``icache``, ``icache_small``, ``fetch``, ``lane`` and ``commit``
-call reference functions that read tables held in module variables (``ref_check_bits``,
-``encode``, ``reference``). Such a function cannot carry ``no_inline_task``, because Verilator
-refuses a function kept out of line that reads a module variable. Passing the table in, or
-computing it in a constant function, would let each of them shrink as the decoder testbench
-did. Marking the SECDED correction functions of ``cor_secded_pkg`` the same way shrank the
-C++ of the paired 8-slot harness from 55 to 44 MB, but it did not make the build faster, and
-``secded39_parity`` cannot be marked because a parameter is computed from it. The
-``irqcore`` and ``privcore`` testbenches each compile the whole large build at ``-O0`` (173
-and 142 CPU seconds).
+The ``test`` phase is three quarters of the total. Its harness and unit testbench builds carry
+the coverage counters, and each of the 1,768 harness runs writes about 0.55 MB of counters,
+972 MB in all, which the report then merges. The measurement could not tell how much of the rise
+from the previous figure comes from the heavier load and how much from the programs and unit
+testbenches that the merged tree added. A second measurement on a quieter machine would
+separate the two.
