@@ -72,12 +72,19 @@ Missed targets and open results
   double-error flag that no unit testbench reaches, and ``m18``, a read enable that is argued to
   be redundant but not proved so). Rows m10, m19, m28, m14 and m36 left the table because
   their lines are gone, and replacements were drawn.
-* The checker self-test reaches 64.0 % stuck-at coverage (plus or minus 3.0 % on a sample of
-  1,000 faults) of the checker and commit-gate netlist, against the target of 95 %
-  (``make selftest-coverage``). This is the second attempt: the first compared the gate's
-  outputs only, and the second added the checker's WB records. The gate's trap cause, EPC and
-  value, CSR write address and data, BTB update, retired-operation count and next resume PC are
-  not read by the self-test, and most undetected faults lie there.
+* The checker self-test reaches 81.24 % stuck-at coverage of the checker and commit-gate netlist
+  (145,410 of the 178,996 classes of the whole collapsed fault list), against the target of
+  95 % (``make selftest-coverage``). Without the 12,652 redundant classes it reaches 87.42 %,
+  and without the 3,730 reset pins held at their inactive value as well 89.42 %. This is the
+  best of two attempts at the patterns (79.49 % and 81.24 %, from 67.49 % on the merged tree).
+  The remaining faults lie in the gate's withhold decision where a higher cause masks a term,
+  in the write-back multiplexers over eight lanes, in the resume-PC load that the test marker
+  holds, and in the store-data correction and copy compares, which see no error during a test.
+  ``doc/selftest_coverage.rst`` lists them by group. The redundant faults, the reset pins and
+  the resume-PC load alone (19,925 classes) keep the whole list below 89 % for any set of
+  patterns. Without the redundant faults and reset pins, 95 % would need the decision and
+  selection logic found almost in full, beside a test that may load the resume PC, which the
+  marker forbids.
 * CI time: measured phase by phase, ``make ci`` comes to about 6,900 CPU seconds, against
   9,100 for the release (``doc/ci.rst``). That is about 64 minutes on two cores, within the
   120-minute limit of CI but short of the 6,000 CPU seconds that were aimed at, and not within
@@ -134,6 +141,9 @@ These events are not counted, or not counted where the register name says:
 Weaknesses
 ----------
 
+* The self-test places a test only while the gate has no replay pending and the resume PC starts
+  a bundle. A replay flag or a resume PC that never meets these conditions holds every test back,
+  and nothing reports that no test has run.
 * A device that never answers holds the oldest group in EX2 for good, and with it every
   interrupt and halt. The master has no time-out.
 * The load-store unit testbench (``make test-unit-lsu``) makes device stores but no device

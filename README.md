@@ -110,7 +110,7 @@ What is missing or misses its target is listed in `doc/known_issues.rst`.
 | `make fi-ci` | the 1,000-injection subset (also part of `make test`) |
 | `make fi-full` | the full injection campaign (outside CI) |
 | `make selftest-top` | programs with the periodic checker self-test running (also part of `make test`) |
-| `make selftest-coverage` | stuck-at coverage of the self-test patterns on the synthesized checker and gate (outside CI, needs kyupy in `build/venv`) |
+| `make selftest-coverage` | stuck-at coverage of the self-test patterns on the synthesized checker and gate (outside CI; installs kyupy into `build/venv` from `dv/unit/selftest/requirements.txt`) |
 | `make model` | the two protocol models (outside CI, needs the rumur package) |
 | `make synth`, `make synth-small` | synthesis and timing of a build at 400 MHz at the ASAP7 slow corner, with the worst paths by unit |
 
@@ -145,7 +145,7 @@ unless the row says otherwise.
 | full-width DMA burst into an idle TCM | one beat per cycle (two on the paired 2-slot ITCM); 16-beat write 20 cycles from AW to B, 16-beat read 19 cycles from AR to the last beat | `make test-unit-axi_slave` |
 | interrupt latency | 4 cycles from `irq_i` to the request; entry 4 to 5 cycles after the input, first handler commit 8 cycles later | `make test-unit-irq`, `make test-unit-irqcore` |
 | checker self-test beside 13 programs in three modes, a test every 40 cycles | 39 of 39 runs pass with the model's results; 0.6 to 6.7 cycles per test | `make selftest-top` |
-| checker self-test stuck-at coverage of the checker and gate netlist | 64.0 % (plus or minus 3.0 %) against the target of 95 % (measured on an earlier release, not run again on this one) | `make selftest-coverage` |
+| checker self-test stuck-at coverage of the checker and gate netlist, whole collapsed fault list | 81.24 % (145,410 of 178,996 classes) against the target of 95 % (missed after two attempts); 87.42 % without the redundant faults, 89.42 % without the reset pins as well (`doc/selftest_coverage.rst`) | `make selftest-coverage` |
 | synthesis of the large build at 400 MHz, ASAP7 slow corner | 408,476 cells, 224,131 um2, worst setup slack -427 ps, total negative slack -553,554 ps (missed; -333 ps after two attempts at each path on the release before, see `doc/timing.rst`) | `make synth` |
 | protocol models | no error: 6,664 and 9,784,289 states (not run again on this release) | `make model` |
 | deliberate RTL faults (mutants) | 54 rows: 50 killed, m12 and m38 proved equivalent, m09 and m18 waived; m62 to m65 replace four rows whose lines are gone | `make mutants` |
