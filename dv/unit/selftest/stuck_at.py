@@ -405,9 +405,9 @@ def relative_word(values, selects, base, pc_flip):
     return [word & ~pc_flip for word in result]
 
 
-def observation(model, args):
+def observation(model):
     """Rows that the self-test reads, its signature words, and the gate registers it checks."""
-    circuit, sim = model.circuit, model.sim
+    circuit = model.circuit
     direct_rows, signature_rows = [], set()
     unread = []
     words = np.full((SIGNATURE_WORDS, XLEN), -1, dtype=np.int64)
@@ -1108,7 +1108,7 @@ def main():
         sys.exit("coverage: no patterns in %s" % args.patterns)
     log("%d test groups, fault-free run" % len(tests))
     model = Model(circuit, text, tests)
-    observe = observation(model, args)
+    observe = observation(model)
     base, pc_flip = check_good(model, observe)
     withheld = sum(model.port_values("withhold_o"))
     committed = sum(model.port_values("commit_valid_o"))
