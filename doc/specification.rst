@@ -1739,10 +1739,10 @@ than pairs, and both its lanes hold the same record, are valid, checked and of t
 shadow role. In the unpaired layout, which only the paired scheme has, every lane of a healthy
 pair is an unchecked main lane with a record of its own, lane ``l`` sits on slot ``(l XOR a)
 + b`` modulo the number of slots with random ``a`` and ``b``, and the group is in off mode with
-its last slot at the top of the bundle. A faulty
-pair is idle in both lanes and is not compared. The last slot is no lower than that of the
-highest pair. Off mode requires no pair, mandatory mode (always used in the dedicated scheme)
-requires every healthy pair, and opportunistic mode requires a random subset of them. The loop
+its last slot at the top of the bundle. A faulty pair is idle in both lanes and is not
+compared. The last slot is no lower than that of the highest pair. Off mode requires no pair,
+mandatory mode (always used in the dedicated scheme) requires every healthy pair, and
+opportunistic mode requires a random subset of them. The loop
 registers that the self-test drives end a loop on the test bundle or elsewhere, with counts of
 0, 1, small or random, and the group carries the loop state and next resume PC that they give.
 Branch targets, the next resume PC, ``mtvec``, ``mepc`` and the loop addresses are the bundle
@@ -1790,14 +1790,13 @@ gate inputs (3)             3 + 192    The compared bit of the pair under test f
 trap (4)                    128        Alternately paired and unpaired. The lane under test (in
                                        the unpaired layout the main or the other lane of the
                                        pair under test, alternating every 16 patterns) stops
-                                       the group by a random exception, an ECALL from machine
-                                       mode, a device retry, MRET in user mode, an
-                                       uncorrectable operand flag (a machine check) or three
-                                       more random exceptions, in turn. In every second run of
-                                       32 patterns, random lanes on higher slots raise
-                                       exceptions as well. Commits
-                                       the slots ahead of the lane under test and traps, or
-                                       resumes at its slot for a device retry.
+                                       the group by a random exception, an environment call, a
+                                       device retry, MRET in user mode, an uncorrectable
+                                       operand flag (a machine check) or three more random
+                                       exceptions, in turn. In every second run of 32
+                                       patterns, random lanes on higher slots raise exceptions
+                                       as well. Commits the slots ahead of the lane under test
+                                       and traps, or resumes at its slot for a device retry.
 interrupt (5)               8          An interrupt request, entered in place of the group, and
                                        the same request held, which commits, in turn.
 commit (6)                  256        Alternately paired and unpaired. In the patterns whose
