@@ -115,7 +115,7 @@ What is missing or misses its target is listed in `doc/known_issues.rst`.
 | `make fi-ci` | the 1,000-injection subset (also part of `make test`) |
 | `make fi-full` | the full injection campaign (outside CI) |
 | `make selftest-top` | programs with the periodic checker self-test running (also part of `make test`) |
-| `make selftest-coverage` | stuck-at coverage of the self-test patterns on the synthesized checker and gate (outside CI, needs kyupy in `build/venv`) |
+| `make selftest-coverage` | stuck-at coverage of the self-test patterns on the synthesized checker and gate (outside CI; installs kyupy into `build/venv` from `dv/unit/selftest/requirements.txt`) |
 | `make model` | the two protocol models (outside CI, needs the rumur package) |
 | `make synth`, `make synth-small` | synthesis and timing of a build at 400 MHz at the ASAP7 slow corner, with the worst paths by unit |
 | `make pnr` | layout of the paired 2-slot build on ASAP7 by the stock OpenROAD flow, with its sign-off check (outside CI) |
@@ -141,7 +141,7 @@ unless the row says otherwise.
 |---|---|---|
 | lint, Verilator `-Wall` and slang, five builds | clean | `make lint` |
 | synthesis lint, five builds | no latch, loop, undriven or multiply driven net | `make elab` |
-| unit testbenches (24, among them two that run the whole core) | 24 of 24 pass | `make test-unit` |
+| unit testbenches (25, among them two that run the whole core) | 24 of 24 passed on the merged tree; after the self-test changes `selftest` and `selftest_blocks` pass, and the others were not run again | `make test-unit` |
 | directed and random programs against the reference model, three modes each | large 122 of 122, small 107 of 107, paired 2-slot 105 of 105, paired 8-slot 114 of 114, dedicated 2-slot 104 of 104 pass; no known failure is listed | `make test-top` |
 | programs free of DSP operations against `qemu-riscv32`, commit by commit | 123 of 123 match | `make tests-iss-compare` |
 | opportunistic mode cycles equal to off mode | on every program that finishes | `make test-top` |
@@ -157,8 +157,8 @@ unless the row says otherwise.
 | I-cache miss to decode with a memory that never waits | 9 cycles | `make test-unit-icache` |
 | full-width DMA burst into an idle TCM | one beat per cycle (two on the paired 2-slot ITCM); 16-beat write 20 cycles from AW to B, 16-beat read 19 cycles from AR to the last beat | `make test-unit-axi_slave` |
 | interrupt latency | 4 cycles from `irq_i` to the request; entry 4 to 5 cycles after the input, first handler commit 8 cycles later | `make test-unit-irq`, `make test-unit-irqcore` |
-| checker self-test beside 13 programs in three modes, a test every 40 cycles | 39 of 39 runs pass with the model's results; 0.6 to 6.7 cycles per test | `make selftest-top` |
-| checker self-test stuck-at coverage of the checker and gate netlist | 64.0 % (plus or minus 3.0 %) against the target of 95 % (measured on an earlier release, not run again on this one) | `make selftest-coverage` |
+| checker self-test beside 13 programs in three modes, a test every 40 cycles | 39 of 39 runs pass with the model's results; 1.1 to 14.5 cycles per test (`ecc_meet` left out) | `make selftest-top` |
+| checker self-test stuck-at coverage of the checker and gate netlist, whole collapsed fault list | 81.24 % (145,410 of 178,996 classes) against the target of 95 % (missed after two attempts); 87.42 % without the redundant faults, 89.42 % without the reset pins as well (`doc/selftest_coverage.rst`) | `make selftest-coverage` |
 | synthesis of the large build at 400 MHz, ASAP7 slow corner | 408,476 cells, 224,131 um2, worst setup slack -427 ps, total negative slack -553,554 ps (missed; -333 ps after two attempts at each path on the release before, see `doc/timing.rst`) | `make synth` |
 | layout of the paired 2-slot build at 400 MHz, ASAP7, slow and fast corners | every net routed, no router DRC violation, worst setup slack +171.2 ps (slow) and +996.4 ps (fast), worst hold slack +60.3 ps (slow) and +15.3 ps (fast), 73,873 um2 of cells in a 140,911 um2 core | `make pnr` |
 | large build's netlist from unknown values through reset | every control output known from the first cycle after reset | `make gl-reset` |
