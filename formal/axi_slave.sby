@@ -13,7 +13,7 @@ cover: depth 12
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -I . cor_pkg.sv cor_secded_pkg.sv cor_bus_pkg.sv cor_tmr_hold.sv cor_bus_fifo.sv cor_dma_fifo.sv cor_axi_slave.sv cor_axi_slave_fv.sv --top cor_axi_slave_fv
+read_slang -D SYNTHESIS -I . cor_pkg.sv cor_secded_pkg.sv cor_bus_pkg.sv cor_tmr_hold.sv cor_dma_fifo.sv cor_axi_slave.sv cor_axi_slave_fv.sv --top cor_axi_slave_fv
 prep -top cor_axi_slave_fv
 async2sync
 memory_map
@@ -25,7 +25,6 @@ opt -fast
 ../rtl/common/cor_secded_pkg.sv
 ../rtl/bus/cor_bus_pkg.sv
 ../rtl/common/cor_tmr_hold.sv
-../rtl/bus/cor_bus_fifo.sv
 ../rtl/bus/cor_dma_fifo.sv
 ../rtl/bus/cor_axi_slave.sv
 cor_axi_slave_fv.sv

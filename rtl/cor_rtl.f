@@ -21,7 +21,6 @@ rtl/common/cor_tmr_hold.sv
 rtl/fe/cor_btb.sv
 rtl/fe/cor_itcm.sv
 rtl/fe/cor_phase_table.sv
-rtl/bus/cor_bus_fifo.sv
 rtl/bus/cor_dma_fifo.sv
 rtl/bus/cor_itcm_dma.sv
 rtl/bus/cor_icache_refill.sv

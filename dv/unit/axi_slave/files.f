@@ -7,7 +7,6 @@ rtl/bus/cor_bus_pkg.sv
 rtl/common/sim/fakeram7_2048x39.sv
 rtl/common/cor_tmr_hold.sv
 rtl/common/cor_ram_sp.sv
-rtl/bus/cor_bus_fifo.sv
 rtl/bus/cor_dma_fifo.sv
 rtl/common/cor_rst_sync.sv
 rtl/bus/cor_axi_slave.sv

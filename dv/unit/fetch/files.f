@@ -16,7 +16,6 @@ rtl/fe/cor_btb.sv
 rtl/fe/cor_itcm.sv
 rtl/sys/cor_tmr_reg.sv
 rtl/fe/cor_phase_table.sv
-rtl/bus/cor_bus_fifo.sv
 rtl/bus/cor_dma_fifo.sv
 rtl/bus/cor_itcm_dma.sv
 rtl/bus/cor_icache_refill.sv

@@ -3,7 +3,6 @@ rtl/pkg/cor_pkg.sv
 rtl/common/cor_secded_pkg.sv
 rtl/lsu/cor_lsu_pkg.sv
 rtl/bus/cor_bus_pkg.sv
-rtl/bus/cor_bus_fifo.sv
 rtl/bus/cor_dma_fifo.sv
 rtl/common/sim/fakeram7_2048x39.sv
 rtl/common/cor_tmr_hold.sv
