@@ -32,7 +32,9 @@ listed in ``results.csv`` beside it.
 Full campaign
 -------------
 
-RESULTS OF THE FULL CAMPAIGN
+The full campaign was started on this release in the background and had not finished when the
+release was made, so it has no figures here. The figures of the earlier release are in the
+README.
 
 CI subset
 ---------

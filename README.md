@@ -141,8 +141,8 @@ unless the row says otherwise.
 |---|---|---|
 | lint, Verilator `-Wall` and slang, five builds | clean | `make lint` |
 | synthesis lint, five builds | no latch, loop, undriven or multiply driven net | `make elab` |
-| unit testbenches (25, among them two that run the whole core) | 24 of 24 passed on the merged tree; after the self-test changes `selftest` and `selftest_blocks` pass, and the others were not run again | `make test-unit` |
-| directed and random programs against the reference model, three modes each | large 122 of 122, small 107 of 107, paired 2-slot 105 of 105, paired 8-slot 114 of 114, dedicated 2-slot 104 of 104 pass; no known failure is listed | `make test-top` |
+| unit testbenches (26, among them two that run the whole core) | 25 of 25 passed on the tree before the last merges (`selftest` did not finish there); on the final tree `commit`, `div`, `lane`, `selftest` and `selftest_blocks` were run again and pass | `make test-unit` |
+| directed and random programs against the reference model, three modes each | on the tree before the last merges (issue 22 and the last fault-tolerance and self-test changes): large 138 of 144, small 119 of 126, paired 2-slot 119 of 122, paired 8-slot 130 of 136, dedicated 2-slot 118 of 123 pass, the rest listed in `dv/tests/known_fail.txt`, and two small-build self-test programs hit the run's wall-clock limit on a machine loaded about 35 deep (each passes alone in 42 CPU seconds). The final tree was not run in full | `make test-top` |
 | programs free of DSP operations against `qemu-riscv32`, commit by commit | 123 of 123 match | `make tests-iss-compare` |
 | opportunistic mode cycles equal to off mode | on every program that finishes | `make test-top` |
 | mandatory mode cycles equal to off mode plus one per split bundle | on every program held to the rule; 54 programs whose interrupts, DMA, resets, debug commands or forced faults meet each mode at a different bundle run without it, each with its reason (`doc/known_issues.rst`) | `make test-top` |
@@ -159,10 +159,10 @@ unless the row says otherwise.
 | interrupt latency | 4 cycles from `irq_i` to the request; entry 4 to 5 cycles after the input, first handler commit 8 cycles later | `make test-unit-irq`, `make test-unit-irqcore` |
 | checker self-test beside 13 programs in three modes, a test every 40 cycles | 39 of 39 runs pass with the model's results; 1.1 to 14.5 cycles per test (`ecc_meet` left out) | `make selftest-top` |
 | checker self-test stuck-at coverage of the checker and gate netlist, whole collapsed fault list | 81.24 % (145,410 of 178,996 classes) against the target of 95 % (missed after two attempts); 87.42 % without the redundant faults, 89.42 % without the reset pins as well (`doc/selftest_coverage.rst`) | `make selftest-coverage` |
-| synthesis of the large build at 400 MHz, ASAP7 slow corner | 408,476 cells, 224,131 um2, worst setup slack -427 ps, total negative slack -553,554 ps (missed; -333 ps after two attempts at each path on the release before, see `doc/timing.rst`) | `make synth` |
+| synthesis of the large build at 400 MHz, ASAP7 slow corner | not run on this release's final RTL. Two runs during the timing work: the merged tree before the last rule-1 and rule-2 changes gave 444,491 cells, 63,418 registers, 229,715 um2, worst setup slack -498 ps (fetch); the timing branch's final RTL, of which the last two changes are not in this release, gave -455 ps (fetch). Most failing paths start at the self-test's pattern register (see `doc/timing.rst`) | `make synth` |
 | layout of the paired 2-slot build at 400 MHz, ASAP7, slow and fast corners | every net routed, no router DRC violation, worst setup slack +171.2 ps (slow) and +996.4 ps (fast), worst hold slack +60.3 ps (slow) and +15.3 ps (fast), 73,873 um2 of cells in a 140,911 um2 core | `make pnr` |
 | large build's netlist from unknown values through reset | every control output known from the first cycle after reset | `make gl-reset` |
 | `mul_div` on the large build's netlist, mandatory mode | passes with the model's registers and DTCM; `alu_rv32i`, `load_store`, `dsp_mulq`, `mac_chain` and `branches` pass too | `make gl-test` |
 | protocol models | no error: 6,664 and 9,784,289 states (not run again on this release) | `make model` |
-| deliberate RTL faults (mutants) | 54 rows: 50 killed, m12 and m38 proved equivalent, m09 and m18 waived; m62 to m65 replace four rows whose lines are gone | `make mutants` |
-| CI run time, clean clone, empty HOME, cold compiler cache, 8 cores | 1,049 s in all, of them 311 s for the mutants (1,983 CPU seconds), and 6,538 CPU seconds in all, which is about 55 minutes on 2 cores | `.ci/run` |
+| deliberate RTL faults (mutants) | 68 rows. Every row run on its own branch or on the final tree was killed or proved equivalent (m12, m38, m72); m18 is waived. m84 and m85 replace m09 and m16, whose lines are gone, and m86 to m92 were drawn for the gate, checker, lanes and self-test blocks and are killed. The whole table was not run on the final tree | `make mutants` |
+| CI run time | not measured on this release: a clean run was started on a machine loaded about 30 deep and stopped. An estimate from the stages measured under that load is about 11,800 CPU seconds, over the aim of 10,800 (`doc/ci.rst`) | `.ci/run` |
