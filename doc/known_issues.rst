@@ -97,10 +97,10 @@ Missed targets and open results
   reusing the kept result. Why the kept result was not reused there is not traced. The partial full campaign ran before the
   checker held its WB store data as a codeword and its strobes in three copies, and before the
   gate compared the load and store address of a pair.
-* Two of the mutant rows survive and are waived in the table with their reasons (``m09``, a
-  double-error flag that no unit testbench reaches, and ``m18``, a read enable that is argued to
-  be redundant but not proved so). Rows m10, m19, m28, m14 and m36 left the table because
-  their lines are gone, and replacements were drawn.
+* One mutant row survives and is waived in the table with its reason (``m18``, a read enable
+  that is argued to be redundant but not proved so). Rows m10, m19, m28, m14, m36, m09 and m16
+  left the table because their lines are gone, and replacements were drawn. The whole table was
+  not run on this release's final tree.
 * The checker self-test reaches 81.24 % stuck-at coverage of the checker and commit-gate netlist
   (145,410 of the 178,996 classes of the whole collapsed fault list), against the target of
   95 % (``make selftest-coverage``). Without the 12,652 redundant classes it reaches 87.42 %,
