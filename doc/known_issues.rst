@@ -65,7 +65,16 @@ Missed targets and open results
   -553,554 ps total, with failing endpoints in the lanes (-427 ps), the load-store unit
   (-361 ps), decode (-244 ps), the CSRs (-221 ps), the core pipeline (-181 ps), fetch
   (-142 ps), the register file (-41 ps) and the safety manager (-8 ps). ``doc/timing.rst``
-  lists the paths and the changes. The large build is not laid out. The paired 2-slot build,
+  lists the paths and the changes. The timing rules of the architecture were then built (the
+  one-hot operand selects, registered hold parts, precomputed branch parts, the carry-save
+  multiply and the registered system writes). ``make synth`` on the merged tree before the last
+  changes to the selects and holds gave -498 ps worst slack (fetch), 444,491 cells and 63,418
+  registers, and on the timing work's final RTL -455 ps (fetch). Most failing endpoints of both
+  runs start at the triplicated pattern and control registers of the checker self-test, whose
+  paths run through the gate's verdict into the kill, redirect and commit writes. The last two
+  changes of that RTL (the divider's negations on explicit carry networks and the RR selects
+  compared in D before the steering) are not in this release, and its own RTL was not
+  synthesized. The large build is not laid out. The paired 2-slot build,
   which is, meets the clock at both corners after routing (``make pnr``, ``doc/layout.rst``).
 * The I-cache's F1 side misses the clock in the latest ``make synth`` of the large build. Ten
   parity read registers beside the data macros (``side_rdata_q``) miss by up to 24 ps, on a path
