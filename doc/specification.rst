@@ -341,10 +341,10 @@ first engine again and is treated like a bundle that is not split. A divide whos
 keeps a reusable result with the same tag (see "Divider reuse") runs on that result's engine
 instead. The replay of a second group issues as a group of its own, and this rule sends its
 divides to the second engine again, so a permanent fault there is replayed until its pair is
-marked. A second group takes the engine that its first group does not hold. A bundle's divides start only when no divide of an older
-bundle is in flight, which is the case once the older divide's group leaves EX2. This holds in
-every mode, so the engines' timeline in mandatory mode is that of off mode with the split
-cycles inserted.
+marked. A second group takes the engine that its first group does not hold. A bundle's
+divides start only when no divide of an older bundle is in flight, which is the case once the
+older divide's group leaves EX2. This holds in every mode, so the engines' timeline in
+mandatory mode is that of off mode with the split cycles inserted.
 
 In the paired scheme a divide also waits while the group in EX2 is held for any other reason
 (a bank, a drain or a device access), and starts in the cycle that group leaves EX2. Mandatory
