@@ -87,21 +87,29 @@ module cor_cover_gate
     input logic            device_retry,
     input logic            second,
     input logic            irq_pending,
-    input logic            halt_request
+    input logic            halt_request,
+    input logic            test
 );
 
+  logic core_group;
+  logic core_withhold;
   logic exception;
 
-  assign exception = trap && !irq_take && !cause[XLEN-1];
+  // Count the core's own groups only. The self-test drives the gate with its test groups,
+  // whose withholds, traps and mismatches never leave the gate.
+  assign core_group = group_valid && !test;
+  assign core_withhold = withhold && !test;
+  assign exception = trap && !test && !irq_take && !cause[XLEN-1];
 
   // Every withhold cause
   c_withhold_mismatch: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      withhold && withhold_cause == WH_MISMATCH);
-  c_withhold_ecc: cover property (@(posedge clk_i) disable iff (!rst_ni) withhold && withhold_cause == WH_ECC);
+      core_withhold && withhold_cause == WH_MISMATCH);
+  c_withhold_ecc: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      core_withhold && withhold_cause == WH_ECC);
   c_withhold_control: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      withhold && withhold_cause == WH_CONTROL);
+      core_withhold && withhold_cause == WH_CONTROL);
   c_withhold_resume_pc: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      withhold && withhold_cause == WH_RESUME_PC);
+      core_withhold && withhold_cause == WH_RESUME_PC);
 
   // Every exception cause
   c_exc_instr_misaligned: cover property (@(posedge clk_i) disable iff (!rst_ni)
@@ -126,21 +134,22 @@ module cor_cover_gate
       exception && cause[CAUSE_W-1:0] == EXC_ECALL_M);
   c_exc_machine_check: cover property (@(posedge clk_i) disable iff (!rst_ni)
       exception && cause[CAUSE_W-1:0] == EXC_MACHINE_CHECK);
-  c_exc_device_retry: cover property (@(posedge clk_i) disable iff (!rst_ni) device_retry);
+  c_exc_device_retry: cover property (@(posedge clk_i) disable iff (!rst_ni) device_retry && !test);
 
   // A replayed group withheld again
-  c_replay_after_replay: cover property (@(posedge clk_i) disable iff (!rst_ni) withhold && replay_pending);
+  c_replay_after_replay: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      core_withhold && replay_pending);
 
   // A halt or interrupt waiting while the second group of a split bundle commits, or in the
   // cycle of a mismatch
   c_irq_between_halves: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      group_valid && second && irq_pending);
+      core_group && second && irq_pending);
   c_halt_between_halves: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      group_valid && second && halt_request);
+      core_group && second && halt_request);
   c_irq_at_mismatch: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      group_valid && mismatch && irq_pending);
+      core_group && mismatch && irq_pending);
   c_halt_at_mismatch: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      group_valid && mismatch && halt_request);
+      core_group && mismatch && halt_request);
 
 endmodule
 
@@ -241,7 +250,8 @@ bind cor_commit_gate cor_cover_gate u_cover (
     .device_retry  (device_retry),
     .second        (grp.second),
     .irq_pending   (irq_valid_i && irq_enable_i),
-    .halt_request  (dbg_halt_req_i)
+    .halt_request  (dbg_halt_req_i),
+    .test          (test_i)
 );
 
 bind cor_rollback cor_cover_rollback u_cover (
