@@ -1377,6 +1377,8 @@ int main(int argc, char** argv) {
   bool allowMismatch = plusarg(argc, argv, "allow_mismatch", "0") != "0";
   bool expectFatal = plusarg(argc, argv, "expect_fatal", "0") != "0";
   bool expectFatalHeld = plusarg(argc, argv, "expect_fatal_held", "0") != "0";
+  // A run whose testbench moves a group's bundle PC leaves the syndrome PC to the program
+  bool syndromePcMoved = plusarg(argc, argv, "syndrome_pc_moved", "0") != "0";
   bool expectFatalReset = plusarg(argc, argv, "expect_fatal_reset", "0") != "0";
   bool gprDoubleUpset = plusarg(argc, argv, "gpr_upset", "0") == "2";
   bool accDoubleUpset = plusarg(argc, argv, "acc_upset", "0") == "2";
@@ -1414,7 +1416,8 @@ int main(int argc, char** argv) {
                 "[+cfg_file=FILE] [+flip_file=FILE] [+device_bus=1] [+local_window=1] [+bus_ready=PERCENT] [+bus_delay=N] [+dma=N] [+dma_mailbox=1] "
                 "[+safety=0] [+units=priv,irq,mpu,loop|all] [+irq_file=FILE] [+irq_random=N] [+irq_bound=N] "
                 "[+dbg_file=FILE] [+core_reset=WHEN:CYCLES,...] [+bus_reset=WHEN:CYCLES,...] [+dma_race=SYMBOL] "
-                "[+dbg_reset=WHEN:CYCLES,...] [+cfg_traffic=1|2] [+dma_data=1] [+icache=1] [+refill_error=ADDR]\n");
+                "[+dbg_reset=WHEN:CYCLES,...] [+cfg_traffic=1|2] [+dma_data=1] [+icache=1] [+refill_error=ADDR] "
+                "[+syndrome_pc_moved=1]\n");
     return 1;
   }
   std::printf("harness: build %s, mode %s, seed %u, %s\n", build.c_str(), modeName.c_str(), seed,
@@ -2229,7 +2232,7 @@ int main(int argc, char** argv) {
                     fresh ? "a run with no withhold" : "withheld groups");
         pass = false;
       } else if (syndrome.valid && ((seen & 0xfu) != syndrome.cause || ((seen >> 8) & 3u) != syndrome.pair ||
-                                    seenPc != syndrome.bundlePc)) {
+                                    (!syndromePcMoved && seenPc != syndrome.bundlePc))) {
         std::printf("harness: safety syndrome %03x holds cause %u pair %u PC %08x, expected cause %u pair %u PC %08x\n",
                     address, seen & 0xfu, (seen >> 8) & 3u, seenPc, syndrome.cause, syndrome.pair, syndrome.bundlePc);
         pass = false;

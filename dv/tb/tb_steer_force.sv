@@ -2,9 +2,11 @@
 
 // A program asks for a force with a marker word in slot 0 of a bundle: addi x0, x0, 0x7e0 + k.
 // Kind 1 gives the shadow copy's group record another mode, kind 2 gives it other required
-// pairs, and kind 3 drops pair 0 from both copies' lane roles while its required bit stays.
+// pairs, kind 3 drops pair 0 from both copies' lane roles while its required bit stays, and
+// kind 4 moves both copies' group records to the next bundle, bundle PC and next PC alike, so
+// that only the resume PC differs. Kind 4 needs a marked bundle of one group without a branch.
 // Each kind is forced once, for the cycle in which the marked group issues, and the group must
-// then be withheld within a few cycles.
+// then be withheld within a few cycles, kind 4 for its resume PC.
 module tb_steer_force
   import cor_pkg::*;
 (
@@ -13,7 +15,8 @@ module tb_steer_force
 );
 
   localparam word_t MARKER_BASE = 32'h7e00_0013;
-  localparam int unsigned NUM_KINDS = 3;
+  localparam int unsigned NUM_KINDS = 4;
+  localparam word_t BUNDLE_BYTES = word_t'(4 * cor_cfg_pkg::NUM_SLOTS);
   localparam int unsigned WITHHOLD_WINDOW = 8;
 
   bit          [NUM_KINDS:1] done;
@@ -44,6 +47,10 @@ module tb_steer_force
       release u_front.u_decode.u_steer_main.checked_o[0];
       release u_front.u_decode.u_steer_shadow.checked_o[0];
       release u_front.u_decode.u_steer_shadow.role_o[0];
+      release u_front.u_decode.u_steer_main.grp_o.bundle_pc;
+      release u_front.u_decode.u_steer_shadow.grp_o.bundle_pc;
+      release u_front.u_decode.u_steer_main.grp_o.next_pc;
+      release u_front.u_decode.u_steer_shadow.grp_o.next_pc;
       waited = 1;
     end else if (active_kind == 0 && marker_kind != 0 && !done[marker_kind] && u_front.u_decode.issue) begin
       // The decode stage asserts that its two copies agree, which the force breaks on purpose.
@@ -56,6 +63,12 @@ module tb_steer_force
       unique case (marker_kind)
         1: force u_front.u_decode.u_steer_shadow.grp_o.mode = MODE_MANDATORY;
         2: force u_front.u_decode.u_steer_shadow.grp_o.req_pairs = 4'b0001;
+        4: begin
+          force u_front.u_decode.u_steer_main.grp_o.bundle_pc = u_front.u_decode.d_q.pc + BUNDLE_BYTES;
+          force u_front.u_decode.u_steer_shadow.grp_o.bundle_pc = u_front.u_decode.d_q.pc + BUNDLE_BYTES;
+          force u_front.u_decode.u_steer_main.grp_o.next_pc = u_front.u_decode.d_q.pc + 2 * BUNDLE_BYTES;
+          force u_front.u_decode.u_steer_shadow.grp_o.next_pc = u_front.u_decode.d_q.pc + 2 * BUNDLE_BYTES;
+        end
         default: begin
           force u_front.u_decode.u_steer_main.checked_o[0] = 1'b0;
           force u_front.u_decode.u_steer_shadow.checked_o[0] = 1'b0;
@@ -65,13 +78,19 @@ module tb_steer_force
     end
   end
 
-  // Expect the forced group to be withheld
-  always @(posedge clk_i) begin
+  // Expect the forced group to be withheld. The check runs on the falling edge, so that the
+  // assertions are back on when the rising edge samples the withhold, and the cover points count
+  // it.
+  always @(negedge clk_i) begin
     if (rst_ni && active_kind != 0 && waited != 0) begin
       if (u_check_commit.u_gate.withhold_o) begin
         $display("steer force %0d: group withheld, cause %0d, copies differ %0b, unchecked %0b",
                  active_kind, u_check_commit.u_gate.withhold_cause_o,
                  u_check_commit.u_gate.steer_differs, u_check_commit.u_gate.pair_unchecked);
+        if (active_kind == 4 && u_check_commit.u_gate.withhold_cause_o != WH_RESUME_PC) begin
+          $error("steer force 4: withheld for cause %0d, not for its resume PC",
+                 u_check_commit.u_gate.withhold_cause_o);
+        end
         $asserton;
         active_kind = 0;
       end else if (waited >= WITHHOLD_WINDOW) begin
