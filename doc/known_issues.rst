@@ -10,7 +10,7 @@ Failing tests
 -------------
 
 A failing program is listed in ``dv/tests/known_fail.txt`` with the builds and modes in which
-it fails, and ``make test`` reports it without failing. No program is listed at present.
+it fails, and ``make test`` reports it without failing. Each line of that file gives its reason.
 
 Missed targets and open results
 -------------------------------
@@ -69,28 +69,43 @@ Missed targets and open results
   checker held its WB store data as a codeword and its strobes in three copies, and before the
   gate compared the load and store address of a pair.
 * Two of the mutant rows survive and are waived in the table with their reasons (``m09``, a
-  double-error flag that no unit testbench reaches, and ``m18``, a read enable that is argued to
-  be redundant but not proved so). Rows m10, m19, m28, m14 and m36 left the table because
+  double-error flag that no unit testbench reaches, and ``m18``, a CSR read enable whose change
+  shows only after an upset, see "Open points of the specification"). No proof can show ``m18``
+  equivalent, because it is not, and no test kills it yet. Rows m10, m19, m28, m14, m36, m04,
+  m34, m44, m48, m01, m06, m15, m32, m33, m35, m42, m45, m49, m51 and m64 left the table because
   their lines are gone, and replacements were drawn.
+* The rows of the ``lane`` unit testbench (``m07``, ``m16``, ``m78`` and ``m79``) do not run in
+  ``make mutants``, because the testbench fails on the unchanged design (divide timing after
+  the registered divider compare). ``make mutants`` fails until it passes again.
 * The checker self-test reaches 64.0 % stuck-at coverage (plus or minus 3.0 % on a sample of
   1,000 faults) of the checker and commit-gate netlist, against the target of 95 %
   (``make selftest-coverage``). This is the second attempt: the first compared the gate's
   outputs only, and the second added the checker's WB records. The gate's trap cause, EPC and
   value, CSR write address and data, BTB update, retired-operation count and next resume PC are
   not read by the self-test, and most undetected faults lie there.
-* CI time: measured phase by phase, ``make ci`` comes to about 6,900 CPU seconds, against
-  9,100 for the release (``doc/ci.rst``). That is about 64 minutes on two cores, within the
-  120-minute limit of CI but short of the 6,000 CPU seconds that were aimed at, and not within
-  the requirements' aim of ten minutes for lint, test and elab and half an hour with the
-  mutants. The mutants (2,200), the unit testbenches (1,500) and the harness builds (1,400)
-  dominate. A clean run of ``.ci/run`` on this release took 6,538 CPU seconds (1,049 s on eight
-  cores), which is about 55 minutes on two.
+* CI time: measured phase by phase, ``make ci`` with coverage, formal proofs, the simulator's
+  assertion runs and the mutants comes to about 11,800 CPU seconds (``doc/ci.rst``), which is
+  about 109 minutes on two cores. That is within the 120-minute limit of CI but not within its
+  margin of a quarter (10,800 CPU seconds), and far from the aim of half an hour. The tests with
+  their coverage counters take 8,740 of them and the mutants 2,600. The figures were measured
+  under a load average of 25 to 43 on the shared machine, which inflates them by an amount the
+  measurement could not separate.
 * A model build takes little from the compiler cache. Verilator puts the design into one root
   class, and a change that adds or drops a variable changes its header, which every generated
   file includes. The mutant runner therefore builds the rows of one test together, and a row
   whose change sits in a function that sets a parameter (``m31``) still costs a build of its
   own (222 CPU seconds).
-* Line and branch coverage and the formal proofs do not run yet.
+* ``make coverage-report`` fails on ``rtl/bus/cor_bus_fifo.sv``, which ``rtl/cor_rtl.f`` lists
+  but no module instantiates since the AXI slave moved to voted queues, so it holds no
+  coverage counter. Its line figures are 99.7 % and 98.4 % of branches, and every cover point is
+  hit (``doc/coverage.rst``), measured without the ``lane`` testbench, which failed.
+* ``cov_bank_dma_age`` fails on the large build in off and opportunistic mode: a load of a
+  shared word that DMA writes returns neither the word's old value nor the DMA data (seed 1,
+  cycle 428, ``lw a0, 128(s0)`` of ``0x00102480`` returned ``9fb5010d`` where the model allows
+  ``00000000`` or ``1df2a247``). It happens only when the program's loads keep bank 0 busy long
+  enough for DMA to win the bank by age, and with idle bundles between the loads the same DMA
+  traffic passes on four seeds. Whether the design or the model's account of an aged DMA write
+  is wrong is not traced.
 
 Safety counting
 ---------------
@@ -276,6 +291,13 @@ question for the specification, and the model changes with its answer.
   uncorrectable error raises a load access fault in the design. The specification does not say
   whether the bank word's check applies when no byte of it is used, so ``ecc_uncorrectable``
   lets the store drain first.
+* A CSR operation in a shadow lane whose main lane holds no CSR operation, which only an upset
+  causes, reads the CSR port without a read request. The specification does not say what it
+  reads or whether it sees the illegal flag, so mutant ``m18``, which raises the read request
+  for every group, only changes the syndrome's field mask, which no test can predict yet.
+* A withhold for the resume PC records the bundle PC that the withheld group carries, which
+  differs from the architectural one when an upset moved it. ``cov_resume_pc`` checks only the
+  cause and the pair of that syndrome.
 * An uncorrectable ITCM word in a slot before the one at which execution enters its bundle is
   taken to raise nothing, because that slot is not issued. ``ecc_uncorrectable`` resumes after
   the fault at the next bundle and does not test this.
