@@ -90,6 +90,16 @@ to 9 lines and 25 branches, of these kinds:
 The resume-PC withhold has a program since this run (``cov_resume_pc``). No tests have been
 written for the other items yet.
 
+All 50 cover points were hit in this run. Four of them had no test before it, and each now has
+a program of its own: ``cov_replay_limit`` (``c_replay_limit``), ``cov_bank_dma_age``
+(``c_bank_dma_before_load``), ``cov_bank_scrub`` (``c_bank_load_scrub``) and
+``cov_resume_pc`` (``c_withhold_resume_pc``). The run counted the commit gate's points with the
+self-test's test groups included, which hid that no core group was withheld for its resume PC.
+The points now leave test groups out (see "Test plan cover points"), and the gate's points
+were checked again with the large build's programs on a harness built with the new points: each
+of them is hit, ``c_withhold_control`` and ``c_withhold_resume_pc`` by ``phase_steer_force``
+and ``cov_resume_pc``. The other builds have not been run again with the new points.
+
 Lines and branches
 ------------------
 
