@@ -123,19 +123,29 @@ Missed targets and open results
   patterns. Without the redundant faults and reset pins, 95 % would need the decision and
   selection logic found almost in full, beside a test that may load the resume PC, which the
   marker forbids.
-* CI time: measured phase by phase, ``make ci`` comes to about 6,900 CPU seconds, against
-  9,100 for the release (``doc/ci.rst``). That is about 64 minutes on two cores, within the
-  120-minute limit of CI but short of the 6,000 CPU seconds that were aimed at, and not within
-  the requirements' aim of ten minutes for lint, test and elab and half an hour with the
-  mutants. The mutants (2,200), the unit testbenches (1,500) and the harness builds (1,400)
-  dominate. A clean run of ``.ci/run`` on this release took 6,538 CPU seconds (1,049 s on eight
-  cores), which is about 55 minutes on two.
+* CI time: measured phase by phase, ``make ci`` with coverage, formal proofs, the simulator's
+  assertion runs and the mutants comes to about 11,800 CPU seconds (``doc/ci.rst``), which is
+  about 109 minutes on two cores. That is within the 120-minute limit of CI but not within its
+  margin of a quarter (10,800 CPU seconds), and far from the aim of half an hour. The tests with
+  their coverage counters take 8,740 of them and the mutants 2,600. The figures were measured
+  under a load average of 25 to 43 on the shared machine, which inflates them by an amount the
+  measurement could not separate.
 * A model build takes little from the compiler cache. Verilator puts the design into one root
   class, and a change that adds or drops a variable changes its header, which every generated
   file includes. The mutant runner therefore builds the rows of one test together, and a row
   whose change sits in a function that sets a parameter (``m31``) still costs a build of its
   own (222 CPU seconds).
-* Line and branch coverage and the formal proofs do not run yet.
+* ``make coverage-report`` fails on ``rtl/bus/cor_bus_fifo.sv``, which ``rtl/cor_rtl.f`` lists
+  but no module instantiates since the AXI slave moved to voted queues, so it holds no
+  coverage counter. Its line figures are 99.7 % and 98.4 % of branches, and every cover point is
+  hit (``doc/coverage.rst``), measured without the ``lane`` testbench, which failed.
+* ``cov_bank_dma_age`` fails on the large build in off and opportunistic mode: a load of a
+  shared word that DMA writes returns neither the word's old value nor the DMA data (seed 1,
+  cycle 428, ``lw a0, 128(s0)`` of ``0x00102480`` returned ``9fb5010d`` where the model allows
+  ``00000000`` or ``1df2a247``). It happens only when the program's loads keep bank 0 busy long
+  enough for DMA to win the bank by age, and with idle bundles between the loads the same DMA
+  traffic passes on four seeds. Whether the design or the model's account of an aged DMA write
+  is wrong is not traced.
 
 Safety counting
 ---------------
@@ -336,6 +346,13 @@ question for the specification, and the model changes with its answer.
   uncorrectable error raises a load access fault in the design. The specification does not say
   whether the bank word's check applies when no byte of it is used, so ``ecc_uncorrectable``
   lets the store drain first.
+* A CSR operation in a shadow lane whose main lane holds no CSR operation, which only an upset
+  causes, reads the CSR port without a read request. The specification does not say what it
+  reads or whether it sees the illegal flag, so mutant ``m18``, which raises the read request
+  for every group, only changes the syndrome's field mask, which no test can predict yet.
+* A withhold for the resume PC records the bundle PC that the withheld group carries, which
+  differs from the architectural one when an upset moved it. ``cov_resume_pc`` checks only the
+  cause and the pair of that syndrome.
 * An uncorrectable ITCM word in a slot before the one at which execution enters its bundle is
   taken to raise nothing, because that slot is not issued. ``ecc_uncorrectable`` resumes after
   the fault at the next bundle and does not test this.
