@@ -111,7 +111,10 @@ What is missing or misses its target is listed in `doc/known_issues.rst`.
 | `make test` | unit testbenches, every top-level program on every build in every mode, the programs with the self-test running, stuck-lane fault tests, the smoke, directed and 1,000-injection campaigns |
 | `make elab` | synthesis lint of every build |
 | `make mutants` | the deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each run against its test |
-| `make ci` | lint, test and elab side by side (`JOBS` targets at a time), then the mutants, as CI runs them (`.ci/run`) |
+| `make formal` | SymbiYosys proofs of the commit gate and rollback, store buffer, bank arbiter and AXI master and slave (`doc/formal.rst`) |
+| `make sva-units` | the concurrent twins of the formal properties in the unit testbenches, run in the simulator of `tools/` |
+| `make coverage` | line, branch and cover-point coverage of `make test`, merged (`doc/coverage.rst`) |
+| `make ci` | lint, test, elab, formal and the simulator's assertion runs side by side (`JOBS` targets at a time), then the coverage report and the mutants, as CI runs them (`.ci/run`) |
 | `make fi-ci` | the 1,000-injection subset (also part of `make test`) |
 | `make fi-full` | the full injection campaign (outside CI) |
 | `make selftest-top` | programs with the periodic checker self-test running (also part of `make test`) |
