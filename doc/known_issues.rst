@@ -110,15 +110,19 @@ Missed targets and open results
   that is argued to be redundant but not proved so). Rows m10, m19, m28, m14, m36, m09 and m16
   left the table because their lines are gone, and replacements were drawn. The whole table was
   not run on this release's final tree.
-* The checker self-test of this release reaches 67.49 % stuck-at coverage of the checker and
-  commit-gate netlist on the whole collapsed fault list, against the target of 95 %
-  (``make selftest-coverage``). A second set of patterns, which sets and clears every record bit
-  against every lane and adds an eighth pattern class, reached 81.24 % (145,410 of 178,996
-  classes, 87.42 % without the redundant ones) after two attempts, but its signatures did not
-  match the gate once the DTCM replay and loop-write changes were merged (the self-test
-  testbench saw a failure in the eighth class on the clean design), so it was left out of this
-  release. The redundant faults, the reset pins and the resume-PC load alone (19,925 classes)
-  keep the whole list below 89 % for any set of patterns.
+* The checker self-test reaches 81.24 % stuck-at coverage of the checker and commit-gate netlist
+  (145,410 of the 178,996 classes of the whole collapsed fault list), against the target of
+  95 % (``make selftest-coverage``). Without the 12,652 redundant classes it reaches 87.42 %,
+  and without the 3,730 reset pins held at their inactive value as well 89.42 %. This is the
+  best of two attempts at the patterns (79.49 % and 81.24 %, from 67.49 % on the merged tree).
+  The remaining faults lie in the gate's withhold decision where a higher cause masks a term,
+  in the write-back multiplexers over eight lanes, in the resume-PC load that the test marker
+  holds, and in the store-data correction and copy compares, which see no error during a test.
+  ``doc/selftest_coverage.rst`` lists them by group. The redundant faults, the reset pins and
+  the resume-PC load alone (19,925 classes) keep the whole list below 89 % for any set of
+  patterns. Without the redundant faults and reset pins, 95 % would need the decision and
+  selection logic found almost in full, beside a test that may load the resume PC, which the
+  marker forbids.
 * CI time: measured phase by phase, ``make ci`` with coverage, formal proofs, the simulator's
   assertion runs and the mutants comes to about 11,800 CPU seconds (``doc/ci.rst``), which is
   about 109 minutes on two cores. That is within the 120-minute limit of CI but not within its

@@ -161,7 +161,7 @@ unless the row says otherwise.
 | full-width DMA burst into an idle TCM | one beat per cycle (two on the paired 2-slot ITCM); 16-beat write 20 cycles from AW to B, 16-beat read 19 cycles from AR to the last beat | `make test-unit-axi_slave` |
 | interrupt latency | 4 cycles from `irq_i` to the request; entry 4 to 5 cycles after the input, first handler commit 8 cycles later | `make test-unit-irq`, `make test-unit-irqcore` |
 | checker self-test beside 13 programs in three modes, a test every 40 cycles | 39 of 39 runs pass with the model's results; 1.1 to 14.5 cycles per test (`ecc_meet` left out) | `make selftest-top` |
-| checker self-test stuck-at coverage of the checker and gate netlist, whole collapsed fault list | 67.49 % against the target of 95 % (missed). A second set of patterns reached 81.24 % after two attempts but is not in this release (see `doc/known_issues.rst`) | `make selftest-coverage` |
+| checker self-test stuck-at coverage of the checker and gate netlist, whole collapsed fault list | 81.24 % (145,410 of 178,996 classes) against the target of 95 % (missed after two attempts); 87.42 % without the redundant faults, 89.42 % without the reset pins as well (`doc/selftest_coverage.rst`) | `make selftest-coverage` |
 | synthesis of the large build at 400 MHz, ASAP7 slow corner | not run on this release's final RTL. Two runs during the timing work: the merged tree before the last rule-1 and rule-2 changes gave 444,491 cells, 63,418 registers, 229,715 um2, worst setup slack -498 ps (fetch); the timing branch's final RTL, of which the last two changes are not in this release, gave -455 ps (fetch). Most failing paths start at the self-test's pattern register (see `doc/timing.rst`) | `make synth` |
 | layout of the paired 2-slot build at 400 MHz, ASAP7, slow and fast corners | every net routed, no router DRC violation, worst setup slack +171.2 ps (slow) and +996.4 ps (fast), worst hold slack +60.3 ps (slow) and +15.3 ps (fast), 73,873 um2 of cells in a 140,911 um2 core | `make pnr` |
 | large build's netlist from unknown values through reset | every control output known from the first cycle after reset | `make gl-reset` |
