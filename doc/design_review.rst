@@ -189,7 +189,9 @@ named here runs in ``make test`` unless the row says otherwise.
        from two bundle PCs, and stuck values forced on a comparator, the ECC collection, the
        resume-PC match, a control compare, a trap-cause bit, an EPC bit, a CSR-data bit, the
        BTB update and a next-PC bit are each reported after a rerun), ``make selftest-table``
-       (the table equals the model's), ``make selftest-top`` (programs in every mode with the
+       (the table equals the model's), ``make test-unit-selftest_blocks`` (the pattern,
+       expected-value and signature blocks against the model's vectors, three builds),
+       ``make selftest-top`` (programs in every mode with the
        self-test running), ``selftest_stuck_compare``, ``selftest_stuck_gate``,
        ``selftest_stuck_cause``, ``selftest_stuck_epc``, ``selftest_stuck_csr`` and
        ``selftest_stuck_btb`` (a net held for the whole run, found by the self-test with a

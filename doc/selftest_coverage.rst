@@ -1,95 +1,171 @@
 Self-test coverage
 ==================
 
-The requirements ask the periodic checker self-test to detect at least 95 % of the stuck-at
-faults of the synthesized checker and commit-gate netlist. This guide gives the measurement,
-its result and the faults that stay undetected. The self-test itself is described in the
-specification's section "Self-test".
+The periodic checker self-test must detect at least 95 % of the stuck-at faults of the
+synthesized checker and commit-gate netlist. This guide describes how you measure that figure,
+what the measurement assumes, the figures of each set of patterns, and the faults that stay
+undetected. The patterns themselves are described in the specification's section "Self-test".
 
 Measurement
 -----------
 
-You run the measurement with ``make selftest-coverage``. It is not part of CI, because it takes
-far longer than the CI budget. It needs kyupy and numba in a virtual environment (measured
-with kyupy 0.0.5 and numba 0.68.1):
+You run the measurement with ``make selftest-coverage``. It is not part of CI. The target
+installs the fault simulator from ``dv/unit/selftest/requirements.txt`` (kyupy and numba, with
+numpy) into a virtual environment at ``build/venv``, synthesizes the checker and the gate of the
+large build alone, runs the unit testbench with ``+dump`` to write the patterns of one clean
+round, and runs ``dv/unit/selftest/stuck_at.py``. ``SELFTEST_FAULTS=N`` samples ``N`` fault
+classes instead of simulating the whole list, and the report then gives the confidence interval
+at 95 % (normal approximation). The report goes to ``build/unit/selftest/coverage.txt`` and
+every undetected fault to ``build/unit/selftest/undetected.txt``.
 
-.. code-block:: sh
+Netlist
+~~~~~~~
 
-   python3 -m venv build/venv
-   build/venv/bin/pip install kyupy numba
-   make selftest-coverage SELFTEST_FAULTS=500
+The synthesis script ``tools/synth_selftest.tcl`` reads the checker, the gate and the wrapper
+``dv/unit/selftest/tb_selftest_cov_top.sv`` with the constraints ``syn/selftest_cov.sdc``. The
+wrapper brings every input and output of both units to a port, and keeps only the fields of the
+commit record that the rest of the core reads. The netlist is split into the primitives of each
+cell's Liberty function (two-input AND and OR, inverters and buffers), and the asynchronous set
+and reset of every flop are folded into its next state.
 
-The target synthesizes the checker and the gate of the large build alone, behind the wrapper
-``dv/unit/selftest/tb_selftest_cov_top.sv``, which brings every input and output of both to a
-port. It then runs the unit testbench, which writes the checker and gate inputs of one clean
-round (the sequences of all four pairs, 4,120 test groups, at resume PC ``0x1000``), and
-simulates stuck-at faults with kyupy over three cycles from the reset state: fetch start, the
-test group in CK and the test group in WB.
+Fault list
+~~~~~~~~~~
 
-A fault is detected when, in any test group, an output that the self-test reads or the resume PC
-that the gate loads differs from the fault-free run. The outputs that the self-test does not
-read are the bypass views of the WB records and the pending-replay flag, which only holds a test
-back. Faults sit on both values of every line of the gate-level model, in which each cell is
-split into simple gates. Equivalent faults are not merged. The lines behind unused cell outputs
-(the carry of a full adder that nothing reads) are left out and counted apart.
+Both stuck-at values sit on every line of the split netlist, that is on every cell pin, on every
+branch of a net and inside every cell. Equivalent faults are merged through buffers and
+inverters and through the controlling value of AND and OR, and the figure counts the classes
+that remain. The lines behind cell outputs that nothing reads (the carry of a full adder whose
+carry is unused) are left out and counted apart.
 
-``SELFTEST_FAULTS=0``, the default, simulates the whole list. A sample is drawn with seed 1, and
-its confidence interval is the normal approximation at 95 %. Each fault is dropped at the first
-of 16 interleaved pattern chunks that detects it.
+Two kinds of fault cannot be found by any test that runs with the reset released, and the report
+gives the figure without them as well:
+
+- Redundant faults. A line tied to a constant held at that constant (the set input of every flop,
+  which the synthesis ties high), and a fault inside a cell that has one net on two of its pins
+  when the cell's outputs are the same with and without the fault for every value of its input
+  nets. The script checks every such cell exhaustively.
+- A reset pin held at its inactive value. It acts only while the reset is asserted, so no test
+  that runs with the reset released can find it.
+
+Simulation
+~~~~~~~~~~
+
+Every test group of the round is simulated in parallel, one bit per test. The netlist runs
+fault-free from reset through fetch start, so the test starts from the fault-free state at its
+placement, and each fault is then held for two cycles: the test group in CK and the test group
+in WB. The simulation evaluates, level by level, only the logic that the fault and the
+registers it changed reach, and only while its values differ from the fault-free run.
+
+A fault is detected when one of these differs from the fault-free run:
+
+======================================= ==================================================
+Read back                               Outputs
+======================================= ==================================================
+direct compare, any difference in any   write enables, addresses and data of every GPR and
+test                                    accumulator port, store commits, CSR write enable,
+                                        withhold and cause, commit, trap, machine check,
+                                        interrupt entry, the checker's compared, mismatch
+                                        and fast-verdict outputs, WB records and their
+                                        bypass views, store data and strobes, resume PC
+signature, the folded word of any test  the other outputs, folded as the self-test folds
+                                        them, with the PC words taken relative to the
+                                        test's bundle PC and left out where the pattern
+                                        flips a PC bit
+gate registers after the WB cycle       any copy of the resume PC or start flag, or the
+                                        three copies of the replay flag disagreeing
+======================================= ==================================================
+
+Before the faults are simulated, the script requires the fault-free netlist to give the RTL's
+capture register and folded signature word in every test, as the unit testbench wrote them.
+
+The measurement assumes the following:
+
+- A copy of the resume PC or start flag that differs after the WB cycle is taken as detected,
+  because the gate's copy error then shows in the signature of the next test group.
+- The signature register is taken as lossless. Two different sequences of folded words give the
+  same signature with a chance of about one in 2^32.
+- The pending-replay output is not read back. It only holds a test back.
 
 Results
 -------
 
-======================== =====================================================================
-Figure                   Value (``make selftest-coverage``, large build)
-======================== =====================================================================
-netlist                  18,711 cells, 3,729 registers
-fault list               415,964 faults on 207,982 lines, 28,368 faults of unused outputs
-                         left out
-first pattern set        66.0 % (264 of 400 sampled faults), plus or minus 4.6 %
-second pattern set       68.6 % (343 of 500 sampled faults), plus or minus 4.1 %
-target                   95 %, missed
-======================== =====================================================================
+Every figure is over the whole collapsed list of the large build (``make selftest-coverage``).
 
-The first pattern set flipped each record bit in a lane chosen by the LFSR and placed pair
-``p`` on slot ``p``. The second, which is the one in the RTL, flips every bit in both lanes,
-places the pairs on rising slots with gaps, and adds 32 groups at random bundle PCs. Neither run
-reached the sample of 10,000 faults that a stated interval of about 1 % needs, because on the
-shared machine each fault took about three seconds of wall time with two processes. The whole list was not run.
+The list holds 412,014 faults on 206,007 lines in 178,996 equivalence classes, with 28,404
+faults of unused cell outputs left out. Of the classes, 12,652 are redundant and 3,730 hold a
+reset pin at its inactive value. The netlist has 18,574 cells and 3,729 flops.
+
+=========================== =========== ========== ================= ==================
+Patterns                    Classes     Whole      Without           Without redundant
+                            detected    list       redundant faults  faults and reset
+                                                                     pins
+=========================== =========== ========== ================= ==================
+merged tree, before this    120,809     67.49 %    72.63 %           74.29 %
+work (1,030 tests)
+first attempt (1,308)       142,282     79.49 %    85.53 %           87.50 %
+second attempt (2,019),     145,410     81.24 %    87.42 %           89.42 %
+in the RTL
+=========================== =========== ========== ================= ==================
+
+The target of 95 % is missed on every base. Over the uncollapsed list the three sets reach
+70.42 %, 79.93 % and 81.36 %. The round of the second set has 8,076 test groups, and its
+simulation took 1,062 s with two processes on the shared machine.
+
+The merged tree flipped each record bit in one lane of the pair under test and placed every
+pair on its own slot. The first attempt set each bit in one lane and cleared it in the other, so
+that every comparator sees both differences, and added the unpaired layout in off mode, the
+system operations, the tests in which one lane alone writes a CSR, sets up a loop, branches and
+loads, a trap test of each kind in every lane, the flips of every loop register bit and more
+interrupt tests. It also read back the bypass views and the armed enables, which the merged tree
+did not read. The second attempt split the tests with the verdict forced clean into one that
+sets the bit in every lane and clears it in the main lane and one that does the reverse, so
+that each lane's compare against lane 0 at the gate sees both differences, varied the slots of
+the unpaired layout, put two lanes on one slot, and doubled the trap tests and quadrupled the
+single-lane tests.
 
 Undetected faults
 -----------------
 
-The table groups the 157 undetected faults of the second run by the outputs or registers that
-they reach first. A group that reaches many outputs lies in the gate's shared decision logic.
+The table groups the 33,586 undetected classes of the second attempt by cause.
+``build/unit/selftest/undetected.txt`` lists every one with the outputs and registers that it
+reaches, and whether any test excites it.
 
-========================================================= ============ ============
-Faults reach first                                        stuck at 0   stuck at 1
-========================================================= ============ ============
-the shared commit and trap logic (over 90 outputs)        21           18
-WB register bits of single lanes                          16           12
-loop setup count and field                                16           4
-trap value                                                13           4
-store data codeword and strobes                           5            4
-resume PC registers (hold path and copies)                5            3
-CSR write data and address                                6            1
-bypass views of the WB records (not read)                 2            4
-GPR and accumulator write ports                           3            3
-commit record slot bits                                   3            2
-field masks and fast verdict                              1            3
-BTB target and next resume PC                             2            1
-serialization, retired count and copy errors              3            2
-========================================================= ============ ============
+============================================= ======== ======== ==========================
+Group                                         Stuck    Stuck    Cause
+                                              at 0     at 1
+============================================= ======== ======== ==========================
+redundant faults                              4,226    8,426    no test can find them
+reset pins at their inactive value            0        3,730    act only in reset
+withhold decision of the gate                 3,070    3,755    masked by a higher cause
+write-back selection                          2,117    1,827    too few selecting tests
+resume PC load, debug PC write, boot address  1,152    2,391    held by the test marker
+store-data correction and copy compares       1,155    1,471    need a codeword or copy
+                                                                error
+checker verdict registers                     48       216      masked by a higher cause
+pending-replay tap                            1        1        not read back
+============================================= ======== ======== ==========================
 
-Most of them need patterns that the second set applies too rarely:
+The groups are these:
 
-- The trap value and the trap cause of a lane are selected only when that lane holds the first
-  exception of a group. The trap class has 16 tests per sequence, and most of them trap on a
-  lower pair than the one under test.
-- The loop setup outputs and the CSR write mux follow LPSETUP and CSR operations, which the
-  random operation field holds in about one group in a hundred.
-- The gate's debug halt, debug PC write and boot address paths are held at one value in every
-  test group, so their faults at the other value cannot be found by the self-test.
-- The copy comparators of the triplicated resume PC see equal copies in every test group, so
-  their faults that report no difference stay hidden, as do the hold and kill inputs of the
-  checker, which the test group forces off.
+- Redundant faults. Of them, 3,730 lie on the set pins of the flops and their tie cell, which
+  the synthesis ties high, and the other 8,922 in the 2,630 cells that have one net on two input
+  pins (for example an AO32 whose inputs A2 and A3 share a net).
+- The withhold decision of the gate. Each term (the group and pair compares, the lane layout
+  and slot checks, the loop compares, the verdict recompute and the resume-PC match) is seen
+  only in a test where no higher-ranked cause withholds the group. A mismatch or an ECC flag
+  masks every term below it, and most undetected faults here sit in compares of a lane against
+  lane 0 or against another lane's slot in layouts that the patterns reach too rarely.
+- The write-back selection. The loop setup count and field, the CSR write data and address, the
+  trap value and cause, the BTB target, the next resume PC, the commit record's slot bits and
+  the write ports' overwrite checks are priority multiplexers over eight lanes. A fault on one
+  lane's path shows only when that lane alone is selected with the right data bit, which the
+  single-lane tests give about sixteen times per lane and round.
+- The resume PC load. The test marker keeps the gate from loading its next resume PC, the debug
+  PC write is never driven, and the boot address is read only before fetch starts, so the
+  multiplexer inputs of these paths and the replay flag's withhold path are never selected
+  while a test runs.
+- The store-data correction and the copy compares. The SECDED correction of the WB store data
+  and the votes and compares of the triplicated strobes, resume PC, start and replay flags
+  act only when a codeword or a copy is wrong, which no pattern can cause.
+- The checker verdict registers. The fast verdict and the field masks of a pair are masked in
+  the same way as the gate's decision where another lane already fails.

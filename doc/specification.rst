@@ -1790,14 +1790,16 @@ made:
 - Direct compare. The GPR, accumulator, store and CSR write enables, the commit, the withhold
   and its cause, the trap, the machine check, the interrupt entry, the checker's mismatch
   vector and fast verdict are compared with the outcome that the pattern predicts. So is a data
-  check: every pair that is not idle was compared, the checker's WB record of every lane and the
-  store data and strobes equal the pattern (results and accumulator results in their SECDED
-  encoding), and the codeword and register number at every GPR and accumulator write port equal
-  those of the lane behind the port. The resume PC must still be the one the test was placed at.
+  check: every pair that forms main and shadow or has a checked lane was compared, the checker's
+  WB record of every lane, its bypass views and the store data and strobes equal the pattern
+  (results and accumulator results in their SECDED encoding), and the codeword and register
+  number at every GPR and accumulator write port equal those of the lane behind the port. The
+  resume PC must still be the one the test was placed at.
 - Signature. The trap cause, EPC and value, the CSR write address and data, the BTB update, the
   retired-operation count, the next resume PC, the return, serialization, FENCE.I, bundle-done,
   fast-withhold and debug-entry flags, the loop setup and count-down outputs, the fields of the
   commit record that the core reads (its bundle PC and each slot's valid and load bits), the
+  armed enables of the GPR and accumulator write ports, the
   copy-error flags and the checker's field masks are folded into a 32-bit word and compacted
   in a MISR with the polynomial x^32 + x^22 + x^2 + x + 1. The PC-valued words are taken
   relative to the test group's bundle PC, so the signature does not depend on where the program
@@ -1831,33 +1833,42 @@ Patterns
 
 Every test applies one pattern. The lane records are built from the 32-bit LFSR (polynomial
 x^32 + x^22 + x^2 + x + 1), which steps after every test. Every lane carries the same group
-fields, which hold the bundle PC of the resume PC and first slot 0. Pair ``p`` sits on a slot
-above that of pair ``p - 1``, with gaps where the bundle has more slots than pairs, and both
-its lanes are valid, checked and of the main and shadow role. A faulty pair is idle in both
-lanes and is not compared. The last slot is no lower than that of the highest pair. Off mode
-requires no pair, mandatory mode (always used in the dedicated scheme) requires every healthy
-pair, and opportunistic mode requires a random subset of them. The loop registers that the
-self-test drives end a loop on the test bundle or elsewhere, with counts of 0, 1, small or
-random, and the group carries the loop state and next resume PC that they give. Branch targets,
-the next resume PC, ``mtvec``, ``mepc`` and the loop addresses are the bundle PC plus a random
-offset. The ECC flags and the exception flag are clear, the privilege level is random, and
+fields, which hold the bundle PC of the resume PC and first slot 0. In the paired layout, pair
+``p`` sits on a slot above that of pair ``p - 1``, with gaps where the bundle has more slots
+than pairs, and both its lanes hold the same record, are valid, checked and of the main and
+shadow role. In the unpaired layout, which only the paired scheme has, every lane of a healthy
+pair is an unchecked main lane with a record of its own, lane ``l`` sits on slot ``(l XOR a)
++ b`` modulo the number of slots with random ``a`` and ``b``, and the group is in off mode with
+its last slot at the top of the bundle. A faulty pair is idle in both lanes and is not
+compared. The last slot is no lower than that of the highest pair. Off mode requires no pair,
+mandatory mode (always used in the dedicated scheme) requires every healthy pair, and
+opportunistic mode requires a random subset of them. The loop
+registers that the self-test drives end a loop on the test bundle or elsewhere, with counts of
+0, 1, small or random, and the group carries the loop state and next resume PC that they give.
+Branch targets, the next resume PC, ``mtvec``, ``mepc`` and the loop addresses are the bundle
+PC plus a random offset, and every lane takes the same branch target unless one lane alone
+branches. The ECC flags and the exception flag are clear, the privilege level is random, and
 every other field comes from the LFSR.
 
 =========================== ========== ========================================================
 Class                       Patterns   Stimulus and expected outcome
 =========================== ========== ========================================================
-record flip (0)             455        One bit of the 455-bit lane record of the pair under
-                                       test flipped in its main lane, one pattern per bit. The
-                                       pair mismatches and the group is withheld for a
-                                       mismatch. A flipped ECC flag withholds the group for
-                                       ECC, and a flipped uncorrectable flag for the write
+record bit (0)              455        One bit of the 455-bit lane record of the pair under
+                                       test set in its main lane and cleared in its shadow
+                                       lane, one pattern per bit (a role bit is flipped in the
+                                       main lane instead). The pair mismatches and the group is
+                                       withheld for a mismatch. An ECC flag withholds the group
+                                       for ECC, and an uncorrectable flag for the write
                                        controls.
-record flip, verdict        455        The same flips in the shadow lane, with the mismatch
-forced clean (1)                       vector and the fast verdict forced to zero at the gate.
-                                       A flip in a field that the gate compares, or in the
-                                       group fields, is withheld for the write controls. A flip
-                                       in the result, accumulator result, or store data and
-                                       strobes commits. An ECC flag withholds for ECC, and an
+record bit, verdict         455        The bit set in every lane and then cleared in the main
+forced clean (1)                       lane, with the mismatch vector and the fast verdict
+                                       forced to zero at the gate. A valid, slot or checked bit
+                                       is cleared in the main lane and set in the shadow lane
+                                       alone, and a role bit is flipped in the shadow lane. A
+                                       bit in a field that the gate compares, or in the group
+                                       fields, is withheld for the write controls. A bit in the
+                                       result, accumulator result, or store data and strobes
+                                       commits. An ECC flag withholds for ECC, and an
                                        uncorrectable flag for the write controls.
 resume PC (2)               35 + 32    One bit of the bundle PC or the first slot flipped in
                                        every record, on a group that does not end its bundle.
@@ -1866,24 +1877,52 @@ resume PC (2)               35 + 32    One bit of the bundle PC or the first slo
                                        32 groups built around a random bundle PC, withheld for
                                        the resume PC, whose PC words the signature takes
                                        relative to that bundle PC.
-verdict (3)                 3          The compared bit of the pair under test flipped, its
+gate inputs (3)             3 + 192    The compared bit of the pair under test flipped, its
                                        mismatch bit set, or the fast verdict flipped, on clean
                                        records. A flipped compared bit or fast verdict is
                                        withheld for the write controls, and a set mismatch bit
-                                       for a mismatch.
-trap (4)                    16         The exception flag set in both lanes of the pair under
-                                       test and of a random set of other pairs. Commits the
-                                       slots ahead of the first of them and traps, or resumes
-                                       at that slot for a device retry.
-interrupt (5)               2          An interrupt request, entered in place of the group, and
-                                       the same request held, which commits.
-clean (6)                   32         No change. Commits.
+                                       for a mismatch. Then one bit of the loop registers at
+                                       the gate flipped per pattern, on a group that ends its
+                                       bundle on the loop of that bit (count of 2 or more, last
+                                       address at the bundle PC) with the other loop ending
+                                       elsewhere. The group carries the state of the registers
+                                       before the flip and is withheld for the write controls.
+trap (4)                    128        Alternately paired and unpaired. The lane under test (in
+                                       the unpaired layout the main or the other lane of the
+                                       pair under test, alternating every 16 patterns) stops
+                                       the group by a random exception, an environment call, a
+                                       device retry, MRET in user mode, an uncorrectable
+                                       operand flag (a machine check) or three more random
+                                       exceptions, in turn. In every second run of 32
+                                       patterns, random lanes on higher slots raise exceptions
+                                       as well. Commits the slots ahead of the lane under test
+                                       and traps, or resumes at its slot for a device retry.
+interrupt (5)               8          An interrupt request, entered in place of the group, and
+                                       the same request held, which commits, in turn.
+commit (6)                  256        Alternately paired and unpaired. In the patterns whose
+                                       bit 1 of the position is set, one lane alone, chosen by
+                                       bits 5:3, takes the CSR write (a loop setup when bit 2
+                                       is set), a taken branch to its own target and a load.
+                                       In the others, every lane holds one of CSRRW, CSRRS,
+                                       CSRRC, MRET, WFI, FENCE, FENCE.I and LPSETUP with a
+                                       chance of one half, and when bit 2 is set every lane
+                                       writes the GPR and accumulator of lane 0. Commits, or
+                                       traps at an MRET in user mode. An unpaired pattern
+                                       without a single lane whose bits 7:6 are both set puts
+                                       two random lanes on one slot, which is withheld for the
+                                       write controls when both lanes are healthy.
+record bit, verdict         455        The bit cleared in every lane and then set in the main
+forced clean, set (7)                  lane, with the verdict forced clean. A valid, slot or
+                                       checked bit is set in the main lane and cleared in the
+                                       shadow lane alone, and a role bit is flipped in the main
+                                       lane. Outcomes as for class 1.
 =========================== ========== ========================================================
 
-A sequence is 1,030 tests in every build. A committing pattern writes every GPR and
+A sequence is 2,019 tests in every build. A committing pattern writes every GPR and
 accumulator whose lane commits and whose record has its write enable set, except where a
 higher slot writes the same register, and every store and CSR write likewise. A slot raises an
-exception when its exception flag is set, or when it holds MRET in user mode. A group built
+exception when its exception flag is set, or when it holds MRET in user mode, and it stops the
+group for a machine check when any of its busy lanes has the uncorrectable flag. A group built
 around a random bundle PC that happens to equal the resume PC (one chance in 2^27 per such
 test) commits, misses the signature and costs a rerun.
 
@@ -1907,14 +1946,14 @@ Coverage
 ^^^^^^^^
 
 The patterns must reach 95 % stuck-at coverage of the synthesized checker and commit-gate
-netlist. ``make selftest-coverage`` measures it outside CI with kyupy, which you install with
-pip into a virtual environment at ``build/venv``. It synthesizes the checker and the gate of
-the large build alone, takes the test groups of one clean round of the unit testbench (four
-sequences at resume PC ``0x1000``), and simulates stuck-at faults over three cycles from the
-reset state: fetch start, the test group in CK and the test group in WB. A fault is detected
-when an output that the self-test reads, or the resume PC that the gate loads, differs from
-the fault-free run. The results and the undetected faults are listed in the self-test
-coverage guide.
+netlist. ``make selftest-coverage`` measures it outside CI with kyupy. It synthesizes the
+checker and the gate of the large build alone, takes the test groups of one clean round of the
+unit testbench (four sequences at resume PC ``0x1000``), runs the netlist fault-free from reset
+to fetch start, and then holds each fault for two cycles: the test group in CK and in WB. A
+fault is detected when an output that the self-test compares directly differs from the
+fault-free run in any test, when the folded signature word differs in any test, or when the
+resume PC or start flag that the gate loads differs or the copies of the replay flag disagree.
+The results and the undetected faults are listed in the self-test coverage guide.
 
 Resets
 ------

@@ -451,7 +451,7 @@ module cor_selftest
   logic [SIG_W-1:0] signature_expected;
 
   assign signature_expected = SIGNATURES[TABLE_ROW][pair_q][MAX_PAIRS'(healthy_q)];
-  assign last_test = pattern_q.kind == CLASS_CLEAN && 32'(pattern_q.pos) == NUM_CLEAN - 1;
+  assign last_test = pattern_q.kind == CLASS_FLIP_SET && 32'(pattern_q.pos) == REC_W - 1;
   assign direct_ok = capture_q == expected_q && arch_pc_i == base_q;
   assign changed = (~faulty_pairs_i & ALL_PAIRS) != healthy_q;
   assign failed = check_q && !changed && (!direct_ok || (last_test && !signature_ok));

@@ -153,7 +153,7 @@ module cor_selftest_expect
 
     expected_o = commit_view;
     unique case (kind_i)
-      CLASS_FLIP, CLASS_FLIP_FORCED: begin
+      CLASS_FLIP, CLASS_FLIP_FORCED, CLASS_FLIP_SET: begin
         if (ecc_err_bit) begin
           expected_o = '0;
           expected_o.withhold = 1'b1;

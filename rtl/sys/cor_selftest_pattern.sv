@@ -66,8 +66,18 @@ module cor_selftest_pattern
     return mask;
   endfunction
 
+  function automatic ck_rec_t lane_field();
+    ck_rec_t mask;
+    mask = '0;
+    mask.valid = 1'b1;
+    mask.slot = '1;
+    mask.checked = 1'b1;
+    return mask;
+  endfunction
+
   localparam logic [REC_W-1:0] PC_BITS = pc_field();
   localparam logic [REC_W-1:0] ROLE_BITS = role_field();
+  localparam logic [REC_W-1:0] LANE_BITS = lane_field();
 
   // Expand the seed over a record or a group. The last word is cut to the record's width.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -111,24 +121,38 @@ module cor_selftest_pattern
   logic unpaired;
   logic focus;
   logic same_dest;
+  logic collide;
   logic [2:0] trap_kind;
   logic extra_traps;
   logic [OWNER_W-1:0] slot_key;
+  logic [OWNER_W-1:0] slot_turn;
   logic [OWNER_W-1:0] focus_owner;
   logic [OWNER_W-1:0] trap_owner;
+  logic [OWNER_W-1:0] collide_first;
+  logic [OWNER_W-1:0] collide_second;
+  logic [OWNER_W-1:0] collide_step;
   logic [LOOP_POS_W-1:0] loop_bit;
   logic hit_loop;
 
   always_comb begin
     trap_class = pattern_i.kind == CLASS_TRAP;
-    commit_class = pattern_i.kind == CLASS_CLEAN;
+    commit_class = pattern_i.kind == CLASS_COMMIT;
     unpaired = SCHEME == SCHEME_PAIRED && (trap_class || commit_class) && pattern_i.pos[0];
     focus = commit_class && pattern_i.pos[1];
     same_dest = commit_class && !pattern_i.pos[1] && pattern_i.pos[2];
+    collide = unpaired && commit_class && !pattern_i.pos[1] && pattern_i.pos[7:6] == 2'd3;
     trap_kind = pattern_i.pos[3:1];
     extra_traps = trap_class && pattern_i.pos[5];
     slot_key = OWNER_W'(system[10]);
-    focus_owner = unpaired ? OWNER_W'(system[10][6:4]) : OWNER_W'(32'(system[10][6:4]) % NUM_PAIRS);
+    slot_turn = OWNER_W'(system[11][10:8]);
+    focus_owner = unpaired ? OWNER_W'(pattern_i.pos[5:3])
+                           : OWNER_W'(32'(pattern_i.pos[5:3]) % NUM_PAIRS);
+    collide_first = OWNER_W'(system[11][2:0]);
+    collide_step = OWNER_W'(system[11][5:3]);
+    if (collide_step == '0) begin
+      collide_step = OWNER_W'(1);
+    end
+    collide_second = collide_first ^ collide_step;
     trap_owner = OWNER_W'(pair_i);
     if (unpaired && pattern_i.pos[4]) begin
       trap_owner = OWNER_W'(32'(pair_i) + NUM_PAIRS);
@@ -177,14 +201,12 @@ module cor_selftest_pattern
 
   // Pick the pair under test
   logic flip_class;
-  logic flip_main;
   logic [REC_W-1:0] flip_bits;
 
   always_comb begin
     pick_o = NUM_PAIRS'(1) << pair_i;
-    flip_main = pattern_i.kind == CLASS_FLIP;
     flip_bits = REC_W'(1) << pattern_i.pos;
-    forced_o = pattern_i.kind == CLASS_FLIP_FORCED;
+    forced_o = pattern_i.kind == CLASS_FLIP_FORCED || pattern_i.kind == CLASS_FLIP_SET;
     flip_class = pattern_i.kind == CLASS_FLIP || forced_o;
     pc_flip_o = (pattern_i.kind == CLASS_RESUME_PC && !sweep)
         || (flip_class && PC_BITS[pattern_i.pos]);
@@ -261,7 +283,8 @@ module cor_selftest_pattern
 
   // A raised first slot leaves the active pairs below it ahead of their group
   always_comb begin
-    stray_o = 1'b0;
+    stray_o = collide && active_i[32'(collide_first)%NUM_PAIRS]
+        && active_i[32'(collide_second)%NUM_PAIRS];
     for (int p = 0; p < NUM_PAIRS; p++) begin
       if (active_i[p] && place[p] < group.first_slot) begin
         stray_o = 1'b1;
@@ -280,8 +303,10 @@ module cor_selftest_pattern
       word_t own_target;
       logic [3:0] special;
       logic trapping;
+      logic [OWNER_W-1:0] own_slot;
 
-      owner_slot[o] = unpaired ? slot_t'({OWNER_W'(o) ^ slot_key}) : place[o%NUM_PAIRS];
+      own_slot = (OWNER_W'(o) ^ slot_key) + slot_turn;
+      owner_slot[o] = unpaired ? slot_t'({own_slot}) : place[o%NUM_PAIRS];
       record = spread(pattern_i.seed, o);
       record.valid = 1'b1;
       record.op = (record.op == OP_NONE) ? OP_ADD : record.op;
@@ -331,6 +356,11 @@ module cor_selftest_pattern
       owner_rec[o] = record;
     end
 
+    // Put two lanes on one slot
+    if (collide) begin
+      owner_slot[collide_second] = owner_slot[collide_first];
+    end
+
     // Raise exceptions in some lanes above the one under test, and give every lane the first
     // one's destinations
     for (int o = 0; o < NUM_LANES; o++) begin
@@ -344,9 +374,26 @@ module cor_selftest_pattern
     end
   end
 
-  // Take the records into the lanes, then set and clear the chosen bit of the pair under test:
-  // set in its main lane and clear in its shadow for a mismatch, the reverse when the verdict is
-  // forced clean. A role bit is flipped instead, because the two roles differ.
+  // Take the records into the lanes, then set or clear the chosen bit of the pair under test.
+  // For a mismatch it is set in the main lane and cleared in the shadow. With the verdict forced
+  // clean, every lane first holds one at that bit and the main lane clears it, or every lane
+  // holds zero and the main lane sets it, so that each lane's compare at the gate sees both
+  // differences. The valid, slot and checked bits move in the pair alone, and a role bit is
+  // flipped in one lane instead, because the two roles differ.
+  logic flip_set;
+  logic [REC_W-1:0] every_set;
+  logic [REC_W-1:0] every_clear;
+
+  always_comb begin
+    flip_set = pattern_i.kind == CLASS_FLIP_SET;
+    every_set = '0;
+    every_clear = '0;
+    if ((flip_bits & (ROLE_BITS | LANE_BITS)) == '0) begin
+      every_set = forced_o ? flip_bits : '0;
+      every_clear = flip_set ? flip_bits : '0;
+    end
+  end
+
   always_comb begin
     for (int p = 0; p < NUM_PAIRS; p++) begin
       ck_rec_t main_rec;
@@ -359,19 +406,21 @@ module cor_selftest_pattern
       shadow_rec.checked = active_i[p] && !unpaired;
       main_rec.role = active_i[p] ? ROLE_MAIN : ROLE_IDLE;
       shadow_rec.role = active_i[p] ? (unpaired ? ROLE_MAIN : ROLE_SHADOW) : ROLE_IDLE;
+      main_rec = (main_rec | every_set) & ~every_clear;
+      shadow_rec = (shadow_rec | every_set) & ~every_clear;
       if (flip_class && pick_o[p]) begin
         if ((ROLE_BITS & flip_bits) != '0) begin
-          if (flip_main) begin
-            main_rec = main_rec ^ flip_bits;
-          end else begin
+          if (forced_o && !flip_set) begin
             shadow_rec = shadow_rec ^ flip_bits;
+          end else begin
+            main_rec = main_rec ^ flip_bits;
           end
-        end else if (flip_main) begin
-          main_rec   = main_rec | flip_bits;
-          shadow_rec = shadow_rec & ~flip_bits;
-        end else begin
+        end else if (forced_o && !flip_set) begin
           main_rec   = main_rec & ~flip_bits;
           shadow_rec = shadow_rec | flip_bits;
+        end else begin
+          main_rec   = main_rec | flip_bits;
+          shadow_rec = shadow_rec & ~flip_bits;
         end
       end
       test_rec_o[p] = main_rec;

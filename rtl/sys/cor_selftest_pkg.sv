@@ -13,9 +13,9 @@ package cor_selftest_pkg;
   localparam int unsigned NUM_SWEEP = 32;
   localparam int unsigned NUM_VERDICT = 3;
   localparam int unsigned LOOP_W = 3 * NUM_LOOPS * XLEN;
-  localparam int unsigned NUM_TRAP = 64;
+  localparam int unsigned NUM_TRAP = 128;
   localparam int unsigned NUM_IRQ = 8;
-  localparam int unsigned NUM_CLEAN = 64;
+  localparam int unsigned NUM_COMMIT = 256;
 
   // Sequence seeds, and the generator and signature polynomials
   localparam word_t SEED_BASE = 32'h5eed_c0de;
@@ -48,7 +48,8 @@ package cor_selftest_pkg;
     CLASS_VERDICT = 3'd3,
     CLASS_TRAP = 3'd4,
     CLASS_IRQ = 3'd5,
-    CLASS_CLEAN = 3'd6
+    CLASS_COMMIT = 3'd6,
+    CLASS_FLIP_SET = 3'd7
   } class_e;
 
   // Operations that the commit class places, each with its own effect at the gate
@@ -132,12 +133,12 @@ package cor_selftest_pkg;
 
   function automatic int unsigned class_length(class_e kind);
     unique case (kind)
-      CLASS_FLIP, CLASS_FLIP_FORCED: return REC_W;
+      CLASS_FLIP, CLASS_FLIP_FORCED, CLASS_FLIP_SET: return REC_W;
       CLASS_RESUME_PC: return PC_FLIPS + NUM_SWEEP;
       CLASS_VERDICT: return NUM_VERDICT + LOOP_W;
       CLASS_TRAP: return NUM_TRAP;
       CLASS_IRQ: return NUM_IRQ;
-      default: return NUM_CLEAN;
+      default: return NUM_COMMIT;
     endcase
   endfunction
 

@@ -45,7 +45,7 @@ WH_NONE, WH_MISMATCH, WH_ECC, WH_CONTROL, WH_RESUME_PC = range(5)
 
 # Pattern classes and their lengths
 CLASS_FLIP, CLASS_FLIP_FORCED, CLASS_RESUME_PC, CLASS_VERDICT, CLASS_TRAP, CLASS_IRQ, \
-    CLASS_CLEAN = range(7)
+    CLASS_COMMIT, CLASS_FLIP_SET = range(8)
 
 # Fields of the group record and the lane record in CK, most significant first
 GROUP_FIELDS = [("bundle_pc", 32), ("first_slot", 3), ("last_slot", 3), ("next_pc", 32),
@@ -66,7 +66,7 @@ NUM_SWEEP = 32
 NUM_VERDICT = 3
 LOOP_W = 3 * 2 * XLEN
 SYSTEM_WORDS = 12
-CLASS_LENGTHS = [REC_W, REC_W, PC_FLIPS + NUM_SWEEP, NUM_VERDICT + LOOP_W, 64, 8, 64]
+CLASS_LENGTHS = [REC_W, REC_W, PC_FLIPS + NUM_SWEEP, NUM_VERDICT + LOOP_W, 128, 8, 256, REC_W]
 
 # Operations that the commit class places
 SPECIAL_OPS = [OP_CSRRW, OP_CSRRS, OP_CSRRC, OP_MRET, OP_WFI, OP_FENCE, OP_FENCE_I, OP_LPSETUP]
@@ -119,6 +119,7 @@ def field_bits(names):
 
 
 ROLE_BITS = field_bits(["role"])
+LANE_BITS = field_bits(["valid", "slot", "checked"])
 PC_BITS = field_bits(["br_target"]) | (((1 << 32) - 1) << (RECORD_LAYOUT["grp"][0] +
                                                           GROUP_LAYOUT["bundle_pc"][0])) \
     | (((1 << 32) - 1) << (RECORD_LAYOUT["grp"][0] + GROUP_LAYOUT["next_pc"][0]))
@@ -199,16 +200,20 @@ class Build:
 
         # Layout and variant of the test
         trap_class = kind == CLASS_TRAP
-        commit_class = kind == CLASS_CLEAN
+        commit_class = kind == CLASS_COMMIT
         unpaired = not self.dedicated and (trap_class or commit_class) and pos & 1
         focus = commit_class and (pos >> 1) & 1
         same_dest = commit_class and not (pos >> 1) & 1 and (pos >> 2) & 1
+        collide = unpaired and commit_class and not (pos >> 1) & 1 and (pos >> 6) & 3 == 3
         trap_kind = (pos >> 1) & 7
         extra_traps = trap_class and (pos >> 5) & 1
         owner_mask = self.lanes - 1
         slot_key = system[10] & owner_mask
-        focus_owner = ((system[10] >> 4) & 7) & owner_mask if unpaired \
-            else ((system[10] >> 4) & 7) % self.pairs
+        slot_turn = (system[11] >> 8) & owner_mask
+        focus_owner = ((pos >> 3) & 7) & owner_mask if unpaired else ((pos >> 3) & 7) % self.pairs
+        collide_first = system[11] & 7 & owner_mask
+        collide_step = (system[11] >> 3) & 7 & owner_mask
+        collide_second = collide_first ^ (collide_step or 1)
         trap_owner = pair + (self.pairs if unpaired and (pos >> 4) & 1 else 0)
         loop_flip = kind == CLASS_VERDICT and pos >= NUM_VERDICT
         loop_bit = (pos - NUM_VERDICT) & 0xFF
@@ -236,7 +241,7 @@ class Build:
                      | start[1] << 160)
         if loop_flip:
             registers ^= 1 << loop_bit
-        flip_class = kind in (CLASS_FLIP, CLASS_FLIP_FORCED)
+        flip_class = kind in (CLASS_FLIP, CLASS_FLIP_FORCED, CLASS_FLIP_SET)
         drive = {
             "mtvec": (base + system[5]) & MASK32,
             "mepc": (base + (((system[5] & 0xFFFF) << 16) | (system[4] >> 16))) & MASK32,
@@ -245,7 +250,7 @@ class Build:
             "loop_count": [(registers >> shift) & MASK32 for shift in (0, 32)],
             "loop_last": [(registers >> shift) & MASK32 for shift in (64, 96)],
             "loop_start": [(registers >> shift) & MASK32 for shift in (128, 160)],
-            "forced": kind == CLASS_FLIP_FORCED,
+            "forced": kind in (CLASS_FLIP_FORCED, CLASS_FLIP_SET),
             "compared_flip": (1 << pair) if kind == CLASS_VERDICT and pos == 0 else 0,
             "mismatch_set": (1 << pair) if kind == CLASS_VERDICT and pos == 1 else 0,
             "ck_fail_flip": kind == CLASS_VERDICT and pos == 2,
@@ -289,8 +294,10 @@ class Build:
 
         # Records of the pairs, or of every lane in the unpaired layout
         branch_target = (base + system[6]) & MASK32
-        owner_slot = [(o ^ slot_key) if unpaired else place[o % self.pairs]
-                      for o in range(self.lanes)]
+        owner_slot = [(((o ^ slot_key) + slot_turn) & owner_mask) if unpaired
+                      else place[o % self.pairs] for o in range(self.lanes)]
+        if collide:
+            owner_slot[collide_second] = owner_slot[collide_first]
         records = []
         for o in range(self.lanes):
             record = unpack(spread(seed, o, REC_W), RECORD_LAYOUT)
@@ -331,10 +338,11 @@ class Build:
             if same_dest:
                 record["rd"] = records[0]["rd"]
                 record["acc"] = records[0]["acc"]
-        flip = (pair, pos, kind == CLASS_FLIP) if flip_class else None
+        flip = (pair, pos, kind) if flip_class else None
         return {"drive": drive, "pc_flip": pc_flip, "group": group, "records": records,
                 "flip": flip, "pair": pair, "owner_slot": owner_slot, "unpaired": unpaired,
-                "base": base, "place": place, "loop_flip": loop_flip, "registers": registers}
+                "base": base, "place": place, "loop_flip": loop_flip, "registers": registers,
+                "collide": (collide_first, collide_second) if collide else None}
 
     def test_group(self, raw, active):
         """Lane records of the test group for the given healthy pairs."""
@@ -349,6 +357,13 @@ class Build:
         unpaired = raw["unpaired"]
         records, owner_slot = raw["records"], raw["owner_slot"]
 
+        # The bit under test in every lane, for the classes with the verdict forced clean
+        every_set = every_clear = 0
+        if raw["flip"] is not None and not (ROLE_BITS | LANE_BITS) >> raw["flip"][1] & 1:
+            _, pos, kind = raw["flip"]
+            every_set = (1 << pos) if kind == CLASS_FLIP_FORCED else 0
+            every_clear = (1 << pos) if kind == CLASS_FLIP_SET else 0
+
         lanes = [None] * self.lanes
         for p in range(self.pairs):
             is_active = (active >> p) & 1
@@ -361,20 +376,20 @@ class Build:
                 record["slot"] = owner_slot[owner] if is_active else 0
                 record["checked"] = int(is_active and not unpaired)
                 record["role"] = role if is_active else ROLE_IDLE
-                values.append(pack(record, RECORD_LAYOUT))
+                values.append((pack(record, RECORD_LAYOUT) | every_set) & ~every_clear)
 
             # Set the chosen bit in one lane and clear it in the other, or flip a role bit
             if raw["flip"] is not None and raw["flip"][0] == p:
-                _, pos, in_main = raw["flip"]
+                _, pos, kind = raw["flip"]
                 bit = 1 << pos
                 if ROLE_BITS & bit:
-                    values[0 if in_main else 1] ^= bit
-                elif in_main:
-                    values[0] |= bit
-                    values[1] &= ~bit
-                else:
+                    values[1 if kind == CLASS_FLIP_FORCED else 0] ^= bit
+                elif kind == CLASS_FLIP_FORCED:
                     values[0] &= ~bit
                     values[1] |= bit
+                else:
+                    values[0] |= bit
+                    values[1] &= ~bit
             for lane, value in zip((p, p + self.pairs), values):
                 record = unpack(value, RECORD_LAYOUT)
                 record["grp_value"] = record["grp"]
@@ -753,10 +768,12 @@ def vector_runs(build):
 
 
 def vector_chosen(kind, pos):
-    if kind in (CLASS_FLIP, CLASS_FLIP_FORCED):
+    if kind in (CLASS_FLIP, CLASS_FLIP_FORCED, CLASS_FLIP_SET):
         return pos % 9 == 0 or RECORD_BITS[pos][0] in VECTOR_FIELDS
     if kind == CLASS_VERDICT:
         return pos < NUM_VERDICT or pos % 2 == 0
+    if kind in (CLASS_TRAP, CLASS_COMMIT):
+        return pos % 3 == 0 or (pos >> 6) & 3 == 3 and pos % 4 == 1
     return True
 
 
@@ -794,6 +811,9 @@ def vector_lines(name):
                         low += width
                     stray = any((active >> p) & 1 and raw["place"][p] < raw["group"]["first_slot"]
                                 for p in range(build.pairs))
+                    if raw["collide"] is not None:
+                        stray = stray or all((active >> (lane % build.pairs)) & 1
+                                             for lane in raw["collide"])
                     lines.append(" ".join([
                         "v %d %d %08x %08x %08x %x" % (kind, pos, seed, records, raw["base"],
                                                        1 << pair),

@@ -405,9 +405,9 @@ def relative_word(values, selects, base, pc_flip):
     return [word & ~pc_flip for word in result]
 
 
-def observation(model, args):
+def observation(model):
     """Rows that the self-test reads, its signature words, and the gate registers it checks."""
-    circuit, sim = model.circuit, model.sim
+    circuit = model.circuit
     direct_rows, signature_rows = [], set()
     unread = []
     words = np.full((SIGNATURE_WORDS, XLEN), -1, dtype=np.int64)
@@ -887,6 +887,113 @@ class Faults:
                 pin_lines.update(line.index for line in node.ins if line is not None)
         self.inactive_pin = set(representative for representative, members in self.classes.items()
                                 if any(value == 1 and line in pin_lines for line, value in members))
+        self.redundant = redundant_faults(circuit, set(self.lines))
+        self.redundant_classes = set(representative
+                                     for representative, members in self.classes.items()
+                                     if any(member in self.redundant for member in members))
+
+
+def node_value(kind, inputs, full=1):
+    """Value of a node of the gate-level model, bit-parallel over masks of width full."""
+    kind = kind.lower()
+    if kind.startswith("__const1__"):
+        return full
+    if kind.startswith("__const0__"):
+        return 0
+    if kind.startswith(("buf", "__fork__")):
+        return inputs[0]
+    if kind.startswith("inv"):
+        return full & ~inputs[0]
+    result = inputs[0]
+    for value in inputs[1:]:
+        if kind.startswith("and"):
+            result &= value
+        elif kind.startswith("or"):
+            result |= value
+        elif kind.startswith("xor"):
+            result ^= value
+        else:
+            raise ValueError("no value for a node of kind " + kind)
+    return result
+
+
+def redundant_faults(circuit, fault_lines):
+    """Faults that provably change nothing: on a line tied to a constant at that constant, or in
+    a cell that has one net on two of its pins, where every value of the cell's input nets gives
+    the same outputs with and without the fault."""
+    redundant = set()
+    order = list(circuit.topological_order())
+
+    # Lines tied to a constant through buffers, inverters and forks
+    tied = {}
+    for node in order:
+        kind = node.kind.lower()
+        if kind.startswith(("__const", "buf", "inv", "__fork__")) and all(
+                line is not None and line.index in tied for line in node.ins):
+            value = node_value(node.kind, [tied[line.index] for line in node.ins])
+            for line in node.outs:
+                if line is not None:
+                    tied[line.index] = value
+    redundant.update((line, value) for line, value in tied.items() if line in fault_lines)
+
+    # Cells, by the name that every node of their decomposition starts with
+    position = {node.index: index for index, node in enumerate(order)}
+    ports = set(node.index for node in circuit.io_nodes)
+    cells = {}
+    for node in order:
+        if node.kind == "__fork__" and "~" not in node.name:
+            continue
+        if node.index in ports or "dff" in node.kind.lower():
+            continue
+        cells.setdefault(node.name.split("~")[0], []).append(node)
+    for nodes in cells.values():
+        members = set(node.index for node in nodes)
+        inputs = [line for node in nodes for line in node.ins
+                  if line is not None and line.driver.index not in members]
+
+        # One net on two pins: both pin lines branch from the same fork
+        sources = [line.driver if line.driver.kind == "__fork__" else line for line in inputs]
+        nets = list(dict.fromkeys(sources))
+        if len(nets) == len(inputs) or len(nets) > 6:
+            continue
+        outputs = [line for node in nodes for line in node.outs
+                   if line is not None and line.reader.index not in members]
+        nodes = sorted(nodes, key=lambda node: position[node.index])
+        lines = inputs + [line for node in nodes for line in node.outs if line is not None]
+
+        # Every value of the input nets at once, one bit per assignment
+        full = (1 << (1 << len(nets))) - 1
+        net_values = []
+        for index in range(len(nets)):
+            mask = 0
+            for number in range(1 << len(nets)):
+                if (number >> index) & 1:
+                    mask |= 1 << number
+            net_values.append(mask)
+
+        def evaluate(fault):
+            values = {}
+            for line, source in zip(inputs, sources):
+                values[line.index] = net_values[nets.index(source)]
+            if fault is not None and fault[0] in values:
+                values[fault[0]] = full if fault[1] else 0
+            for node in nodes:
+                result = node_value(node.kind, [values[line.index] for line in node.ins
+                                                if line is not None], full)
+                for line in node.outs:
+                    if line is not None:
+                        stuck = fault is not None and fault[0] == line.index
+                        values[line.index] = (full if fault[1] else 0) if stuck else result
+            return [values[line.index] for line in outputs]
+
+        clean = evaluate(None)
+        for line in lines:
+            if line.index not in fault_lines:
+                continue
+            for value in (0, 1):
+                if evaluate((line.index, value)) == clean:
+                    redundant.add((line.index, value))
+    return redundant
 
 
 WORKER = {}
@@ -1001,7 +1108,7 @@ def main():
         sys.exit("coverage: no patterns in %s" % args.patterns)
     log("%d test groups, fault-free run" % len(tests))
     model = Model(circuit, text, tests)
-    observe = observation(model, args)
+    observe = observation(model)
     base, pc_flip = check_good(model, observe)
     withheld = sum(model.port_values("withhold_o"))
     committed = sum(model.port_values("commit_valid_o"))
@@ -1048,14 +1155,19 @@ def main():
                        "+/- %.2f %% at 95 %% confidence)" %
                        (share, hits, len(sample), args.seed, margin))
     summary.append("target %.0f %%, %s" % (args.target, "met" if share >= args.target else "missed"))
-    pins = [fault in table.inactive_pin for fault in sample]
-    pin_count = sum(pins)
-    if pin_count:
-        rest = len(sample) - pin_count
-        rest_hits = sum(1 for found, pin in zip(detected, pins) if found and not pin)
-        summary.append("%d of the collapsed faults hold a set or reset pin at its inactive value; "
-                       "without them %.2f %% (%d of %d)" %
-                       (pin_count, 100.0 * rest_hits / rest, rest_hits, rest))
+    redundant = [fault in table.redundant_classes for fault in sample]
+    pins = [fault in table.inactive_pin and not spare for fault, spare in zip(sample, redundant)]
+    redundant_count, pin_count = sum(redundant), sum(pins)
+    rest = len(sample) - redundant_count
+    rest_hits = sum(1 for found, spare in zip(detected, redundant) if found and not spare)
+    summary.append("%d of the collapsed faults are redundant (a line tied to a constant, or one net "
+                   "on two pins of a cell, with no effect on the cell's outputs); without them "
+                   "%.2f %% (%d of %d)" % (redundant_count, 100.0 * rest_hits / rest, rest_hits,
+                                           rest))
+    rest -= pin_count
+    summary.append("%d more hold a reset pin at its inactive value, which acts only while the "
+                   "reset is asserted; without both %.2f %% (%d of %d)" %
+                   (pin_count, 100.0 * rest_hits / rest, rest_hits, rest))
 
     # Undetected faults whose line holds the stuck value in every test, which no read-back finds
     rows = table.c_locs[np.array([line for line, _ in sample], dtype=np.int64)]
@@ -1076,8 +1188,12 @@ def main():
     for (line, value), found, active in zip(sample, detected, excited):
         if found:
             continue
-        key = ("set or reset pin at its inactive value" if (line, value) in table.inactive_pin
-               else describe(reach[line], names))
+        if (line, value) in table.redundant_classes:
+            key = "redundant"
+        elif (line, value) in table.inactive_pin:
+            key = "reset pin at its inactive value"
+        else:
+            key = describe(reach[line], names)
         groups.setdefault(key, [0, 0])[value] += 1
         missed.append((line, value, key, active))
     summary.append("undetected collapsed faults by the outputs and registers they reach "

@@ -24,7 +24,7 @@ module tb_selftest_build
   localparam logic [11:0] BASE = 12'he00;
   localparam int unsigned SEQUENCE_TESTS = 2 * REC_W + PC_FLIPS + NUM_SWEEP + NUM_VERDICT + LOOP_W
                                            + NUM_TRAP + NUM_IRQ
-                                           + NUM_CLEAN;
+                                           + NUM_COMMIT + REC_W;
   localparam int unsigned SEQUENCE_CYCLES = 8 * SEQUENCE_TESTS;
   localparam int unsigned NUM_UPSETS = 24;
 
