@@ -38,6 +38,9 @@ EXC_ILLEGAL, EXC_BREAKPOINT, EXC_ECALL_U, EXC_ECALL_M = 2, 3, 8, 11
 EXC_MACHINE_CHECK, EXC_DEVICE_RETRY = 24, 31
 MRET_WORD = 0x30200073
 IRQ_CAUSE_BASE = 16
+CSR_LPSTART0, CSR_LPEND0, CSR_LPCOUNT0 = 0x7C4, 0x7C6, 0x7C8
+LOOP_IMM_W = 6
+LOOP_SEL_BIT = LOOP_IMM_W
 ROLE_IDLE, ROLE_MAIN, ROLE_SHADOW = 0, 1, 2
 MODE_OFF, MODE_OPPORTUNISTIC, MODE_MANDATORY = 0, 1, 2
 PRIV_U, PRIV_M = 0, 1
@@ -571,6 +574,39 @@ class Build:
                     branch = True
                     branch_target |= lane["br_target"]
 
+        # A loop setup or loop CSR write in the group takes effect before the bundle's
+        # count-down ("Hardware loops"); the gate gives this next PC for every group it keeps
+        bundle_bytes = 4 * slots
+        after_count = list(count)
+        after_start = list(drive["loop_start"])
+        after_last = list(drive["loop_last"])
+        loop_written = False
+        count_written = 0
+        for l, lane in enumerate(lanes):
+            if keep[l] and lane["op"] == OP_LPSETUP:
+                sel = (lane["csr"] >> LOOP_SEL_BIT) & 1
+                imm = lane["csr"] & ((1 << LOOP_IMM_W) - 1)
+                loop_written = True
+                after_start[sel] = (grp["bundle_pc"] + bundle_bytes) & MASK32
+                after_last[sel] = (grp["bundle_pc"] + bundle_bytes
+                                   + (imm << (bundle_bytes.bit_length() - 1))) & MASK32
+                after_count[sel] = lane["csr_wdata"]
+            elif keep[l] and lane["csr_we"]:
+                sel = lane["csr"] & 1
+                if lane["csr"] in (CSR_LPSTART0, CSR_LPSTART0 + 1):
+                    loop_written = True
+                    after_start[sel] = lane["csr_wdata"] & ~3 & MASK32
+                elif lane["csr"] in (CSR_LPEND0, CSR_LPEND0 + 1):
+                    loop_written = True
+                    after_last[sel] = lane["csr_wdata"] & ~3 & MASK32
+                elif lane["csr"] in (CSR_LPCOUNT0, CSR_LPCOUNT0 + 1):
+                    loop_written = True
+                    count_written |= 1 << sel
+                    after_count[sel] = lane["csr_wdata"]
+        after_counted, after_back, after_target = loop_step(grp["bundle_pc"], after_count,
+                                                            after_start, after_last)
+        after_next = after_target if after_back else (grp["bundle_pc"] + bundle_bytes) & MASK32
+
         if irq_take:
             next_pc = irq_vector
         elif trap:
@@ -581,6 +617,8 @@ class Build:
             next_pc = drive["mepc"]
         elif branch:
             next_pc = branch_target
+        elif grp["bundle_end"] and loop_written:
+            next_pc = after_next
         else:
             next_pc = grp["next_pc"]
 
@@ -595,8 +633,10 @@ class Build:
                 loop_setup = True
                 loop_field, loop_count = lane["csr"], lane["csr_wdata"]
 
-        loop_counted = counted if (commit and grp["bundle_end"] and not trap and not branch
-                                   and not mret) else 0
+        count_down = commit and grp["bundle_end"] and not trap and not branch and not mret
+        loop_counted = after_counted & ~count_written if count_down else 0
+        if count_down and count_written & after_counted:
+            csr_wdata = (csr_wdata - 1) & MASK32
 
         # Write ports armed before the commit decision, a higher slot taking a shared register
         gpr_armed = acc_armed = 0
