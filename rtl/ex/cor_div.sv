@@ -51,9 +51,28 @@ module cor_div
   logic       [     XLEN:0] shifted;
   logic       [     XLEN:0] trial;
   word_t                    final_result;
+  word_t                    a_magnitude;
+  word_t                    b_magnitude;
+  word_t                    quotient_negated;
+  word_t                    remainder_negated;
+
+  // Negate over an explicit carry network
+  // Synthesis builds a plain negation as a ripple chain, and a restart after the pair's
+  // compare negates a result and then the new operands in one cycle.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic word_t negate(word_t value);
+    logic [XLEN:0] sum;
+    sum = prefix_add(~value, '0, 1'b1);
+    return sum[XLEN-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign signed_op = (op_i == OP_DIV) || (op_i == OP_REM);
   assign last_step = step_q == LAST_STEP;
+  assign a_magnitude = (signed_op && a_i[XLEN-1]) ? negate(a_i) : a_i;
+  assign b_magnitude = (signed_op && b_i[XLEN-1]) ? negate(b_i) : b_i;
+  assign quotient_negated = negate(quotient_q);
+  assign remainder_negated = negate(remainder_q);
 
   // Next state, a start wins over a release of the previous result
   // An upset into the unused encoding returns to idle, where the owner sees the engine as lost
@@ -91,8 +110,8 @@ module cor_div
   always_ff @(posedge clk_i) begin
     if (start_i) begin
       remainder_q        <= '0;
-      quotient_q         <= (signed_op && a_i[XLEN-1]) ? -a_i : a_i;
-      divisor_q          <= (signed_op && b_i[XLEN-1]) ? -b_i : b_i;
+      quotient_q         <= a_magnitude;
+      divisor_q          <= b_magnitude;
       quotient_wanted_q  <= (op_i == OP_DIV) || (op_i == OP_DIVU);
       negate_quotient_q  <= signed_op && (a_i[XLEN-1] ^ b_i[XLEN-1]);
       negate_remainder_q <= signed_op && a_i[XLEN-1];
@@ -136,10 +155,10 @@ module cor_div
       if (zero_divisor_q) begin
         final_result = '1;
       end else begin
-        final_result = negate_quotient_q ? -quotient_q : quotient_q;
+        final_result = negate_quotient_q ? quotient_negated : quotient_q;
       end
     end else begin
-      final_result = negate_remainder_q ? -remainder_q : remainder_q;
+      final_result = negate_remainder_q ? remainder_negated : remainder_q;
     end
   end
 
