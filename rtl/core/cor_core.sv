@@ -135,7 +135,8 @@ module cor_core
 
   // Stage records
   lane_rec_t [NUM_LANES-1:0] rr_rec;
-  src_regs_t [NUM_LANES-1:0] d_src;
+  src_regs_t [MAX_SLOTS-1:0] d_slot_src;
+  slot_t [NUM_LANES-1:0] d_slot;
   logic [NUM_LANES-1:0] rr_valid;
   lane_rec_t [NUM_LANES-1:0] ex1_rec;
   logic ex1_new;
@@ -284,7 +285,8 @@ module cor_core
       .halt_i                   (halt || dbg_halted_i),
       .gap_i                    (st_gap),
       .rr_rec_o                 (rr_rec),
-      .d_src_o                  (d_src),
+      .d_slot_src_o             (d_slot_src),
+      .d_slot_o                 (d_slot),
       .rr_valid_o               (rr_valid),
       .split_second_o           (split_second),
       .itcm_fix_o               (itcm_fix),
@@ -333,7 +335,8 @@ module cor_core
       .withhold_i      (withhold),
       .faulty_pairs_i  (faulty_pairs),
       .rr_rec_i        (rr_rec),
-      .d_src_i         (d_src),
+      .d_slot_src_i    (d_slot_src),
+      .d_slot_i        (d_slot),
       .ex1_rec_o       (ex1_rec),
       .ex1_new_o       (ex1_new),
       .ex2_valid_o     (ex2_valid),

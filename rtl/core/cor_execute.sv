@@ -34,7 +34,8 @@ module cor_execute
 
     // Stage records
     input  lane_rec_t [NUM_LANES-1:0] rr_rec_i,
-    input  src_regs_t [NUM_LANES-1:0] d_src_i,
+    input  src_regs_t [MAX_SLOTS-1:0] d_slot_src_i,
+    input  slot_t     [NUM_LANES-1:0] d_slot_i,
     output lane_rec_t [NUM_LANES-1:0] ex1_rec_o,
     output logic                      ex1_new_o,
     output logic      [NUM_LANES-1:0] ex2_valid_o,
@@ -229,7 +230,8 @@ module cor_execute
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .rr_i           (rr_rec_i),
-      .d_src_i        (d_src_i),
+      .d_slot_src_i   (d_slot_src_i),
+      .d_slot_i       (d_slot_i),
       .hold_rr_i      (hold_rr_i),
       .kill_rr_i      (kill_rr_i),
       .gpr_raddr_o    (gpr_raddr),

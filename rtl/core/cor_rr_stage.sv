@@ -12,9 +12,10 @@ module cor_rr_stage
     input logic clk_i,
     input logic rst_ni,
 
-    // RR group from decode, and the source registers of the group in D
+    // RR group from decode, and the slots of the group in D with their source registers
     input lane_rec_t [NUM_LANES-1:0] rr_i,
-    input src_regs_t [NUM_LANES-1:0] d_src_i,
+    input src_regs_t [MAX_SLOTS-1:0] d_slot_src_i,
+    input slot_t     [NUM_LANES-1:0] d_slot_i,
     input logic                      hold_rr_i,
     input logic                      kill_rr_i,
 
@@ -89,7 +90,19 @@ module cor_rr_stage
   logic [NUM_LANES-1:0] rr_acc_fatal;
   logic rr_taken;
 
-  // RR operand selects, one bit per source lane, decided in D
+  // RR operand selects of each side and slot, and of each lane, one bit per source lane
+  logic [1:0][MAX_SLOTS-1:0][NUM_LANES-1:0] slot_a_ck;
+  logic [1:0][MAX_SLOTS-1:0][NUM_LANES-1:0] slot_a_wb;
+  logic [1:0][MAX_SLOTS-1:0][NUM_LANES-1:0] slot_b_ck;
+  logic [1:0][MAX_SLOTS-1:0][NUM_LANES-1:0] slot_b_wb;
+  logic [1:0][MAX_SLOTS-1:0][NUM_LANES-1:0] slot_acc_ck;
+  logic [1:0][MAX_SLOTS-1:0][NUM_LANES-1:0] slot_acc_wb;
+  logic [1:0][MAX_SLOTS-1:0] slot_a_file;
+  logic [1:0][MAX_SLOTS-1:0] slot_b_file;
+  logic [1:0][MAX_SLOTS-1:0] slot_acc_file;
+  logic [NUM_LANES-1:0] rr_a_file_d;
+  logic [NUM_LANES-1:0] rr_b_file_d;
+  logic [NUM_LANES-1:0] rr_acc_file_d;
   logic [NUM_LANES-1:0][NUM_LANES-1:0] rr_a_ck_d;
   logic [NUM_LANES-1:0][NUM_LANES-1:0] rr_a_wb_d;
   logic [NUM_LANES-1:0][NUM_LANES-1:0] rr_b_ck_d;
@@ -129,6 +142,44 @@ module cor_rr_stage
   // Move the RR group into EX1 this cycle
   assign rr_taken  = !kill_rr_i && !kill_ex1_i && !hold_ex1_i;
 
+  // Select the RR operands of each slot in D from the groups now in EX2 and CK
+  // When the D group moves on, the EX2 group moves to CK and the CK group to WB, so the
+  // selects name the lane whose result will sit there, and a CK writer beats a WB writer.
+  // Each side compares every slot before the steering has placed the slots on the lanes, and
+  // a lane then takes the selects of its own slot.
+  always_comb begin
+    for (int side = 0; side < 2; side++) begin
+      for (int slot = 0; slot < MAX_SLOTS; slot++) begin
+        for (int src = 0; src < NUM_LANES; src++) begin
+          slot_a_ck[side][slot][src] = bypass_gpr_writer(ex2_fwd_i[src], ex2_rd_last_i[src],
+              d_slot_src_i[slot].rs1, side[0]);
+          slot_b_ck[side][slot][src] = bypass_gpr_writer(ex2_fwd_i[src], ex2_rd_last_i[src],
+              d_slot_src_i[slot].rs2, side[0]);
+          slot_a_wb[side][slot][src] = bypass_gpr_writer(ck_fwd_i[src], ck_rd_last_i[src],
+              d_slot_src_i[slot].rs1, side[0]);
+          slot_b_wb[side][slot][src] = bypass_gpr_writer(ck_fwd_i[src], ck_rd_last_i[src],
+              d_slot_src_i[slot].rs2, side[0]);
+          slot_acc_ck[side][slot][src] = bypass_acc_writer(ex2_acc_fwd_i[src],
+              ex2_acc_last_i[src], d_slot_src_i[slot].acc, side[0]);
+          slot_acc_wb[side][slot][src] = bypass_acc_writer(ck_acc_fwd_i[src],
+              ck_acc_last_i[src], d_slot_src_i[slot].acc, side[0]);
+        end
+        if (|slot_a_ck[side][slot]) begin
+          slot_a_wb[side][slot] = '0;
+        end
+        if (|slot_b_ck[side][slot]) begin
+          slot_b_wb[side][slot] = '0;
+        end
+        if (|slot_acc_ck[side][slot]) begin
+          slot_acc_wb[side][slot] = '0;
+        end
+        slot_a_file[side][slot] = !(|slot_a_ck[side][slot]) && !(|slot_a_wb[side][slot]);
+        slot_b_file[side][slot] = !(|slot_b_ck[side][slot]) && !(|slot_b_wb[side][slot]);
+        slot_acc_file[side][slot] = !(|slot_acc_ck[side][slot]) && !(|slot_acc_wb[side][slot]);
+      end
+    end
+  end
+
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
     localparam logic ShadowSide = lane >= NUM_PAIRS;
 
@@ -137,27 +188,13 @@ module cor_rr_stage
     assign gpr_raddr_o[2*lane+1] = rr_i[lane].dec.rs2;
     assign acc_raddr_o[lane] = rr_i[lane].dec.acc;
 
-    // Select the RR operands from the groups now in EX2 and CK
-    // When the D group moves on, the EX2 group moves to CK and the CK group to WB, so the
-    // selects name the lane whose result will sit there. A CK writer beats a WB writer.
-    always_comb begin
-      for (int src = 0; src < NUM_LANES; src++) begin
-        rr_a_ck_d[lane][src] = bypass_gpr_writer(ex2_fwd_i[src], ex2_rd_last_i[src],
-            d_src_i[lane].rs1, ShadowSide);
-        rr_b_ck_d[lane][src] = bypass_gpr_writer(ex2_fwd_i[src], ex2_rd_last_i[src],
-            d_src_i[lane].rs2, ShadowSide);
-        rr_a_wb_d[lane][src] = bypass_gpr_writer(ck_fwd_i[src], ck_rd_last_i[src],
-            d_src_i[lane].rs1, ShadowSide);
-        rr_b_wb_d[lane][src] = bypass_gpr_writer(ck_fwd_i[src], ck_rd_last_i[src],
-            d_src_i[lane].rs2, ShadowSide);
-      end
-      if (|rr_a_ck_d[lane]) begin
-        rr_a_wb_d[lane] = '0;
-      end
-      if (|rr_b_ck_d[lane]) begin
-        rr_b_wb_d[lane] = '0;
-      end
-    end
+    // Take the RR selects of the lane's slot
+    assign rr_a_ck_d[lane] = slot_a_ck[ShadowSide][d_slot_i[lane]];
+    assign rr_a_wb_d[lane] = slot_a_wb[ShadowSide][d_slot_i[lane]];
+    assign rr_b_ck_d[lane] = slot_b_ck[ShadowSide][d_slot_i[lane]];
+    assign rr_b_wb_d[lane] = slot_b_wb[ShadowSide][d_slot_i[lane]];
+    assign rr_a_file_d[lane] = slot_a_file[ShadowSide][d_slot_i[lane]];
+    assign rr_b_file_d[lane] = slot_b_file[ShadowSide][d_slot_i[lane]];
 
     // Take the RR operands as an AND-OR of the file read and registered results
     always_comb begin
@@ -197,17 +234,9 @@ module cor_rr_stage
 
     // Bypass the accumulator in RR
     if (MAC_LANES[lane]) begin : g_acc
-      always_comb begin
-        for (int src = 0; src < NUM_LANES; src++) begin
-          rr_acc_ck_d[lane][src] = bypass_acc_writer(ex2_acc_fwd_i[src], ex2_acc_last_i[src],
-              d_src_i[lane].acc, ShadowSide);
-          rr_acc_wb_d[lane][src] = bypass_acc_writer(ck_acc_fwd_i[src], ck_acc_last_i[src],
-              d_src_i[lane].acc, ShadowSide);
-        end
-        if (|rr_acc_ck_d[lane]) begin
-          rr_acc_wb_d[lane] = '0;
-        end
-      end
+      assign rr_acc_ck_d[lane] = slot_acc_ck[ShadowSide][d_slot_i[lane]];
+      assign rr_acc_wb_d[lane] = slot_acc_wb[ShadowSide][d_slot_i[lane]];
+      assign rr_acc_file_d[lane] = slot_acc_file[ShadowSide][d_slot_i[lane]];
 
       always_comb begin
         rr_acc[lane] = rr_acc_file_q[lane] ? acc_rdata_i[lane] : '0;
@@ -252,6 +281,7 @@ module cor_rr_stage
     end else begin : g_no_acc
       assign rr_acc_ck_d[lane] = '0;
       assign rr_acc_wb_d[lane] = '0;
+      assign rr_acc_file_d[lane] = 1'b1;
       assign rr_acc[lane] = '0;
       assign acc_from_file[lane] = 1'b0;
       assign acc_ck_d[lane] = '0;
@@ -459,11 +489,9 @@ module cor_rr_stage
       rr_b_wb_q <= rr_b_wb_d;
       rr_acc_ck_q <= rr_acc_ck_d;
       rr_acc_wb_q <= rr_acc_wb_d;
-      for (int lane = 0; lane < NUM_LANES; lane++) begin
-        rr_a_file_q[lane] <= !(|rr_a_ck_d[lane]) && !(|rr_a_wb_d[lane]);
-        rr_b_file_q[lane] <= !(|rr_b_ck_d[lane]) && !(|rr_b_wb_d[lane]);
-        rr_acc_file_q[lane] <= !(|rr_acc_ck_d[lane]) && !(|rr_acc_wb_d[lane]);
-      end
+      rr_a_file_q <= rr_a_file_d;
+      rr_b_file_q <= rr_b_file_d;
+      rr_acc_file_q <= rr_acc_file_d;
     end else begin
       rr_a_ck_q <= '0;
       rr_a_wb_q <= rr_a_ck_q;

@@ -25,7 +25,8 @@ module cor_decode
     input  logic                       hold_rr_i,
     input  logic                       kill_rr_i,
     output lane_rec_t  [NUM_LANES-1:0] rr_o,
-    output src_regs_t  [NUM_LANES-1:0] d_src_o,
+    output src_regs_t  [MAX_SLOTS-1:0] d_slot_src_o,
+    output slot_t      [NUM_LANES-1:0] d_slot_o,
     input  logic                       pipe_empty_i,
     input  logic                       sb_stall_i,
     input  logic       [NUM_PAIRS-1:0] faulty_i,
@@ -236,6 +237,11 @@ module cor_decode
   end
 
   assign slot_live = active & ~slot_fatal & {MAX_SLOTS{!fetch_fault}};
+
+  // Name each slot's source registers for the RR bypass selects
+  for (genvar s = 0; s < MAX_SLOTS; s++) begin : gen_slot_src
+    assign d_slot_src_o[s] = '{rs1: slot_dec[s].rs1, rs2: slot_dec[s].rs2, acc: slot_dec[s].acc};
+  end
 
   // Apply the bundle rules
   logic [MAX_SLOTS-1:0] rule_first;
@@ -465,8 +471,7 @@ module cor_decode
     assign lane_err   = slot_err[slot];
     assign lane_fatal = slot_fatal[slot];
 
-    // Name the source registers for the RR bypass selects
-    assign d_src_o[l] = '{rs1: lane_dec.rs1, rs2: lane_dec.rs2, acc: lane_dec.acc};
+    assign d_slot_o[l] = slot;
 
     always_comb begin
       rec[l]           = '0;
