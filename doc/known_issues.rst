@@ -27,17 +27,25 @@ Missed targets and open results
   to ``randdev_p8_1`` (2649 against 2628) and 3 to ``rand_large_8`` (2825 against 2822), and
   the other programs of the large build kept their off-mode counts (the same runner).
 * Timing at 400 MHz is not met at the ASAP7 slow corner (``make synth``). After the second
-  attempt at each failing path group, the large build's worst setup slack is -333 ps and its
-  total negative slack -373,307 ps, with failing endpoints in seven units: the lanes (-333 ps,
-  the operand bypass through an EX1 adder), the load-store unit (-323 ps), the pipeline control
-  (-174 ps), decode (-172 ps), the accumulator file (-158 ps) and the register file (-58 ps)
-  behind the checker's WB record, and fetch (-48 ps). Register read and rollback meet the
-  clock. Before the second attempt the same target gave -876 ps. The bus work of the latest
-  release made it worse again without a path being reworked: -427 ps worst slack and
-  -553,554 ps total, with failing endpoints in the lanes (-427 ps), the load-store unit
-  (-361 ps), decode (-244 ps), the CSRs (-221 ps), the core pipeline (-181 ps), fetch
-  (-142 ps), the register file (-41 ps) and the safety manager (-8 ps). ``doc/timing.rst``
-  lists the paths and the changes. ``make pnr`` does not exist yet.
+  attempt at the pipeline's path groups under the timing rules, the large build's worst setup
+  slack is -455 ps and its total negative slack -1,891,230 ps (the first attempt on the same
+  release gave -498 ps and -1,115,118 ps). The worst path of most failing endpoints (9,945 of
+  10,165) starts at the checker self-test's triplicated pattern or control register, which
+  feeds the checker and commit gate inputs through a voter and a select. The units that miss in
+  both runs, with the better of their two figures, are fetch (-455 ps), lanes (-397 ps), core
+  (-289 ps), decode (-284 ps), the load-store unit (-279 ps), the CSRs (-256 ps), the checker
+  (-99 ps), the safety manager and other units (-86 ps) and the register file (-30 ps). The
+  commit gate, the rollback and register read met the clock in the first run and miss by 54,
+  173 and 4 ps in the second. Nearly all of these paths start at the self-test registers.
+  Without those starts, a diagnostic run
+  before the last two changes still missed by up to 372 ps, in the lanes on the fan-out of the
+  EX1 record's decode fields, in the load-store unit and fetch behind the checker's WB record
+  and the commit gate's PC, and in decode behind the load-store unit's EX2 stall. The hold is
+  still a combinational cone from EX2 (see "Holds and kills" in ``doc/timing.rst``), and the
+  divider engines start on a signal that the kill reaches. ``make synth-small`` on the same
+  RTL misses by 708 ps (total -1,549,202 ps), on paths from the self-test registers and from
+  the debug reset synchronizer into fetch. ``doc/timing.rst`` lists the runs per unit.
+  ``make pnr`` does not exist yet.
 * The I-cache's F1 side misses the clock in the latest ``make synth`` of the large build. Ten
   parity read registers beside the data macros (``side_rdata_q``) miss by up to 24 ps, on a path
   from the self-test control through the fetch fire into their enable. The F2 path meets it with

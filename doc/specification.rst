@@ -455,9 +455,9 @@ hold. The marks change no result, since a register that two slots of a bundle wr
 the higher slot's value.
 
 The other two bypass paths are decided one cycle early in the same way. D compares the source
-registers of each lane's slot with the marked writers in EX2 and CK, which will sit in CK and WB
-when the group enters RR, and RR then forms each operand as an AND-OR of the CK and WB results
-and the register-file read. While a group is held in RR, its CK writer moves to WB and its WB
+registers of every slot with the marked writers in EX2 and CK, which will sit in CK and WB when
+the group enters RR, each lane takes the selects of its own slot, and RR then forms each operand
+as an AND-OR of the CK and WB results and the register-file read. While a group is held in RR, its CK writer moves to WB and its WB
 writer into the file, and the selects follow them. EX1 selects the accumulate operand of EX2
 from the marked accumulator writers in EX2 and CK, which will sit in CK and WB. A group held in
 EX2 keeps the value it selected in its first cycle of the hold, because no newer writer can

@@ -82,49 +82,74 @@ picoseconds either way.
 Pipeline rules
 --------------
 
-Three rules keep the paths of the pipeline stages short. They are described below as they are
-built. The bypass, hold and branch behaviour that software sees is that of the specification,
+Five rules keep the paths of the pipeline stages short. Rules 1 to 3 are described below as
+they are built, and rules 4 and 5 under "Multiply split" and "Registered writes and the system
+units". The bypass, hold and branch behaviour that software sees is that of the specification,
 and no latency changed.
 
-EX1 operand selects
-~~~~~~~~~~~~~~~~~~~
+Operand selects
+~~~~~~~~~~~~~~~
 
-EX1 starts from registers. D marks each lane record when its slot is the last writer of its
-destination register and of its accumulator in the bundle. In RR each lane compares its own
-source registers with the marked destinations of the groups in EX1 and EX2, which will be in
-EX2 and CK when the RR group moves on, and registers the result as a one-hot select beside the
-operand (``cor_rr_stage``). EX1 then sees an AND-OR of registered results in front of its ALU,
-branch unit, address adder and multiplier, with no register or slot compare. Each lane
+Every bypass select is decided one cycle before it is used and registered one-hot beside its
+operand, so no stage compares register or slot numbers in front of its arithmetic. D marks
+each lane record when its slot is the last writer of its destination register and of its
+accumulator in the bundle, so a source stage has at most one candidate on each side. Each lane
 computes its selects from its own record, so a flipped select makes the pair disagree, and a
-shadow lane selects the shadow copy of a checked producer. A group held in EX1 keeps its EX2
-select, because the EX2 group is held with it, and moves the value it took from CK into the
-operand register.
+shadow lane selects the shadow copy of a checked producer.
 
-Every select is asserted to be one-hot, and in simulation the selected value is compared with
-a pick by slot over the same sources. The RR bypass over the register-file read still compares
-slot numbers. Its path meets the clock with margin, so it was left as it was.
+======================= ============ ============================================== =================
+Operand                 Decided in   Sources of the AND-OR                          Registers
+======================= ============ ============================================== =================
+RR GPR and accumulator  D            CK and WB results, the register-file read      ``cor_rr_stage``
+EX1 GPR                 RR           EX2 and CK results, the operand register       ``cor_rr_stage``
+EX1 accumulator         RR           CK results, the operand register               ``cor_rr_stage``
+EX2 accumulate          EX1          CK and WB results, the operand register        ``cor_execute``
+======================= ============ ============================================== =================
+
+Each select names the lane whose result will sit in the source stage when its group moves on,
+so D compares with the groups in EX2 and CK, RR with those in EX1 and EX2, and EX1 with those
+in EX2 and CK. D compares the source registers of every slot on each side before the steering
+places the slots, and a lane then takes the selects of its own slot, so the steering drives
+only a select in front of the registers. A held group keeps its selects in step with the stages around it.
+In RR the CK writer moves to WB and the WB writer into the file, because EX2 is held with RR
+and CK empties. In EX1 the EX2 select stays, because the EX2 group is held with it, and the
+value taken from CK moves into the operand register. In EX2 the accumulate value of the first
+held cycle moves into the operand register, because no newer writer can reach CK or WB behind
+the hold.
+
+A writer that the marks leave out, in the first group of a split bundle, is passed over in RR.
+Its bundle's marked writer is then in EX1 or EX2, and EX1 takes the operand from it, so the
+operand is the one that a pick by slot gives. Every select is asserted to be one-hot, and in
+simulation the selected value is compared with a pick by slot over the same sources
+(``cor_fwd_pick`` and ``cor_acc_pick``, which synthesis no longer builds). An operand that a
+bypass supplies carries no ECC flag, so the flags of a file read are kept only when RR takes the
+read and no EX1 or EX2 select replaces it.
 
 Holds and kills
 ~~~~~~~~~~~~~~~
 
-The pipeline holds are formed from registered state (the bank wait in EX2, the divide wait,
-the store buffer's partial overlap and the device and window waits), but not yet from a
-register of their own, so each hold is a cone of several levels in front of a net of several
-thousand enables. Two parts of that cone were taken out. The skip of a divide behind an older
-slot's exception is decided as the group enters EX2 and held in a register per lane, which
-removes the slot compare of the EX2 records. A held load word in the load-store unit takes a
-bank write one cycle late from a register, so the bank grant no longer reaches it.
+Every pipeline hold is the EX2 stall of the load-store unit or a divide wait, and it holds D,
+RR, EX1 and EX2 together while CK and WB drain. The parts that are known a cycle ahead come from
+registers. The divide wait is formed from the divider's own registers (the engine that owns the
+EX2 divide, its settled flag after the registered compare of the pair, and the skip of a divide
+behind an older slot's exception, which is decided as the group enters EX2). A bank wait is a
+register of the load unit, set when a load leaves EX1 without its bank, and a held load word takes
+a bank write one cycle late from a register, so the bank grant no longer reaches it. A full store
+buffer and a serializing bundle stall D alone.
 
-The rest of the cone is not known a cycle ahead. The divide wait is formed from the divider's
-state and a compare of the two lanes' quotients in the same cycle, and the store buffer's
-partial overlap, the window wait and the device wait are found in EX2 from the EX2 address.
-Turning them into waits of a later stage is a change of the EX2 and CK load path that has
-not been made.
+The rest of the hold is not known a cycle ahead, because it is found in EX2 from the EX2
+address: the store buffer's partial overlap with a load, the wait of a window access for its
+older groups, and the wait of a device access. These and the divide waits of the eight lanes
+meet in one OR, which drives the stage enables as one net. Copies of the hold per stage and per
+side would each still be that cone, so none are built. Making these waits a register of their
+own needs them found in EX1 or turned into waits of CK, which is a change of the load-store
+unit's EX2 path that has not been made.
 
-A kill clears valid bits only in the RR and EX1 registers, whose records, operands, selects
-and branch parts load on the hold alone. The multiplier's partial products and the
-accumulator operand also load on the hold alone, and the EX2 capture and the CK payload load
-without the hold. The EX2 record still loads only with a group.
+A kill clears valid bits only. The RR and EX1 registers (records, operands, selects and branch
+parts), the lane's EX2 record, D's bundle and skid registers, the multiplier's carry-save pair and
+the accumulate operand load on the hold alone, and the EX2 capture and the CK payload load
+without it. The divider engines still start on a signal that the kill reaches, and so do some
+registers of the load-store unit.
 
 Branch resolution
 ~~~~~~~~~~~~~~~~~
@@ -140,9 +165,101 @@ carry that the bit below produces. The mispredict register (``mispredict_q`` of
 Results
 -------
 
-The large build's figures were measured by ``make synth`` on this release, after the timing
-changes listed below and before the core was split into its front-end, execute,
-check-and-commit and system blocks. They have not been measured again after the split. The small build's were measured by ``make synth-small`` on the earlier
+``make synth`` was run twice on this release. The first run took the merged tree before the
+work on this page's rules 1 and 2, and the second the final RTL with the changes below. Both
+ran with two threads on a shared machine, so their run times say little.
+
+=========================== ============================ ============================
+Figure                      First run (``make synth``)   Second run (``make synth``)
+=========================== ============================ ============================
+cells                       444,491                      438,774
+registers                   63,418                       63,831
+area                        229,715 um2                  229,237 um2
+worst setup slack           -498 ps (fetch)              -455 ps (fetch)
+total negative slack        -1,115,118 ps                -1,891,230 ps
+layout estimate             met, 24 ps to spare          met, 20 ps to spare
+run time                    321 s                        2,637 s
+=========================== ============================ ============================
+
+The worst slack of each unit's endpoints (ps) and its failing endpoints were these. The last
+column is the start of the unit's worst path in the second run.
+
+================ ======= ======= ======= ======= ==================================================
+Unit             First   Failing Second  Failing Start of the worst path (second run)
+================ ======= ======= ======= ======= ==================================================
+fetch            -498    3,532   -455    3,519   self-test pattern register
+decode           -284    1,628   -419    1,058   self-test pattern register
+lanes            -423    1,612   -397    1,350   self-test pattern register
+load-store unit  -279    2,487   -386    3,197   self-test pattern register
+core             -289    150     -366    212     self-test pattern register
+CSRs             -256    444     -314    585     self-test pattern register
+other            -86     69      -232    51      self-test control register
+register file    -30     44      -212    155     self-test control register
+rollback         +143    0       -173    3       self-test pattern register
+checker          -99     4       -154    3       self-test pattern register
+commit gate      +52     0       -54     30      self-test pattern register
+register read    +172    0       -4      2       self-test pattern register
+accumulator file -13     76      +22     0
+configuration    -2      6       +5      0
+================ ======= ======= ======= ======= ==================================================
+
+In both runs the worst path of most failing endpoints starts at the triplicated pattern or
+control register of the checker self-test (8,913 of the 10,052 failing endpoints that the first
+run lists, 9,945 of 10,165 in the second). The self-test places its pattern at the inputs of
+the checker and the commit gate, behind a voter and a select, so its paths run through the
+gate's verdict into the kill, the redirect and the commit writes, which reach most of the
+design. Whole units therefore move by some tens to 200 ps between runs on paths that neither
+run changed, and the total negative slack follows them.
+
+Of the endpoints whose worst path starts elsewhere, the second run's worst are in the lanes
+(-284 ps, a divider engine's remainder register into its quotient and divisor registers), fetch (-162 ps, the debug reset synchronizer into the I-cache's parity read
+registers), the load-store unit (-139 ps, the APB enable into the window's read data), the
+CSRs (-109 ps, between the triplicated copies), the register file (-39 ps, RR into the pending
+set) and decode (-28 ps). Decode's own path from the steering into the RR register, -284 ps in
+the first run, no longer shows, and the lane path through the EX1 adders, -423 ps, neither.
+
+A diagnostic synthesis of the RTL before the last two changes (the divider's negations and
+the slot-wise RR selects), with the same script and the self-test and reset synchronizer
+registers left out of the path reports, showed what the self-test paths hide:
+
+================ ======= ===================================================================
+Unit             Slack   Worst path that starts outside the self-test
+                 (ps)
+================ ======= ===================================================================
+lanes            -372    a decode field of lane 6's EX1 record, whose flop drives 36 loads,
+                         through fan-outs of 30 to 50 and a compare chain into the EX2 record
+load-store unit  -328    checker's WB record into the write data of a DTCM macro
+fetch            -327    commit gate's PC register into an ITCM read-row register
+core             -228    checker's WB record into the debug access's read data
+register read    -215    D's bundle register through the steering into an RR select, which
+                         the slot-wise selects then shortened
+decode           -186    a lane's CK payload through the load-store unit's EX2 stall and the
+                         hold into D's bundle register
+CSRs             -181    commit gate's PC register into the triplicated loop registers
+rollback         -168    checker's WB record into the rollback state
+commit gate      -158    commit gate's PC register into itself
+register file    -25     RR into the pending set
+================ ======= ===================================================================
+
+That run is no figure of record and was not repeated on the final RTL.
+
+``make synth-small`` on the final RTL reported 320,961 cells, 48,121 registers, 91,564 um2, a
+worst setup slack of -708 ps (fetch) and a total negative slack of -1,549,202 ps, with the
+layout estimate met by 90 ps and every copy of the 49 triplicated registers on flops of its
+own. Of its 10,698 listed failing endpoints, 10,447 have their worst path from the self-test
+registers, and the worst of the rest start at the debug reset synchronizer (-708 ps into the
+hardware-loop counter of fetch, -444 ps into the I-cache's parity read registers). The worst
+slack per unit was fetch -708 ps, lanes -520 ps, core -478 ps, load-store unit -454 ps, CSRs
+-380 ps, decode -372 ps, rollback -161 ps, register read -158 ps, configuration -157 ps,
+register file -143 ps, other units -138 ps, commit gate -128 ps and checker -127 ps, and the
+accumulator file met the clock.
+
+Results before the core split
+-----------------------------
+
+The large build's figures below were measured by ``make synth`` on an earlier release, after
+the timing changes listed below and before the core was split into its front-end, execute,
+check-and-commit and system blocks. The small build's were measured by ``make synth-small`` on the earlier
 design, before the phase table, interrupts, MPU, re-pairing, bus interfaces and safety manager
 were added, and have not been measured again.
 

@@ -146,7 +146,8 @@ unless the row says otherwise.
 | interrupt latency | 4 cycles from `irq_i` to the request; entry 4 to 5 cycles after the input, first handler commit 8 cycles later | `make test-unit-irq`, `make test-unit-irqcore` |
 | checker self-test beside 13 programs in three modes, a test every 40 cycles | 39 of 39 runs pass with the model's results; 0.6 to 6.7 cycles per test | `make selftest-top` |
 | checker self-test stuck-at coverage of the checker and gate netlist | 64.0 % (plus or minus 3.0 %) against the target of 95 % (measured on an earlier release, not run again on this one) | `make selftest-coverage` |
-| synthesis of the large build at 400 MHz, ASAP7 slow corner | 408,476 cells, 224,131 um2, worst setup slack -427 ps, total negative slack -553,554 ps (missed; -333 ps after two attempts at each path on the release before, see `doc/timing.rst`) | `make synth` |
+| synthesis of the large build at 400 MHz, ASAP7 slow corner | 438,774 cells, 63,831 registers, 229,237 um2, worst setup slack -455 ps (fetch), total negative slack -1,891,230 ps (missed after two attempts at the pipeline's paths; per unit: fetch -455, decode -419, lanes -397, load-store unit -386, core -366, CSRs -314, other -232, register file -212, rollback -173, checker -154, commit gate -54, register read -4 ps; most worst paths start at the self-test registers, see `doc/timing.rst`) | `make synth` |
+| synthesis of the small build, same conditions | 320,961 cells, 48,121 registers, 91,564 um2, worst setup slack -708 ps (fetch), total negative slack -1,549,202 ps (missed) | `make synth-small` |
 | protocol models | no error: 6,664 and 9,784,289 states (not run again on this release) | `make model` |
 | deliberate RTL faults (mutants) | 54 rows: 50 killed, m12 and m38 proved equivalent, m09 and m18 waived; m62 to m65 replace four rows whose lines are gone | `make mutants` |
 | CI run time, clean clone, empty HOME, cold compiler cache, 8 cores | 1,049 s in all, of them 311 s for the mutants (1,983 CPU seconds), and 6,538 CPU seconds in all, which is about 55 minutes on 2 cores | `.ci/run` |
