@@ -417,7 +417,7 @@ compressor levels where a 16x16 product needs four, and its carry-propagate add 
 wide. In one stage the product alone would take about 2.4 ns, so the stages are split at the
 carry-save pair.
 
-===== ======================================================== ===
+===== ======================================================== ==========
 Stage Work                                                     Budget
 ===== ======================================================== ==========
 EX1   operand select, Booth recoding and row select, six 3:2   1.6 ns
