@@ -67,7 +67,6 @@ module cor_decode
 
   // The bundle registers load without the kill, which clears only the valid bits
   assign take     = fe_valid_i && ready_q;
-  assign d_take   = !d_valid_q || (issue_ready && !more);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -340,6 +339,7 @@ module cor_decode
                        && !map_busy_main && !map_busy_shadow && !halt_i && !gap_i;
   assign issue = issue_ready && !kill_d_i;
   assign bundle_done = issue && !more;
+  assign d_take = !d_valid_q || (issue_ready && !more);
 
   // Remember the late results of the bundle now entering RR. It follows the RR register,
   // so a held RR keeps the stall alive until the producer moves on to EX1.
