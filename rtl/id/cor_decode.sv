@@ -25,7 +25,8 @@ module cor_decode
     input  logic                       hold_rr_i,
     input  logic                       kill_rr_i,
     output lane_rec_t  [NUM_LANES-1:0] rr_o,
-    output src_regs_t  [NUM_LANES-1:0] d_src_o,
+    output src_regs_t  [MAX_SLOTS-1:0] d_slot_src_o,
+    output slot_t      [NUM_LANES-1:0] d_slot_o,
     input  logic                       pipe_empty_i,
     input  logic                       sb_stall_i,
     input  logic       [NUM_PAIRS-1:0] faulty_i,
@@ -69,7 +70,6 @@ module cor_decode
 
   // The bundle registers load without the kill, which clears only the valid bits
   assign take     = fe_valid_i && ready_q;
-  assign d_take   = !d_valid_q || (issue_ready && !more);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -239,6 +239,11 @@ module cor_decode
 
   assign slot_live = active & ~slot_fatal & {MAX_SLOTS{!fetch_fault}};
 
+  // Name each slot's source registers for the RR bypass selects
+  for (genvar s = 0; s < MAX_SLOTS; s++) begin : gen_slot_src
+    assign d_slot_src_o[s] = '{rs1: slot_dec[s].rs1, rs2: slot_dec[s].rs2, acc: slot_dec[s].acc};
+  end
+
   // Apply the bundle rules
   logic [MAX_SLOTS-1:0] rule_first;
   // Only the lowest offending slot raises the exception, so the full vector stays unused.
@@ -334,6 +339,7 @@ module cor_decode
                        && !map_busy_main && !map_busy_shadow && !halt_i && !gap_i;
   assign issue = issue_ready && !kill_d_i;
   assign bundle_done = issue && !more;
+  assign d_take = !d_valid_q || (issue_ready && !more);
 
   // Report a bundle whose flags fail their parity as its first group issues
   assign flag_err_o = issue && flag_bad && !second;
@@ -466,8 +472,7 @@ module cor_decode
     assign lane_err   = slot_err[slot];
     assign lane_fatal = slot_fatal[slot];
 
-    // Name the source registers for the RR bypass selects
-    assign d_src_o[l] = '{rs1: lane_dec.rs1, rs2: lane_dec.rs2, acc: lane_dec.acc};
+    assign d_slot_o[l] = slot;
 
     always_comb begin
       rec[l]           = '0;
