@@ -16,7 +16,8 @@ large build alone, runs the unit testbench with ``+dump`` to write the patterns 
 round, and runs ``dv/unit/selftest/stuck_at.py``. ``SELFTEST_FAULTS=N`` samples ``N`` fault
 classes instead of simulating the whole list, and the report then gives the confidence interval
 at 95 % (normal approximation). The report goes to ``build/unit/selftest/coverage.txt`` and
-every undetected fault to ``build/unit/selftest/undetected.txt``.
+every undetected fault to ``build/unit/selftest/undetected.txt``. The target fails when the
+figure over the whole list is below 95 %, as it is at present.
 
 Netlist
 ~~~~~~~
