@@ -43,12 +43,6 @@ gives the bundle at which a mandatory run leaves the rule, from the commit logs 
 Missed targets and open results
 -------------------------------
 
-* The self-test testbench (``make test-unit-selftest``) fails on the final tree: every build's
-  sequence fails once on the clean design and again in its rerun. Its signature model follows
-  the gate as it was before the uncorrectable DTCM read was replayed and before a loop write at a
-  bundle end moved the resume PC, and was not updated for either. Until it is, the self-test
-  reports a failure on a healthy core, and CI fails at that testbench.
-
 * The cycle rules hold on every program that is held to them, on every build (``make
   test-top``, which fails a program whose opportunistic count differs from off mode or whose
   mandatory count differs from off mode plus one per split bundle). The 54 programs that run
