@@ -86,6 +86,7 @@ hold_handler:
   bundle
   addi s3, s3, 1
   last
+illegal_refill_hold:
   .word 0
   endb
   op1 addi s6, s6, 1
