@@ -60,7 +60,7 @@ class DmaMaster {
   // Byte of a DMA area as it stands before the run
   void preload(uint32_t address, uint8_t byte) { shadow_[address] = byte; }
 
-  // Called at each write response with every byte written
+  // Called at each write response and each shared beat, ahead of the bytes it writes
   std::function<void()> onWriteBegin;
   std::function<void(uint32_t, uint8_t)> onWrite;
 
@@ -336,6 +336,10 @@ class DmaMaster {
 
   void sharedBeat(const Transfer& transfer, unsigned beat) {
     uint32_t base = beatAddress(transfer, beat) & ~(BYTES - 1);
+
+    // Take the old value of each word afresh at every beat. An earlier burst to the same word
+    // may be all that the bank holds while this beat waits for its bank, so a load may return it.
+    if (onWriteBegin) onWriteBegin();
     for (unsigned byte = 0; byte < BYTES; ++byte) {
       if (!((transfer.strobes[beat] >> byte) & 1u)) continue;
       uint8_t value = static_cast<uint8_t>(transfer.data[beat][byte / 4] >> (8 * (byte % 4)));
