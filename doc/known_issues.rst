@@ -140,13 +140,6 @@ Missed targets and open results
   but no module instantiates since the AXI slave moved to voted queues, so it holds no
   coverage counter. Its line figures are 99.7 % and 98.4 % of branches, and every cover point is
   hit (``doc/coverage.rst``), measured without the ``lane`` testbench, which failed.
-* ``cov_bank_dma_age`` fails on the large build in off and opportunistic mode: a load of a
-  shared word that DMA writes returns neither the word's old value nor the DMA data (seed 1,
-  cycle 428, ``lw a0, 128(s0)`` of ``0x00102480`` returned ``9fb5010d`` where the model allows
-  ``00000000`` or ``1df2a247``). It happens only when the program's loads keep bank 0 busy long
-  enough for DMA to win the bank by age, and with idle bundles between the loads the same DMA
-  traffic passes on four seeds. Whether the design or the model's account of an aged DMA write
-  is wrong is not traced.
 
 Safety counting
 ---------------
