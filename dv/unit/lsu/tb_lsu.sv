@@ -127,6 +127,8 @@ module tb_lsu;
   logic sb_fatal;
   logic tcm_init;
   logic init_busy;
+  logic dma_valid = 1'b0;
+  cor_bus_pkg::dma_beat_t dma_beat = '0;
   logic dma_ready;
   logic dma_done_valid;
   cor_bus_pkg::dma_done_t dma_done;
@@ -168,8 +170,8 @@ module tb_lsu;
       .tcm_init_i      (tcm_init),
       .tcm_block_i     (1'b0),
       .dtcm_init_busy_o(init_busy),
-      .dma_valid_i     (1'b0),
-      .dma_beat_i      ('0),
+      .dma_valid_i     (dma_valid),
+      .dma_beat_i      (dma_beat),
       .dma_ready_o     (dma_ready),
       .dma_done_valid_o(dma_done_valid),
       .dma_done_o      (dma_done),
@@ -279,6 +281,20 @@ module tb_lsu;
   int bank_wait_cycles = 0;
   int device_writes = 0;
   int device_errors = 0;
+
+  // DMA writes of whole beats, one in flight at a time
+  bit dma_on = 0;
+  int dma_first = 0;
+  int dma_beats = 0;
+  bit dma_busy = 0;
+  bit dma_taken = 0;
+  int dma_start;
+  int dma_waddr[4];
+  word_t dma_data[4];
+  int dma_written = 0;
+  int dma_latency_max = 0;
+  int dma_old_loads = 0;
+  int dma_new_loads = 0;
 
   // Drain timing probe
   bit probe_on = 0;
@@ -419,6 +435,12 @@ module tb_lsu;
           end
         end
         got = ex2_rsp[m].word;
+        if (dma_busy && dma_covers(waddr) && (got & mask) !== (expected & mask)) begin
+          expected = dma_data[waddr % 4];
+          if ((got & mask) === (expected & mask)) dma_new_loads++;
+        end else if (dma_busy && dma_covers(waddr)) begin
+          dma_old_loads++;
+        end
         if ((got & mask) !== (expected & mask)) begin
           $display("ERROR: cycle %0d group %0d port %0d load 0x%08x got 0x%08x expected 0x%08x",
                    cycle, stage.grp.id, m, stage.grp.addr[m], got & mask, expected & mask);
@@ -463,6 +485,51 @@ module tb_lsu;
     for (int m = 0; m < NUM_MEM; m++) ports[m] = stage.valid && stage.grp.dev[m];
     return ports;
   endfunction
+
+  // DMA beats
+
+  function automatic bit dma_covers(int waddr);
+    return waddr >= dma_waddr[0] && waddr <= dma_waddr[3];
+  endfunction
+
+  // Hand over a full-word write beat of random data over words 4 * beat to 4 * beat + 3
+  function automatic void dma_send(int beat);
+    cor_bus_pkg::dma_beat_t b = '0;
+    b.write     = 1'b1;
+    b.addr      = cor_bus_pkg::beat_addr_t'(beat);
+    b.fold_addr = cor_bus_pkg::beat_addr_t'(beat);
+    b.words     = '1;
+    for (int k = 0; k < 4; k++) begin
+      dma_waddr[k]  = 4 * beat + k;
+      dma_data[k]   = $urandom();
+      b.wdata[k]    = ref_encode(dma_data[k], dma_waddr[k]);
+      b.wstrb[k]    = 4'hf;
+    end
+    b.par     = cor_bus_pkg::dma_beat_parity(b);
+    dma_beat  = b;
+    dma_valid = 1'b1;
+    dma_busy  = 1;
+    dma_start = cycle;
+  endfunction
+
+  // The words count as written at the beat's completion, and until then a load may return
+  // either value
+  always @(posedge clk) dma_taken <= dma_valid && dma_ready;
+
+  always @(negedge clk) begin
+    if (dma_taken) dma_valid = 1'b0;
+    if (rst_n && dma_busy && !dma_valid && dma_done_valid) begin
+      if (dma_done.err) begin
+        $display("ERROR: cycle %0d DMA write of word %0d answered an error", cycle, dma_waddr[0]);
+        errors++;
+      end
+      for (int k = 0; k < 4; k++) arch_mem[dma_waddr[k]] = dma_data[k];
+      dma_latency_max = cycle - dma_start > dma_latency_max ? cycle - dma_start : dma_latency_max;
+      dma_written++;
+      dma_busy = 0;
+    end
+    if (rst_n && dma_on && !dma_busy) dma_send(dma_first / 4 + 2 * $urandom_range(dma_beats - 1));
+  end
 
   // Control seen by the DUT
 
@@ -1197,6 +1264,36 @@ module tb_lsu;
     check_memory("after resets");
   endtask
 
+  // Loads keep bank 0 busy in every cycle while DMA writes beats over the same words, so each
+  // DMA word in bank 0 waits for its bank until it wins by age
+  task automatic case_dma_age();
+    group_t g;
+    int waits_before;
+    $display("case: loads keep bank 0 busy while DMA writes its words");
+    settle();
+    waits_before = bank_wait_cycles;
+    dma_first    = 8 * WINDOW;
+    dma_beats    = 4;
+    dma_on       = 1;
+    for (int i = 0; i < 600; i++) begin
+      g = empty_group();
+      set_op(g, 0, 0, SIZE_W, dma_first + 8 * (i % 8), 0, '0);
+      if (NUM_MEM > 1) set_op(g, 1, 0, SIZE_W, dma_first + 8 * ((i + 3) % 8) + 1, 0, '0);
+      issue_q.push_back(g);
+      while (issue_q.size() > 8) run_cycles(1);
+    end
+    dma_on = 0;
+    while (dma_busy) run_cycles(1);
+    settle();
+    $display("  %0d beats written, longest %0d cycles, %0d loads saw the old word, %0d the new",
+             dma_written, dma_latency_max, dma_old_loads, dma_new_loads);
+    expect_true(dma_written >= 20, $sformatf("only %0d DMA beats written", dma_written));
+    expect_true(dma_latency_max <= 24, $sformatf("a DMA beat took %0d cycles", dma_latency_max));
+    expect_true(bank_wait_cycles > waits_before, "no load waited for an aged DMA write");
+    expect_true(dma_old_loads > 0, "no load of a word left EX2 while its DMA write waited");
+    check_memory("DMA against loads");
+  endtask
+
   task automatic random_phase(string label, int groups);
     $display("case: random traffic, %s, %0d groups", label, groups);
     for (int i = 0; i < groups; i++) begin
@@ -1271,6 +1368,7 @@ module tb_lsu;
     case_shadow_address_flip();
     case_window_drain();
     case_mid_reset();
+    case_dma_age();
     check_memory("directed cases");
 
     random_phase("no faults", RANDOM_GROUPS / 2);
