@@ -1265,7 +1265,8 @@ module tb_lsu;
   endtask
 
   // Loads keep bank 0 busy in every cycle while DMA writes beats over the same words, so each
-  // DMA word in bank 0 waits for its bank until it wins by age
+  // DMA word in bank 0 waits for its bank until it wins by age. CK holds now and then keep a
+  // load in EX2 after its read while the write goes in.
   task automatic case_dma_age();
     group_t g;
     int waits_before;
@@ -1275,6 +1276,7 @@ module tb_lsu;
     dma_first    = 8 * WINDOW;
     dma_beats    = 4;
     dma_on       = 1;
+    p_stall_ck   = 150;
     for (int i = 0; i < 600; i++) begin
       g = empty_group();
       set_op(g, 0, 0, SIZE_W, dma_first + 8 * (i % 8), 0, '0);
@@ -1284,6 +1286,7 @@ module tb_lsu;
     end
     dma_on = 0;
     while (dma_busy) run_cycles(1);
+    quiet();
     settle();
     $display("  %0d beats written, longest %0d cycles, %0d loads saw the old word, %0d the new",
              dma_written, dma_latency_max, dma_old_loads, dma_new_loads);
