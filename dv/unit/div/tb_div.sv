@@ -39,6 +39,9 @@ module tb_div;
 
   int errors;
 
+  // Slot address of the next divide
+  word_t place = 32'h0000_1040;
+
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     cor_div_unit u_div (
         .clk_i        (clk),
@@ -117,7 +120,7 @@ module tb_div;
     a = {2{flag ? dividend ^ 32'h0000_0100 : dividend}};
     if (upset == 2) a[1] = dividend ^ 32'h0001_0000;
     b = {2{divisor}};
-    where = {2{32'h0000_1040}};
+    where = {2{place}};
     ecc_err = {2{flag}};
     hold_ex1 = 1'b1;
     @(negedge clk);
@@ -235,6 +238,29 @@ module tb_div;
     run_divide(OP_DIVU, 32'h1357_9bdf, 32'd77, 0, 1'b0, cycles, main_result, shadow_result);
     expect_run("divide after a discard", cycles, DIV_CYCLES + 1, main_result, shadow_result, want,
                want);
+
+    // A split bundle keeps one result per engine. The second group's divide on the second engine
+    // leaves the first group's result in place, and after a withhold both replays reuse their own.
+    want = reference(OP_DIVU, 32'h0246_8ace, 32'd13);
+    upset_want = reference(OP_REMU, 32'h0246_8ace, 32'd13);
+    run_divide(OP_DIVU, 32'h0246_8ace, 32'd13, 0, 1'b0, cycles, main_result, shadow_result);
+    expect_run("first group of a split bundle", cycles, DIV_CYCLES + 1, main_result,
+               shadow_result, want, want);
+    second = 1'b1;
+    place = 32'h0000_1050;
+    run_divide(OP_REMU, 32'h0246_8ace, 32'd13, 0, 1'b0, cycles, main_result, shadow_result);
+    expect_run("second group of a split bundle", cycles, DIV_CYCLES + 1, main_result,
+               shadow_result, upset_want, upset_want);
+    second = 1'b0;
+    pulse_withhold();
+    place = 32'h0000_1040;
+    run_divide(OP_DIVU, 32'h0246_8ace, 32'd13, 0, 1'b0, cycles, main_result, shadow_result);
+    expect_run("replay of the first group", cycles, 2, main_result, shadow_result, want, want);
+    place = 32'h0000_1050;
+    run_divide(OP_REMU, 32'h0246_8ace, 32'd13, 0, 1'b0, cycles, main_result, shadow_result);
+    expect_run("replay of the second group", cycles, 2, main_result, shadow_result, upset_want,
+               upset_want);
+    place = 32'h0000_1040;
 
     // A stuck second engine fails a second group. Its replay issues as a first group, takes
     // the second engine of its kept result and fails again, so the pair's failures add up.
