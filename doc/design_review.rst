@@ -35,9 +35,8 @@ named here runs in ``make test`` unless the row says otherwise.
        then issues the load. Stores are never forwarded to device loads.
      - ``device_fifo`` (a store then a device load in one bundle, to the device RAM and the
        FIFO) with ``+device_bus=1`` on the large, small, paired 8-slot and dedicated 2-slot
-       builds in every mode, whose mandatory cycle count on the large and paired 8-slot builds
-       is a listed known failure, and the harness's check that a device load's read goes out
-       only after every older device store's response
+       builds in every mode, held to the cycle rules, and the harness's check that a device
+       load's read goes out only after every older device store's response
    * - R3
      - A correctable flip in a device load's base register gives both lanes the same wrong
        address, the read goes out with its side effect, and the replay commits the held
@@ -77,9 +76,15 @@ named here runs in ``make test`` unless the row says otherwise.
        are held in three copies, and the gate compares the pair's load and store address.
      - the injection campaigns, which list every injected flop (``make fi-smoke`` in CI,
        ``make fi-ci``), the directed upsets ``wb_store_data`` and ``wb_store_strobe`` in every
-       cycle of ``load_store`` (``make fi-directed``), the WB flips of the address and size in
-       the commit testbench (``make test-unit-commit``), and the write-port correction cases of
-       the register-file testbench (``dv/unit/regfile``)
+       cycle of ``load_store`` (``make fi-directed``, part of ``make fi-smoke``), the WB flips
+       of the address and size in the commit testbench (``make test-unit-commit``), and the
+       write-port correction cases of the register-file testbench (``make test-unit-regfile``),
+       which flip every bit of a codeword on a write port and find it stored clean. At the top
+       level ``wb_result_flip`` (small build, every mode) flips a data bit of slot 0's WB result
+       while its producer is in WB. The reader four bundles later takes the value through the
+       WB bypass, and the program requires exactly one replay and the clean word in the file.
+       It runs on the small build alone, because only the injection harnesses have public
+       flops and off mode of the paired builds checks nothing.
    * - R7
      - A flip in shared group-end state makes the gate commit half a split bundle and skip
        slots, or end a group early and run slots twice.
@@ -121,9 +126,11 @@ named here runs in ``make test`` unless the row says otherwise.
        over a bank that a read-modify-write holds and loses only its write cycle, while a
        replay that serializes or finds the buffer full waits for the drain.
      - the replay latency of every replay in the injection campaigns, with sub-word store
-       traffic (``make fi-ci``: 128 replays, worst 8 cycles), and the directed upset
-       ``serial_after_store`` (``make fi-directed``: a replay that serializes behind a
-       committed byte store, worst 9 cycles)
+       traffic (``make fi-ci``), and the directed upset ``serial_after_store`` (``make
+       fi-directed``, part of ``make fi-smoke``), a replay that serializes behind a committed
+       byte store. ``doc/fault_injection.rst`` gives the worst replays. The injection harness
+       runs no DMA traffic, so no test measures a replay while DMA is active or shows that no
+       DMA transfer is granted in the replay window.
    * - R10
      - A greedy re-pairing scan over 8 slots takes about 5 ns, and the EX2 load path with
        SECDED correction in series about 2.5 ns.
@@ -134,9 +141,8 @@ named here runs in ``make test`` unless the row says otherwise.
      - the maps and the group scan against a reference written from the specification in the
        decoder testbench (``dv/unit/decoder``), and a stuck result bit on every lane of the
        large build in every mode (``make test-faults``). Synthesis at the slow corner (``make
-       synth``) finds decode 185 ps short of the clock, from the shadow steering state into
-       decode's RR register, after the bank grant was taken out of the EX1 hold
-       (``doc/timing.rst``).
+       synth``, outside ``make test``) misses the clock, and ``doc/timing.rst`` and the known
+       issues give the paths.
    * - R11
      - A flip in lane 0's base operand of a TCM load reads a valid word from the wrong row
        for both lanes. The load address is not compared.
@@ -173,8 +179,9 @@ named here runs in ``make test`` unless the row says otherwise.
      - Each lane keeps the tagged result of its last divide on each of its two engines, and a
        replay whose divide matches a tag reuses it. A divider upset is caught by the quotient
        compare in EX2 and never reaches the replay (see R24).
-     - divider reuse cases of the lane testbench (``dv/unit/lane``), and ``make fi-div-replay``
-       (worst divide replay 7 cycles)
+     - divider reuse cases of the lane testbench (``make test-unit-lane``) and of the divider
+       pair testbench (``make test-unit-div``), and ``make fi-div-replay``, which fails any
+       replay over 10 cycles (figures in ``doc/fault_injection.rst``)
    * - R16
      - Self-test groups carry no operations, so the commit gate's ECC, resume-PC and slot inputs are
        never driven and its write enables never observed.
@@ -219,17 +226,18 @@ named here runs in ``make test`` unless the row says otherwise.
      - scrub racing a committed store in the load-store unit testbench (``dv/unit/lsu``), the
        ITCM correction cases of the fetch testbench (``dv/unit/fetch``), the DMA read
        corrections of both TCMs in the AXI slave testbench (``make test-unit-axi_slave``), and
-       ``make model`` (``commit_replay``)
+       the protocol model ``commit_replay`` (``make model``, outside ``make test``)
    * - R19
      - A loop reads one device register with the same PC, slot and address. After one
        committed pass, a register-file flip withholds the next pass before its load issues,
        and the replay takes the previous pass's held response.
      - high
      - The held response is dropped when its load's slot commits.
-     - ``make model`` (``commit_replay`` checks that each device load commits its own
-       response), and ``irq_device``, which repeats one FIFO load at the same PC, slot and
-       address with every third pass withheld after its load issued, so a held response kept
-       past its commit would leave a committed load without a bus read. No program withholds a
+     - the protocol model ``commit_replay`` (``make model``, outside ``make test``), which
+       checks that each device load commits its own response, and ``irq_device``, which repeats
+       one FIFO load at the same PC, slot and address with every third pass withheld after its
+       load issued, so a held response kept past its commit would leave a committed load
+       without a bus read. No program withholds a
        pass before its load issues, as the register-file flip of the case does.
    * - R20
      - A flip in fetch's speculative hardware-loop count ends a loop early. Both steering
@@ -249,8 +257,8 @@ named here runs in ``make test`` unless the row says otherwise.
      - reset synchronizer assertions (block ahead of reset) and the ITCM and DTCM assertions
        that no enable is active while blocked, in every top-level run, and the mid-traffic
        reset programs ``reset_core_drain``, ``reset_core_rmw``, ``reset_bus_apb``,
-       ``reset_bus_dma``, ``reset_dbg_run`` and ``reset_dbg_halt`` (known issues list the
-       failing ones).
+       ``reset_bus_dma``, ``reset_dbg_run`` and ``reset_dbg_halt``, none of them a listed
+       failure.
    * - R22
      - In mandatory mode a split bundle's slot-0 load waits for a byte store to drain. Its
        second group is held in EX1, which was not a step, so the drain never runs.
@@ -258,7 +266,8 @@ named here runs in ``make test`` unless the row says otherwise.
      - Only the cycle in which a second group leaves EX1 is not a step, so drains go on while
        its first group waits.
      - ``store_drain_split`` in every mode (``make test``), the step-rule case of the
-       load-store unit testbench, and ``make model`` (``lsu_pipeline``)
+       load-store unit testbench, and the protocol model ``lsu_pipeline`` (``make model``, outside
+       ``make test``)
    * - R23
      - A ``mac acc0`` (P), a divide bundle (Q) and a ``mac acc0`` (R). R reads acc0 while P is
        in EX2, waits in EX1 while Q waits for its quotient in EX2, and reaches EX2 after P has
@@ -284,9 +293,13 @@ named here runs in ``make test`` unless the row says otherwise.
        The quotients of a checked pair are compared in EX2, and a difference restarts both
        divides.
      - the split ``{div, rem}`` replays from the ``rem`` slot and the restart and reuse cases of
-       the lane testbench (``dv/unit/lane``). ``make fi-div-replay`` flips a result bit in CK of
-       lane 0 in every cycle of ``div_replay`` and checks every run against the model and the
-       10-cycle replay target (406 runs, 12 divide replays, worst 7 cycles).
+       the lane testbench (``make test-unit-lane``). ``div_replay`` holds three split bundles,
+       each a divide in slot 0 and the remainder of the same operands at the start of the
+       second group, and runs on every build in every mode. ``make fi-div-replay`` flips, among
+       its upsets, bits 0 and 7 of lane 0's CK result in every cycle of ``div_replay``, so that
+       either group is withheld and a withheld second group replays from the ``rem`` slot. It
+       checks every run against the model and fails any replay over 10 cycles (figures in
+       ``doc/fault_injection.rst``).
    * - R25
      - A divide bundle, then a bundle whose last-slot branch mispredicts. Off mode resolves the
        branch during the divide wait, while mandatory mode resolves it only when the second
@@ -297,10 +310,9 @@ named here runs in ``make test`` unless the row says otherwise.
        frozen for the cycle in which it then leaves EX1. Only that cycle is skipped as a memory
        step.
      - ``div_mispredict``, ``branch_bypass`` (branch and JALR operands from the bypass, and a
-       mispredict right behind a divide), ``split_hold_divide`` and the cycle comparison of the
-       three modes on every program (``make test``). ``split_hold_divide``, ``randhaz_large_1``
-       and ``randhaz_large_2`` show the split costing more than one cycle where a divide follows
-       a split bundle whose first group waits in EX2 (see known issues)
+       mispredict right behind a divide), ``split_hold_divide`` (a divide behind a split bundle
+       whose first group waits in EX2) and the cycle comparison of the three modes on every
+       program (``make test``)
    * - R26
      - The bus domain alone is reset while a device load or a refill is outstanding. Its
        response never reaches the core, the load's group is the oldest, interrupts and halts
@@ -374,10 +386,13 @@ named here runs in ``make test`` unless the row says otherwise.
      - ``make fi-div-replay``: upsets in every cycle of ``div_replay`` (split bundles with
        divides in slots 0 and 4) of the CK result, the register-file words of the operands,
        the decode record, the EX1 operand registers, the engines' operand registers, the tags
-       and a kept result, in lane 0 and lane 4, 2,884 runs with no failure and every replay
-       within 8 cycles. The operand-correction, partner-reuse and discard cases of the divider
-       pair testbench (``make test-unit-div``) and the operand-correction and reuse cases of
-       the lane testbench (``make test-unit-lane``).
+       and a kept result, in lane 0 and lane 4, each run checked against the model and every
+       replay held to 10 cycles (figures in ``doc/fault_injection.rst``). The divider pair
+       testbench (``make test-unit-div``) covers the operand correction, the reuse of the
+       partner's result and the discard, and keeps one result per engine: a first group's
+       divide on the first engine and a second group's remainder on the second, then a
+       withhold, after which each replay takes its own kept result in two EX2 cycles. The lane
+       testbench (``make test-unit-lane``) has operand-correction and reuse cases.
    * - R30
      - A stuck mismatch bit on pair 2 gets the pair marked faulty and re-paired. The next
        self-test, checked against one constant per build, flags pair 2 and raises the fatal
@@ -386,8 +401,12 @@ named here runs in ``make test`` unless the row says otherwise.
      - One test sequence per pair, each with its own signature for every set of healthy pairs.
        The sequences of faulty pairs are skipped and their lanes are idle in the others.
      - the faulty-pair cases of ``make test-unit-selftest`` (pair 1 marked faulty before the
-       round and pair 0 during a sequence, in every build, with every other sequence passing
-       and no rerun counted)
+       round and pair 0 during a sequence, in every build with more than one pair, with every
+       other sequence passing and no rerun counted), and ``selftest_repair`` on the large build
+       in every mode. There bit 0 of lane 6 is held at 1 until pair 2 is marked and re-paired,
+       and the self-test then runs every 2 cycles for three sequences. The program requires
+       pairs 0, 1 and 3 and never pair 2 under test, the last check passed, no rerun, no count
+       in CNT_SELFTEST_FAIL and pair 2 still the only faulty pair.
    * - R31
      - One flip of the signature register, or of an observed output flop during a test group,
        misses the expected signature and raises the fatal fault, where the same flip in
@@ -395,10 +414,10 @@ named here runs in ``make test`` unless the row says otherwise.
      - high
      - A failed check clears the signature and reruns the sequence once. Only a second failure
        is a self-test failure, and the first is counted in ``ST_STATUS``.
-     - the upset cases of ``make test-unit-selftest`` (single flips of the self-test's control,
-       pattern, capture, expected-value, observation, resume-PC and signature flops at random
-       times, none raising a failure, and one test with a wrong trap cause costing exactly one
-       rerun)
+     - the upset cases of ``make test-unit-selftest`` on its paired 8-slot configuration
+       (single flips of the self-test's control, pattern, capture, expected-value, observation,
+       resume-PC and signature flops at random times, none raising a failure, and one test with
+       a wrong trap cause costing exactly one rerun, which ``ST_STATUS`` counts)
    * - R32
      - A DTCM load in slot 0 reads a real double error and a FIFO device load sits in slot 1.
        The uncorrectable read is a withhold, so the device load issues, the replay traps, the
@@ -413,5 +432,9 @@ named here runs in ``make test`` unless the row says otherwise.
        every mode. ``dtcm_uncorr_replay`` (``+dtcm_replay_first=1``) checks that such a load
        replays before it faults, ``dtcm_row_replay`` that a one-cycle upset of a bank's row
        address replays and commits the right word, and ``dtcm_row_fifo`` the same upset with a
-       FIFO load in slot 1, which pops once. ``ecc_uncorrectable`` and ``safety_counters`` show
-       that a real double-bit word still traps and counts once
+       FIFO load in slot 1, which pops once. ``dtcm_uncorr_once`` (every build and mode) reads
+       CNT_REPLAY and CNT_DTCM_UNCORR back: a wrong-row read costs exactly one replay and no
+       count, and each of two loads of a double-bit word, the second in a bundle that splits in
+       mandatory mode, costs exactly one replay before its fault and one count.
+       ``ecc_uncorrectable`` and ``safety_counters`` show that a real double-bit word still
+       traps and counts once
