@@ -254,6 +254,9 @@ Weaknesses
 * The steering copies are checked by their agreement assertions, the decoder testbench and
   ``phase_steer_force``, which forces the shadow copy's mode and required pairs. No test forces
   each steering flop on its own (the covering-test column of review row R7 says so).
+* No test measures a replay while DMA traffic runs, or shows that no DMA transfer is granted
+  in the replay window. Only the injection harness measures replay latency, and it replays no
+  DMA sidecar (review row R9).
 * A stuck lane is found only by a checked pair. In off mode, and in opportunistic mode for a
   slot whose shadow slot is live, its wrong results commit unseen. The stuck-at runs of
   ``make test-faults`` therefore run mandatory mode until the pair is marked before they test
