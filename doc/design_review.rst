@@ -402,8 +402,8 @@ named here runs in ``make test`` unless the row says otherwise.
        The sequences of faulty pairs are skipped and their lanes are idle in the others.
      - the faulty-pair cases of ``make test-unit-selftest`` (pair 1 marked faulty before the
        round and pair 0 during a sequence, in every build with more than one pair, with every
-       other sequence passing and no rerun counted), and ``selftest_repair`` on the large build
-       in every mode. There bit 0 of lane 6 is held at 1 until pair 2 is marked and re-paired,
+       other sequence passing and no rerun counted), and ``selftest_repair`` on the large and
+       paired 8-slot builds in every mode. There bit 0 of lane 6 is held at 1 until pair 2 is marked and re-paired,
        and the self-test then runs every 2 cycles for three sequences. The program requires
        pairs 0, 1 and 3 and never pair 2 under test, the last check passed, no rerun, no count
        in CNT_SELFTEST_FAIL and pair 2 still the only faulty pair.
