@@ -364,14 +364,14 @@ named here runs in ``make test`` unless the row says otherwise.
      - critical
      - One restart. If the quotients differ again the group goes on to CK with the pair's
        mismatch flagged, so the fault is replayed, counted and marked like any other.
-     - ``make test-faults-divider``: result bit 0 of each engine of lanes 0, 1, 4 and 5 held at 1
-       on ``div_engines``. The large build marks the pair and ends with the model's state in
+     - ``make test-faults-divider`` (run by ``make test-faults``): result bit 0 of each engine
+       of lanes 0, 1, 4 and 5 held at 1 on ``div_engines``. The large build marks the pair and ends with the model's state in
        every mode, for a stuck second engine too, because the replay of a second group runs its
        divide on the engine of its own kept result. The small build raises the fatal fault.
        Also the stuck-engine and stuck-second-engine cases of the divider pair testbench
        (``make test-unit-div``), where a quotient bit of one engine is held at 1: both lanes
-       restart once, the group leaves EX2 after 2 x 33 + 1 cycles, and the two results go to CK different. The planted flips of
-       the lane testbench (``make test-unit-lane``).
+       restart once, the group leaves EX2 after 2 x 33 + 1 cycles, and the two results go to
+       CK different. The planted flips of the lane testbench (``make test-unit-lane``).
    * - R29
      - Mandatory mode, ``div`` in slot 0 and ``div`` in slot 4, so the bundle splits onto the
        two engines. One kept result per lane lets the second group replace the first, so an
@@ -403,8 +403,8 @@ named here runs in ``make test`` unless the row says otherwise.
      - the faulty-pair cases of ``make test-unit-selftest`` (pair 1 marked faulty before the
        round and pair 0 during a sequence, in every build with more than one pair, with every
        other sequence passing and no rerun counted), and ``selftest_repair`` on the large and
-       paired 8-slot builds in every mode. There bit 0 of lane 6 is held at 1 until pair 2 is marked and re-paired,
-       and the self-test then runs every 2 cycles for three sequences. The program requires
+       paired 8-slot builds in every mode. There bit 0 of lane 6 is held at 1 until pair 2 is
+       marked and re-paired, and the self-test then runs every 2 cycles for three sequences. The program requires
        pairs 0, 1 and 3 and never pair 2 under test, the last check passed, no rerun, no count
        in CNT_SELFTEST_FAIL and pair 2 still the only faulty pair.
    * - R31
