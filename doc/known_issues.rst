@@ -54,33 +54,35 @@ Missed targets and open results
   without the rule, it added 20 cycles to ``randdev_p2_1`` in off mode (1463 against 1443), 21
   to ``randdev_p8_1`` (2649 against 2628) and 3 to ``rand_large_8`` (2825 against 2822), and
   the other programs of the large build kept their off-mode counts (the same runner).
-* Timing at 400 MHz is not met at the ASAP7 slow corner (``make synth``). After the second
-  attempt at the pipeline's path groups under the timing rules, the large build's worst setup
-  slack is -455 ps and its total negative slack -1,891,230 ps (the first attempt on the same
-  release gave -498 ps and -1,115,118 ps). The worst path of most failing endpoints (9,945 of
-  10,165) starts at the checker self-test's triplicated pattern or control register, which
-  feeds the checker and commit gate inputs through a voter and a select. The units that miss in
-  both runs, with the better of their two figures, are fetch (-455 ps), lanes (-397 ps), core
-  (-289 ps), decode (-284 ps), the load-store unit (-279 ps), the CSRs (-256 ps), the checker
-  (-99 ps), the safety manager and other units (-86 ps) and the register file (-30 ps). The
-  commit gate, the rollback and register read met the clock in the first run and miss by 54,
-  173 and 4 ps in the second. Nearly all of these paths start at the self-test registers.
-  Without those starts, a diagnostic run
-  before the last two changes still missed by up to 372 ps, in the lanes on the fan-out of the
-  EX1 record's decode fields, in the load-store unit and fetch behind the checker's WB record
-  and the commit gate's PC, and in decode behind the load-store unit's EX2 stall. The hold is
-  still a combinational cone from EX2 (see "Holds and kills" in ``doc/timing.rst``), and the
-  divider engines start on a signal that the kill reaches. ``make synth-small`` on the same
-  RTL misses by 708 ps (total -1,549,202 ps), on paths from the self-test registers and from
-  the debug reset synchronizer into fetch. ``doc/timing.rst`` lists the runs per unit. Both
-  runs are of the timing work's final RTL before its merge with this release's fault-tolerance
-  and self-test changes; the merged RTL was not synthesized. The large build is not laid out.
-  The paired 2-slot build, which is, meets the clock at both corners after routing
-  (``make pnr``, ``doc/layout.rst``).
-* The I-cache's F1 side misses the clock in the latest ``make synth`` of the large build. Ten
-  parity read registers beside the data macros (``side_rdata_q``) miss by up to 24 ps, on a path
-  from the self-test control through the fetch fire into their enable. The F2 path meets it with
-  422 ps to spare (see "I-cache F2 path" in ``doc/timing.rst``).
+* Timing at 400 MHz is not met at the ASAP7 slow corner. On the released RTL the large build's
+  worst setup slack is -542 ps and its total negative slack -2,549,265 ps, with 12,961 failing
+  endpoints (``make synth``), and the small build's are -495 ps and -1,587,249 ps, with 8,496
+  (``make synth-small``). The worst path of 12,813 of the large build's failing endpoints, and
+  of 8,344 of the small build's, starts at the checker self-test's triplicated pattern or
+  control register, which feeds the checker and commit gate inputs through a voter and a select.
+  Every unit of the large build misses: core -542 ps (into the self-test's own expected-value
+  register), lanes -530 ps, the load-store unit -434 ps, decode -423 ps, the commit gate -335 ps,
+  fetch -234 ps, rollback -228 ps, the CSRs -200 ps, register read -171 ps, the register file
+  -170 ps, the checker -107 ps, the accumulator file -91 ps, the safety manager and other units
+  -87 ps and the configuration port -41 ps. Of the paths that start elsewhere, the worst run from
+  the EX1 operand select of a CK result into the lane's EX2 record (-211 ps) in the large build,
+  and from the debug reset synchronizer into the register file's pending set (-205 ps) in the
+  small one. This run measures the released RTL and is no further attempt. The two attempts at
+  the pipeline's path groups under the timing rules were made on the timing work's RTL before its
+  merge with this release's fault-tolerance and self-test changes, and their best figure is
+  -455 ps (total -1,891,230 ps, ``make synth``), so these path groups are listed here with that
+  figure. The hold is still a combinational cone from EX2 (see "Holds and kills" in
+  ``doc/timing.rst``), and the divider engines start on a signal that the kill reaches.
+  ``doc/timing.rst`` lists every run per unit. The large build is not laid out. The paired
+  2-slot build, which is, meets the clock at both corners after routing (``make pnr``,
+  ``doc/layout.rst``).
+* The I-cache's F1 side misses the clock in the small build of the released RTL (``make
+  synth-small``). Its 16 parity read registers beside the data macros (``side_rdata_q``) miss by
+  up to 103 ps, on a path from the debug reset synchronizer, and 20 of its LRU bits by up to
+  111 ps, on paths from the self-test registers. In the large build (``make synth``) the parity read registers meet the clock by 29 ps
+  and all 128 LRU bits miss by up to 234 ps, on paths from the self-test registers. The F2 path
+  meets the clock with 362 ps to spare in the large build and 545 ps in the small one (see
+  "I-cache F2 path" in ``doc/timing.rst``).
 * The full campaign (``make fi-full``: 24,000 injections, of them 20,000 into pipeline and checker
   flops, on the large build in mandatory mode) did not finish on this release, because the shared
   machine ran it at a fraction of its usual speed. This is the second attempt at the target. The

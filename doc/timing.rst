@@ -162,10 +162,95 @@ identity that a sum equals a given word exactly when the carry that each bit nee
 carry that the bit below produces. The mispredict register (``mispredict_q`` of
 ``cor_pipe_ctrl``) then takes a few gates of these.
 
+Release figures
+---------------
+
+``make synth`` and ``make synth-small`` were run on the released RTL, which holds the timing
+work below merged with the fault-tolerance and self-test changes of this release (the second
+set of self-test patterns among them). This is a measurement of that RTL. No path was reworked
+for it, so the two attempts under "Results" stay the attempts at the pipeline's paths. Both runs
+used four threads on a shared machine, so their run times say little.
+
+=========================== ============================ ============================
+Figure                      Large (``make synth``)       Small (``make synth-small``)
+=========================== ============================ ============================
+cells                       455,757                      346,443
+registers                   63,894                       49,851
+area                        231,170 um2                  94,589 um2
+worst setup slack           -542 ps (core)               -495 ps (lanes)
+total negative slack        -2,549,265 ps                -1,587,249 ps
+failing endpoints           12,961                       8,496
+layout estimate             met, 38 ps to spare          missed by 14 ps
+I-cache F2 paths            +362 ps                      +545 ps
+triplicated registers       114 and one held-apart       50 and one held-apart
+                            pair, each copy on flops of  pair, each copy on flops of
+                            its own                      its own
+run time                    1,172 s                      834 s
+=========================== ============================ ============================
+
+The worst slack of each unit's endpoints (ps) and its failing endpoints were these. In both
+builds the worst path of every unit that misses starts at the self-test's pattern register.
+
+================ ======= ======= ======= ======= ===================================================
+Unit             Large   Failing Small   Failing End of the large build's worst path
+================ ======= ======= ======= ======= ===================================================
+core             -542    281     -464    305     the self-test's expected-value register
+lanes            -530    2,428   -495    2,443   EX2 record of lane 3
+load-store unit  -434    3,416   -440    2,556   write data of a DTCM macro
+decode           -423    1,417   -390    726     D's bundle register (``d_q``)
+commit gate      -335    96      -276    93      the gate's resume PC
+fetch            -234    4,327   -270    633     an I-cache LRU bit
+rollback         -228    3       -261    3       the rollback state
+CSRs             -200    333     -274    342     the triplicated loop registers
+register read    -171    144     -131    88      an RR select
+register file    -170    143     -277    995     the pending correction set
+checker          -107    4       -40     1       the checker's fail flag
+accumulator file -91     216     +61     0       an accumulator word
+other            -87     63      -210    83      the safety manager's event register
+configuration    -41     90      -143    228     the configuration state
+================ ======= ======= ======= ======= ===================================================
+
+Of the failing endpoints of the large build, 12,813 have their worst path from the self-test
+registers (12,675 from the pattern register and 138 from the control register), and 8,344 of
+the small build's do. The self-test places its pattern at the inputs of the checker and the
+commit gate, so these paths run through the gate's verdict into the kill, the redirect and the
+commit writes, as under "Results". The worst paths that start elsewhere are these:
+
+================================================= =============== ===============
+Start and end                                     Large (ps)      Small (ps)
+================================================= =============== ===============
+EX1 operand select for a CK result (``a_ck_q``)   -211            none
+into a lane's EX2 record and the EX1 skip bits
+a lane's EX2 record into its CK payload or EX2    -100            -67
+capture
+store-buffer tail into a lane's CK payload        -87             -6
+between the triplicated CSR copies                -64             -127
+MAC write value into a lane's CK payload or EX2   -62             -109
+capture
+device port's tag into a lane's CK payload        -49             -29
+D's bundle register into decode's RR register     -49             none
+EX1 operand select for an EX2 result              none            -24
+(``b_ex2_q``) into a MAC's carry-save sum
+debug reset synchronizer into the register file's none            -205
+pending set
+debug reset synchronizer into the I-cache's       none            -103
+parity read registers (``side_rdata_q``)
+debug reset synchronizer into fetch's stop flag   none            -15
+================================================= =============== ===============
+
+An entry of none means that no failing endpoint of that build has its worst path on that
+route. Against the second run under "Results", the large build lost 87 ps of worst slack and
+658,035 ps of total negative slack, with 17,000 more cells. The small build gained 213 ps of
+worst slack, because its path from the debug reset synchronizer into the loop counter of fetch
+(-708 ps then) no longer shows. The I-cache parity read registers meet the clock in the large
+build with 29 ps to spare and miss by 103 ps in the small one. The 128 LRU bits of the large
+build miss by up to 234 ps, on paths from the self-test.
+
 Results
 -------
 
-``make synth`` was run twice on this release. The first run took the merged tree before the
+``make synth`` was run twice on the timing work's RTL, before its merge with the
+fault-tolerance and self-test changes. The first run took the merged tree before the
 work on this page's rules 1 and 2, and the second the final RTL with the changes below. Both
 ran with two threads on a shared machine, so their run times say little.
 
@@ -243,7 +328,7 @@ register file    -25     RR into the pending set
 
 That run is no figure of record and was not repeated on the final RTL.
 
-``make synth-small`` on the final RTL reported 320,961 cells, 48,121 registers, 91,564 um2, a
+``make synth-small`` on the timing work's final RTL reported 320,961 cells, 48,121 registers, 91,564 um2, a
 worst setup slack of -708 ps (fetch) and a total negative slack of -1,549,202 ps, with the
 layout estimate met by 90 ps and every copy of the 49 triplicated registers on flops of its
 own. Of its 10,698 listed failing endpoints, 10,447 have their worst path from the self-test
@@ -546,29 +631,32 @@ fetch skid select into D's bundle register. Each ``make synth`` reports the path
 the I-cache macros in ``icache_f2.rpt`` (the four worst, cell by cell) and ``icache_f2_end.rpt``
 (every endpoint), and prints their worst slack in the summary.
 
-``make synth`` on the large build of this release gave the figures below. The path meets the
-clock, so F2 is not pipelined.
+``make synth`` on the released RTL gave the figures below. The path meets the clock, so F2 is
+not pipelined.
 
 ========================================= ====================================================
 Figure                                    Value (``make synth``)
 ========================================= ====================================================
-worst setup slack of the I-cache paths    +422 ps
-arrival at the endpoint                   2,042 ps, of which 218 ps is the macro's read
+worst setup slack of the I-cache paths    +362 ps, and +545 ps in the small build
+                                          (``make synth-small``)
+arrival at the endpoint                   2,094 ps, of which 218 ps is the macro's read
 worst endpoint                            a bit of D's skid register (``skid_q``), from a data
                                           macro of way 0
 endpoints reached from the I-cache macros 3,171, none failing
 ========================================= ====================================================
 
-An earlier run, before the refill waited for the branches in RR and EX1 and before the BTB
-held cached branches, gave +471 ps for the same paths. Neither change is on the F2 path, and
-the run above also holds the work merged from the other units since then.
+A run of an earlier release gave +422 ps for the same paths, with its worst endpoint in the
+same register, and a run before the refill waited for the branches in RR and EX1 and before
+the BTB held cached branches gave +471 ps.
 
-The F1 side of the I-cache did not meet the clock in that run. Ten of the parity read
+The F1 side of the I-cache did not meet the clock in the +422 ps run. Ten of the parity read
 registers beside the data macros (``side_rdata_q``) missed by up to 24 ps, on a path from the
 self-test control through the fetch fire into their enable. Later runs met it with 44 ps to
-179 ps to spare (see "Registered writes and the system units"), with no change to that path. The same run gave 405,830 cells,
-54,122 registers, 223,589 um2, a worst setup slack of -421 ps (load-store unit) and a total
-negative slack of -635,156 ps for the whole design.
+179 ps to spare (see "Registered writes and the system units"), with no change to that path,
+and the released RTL meets it by 29 ps in the large build and misses it by 103 ps in the small
+one (see "Release figures"). The +422 ps run gave 405,830 cells, 54,122 registers, 223,589 um2,
+a worst setup slack of -421 ps (load-store unit) and a total negative slack of -635,156 ps for
+the whole design.
 
 Triplicated registers
 ---------------------
@@ -581,10 +669,11 @@ triplicated register, the flops of each copy against the RTL's bits. Bits that s
 removes from all three copies alike (unused or constant) are counted apart. The run fails if two
 copies share a flop or if one copy of a bit is removed and another is not.
 
-In the large build of this release every copy of the 36 triplicated registers (fetch, the
-store buffer, the commit gate, and the ``cor_tmr_reg`` instances of the CSRs, the interrupt
-controller, the MPU and the safety manager) has flops of its own (``make synth``). The small
-build was checked on the earlier design only (``make synth-small``). Synthesis had merged one
+On the released RTL every copy of the 114 triplicated registers of the large build (``make
+synth``) and of the 50 of the small build (``make synth-small``) has flops of its own. These are
+the registers of fetch, the store buffer, the commit gate, the checker, the self-test, the
+configuration port, the debug state and the ``cor_tmr_reg`` instances of the CSRs, the phase
+table, the interrupt controller, the MPU and the safety manager. Synthesis had once merged one
 deliberate copy, the F2 fault flag of fetch and the copy that its parity is taken from
 (``f2_fault_q`` and ``f2_fault_copy_q``). The synthesis script now holds that pair apart, and
 the check counts two flops for it.

@@ -162,8 +162,8 @@ unless the row says otherwise.
 | interrupt latency | 4 cycles from `irq_i` to the request; entry 4 to 5 cycles after the input, first handler commit 8 cycles later | `make test-unit-irq`, `make test-unit-irqcore` |
 | checker self-test beside 13 programs in three modes, a test every 40 cycles | 39 of 39 runs pass with the model's results; 1.1 to 14.5 cycles per test (`ecc_meet` left out) | `make selftest-top` |
 | checker self-test stuck-at coverage of the checker and gate netlist, whole collapsed fault list | 81.24 % (145,410 of 178,996 classes) against the target of 95 % (missed after two attempts); 87.42 % without the redundant faults, 89.42 % without the reset pins as well (`doc/selftest_coverage.rst`) | `make selftest-coverage` |
-| synthesis of the large build at 400 MHz, ASAP7 slow corner | 438,774 cells, 63,831 registers, 229,237 um2, worst setup slack -455 ps (fetch), total negative slack -1,891,230 ps (missed after two attempts at the pipeline's paths, measured on the timing work's final RTL before its merge with this release's fault-tolerance and self-test changes, which were not synthesized; per unit: fetch -455, decode -419, lanes -397, load-store unit -386, core -366, CSRs -314, other -232, register file -212, rollback -173, checker -154, commit gate -54, register read -4 ps; most worst paths start at the self-test registers, see `doc/timing.rst`) | `make synth` |
-| synthesis of the small build, same conditions | 320,961 cells, 48,121 registers, 91,564 um2, worst setup slack -708 ps (fetch), total negative slack -1,549,202 ps (missed) | `make synth-small` |
+| synthesis of the large build at 400 MHz, ASAP7 slow corner | 455,757 cells, 63,894 registers, 231,170 um2, worst setup slack -542 ps (core), total negative slack -2,549,265 ps, 12,961 failing endpoints (missed; measured on the released RTL, after two attempts at the pipeline's paths on the timing work's RTL, the second of which gave -455 ps; per unit: core -542, lanes -530, load-store unit -434, decode -423, commit gate -335, fetch -234, rollback -228, CSRs -200, register read -171, register file -170, checker -107, accumulator file -91, other -87, configuration -41 ps; the worst path of 12,813 failing endpoints starts at the self-test registers, see `doc/timing.rst`) | `make synth` |
+| synthesis of the small build, same conditions | 346,443 cells, 49,851 registers, 94,589 um2, worst setup slack -495 ps (lanes), total negative slack -1,587,249 ps, 8,496 failing endpoints, 8,344 of them from the self-test registers (missed, released RTL; per unit: lanes -495, core -464, load-store unit -440, decode -390, register file -277, commit gate -276, CSRs -274, fetch -270, rollback -261, other -210, configuration -143, register read -131, checker -40 ps, accumulator file met) | `make synth-small` |
 | layout of the paired 2-slot build at 400 MHz, ASAP7, slow and fast corners | every net routed, no router DRC violation, worst setup slack +171.2 ps (slow) and +996.4 ps (fast), worst hold slack +60.3 ps (slow) and +15.3 ps (fast), 73,873 um2 of cells in a 140,911 um2 core | `make pnr` |
 | large build's netlist from unknown values through reset | every control output known from the first cycle after reset | `make gl-reset` |
 | `mul_div` on the large build's netlist, mandatory mode | passes with the model's registers and DTCM; `alu_rv32i`, `load_store`, `dsp_mulq`, `mac_chain` and `branches` pass too | `make gl-test` |
