@@ -113,19 +113,23 @@ Missed targets and open results
   that is argued to be redundant but not proved so). Rows m10, m19, m28, m14, m36, m09 and m16
   left the table because their lines are gone, and replacements were drawn. The whole table was
   not run on this release's final tree.
-* The checker self-test reaches 81.24 % stuck-at coverage of the checker and commit-gate netlist
-  (145,410 of the 178,996 classes of the whole collapsed fault list), against the target of
-  95 % (``make selftest-coverage``). Without the 12,652 redundant classes it reaches 87.42 %,
-  and without the 3,730 reset pins held at their inactive value as well 89.42 %. This is the
-  best of two attempts at the patterns (79.49 % and 81.24 %, from 67.49 % on the merged tree).
-  The remaining faults lie in the gate's withhold decision where a higher cause masks a term,
-  in the write-back multiplexers over eight lanes, in the resume-PC load that the test marker
-  holds, and in the store-data correction and copy compares, which see no error during a test.
-  ``doc/selftest_coverage.rst`` lists them by group. The redundant faults, the reset pins and
-  the resume-PC load alone (19,925 classes) keep the whole list below 89 % for any set of
-  patterns. Without the redundant faults and reset pins, 95 % would need the decision and
-  selection logic found almost in full, beside a test that may load the resume PC, which the
-  marker forbids.
+* The checker self-test misses its target of 95 % stuck-at coverage of the checker and
+  commit-gate netlist, over the whole collapsed fault list (``make selftest-coverage``). Two
+  attempts at the patterns were made (79.49 % and 81.24 %, from 67.49 % on the merged tree), and
+  no third is made, so the miss is listed here with its best figure, 81.24 % (145,410 of 178,996
+  classes). On the released RTL the same patterns reach 74.24 % (146,556 of 197,416 classes),
+  80.11 % without the 14,463 redundant classes and 81.77 % without the 3,733 reset pins held at
+  their inactive value as well. The drop comes from the gate's loop write, which applies a loop
+  write of a bundle-end group before that bundle's count-down and was added after the second
+  attempt. Its 14,826 undetected classes show only in a test that commits a bundle-end group
+  with a kept loop write, and the patterns were not written to make one. The other remaining faults lie in the gate's withhold
+  decision where a higher cause masks a term, in the write-back multiplexers over eight lanes,
+  in the resume-PC load that the test marker holds, and in the store-data correction and copy
+  compares, which see no error during a test. ``doc/selftest_coverage.rst`` lists them by group.
+  The redundant faults, the reset pins and the resume-PC load alone keep the whole list below
+  89 % for any set of patterns. Without the redundant faults and reset pins, 95 % would need the
+  decision, selection and loop-write logic found almost in full, beside a test that may load the
+  resume PC, which the marker forbids.
 * CI time: measured phase by phase, ``make ci`` with coverage, formal proofs, the simulator's
   assertion runs and the mutants comes to about 11,800 CPU seconds (``doc/ci.rst``), which is
   about 109 minutes on two cores. That is within the 120-minute limit of CI but not within its

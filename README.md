@@ -160,8 +160,8 @@ unless the row says otherwise.
 | I-cache miss to decode with a memory that never waits | 9 cycles | `make test-unit-icache` |
 | full-width DMA burst into an idle TCM | one beat per cycle (two on the paired 2-slot ITCM); 16-beat write 20 cycles from AW to B, 16-beat read 19 cycles from AR to the last beat | `make test-unit-axi_slave` |
 | interrupt latency | 4 cycles from `irq_i` to the request; entry 4 to 5 cycles after the input, first handler commit 8 cycles later | `make test-unit-irq`, `make test-unit-irqcore` |
-| checker self-test beside 13 programs in three modes, a test every 40 cycles | 39 of 39 runs pass with the model's results; 1.1 to 14.5 cycles per test (`ecc_meet` left out) | `make selftest-top` |
-| checker self-test stuck-at coverage of the checker and gate netlist, whole collapsed fault list | 81.24 % (145,410 of 178,996 classes) against the target of 95 % (missed after two attempts); 87.42 % without the redundant faults, 89.42 % without the reset pins as well (`doc/selftest_coverage.rst`) | `make selftest-coverage` |
+| checker self-test beside 13 programs in three modes, a test every 40 cycles | 39 of 39 runs pass with the model's results on the released RTL; 1.1 to 14.5 cycles per test (`ecc_meet` left out) | `make selftest-top` |
+| checker self-test stuck-at coverage of the checker and gate netlist, whole collapsed fault list | 74.24 % on the released RTL (146,556 of 197,416 classes), 80.11 % without the redundant faults, 81.77 % without the reset pins as well; the best of the two attempts at the patterns was 81.24 % (145,410 of 178,996 classes), measured before the gate's loop-write logic was added. The target of 95 % is missed, and no third attempt is made (`doc/selftest_coverage.rst`) | `make selftest-coverage` |
 | synthesis of the large build at 400 MHz, ASAP7 slow corner | 455,757 cells, 63,894 registers, 231,170 um2, worst setup slack -542 ps (core), total negative slack -2,549,265 ps, 12,961 failing endpoints (missed; measured on the released RTL, after two attempts at the pipeline's paths on the timing work's RTL, the second of which gave -455 ps; per unit: core -542, lanes -530, load-store unit -434, decode -423, commit gate -335, fetch -234, rollback -228, CSRs -200, register read -171, register file -170, checker -107, accumulator file -91, other -87, configuration -41 ps; the worst path of 12,813 failing endpoints starts at the self-test registers, see `doc/timing.rst`) | `make synth` |
 | synthesis of the small build, same conditions | 346,443 cells, 49,851 registers, 94,589 um2, worst setup slack -495 ps (lanes), total negative slack -1,587,249 ps, 8,496 failing endpoints, 8,344 of them from the self-test registers (missed, released RTL; per unit: lanes -495, core -464, load-store unit -440, decode -390, register file -277, commit gate -276, CSRs -274, fetch -270, rollback -261, other -210, configuration -143, register read -131, checker -40 ps, accumulator file met) | `make synth-small` |
 | layout of the paired 2-slot build at 400 MHz, ASAP7, slow and fast corners | every net routed, no router DRC violation, worst setup slack +171.2 ps (slow) and +996.4 ps (fast), worst hold slack +60.3 ps (slow) and +15.3 ps (fast), 73,873 um2 of cells in a 140,911 um2 core | `make pnr` |
