@@ -1,8 +1,9 @@
 # Line, branch and cover-point coverage
 
 # Every unit testbench and top-level harness is built with the counters, and make test leaves
-# their data in COVER_DATA. Set COVER_VFLAGS empty to build without them.
-COVER_VFLAGS ?= --coverage-line --coverage-user
+# their data in COVER_DATA. Set COVER_VFLAGS empty to build without them. The testbench code
+# carries none, because each counter costs compile time and time at every run start and end.
+COVER_VFLAGS ?= --coverage-line --coverage-user dv/cover/testbench.vlt
 COVER_SOURCES ?= dv/cover/cor_cover.sv
 COVER_OUT ?= $(BUILD_DIR)/cover
 COVER_DATA ?= $(COVER_OUT)/data

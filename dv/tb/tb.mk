@@ -36,7 +36,7 @@ TB_OPT_GLOBAL ?= -O2
 
 tb-build: $(TB_OUT)/Vtb_top
 
-$(TB_OUT)/Vtb_top: $(TB_FILELIST) $(TB_SOURCES) $(COVER_SOURCES) $(TB_CXX_SOURCES) $(TB_HEADERS) $(filter %.sv %.svh %.v,$(shell cat $(TB_FILELIST) rtl/cor_rtl.f 2>/dev/null))
+$(TB_OUT)/Vtb_top: $(TB_FILELIST) $(TB_SOURCES) $(COVER_SOURCES) $(filter %.vlt,$(COVER_VFLAGS)) $(TB_CXX_SOURCES) $(TB_HEADERS) $(filter %.sv %.svh %.v,$(shell cat $(TB_FILELIST) rtl/cor_rtl.f 2>/dev/null))
 	@mkdir -p $(TB_OUT)
 	verilator $(TB_VERILATOR_COMMON) $(cover_harness_flags) --output-groups 0 --Mdir $(TB_OUT)/obj -o ../Vtb_top
 	$(MAKE) --no-print-directory $(model_jobs) -C $(TB_OUT)/obj -f Vtb_top.mk \
