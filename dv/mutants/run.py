@@ -49,6 +49,7 @@ SELECTOR_FILE = "rtl/cor_mutant_pkg.sv"
 IF_LINE = re.compile(r"^(?P<head>(end\s+)?(else\s+)?((unique0?|priority)\s+)?if\s*)\((?P<cond>.*)\)"
                      r"(?P<tail>\s*begin(\s*:\s*\w+)?)$")
 TARGET = re.compile(r"^(assign\s+)?[A-Za-z_]\w*(\s*(\.\s*\w+|\[.*\]))*$")
+RETURN = re.compile(r"^return\s+(?P<value>.+);$")
 
 
 def log(message):
@@ -209,11 +210,16 @@ def select(old, new, number):
                  for item, other in zip(old_items, new_items)]
         return "%s: %s" % (", ".join(items), old_body)
 
+    label = old_label + ": " if old_label else ""
+    old_return = RETURN.match(old_body)
+    new_return = RETURN.match(new_body)
+    if old_return and new_return:
+        return "%sreturn (%s) ? (%s) : (%s);" % (label, chosen, new_return["value"], old_return["value"])
+
     old_parts = split_assignment(old_body)
     new_parts = split_assignment(new_body)
     if not old_parts or not new_parts:
         return None
-    label = old_label + ": " if old_label else ""
     if old_parts[0].startswith("assign") or new_parts[0].startswith("assign"):
         if label or old_parts[:2] != new_parts[:2]:
             return None
