@@ -77,6 +77,7 @@ and each changed statement keeps its old form for every other value, as in these
    assign sum = (cor_mutant_pkg::selected == 16) ? '1 : (a_i + b_i);
    begin if (cor_mutant_pkg::selected == 8) started_d[c] = '1; else started_d[c] = fetch_enable_i; end
    if ((cor_mutant_pkg::selected == 6) ? (!(commit_we[entry])) : (commit_we[entry])) begin
+   return (cor_mutant_pkg::selected == 79) ? ((x | y) | (x & z) | (y & z)) : ((x & y) | (x & z) | (y & z));
 
 A case label that a row changes becomes a conditional expression in the same way. Each row's
 new text is compiled as it stands, so a change that the compiler rejects shows up as an error
@@ -87,7 +88,8 @@ because a test that fails without a fault kills nothing.
 A row is built alone, as before, when the runner cannot express its change as a run-time
 choice, when the shared build reports an error at the row's line, and for every row of a test
 whose shared build fails for another reason. A row whose change is in a function that sets a
-parameter (``m31``) or in a return statement (``m79``) is one of these. A row built alone that
+parameter (``m31``) is one of these, because a run-time choice cannot set a parameter.
+A row that changes a returned value (``m79``) shares the build of its test. A row built alone that
 fails to build is reported as not run. Note that a row built alone has no unchanged run of its
 own, so its test must pass in ``make test`` (or ``make mutants-baseline``) for its kill to
 count. Rows with a proof script (``m12``, ``m38``, ``m72``) run their proof as before.

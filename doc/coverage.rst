@@ -3,7 +3,9 @@ Coverage
 
 Every unit testbench and every top-level harness is built with Verilator's line and
 user-coverage counters (``--coverage-line --coverage-user``), and ``make test`` runs those same
-builds. Each unit testbench writes its counters to ``build/cover/data/unit/<name>.dat``, and each
+builds. The counters are placed in the design and the cover points only. The testbench code
+under ``dv/tb`` and ``dv/unit`` is built without them (``dv/cover/testbench.vlt``), because the
+report never reads them and they cost compile time and time at the start and end of every run. Each unit testbench writes its counters to ``build/cover/data/unit/<name>.dat``, and each
 harness run writes its own file to ``build/cover/data/top/`` (the folder named by
 ``COR_COVERAGE_DIR``, which the Makefile exports). ``make coverage-report`` merges them with
 ``verilator_coverage`` and checks the result against the targets.
