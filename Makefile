@@ -70,10 +70,10 @@ lint-slang-%:
 	@echo "lint: slang $*"
 	@$(SLANG) --quiet --top cor_top -f rtl/cor_$*.f
 
-# Unit testbenches. Every generated C++ file compiles on its own, so the compile jobs spread
-# over the job server and the compiler cache keeps the files a mutant leaves unchanged.
+# Unit testbenches. The simulator joins the small evaluation files into four, because each
+# compile first loads the precompiled header of the whole model (about 90 MB for the decoder).
 UNIT_VFLAGS := --cc --exe --main --timing --assert --x-assign unique --x-initial unique \
-               -Wno-fatal -Irtl/include --output-groups 0
+               -Wno-fatal -Irtl/include --output-groups 4
 
 # Compile the unit testbenches without optimization, because each runs for seconds and -O1 about
 # doubles the compile time. Keep -O1 where the longer run at -O0 costs more than it saves.

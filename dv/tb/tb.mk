@@ -34,11 +34,15 @@ TB_OPT_FAST ?= -O1
 TB_OPT_SLOW ?= -O0
 TB_OPT_GLOBAL ?= -O2
 
+# Join the small evaluation files into four, because each compile first loads the precompiled
+# header of the whole model
+TB_OUTPUT_GROUPS ?= 4
+
 tb-build: $(TB_OUT)/Vtb_top
 
 $(TB_OUT)/Vtb_top: $(TB_FILELIST) $(TB_SOURCES) $(COVER_SOURCES) $(filter %.vlt,$(COVER_VFLAGS)) $(TB_CXX_SOURCES) $(TB_HEADERS) $(filter %.sv %.svh %.v,$(shell cat $(TB_FILELIST) rtl/cor_rtl.f 2>/dev/null))
 	@mkdir -p $(TB_OUT)
-	verilator $(TB_VERILATOR_COMMON) $(cover_harness_flags) --output-groups 0 --Mdir $(TB_OUT)/obj -o ../Vtb_top
+	verilator $(TB_VERILATOR_COMMON) $(cover_harness_flags) --output-groups $(TB_OUTPUT_GROUPS) --Mdir $(TB_OUT)/obj -o ../Vtb_top
 	$(MAKE) --no-print-directory $(model_jobs) -C $(TB_OUT)/obj -f Vtb_top.mk \
 		OPT_FAST=$(TB_OPT_FAST) OPT_SLOW=$(TB_OPT_SLOW) OPT_GLOBAL=$(TB_OPT_GLOBAL) \
 		--eval 'tb_main.o: CPPFLAGS += -DCOR_BUILD=\"$(BUILD)\"'
