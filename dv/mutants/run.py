@@ -50,6 +50,7 @@ IF_LINE = re.compile(r"^(?P<head>(end\s+)?(else\s+)?((unique0?|priority)\s+)?if\
                      r"(?P<tail>\s*begin(\s*:\s*\w+)?)$")
 TARGET = re.compile(r"^(assign\s+)?[A-Za-z_]\w*(\s*(\.\s*\w+|\[.*\]))*$")
 RETURN = re.compile(r"^return\s+(?P<value>.+);$")
+FUNCTION = re.compile(r"^\s*function\b[^(]*?\b(?P<name>\w+)\s*\(")
 
 
 def log(message):
@@ -244,6 +245,21 @@ def statement_span(lines, index):
     return start, end
 
 
+def in_constant_function(lines, index):
+    """Whether line index lies in a function that sets a parameter, where the simulator
+    rejects a run-time choice."""
+    for number in range(index, -1, -1):
+        text = re.sub(r"\[[^\]]*\]", "", draw.strip_comment(lines[number]))
+        if number < index and re.match(r"^\s*endfunction\b", text):
+            return False
+        match = FUNCTION.match(text)
+        if match:
+            call = re.compile(r"\b%s\s*\(" % match["name"])
+            return any(re.search(r"\b(localparam|parameter)\b", line) and call.search(line)
+                       for line in map(draw.strip_comment, lines))
+    return False
+
+
 def joined(lines):
     return " ".join(draw.strip_comment(line).strip() for line in lines).strip()
 
@@ -260,6 +276,8 @@ def prepare_shared(rows, folder):
         if number is None:
             continue
         start, end = statement_span(lines, number - 1)
+        if in_constant_function(lines, start):
+            continue
         changed = list(lines)
         changed[number - 1] = row["new"]
         text = select(joined(lines[start:end + 1]), joined(changed[start:end + 1]), int(row["id"][1:]))
