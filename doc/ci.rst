@@ -90,7 +90,9 @@ choice, when the shared build reports an error at the row's line, and for every 
 whose shared build fails for another reason. A row whose change is in a function that sets a
 parameter (``m31``) is one of these, because a run-time choice cannot set a parameter. The
 runner finds such a row before the shared build (a function that a ``parameter`` or
-``localparam`` calls), so that the shared copy is not verilated once in vain.
+``localparam`` calls). The simulator's error names the parameter's line first and the row's
+line only in a note, so a change of that message would otherwise send every row of the test to
+a build of its own.
 A row that changes a returned value (``m79``) shares the build of its test. A row built alone that
 fails to build is reported as not run. Note that a row built alone has no unchanged run of its
 own, so its test must pass in ``make test`` (or ``make mutants-baseline``) for its kill to
