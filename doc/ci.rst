@@ -43,6 +43,21 @@ harness (``tb-build BUILD=p8``, no compiler cache) the counters raised the compi
 registering the counters at start and 0.16 to writing them at the end, so short runs pay the
 most. The mutant copies are built without counters.
 
+The counters are placed in the design and the cover points only. The testbench code under
+``dv/tb`` and ``dv/unit`` carries none (``dv/cover/testbench.vlt``), because the report reads
+only the RTL's lines and branches and the cover points. This leaves every figure of the report
+unchanged. The RTL and cover-point counters of 21 paired 2-slot programs in three modes, and of
+the ``commit`` unit testbench, were the same with and without the testbench's counters. It took
+the ``commit`` testbench from 30.0 to 27.1 MB of C++ and the ``decoder`` testbench from 29.7 to
+25.8 MB. The measured effect is in the table under "CPU time".
+
+Verilator joins the small generated files of the evaluation code into four compiles
+(``--output-groups 4``) for the unit testbenches and the harnesses. Each compile first loads the
+precompiled header of the whole model, which is about 90 MB for the decoder testbench and takes
+about 0.45 CPU seconds, and the decoder testbench had 24 such files of evaluation code. Verilator
+leaves files that are already large as they are (the ``commit`` testbench keeps its 15), and it
+does not join the files of the code that runs once.
+
 The harness took 13 % less CPU time to compile at ``-O1`` than at ``-O2`` (296 against 341 CPU
 seconds for the paired 8-slot build, ``tb-harness-p8``), and eight programs run in three modes
 took 7.3 CPU seconds against 8.1. At ``-O0`` the compile took 174 CPU seconds, but the same
@@ -114,52 +129,95 @@ a row that did not run fails CI.
 CPU time
 --------
 
-The figures are CPU seconds (user and system) of each phase, measured with ``/usr/bin/time`` on
-the shared 8-core machine in a clean worktree with an empty compiler cache of its own, with
-``JOBS=2`` and ``BUILD_JOBS`` at 1 or 2. Other builds and simulations shared the machine
-throughout, and the load average stayed between 25 and 43, so every figure is larger than it
-would be on an idle machine. The previous column repeats the after column of the
-last measurement, which had a load average of about 25 and no formal proofs.
+The figures are CPU seconds (user and system), measured with ``/usr/bin/time`` on the shared
+8-core machine at ``nice -n 15`` with ``BUILD_JOBS=1``. Other builds and simulations shared the
+machine throughout (load average about 25), and the same harness build measured twice at
+different times took 244 and 271 CPU seconds, so a single figure is good to about 10 %. Each
+change below was therefore measured on one target with the old and the new version side by
+side, with the compiler cache off, unless the table says otherwise.
 
-============================================================== ========= =========
-Phase (make target)                                            Previous  Measured
-============================================================== ========= =========
-lint, five builds (``lint``)                                   122       184
-synthesis lint, five builds (``elab``)                         7         13
-tests with coverage counters (``test``)                        4,600     8,740
-formal proofs and cover runs (``formal``)                      not run   152
-assertion twins in the simulator (``sva-units``)               not run   21
-coverage report (``coverage-report``)                          not run   90
-mutant rows (``mutants``)                                      2,217     2,612
-total                                                          6,946     11,812
-============================================================== ========= =========
+================================================= =========================== ====== =====
+Target (make target)                              Change                      Before After
+================================================= =========================== ====== =====
+paired 2-slot harness (``tb-build BUILD=p2``)     testbench without counters  311    244
+paired 2-slot harness (``tb-build BUILD=p2``)     four compiles               266    241
+21 paired 2-slot programs, 63 runs (``tb-modes``) testbench without counters  25.2   20.8
+21 paired 2-slot programs, 63 runs (``tb-modes``) four compiles               22.0   18.5
+decoder testbench (``test-unit-decoder``)         testbench without counters  174    157
+decoder testbench (``test-unit-decoder``)         four compiles               153    137
+commit testbench (``test-unit-commit``)           testbench without counters  186    173
+commit testbench (``test-unit-commit``)           four compiles               155    157
+lane rows (``mutants MUTANTS_UNITS=lane``)        ``m79`` on the shared build 121    144
+================================================= =========================== ====== =====
 
-The ``test`` figure is one run of ``make -k -j2 test`` from an empty coverage folder, which is
-what ``make coverage`` runs. It was not split by phase. In that run the ``lane`` unit testbench
-and ``fi-div-replay`` failed, the first after its full run and the second at its start, so the
-figure leaves out about 45 CPU seconds of the divide replay. The previous figure is the sum of
-the test phases of the last measurement (program builds, harness builds, programs, stuck-at runs,
-campaigns, self-test programs and unit testbenches).
+The two harness builds without the testbench's counters ran 20 minutes apart, the first with an
+empty compiler cache and the second with the cache off. The unit testbench figures are the
+verilation, the compile with one job and one run. The programs ran through
+``dv/tb/run_modes.sh`` as ``make tb-modes`` runs them, one at a time. The ``commit`` testbench
+keeps its large files with four groups, so that change does nothing for it. For the ``lane``
+rows, 121 is ``m79`` when it was built on its own, and 144 is all six rows on one build.
 
-The mutant figure is ``make mutants`` with ``MUTANTS_PARALLEL=1`` and ``BUILD_JOBS=1`` (2,081
-CPU seconds for 61 rows in 25 builds), plus the two rows that did not complete in that run and
-were run again on their own after a fix: ``m31`` (279) and the proof of ``m38`` (252). The rows
-of the ``lane`` testbench were not run, because the testbench fails unchanged, so their four
-runs on the shared build are missing from the figure. The three proofs took 487 CPU seconds
-together (``m12`` 46, ``m38`` 252, ``m72`` 189).
+The phases below were measured after the changes in a clean copy of the tree with an empty
+compiler cache of its own, ``make -k -j2 JOBS=2 BUILD_JOBS=1 test`` with every recipe line
+timed, and ``make mutants MUTANTS_PARALLEL=1 BUILD_JOBS=1`` beside it. The ``test`` run was
+stopped after the unit testbenches and the harness builds, when the disk of the machine filled
+and the two injection harnesses failed to build, so its other phases were not measured again.
+The previous column repeats the last whole measurement of ``make ci`` (load average 25 to 43).
+
+====================================================================== ======== ==========
+Phase (make target)                                                    Previous Measured
+====================================================================== ======== ==========
+lint, five builds (``lint``)                                           184      not run
+synthesis lint, five builds (``elab``)                                 13       not run
+tests with coverage counters (``test``)                                8,740    in part
+26 unit testbenches, builds and runs (``test-unit``)                   in test  3,044
+self-test table and vectors (``selftest-table``, ``selftest-vectors``) in test  75
+program builds and the reference model (``tests``, ``model-build``)    in test  94
+three plain harnesses, p2, d2 and p8 (``tb-harness-<build>``)          in test  994
+large and small injection harnesses (``fi-build-<build>``)             in test  over 1,181
+formal proofs and cover runs (``formal``)                              152      not run
+assertion twins in the simulator (``sva-units``)                       21       not run
+coverage report (``coverage-report``)                                  90       not run
+mutant rows (``mutants``)                                              2,612    2,948
+====================================================================== ======== ==========
+
+The unit testbench figure is 2,642 CPU seconds of builds and 402 of runs. The largest are the
+self-test testbench at ``-O1`` (347 to build, 157 to run), the two core testbenches ``irqcore``
+and ``privcore``, which compile the whole large build (287 and 272), and ``lane`` (163).
+
+The mutant figure covers all 68 rows in 26 builds: 64 killed, 3 proved equivalent and one
+survivor with its waiver, none left unrun. The previous figure had 63 rows and no runs of the
+``lane`` rows. The largest items are the shared builds of the self-test testbench (333), the
+large harness (310) and the commit testbench (276), ``m31`` built alone (260) and the proofs of
+``m38`` (250) and ``m72`` (214).
 
 Run time on two cores
 ---------------------
 
-The estimate divides the total by 1.8, for two cores kept busy 90 % of the time:
-11,812 / 1.8 = 6,560 s, or 109 minutes. This is within the 120-minute limit of CI, but not
-within the margin of a quarter that CI must keep, which allows 10,800 CPU seconds, and far from
-the aim of half an hour (about 3,200 CPU seconds). The target is therefore missed by about
-1,000 CPU seconds as measured, and ``doc/known_issues.rst`` lists it.
+The estimate divides the CPU seconds by 1.8, for two cores kept busy 90 % of the time. The
+margin of a quarter leaves 90 of the 120 minutes of CI, which allows 90 x 60 x 1.8 = 9,720 CPU
+seconds, and the aim of half an hour allows 3,240. The last whole measurement, 11,812 CPU
+seconds, gives 6,560 s or 109 minutes.
 
-The ``test`` phase is three quarters of the total. Its harness and unit testbench builds carry
-the coverage counters, and each of the 1,768 harness runs writes about 0.55 MB of counters,
-972 MB in all, which the report then merges. The measurement could not tell how much of the rise
-from the previous figure comes from the heavier load and how much from the programs and unit
-testbenches that the merged tree added. A second measurement on a quieter machine would
-separate the two.
+After the changes the total comes to an estimated 10,400 CPU seconds, or 96 minutes. The unit
+testbenches, the program builds, the harness builds and the mutants are the measured figures
+above, and the two injection harnesses are taken as 1,300 (their builds had used 1,181 when
+they failed). The other phases of ``make test`` (programs in three modes, stuck-at runs,
+campaigns, self-test programs and the program checks) were not measured again. They are taken
+as what remains of the last ``test`` figure once the measured phases are taken out at their
+cost before the changes, worked back from the side-by-side reductions (8,740 - 6,890, about
+1,850), less 20 % for the cheaper runs, since the paired 2-slot programs ran 27 % cheaper. The
+``lint``, ``elab``, ``formal``, ``sva-units`` and ``coverage-report`` phases keep their last
+figures (460 together).
+
+This is within the 120-minute limit of CI, but it misses the 9,720 CPU seconds of the margin by
+about 700, and it is far from the aim of half an hour. ``doc/known_issues.rst`` lists it. The
+largest items left are the unit testbenches (3,044), the self-test testbench and its mutant
+rows in particular (504 and 333), the two core testbenches (about 600), the harness builds and
+the proofs of the mutant rows. Every harness run still registers and writes its counters
+(about 0.15 CPU seconds a run on the paired 2-slot build, against 0.13 for a whole run without
+counters). In the coverage data of the last ``make coverage`` run before the final merges, the
+paired 2-slot and dedicated 2-slot harnesses reached no line, branch or cover point that the
+other tests missed, and no counter that only they held. Building those two harnesses without
+counters (``COVER_SKIP_BUILDS``) would save about 250 CPU seconds, but it was not checked on the
+final tree, so both still carry them.

@@ -124,13 +124,16 @@ Missed targets and open results
   patterns. Without the redundant faults and reset pins, 95 % would need the decision and
   selection logic found almost in full, beside a test that may load the resume PC, which the
   marker forbids.
-* CI time: measured phase by phase, ``make ci`` with coverage, formal proofs, the simulator's
-  assertion runs and the mutants comes to about 11,800 CPU seconds (``doc/ci.rst``), which is
-  about 109 minutes on two cores. That is within the 120-minute limit of CI but not within its
-  margin of a quarter (10,800 CPU seconds), and far from the aim of half an hour. The tests with
-  their coverage counters take 8,740 of them and the mutants 2,600. The figures were measured
-  under a load average of 25 to 43 on the shared machine, which inflates them by an amount the
-  measurement could not separate.
+* CI time: the last whole measurement of ``make ci`` with coverage, formal proofs, the
+  simulator's assertion runs and the mutants came to about 11,800 CPU seconds, 109 minutes on
+  two cores. The testbench code now carries no coverage counters, the small generated C++ files
+  are compiled in four groups, and a mutant row that changes a returned value shares its test's
+  build. With the phases measured again after these changes (the unit testbenches, the harness
+  builds and ``make mutants``), the estimate in ``doc/ci.rst`` is about 10,400 CPU seconds, or
+  96 minutes. This is within the 120-minute limit of CI but not within its margin of a quarter
+  (9,720 CPU seconds), and far from the aim of half an hour. The programs, campaigns, lint,
+  formal proofs and coverage report were not measured again after the changes, and every figure
+  was taken on the shared machine under a load average of about 25.
 * A model build takes little from the compiler cache. Verilator puts the design into one root
   class, and a change that adds or drops a variable changes its header, which every generated
   file includes. The mutant runner therefore builds the rows of one test together, and a row
