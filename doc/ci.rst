@@ -55,8 +55,8 @@ Verilator joins the small generated files of the evaluation code into four compi
 (``--output-groups 4``) for the unit testbenches and the harnesses. Each compile first loads the
 precompiled header of the whole model, which is about 90 MB for the decoder testbench and takes
 about 0.45 CPU seconds, and the decoder testbench had 24 such files of evaluation code. Verilator
-leaves files that are already large as they are (the ``commit`` testbench keeps its 15), and it
-does not join the files of the code that runs once.
+leaves files that are already large as they are (the ``commit`` testbench keeps its 15). It
+joins the files of the code that runs once in the harnesses but not in the decoder testbench.
 
 The harness took 13 % less CPU time to compile at ``-O1`` than at ``-O2`` (296 against 341 CPU
 seconds for the paired 8-slot build, ``tb-harness-p8``), and eight programs run in three modes
