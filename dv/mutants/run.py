@@ -49,6 +49,8 @@ SELECTOR_FILE = "rtl/cor_mutant_pkg.sv"
 IF_LINE = re.compile(r"^(?P<head>(end\s+)?(else\s+)?((unique0?|priority)\s+)?if\s*)\((?P<cond>.*)\)"
                      r"(?P<tail>\s*begin(\s*:\s*\w+)?)$")
 TARGET = re.compile(r"^(assign\s+)?[A-Za-z_]\w*(\s*(\.\s*\w+|\[.*\]))*$")
+RETURN = re.compile(r"^return\s+(?P<value>.+);$")
+FUNCTION = re.compile(r"^\s*function\b[^(]*?\b(?P<name>\w+)\s*\(")
 
 
 def log(message):
@@ -209,11 +211,16 @@ def select(old, new, number):
                  for item, other in zip(old_items, new_items)]
         return "%s: %s" % (", ".join(items), old_body)
 
+    label = old_label + ": " if old_label else ""
+    old_return = RETURN.match(old_body)
+    new_return = RETURN.match(new_body)
+    if old_return and new_return:
+        return "%sreturn (%s) ? (%s) : (%s);" % (label, chosen, new_return["value"], old_return["value"])
+
     old_parts = split_assignment(old_body)
     new_parts = split_assignment(new_body)
     if not old_parts or not new_parts:
         return None
-    label = old_label + ": " if old_label else ""
     if old_parts[0].startswith("assign") or new_parts[0].startswith("assign"):
         if label or old_parts[:2] != new_parts[:2]:
             return None
@@ -238,6 +245,21 @@ def statement_span(lines, index):
     return start, end
 
 
+def in_constant_function(lines, index):
+    """Whether line index lies in a function that sets a parameter, where the simulator
+    rejects a run-time choice."""
+    for number in range(index, -1, -1):
+        text = re.sub(r"\[[^\]]*\]", "", draw.strip_comment(lines[number]))
+        if number < index and re.match(r"^\s*endfunction\b", text):
+            return False
+        match = FUNCTION.match(text)
+        if match:
+            call = re.compile(r"\b%s\s*\(" % match["name"])
+            return any(re.search(r"\b(localparam|parameter)\b", line) and call.search(line)
+                       for line in map(draw.strip_comment, lines))
+    return False
+
+
 def joined(lines):
     return " ".join(draw.strip_comment(line).strip() for line in lines).strip()
 
@@ -254,6 +276,8 @@ def prepare_shared(rows, folder):
         if number is None:
             continue
         start, end = statement_span(lines, number - 1)
+        if in_constant_function(lines, start):
+            continue
         changed = list(lines)
         changed[number - 1] = row["new"]
         text = select(joined(lines[start:end + 1]), joined(changed[start:end + 1]), int(row["id"][1:]))

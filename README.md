@@ -169,4 +169,4 @@ unless the row says otherwise.
 | `mul_div` on the large build's netlist, mandatory mode | passes with the model's registers and DTCM; `alu_rv32i`, `load_store`, `dsp_mulq`, `mac_chain` and `branches` pass too | `make gl-test` |
 | protocol models | no error: 6,664 and 9,784,289 states (not run again on this release) | `make model` |
 | deliberate RTL faults (mutants) | 68 rows. Every row run on its own branch or on the final tree was killed or proved equivalent (m12, m38, m72); m18 is waived. m84 and m85 replace m09 and m16, whose lines are gone, and m86 to m92 were drawn for the gate, checker, lanes and self-test blocks and are killed. The whole table was not run on the final tree | `make mutants` |
-| CI run time | not measured on this release: a clean run was started on a machine loaded about 30 deep and stopped. An estimate from the stages measured under that load is about 11,800 CPU seconds, over the aim of 10,800 (`doc/ci.rst`) | `.ci/run` |
+| CI run time | not measured on this release: a clean run was started on a machine loaded about 30 deep and stopped. An estimate from the stages measured under that load is about 11,800 CPU seconds, over the 9,720 that a margin of a quarter allows (`doc/ci.rst`) | `.ci/run` |
