@@ -479,12 +479,45 @@ module cor_core
     end
   end
 
+  // Extend the window queue's busy by a cycle behind a window store of a split bundle's first group
+  // That group commits a cycle ahead of its bundle's last group, while off mode commits the store
+  // with the whole bundle. Without the extra cycle a window access or a serializing bundle right
+  // behind would absorb the split cycle. The first group is the one in WB two cycles after the
+  // skipped memory step, and a group that stops at an exception or a retry keeps no split cycle.
+  logic [1:0] skip_q;
+  logic lrw_first_stop;
+  logic lrw_split_q;
+  logic lrw_tail_q;
+  logic lrw_busy;
+
+  always_comb begin
+    lrw_first_stop = 1'b0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      lrw_first_stop = lrw_first_stop || (wb_rec[lane].valid && wb_rec[lane].role == ROLE_MAIN
+                                          && wb_rec[lane].exc_valid);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skip_q      <= '0;
+      lrw_split_q <= 1'b0;
+      lrw_tail_q  <= 1'b0;
+    end else begin
+      skip_q      <= {skip_q[0], !step};
+      lrw_split_q <= (lrw_split_q && lrw_wr_busy_i) || (skip_q[1] && |lrw_wr_o && !lrw_first_stop);
+      lrw_tail_q  <= lrw_split_q && lrw_wr_busy_i;
+    end
+  end
+
+  assign lrw_busy = lrw_wr_busy_i || lrw_tail_q;
+
   // A window access waits in EX2 until every older group has committed
-  assign lrw_clear = !lrw_wr_busy_i && older_clear;
+  assign lrw_clear = !lrw_busy && older_clear;
 
   // Hold a serializing bundle until window stores have landed as well as buffered ones
   logic stores_empty;
-  assign stores_empty = sb_empty && !lrw_wr_busy_i;
+  assign stores_empty = sb_empty && !lrw_busy;
 
   assign tcm_busy_o   = itcm_init_busy || dtcm_init_busy;
 
