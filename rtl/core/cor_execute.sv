@@ -173,6 +173,7 @@ module cor_execute
 
   // Divider engines of the lanes
   logic [NUM_LANES-1:0] div_skip;
+  logic [NUM_LANES-1:0] retry_skip_q;
   logic [NUM_LANES-1:0] ex1_exc;
   cor_ex_pkg::div_peer_t [NUM_LANES-1:0] div_peer;
   cor_secded_pkg::chk32_t [2*NUM_LANES-1:0] gpr_rcheck;
@@ -397,7 +398,7 @@ module cor_execute
         .div_wait_o       (div_wait_o[lane]),
         .div_exc_o        (div_exc_o[lane]),
         .ex1_exc_o        (ex1_exc[lane]),
-        .div_skip_i       (div_skip[lane]),
+        .div_skip_i       (div_skip[lane] || retry_skip_q[lane]),
         .mem_rsp_i        (lane_rsp),
         .mem_wait_i       (mem_wait_i),
         .ex2_acc_base_o   (ex2_acc_base[lane]),
@@ -508,6 +509,52 @@ module cor_execute
       mem_shadow_req_o[port] = lane_mem_req[port+NUM_PAIRS];
       mem_shadow_req_o[port].valid = lane_mem_req[port+NUM_PAIRS].valid
           && ex1_rec_o[port+NUM_PAIRS].valid && ex1_rec_o[port+NUM_PAIRS].role == ROLE_SHADOW;
+    end
+  end
+
+  // Skip the divides behind an older slot's memory retry
+  // A window load behind a window store of its own group, and a device load behind another
+  // access of its group, leave EX2 with the retry cause, and the group resumes at the load's
+  // slot. A later slot's divide will not commit in this pass, so its group does not wait for it,
+  // as behind an exception. The retry follows from the EX1 requests alone and is registered as
+  // the group enters EX2.
+  logic [NUM_MEM-1:0] retry_ahead;
+  logic [NUM_LANES-1:0] retry_skip_d;
+
+  always_comb begin
+    for (int port = 0; port < NUM_MEM; port++) begin
+      retry_ahead[port] = 1'b0;
+      for (int older = 0; older < NUM_MEM; older++) begin
+        if (mem_req_o[port].valid && mem_req_o[port].load && mem_req_o[older].valid
+            && mem_req_o[older].slot < mem_req_o[port].slot) begin
+          if (addr_region(mem_req_o[port].addr) == REGION_LRW
+              && addr_region(mem_req_o[older].addr) == REGION_LRW && mem_req_o[older].store) begin
+            retry_ahead[port] = 1'b1;
+          end
+          if (addr_region(mem_req_o[port].addr) == REGION_DEVICE
+              && (mem_req_o[older].load || mem_req_o[older].store)) begin
+            retry_ahead[port] = 1'b1;
+          end
+        end
+      end
+    end
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      retry_skip_d[lane] = 1'b0;
+      for (int port = 0; port < NUM_MEM; port++) begin
+        if (retry_ahead[port] && mem_req_o[port].slot < ex1_rec_o[lane].slot) begin
+          retry_skip_d[lane] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retry_skip_q <= '0;
+    end else if (kill_ex2_i) begin
+      retry_skip_q <= '0;
+    end else if (!hold_ex2_i) begin
+      retry_skip_q <= (hold_ex1_i || kill_ex1_i) ? '0 : retry_skip_d;
     end
   end
 
@@ -636,5 +683,19 @@ module cor_execute
   end
 
   `COR_ASSERT(divide_wait_has_engine, div_wait_o != '0 |-> div_ex2_o != '0)
+
+`ifndef SYNTHESIS
+  logic retry_seen;
+
+  always_comb begin
+    retry_seen = 1'b0;
+    for (int port = 0; port < NUM_MEM; port++) begin
+      retry_seen = retry_seen || (mem_rsp_i[port].exc_valid
+                                  && mem_rsp_i[port].exc_cause == EXC_DEVICE_RETRY);
+    end
+  end
+
+  `COR_ASSERT(retry_skip_meets_retry, |(retry_skip_q & div_ex2_o) && !hold_ex2_i |-> retry_seen)
+`endif
 
 endmodule
