@@ -132,10 +132,12 @@ Every pipeline hold is the EX2 stall of the load-store unit or a divide wait, an
 RR, EX1 and EX2 together while CK and WB drain. The parts that are known a cycle ahead come from
 registers. The divide wait is formed from the divider's own registers (the engine that owns the
 EX2 divide, its settled flag after the registered compare of the pair, and the skip of a divide
-behind an older slot's exception, which is decided as the group enters EX2). A bank wait is a
+behind an older slot's exception or window or device load retry, which is decided from the EX1
+requests as the group enters EX2). A bank wait is a
 register of the load unit, set when a load leaves EX1 without its bank, and a held load word takes
 a bank write one cycle late from a register, so the bank grant no longer reaches it. A full store
-buffer and a serializing bundle stall D alone.
+buffer and a serializing bundle stall D alone, and a register holds D from the issue of a
+serializing bundle until the flush after its commit.
 
 The rest of the hold is not known a cycle ahead, because it is found in EX2 from the EX2
 address: the store buffer's partial overlap with a load, the wait of a window access for its

@@ -326,10 +326,11 @@ module cor_decode
 
   // Decide whether the group leaves D
   logic stall_serial;
+  logic serial_out_q;
   logic stall_store;
   logic stall_late;
 
-  assign stall_serial = bundle_system && !second && !pipe_empty_i;
+  assign stall_serial = (bundle_system && !second && !pipe_empty_i) || serial_out_q;
   assign stall_store = group_store && sb_stall_i;
   assign stall_late = late_valid_q && |slot_reads_late;
 
@@ -340,6 +341,22 @@ module cor_decode
   assign issue = issue_ready && !kill_d_i;
   assign bundle_done = issue && !more;
   assign d_take = !d_valid_q || (issue_ready && !more);
+
+  // Issue nothing behind a serializing bundle until the flush that follows its commit
+  // The bundles behind it are fetched again anyway. A read that one of them took into EX1 would
+  // mark an upset register for a silent rewrite, and whether it got that far depends on the
+  // split cycles ahead of it, so the checking modes would differ by a replay.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      serial_out_q <= 1'b0;
+    end else if (kill_d_i) begin
+      serial_out_q <= 1'b0;
+    end else if (bundle_done && bundle_system) begin
+      serial_out_q <= 1'b1;
+    end else if (pipe_empty_i) begin
+      serial_out_q <= 1'b0;
+    end
+  end
 
   // Report a bundle whose flags fail their parity as its first group issues
   assign flag_err_o = issue && flag_bad && !second;
