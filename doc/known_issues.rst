@@ -14,31 +14,22 @@ it fails, and ``make test`` reports it without failing. The programs below were 
 pipeline programs of the generator (``--pipeline``) and fail on this release. ``dv/tb/mode_compare.py``
 gives the bundle at which a mandatory run leaves the rule, from the commit logs of both runs.
 
-* ``window_split_load`` (large, p2 and p8, mandatory mode): a window load right behind a split
-  bundle whose first group stores to the window completes one cycle early, so the run is two
-  cycles under the rule (119 expected, 117 seen on p8). The window queue writes the register
-  after the first group commits, and the load's wait for it absorbs the split's cycle.
-  ``randpipe_large_4``, ``randpipe_p2_1`` to ``randpipe_p2_3``, ``randpipe_p8_1`` and
-  ``randpipe_p8_2`` fail the same way.
-* ``retry_divide`` (large and p8, mandatory mode): a bundle with a window or device store in
-  slot 0, a load of the same register or word in slot 1 and a divide in its second group.
-  Off mode waits for the quotient before the load's retry and divides again on the resume, so
-  mandatory mode runs about 31 cycles under the rule per bundle (352 expected, 259 seen). The
-  specification does not wait for a divide in a later slot than an exception of its group, and
-  the retry stops the group in the same way. ``randpipe_p8_3`` fails the same way.
 * ``split_divide_replay`` (p2) and ``split_divide_upset`` (large, p2 and p8), mandatory mode:
   after a correctable DTCM or register-file upset withholds one group of a split bundle with
   divides, the run is one cycle under the rule for each such replay. Off mode replays the whole
-  bundle, mandatory mode only the withheld group and what follows it, and the rule does not say
-  how a withheld pass counts. ``randpipe_p2_3``, ``randpipe_p2_4`` and ``randpipe_p8_4`` fail
-  the same way, the last also over the rule where a serializing bundle stands in front of the
-  upset read.
-* ``upset_behind_serial`` (every build and mode): a read of the upset ``x7`` right behind a CSR
-  read or FENCE is flushed by the serialization after its operand entered EX1, the file
-  corrects the word and CNT_GPR_CORR counts it, as "Counters" in the specification says. No
-  group is withheld, and the testbench, which expects every other counter to read zero after a
-  run without a withhold, fails the run. In mandatory mode on the paired builds the third read
-  is withheld instead, and the run is seven cycles over the rule.
+  bundle, and its replayed divide reuses the kept quotient and still spends the registered
+  compare cycle in EX2. Mandatory mode replays only the withheld group and what follows it, so
+  the divide is either not replayed or runs again in full. The rule does not say how a
+  withheld pass counts. ``randpipe_p2_3`` and ``randpipe_p2_4`` fail the same way.
+* ``randpipe_p8_4`` (p8, mandatory mode): nine cycles under the rule, three at each of three
+  serializing bundles that wait for the store buffer behind a split bundle whose second group
+  reads the upset ``x7`` and is withheld. Mandatory mode has already committed the first group,
+  whose stores then drain before the replay, while off mode replays the whole bundle and
+  drains its stores after the replay. This is the same open question of how a withheld pass
+  counts.
+* ``randhaz_large_3`` (large, mandatory mode) and ``randhaz_p8_4`` (p8, mandatory mode): two
+  cycles under and four cycles over the rule among bursts of sub-word stores in split bundles,
+  where D waits for room in a nearly full store buffer. The cause has not been found.
 
 Missed targets and open results
 -------------------------------
