@@ -364,12 +364,13 @@ cycle as described above, or to the dedicated scheme, which has no split bundles
 divide right behind a device load therefore does not overlap the load's bus access in any mode,
 and that off mode loses the cycles in which such a divide would have run during the wait.
 
-A divide in a later slot than an exception of its own group is not waited for, because it
-will not commit. Its engine is released as the group leaves EX2.
+A divide in a later slot than an exception or a retried device or window load of its own group
+is not waited for, because it will not commit. Its engine is released as the group leaves EX2.
 
 CSR accesses and the other system operations serialize. Their bundle waits in D until every
 older group has committed and the store buffer and the window queue are empty, and the
-bundles after it are refetched once it has committed.
+bundles after it are refetched once it has committed. D issues no bundle behind it until that
+refetch, so no later read enters the pipeline only to be flushed.
 
 Divider compare
 ~~~~~~~~~~~~~~~
@@ -1153,7 +1154,10 @@ rest of the 64 KiB window, raises a load or store access fault.
 A group with a window access waits in EX2 until every older group has committed and every
 earlier window store has written its register. It then waits one more cycle, because the
 safety manager takes a write to SAFE_CLEAR one cycle after the write, so a window load always
-sees the stores before it in program order and their effects. Each window access of the group
+sees the stores before it in program order and their effects. A window store in the first group
+of a split bundle keeps the queue busy for one more cycle after it commits, so a window load
+right behind that bundle waits as long as in off mode, where the store commits with the whole
+bundle. Each window access of the group
 then uses the register port for one cycle. A load reads its register, and a store looks up its
 register's decode without writing it. When both memory slots hold window accesses, slot 0 goes
 first and slot 1 one cycle later. The word of a load reaches both lanes of the pair as a
