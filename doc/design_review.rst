@@ -410,4 +410,6 @@ named here runs in ``make test`` unless the row says otherwise.
        replays before it faults, ``dtcm_row_replay`` that a one-cycle upset of a bank's row
        address replays and commits the right word, and ``dtcm_row_fifo`` the same upset with a
        FIFO load in slot 1, which pops once. ``ecc_uncorrectable`` and ``safety_counters`` show
-       that a real double-bit word still traps and counts once
+       that a real double-bit word still traps and counts once. The commit testbench (``make
+       test-unit-commit``) withholds such reads in a first pass and traps them in a replay, in
+       every scheme

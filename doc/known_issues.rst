@@ -61,13 +61,6 @@ Missed targets and open results
   there needs the divide to start from corrected operands, which the divider does not do. The
   run before, on the release before the CSRs were triplicated, gave 44 failures (0.22 %) and a
   worst replay of 12 cycles without a divide.
-* ``make fi-ci`` (1,000 injections, part of ``make test``) passes its allowance with 849 masked,
-  151 corrected and no data or flow failure. Every replay without a divide took at most 8
-  cycles. One divide replay took 39 cycles, over the target: after a flip of bit 16 of the main
-  steering map's pair select at cycle 294 of ``mul_div``, the replay divided again instead of
-  reusing the kept result. Why the kept result was not reused there is not traced. The partial full campaign ran before the
-  checker held its WB store data as a codeword and its strobes in three copies, and before the
-  gate compared the load and store address of a pair.
 * Two of the mutant rows survive and are waived in the table with their reasons (``m09``, a
   double-error flag that no unit testbench reaches, and ``m18``, a read enable that is argued to
   be redundant but not proved so). Rows m10, m19, m28, m14 and m36 left the table because

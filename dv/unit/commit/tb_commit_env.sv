@@ -609,6 +609,7 @@ module tb_commit_env
   int unsigned cov_trap_slot[MAX_SLOTS];
   int unsigned cov_partial, cov_split, cov_unchecked_flip, cov_wb_data_flip, cov_retry;
   int unsigned cov_marked, cov_replay_limit, cov_halt, cov_idle_flip;
+  int unsigned cov_lost_withheld, cov_lost_trap;
 
   function automatic int lane_pair(int l);
     return (l < int'(H)) ? l : l - int'(H);
@@ -616,6 +617,11 @@ module tb_commit_env
 
   function automatic int unsigned mac_lane(int unsigned k);
     return (k < 2) ? k : NUM_PAIRS + k - 2;
+  endfunction
+
+  // A lane that read an uncorrectable DTCM word
+  function automatic bit lost_read(wb_rec_t r);
+    return r.ecc_err && r.exc_valid && r.exc_cause == EXC_LOAD_UNCORR;
   endfunction
 
   // Evaluate the gate on the WB group as the gate sees it
@@ -661,7 +667,8 @@ module tb_commit_env
       any_valid |= g[l].valid;
       all_valid &= g[l].valid;
       if (g[l].valid && g[l].role != ROLE_IDLE) begin
-        ecc_err |= g[l].ecc_err;
+        // Only the first pass of a group withholds for an uncorrectable DTCM read
+        if (!(ref_replay != 0 && lost_read(g[l]))) ecc_err |= g[l].ecc_err;
         ecc_any |= g[l].ecc_err | g[l].ecc_fatal;
       end
     end
@@ -739,7 +746,9 @@ module tb_commit_env
       if (fatal_slot[s] || (l >= 0 && g[l].exc_valid)) begin
         exp_trap = 1'b1;
         exp_fatal = fatal_slot[s];
-        exp_trap_cause = fatal_slot[s] ? XLEN'(EXC_MACHINE_CHECK) : XLEN'(g[l].exc_cause);
+        exp_trap_cause = fatal_slot[s] ? XLEN'(EXC_MACHINE_CHECK)
+            : lost_read(g[l]) ? XLEN'(EXC_LOAD_ACCESS) : XLEN'(g[l].exc_cause);
+        if (!fatal_slot[s] && lost_read(g[l])) cov_lost_trap++;
         exp_tval = fatal_slot[s] ? '0 : g[l].exc_tval;
         exp_epc = g[0].grp.bundle_pc + 4 * s;
         cov_trap_slot[s]++;
@@ -1018,6 +1027,17 @@ module tb_commit_env
     held = 1'b0;
   endtask
 
+  // Make a lane's record an uncorrectable DTCM read
+  function automatic ck_rec_t lost_record(ck_rec_t r, word_t addr);
+    r.ld_en = 1'b1;
+    r.mem_addr = addr;
+    r.ecc_err = 1'b1;
+    r.exc_valid = 1'b1;
+    r.exc_cause = EXC_LOAD_UNCORR;
+    r.exc_tval = addr;
+    return r;
+  endfunction
+
   // Build the next CK group, with at most one upset
   task automatic make_ck_group(input word_t pc);
     mode_e mode;
@@ -1070,6 +1090,14 @@ module tb_commit_env
       int l = int'(rand_below(NUM_LANES));
       ck_now[l].ecc_fatal = 1'b1;
       if (chance(75)) ck_now[(l < int'(H)) ? l + int'(H) : l - int'(H)].ecc_fatal = 1'b1;
+    end else if (pick < 25) begin
+      // An uncorrectable DTCM read, which both lanes of a checked pair see alike
+      int l = int'(rand_below(NUM_WR));
+      if (ck_now[l].role == ROLE_MAIN) begin
+        word_t addr = rand32();
+        ck_now[l] = lost_record(ck_now[l], addr);
+        if (ck_now[l].checked && l < int'(H)) ck_now[l+H] = lost_record(ck_now[l+H], addr);
+      end
     end
   endtask
 
@@ -1268,6 +1296,8 @@ module tb_commit_env
     cov_replay_limit = 0;
     cov_halt = 0;
     cov_idle_flip = 0;
+    cov_lost_withheld = 0;
+    cov_lost_trap = 0;
     pair_limit = 4'd3;
     replay_limit = 4'd8;
     foreach (cov_cause[i]) cov_cause[i] = 0;
@@ -1357,6 +1387,14 @@ module tb_commit_env
           end
         end
       end
+      if (exp_withhold && exp_cause == WH_ECC) begin
+        for (int l = 0; l < int'(NUM_LANES); l++) begin
+          if (gv_wb[l].valid && gv_wb[l].role == ROLE_MAIN && lost_read(gv_wb[l])) begin
+            cov_lost_withheld++;
+            break;
+          end
+        end
+      end
       if (exp_commit) cov_commit++;
       if (exp_trap) cov_trap++;
       if (exp_trap && exp_fatal) cov_fatal++;
@@ -1428,6 +1466,9 @@ module tb_commit_env
     if (cov_replay_limit == 0) fail("no bundle reached the replay limit");
     if (cov_halt == 0) fail("no halt for a missing operation class");
     if (cov_idle_flip == 0) fail("no idle lane turned busy");
+    $display("[%s] uncorrectable DTCM reads: %0d withheld, %0d trapped in a replay", NAME,
+             cov_lost_withheld, cov_lost_trap);
+    if (cov_lost_withheld == 0 || cov_lost_trap == 0) fail("no uncorrectable DTCM read both ways");
 
     copy_repair_test();
 
