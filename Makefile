@@ -36,6 +36,10 @@ help:
 	@echo "make elab        synthesis lint of every build"
 	@echo "make formal      SymbiYosys proofs of the commit, store-buffer, arbiter and AXI units"
 	@echo "make synth       synthesis and timing of the large build (synth-small for the small one)"
+	@echo "make pnr         layout of the paired 2-slot build, with its sign-off check (outside CI)"
+	@echo "make pnr-eqcheck the routed netlist of make pnr against the RTL (outside CI)"
+	@echo "make gl-reset    the large build's netlist from unknowns through reset (after make synth)"
+	@echo "make gl-test     one program on the large build's netlist (after make synth)"
 	@echo "make coverage    line, branch and cover-point coverage of make test"
 	@echo "make mutants     deliberate one-line RTL faults against their tests"
 	@echo "make model       protocol models (outside CI)"
@@ -43,7 +47,7 @@ help:
 
 # Everything CI runs: the checks side by side, the coverage that the tests left, then the mutants
 ci:
-	@echo "ci: lint, test, elab and formal, $(JOBS) jobs at a time"
+	@echo "ci: lint, test, elab, formal and the assertion twins in the simulator, $(JOBS) jobs at a time"
 	@$(MAKE) --no-print-directory coverage-clean
 	@$(MAKE) --no-print-directory -j$(JOBS) --output-sync=target ci-checks
 	@echo "ci: coverage of the tests"
@@ -51,7 +55,7 @@ ci:
 	@echo "ci: mutants, builds scheduled by memory"
 	@$(MAKE) --no-print-directory mutants
 
-ci-checks: lint test elab formal
+ci-checks: lint test elab formal sva-units
 
 # Lint, one target per build and tool
 lint: lint-verilator lint-slang
@@ -108,6 +112,7 @@ include dv/cover/cover.mk
 include dv/tests/tests.mk
 include dv/tb/tb.mk
 include dv/tb/faults.mk
+include dv/gl/gl.mk
 include dv/fi/fi.mk
 include dv/mutants/mutants.mk
 include tools/tools.mk

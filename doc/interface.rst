@@ -370,7 +370,8 @@ when a syndrome is recorded.
      - RO
      - First and latest syndrome: bit 31 valid, bits 27:16 field mask, bits 9:8 pair,
        bits 3:0 cause (1 mismatch, 2 correctable ECC, 3 write controls, 4 resume PC,
-       5 uncorrectable ECC, 6 bus write error, 7 self-test failure, 8 phase-table entry)
+       5 uncorrectable ECC, 6 bus write error, 7 self-test failure, 8 phase-table entry,
+       9 fetch-flag parity)
    * - ``0xC14``, ``0xC1C``
      - SAFE_FIRST_PC, SAFE_LAST_PC
      - RO
@@ -391,7 +392,7 @@ when a syndrome is recorded.
    * - ``0xC58``
      - CNT_GPR_UNCORR
      - RO
-     - Machine checks, which are uncorrectable GPR or accumulator errors
+     - Machine checks for uncorrectable GPR errors
    * - ``0xC5C``
      - CNT_ACC_CORR
      - RO
@@ -399,7 +400,7 @@ when a syndrome is recorded.
    * - ``0xC60``
      - CNT_ACC_UNCORR
      - RO
-     - Reads zero. Uncorrectable accumulator errors count in CNT_GPR_UNCORR.
+     - Machine checks for uncorrectable accumulator errors
    * - ``0xC64``, ``0xC68``
      - CNT_ITCM_CORR, CNT_ITCM_UNCORR
      - RO
@@ -558,7 +559,9 @@ Each new command clears the error bit first. A write to DBG_CMD, DBG_DATA0 or DB
 the busy bit is set is ignored. A read of a GPR or CSR returns the value in
 DBG_DATA0, and an accumulator read returns bits 31:0 in DBG_DATA0 and bits 63:32 in DBG_DATA1.
 A write takes its value from the same registers. CSR commands follow the machine-mode rules of
-the CSR instructions, so a write to a read-only CSR is an error. A CSR write has the effect of
+the CSR instructions whatever mode the core halted in, so a command reads and writes every CSR
+of the build while the core is halted in user mode, and a write to a read-only CSR is an
+error. A CSR write has the effect of
 a CSRRW at that point of the program.
 
 Debug reset
@@ -610,8 +613,12 @@ Requests that meet
        operation, and writes only if the fresh word still shows the error, so it never undoes
        the drain.
    * - DMA write against a core store to one word
-     - The order is free and no byte is lost. Both are atomic in the bank, a partial word as
-       a read-modify-write that reserves its bank.
+     - The order is free. Both are atomic in the bank, a partial word as a read-modify-write
+       that reserves its bank, so one takes effect wholly before the other. Every byte that
+       both write ends holding the later write's value, and a byte that only one of them
+       writes ends holding that write's value, so neither loses a byte of the other. Where
+       both write the same bytes, either value may remain, but every such byte of one word
+       ends holding the value of the same write.
    * - DMA write against a core load of one word
      - The order is free. The load returns the word either wholly before or wholly after the
        DMA write.

@@ -10,14 +10,42 @@ Failing tests
 -------------
 
 A failing program is listed in ``dv/tests/known_fail.txt`` with the builds and modes in which
-it fails, and ``make test`` reports it without failing. No program is listed at present.
+it fails, and ``make test`` reports it without failing. The programs below were added with the
+pipeline programs of the generator (``--pipeline``) and fail on this release. ``dv/tb/mode_compare.py``
+gives the bundle at which a mandatory run leaves the rule, from the commit logs of both runs.
+
+* ``window_split_load`` (large, p2 and p8, mandatory mode): a window load right behind a split
+  bundle whose first group stores to the window completes one cycle early, so the run is two
+  cycles under the rule (119 expected, 117 seen on p8). The window queue writes the register
+  after the first group commits, and the load's wait for it absorbs the split's cycle.
+  ``randpipe_large_4``, ``randpipe_p2_1`` to ``randpipe_p2_3``, ``randpipe_p8_1`` and
+  ``randpipe_p8_2`` fail the same way.
+* ``retry_divide`` (large and p8, mandatory mode): a bundle with a window or device store in
+  slot 0, a load of the same register or word in slot 1 and a divide in its second group.
+  Off mode waits for the quotient before the load's retry and divides again on the resume, so
+  mandatory mode runs about 31 cycles under the rule per bundle (352 expected, 259 seen). The
+  specification does not wait for a divide in a later slot than an exception of its group, and
+  the retry stops the group in the same way. ``randpipe_p8_3`` fails the same way.
+* ``split_divide_replay`` (p2) and ``split_divide_upset`` (large, p2 and p8), mandatory mode:
+  after a correctable DTCM or register-file upset withholds one group of a split bundle with
+  divides, the run is one cycle under the rule for each such replay. Off mode replays the whole
+  bundle, mandatory mode only the withheld group and what follows it, and the rule does not say
+  how a withheld pass counts. ``randpipe_p2_3``, ``randpipe_p2_4`` and ``randpipe_p8_4`` fail
+  the same way, the last also over the rule where a serializing bundle stands in front of the
+  upset read.
+* ``upset_behind_serial`` (every build and mode): a read of the upset ``x7`` right behind a CSR
+  read or FENCE is flushed by the serialization after its operand entered EX1, the file
+  corrects the word and CNT_GPR_CORR counts it, as "Counters" in the specification says. No
+  group is withheld, and the testbench, which expects every other counter to read zero after a
+  run without a withhold, fails the run. In mandatory mode on the paired builds the third read
+  is withheld instead, and the run is seven cycles over the rule.
 
 Missed targets and open results
 -------------------------------
 
 * The cycle rules hold on every program that is held to them, on every build (``make
   test-top``, which fails a program whose opportunistic count differs from off mode or whose
-  mandatory count differs from off mode plus one per split bundle). The 43 programs that run
+  mandatory count differs from off mode plus one per split bundle). The 54 programs that run
   without them are listed under "Weaknesses" with their reasons, so the rules are not shown
   for interrupts, DMA traffic, resets, debug commands or forced faults.
 * An upper-slot divide now waits in every mode while the group in EX2 is held, so it no longer
@@ -27,17 +55,28 @@ Missed targets and open results
   to ``randdev_p8_1`` (2649 against 2628) and 3 to ``rand_large_8`` (2825 against 2822), and
   the other programs of the large build kept their off-mode counts (the same runner).
 * Timing at 400 MHz is not met at the ASAP7 slow corner (``make synth``). After the second
-  attempt at each failing path group, the large build's worst setup slack is -333 ps and its
-  total negative slack -373,307 ps, with failing endpoints in seven units: the lanes (-333 ps,
-  the operand bypass through an EX1 adder), the load-store unit (-323 ps), the pipeline control
-  (-174 ps), decode (-172 ps), the accumulator file (-158 ps) and the register file (-58 ps)
-  behind the checker's WB record, and fetch (-48 ps). Register read and rollback meet the
-  clock. Before the second attempt the same target gave -876 ps. The bus work of the latest
-  release made it worse again without a path being reworked: -427 ps worst slack and
-  -553,554 ps total, with failing endpoints in the lanes (-427 ps), the load-store unit
-  (-361 ps), decode (-244 ps), the CSRs (-221 ps), the core pipeline (-181 ps), fetch
-  (-142 ps), the register file (-41 ps) and the safety manager (-8 ps). ``doc/timing.rst``
-  lists the paths and the changes. ``make pnr`` does not exist yet.
+  attempt at the pipeline's path groups under the timing rules, the large build's worst setup
+  slack is -455 ps and its total negative slack -1,891,230 ps (the first attempt on the same
+  release gave -498 ps and -1,115,118 ps). The worst path of most failing endpoints (9,945 of
+  10,165) starts at the checker self-test's triplicated pattern or control register, which
+  feeds the checker and commit gate inputs through a voter and a select. The units that miss in
+  both runs, with the better of their two figures, are fetch (-455 ps), lanes (-397 ps), core
+  (-289 ps), decode (-284 ps), the load-store unit (-279 ps), the CSRs (-256 ps), the checker
+  (-99 ps), the safety manager and other units (-86 ps) and the register file (-30 ps). The
+  commit gate, the rollback and register read met the clock in the first run and miss by 54,
+  173 and 4 ps in the second. Nearly all of these paths start at the self-test registers.
+  Without those starts, a diagnostic run
+  before the last two changes still missed by up to 372 ps, in the lanes on the fan-out of the
+  EX1 record's decode fields, in the load-store unit and fetch behind the checker's WB record
+  and the commit gate's PC, and in decode behind the load-store unit's EX2 stall. The hold is
+  still a combinational cone from EX2 (see "Holds and kills" in ``doc/timing.rst``), and the
+  divider engines start on a signal that the kill reaches. ``make synth-small`` on the same
+  RTL misses by 708 ps (total -1,549,202 ps), on paths from the self-test registers and from
+  the debug reset synchronizer into fetch. ``doc/timing.rst`` lists the runs per unit. Both
+  runs are of the timing work's final RTL before its merge with this release's fault-tolerance
+  and self-test changes; the merged RTL was not synthesized. The large build is not laid out.
+  The paired 2-slot build, which is, meets the clock at both corners after routing
+  (``make pnr``, ``doc/layout.rst``).
 * The I-cache's F1 side misses the clock in the latest ``make synth`` of the large build. Ten
   parity read registers beside the data macros (``side_rdata_q``) miss by up to 24 ps, on a path
   from the self-test control through the fetch fire into their enable. The F2 path meets it with
@@ -61,37 +100,52 @@ Missed targets and open results
   there needs the divide to start from corrected operands, which the divider does not do. The
   run before, on the release before the CSRs were triplicated, gave 44 failures (0.22 %) and a
   worst replay of 12 cycles without a divide.
-* Two of the mutant rows survive and are waived in the table with their reasons (``m09``, a
-  double-error flag that no unit testbench reaches, and ``m18``, a read enable that is argued to
-  be redundant but not proved so). Rows m10, m19, m28, m14 and m36 left the table because
-  their lines are gone, and replacements were drawn.
-* The checker self-test reaches 64.0 % stuck-at coverage (plus or minus 3.0 % on a sample of
-  1,000 faults) of the checker and commit-gate netlist, against the target of 95 %
-  (``make selftest-coverage``). This is the second attempt: the first compared the gate's
-  outputs only, and the second added the checker's WB records. The gate's trap cause, EPC and
-  value, CSR write address and data, BTB update, retired-operation count and next resume PC are
-  not read by the self-test, and most undetected faults lie there.
-* CI time: measured phase by phase, ``make ci`` comes to about 6,900 CPU seconds, against
-  9,100 for the release (``doc/ci.rst``). That is about 64 minutes on two cores, within the
-  120-minute limit of CI but short of the 6,000 CPU seconds that were aimed at, and not within
-  the requirements' aim of ten minutes for lint, test and elab and half an hour with the
-  mutants. The mutants (2,200), the unit testbenches (1,500) and the harness builds (1,400)
-  dominate. A clean run of ``.ci/run`` on this release took 6,538 CPU seconds (1,049 s on eight
-  cores), which is about 55 minutes on two.
+* One mutant row survives and is waived in the table with its reason (``m18``, a read enable
+  that is argued to be redundant but not proved so). Rows m10, m19, m28, m14, m36, m09 and m16
+  left the table because their lines are gone, and replacements were drawn. The whole table was
+  not run on this release's final tree.
+* The checker self-test reaches 81.24 % stuck-at coverage of the checker and commit-gate netlist
+  (145,410 of the 178,996 classes of the whole collapsed fault list), against the target of
+  95 % (``make selftest-coverage``). Without the 12,652 redundant classes it reaches 87.42 %,
+  and without the 3,730 reset pins held at their inactive value as well 89.42 %. This is the
+  best of two attempts at the patterns (79.49 % and 81.24 %, from 67.49 % on the merged tree).
+  The remaining faults lie in the gate's withhold decision where a higher cause masks a term,
+  in the write-back multiplexers over eight lanes, in the resume-PC load that the test marker
+  holds, and in the store-data correction and copy compares, which see no error during a test.
+  ``doc/selftest_coverage.rst`` lists them by group. The redundant faults, the reset pins and
+  the resume-PC load alone (19,925 classes) keep the whole list below 89 % for any set of
+  patterns. Without the redundant faults and reset pins, 95 % would need the decision and
+  selection logic found almost in full, beside a test that may load the resume PC, which the
+  marker forbids.
+* CI time: measured phase by phase, ``make ci`` with coverage, formal proofs, the simulator's
+  assertion runs and the mutants comes to about 11,800 CPU seconds (``doc/ci.rst``), which is
+  about 109 minutes on two cores. That is within the 120-minute limit of CI but not within its
+  margin of a quarter (10,800 CPU seconds), and far from the aim of half an hour. The tests with
+  their coverage counters take 8,740 of them and the mutants 2,600. The figures were measured
+  under a load average of 25 to 43 on the shared machine, which inflates them by an amount the
+  measurement could not separate.
 * A model build takes little from the compiler cache. Verilator puts the design into one root
   class, and a change that adds or drops a variable changes its header, which every generated
   file includes. The mutant runner therefore builds the rows of one test together, and a row
   whose change sits in a function that sets a parameter (``m31``) still costs a build of its
   own (222 CPU seconds).
-* Line and branch coverage and the formal proofs do not run yet.
+* ``make coverage-report`` fails on ``rtl/bus/cor_bus_fifo.sv``, which ``rtl/cor_rtl.f`` lists
+  but no module instantiates since the AXI slave moved to voted queues, so it holds no
+  coverage counter. Its line figures are 99.7 % and 98.4 % of branches, and every cover point is
+  hit (``doc/coverage.rst``), measured without the ``lane`` testbench, which failed.
+* ``cov_bank_dma_age`` fails on the large build in off and opportunistic mode: a load of a
+  shared word that DMA writes returns neither the word's old value nor the DMA data (seed 1,
+  cycle 428, ``lw a0, 128(s0)`` of ``0x00102480`` returned ``9fb5010d`` where the model allows
+  ``00000000`` or ``1df2a247``). It happens only when the program's loads keep bank 0 busy long
+  enough for DMA to win the bank by age, and with idle bundles between the loads the same DMA
+  traffic passes on four seeds. Whether the design or the model's account of an aged DMA write
+  is wrong is not traced.
 
 Safety counting
 ---------------
 
 These events are not counted, or not counted where the register name says:
 
-* ``CNT_ACC_UNCORR`` never counts. The lanes carry one flag for an uncorrectable operand, so
-  every machine check counts in ``CNT_GPR_UNCORR``, accumulator errors included.
 * A second bus write error that arrives while the first waits for its syndrome record is
   counted in ``CNT_BUS_WRITE`` but leaves no syndrome.
 * ``CNT_PHASE_PARITY`` and ``CNT_BUS_WRITE`` are read back by the safety manager's own
@@ -122,12 +176,22 @@ These events are not counted, or not counted where the register name says:
   ``safety_machine_check`` reads ``CNT_GPR_UNCORR`` and both syndromes after a machine check on
   an uncorrectable ``x7``, and then resets the core after the fatal fault. ``safety_repair_count``
   reads ``CNT_FAULTY_PAIRS`` after a re-pairing. ``CNT_GPR_CORR`` and ``CNT_ACC_CORR`` are read
-  after a testbench upset in ``safety_rf_upset``. The machine check is only made from the GPR
-  file, so an uncorrectable accumulator is not run at the top level.
+  after a testbench upset in ``safety_rf_upset``. ``safety_acc_uncorr`` reads ``CNT_ACC_UNCORR``
+  after a machine check on an uncorrectable ``acc1``.
 
 Weaknesses
 ----------
 
+* A program listed as a known failure in one mode is not held to that mode's checks, so a new
+  failure of ``randpipe_*`` in mandatory mode is hidden behind the listed one until the listed
+  cause is fixed. ``dv/tb/mode_compare.py`` lists every departure from the rule, and the
+  generator's ``--motifs`` option builds the same kind of program without the motifs whose
+  failures are known.
+
+* ``s_axi_rlast_o`` is unknown in a four-state run of the netlist from reset until the first
+  read burst, because it comes from the unreset head of the AXI slave's read-response queue
+  (``make gl-reset``). AXI reads it only with ``s_axi_rvalid_o``, which is known and low, but an
+  interconnect or checker that flags unknown values on idle channels will flag it.
 * A flip of one lane's CK valid bit while CK is empty makes a phantom group, which the gate
   withholds. When a divide waits in EX2 at that moment, the withhold flushes it and its replay
   divides again, so the commit can come up to ``DIV_CYCLES`` + 8 (41) cycles after the
@@ -135,20 +199,24 @@ Weaknesses
   bit is voted. The CK valid bits are held once per lane and are not voted in the same way,
   because the CK bypass and the RR interlocks read them. A phantom CK record must therefore be
   flushed together with every consumer that took its stale result. Found by reasoning.
+* The self-test places a test only while the gate has no replay pending and the resume PC starts
+  a bundle. A replay flag or a resume PC that never meets these conditions holds every test back,
+  and nothing reports that no test has run.
 * A device that never answers holds the oldest group in EX2 for good, and with it every
   interrupt and halt. The master has no time-out.
 * The load-store unit testbench (``make test-unit-lsu``) makes device stores but no device
   loads. Device loads are tested in the device port's own testbench (``make
   test-unit-lsu_device``), which drives the store-buffer head from a model, and by the
   top-level device programs.
-* An I-cache refill is released once the bundles ahead of the miss have left D and no branch
-  is left in RR or EX1, but it does not wait for an older bundle that traps or serializes. Such
-  a bundle redirects fetch from WB after the refill has gone out, so the line is read off the
-  program's path. If split bundles then run before that line is fetched, the refill's wait can
-  absorb their cycles, and mandatory mode can take fewer cycles than the rule. Found by
-  reasoning, no test program shows it.
+* An I-cache refill waits for older groups that trap or serialize only where D raised the
+  exception or decoded the system operation. A load or store access fault or a misaligned
+  access raised in EX1, an interrupt, a halt or a replay still redirects fetch after the
+  refill has gone out, so that line is read off the program's path, and its refill wait can
+  absorb the cycles of split bundles that run before the line is fetched. ``refill_hold``
+  covers an illegal word, an ECALL and a CSR write only.
 * Holding a refill until the branches ahead have left EX1 slows code outside the ITCM in every
-  mode. ``ext_calls`` on the large build took 822 cycles in off mode with refills that started
+  mode, and so does the cycle that a refill waits after the last bundle ahead of it has left
+  D, until that bundle's groups are in RR. ``ext_calls`` on the large build took 822 cycles in off mode with refills that started
   at the miss and 880 with the release, both before the BTB held cached branches
   (``make tb-modes BUILD=large ELFS=build/tests/8/ext_calls.elf``, seed 1).
 * The bank request of a load, its grant and the bank word are shared by both lanes of a pair.
@@ -167,10 +235,12 @@ Weaknesses
   marked faulty by a shadow-load mismatch that is fixed since, ``csrr minstret`` at bundle
   ``0x2280`` read one less than the model expects. The cause is not found, and no stuck-lane
   run reads ``minstret`` after re-pairing.
-* A fetch fault flag that fails its parity withholds the group with the ECC cause (2), so its
-  syndrome reads as a corrected ECC error although no TCM word changed. The flag reaches the
-  gate as the lanes' fetch ECC flag, and a cause of its own would need a new field carried from
-  D through EX1, EX2 and CK in every lane record.
+* The bundle PC of a fetch-flag parity error is held once, without parity, from the issue of
+  the bundle's first group until the next withhold, trap or interrupt entry. When a
+  mispredicted branch flushes that bundle before it is withheld, the PC stays, and a later
+  correctable ECC withhold at the same bundle PC, with no withhold in between, records cause 9
+  instead of 2. A flip of the held PC or its valid bit gives the same kind of wrong cause.
+  ``safety_fetch_flag`` covers one upset on a bundle that is not flushed.
 * A flagged register read whose group is flushed by an older group after the operand entered
   EX1 still has its entry rewritten and counted in ``CNT_GPR_CORR`` or ``CNT_ACC_CORR``. The
   replay reads a clean word, so no syndrome records that bundle.
@@ -186,13 +256,8 @@ Weaknesses
   once without parity. A flip there gives a wrong ``BID``, ``RID`` or response, a B response
   early or late, an early or late ``RLAST``, or a burst that never completes, but never a TCM
   write. The same holds for a flip of the last flag of a beat that fails its parity check.
-* The harness still clears the assertion errors of the first reset cycles
-  (``context->gotError(false)`` in ``dv/tb/tb_main.cc``) although the assertions no longer fire
-  there, so an assertion that did fire in those cycles would go uncounted.
 * A flip of bit 41 of a phase-table entry ended in a flow failure in the partial full
   campaign, although each entry carries parity. The cause is not found.
-* The MPU checks a fetch at the address of the first slot that issues, so a region boundary
-  inside a bundle is not checked for the later slots of that bundle.
 * The MPU data check sits in EX1 between the address add and the bank request, one of the long
   paths of the design, and has not been timed.
 * Synthesis joins registers that are equal from reset on. It merged the F2 fault flag of fetch
@@ -203,7 +268,7 @@ Weaknesses
   of another iteration (an assertion on phase entry 1 fired after a write to entry 0). The phase
   table's assertions avoid that form, but assertions elsewhere that use it may check the wrong
   signal.
-* 43 programs run without the cycle rules (their ``.args`` sidecars say ``no-cycle-rule`` and
+* 54 programs run without the cycle rules (their ``.args`` sidecars say ``no-cycle-rule`` and
   give the reason), because something outside the program meets each mode at a different
   bundle or costs a mode cycles that the rule does not count:
 
@@ -213,18 +278,20 @@ Weaknesses
   ``irq_basic``, ``irq_nest``, ``irq_divide``,              interrupts arrive at fixed cycles
   ``irq_mismatch``, ``irq_device``, ``hwloop_irq``
   ``dbg_run``, ``dbg_break``, ``dbg_loop``,                 the debug driver polls the status
-  ``dbg_mismatch``, ``reset_dbg_halt``                      over APB, or the halt lands at a
-                                                            fixed cycle
+  ``dbg_mismatch``, ``dbg_ebreak``, ``dbg_user_csr``,       over APB, or the halt lands at a
+  ``dbg_split_withhold``, ``reset_dbg_halt``                fixed cycle
   ``dma_mailbox``, ``dma_shared``, ``dma_store_race``,      DMA takes TCM ports at fixed cycles
+  ``dma_byte_race``,
   ``rand_BUILD_9``, ``randdma_BUILD_1``,
   ``reset_bus_apb``, ``reset_bus_dma``,
   ``reset_bus_narrow``, ``reset_dbg_device``
   ``reset_bus_device``, ``reset_bus_refill``,               a reset meets each mode at another
   ``reset_bus_store``                                       access, and a cut access costs a trap
-  ``reset_core_*``, ``safety_machine_check``                every run after a core reset takes
-                                                            the reset value of ``CFG_MODE``
+  ``reset_core_*``, ``safety_machine_check``,               every run after a core reset takes
+  ``safety_acc_uncorr``                                     the reset value of ``CFG_MODE``
   ``hwloop_mismatch``, ``device_shadow``,                   forced upsets or a stuck lane replay
-  ``safety_repair_count``                                   in the checked modes only
+  ``safety_repair_count``, ``repair_minstret``,             in the checked modes only
+  ``repair_minstret_main``
   ``selftest_*``                                            each self-test takes issue cycles
   ========================================================= =====================================
 
@@ -232,8 +299,14 @@ Weaknesses
   run on the paired 8-slot build, the core-reset programs not on the paired 2-slot build either,
   and ``dma_shared``, whose DMA rewrites words that the program loads, runs on the large and
   small builds only. In ``dma_store_race`` and the ``randdma_*`` programs DMA and the core write
-  the same words at the same time but never the same bytes (DMA the upper halfword, the core the
-  lower one), so the free order of a DMA write and a core store to one byte is not run.
+  the same words at the same time but never the same bytes. ``dma_byte_race`` writes the same
+  bytes from both sides, and the testbench accepts either order for a DMA write whose response
+  comes within 64 cycles after a store to the same byte has committed. It does not see when the
+  store drained, so it also accepts the store's value for a store that drained before the DMA
+  write within that window, and a store that stayed in the buffer longer than 64 cycles would
+  fail the run although its order is allowed. The program loads none of these words, so a core
+  load that meets a DMA write to the same bytes is run only in ``dma_shared``, with full-word
+  DMA writes.
 * The first request of the AXI master after a reset is the program's next device access or
   refill, a few cycles after the pin rises, because only the core makes requests on that port.
   The master's own testbench (``make test-unit-axi_master``) makes one in the first cycle.
@@ -252,13 +325,6 @@ Weaknesses
 Hardware loops and debug
 ------------------------
 
-* An LPSETUP or a write to a loop CSR in the last bundle of a running loop body counts the
-  bundle down with the registers from before the write, where the reference model applies the
-  write first. The specification tells you to avoid both, and no test runs them.
-* The CSR port refuses every access in user mode, so a CSR register command while the core is
-  halted in user mode answers with the error bit.
-* EBREAK entry is covered by the debug unit's testbench only (``make test-unit-debug``). No
-  top-level program enables it, and the reference model does not follow it.
 * An upset in the fetch copy of a loop count is tested in the core-level testbench (``make
   test-unit-irqcore``) only. Halts and interrupts that meet a withheld group run at the top level
   in ``dbg_mismatch`` and ``irq_mismatch``, where the testbench flips one result of a marked
@@ -274,6 +340,13 @@ question for the specification, and the model changes with its answer.
   uncorrectable error raises a load access fault in the design. The specification does not say
   whether the bank word's check applies when no byte of it is used, so ``ecc_uncorrectable``
   lets the store drain first.
+* A CSR operation in a shadow lane whose main lane holds no CSR operation, which only an upset
+  causes, reads the CSR port without a read request. The specification does not say what it
+  reads or whether it sees the illegal flag, so mutant ``m18``, which raises the read request
+  for every group, only changes the syndrome's field mask, which no test can predict yet.
+* A withhold for the resume PC records the bundle PC that the withheld group carries, which
+  differs from the architectural one when an upset moved it. ``cov_resume_pc`` checks only the
+  cause and the pair of that syndrome.
 * An uncorrectable ITCM word in a slot before the one at which execution enters its bundle is
   taken to raise nothing, because that slot is not issued. ``ecc_uncorrectable`` resumes after
   the fault at the next bundle and does not test this.
@@ -283,6 +356,3 @@ question for the specification, and the model changes with its answer.
   bundle leaves the loop without counting.
 * Resuming from a breakpoint commits the bundle at the breakpoint before the breakpoint can
   halt again.
-* A breakpoint at the bundle of a withheld group does not halt before the replay, because a
-  halt follows the interrupt's boundary rule and the replay commits first. The testbench takes
-  this reading (``dbg_mismatch``).

@@ -116,7 +116,8 @@ the RISC-V unprivileged and privileged specifications define them, with these ex
   ``funct3`` field of the MISC-MEM opcode and ignores every other field. ``funct3`` 0 is FENCE,
   1 is FENCE.I, and every other value is an illegal instruction.
 * WFI acts as a NOP until the interrupt controller is present.
-* ECALL raises environment call from M-mode (cause 11). EBREAK raises breakpoint (cause 3).
+* ECALL raises environment call from M-mode (cause 11). EBREAK raises breakpoint (cause 3), or
+  halts the core when EBREAK entry is set (see "Debug").
 * Multiply and divide operations are legal only in the multiply slots (rule 5).
 
 DSP operation format
@@ -237,8 +238,15 @@ differ from the committed counts, and a bundle-end group whose count-down or nex
 from what the committed registers give. The replay then fetches with the committed counts,
 so a flip in the fetch copy costs one replay and never changes the number of passes.
 
-An LPSETUP or a write to a loop CSR in the last bundle of a running body takes effect after
-that bundle's count-down, which is computed from the registers before the write. Avoid both.
+An LPSETUP or a write to a loop CSR in the last bundle of a body takes effect before that
+bundle's count-down, which then follows the steps above with the new registers. A count written
+there is counted down at once, so writing ``n`` leaves ``n - 1`` and goes back to ``lpstart``
+unless ``n`` is 0 or 1. A new ``lpend`` that no longer names the bundle, and an LPSETUP of the
+loop that ends there, leave the bundle without counting that loop. A new ``lpstart`` is where
+the loop goes back to. Because the write serializes, the bundles after it are fetched with the
+new registers, and the commit gate checks the bundle's carried loop state against the
+registers from before the write. When the write sits in the first group of a split bundle, the
+second group is refetched after it and counts down with the new registers in the usual way.
 
 Pipeline
 --------
@@ -457,6 +465,19 @@ register. While a group is held in EX1, the EX2 group is held with it and keeps 
 and a value taken from CK is moved into the operand register, because CK empties behind the
 hold. The marks change no result, since a register that two slots of a bundle write ends with
 the higher slot's value.
+
+The other two bypass paths are decided one cycle early in the same way. D compares the source
+registers of every slot with the marked writers in EX2 and CK, which will sit in CK and WB when
+the group enters RR, each lane takes the selects of its own slot, and RR then forms each operand
+as an AND-OR of the CK and WB results and the register-file read. While a group is held in RR, its CK writer moves to WB and its WB
+writer into the file, and the selects follow them. EX1 selects the accumulate operand of EX2
+from the marked accumulator writers in EX2 and CK, which will sit in CK and WB. A group held in
+EX2 keeps the value it selected in its first cycle of the hold, because no newer writer can
+reach CK or WB behind it.
+
+An operand that a bypass supplies, in RR, EX1 or EX2, carries no ECC flag, and the file read it
+replaces marks nothing for a rewrite. An uncorrectable error in such a read therefore raises no
+machine check.
 
 Checking modes and issue groups
 -------------------------------
@@ -952,6 +973,35 @@ register written while halted is seen by the first bundle. The debug registers, 
 step flags and the command registers are held in three copies with a voter, in the debug reset
 domain. The interface guide gives the register map and the command rules.
 
+A halt request, the halt at the end of a single step and a breakpoint all reach the commit gate
+as one halt request, so each is taken exactly where an interrupt would be:
+
+* Between the two groups of a split bundle, the halt waits until the second group has
+  committed. A step counts the whole bundle.
+* A group that the commit gate withholds is replayed before any halt. A halt request or the
+  halt of a step is then taken at the bundle boundary after the replayed bundle, so a step
+  whose halt meets a withheld group also runs that group's bundle. A breakpoint
+  on the bundle of a withheld group does not halt there, because the replay commits that bundle
+  and the resume PC has passed the breakpoint by the time the halt could be taken.
+* Once a device load's request has been issued, the halt waits until the load's bundle has
+  committed.
+
+Register commands are not bound by the mode in which the core halted. A CSR command follows the
+machine-mode rules of the CSR instructions also when the core halted in user mode, so it reads
+and writes every CSR that exists, and only a write to a read-only CSR or an access to a CSR
+that does not exist is an error.
+
+With EBREAK entry set, an EBREAK that would raise a breakpoint exception halts the core
+instead. The slots before it commit, and the EBREAK and the slots after it do not. No trap is
+taken, so ``mepc``, ``mcause``, ``mtval``, ``mstatus`` and the mode are left as they were, and
+``minstret`` counts the committed slots only. The halt shows halted with cause 4, and the
+resume PC (DBG_PC) is the address of the EBREAK's own slot. A resume that does not write DBG_PC
+runs the EBREAK again, which halts again while EBREAK entry is set. An EBREAK in the second
+group of a split bundle halts after the first group has committed, at a resume PC inside the
+bundle, and the resume enters the bundle at the EBREAK's slot. An EBREAK reached during a single
+step halts with cause 4. A group that holds an EBREAK and is withheld is replayed first, and the
+replay halts.
+
 Privilege and memory protection
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -961,10 +1011,12 @@ mode every CSR access is an illegal instruction, and so is MRET. The privilege l
 three copies with a voter, like the CSRs.
 
 The MPU has 8 regions, each with a base, an inclusive limit and read, write, execute, user and
-lock fields (CSRs ``mpubase``, ``mpulimit`` and ``mpucfg``). Addresses are compared as word
-addresses (bits 31:2), and a region holds every word from its base to its limit. A region whose
-limit is below its base holds nothing. The lowest-numbered region that holds the address
-decides:
+lock fields (CSRs ``mpubase``, ``mpulimit`` and ``mpucfg``). Regions hold whole bundles on
+every build, so a region of the 8-slot builds covers 32-byte steps, the 4-slot build 16-byte
+steps and the 2-slot builds 8-byte steps. The base and the limit are both held as bundle
+addresses with the bits below the bundle size read as 0, and a region holds every bundle from
+the base bundle to the limit bundle, the limit bundle included. A region whose limit is below
+its base holds nothing. The lowest-numbered region that holds the address decides:
 
 * In user mode an access is allowed only when a region holds the address, its user field is
   set and it grants the access (execute for a fetch, read for a load, write for a store).
@@ -973,21 +1025,23 @@ decides:
 
 Once its lock bit is set, a region ignores every write to its base, limit and fields, the lock
 bit included, until the core reset. The other regions of the same ``mpucfg`` word can still be
-written. After
-reset every field is 0, so machine mode may access every address and user mode none.
+written. After reset every base, limit and field is 0, so each region holds the first bundle
+of the address space without a field. Machine mode may then access every address and user mode
+none.
 
 A fetch is checked in F1 at the fetch address, which is the address of the first slot that
-issues from the bundle, so a region that holds code should start and end on bundle
-boundaries. A denied fetch is an instruction access fault on that slot (``mtval`` is the slot
-address), and fetch stops until it is redirected, as for a fetch from an address that holds no
-code. A denied fetch never starts a refill. A denied fetch from the ITCM still reads the bundle,
-so the MPU check stays out of the ITCM address path, and the word it reads is dropped. A load or
-store is checked in EX1 at its address in the main and in the shadow lane, each with its own
-check, and a denied access is a load or store access fault on that slot with the address in
-``mtval``. The data check compares the base register and the offset with each region's base
-and with the last byte of its limit word, beside the address add, and the carry of the add
-tells whether the address wrapped. A fetch is compared at its address. The regions are held in three copies with a voter, like the CSRs. A write to the
-MPU CSRs serializes, so the bundles after it are fetched and checked with the new regions.
+issues from the bundle. Because a region holds whole bundles, that check decides for every slot
+that issues from the bundle. A denied fetch is an instruction access fault on that slot
+(``mtval`` is the slot address), and fetch stops until it is redirected, as for a fetch from an
+address that holds no code. A denied fetch never starts a refill. A denied fetch from the ITCM
+still reads the bundle, so the MPU check stays out of the ITCM address path, and the word it
+reads is dropped. A load or store is checked in EX1 at its address in the main and in the
+shadow lane, each with its own check, and a denied access is a load or store access fault on
+that slot with the address in ``mtval``. The data check compares the base register and the
+offset with each region's base and with the last byte of its limit bundle, beside the address
+add, and the carry of the add tells whether the address wrapped. A fetch is compared at its
+bundle address. The regions are held in three copies with a voter, like the CSRs. A write to
+the MPU CSRs serializes, so the bundles after it are fetched and checked with the new regions.
 
 Control and status registers
 ----------------------------
@@ -1056,9 +1110,11 @@ Address          Name            Contents
 ``0x7C4``        lpstart0, 1     hardware-loop start (``0x7C4`` and ``0x7C5``), bits 1:0 read 0
 ``0x7C6``        lpend0, 1       hardware-loop end (``0x7C6`` and ``0x7C7``), bits 1:0 read 0
 ``0x7C8``        lpcount0, 1     hardware-loop count (``0x7C8`` and ``0x7C9``)
-``0x7D0``        mpubase0 to 7   MPU region base (``0x7D0`` to ``0x7D7``), bits 1:0 read 0
-``0x7D8``        mpulimit0 to 7  MPU region limit, inclusive (``0x7D8`` to ``0x7DF``), bits 1:0
-                                 read 0
+``0x7D0``        mpubase0 to 7   MPU region base (``0x7D0`` to ``0x7D7``). The bits below the
+                                 bundle size read 0 (bits 4:0 on the 8-slot builds, 3:0 on the
+                                 4-slot build, 2:0 on the 2-slot builds).
+``0x7D8``        mpulimit0 to 7  MPU region limit, the last bundle held (``0x7D8`` to ``0x7DF``).
+                                 The bits below the bundle size read 0, as for the base.
 ``0x7E0``        mpucfg0, 1      MPU fields, 8 bits per region, regions 0 to 3 in
                                  ``mpucfg0``: read (bit 0), write (1), execute (2),
                                  user (3), lock (7). Regions 4 to 7 are in ``mpucfg1``
@@ -1134,16 +1190,18 @@ ITCM
 
 The ITCM is ``NUM_SLOTS`` word columns of 2048 x 39 macros, as many rows deep as its size
 needs, so one access returns a whole bundle with its check bits. Instruction words keep their
-check bits until D, where each lane checks its own copy and every word of the bundle is
-checked, NOPs included. A correctable error withholds the group, and the word is corrected in
-the ITCM in the cycle after D detects it.
+check bits until D, where every word of the bundle is checked and decoded as fetched, NOPs
+included, and each lane takes the check and the decode of its slot. A correctable error
+withholds the group, so its corrected form is never decoded, and the word is corrected in the
+ITCM in the cycle after D detects it.
 
 The fetch fault flag of a bundle travels from F2 to D with an even parity bit that F2 takes
 from a second copy of the flag. D checks the flag against it. A bundle whose flag fails the
 check decodes as fetched, and every lane of its groups carries a correctable fetch error, so
 the gate withholds the group and the bundle is fetched again. One flip of the flag in F2, in
 the skid entries of fetch or D, or in D's bundle register therefore costs a replay and never
-raises a false instruction access fault.
+raises a false instruction access fault. The withhold records a syndrome with cause 9 (see
+"Syndromes") rather than the correctable-ECC cause, and no ITCM word is corrected for it.
 
 I-cache
 ~~~~~~~
@@ -1178,9 +1236,16 @@ on every kept refill the way is marked as the most recently used of its set.
 
 On a miss the bundle is held back, the bundle fetched behind it is dropped, and fetch waits at
 the missed PC. The refill goes to an invalid way (way 0 first), or else to the least recently
-used way. It is released only when every bundle ahead of the missed one has left D and no
-branch is left in RR or EX1. The missed bundle is then the next one that D would take, and no
-older branch can still send fetch elsewhere. Because the release follows D and the branches,
+used way. It is released only when every bundle ahead of the missed one has left D, no branch
+is left in RR or EX1, and no group that traps or serializes is left between RR and WB. D
+counts as left from the cycle after its last bundle issued, when that bundle's groups are in
+RR. A group that traps or serializes is one with a system operation or with an exception
+raised by D, and it is recognized as it enters RR. It redirects fetch from WB, and the redirect drops the miss, so the refill never
+reads a line off the program's path on its account. If an older branch flushes such a group
+instead, the refill waits until the pipeline and the store buffer are empty. The missed bundle
+is then the next one that D would take, and no older group can still send fetch elsewhere,
+except through an exception raised in EX1 (a load or store access fault or a misaligned
+access), an interrupt, a halt or a replay. Because the release follows D and the branches,
 it falls at the same point of the bundle stream in every checking mode (see "Cycle-count
 rules"). A redirect or FENCE.I before the release drops the miss and leaves the cache as it
 was. A
@@ -1578,10 +1643,10 @@ CNT_MISMATCH(p)       a valid group is in WB and the checker's registered verdic
 CNT_REPLAY            the commit gate withholds a group, whatever the cause
 CNT_GPR_CORR          the GPR file writes a corrected word back (its self-scrub after a read
                       that took a flagged operand into EX1)
-CNT_GPR_UNCORR        the commit gate raises a machine check, which is an uncorrectable GPR
-                      or accumulator operand error
+CNT_GPR_UNCORR        the commit gate raises a machine check for an uncorrectable GPR operand
 CNT_ACC_CORR          the accumulator file writes a corrected word back
-CNT_ACC_UNCORR        never (see below)
+CNT_ACC_UNCORR        the commit gate raises a machine check for an uncorrectable accumulator
+                      operand
 CNT_ITCM_CORR         D sends a correction of an ITCM word to the fetch unit
 CNT_ITCM_UNCORR       a bundle in D first shows an ITCM word with an uncorrectable error
                       (its slots raise instruction access faults)
@@ -1605,9 +1670,9 @@ CNT_BUS_WRITE         a device store completes with a write error, from an error
                       from a bus reset alone (the events that set the bus-error flag)
 ===================== ==========================================================================
 
-The lanes carry one flag for an uncorrectable operand error and do not tell the GPR file from
-the accumulator file, so every machine check counts in CNT_GPR_UNCORR and CNT_ACC_UNCORR stays
-zero. The ITCM counters count once per visit of a bundle to D, and ``CNT_DTCM_CORR`` counts
+The lanes carry one uncorrectable-operand flag for each file. A machine check counts the files
+of the lowest slot that reports one, so a slot whose GPR and accumulator operands both fail
+counts in both counters. The ITCM counters count once per visit of a bundle to D, and ``CNT_DTCM_CORR`` counts
 loads as they leave EX2, so a bundle or a load that is later flushed still counts. In the same
 way a register-file rewrite counts when the group that read the entry is flushed by an older
 group after its operand entered EX1. The replay then reads a clean word and is not withheld. Corrections
@@ -1625,7 +1690,10 @@ Event                           Cause                      Pair, mask and PC
 Withheld group                  the gate's withhold cause: the lowest mismatching pair and its field
                                 1 mismatch, 2 correctable  mask (pair 0 and mask 0 when no pair
                                 ECC, 3 write controls,     mismatched), and the group's bundle PC
-                                4 resume PC
+                                4 resume PC, or 9 when a
+                                correctable fetch error
+                                comes from fetch flags
+                                that failed their parity
 Machine check                   5 uncorrectable ECC        pair 0, mask 0, the group's bundle PC
 Self-test failure               7 self-test failure        pair 0, mask 0, and in the PC field the
                                                            failing test (see "Patterns" under
@@ -1634,6 +1702,12 @@ Bus write error                 6 bus write error          pair 0, mask 0, and i
                                                            byte address of the device store
 Phase-table copy error          8 phase-table entry        pair 0, mask 0, PC 0
 =============================== ========================== ===========================================
+
+The lanes carry one flag for a correctable fetch error, whether it comes from an ITCM word or
+from the fetch flags. The core therefore keeps the bundle PC of the last bundle whose flags
+failed their parity, from the cycle its first group leaves D until the next withhold, trap or
+interrupt entry, and a withhold with the correctable-ECC cause at that bundle PC records
+cause 9.
 
 A phase-table copy error in the cycle of a withhold, a machine check, a self-test failure or
 a recorded bus write error leaves no syndrome, and a self-test failure in the cycle of a withhold or a machine check is
@@ -1716,14 +1790,16 @@ made:
 - Direct compare. The GPR, accumulator, store and CSR write enables, the commit, the withhold
   and its cause, the trap, the machine check, the interrupt entry, the checker's mismatch
   vector and fast verdict are compared with the outcome that the pattern predicts. So is a data
-  check: every pair that is not idle was compared, the checker's WB record of every lane and the
-  store data and strobes equal the pattern (results and accumulator results in their SECDED
-  encoding), and the codeword and register number at every GPR and accumulator write port equal
-  those of the lane behind the port. The resume PC must still be the one the test was placed at.
+  check: every pair that forms main and shadow or has a checked lane was compared, the checker's
+  WB record of every lane, its bypass views and the store data and strobes equal the pattern
+  (results and accumulator results in their SECDED encoding), and the codeword and register
+  number at every GPR and accumulator write port equal those of the lane behind the port. The
+  resume PC must still be the one the test was placed at.
 - Signature. The trap cause, EPC and value, the CSR write address and data, the BTB update, the
   retired-operation count, the next resume PC, the return, serialization, FENCE.I, bundle-done,
   fast-withhold and debug-entry flags, the loop setup and count-down outputs, the fields of the
   commit record that the core reads (its bundle PC and each slot's valid and load bits), the
+  armed enables of the GPR and accumulator write ports, the
   copy-error flags and the checker's field masks are folded into a 32-bit word and compacted
   in a MISR with the polynomial x^32 + x^22 + x^2 + x + 1. The PC-valued words are taken
   relative to the test group's bundle PC, so the signature does not depend on where the program
@@ -1757,33 +1833,42 @@ Patterns
 
 Every test applies one pattern. The lane records are built from the 32-bit LFSR (polynomial
 x^32 + x^22 + x^2 + x + 1), which steps after every test. Every lane carries the same group
-fields, which hold the bundle PC of the resume PC and first slot 0. Pair ``p`` sits on a slot
-above that of pair ``p - 1``, with gaps where the bundle has more slots than pairs, and both
-its lanes are valid, checked and of the main and shadow role. A faulty pair is idle in both
-lanes and is not compared. The last slot is no lower than that of the highest pair. Off mode
-requires no pair, mandatory mode (always used in the dedicated scheme) requires every healthy
-pair, and opportunistic mode requires a random subset of them. The loop registers that the
-self-test drives end a loop on the test bundle or elsewhere, with counts of 0, 1, small or
-random, and the group carries the loop state and next resume PC that they give. Branch targets,
-the next resume PC, ``mtvec``, ``mepc`` and the loop addresses are the bundle PC plus a random
-offset. The ECC flags and the exception flag are clear, the privilege level is random, and
+fields, which hold the bundle PC of the resume PC and first slot 0. In the paired layout, pair
+``p`` sits on a slot above that of pair ``p - 1``, with gaps where the bundle has more slots
+than pairs, and both its lanes hold the same record, are valid, checked and of the main and
+shadow role. In the unpaired layout, which only the paired scheme has, every lane of a healthy
+pair is an unchecked main lane with a record of its own, lane ``l`` sits on slot ``(l XOR a)
++ b`` modulo the number of slots with random ``a`` and ``b``, and the group is in off mode with
+its last slot at the top of the bundle. A faulty pair is idle in both lanes and is not
+compared. The last slot is no lower than that of the highest pair. Off mode requires no pair,
+mandatory mode (always used in the dedicated scheme) requires every healthy pair, and
+opportunistic mode requires a random subset of them. The loop
+registers that the self-test drives end a loop on the test bundle or elsewhere, with counts of
+0, 1, small or random, and the group carries the loop state and next resume PC that they give.
+Branch targets, the next resume PC, ``mtvec``, ``mepc`` and the loop addresses are the bundle
+PC plus a random offset, and every lane takes the same branch target unless one lane alone
+branches. The ECC flags and the exception flag are clear, the privilege level is random, and
 every other field comes from the LFSR.
 
 =========================== ========== ========================================================
 Class                       Patterns   Stimulus and expected outcome
 =========================== ========== ========================================================
-record flip (0)             455        One bit of the 455-bit lane record of the pair under
-                                       test flipped in its main lane, one pattern per bit. The
-                                       pair mismatches and the group is withheld for a
-                                       mismatch. A flipped ECC flag withholds the group for
-                                       ECC, and a flipped uncorrectable flag for the write
+record bit (0)              455        One bit of the 455-bit lane record of the pair under
+                                       test set in its main lane and cleared in its shadow
+                                       lane, one pattern per bit (a role bit is flipped in the
+                                       main lane instead). The pair mismatches and the group is
+                                       withheld for a mismatch. An ECC flag withholds the group
+                                       for ECC, and an uncorrectable flag for the write
                                        controls.
-record flip, verdict        455        The same flips in the shadow lane, with the mismatch
-forced clean (1)                       vector and the fast verdict forced to zero at the gate.
-                                       A flip in a field that the gate compares, or in the
-                                       group fields, is withheld for the write controls. A flip
-                                       in the result, accumulator result, or store data and
-                                       strobes commits. An ECC flag withholds for ECC, and an
+record bit, verdict         455        The bit set in every lane and then cleared in the main
+forced clean (1)                       lane, with the mismatch vector and the fast verdict
+                                       forced to zero at the gate. A valid, slot or checked bit
+                                       is cleared in the main lane and set in the shadow lane
+                                       alone, and a role bit is flipped in the shadow lane. A
+                                       bit in a field that the gate compares, or in the group
+                                       fields, is withheld for the write controls. A bit in the
+                                       result, accumulator result, or store data and strobes
+                                       commits. An ECC flag withholds for ECC, and an
                                        uncorrectable flag for the write controls.
 resume PC (2)               35 + 32    One bit of the bundle PC or the first slot flipped in
                                        every record, on a group that does not end its bundle.
@@ -1792,24 +1877,52 @@ resume PC (2)               35 + 32    One bit of the bundle PC or the first slo
                                        32 groups built around a random bundle PC, withheld for
                                        the resume PC, whose PC words the signature takes
                                        relative to that bundle PC.
-verdict (3)                 3          The compared bit of the pair under test flipped, its
+gate inputs (3)             3 + 192    The compared bit of the pair under test flipped, its
                                        mismatch bit set, or the fast verdict flipped, on clean
                                        records. A flipped compared bit or fast verdict is
                                        withheld for the write controls, and a set mismatch bit
-                                       for a mismatch.
-trap (4)                    16         The exception flag set in both lanes of the pair under
-                                       test and of a random set of other pairs. Commits the
-                                       slots ahead of the first of them and traps, or resumes
-                                       at that slot for a device retry.
-interrupt (5)               2          An interrupt request, entered in place of the group, and
-                                       the same request held, which commits.
-clean (6)                   32         No change. Commits.
+                                       for a mismatch. Then one bit of the loop registers at
+                                       the gate flipped per pattern, on a group that ends its
+                                       bundle on the loop of that bit (count of 2 or more, last
+                                       address at the bundle PC) with the other loop ending
+                                       elsewhere. The group carries the state of the registers
+                                       before the flip and is withheld for the write controls.
+trap (4)                    128        Alternately paired and unpaired. The lane under test (in
+                                       the unpaired layout the main or the other lane of the
+                                       pair under test, alternating every 16 patterns) stops
+                                       the group by a random exception, an environment call, a
+                                       device retry, MRET in user mode, an uncorrectable
+                                       operand flag (a machine check) or three more random
+                                       exceptions, in turn. In every second run of 32
+                                       patterns, random lanes on higher slots raise exceptions
+                                       as well. Commits the slots ahead of the lane under test
+                                       and traps, or resumes at its slot for a device retry.
+interrupt (5)               8          An interrupt request, entered in place of the group, and
+                                       the same request held, which commits, in turn.
+commit (6)                  256        Alternately paired and unpaired. In the patterns whose
+                                       bit 1 of the position is set, one lane alone, chosen by
+                                       bits 5:3, takes the CSR write (a loop setup when bit 2
+                                       is set), a taken branch to its own target and a load.
+                                       In the others, every lane holds one of CSRRW, CSRRS,
+                                       CSRRC, MRET, WFI, FENCE, FENCE.I and LPSETUP with a
+                                       chance of one half, and when bit 2 is set every lane
+                                       writes the GPR and accumulator of lane 0. Commits, or
+                                       traps at an MRET in user mode. An unpaired pattern
+                                       without a single lane whose bits 7:6 are both set puts
+                                       two random lanes on one slot, which is withheld for the
+                                       write controls when both lanes are healthy.
+record bit, verdict         455        The bit cleared in every lane and then set in the main
+forced clean, set (7)                  lane, with the verdict forced clean. A valid, slot or
+                                       checked bit is set in the main lane and cleared in the
+                                       shadow lane alone, and a role bit is flipped in the main
+                                       lane. Outcomes as for class 1.
 =========================== ========== ========================================================
 
-A sequence is 1,030 tests in every build. A committing pattern writes every GPR and
+A sequence is 2,019 tests in every build. A committing pattern writes every GPR and
 accumulator whose lane commits and whose record has its write enable set, except where a
 higher slot writes the same register, and every store and CSR write likewise. A slot raises an
-exception when its exception flag is set, or when it holds MRET in user mode. A group built
+exception when its exception flag is set, or when it holds MRET in user mode, and it stops the
+group for a machine check when any of its busy lanes has the uncorrectable flag. A group built
 around a random bundle PC that happens to equal the resume PC (one chance in 2^27 per such
 test) commits, misses the signature and costs a rerun.
 
@@ -1833,14 +1946,14 @@ Coverage
 ^^^^^^^^
 
 The patterns must reach 95 % stuck-at coverage of the synthesized checker and commit-gate
-netlist. ``make selftest-coverage`` measures it outside CI with kyupy, which you install with
-pip into a virtual environment at ``build/venv``. It synthesizes the checker and the gate of
-the large build alone, takes the test groups of one clean round of the unit testbench (four
-sequences at resume PC ``0x1000``), and simulates stuck-at faults over three cycles from the
-reset state: fetch start, the test group in CK and the test group in WB. A fault is detected
-when an output that the self-test reads, or the resume PC that the gate loads, differs from
-the fault-free run. The results and the undetected faults are listed in the self-test
-coverage guide.
+netlist. ``make selftest-coverage`` measures it outside CI with kyupy. It synthesizes the
+checker and the gate of the large build alone, takes the test groups of one clean round of the
+unit testbench (four sequences at resume PC ``0x1000``), runs the netlist fault-free from reset
+to fetch start, and then holds each fault for two cycles: the test group in CK and in WB. A
+fault is detected when an output that the self-test compares directly differs from the
+fault-free run in any test, when the folded signature word differs in any test, or when the
+resume PC or start flag that the gate loads differs or the copies of the replay flag disagree.
+The results and the undetected faults are listed in the self-test coverage guide.
 
 Resets
 ------
@@ -1938,6 +2051,8 @@ Three rules make the split's extra cycle a pure delay:
    and ITCM code reaches D one cycle later. An I-cache refill is released only when the
    bundles ahead of the miss have left D and their branches have resolved, so it starts one
    cycle later for every split bundle ahead of it, like the code around it (see "I-cache").
+   A miss behind a bundle that traps or serializes is never released before that bundle's
+   redirect drops it, so its refill wait absorbs no split cycle.
 3. The memory back end (bank grants, drains, read-modify-writes, scrubs and the full-buffer
    check) advances in steps. A step is every cycle except the one in which a split bundle's
    second group leaves EX1. That is the second group's first EX1 cycle, unless the first group
@@ -2317,6 +2432,16 @@ DTCM holds both. Each write is given to the reference model at its write respons
 final DTCM comparison finds any byte that one of them lost. ``dma_store_race`` runs this with a
 directed loop of halfword and byte stores and loads.
 
+``+dma_race_lanes=MASK`` replaces the upper-halfword lanes of those bursts with the lanes of
+``MASK`` (``0xFFFF`` for every lane), so that DMA and the core write the same bytes. The
+testbench then records the cycle in which each store byte commits. A DMA write whose response
+comes within 64 cycles after a store to one of its bytes has committed may have met that store
+in the buffer, so for that word the testbench keeps, besides the model's value (the DMA write
+last), the value with the store's bytes last, and it carries every later write into both. At the
+end of the run each such word must hold one of its values, so a word whose bytes come partly
+from each order, or a byte that neither wrote, fails. Programs must not load these words.
+``dma_byte_race`` runs this with word, halfword and byte stores to pseudo-random words.
+
 Safety registers and fault outputs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2424,6 +2549,11 @@ Plusarg                     Effect
                             asks for its bank, so the load reads the next row of the bank once.
 ``+dtcm_replay_first=1``    Fails a load access fault on a planted uncorrectable DTCM word that
                             does not follow a withhold of its group.
+``+flag_upset=1``           Inverts the flag parity of the bundle whose slot 0 holds
+                            ``0x7EC0_2FB7`` (``lui x31, 0x7ec02``) on its way from fetch to D,
+                            until its first group issues with it, once per run. The testbench
+                            then expects that bundle's withhold to record cause 9, and fails a
+                            run in which it is never withheld.
 =========================== ===================================================================
 
 The programs that use them read the safety and self-test registers through the local window
@@ -2433,6 +2563,8 @@ show. ``safety_machine_check`` reads ``x7`` after the double upset, expects the 
 and is then reset by the testbench, after which it finds the counters and syndromes empty.
 ``safety_icache_parity`` flips the parity flop of the first word of a cached line after the line
 has run once, and expects one count in CNT_ICACHE_PARITY, no replay and no syndrome.
+``safety_fetch_flag`` runs its marked bundle with the flag parity inverted, and expects one
+replay, no ITCM correction and a cause-9 syndrome at that bundle.
 ``safety_repair_count`` holds result bit 0 of lane 6 at 1 until pair 2 is marked, and expects
 ``SAFE_FAULTY`` to read ``0x4`` and CNT_FAULTY_PAIRS 1. The replay of a withheld group commits before any halt, so the testbench does not expect
 a breakpoint to halt before it.
@@ -2606,8 +2738,15 @@ program rewrites with device stores runs in its new form after a FENCE.I.
 
 The programs ``ext_calls`` (a loop that calls out of the ITCM and is called back, an entry in
 the middle of an outside bundle, and a loop over two cache lines outside the ITCM),
-``ext_fence_i`` and ``ext_refill_error`` run with ``+icache=1``. They take the device RAM as
-the cacheable region until the interface guide states the I-cache's address map.
+``ext_fence_i``, ``ext_refill_error`` and ``refill_hold`` run with ``+icache=1``. They take the
+device RAM as the cacheable region until the interface guide states the I-cache's address map.
+In ``refill_hold`` the last bundle of an outside cache line holds an illegal word, an ECALL
+or a CSR write, and the next line is not cached. After the two traps the handler returns
+behind the call, so the next line is off the program's path, and split bundles run before the
+program calls into another uncached line. A refill of the off-path line that went out ahead of
+the redirect would make that call's refill wait for it, which hides the split cycles from the
+cycle rule. The refills are slow (``+bus_delay=100``), so that the wait outlasts the split
+bundles.
 
 Random programs with DMA
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2629,6 +2768,19 @@ sub-word store bursts between them. Consumers are ALU, multiply and MAC operatio
 JALR, store data and load and store addresses. Seeds 1 to 4 each take a quarter of the
 combinations, and the body runs twice so that its branches also meet a trained BTB. They run
 without interrupts and are held to the cycle-count rules.
+
+The programs ``randpipe_BUILD_SEED`` come from the generator's ``--pipeline`` option. Their body
+overlaps short motifs: two to four writers of one register in one bundle (sometimes entered
+between the writers) read 1 to 4 bundles later, producers and readers with a divide, a bank
+conflict, a drain or a window load between them, accumulator chains across the halves of the
+bundle with the saturation edges as operands, JALR whose target comes from AUIPC, a table, a
+multiply or a divide and changes with the pass (misaligned targets included), branches behind
+held groups, CSR writes read back in the next bundle, window stores read back at once, divides
+in both halves of a bundle, and the marks that arm ``+gpr_upset`` and ``+acc_upset``. The body
+runs three times. Seeds 3 and 4 run with both upsets armed, and seed 5 runs with the checker
+self-test every 40 cycles and is not held to the cycle-count rules (their ``.args`` and
+``.cfg`` sidecars). ``--motifs`` narrows a program to some of the motifs. They run without
+interrupts, and seeds 1 to 4 are held to the cycle-count rules.
 
 Known deviations and limits
 ---------------------------

@@ -22,7 +22,7 @@ OUT = ROOT / "build" / "mutants"
 LOGS = OUT / "logs"
 RECORD = ROOT / "dv" / "mutants" / "results.tsv"
 TESTS_BUILD = "build/tests"
-LINKS = ("dv", "tools", "Makefile")
+LINKS = ("dv", "tools", "formal", "Makefile")
 
 # Build the copies without coverage counters, which only make test reads
 NO_COVERAGE = ["COVER_VFLAGS=", "COVER_SOURCES="]
@@ -118,11 +118,7 @@ def prepare(row, folder):
 
 
 def locate(lines, row):
-    """Line number of the row's old text at its line, or at the nearest line that holds it."""
-    wanted = int(row["line"])
-    matches = [index for index, text in enumerate(lines, 1)
-               if draw.strip_comment(text).strip() == row["old"]]
-    return min(matches, key=lambda index: abs(index - wanted)) if matches else None
+    return draw.locate(lines, row)
 
 
 def copy_rtl(folder):
@@ -391,8 +387,13 @@ def run_one(row, args):
                                    args.build_timeout)
         if code is None:
             return finish("not-run", "proof time-out")
-        return finish(*(("equivalent", "proved by " + proof.name) if code == 0
-                        else ("survived", "proof failed with code %d" % code)))
+        if code == 0:
+            return finish("equivalent", "proved by " + proof.name)
+
+        # Only a partition that the solver could not prove is a survivor, not a script error
+        if "Failed to prove" in (folder / "eqy.log").read_text(errors="replace"):
+            return finish("survived", "proof failed with code %d" % code)
+        return finish("not-run", "proof did not run to its end, code %d" % code)
 
     # Build the named test on the copy
     if row["test"].split(":")[0] not in ("unit", "top"):
@@ -419,7 +420,7 @@ def run_one(row, args):
 def run_shared(rows, args):
     """Build the rows of one test into one copy, each change chosen at run time by +mutant, and
     run the test once for each row. A row that the copy cannot hold or that stops it from
-    building is built alone, and so is every row if the unchanged run on the copy fails."""
+    building is built alone. If the unchanged run on the copy fails, no row is run."""
     name = "shared-" + rows[0]["test"].split(":")[1]
     folder = OUT / name
     start = time.monotonic()
@@ -458,8 +459,15 @@ def run_shared(rows, args):
         cpu += run_cpu
         if outcome_of(code, (folder / "baseline.log").read_text(errors="replace"))[0] != "survived":
             problem = "unchanged run failed"
-            log("%s %s, building its rows alone" % (name, problem))
+            log("%s %s, so none of its rows can be judged" % (name, problem))
             break
+
+    # A test that fails without a fault kills nothing, so its rows are reported as not run
+    if problem == "unchanged run failed":
+        seconds = time.monotonic() - start
+        keep_logs(name, folder, args)
+        return [dict(row, result="not-run", detail="test fails on the unchanged copy",
+                     seconds="%.0f" % (seconds / len(rows)), cpu="%.0f" % (cpu / len(rows))) for row in rows]
     if problem:
         held = []
 

@@ -135,6 +135,8 @@ module cor_core
 
   // Stage records
   lane_rec_t [NUM_LANES-1:0] rr_rec;
+  src_regs_t [MAX_SLOTS-1:0] d_slot_src;
+  slot_t [NUM_LANES-1:0] d_slot;
   logic [NUM_LANES-1:0] rr_valid;
   lane_rec_t [NUM_LANES-1:0] ex1_rec;
   logic ex1_new;
@@ -228,6 +230,8 @@ module cor_core
   logic acc_fix;
   logic itcm_fix;
   logic itcm_lost;
+  logic flag_err;
+  word_t flag_pc;
   logic icache_parity;
   logic split_second;
   logic st_gap;
@@ -283,11 +287,15 @@ module cor_core
       .halt_i                   (halt || dbg_halted_i),
       .gap_i                    (st_gap),
       .rr_rec_o                 (rr_rec),
+      .d_slot_src_o             (d_slot_src),
+      .d_slot_o                 (d_slot),
       .rr_valid_o               (rr_valid),
       .split_second_o           (split_second),
       .itcm_fix_o               (itcm_fix),
       .itcm_lost_o              (itcm_lost),
       .icache_parity_o          (icache_parity),
+      .flag_err_o               (flag_err),
+      .flag_pc_o                (flag_pc),
       .mpu_addr_o               (mpu_fetch_addr),
       .mpu_deny_i               (mpu_fetch_deny),
       .dma_valid_i              (dma_valid_i[cor_bus_pkg::DMA_ITCM]),
@@ -319,6 +327,7 @@ module cor_core
   ) u_execute (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
+      .hold_rr_i       (hold_rr),
       .kill_rr_i       (kill_rr),
       .hold_ex1_i      (hold_ex1),
       .kill_ex1_i      (kill_ex1),
@@ -330,6 +339,8 @@ module cor_core
       .withhold_i      (withhold),
       .faulty_pairs_i  (faulty_pairs),
       .rr_rec_i        (rr_rec),
+      .d_slot_src_i    (d_slot_src),
+      .d_slot_i        (d_slot),
       .ex1_rec_o       (ex1_rec),
       .ex1_new_o       (ex1_new),
       .ex2_valid_o     (ex2_valid),
@@ -444,6 +455,27 @@ module cor_core
       lrw_wr_o[m]       = commit_st[m] && addr_region(wb_rec[m].mem_addr) == REGION_LRW;
       lrw_wr_addr_o[m]  = wb_rec[m].mem_addr[REG_ADDR_W-1:0];
       lrw_wr_data_o[m]  = wb_st_data[m];
+    end
+  end
+
+  // Name the files behind a machine check from the lowest slot with an uncorrectable operand.
+  // The lanes put them in the exception value, bit 0 the GPRs and bit 1 the accumulators.
+  logic [1:0] uncorr_files;
+
+  always_comb begin
+    uncorr_files = '0;
+    for (int slot = MAX_SLOTS - 1; slot >= 0; slot--) begin
+      logic [1:0] files;
+      files = '0;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (wb_rec[lane].valid && wb_rec[lane].role != ROLE_IDLE && wb_rec[lane].ecc_fatal
+            && wb_rec[lane].slot == slot_t'(slot)) begin
+          files = files | wb_rec[lane].exc_tval[1:0];
+        end
+      end
+      if (files != '0) begin
+        uncorr_files = files;
+      end
     end
   end
 
@@ -621,10 +653,13 @@ module cor_core
       .icache_parity_i  (icache_parity),
       .itcm_fix_i       (itcm_fix),
       .itcm_lost_i      (itcm_lost),
+      .flag_err_i       (flag_err),
+      .flag_pc_i        (flag_pc),
       .gpr_fix_i        (gpr_fix),
       .acc_fix_i        (acc_fix),
       .load_corr_i      (load_corr),
       .load_uncorr_i    (load_uncorr),
+      .uncorr_files_i   (uncorr_files),
       .dev_write_err_i  (dev_write_err),
       .dev_err_addr_i   (dev_err_addr),
       .split_second_i   (split_second),

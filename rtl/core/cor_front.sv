@@ -56,6 +56,8 @@ module cor_front
     input  logic                      halt_i,
     input  logic                      gap_i,
     output lane_rec_t [NUM_LANES-1:0] rr_rec_o,
+    output src_regs_t [MAX_SLOTS-1:0] d_slot_src_o,
+    output slot_t     [NUM_LANES-1:0] d_slot_o,
     output logic      [NUM_LANES-1:0] rr_valid_o,
     output logic                      split_second_o,
 
@@ -63,6 +65,8 @@ module cor_front
     output logic itcm_fix_o,
     output logic itcm_lost_o,
     output logic icache_parity_o,
+    output logic flag_err_o,
+    output word_t flag_pc_o,
 
     // Fetch permission
     output word_t mpu_addr_o,
@@ -91,6 +95,8 @@ module cor_front
   logic                       de_ready;
   logic                       de_drained;
   logic                       branch_ahead;
+  logic                       redirect_ahead;
+  logic                       redirect_ahead_q;
   word_t                      itcm_fix_addr;
   word_t      [NUM_LOOPS-1:0] loop_ex1_count_q;
   word_t      [NUM_LOOPS-1:0] loop_ex1_through_q;
@@ -134,6 +140,26 @@ module cor_front
     end
   end
 
+  // Hold refills from a group that traps or serializes in RR until the pipeline has drained,
+  // because that group redirects fetch from WB
+  always_comb begin
+    redirect_ahead = redirect_ahead_q;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (rr_rec_o[lane].valid && (rr_rec_o[lane].serialize || rr_rec_o[lane].exc_valid
+                                   || rr_rec_o[lane].dec.fu == FU_SYS)) begin
+        redirect_ahead = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      redirect_ahead_q <= 1'b0;
+    end else begin
+      redirect_ahead_q <= redirect_ahead && !pipe_empty_i && !rollback_redirect_valid_i;
+    end
+  end
+
   cor_fetch #(
       .NUM_SLOTS    (NUM_SLOTS),
       .SCHEME       (SCHEME),
@@ -153,7 +179,7 @@ module cor_front
       .fe_valid_o        (fe_valid),
       .fe_bundle_o       (fe_bundle),
       .de_ready_i        (de_ready),
-      .ahead_done_i      (de_drained && !branch_ahead),
+      .ahead_done_i      (de_drained && !branch_ahead && !redirect_ahead),
       .btb_upd_valid_i   (btb_upd_i.valid),
       .btb_upd_pc_i      (btb_upd_i.pc),
       .btb_upd_taken_i   (btb_upd_i.taken),
@@ -204,6 +230,8 @@ module cor_front
       .hold_rr_i       (hold_rr_i),
       .kill_rr_i       (kill_rr_i),
       .rr_o            (rr_rec_o),
+      .d_slot_src_o    (d_slot_src_o),
+      .d_slot_o        (d_slot_o),
       .pipe_empty_i    (pipe_empty_i),
       .sb_stall_i      (sb_stall_i),
       .faulty_i        (faulty_pairs_i),
@@ -213,6 +241,8 @@ module cor_front
       .itcm_fix_valid_o(itcm_fix_o),
       .itcm_fix_addr_o (itcm_fix_addr),
       .itcm_lost_o     (itcm_lost_o),
+      .flag_err_o      (flag_err_o),
+      .flag_pc_o       (flag_pc_o),
       .split_second_o  (split_second_o)
   );
 

@@ -25,6 +25,8 @@ module cor_decode
     input  logic                       hold_rr_i,
     input  logic                       kill_rr_i,
     output lane_rec_t  [NUM_LANES-1:0] rr_o,
+    output src_regs_t  [MAX_SLOTS-1:0] d_slot_src_o,
+    output slot_t      [NUM_LANES-1:0] d_slot_o,
     input  logic                       pipe_empty_i,
     input  logic                       sb_stall_i,
     input  logic       [NUM_PAIRS-1:0] faulty_i,
@@ -34,6 +36,8 @@ module cor_decode
     output logic                       itcm_fix_valid_o,
     output word_t                      itcm_fix_addr_o,
     output logic                       itcm_lost_o,
+    output logic                       flag_err_o,
+    output word_t                      flag_pc_o,
     output logic                       split_second_o
 );
 
@@ -54,11 +58,18 @@ module cor_decode
   logic       ready_q;
   logic       transfer;
   logic       issue;
+  logic       issue_ready;
   logic       bundle_done;
   logic       d_free;
+  logic       take;
+  logic       d_take;
+  logic       more;
 
   assign transfer = fe_valid_i && ready_q && !kill_d_i;
   assign d_free   = !d_valid_q || bundle_done;
+
+  // The bundle registers load without the kill, which clears only the valid bits
+  assign take     = fe_valid_i && ready_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -79,16 +90,16 @@ module cor_decode
     if (!rst_ni) begin
       d_q    <= '0;
       skid_q <= '0;
-    end else if (d_free) begin
+    end else if (d_take) begin
       if (skid_valid_q) begin
         d_q <= skid_q;
-      end else if (transfer) begin
+      end else if (take) begin
         d_q <= fe_bundle_i;
       end
-      if (skid_valid_q && transfer) begin
+      if (skid_valid_q && take) begin
         skid_q <= fe_bundle_i;
       end
-    end else if (transfer) begin
+    end else if (take) begin
       skid_q <= fe_bundle_i;
     end
   end
@@ -119,7 +130,6 @@ module cor_decode
   logic [MAX_SLOTS-1:0] active;
   logic [MAX_SLOTS-1:0] group_slots;
   logic second;
-  logic more;
   logic map_busy_main;
   logic map_busy_shadow;
 
@@ -229,6 +239,11 @@ module cor_decode
 
   assign slot_live = active & ~slot_fatal & {MAX_SLOTS{!fetch_fault}};
 
+  // Name each slot's source registers for the RR bypass selects
+  for (genvar s = 0; s < MAX_SLOTS; s++) begin : gen_slot_src
+    assign d_slot_src_o[s] = '{rs1: slot_dec[s].rs1, rs2: slot_dec[s].rs2, acc: slot_dec[s].acc};
+  end
+
   // Apply the bundle rules
   logic [MAX_SLOTS-1:0] rule_first;
   // Only the lowest offending slot raises the exception, so the full vector stays unused.
@@ -248,7 +263,6 @@ module cor_decode
 
   // Collect bundle and group properties
   logic [MAX_SLOTS-1:0] slot_system;
-  logic [MAX_SLOTS-1:0] slot_branch;
   logic [MAX_SLOTS-1:0] slot_store;
   logic [MAX_SLOTS-1:0] slot_late;
   logic [MAX_SLOTS-1:0] slot_reads_late;
@@ -258,7 +272,6 @@ module cor_decode
 
   for (genvar s = 0; s < MAX_SLOTS; s++) begin : gen_props
     assign slot_system[s] = slot_live[s] && slot_dec[s].fu == FU_SYS;
-    assign slot_branch[s] = slot_dec[s].fu == FU_BRANCH;
     assign slot_store[s] = slot_live[s] && slot_dec[s].op inside {OP_SB, OP_SH, OP_SW};
     assign slot_late[s] = slot_live[s] && slot_dec[s].rd_we
                           && slot_dec[s].op inside {OP_LB, OP_LH, OP_LW, OP_LBU, OP_LHU,
@@ -322,9 +335,15 @@ module cor_decode
 
   // Hold issue while either copy reloads its slot maps, for good once halted, and while the
   // checker self-test waits for an empty CK and WB
-  assign issue = d_valid_q && !kill_d_i && !hold_rr_i && !stall_serial && !stall_store
-                 && !stall_late && !map_busy_main && !map_busy_shadow && !halt_i && !gap_i;
+  assign issue_ready = d_valid_q && !hold_rr_i && !stall_serial && !stall_store && !stall_late
+                       && !map_busy_main && !map_busy_shadow && !halt_i && !gap_i;
+  assign issue = issue_ready && !kill_d_i;
   assign bundle_done = issue && !more;
+  assign d_take = !d_valid_q || (issue_ready && !more);
+
+  // Report a bundle whose flags fail their parity as its first group issues
+  assign flag_err_o = issue && flag_bad && !second;
+  assign flag_pc_o  = grp_main.bundle_pc;
 
   // Remember the late results of the bundle now entering RR. It follows the RR register,
   // so a held RR keeps the stall alive until the producer moves on to EX1.
@@ -358,12 +377,9 @@ module cor_decode
 
   assign de_ready_o = ready_q;
 
-  // Tell fetch when D holds no bundle after this cycle, counting a bundle with a branch until
-  // it reaches RR, where fetch sees the branch itself
-  logic bundle_branch;
-
-  assign bundle_branch = |(slot_live & slot_branch);
-  assign drained_o = !skid_valid_q && (!d_valid_q || (bundle_done && !bundle_branch));
+  // Tell fetch when D holds no bundle. The last bundle ahead of a miss counts until it has
+  // reached RR, where fetch sees its branches and the groups that trap or serialize.
+  assign drained_o = !skid_valid_q && !d_valid_q;
 
   // Request one ITCM correction per bundle
   logic  [MAX_SLOTS-1:0] fix_slots;
@@ -434,7 +450,6 @@ module cor_decode
     slot_t slot;
     grp_t  grp;
     logic  checked;
-    cw32_t lane_cw;
     word_t lane_word;
     logic  lane_err;
     logic  lane_fatal;
@@ -447,25 +462,17 @@ module cor_decode
     assign checked = IS_SHADOW ? checked_shadow[PAIR] : checked_main[PAIR];
     assign grp     = IS_SHADOW ? grp_shadow : grp_main;
     assign idle    = role == ROLE_IDLE;
-    assign lane_cw = d_q.cw[slot];
-    assign slot_pc = grp.bundle_pc + word_t'({slot, 2'b00});
+    assign slot_pc = grp.bundle_pc | word_t'({slot, 2'b00});
 
-    cor_secded39_dec #(
-        .ADDR_FOLD(1'b0)
-    ) u_check (
-        .cw_i       (lane_cw),
-        .word_addr_i('0),
-        .data_o     (lane_word),
-        .err_o      (lane_err),
-        .fatal_o    (lane_fatal)
-    );
+    // Take the slot's decode and check, which do not wait for the steering
+    // The decode is of the word as fetched. A word with a correctable error withholds its
+    // group, so its corrected form is never needed.
+    assign lane_word  = d_q.cw[slot][XLEN-1:0];
+    assign lane_dec   = slot_dec[slot];
+    assign lane_err   = slot_err[slot];
+    assign lane_fatal = slot_fatal[slot];
 
-    cor_decoder #(
-        .NUM_REGS(NUM_REGS)
-    ) u_decoder (
-        .instr_i(lane_word),
-        .dec_o  (lane_dec)
-    );
+    assign d_slot_o[l] = slot;
 
     always_comb begin
       rec[l]           = '0;

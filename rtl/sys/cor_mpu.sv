@@ -9,7 +9,8 @@ module cor_mpu
   import cor_pkg::*;
   import cor_sys_pkg::*;
 #(
-    parameter int unsigned NUM_PORTS = 4
+    parameter int unsigned NUM_PORTS = 4,
+    parameter int unsigned NUM_SLOTS = 8
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -47,6 +48,10 @@ module cor_mpu
   localparam int unsigned CFG_BITS = 8;
   localparam int unsigned CFG_PER_WORD = XLEN / CFG_BITS;
   localparam int unsigned LOCK_BIT = 7;
+
+  // Regions hold whole bundles, so the word address bits inside a bundle take no part
+  localparam int unsigned GRAIN_W = $clog2(NUM_SLOTS);
+  localparam logic [WADDR_W-1:0] GRAIN_MASK = {{(WADDR_W - GRAIN_W) {1'b1}}, {GRAIN_W{1'b0}}};
 
   mpu_region_t [NUM_REGIONS-1:0] region_d, region_q;
 
@@ -137,10 +142,10 @@ module cor_mpu
     for (int r = 0; r < NUM_REGIONS; r++) begin
       if (!region_q[r].perm.lock) begin
         if (event_i.base_we[r]) begin
-          region_d[r].base = event_i.data[XLEN-1:2];
+          region_d[r].base = event_i.data[XLEN-1:2] & GRAIN_MASK;
         end
         if (event_i.limit_we[r]) begin
-          region_d[r].limit = event_i.data[XLEN-1:2];
+          region_d[r].limit = event_i.data[XLEN-1:2] & GRAIN_MASK;
         end
         if (event_i.perm_we[r/CFG_PER_WORD]) begin
           region_d[r].perm = cfg_perm(event_i.data[CFG_BITS*(r%CFG_PER_WORD)+:CFG_BITS]);
@@ -165,22 +170,22 @@ module cor_mpu
 
   always_comb begin
     for (int r = 0; r < NUM_REGIONS; r++) begin
-      fetch_holds[r] = fetch_addr_i[XLEN-1:2] >= region_d[r].base
-          && fetch_addr_i[XLEN-1:2] <= region_d[r].limit;
+      fetch_holds[r] = fetch_addr_i[XLEN-1:GRAIN_W+2] >= region_d[r].base[WADDR_W-1:GRAIN_W]
+          && fetch_addr_i[XLEN-1:GRAIN_W+2] <= region_d[r].limit[WADDR_W-1:GRAIN_W];
     end
   end
 
   assign fetch_deny_o = decide(fetch_holds, region_d, ACCESS_FETCH, fetch_priv_i);
 
-  // Fetches are checked by word, so the byte offset is unused
+  // Fetches are checked by bundle, so the offset inside the bundle is unused
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [1:0] unused_offset;
+  logic [GRAIN_W+1:0] unused_offset;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign unused_offset = fetch_addr_i[1:0];
+  assign unused_offset = fetch_addr_i[GRAIN_W+1:0];
 
-  // Check every data port. A region holds the words from its base to its limit, so the address
-  // is compared with the base and with the last byte of the limit word. The base and offset pass
+  // Check every data port. A region holds the bundles from its base to its limit, so the address
+  // is compared with the base and with the last byte of the limit bundle. The base and offset pass
   // through one half-adder layer of their own first, which keeps the sixteen compares off the
   // operand nets that the lane's adders share.
   (* keep *) word_t [NUM_PORTS-1:0] half_sum;
@@ -196,8 +201,9 @@ module cor_mpu
           >> XLEN != '0;
       for (int r = 0; r < NUM_REGIONS; r++) begin
         data_holds[port][r] = sum_at_least(half_sum[port], half_carry[port], data_wrapped[port],
-                                           {1'b0, region_q[r].base, 2'b00}) && sum_at_most(
-            half_sum[port], half_carry[port], data_wrapped[port], {region_q[r].limit, 2'b11});
+                                           {1'b0, region_q[r].base, 2'b00})
+            && sum_at_most(half_sum[port], half_carry[port], data_wrapped[port],
+                           {region_q[r].limit | ~GRAIN_MASK, 2'b11});
       end
       data_deny_o[port] = decide(data_holds[port], region_q,
                                  data_store_i[port] ? ACCESS_STORE : ACCESS_LOAD, priv_i);
@@ -207,6 +213,11 @@ module cor_mpu
   // A locked region keeps its fields
   for (genvar r = 0; r < NUM_REGIONS; r++) begin : g_lock
     `COR_ASSERT(a_locked_holds, region_q[r].perm.lock |=> $stable(region_q[r]))
+  end
+
+  // Stored bounds keep the bits inside a bundle clear
+  for (genvar r = 0; r < NUM_REGIONS; r++) begin : g_grain
+    `COR_ASSERT(a_grain_clear, ((region_q[r].base | region_q[r].limit) & ~GRAIN_MASK) == '0)
   end
 
   `COR_ASSERT(a_write_decoded,

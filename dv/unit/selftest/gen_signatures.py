@@ -38,6 +38,9 @@ EXC_ILLEGAL, EXC_BREAKPOINT, EXC_ECALL_U, EXC_ECALL_M = 2, 3, 8, 11
 EXC_MACHINE_CHECK, EXC_DEVICE_RETRY = 24, 31
 MRET_WORD = 0x30200073
 IRQ_CAUSE_BASE = 16
+CSR_LPSTART0, CSR_LPEND0, CSR_LPCOUNT0 = 0x7C4, 0x7C6, 0x7C8
+LOOP_IMM_W = 6
+LOOP_SEL_BIT = LOOP_IMM_W
 ROLE_IDLE, ROLE_MAIN, ROLE_SHADOW = 0, 1, 2
 MODE_OFF, MODE_OPPORTUNISTIC, MODE_MANDATORY = 0, 1, 2
 PRIV_U, PRIV_M = 0, 1
@@ -45,7 +48,7 @@ WH_NONE, WH_MISMATCH, WH_ECC, WH_CONTROL, WH_RESUME_PC = range(5)
 
 # Pattern classes and their lengths
 CLASS_FLIP, CLASS_FLIP_FORCED, CLASS_RESUME_PC, CLASS_VERDICT, CLASS_TRAP, CLASS_IRQ, \
-    CLASS_CLEAN = range(7)
+    CLASS_COMMIT, CLASS_FLIP_SET = range(8)
 
 # Fields of the group record and the lane record in CK, most significant first
 GROUP_FIELDS = [("bundle_pc", 32), ("first_slot", 3), ("last_slot", 3), ("next_pc", 32),
@@ -63,7 +66,13 @@ REC_W = sum(width for _, width in RECORD_FIELDS)
 REC_WORDS = (REC_W + XLEN - 1) // XLEN
 PC_FLIPS = XLEN + 3
 NUM_SWEEP = 32
-CLASS_LENGTHS = [REC_W, REC_W, PC_FLIPS + NUM_SWEEP, 3, 16, 2, 32]
+NUM_VERDICT = 3
+LOOP_W = 3 * 2 * XLEN
+SYSTEM_WORDS = 12
+CLASS_LENGTHS = [REC_W, REC_W, PC_FLIPS + NUM_SWEEP, NUM_VERDICT + LOOP_W, 128, 8, 256, REC_W]
+
+# Operations that the commit class places
+SPECIAL_OPS = [OP_CSRRW, OP_CSRRS, OP_CSRRC, OP_MRET, OP_WFI, OP_FENCE, OP_FENCE_I, OP_LPSETUP]
 
 # Compared fields of the checker, by mask bit
 CHECKED_FIELDS = [
@@ -112,6 +121,8 @@ def field_bits(names):
     return bits
 
 
+ROLE_BITS = field_bits(["role"])
+LANE_BITS = field_bits(["valid", "slot", "checked"])
 PC_BITS = field_bits(["br_target"]) | (((1 << 32) - 1) << (RECORD_LAYOUT["grp"][0] +
                                                           GROUP_LAYOUT["bundle_pc"][0])) \
     | (((1 << 32) - 1) << (RECORD_LAYOUT["grp"][0] + GROUP_LAYOUT["next_pc"][0]))
@@ -183,14 +194,36 @@ class Build:
 
     def pattern(self, kind, pos, seed, pair, base):
         """The parts of a test group that do not depend on the healthy pairs."""
-        system = [pattern_word(seed ^ SYSTEM_KEY, word, SYSTEM_LANE) for word in range(9)]
+        system = [pattern_word(seed ^ SYSTEM_KEY, word, SYSTEM_LANE) for word in range(SYSTEM_WORDS)]
 
         # The last tests of the resume PC class take a random bundle PC
         sweep = kind == CLASS_RESUME_PC and pos >= PC_FLIPS
         if sweep:
             base = system[8] & ~((1 << self.offset_bits) - 1)
 
-        # Loop registers, trap targets and privilege driven into the gate
+        # Layout and variant of the test
+        trap_class = kind == CLASS_TRAP
+        commit_class = kind == CLASS_COMMIT
+        unpaired = not self.dedicated and (trap_class or commit_class) and pos & 1
+        focus = commit_class and (pos >> 1) & 1
+        same_dest = commit_class and not (pos >> 1) & 1 and (pos >> 2) & 1
+        collide = unpaired and commit_class and not (pos >> 1) & 1 and (pos >> 6) & 3 == 3
+        trap_kind = (pos >> 1) & 7
+        extra_traps = trap_class and (pos >> 5) & 1
+        owner_mask = self.lanes - 1
+        slot_key = system[10] & owner_mask
+        slot_turn = (system[11] >> 8) & owner_mask
+        focus_owner = ((pos >> 3) & 7) & owner_mask if unpaired else ((pos >> 3) & 7) % self.pairs
+        collide_first = system[11] & 7 & owner_mask
+        collide_step = (system[11] >> 3) & 7 & owner_mask
+        collide_second = collide_first ^ (collide_step or 1)
+        trap_owner = pair + (self.pairs if unpaired and (pos >> 4) & 1 else 0)
+        loop_flip = kind == CLASS_VERDICT and pos >= NUM_VERDICT
+        loop_bit = (pos - NUM_VERDICT) & 0xFF
+        hit_loop = (loop_bit >> 5) & 1
+
+        # Loop registers, trap targets and privilege driven into the gate. A loop register flip
+        # ends the bundle on the loop of the flipped bit and keeps the other loop elsewhere.
         count, start, last = [], [], []
         for index in range(2):
             select = (system[4] >> (2 * index)) & 3
@@ -201,18 +234,29 @@ class Build:
             else:
                 turned = ((system[2 + index] & 0xFFFF) << 16) | (system[2 + index] >> 16)
                 last.append((base + turned) & MASK32)
-        flip_class = kind in (CLASS_FLIP, CLASS_FLIP_FORCED)
+            if loop_flip:
+                if index == hit_loop:
+                    count[index] = system[index] | 2
+                    last[index] = base
+                else:
+                    last[index] = (base + (system[2 + index] | 1)) & MASK32
+        registers = (count[0] | count[1] << 32 | last[0] << 64 | last[1] << 96 | start[0] << 128
+                     | start[1] << 160)
+        if loop_flip:
+            registers ^= 1 << loop_bit
+        flip_class = kind in (CLASS_FLIP, CLASS_FLIP_FORCED, CLASS_FLIP_SET)
         drive = {
             "mtvec": (base + system[5]) & MASK32,
             "mepc": (base + (((system[5] & 0xFFFF) << 16) | (system[4] >> 16))) & MASK32,
-            "priv": PRIV_M if (system[4] >> 8) & 1 else PRIV_U,
-            "loop_count": count,
-            "loop_start": start,
-            "loop_last": last,
-            "forced": kind == CLASS_FLIP_FORCED,
+            "priv": PRIV_M if (system[4] >> 8) & 1 and not (trap_class and trap_kind == 3)
+            else PRIV_U,
+            "loop_count": [(registers >> shift) & MASK32 for shift in (0, 32)],
+            "loop_last": [(registers >> shift) & MASK32 for shift in (64, 96)],
+            "loop_start": [(registers >> shift) & MASK32 for shift in (128, 160)],
+            "forced": kind in (CLASS_FLIP_FORCED, CLASS_FLIP_SET),
             "compared_flip": (1 << pair) if kind == CLASS_VERDICT and pos == 0 else 0,
             "mismatch_set": (1 << pair) if kind == CLASS_VERDICT and pos == 1 else 0,
-            "ck_fail_flip": kind == CLASS_VERDICT and pos > 1,
+            "ck_fail_flip": kind == CLASS_VERDICT and pos == 2,
             "irq_valid": kind == CLASS_IRQ,
             "irq_source": (seed >> 10) & 0x3F,
             "irq_hold": kind == CLASS_IRQ and pos & 1,
@@ -226,11 +270,17 @@ class Build:
                 gap += 1
             place.append(p + gap)
 
-        # Group fields other than the required pairs
+        # Group fields other than the required pairs, from the loop registers before the flip
         group = unpack(spread(seed ^ GROUP_KEY, GROUP_LANE, GROUP_W), GROUP_LAYOUT)
         group["bundle_pc"] = base
         group["first_slot"] = 0
-        group["last_slot"] = min(max(group["last_slot"], place[-1]), self.slots - 1)
+        group["last_slot"] = max(group["last_slot"], place[-1])
+        if unpaired:
+            group["last_slot"] = self.slots - 1
+            group["mode"] = MODE_OFF
+        group["last_slot"] = min(group["last_slot"], self.slots - 1)
+        if loop_flip:
+            group["bundle_end"] = 1
         if self.dedicated:
             group["mode"] = MODE_MANDATORY
         counted, back, target = loop_step(base, count, start, last)
@@ -245,25 +295,57 @@ class Build:
             joined = ((group["bundle_pc"] << 3) | group["first_slot"]) ^ (1 << pos)
             group["bundle_pc"], group["first_slot"] = joined >> 3, joined & 7
 
-        # Lane records before the roles, and the bit that the pattern flips
+        # Records of the pairs, or of every lane in the unpaired layout
         branch_target = (base + system[6]) & MASK32
+        owner_slot = [(((o ^ slot_key) + slot_turn) & owner_mask) if unpaired
+                      else place[o % self.pairs] for o in range(self.lanes)]
+        if collide:
+            owner_slot[collide_second] = owner_slot[collide_first]
         records = []
-        for p in range(self.pairs):
-            record = unpack(spread(seed, p, REC_W), RECORD_LAYOUT)
+        for o in range(self.lanes):
+            record = unpack(spread(seed, o, REC_W), RECORD_LAYOUT)
             record["valid"] = 1
             if record["op"] == OP_NONE:
                 record["op"] = OP_ADD
+            own_target = record["br_target"]
             record["br_target"] = branch_target
+            record["exc_valid"] = 0
             record["ecc_err"] = 0
             record["ecc_fatal"] = 0
+            special = (system[9] >> (4 * (o % 8))) & 0xF
+            if commit_class and not focus and not special & 8:
+                record["op"] = SPECIAL_OPS[special & 7]
+            if focus:
+                chosen = int(o == focus_owner)
+                record["csr_we"] = record["br_taken"] = record["ld_en"] = chosen
+                if chosen:
+                    record["br_target"] = (base + own_target) & MASK32
+                    if (pos >> 2) & 1:
+                        record["op"] = OP_LPSETUP
+            if trap_class and o == trap_owner:
+                if trap_kind == 1:
+                    record["exc_valid"], record["exc_cause"] = 1, EXC_ECALL_M
+                elif trap_kind == 2:
+                    record["exc_valid"], record["exc_cause"] = 1, EXC_DEVICE_RETRY
+                elif trap_kind == 3:
+                    record["op"] = OP_MRET
+                elif trap_kind == 4:
+                    record["ecc_fatal"] = 1
+                else:
+                    record["exc_valid"] = 1
             records.append(record)
-        flip = None
-        if flip_class:
-            lane = pair if kind == CLASS_FLIP else pair + self.pairs
-            flip = (lane, pos)
-        trap_seed = seed & ((1 << self.pairs) - 1) if kind == CLASS_TRAP else None
+        for o, record in enumerate(records):
+            if extra_traps and (system[10] >> (8 + o % 8)) & 1 \
+                    and owner_slot[o] > owner_slot[trap_owner]:
+                record["exc_valid"] = 1
+            if same_dest:
+                record["rd"] = records[0]["rd"]
+                record["acc"] = records[0]["acc"]
+        flip = (pair, pos, kind) if flip_class else None
         return {"drive": drive, "pc_flip": pc_flip, "group": group, "records": records,
-                "flip": flip, "trap_seed": trap_seed, "pair": pair, "place": place, "base": base}
+                "flip": flip, "pair": pair, "owner_slot": owner_slot, "unpaired": unpaired,
+                "base": base, "place": place, "loop_flip": loop_flip, "registers": registers,
+                "collide": (collide_first, collide_second) if collide else None}
 
     def test_group(self, raw, active):
         """Lane records of the test group for the given healthy pairs."""
@@ -275,37 +357,47 @@ class Build:
         else:
             group["req_pairs"] &= active
         group_value = pack(group, GROUP_LAYOUT)
-        trap_pairs = 0
-        if raw["trap_seed"] is not None:
-            trap_pairs = (raw["trap_seed"] | (1 << raw["pair"])) & active
+        unpaired = raw["unpaired"]
+        records, owner_slot = raw["records"], raw["owner_slot"]
+
+        # The bit under test in every lane, for the classes with the verdict forced clean
+        every_set = every_clear = 0
+        if raw["flip"] is not None and not (ROLE_BITS | LANE_BITS) >> raw["flip"][1] & 1:
+            _, pos, kind = raw["flip"]
+            every_set = (1 << pos) if kind == CLASS_FLIP_FORCED else 0
+            every_clear = (1 << pos) if kind == CLASS_FLIP_SET else 0
 
         lanes = [None] * self.lanes
-        for p, record in enumerate(raw["records"]):
+        for p in range(self.pairs):
             is_active = (active >> p) & 1
-            lane = dict(record)
-            lane["slot"] = raw["place"][p] if is_active else 0
-            lane["checked"] = is_active
-            lane["grp"] = group
-            lane["grp_value"] = group_value
-            lane["exc_valid"] = (trap_pairs >> p) & 1
-            lane["role"] = ROLE_MAIN if is_active else ROLE_IDLE
-            lanes[p] = lane
-            lane = dict(lane)
-            lane["role"] = ROLE_SHADOW if is_active else ROLE_IDLE
-            lanes[p + self.pairs] = lane
+            values = []
+            for lane, owner, role in ((p, p, ROLE_MAIN),
+                                      (p + self.pairs, p + self.pairs if unpaired else p,
+                                       ROLE_MAIN if unpaired else ROLE_SHADOW)):
+                record = dict(records[owner])
+                record["grp"] = group_value
+                record["slot"] = owner_slot[owner] if is_active else 0
+                record["checked"] = int(is_active and not unpaired)
+                record["role"] = role if is_active else ROLE_IDLE
+                values.append((pack(record, RECORD_LAYOUT) | every_set) & ~every_clear)
 
-        # Flip one bit of one lane, which may fall in its copy of the group fields
-        if raw["flip"] is not None:
-            index, pos = raw["flip"]
-            lane = dict(lanes[index])
-            name, bit = RECORD_BITS[pos]
-            if name == "grp":
-                grp_value = lane["grp_value"] ^ (1 << bit)
-                lane["grp_value"] = grp_value
-                lane["grp"] = unpack(grp_value, GROUP_LAYOUT)
-            else:
-                lane[name] ^= 1 << bit
-            lanes[index] = lane
+            # Set the chosen bit in one lane and clear it in the other, or flip a role bit
+            if raw["flip"] is not None and raw["flip"][0] == p:
+                _, pos, kind = raw["flip"]
+                bit = 1 << pos
+                if ROLE_BITS & bit:
+                    values[1 if kind == CLASS_FLIP_FORCED else 0] ^= bit
+                elif kind == CLASS_FLIP_FORCED:
+                    values[0] &= ~bit
+                    values[1] |= bit
+                else:
+                    values[0] |= bit
+                    values[1] &= ~bit
+            for lane, value in zip((p, p + self.pairs), values):
+                record = unpack(value, RECORD_LAYOUT)
+                record["grp_value"] = record["grp"]
+                record["grp"] = unpack(record["grp"], GROUP_LAYOUT)
+                lanes[lane] = record
         return lanes
 
     # Checker
@@ -482,6 +574,39 @@ class Build:
                     branch = True
                     branch_target |= lane["br_target"]
 
+        # A loop setup or loop CSR write in the group takes effect before the bundle's
+        # count-down ("Hardware loops"); the gate gives this next PC for every group it keeps
+        bundle_bytes = 4 * slots
+        after_count = list(count)
+        after_start = list(drive["loop_start"])
+        after_last = list(drive["loop_last"])
+        loop_written = False
+        count_written = 0
+        for l, lane in enumerate(lanes):
+            if keep[l] and lane["op"] == OP_LPSETUP:
+                sel = (lane["csr"] >> LOOP_SEL_BIT) & 1
+                imm = lane["csr"] & ((1 << LOOP_IMM_W) - 1)
+                loop_written = True
+                after_start[sel] = (grp["bundle_pc"] + bundle_bytes) & MASK32
+                after_last[sel] = (grp["bundle_pc"] + bundle_bytes
+                                   + (imm << (bundle_bytes.bit_length() - 1))) & MASK32
+                after_count[sel] = lane["csr_wdata"]
+            elif keep[l] and lane["csr_we"]:
+                sel = lane["csr"] & 1
+                if lane["csr"] in (CSR_LPSTART0, CSR_LPSTART0 + 1):
+                    loop_written = True
+                    after_start[sel] = lane["csr_wdata"] & ~3 & MASK32
+                elif lane["csr"] in (CSR_LPEND0, CSR_LPEND0 + 1):
+                    loop_written = True
+                    after_last[sel] = lane["csr_wdata"] & ~3 & MASK32
+                elif lane["csr"] in (CSR_LPCOUNT0, CSR_LPCOUNT0 + 1):
+                    loop_written = True
+                    count_written |= 1 << sel
+                    after_count[sel] = lane["csr_wdata"]
+        after_counted, after_back, after_target = loop_step(grp["bundle_pc"], after_count,
+                                                            after_start, after_last)
+        after_next = after_target if after_back else (grp["bundle_pc"] + bundle_bytes) & MASK32
+
         if irq_take:
             next_pc = irq_vector
         elif trap:
@@ -492,6 +617,8 @@ class Build:
             next_pc = drive["mepc"]
         elif branch:
             next_pc = branch_target
+        elif grp["bundle_end"] and loop_written:
+            next_pc = after_next
         else:
             next_pc = grp["next_pc"]
 
@@ -506,8 +633,26 @@ class Build:
                 loop_setup = True
                 loop_field, loop_count = lane["csr"], lane["csr_wdata"]
 
-        loop_counted = counted if (commit and grp["bundle_end"] and not trap and not branch
-                                   and not mret) else 0
+        count_down = commit and grp["bundle_end"] and not trap and not branch and not mret
+        loop_counted = after_counted & ~count_written if count_down else 0
+        if count_down and count_written & after_counted:
+            csr_wdata = (csr_wdata - 1) & MASK32
+
+        # Write ports armed before the commit decision, a higher slot taking a shared register
+        gpr_armed = acc_armed = 0
+        for w in range(self.write_ports):
+            lane = lanes[w]
+            taken = any(v != w and keep[v] and lanes[v]["rd_we"] and lanes[v]["rd"] == lane["rd"]
+                        and lanes[v]["slot"] > lane["slot"] for v in range(self.write_ports))
+            if keep[w] and lane["rd_we"] and not taken:
+                gpr_armed |= 1 << w
+        for k in range(self.mac):
+            own = lanes[self.mac_lane(k)]
+            taken = any(j != k and keep[self.mac_lane(j)] and lanes[self.mac_lane(j)]["acc_we"]
+                        and lanes[self.mac_lane(j)]["acc"] == own["acc"]
+                        and lanes[self.mac_lane(j)]["slot"] > own["slot"] for j in range(self.mac))
+            if keep[self.mac_lane(k)] and own["acc_we"] and not taken:
+                acc_armed |= 1 << k
         bundle_end = grp["bundle_end"]
         slot_valid = slot_load = 0
         for l, lane in enumerate(lanes):
@@ -518,6 +663,8 @@ class Build:
             "commit_pc": grp["bundle_pc"] if commit else 0,
             "slot_valid": slot_valid,
             "slot_load": slot_load,
+            "gpr_armed": gpr_armed,
+            "acc_armed": acc_armed,
             "withhold": withhold,
             "cause": cause,
             "commit": commit,
@@ -540,6 +687,11 @@ class Build:
             "loop_counted": loop_counted,
             "bundle_done": (commit and (bundle_end or trap)) or irq_take,
             "withhold_fast": withhold and ck_fail,
+            "gpr_en": gpr_armed if commit else 0,
+            "acc_en": acc_armed if commit else 0,
+            "store": sum(1 << m for m in range(self.mem) if lane_commit[m] and lanes[m]["st_en"]),
+            "csr_we": any(lane_commit[l] and lane["csr_we"] and lane["op"] != OP_LPSETUP
+                          for l, lane in enumerate(lanes)),
             "btb_valid": commit and bundle_end and not trap and not device_retry,
             "btb_pc": grp["bundle_pc"],
             "btb_taken": branch,
@@ -550,10 +702,16 @@ class Build:
     # One test and the signature word it adds
 
     def observe(self, raw, active, resume_pc):
+        result = self.outcome(raw, active, resume_pc)
+        return result["folded"], result["out"]
+
+    def outcome(self, raw, active, resume_pc):
+        """Records, checker verdict, gate outputs and the observed words of one test."""
         lanes = self.test_group(raw, active)
         base = raw["base"]
         drive = raw["drive"]
         compared, mismatch, masks, ck_fail = self.checker(lanes)
+        verdict = {"compared": compared, "mismatch": mismatch, "ck_fail": ck_fail}
         compared ^= drive["compared_flip"]
         if drive["forced"]:
             mismatch, ck_fail = 0, False
@@ -562,6 +720,8 @@ class Build:
             ck_fail = bool(ck_fail) != bool(drive["ck_fail_flip"])
         out = self.gate(lanes, compared, mismatch, ck_fail, drive, resume_pc)
 
+        pcs = {name: out[name] for name in ("trap_epc", "btb_pc", "next_pc", "btb_target",
+                                             "commit_pc")}
         relative = {name: (out[name] - base) & MASK32 for name in ("trap_epc", "btb_pc", "next_pc")}
         relative["btb_target"] = ((out["btb_target"] - base) & MASK32 if out["btb_taken"]
                                   else out["btb_target"])
@@ -576,26 +736,33 @@ class Build:
         mask = 0
         for p, value in enumerate(masks):
             mask |= value << (NUM_FIELDS * p)
-        words = [
-            out["trap_cause"],
-            relative["trap_epc"],
-            out["trap_tval"],
-            out["csr_wdata"],
-            relative["btb_pc"],
-            relative["btb_target"],
-            relative["next_pc"],
-            out["loop_count"],
-            (out["csr_waddr"] << 20) | (out["loop_field"] << 8) | (out["instret"] << 4)
-            | out["loop_counted"],
-            ((mask & 0xFFFF) << 16) | flags,
-            mask >> 16,
-            relative["commit_pc"],
-            (out["slot_load"] << 8) | out["slot_valid"],
-        ]
+        def words_of(pc):
+            return [
+                out["trap_cause"],
+                pc["trap_epc"],
+                out["trap_tval"],
+                out["csr_wdata"],
+                pc["btb_pc"],
+                pc["btb_target"],
+                pc["next_pc"],
+                out["loop_count"],
+                (out["csr_waddr"] << 20) | (out["loop_field"] << 8) | (out["instret"] << 4)
+                | out["loop_counted"],
+                ((mask & 0xFFFF) << 16) | flags,
+                mask >> 16,
+                pc["commit_pc"],
+                (out["acc_armed"] << 24) | (out["gpr_armed"] << 16) | (out["slot_load"] << 8)
+                | out["slot_valid"],
+            ]
+
         folded = 0
-        for index, word in enumerate(words):
+        for index, word in enumerate(words_of(relative)):
             folded ^= rotate_left(word, 5 * index)
-        return folded, out
+        observed = 0
+        for index, word in enumerate(words_of(pcs)):
+            observed |= word << (XLEN * index)
+        return {"lanes": lanes, "verdict": verdict, "out": out, "folded": folded,
+                "observed": observed}
 
     def sequences(self, pair, masks, base):
         """Signatures of the sequence of a pair, one for each set of healthy pairs."""
@@ -611,6 +778,116 @@ class Build:
                     signatures[active] = ((signature << 1) & MASK32) ^ feedback ^ folded
                 seed = lfsr_step(seed)
         return signatures
+
+
+# Vectors for the block testbench: the pattern's records, compacted, and gate inputs, the
+# expected capture, and the observed outputs with the signature after each test
+
+CAPTURE_FIELDS = [("gpr_we", 8), ("acc_we", 4), ("store", 2), ("csr_we", 1), ("cause", 3),
+                  ("withhold", 1), ("commit", 1), ("trap", 1), ("fatal", 1), ("irq_take", 1),
+                  ("data_ok", 1), ("mismatch", 4), ("ck_fail", 1)]
+VECTOR_BUILDS = {"p8": 2, "d4": 4, "p2": 0}
+VECTOR_FIELDS = {"role", "valid", "checked", "ecc_err", "ecc_fatal", "exc_valid"}
+VECTOR_HEADER = ("# Generated by dv/unit/selftest/gen_signatures.py --vectors from its own model. "
+                 "Do not edit: run the script again.")
+
+
+def misr(signature, word):
+    feedback = MISR_POLY if signature >> 31 else 0
+    return ((signature << 1) & MASK32) ^ feedback ^ word
+
+
+def vector_runs(build):
+    """Pair under test, healthy pairs and resume bundle PC of every run."""
+    every = (1 << build.pairs) - 1
+    runs = [(0, every, 0x0000_1000)]
+    if build.pairs > 1:
+        last = build.pairs - 1
+        runs.append((last, every & ~(1 << (last - 1)), 0x0003_ffe0 & ~(4 * build.slots - 1)))
+    return runs
+
+
+def vector_chosen(kind, pos):
+    if kind in (CLASS_FLIP, CLASS_FLIP_FORCED, CLASS_FLIP_SET):
+        return pos % 9 == 0 or RECORD_BITS[pos][0] in VECTOR_FIELDS
+    if kind == CLASS_VERDICT:
+        return pos < NUM_VERDICT or pos % 2 == 0
+    if kind in (CLASS_TRAP, CLASS_COMMIT):
+        return pos % 3 == 0 or (pos >> 6) & 3 == 3 and pos % 4 == 1
+    return True
+
+
+def vector_lines(name):
+    build = Build(*BUILDS[VECTOR_BUILDS[name]])
+    lines = [VECTOR_HEADER]
+    for pair, active, base in vector_runs(build):
+        lines.append("run %d %x %08x" % (pair, active, base))
+        seed = SEED_BASE ^ (pair << 24)
+        signature = 0
+        for kind, length in enumerate(CLASS_LENGTHS):
+            for pos in range(length):
+                if vector_chosen(kind, pos):
+                    raw = build.pattern(kind, pos, seed, pair, base)
+                    result = build.outcome(raw, active, base)
+                    out, verdict, drive = result["out"], result["verdict"], raw["drive"]
+                    signature = misr(signature, result["folded"])
+
+                    # Compact the records word by word, lane 0 first
+                    records = 0
+                    for record in result["lanes"]:
+                        packed = pack(dict(record, grp=record["grp_value"]), RECORD_LAYOUT)
+                        for word in range(REC_WORDS):
+                            records = misr(records, (packed >> (XLEN * word)) & MASK32)
+                    capture = {"gpr_we": out["gpr_en"], "acc_we": out["acc_en"],
+                               "store": out["store"], "csr_we": int(out["csr_we"]),
+                               "cause": out["cause"], "withhold": int(out["withhold"]),
+                               "commit": int(out["commit"]), "trap": int(out["trap"]),
+                               "fatal": int(out["fatal"]), "irq_take": int(out["irq_take"]),
+                               "data_ok": 1, "mismatch": verdict["mismatch"],
+                               "ck_fail": int(bool(verdict["ck_fail"]))}
+                    packed_capture, low = 0, 0
+                    for field, width in CAPTURE_FIELDS:
+                        packed_capture |= capture[field] << low
+                        low += width
+                    stray = any((active >> p) & 1 and raw["place"][p] < raw["group"]["first_slot"]
+                                for p in range(build.pairs))
+                    if raw["collide"] is not None:
+                        stray = stray or all((active >> (lane % build.pairs)) & 1
+                                             for lane in raw["collide"])
+                    lines.append(" ".join([
+                        "v %d %d %08x %08x %08x %x" % (kind, pos, seed, records, raw["base"],
+                                                       1 << pair),
+                        "%d %d %d %d" % (drive["forced"], stray, raw["pc_flip"], raw["loop_flip"]),
+                        "%x %x %d %d %x %d %d" % (drive["compared_flip"], drive["mismatch_set"],
+                                                  drive["ck_fail_flip"], drive["irq_valid"],
+                                                  drive["irq_source"], drive["irq_hold"],
+                                                  drive["priv"]),
+                        "%08x %08x %x" % (drive["mtvec"], drive["mepc"], raw["registers"]),
+                        "%08x %x %08x" % (packed_capture, result["observed"], signature),
+                    ]))
+                seed = lfsr_step(seed)
+    return lines
+
+
+def vectors(folder, check, log):
+    """Write the vectors of every build, or compare them with the committed files."""
+    stale = []
+    for name in VECTOR_BUILDS:
+        text = "\n".join(vector_lines(name)) + "\n"
+        path = folder / ("vectors_%s.txt" % name)
+        count = text.count("\nv ")
+        if check:
+            if not path.exists() or path.read_text() != text:
+                stale.append(str(path))
+            else:
+                log("%s matches the model, %d vectors" % (path, count))
+        else:
+            folder.mkdir(parents=True, exist_ok=True)
+            path.write_text(text)
+            log("wrote %s, %d vectors" % (path, count))
+    if stale:
+        sys.exit("signatures: %s differ from the model, run %s --vectors %s" %
+                 (", ".join(stale), sys.argv[0], folder))
 
 
 def pair_signatures(job):
@@ -670,10 +947,16 @@ def main():
     parser.add_argument("--base", type=lambda text: int(text, 0), default=None,
                         help="also compute every signature at this bundle PC and require the same")
     parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--vectors", default=None,
+                        help="write or check the block testbench's vectors in this folder instead")
     args = parser.parse_args()
 
     def log(message):
         print("signatures: " + message, flush=True)
+
+    if args.vectors:
+        vectors(Path(args.vectors), args.check, log)
+        return 0
 
     began = time.time()
     rows = table(0x0000_1000, args.jobs, log)

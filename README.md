@@ -97,6 +97,8 @@ What is missing or misses its target is listed in `doc/known_issues.rst`.
 - `doc/design_review.rst`: review findings and their covering tests.
 - `doc/known_issues.rst`: what is missing, failing or open.
 - `doc/timing.rst`: synthesis constraints and timing results.
+- `doc/layout.rst`: layout of the paired 2-slot build, equivalence of its routed netlist, and
+  the gate-level runs.
 - `doc/fault_injection.rst`: how to run the injection campaigns, and their results.
 - `doc/ci.rst`: how CI runs and what each stage costs.
 - `sw/include/cor_regs.h`: the registers that software sees.
@@ -109,13 +111,24 @@ What is missing or misses its target is listed in `doc/known_issues.rst`.
 | `make test` | unit testbenches, every top-level program on every build in every mode, the programs with the self-test running, stuck-lane fault tests, the smoke, directed and 1,000-injection campaigns |
 | `make elab` | synthesis lint of every build |
 | `make mutants` | the deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each run against its test |
-| `make ci` | lint, test and elab side by side (`JOBS` targets at a time), then the mutants, as CI runs them (`.ci/run`) |
+| `make formal` | SymbiYosys proofs of the commit gate and rollback, store buffer, bank arbiter and AXI master and slave (`doc/formal.rst`) |
+| `make sva-units` | the concurrent twins of the formal properties in the unit testbenches, run in the simulator of `tools/` |
+| `make coverage` | line, branch and cover-point coverage of `make test`, merged (`doc/coverage.rst`) |
+| `make ci` | lint, test, elab, formal and the simulator's assertion runs side by side (`JOBS` targets at a time), then the coverage report and the mutants, as CI runs them (`.ci/run`) |
 | `make fi-ci` | the 1,000-injection subset (also part of `make test`) |
 | `make fi-full` | the full injection campaign (outside CI) |
 | `make selftest-top` | programs with the periodic checker self-test running (also part of `make test`) |
-| `make selftest-coverage` | stuck-at coverage of the self-test patterns on the synthesized checker and gate (outside CI, needs kyupy in `build/venv`) |
+| `make selftest-coverage` | stuck-at coverage of the self-test patterns on the synthesized checker and gate (outside CI; installs kyupy into `build/venv` from `dv/unit/selftest/requirements.txt`) |
 | `make model` | the two protocol models (outside CI, needs the rumur package) |
 | `make synth`, `make synth-small` | synthesis and timing of a build at 400 MHz at the ASAP7 slow corner, with the worst paths by unit |
+| `make pnr` | layout of the paired 2-slot build on ASAP7 by the stock OpenROAD flow, with its sign-off check (outside CI) |
+| `make pnr-eqcheck` | the routed netlist of `make pnr` against the RTL (outside CI) |
+| `make gl-reset`, `make gl-test` | the netlist of `make synth` from unknown values through reset, and one program on it (outside CI) |
+
+The layout is of the paired 2-slot build, which has every unit of the large build at two
+slots and 212,758 cells. The large build has twice as many cells, would take over an hour to
+lay out on a shared machine, and misses its clock in synthesis already. `doc/layout.rst` gives
+the reasons and the settings.
 
 The top-level test needs Debian's `gcc-riscv64-unknown-elf` and `qemu-user`. Spike is not
 served here, so programs free of DSP operations and machine CSRs are compared against
@@ -131,11 +144,11 @@ unless the row says otherwise.
 |---|---|---|
 | lint, Verilator `-Wall` and slang, five builds | clean | `make lint` |
 | synthesis lint, five builds | no latch, loop, undriven or multiply driven net | `make elab` |
-| unit testbenches (24, among them two that run the whole core) | 24 of 24 pass | `make test-unit` |
-| directed and random programs against the reference model, three modes each | large 122 of 122, small 107 of 107, paired 2-slot 105 of 105, paired 8-slot 114 of 114, dedicated 2-slot 104 of 104 pass; no known failure is listed | `make test-top` |
+| unit testbenches (26, among them two that run the whole core) | 25 of 25 passed on the tree before the last merges (`selftest` did not finish there); on the final tree `commit`, `div`, `lane`, `selftest` and `selftest_blocks` were run again and pass | `make test-unit` |
+| directed and random programs against the reference model, three modes each | on the tree before the last merges (issue 22 and the last fault-tolerance and self-test changes): large 138 of 144, small 119 of 126, paired 2-slot 119 of 122, paired 8-slot 130 of 136, dedicated 2-slot 118 of 123 pass, the rest listed in `dv/tests/known_fail.txt`, and two small-build self-test programs hit the run's wall-clock limit on a machine loaded about 35 deep (each passes alone in 42 CPU seconds). The final tree was not run in full | `make test-top` |
 | programs free of DSP operations against `qemu-riscv32`, commit by commit | 123 of 123 match | `make tests-iss-compare` |
 | opportunistic mode cycles equal to off mode | on every program that finishes | `make test-top` |
-| mandatory mode cycles equal to off mode plus one per split bundle | on every program held to the rule; 43 programs whose interrupts, DMA, resets, debug commands or forced faults meet each mode at a different bundle run without it, each with its reason (`doc/known_issues.rst`) | `make test-top` |
+| mandatory mode cycles equal to off mode plus one per split bundle | on every program held to the rule; 54 programs whose interrupts, DMA, resets, debug commands or forced faults meet each mode at a different bundle run without it, each with its reason (`doc/known_issues.rst`) | `make test-top` |
 | stuck result bit on every lane of the large build, re-paired | 26 of 26 runs finish with the model's state | `make test-faults` |
 | stuck result bit on a lane of the small build | 2 of 2 runs reach the fatal fault with the pair marked | `make test-faults` |
 | smoke injection campaign, large build, mandatory mode | 140 injections: 113 masked, 27 corrected, no data or flow failure, worst replay 8 cycles | `make fi-smoke` |
@@ -147,9 +160,13 @@ unless the row says otherwise.
 | I-cache miss to decode with a memory that never waits | 9 cycles | `make test-unit-icache` |
 | full-width DMA burst into an idle TCM | one beat per cycle (two on the paired 2-slot ITCM); 16-beat write 20 cycles from AW to B, 16-beat read 19 cycles from AR to the last beat | `make test-unit-axi_slave` |
 | interrupt latency | 4 cycles from `irq_i` to the request; entry 4 to 5 cycles after the input, first handler commit 8 cycles later | `make test-unit-irq`, `make test-unit-irqcore` |
-| checker self-test beside 13 programs in three modes, a test every 40 cycles | 39 of 39 runs pass with the model's results; 0.6 to 6.7 cycles per test | `make selftest-top` |
-| checker self-test stuck-at coverage of the checker and gate netlist | 64.0 % (plus or minus 3.0 %) against the target of 95 % (measured on an earlier release, not run again on this one) | `make selftest-coverage` |
-| synthesis of the large build at 400 MHz, ASAP7 slow corner | 408,476 cells, 224,131 um2, worst setup slack -427 ps, total negative slack -553,554 ps (missed; -333 ps after two attempts at each path on the release before, see `doc/timing.rst`) | `make synth` |
+| checker self-test beside 13 programs in three modes, a test every 40 cycles | 39 of 39 runs pass with the model's results; 1.1 to 14.5 cycles per test (`ecc_meet` left out) | `make selftest-top` |
+| checker self-test stuck-at coverage of the checker and gate netlist, whole collapsed fault list | 81.24 % (145,410 of 178,996 classes) against the target of 95 % (missed after two attempts); 87.42 % without the redundant faults, 89.42 % without the reset pins as well (`doc/selftest_coverage.rst`) | `make selftest-coverage` |
+| synthesis of the large build at 400 MHz, ASAP7 slow corner | 438,774 cells, 63,831 registers, 229,237 um2, worst setup slack -455 ps (fetch), total negative slack -1,891,230 ps (missed after two attempts at the pipeline's paths, measured on the timing work's final RTL before its merge with this release's fault-tolerance and self-test changes, which were not synthesized; per unit: fetch -455, decode -419, lanes -397, load-store unit -386, core -366, CSRs -314, other -232, register file -212, rollback -173, checker -154, commit gate -54, register read -4 ps; most worst paths start at the self-test registers, see `doc/timing.rst`) | `make synth` |
+| synthesis of the small build, same conditions | 320,961 cells, 48,121 registers, 91,564 um2, worst setup slack -708 ps (fetch), total negative slack -1,549,202 ps (missed) | `make synth-small` |
+| layout of the paired 2-slot build at 400 MHz, ASAP7, slow and fast corners | every net routed, no router DRC violation, worst setup slack +171.2 ps (slow) and +996.4 ps (fast), worst hold slack +60.3 ps (slow) and +15.3 ps (fast), 73,873 um2 of cells in a 140,911 um2 core | `make pnr` |
+| large build's netlist from unknown values through reset | every control output known from the first cycle after reset | `make gl-reset` |
+| `mul_div` on the large build's netlist, mandatory mode | passes with the model's registers and DTCM; `alu_rv32i`, `load_store`, `dsp_mulq`, `mac_chain` and `branches` pass too | `make gl-test` |
 | protocol models | no error: 6,664 and 9,784,289 states (not run again on this release) | `make model` |
-| deliberate RTL faults (mutants) | 54 rows: 50 killed, m12 and m38 proved equivalent, m09 and m18 waived; m62 to m65 replace four rows whose lines are gone | `make mutants` |
-| CI run time, clean clone, empty HOME, cold compiler cache, 8 cores | 1,049 s in all, of them 311 s for the mutants (1,983 CPU seconds), and 6,538 CPU seconds in all, which is about 55 minutes on 2 cores | `.ci/run` |
+| deliberate RTL faults (mutants) | 68 rows. Every row run on its own branch or on the final tree was killed or proved equivalent (m12, m38, m72); m18 is waived. m84 and m85 replace m09 and m16, whose lines are gone, and m86 to m92 were drawn for the gate, checker, lanes and self-test blocks and are killed. The whole table was not run on the final tree | `make mutants` |
+| CI run time | not measured on this release: a clean run was started on a machine loaded about 30 deep and stopped. An estimate from the stages measured under that load is about 11,800 CPU seconds, over the aim of 10,800 (`doc/ci.rst`) | `.ci/run` |
