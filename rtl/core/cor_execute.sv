@@ -532,7 +532,9 @@ module cor_execute
 
   // Skip the divides of an EX2 group behind an older slot's exception
   // The skip is decided as the group enters EX2 and held in a register per lane, because it
-  // feeds the divide wait and with it every pipeline hold.
+  // feeds the divide wait and with it every pipeline hold. A group with an ECC flag is withheld
+  // anyway, and its exception may come from the flipped word itself, so its divides run and
+  // keep their results for the replay.
   logic [NUM_LANES-1:0] skip_d;
   logic [NUM_LANES-1:0] skip_q;
 
@@ -540,7 +542,8 @@ module cor_execute
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       skip_d[lane] = 1'b0;
       for (int other = 0; other < NUM_LANES; other++) begin
-        if (ex1_exc[other] && ex1_rec_o[other].slot < ex1_rec_o[lane].slot) begin
+        if (ex1_exc[other] && ex1_rec_o[other].slot < ex1_rec_o[lane].slot && !ex1_group_ecc_o)
+        begin
           skip_d[lane] = 1'b1;
         end
       end
@@ -561,12 +564,21 @@ module cor_execute
 
 `ifndef SYNTHESIS
   logic [NUM_LANES-1:0] skip_ref;
+  logic                 skip_ecc_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skip_ecc_q <= 1'b0;
+    end else if (!hold_ex2_i) begin
+      skip_ecc_q <= ex1_group_ecc_o;
+    end
+  end
 
   always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       skip_ref[lane] = 1'b0;
       for (int other = 0; other < NUM_LANES; other++) begin
-        if (div_exc_o[other] && ex2_fwd[other].slot < ex2_fwd[lane].slot) begin
+        if (div_exc_o[other] && ex2_fwd[other].slot < ex2_fwd[lane].slot && !skip_ecc_q) begin
           skip_ref[lane] = 1'b1;
         end
       end

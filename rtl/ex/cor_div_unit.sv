@@ -139,9 +139,22 @@ module cor_div_unit
   assign start_tag.a_cw = cor_secded_pkg::secded39_encode(start_a);
   assign start_tag.b_cw = cor_secded_pkg::secded39_encode(start_b);
 
+  // Match a kept tag on the operation and the operands alone
+  // The quotient does not depend on where the divide sits, so a replay whose bundle PC or slot
+  // was upset in both lanes alike still finds its result. The operation is read from the
+  // corrected slot codeword, and a flip in a kept operand makes the codewords differ, so a flip
+  // in a kept tag costs a recomputation or a partner's result and never reuses a wrong one.
+  function automatic logic reuse_match(div_tag_t kept);
+    // Only the operation bits and the fatal flag of the slot codeword are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    cor_secded_pkg::secded32_res_t kept_where;
+    /* verilator lint_on UNUSEDSIGNAL */
+    kept_where = cor_secded_pkg::secded39_check(kept.where_cw);
+    return !kept_where.fatal && kept_where.data[1:0] == div_kind(ex1_op_i)
+        && kept.a_cw == ex1_tag.a_cw && kept.b_cw == ex1_tag.b_cw;
+  endfunction
+
   // Look the tag up among the kept results, own engines first
-  // A flip in a kept tag makes the codewords differ, so it costs a recomputation or a partner's
-  // result and never reuses a wrong one.
   always_comb begin
     hit = 1'b0;
     hit_result = '0;
@@ -156,7 +169,7 @@ module cor_div_unit
         entry = (side == 0) ? keep_q[e] : peer_i.keep[e];
         usable = (side == 0) ? keep_valid_q[e] && keep_reusable_q[e] : peer_i.keep_usable[e];
         kept = cor_secded_pkg::secded39_check(entry.result_cw);
-        if (!hit && usable && entry.tag == ex1_tag && !kept.fatal) begin
+        if (!hit && usable && reuse_match(entry.tag) && !kept.fatal) begin
           hit = 1'b1;
           hit_result = kept.data;
         end
@@ -176,7 +189,7 @@ module cor_div_unit
       cor_secded_pkg::secded32_res_t kept;
       /* verilator lint_on UNUSEDSIGNAL */
       kept = cor_secded_pkg::secded39_check(keep_q[e].result_cw);
-      if (!own_hit && keep_valid_q[e] && keep_reusable_q[e] && keep_q[e].tag == ex1_tag
+      if (!own_hit && keep_valid_q[e] && keep_reusable_q[e] && reuse_match(keep_q[e].tag)
           && !kept.fatal) begin
         own_hit = 1'b1;
         own_hit_engine = div_engine_t'(e);

@@ -19,6 +19,7 @@ module tb_div;
   logic hold_ex2;
   logic kill;
   logic second;
+  word_t slot_address;
   logic withhold;
   logic discard;
   logic [LANES-1:0] ex1_div;
@@ -117,7 +118,7 @@ module tb_div;
     a = {2{flag ? dividend ^ 32'h0000_0100 : dividend}};
     if (upset == 2) a[1] = dividend ^ 32'h0001_0000;
     b = {2{divisor}};
-    where = {2{32'h0000_1040}};
+    where = {2{slot_address}};
     ecc_err = {2{flag}};
     hold_ex1 = 1'b1;
     @(negedge clk);
@@ -169,6 +170,7 @@ module tb_div;
     hold_ex1 = 1'b0;
     kill = 1'b0;
     second = 1'b0;
+    slot_address = 32'h0000_1040;
     withhold = 1'b0;
     discard = 1'b0;
     ex1_div = '0;
@@ -216,6 +218,19 @@ module tb_div;
     run_divide(OP_DIVU, 32'h0765_4321, 32'd3, 0, 1'b0, cycles, main_result, shadow_result);
     expect_run("replay with lane 1 taking lane 0's result", cycles, 2, main_result, shadow_result,
                want, want);
+
+    // A slot address upset in both lanes alike leaves the operation and operands, so the replay
+    // at the right address still takes the kept result
+    want = reference(OP_REMU, 32'h0bad_f00d, 32'd41);
+    slot_address = 32'h0000_5044;
+    run_divide(OP_REMU, 32'h0bad_f00d, 32'd41, 0, 1'b0, cycles, main_result, shadow_result);
+    expect_run("divide at an upset slot address", cycles, DIV_CYCLES + 1, main_result,
+               shadow_result, want, want);
+    slot_address = 32'h0000_1040;
+    pulse_withhold();
+    run_divide(OP_REMU, 32'h0bad_f00d, 32'd41, 0, 1'b0, cycles, main_result, shadow_result);
+    expect_run("replay at the right slot address", cycles, 2, main_result, shadow_result, want,
+               want);
 
     // A corrected read divides from the corrected word, so its replay finds the kept result
     want = reference(OP_DIVU, 32'h1357_9bdf, 32'd77);

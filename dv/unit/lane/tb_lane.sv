@@ -832,11 +832,11 @@ module tb_lane;
         !s.ecc_fatal && !s.acc_fatal;
   endfunction
 
+  // A kept result matches on the operation and the operands, wherever the divide sits
   function automatic bit keep_hit(stim_t s);
     for (int e = 0; e < 2; e++) begin
       if (keep_model[e].valid && keep_model[e].reusable && keep_model[e].op == s.rec.dec.op &&
-          keep_model[e].a == divide_operand(s) && keep_model[e].b == s.b &&
-          keep_model[e].where == where_of(s)) begin
+          keep_model[e].a == divide_operand(s) && keep_model[e].b == s.b) begin
         return 1'b1;
       end
     end
@@ -849,8 +849,7 @@ module tb_lane;
     bit engine = s.rec.grp.second;
     for (int e = 1; e >= 0; e--) begin
       if (keep_model[e].valid && keep_model[e].reusable && keep_model[e].op == s.rec.dec.op &&
-          keep_model[e].a == divide_operand(s) && keep_model[e].b == s.b &&
-          keep_model[e].where == where_of(s)) begin
+          keep_model[e].a == divide_operand(s) && keep_model[e].b == s.b) begin
         engine = 1'(e);
       end
     end
