@@ -192,13 +192,6 @@ Weaknesses
   read burst, because it comes from the unreset head of the AXI slave's read-response queue
   (``make gl-reset``). AXI reads it only with ``s_axi_rvalid_o``, which is known and low, but an
   interconnect or checker that flags unknown values on idle channels will flag it.
-* A flip of one lane's CK valid bit while CK is empty makes a phantom group, which the gate
-  withholds. When a divide waits in EX2 at that moment, the withhold flushes it and its replay
-  divides again, so the commit can come up to ``DIV_CYCLES`` + 8 (41) cycles after the
-  withhold, over the replay target. The WB stage no longer does this, because its group valid
-  bit is voted. The CK valid bits are held once per lane and are not voted in the same way,
-  because the CK bypass and the RR interlocks read them. A phantom CK record must therefore be
-  flushed together with every consumer that took its stale result. Found by reasoning.
 * The self-test places a test only while the gate has no replay pending and the resume PC starts
   a bundle. A replay flag or a resume PC that never meets these conditions holds every test back,
   and nothing reports that no test has run.

@@ -346,7 +346,8 @@ that is not split, uses the first engine, and the second group uses the second o
 group therefore starts its divides in its first EX1 cycle, one cycle after the first group,
 while the first group waits in EX2. A third or fourth group of a re-paired bundle uses the
 first engine again and is treated like a bundle that is not split. A divide whose own lane
-keeps a reusable result with the same tag (see "Divider reuse") runs on that result's engine
+keeps a reusable result of the same operation and operands (see "Divider reuse") runs on that
+result's engine
 instead. The replay of a second group issues as a group of its own, and this rule sends its
 divides to the second engine again, so a permanent fault there is replayed until its pair is
 marked. A second group takes the engine that its first group does not hold. A bundle's
@@ -365,7 +366,9 @@ divide right behind a device load therefore does not overlap the load's bus acce
 and that off mode loses the cycles in which such a divide would have run during the wait.
 
 A divide in a later slot than an exception of its own group is not waited for, because it
-will not commit. Its engine is released as the group leaves EX2.
+will not commit. Its engine is released as the group leaves EX2. This does not apply to a group
+with an operand or fetch ECC flag. Such a group is withheld anyway, and its exception may come
+from the flipped word itself, so its divides run and keep their results for the replay.
 
 CSR accesses and the other system operations serialize. Their bundle waits in D until every
 older group has committed and the store buffer and the window queue are empty, and the
@@ -699,6 +702,14 @@ lane's own valid bit. A lane's valid bit counts, for the gate and for the WB byp
 the voted bit is set. One flip therefore cannot make a group out of an empty WB stage, and a
 lane whose bit drops out of a real group still makes the gate withhold it (cause 3).
 
+The CK stage's group valid bit is held the same way, in three copies with a voter, and is
+set when EX2 moves a group with any valid lane into CK. For the checker, the gate and the
+self-test, a lane's CK valid bit counts only while the voted bit is set. A flip of one lane's
+CK valid bit in an empty CK stage therefore withholds nothing and leaves a divide waiting in
+EX2 alone. The lanes' CK bypass and the RR interlocks still read the lanes' own bits, so such
+a flip can hand a stale CK result to one lane of a younger group. Its partner lane does not
+take it, the pair disagrees, and that group is withheld when it reaches WB.
+
 Commit gate
 ~~~~~~~~~~~
 
@@ -820,7 +831,11 @@ been withheld. A withhold marks every kept result as reusable, and a result kept
 of a withhold is reusable at once. Marking a pair faulty discards the kept results of both its
 lanes.
 
-A divide whose tag equals a reusable kept result takes that result instead of dividing. The
+A divide whose operation and operands equal those of a reusable kept result takes that result
+instead of dividing. The bundle PC and slot of the tag take no part in the look-up, because the
+quotient does not depend on them, so a replay after an upset of the slot address that reached
+both lanes alike still finds the result. The operation is read from the corrected slot codeword
+of the kept tag. The
 lane looks at its own two engines first and then at the two engines of its partner lane. Its
 group stays two cycles in EX2, one for the kept result and one for the compare.
 Under a single upset the partner's kept result is the one computed from the correct operands,
@@ -828,9 +843,9 @@ so a divide replayed after an operand, decode or steering upset in one lane take
 partner and never recomputes. The tag compare uses codewords, so a flip in a kept tag only
 makes the lane take the partner's result or recompute, and the kept result is corrected when
 it is used. The look-up uses the operands as they reach EX1, uncorrected, so a replay that reads
-a word with a correctable error again divides again. Because the tag holds the slot and the
-operation, a bundle ``{div, rem}`` of the same operands replayed from the ``rem`` slot divides
-again instead of taking the quotient.
+a word with a correctable error again divides again. Because the look-up holds the operation,
+a bundle ``{div, rem}`` of the same operands replayed from the ``rem`` slot divides again
+instead of taking the quotient.
 
 Exceptions and traps
 --------------------
@@ -2161,8 +2176,8 @@ Three corner cases of the requirements run as directed upsets on the program
 ``fi_branch_store``, whose loop bundles each hold a store in slot 0 and a taken branch in the
 last slot. A fourth runs on ``fi_serial_store``, whose loop bundles split into a first group
 with a byte store and a second group that reads a CSR. Two more flip the store data and
-strobes that the checker keeps in WB, on ``load_store``, and two more the WB valid bits on
-``div_replay`` (see below). Each case sweeps the upset over every cycle of its program in
+strobes that the checker keeps in WB, on ``load_store``, and four more the WB and CK valid bits
+on ``div_replay`` (see below). Each case sweeps the upset over every cycle of its program in
 mandatory mode.
 
 ======================== ==================================================================
@@ -2186,10 +2201,15 @@ wb_valid                 The valid bit of the highest lane in WB. In an empty WB
                          and a real group without it is withheld.
 wb_group_copy            Bit 0 of one of the three copies of the WB group's valid bit, which
                          the vote hides.
+ck_valid                 The CK valid bit of the highest lane. In an empty CK stage the voted
+                         CK group bit hides it from the checker and gate, so a divide waiting
+                         in EX2 is not flushed, and a real group without it is withheld.
+ck_group_copy            Bit 1 of one of the three copies of the CK group's valid bit, which
+                         the vote hides.
 ======================== ==================================================================
 
 A case passes when every run is masked or corrected, at least one run shows a withhold (two for
-the second upset, none for the two WB store cases and the group-bit copy), and no replay takes
+the second upset, none for the two WB store cases and the two group-bit copies), and no replay takes
 more than 10 cycles (none at all where no withhold is required). With a second upset the time from
 the first mismatch to the commit may reach 20 cycles, one replay budget for each upset.
 
@@ -2792,9 +2812,3 @@ Known deviations and limits
   checker, which withholds it. Both lanes keep their own results, so the replay finds the
   results different again and restarts once, which takes more than the replay target. Two
   upsets in one divide are needed for this.
-* A withhold that holds no real group (an upset of one lane's CK valid bit while CK is empty)
-  while a younger divide waits in EX2 flushes that divide before it is compared. The replayed
-  bundle then divides again, so its commit comes up to ``DIV_CYCLES`` + 8 cycles after the
-  withhold. The CK valid bits are held once per lane, and a phantom CK record must still be
-  withheld, because the CK bypass offers its stale result to the group held in EX1. The WB
-  valid bits no longer cause this (see "Checker").

@@ -31,6 +31,11 @@ CASES = (
     ("wb_valid", "div_replay", "dut.u_core.u_check_commit.u_checker.wb_q", 3471, None, 1),
     # One copy of the voted group bit, masked in every cycle
     ("wb_group_copy", "div_replay", "dut.u_core.u_check_commit.u_checker.u_wb_group.copy_q", 0, None, 0),
+    # The CK valid bit of the highest lane around the same divides. The voted CK group bit masks
+    # it in an empty CK stage, so no waiting divide is flushed, and in a real group the lane's
+    # pair disagrees.
+    ("ck_valid", "div_replay", "dut.u_core.u_execute.g_lane[7].u_lane.u_ex2.ck_valid_q", 0, None, 1),
+    ("ck_group_copy", "div_replay", "dut.u_core.u_check_commit.u_ck_group.copy_q", 1, None, 0),
 )
 REPLAY_LIMIT = 10
 

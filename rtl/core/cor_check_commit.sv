@@ -205,6 +205,52 @@ module cor_check_commit
   logic gate_replay_pending;
   word_t gate_next_pc;
 
+  // Hold the CK group's valid bit in three copies
+  // A flip of one lane's CK valid bit in an empty CK stage made a phantom group, which the gate
+  // withheld, flushing a divide that waited in EX2. The voted bit masks such a lane for the
+  // checker and the gate. The lanes' bypass and interlocks still read their own bits, where a
+  // stale result taken by one lane only makes its pair disagree.
+  logic ck_group_d;
+  logic ck_group;
+  logic ck_group_fix;
+  ck_rec_t [NUM_LANES-1:0] ck_rec;
+
+  always_comb begin
+    ck_group_d = ck_group;
+    if (kill_ck_o) begin
+      ck_group_d = 1'b0;
+    end else if (!hold_ck_o) begin
+      ck_group_d = |ex2_valid_i && !hold_ex2_o && !kill_ex2_o;
+    end
+  end
+
+  cor_tmr_reg #(
+      .WIDTH(1)
+  ) u_ck_group (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (ck_group_d),
+      .q_o   (ck_group),
+      .err_o (ck_group_fix)
+  );
+
+  always_comb begin
+    ck_rec = ck_rec_i;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      ck_rec[lane].valid = ck_rec_i[lane].valid && ck_group;
+    end
+  end
+
+  logic [NUM_LANES-1:0] ck_lane_valid;
+
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      ck_lane_valid[lane] = ck_rec_i[lane].valid;
+    end
+  end
+
+  `COR_ASSERT(a_ck_group_matches_lanes, ck_group == |ck_lane_valid)
+
   cor_checker #(
       .NUM_SLOTS(NUM_SLOTS),
       .SCHEME   (SCHEME)
@@ -316,7 +362,7 @@ module cor_check_commit
       .replay_pending_i  (gate_replay_pending),
       .faulty_pairs_i    (faulty_pairs_o),
       .gap_o             (st_gap_o),
-      .ck_i              (ck_rec_i),
+      .ck_i              (ck_rec),
       .wb_valid_i        (wb_valid),
       .busy_i            (front_busy),
       .ck_o              (st_ck_rec),
@@ -518,7 +564,7 @@ module cor_check_commit
       .copy_err_o       (rollback_copy_err)
   );
 
-  assign ck_copy_err_o = checker_copy_err || gate_copy_err || rollback_copy_err;
+  assign ck_copy_err_o = checker_copy_err || gate_copy_err || rollback_copy_err || ck_group_fix;
 
   // Find an older group that will flush the groups behind it
   logic flush_ahead;
@@ -527,8 +573,8 @@ module cor_check_commit
     flush_ahead = |div_exc_i;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       flush_ahead = flush_ahead
-                    || (ck_rec_i[lane].valid && ck_rec_i[lane].role != ROLE_IDLE
-                        && (ck_rec_i[lane].exc_valid || ck_rec_i[lane].op >= OP_CSRRW))
+                    || (ck_rec[lane].valid && ck_rec[lane].role != ROLE_IDLE
+                        && (ck_rec[lane].exc_valid || ck_rec[lane].op >= OP_CSRRW))
                     || (wb_rec_o[lane].valid && wb_rec_o[lane].role != ROLE_IDLE
                         && (wb_rec_o[lane].exc_valid || wb_rec_o[lane].op >= OP_CSRRW));
     end
@@ -542,8 +588,8 @@ module cor_check_commit
     older_clear_o = 1'b1;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       stage_busy = stage_busy || rr_valid_i[lane] || ex1_rec_i[lane].valid
-                   || ck_rec_i[lane].valid || wb_rec_o[lane].valid;
-      older_clear_o = older_clear_o && !ck_rec_i[lane].valid && !wb_rec_o[lane].valid;
+                   || ck_rec[lane].valid || wb_rec_o[lane].valid;
+      older_clear_o = older_clear_o && !ck_rec[lane].valid && !wb_rec_o[lane].valid;
     end
   end
 
