@@ -281,8 +281,9 @@ named here runs in ``make test`` unless the row says otherwise.
      - high
      - Each lane keeps the result of its last divide per engine, tagged with slot address,
        operation and operands in SECDED form, until a later divide on that engine replaces it.
-       The quotients of a checked pair are compared in EX2, and a difference restarts both
-       divides.
+       A replay takes a kept result whose operation and operands match, so a ``rem`` never
+       takes the quotient of a ``div``. The quotients of a checked pair are compared in EX2,
+       and a difference restarts both divides.
      - the split ``{div, rem}`` replays from the ``rem`` slot and the restart and reuse cases of
        the lane testbench (``dv/unit/lane``). ``make fi-div-replay`` flips a result bit in CK of
        lane 0 in every cycle of ``div_replay`` and checks every run against the model and the

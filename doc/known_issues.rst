@@ -226,8 +226,10 @@ Weaknesses
   specification's chapter on error-correcting codes).
 * In a run of ``rand_p8_2`` (paired 8-slot build, opportunistic mode) in which pair 1 had been
   marked faulty by a shadow-load mismatch that is fixed since, ``csrr minstret`` at bundle
-  ``0x2280`` read one less than the model expects. The cause is not found, and no stuck-lane
-  run reads ``minstret`` after re-pairing.
+  ``0x2280`` read one less than the model expects. The cause is not found. The stuck-lane runs
+  of ``make test-faults`` that read ``minstret`` and ``minstreth`` after re-pairing
+  (``repair_counters``, a main and a shadow lane of a multiply pair and of an ALU pair) pass on
+  the large and paired 8-slot builds, so that case is not reproduced.
 * The bundle PC of a fetch-flag parity error is held once, without parity, from the issue of
   the bundle's first group until the next withhold, trap or interrupt entry. When a
   mispredicted branch flushes that bundle before it is withheld, the PC stays, and a later
@@ -244,13 +246,6 @@ Weaknesses
   slot whose shadow slot is live, its wrong results commit unseen. The stuck-at runs of
   ``make test-faults`` therefore run mandatory mode until the pair is marked before they test
   the off and opportunistic maps.
-* The AXI slave's response bookkeeping (the write tags and their IDs, the collected burst
-  response, the TCM of the writes in flight, the read count and the read beat count) is held
-  once without parity. A flip there gives a wrong ``BID``, ``RID`` or response, a B response
-  early or late, an early or late ``RLAST``, or a burst that never completes, but never a TCM
-  write. The same holds for a flip of the last flag of a beat that fails its parity check.
-* A flip of bit 41 of a phase-table entry ended in a flow failure in the partial full
-  campaign, although each entry carries parity. The cause is not found.
 * The MPU data check sits in EX1 between the address add and the bank request, one of the long
   paths of the design, and has not been timed.
 * Synthesis joins registers that are equal from reset on. It merged the F2 fault flag of fetch
