@@ -121,7 +121,7 @@ named here runs in ``make test`` unless the row says otherwise.
        over a bank that a read-modify-write holds and loses only its write cycle, while a
        replay that serializes or finds the buffer full waits for the drain.
      - the replay latency of every replay in the injection campaigns, with sub-word store
-       traffic (``make fi-ci``: 128 replays, worst 8 cycles), and the directed upset
+       traffic (``make fi-ci``: 120 replays, worst 9 cycles), and the directed upset
        ``serial_after_store`` (``make fi-directed``: a replay that serializes behind a
        committed byte store, worst 9 cycles)
    * - R10
@@ -174,7 +174,7 @@ named here runs in ``make test`` unless the row says otherwise.
        replay whose divide matches a tag reuses it. A divider upset is caught by the quotient
        compare in EX2 and never reaches the replay (see R24).
      - divider reuse cases of the lane testbench (``dv/unit/lane``), and ``make fi-div-replay``
-       (worst divide replay 7 cycles)
+       (2,884 runs, worst divide replay 8 cycles)
    * - R16
      - Self-test groups carry no operations, so the commit gate's ECC, resume-PC and slot inputs are
        never driven and its write enables never observed.
@@ -287,7 +287,7 @@ named here runs in ``make test`` unless the row says otherwise.
      - the split ``{div, rem}`` replays from the ``rem`` slot and the restart and reuse cases of
        the lane testbench (``dv/unit/lane``). ``make fi-div-replay`` flips a result bit in CK of
        lane 0 in every cycle of ``div_replay`` and checks every run against the model and the
-       10-cycle replay target (406 runs, 12 divide replays, worst 7 cycles).
+       10-cycle replay target (412 runs, 12 divide replays, worst 8 cycles).
    * - R25
      - A divide bundle, then a bundle whose last-slot branch mispredicts. Off mode resolves the
        branch during the divide wait, while mandatory mode resolves it only when the second

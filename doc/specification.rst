@@ -347,8 +347,7 @@ group therefore starts its divides in its first EX1 cycle, one cycle after the f
 while the first group waits in EX2. A third or fourth group of a re-paired bundle uses the
 first engine again and is treated like a bundle that is not split. A divide whose own lane
 keeps a reusable result of the same operation and operands (see "Divider reuse") runs on that
-result's engine
-instead. The replay of a second group issues as a group of its own, and this rule sends its
+result's engine instead. The replay of a second group issues as a group of its own, and this rule sends its
 divides to the second engine again, so a permanent fault there is replayed until its pair is
 marked. A second group takes the engine that its first group does not hold. A bundle's
 divides start only when no divide of an older bundle is in flight, which is the case once the
@@ -834,10 +833,10 @@ lanes.
 A divide whose operation and operands equal those of a reusable kept result takes that result
 instead of dividing. The bundle PC and slot of the tag take no part in the look-up, because the
 quotient does not depend on them, so a replay after an upset of the slot address that reached
-both lanes alike still finds the result. The operation is read from the corrected slot codeword
-of the kept tag. The
-lane looks at its own two engines first and then at the two engines of its partner lane. Its
-group stays two cycles in EX2, one for the kept result and one for the compare.
+both lanes alike still finds the result. The operation is read from the corrected slot
+codeword of the kept tag. The lane looks at its own two engines first and then at the two
+engines of its partner lane. Its group stays two cycles in EX2, one for the kept result and one
+for the compare.
 Under a single upset the partner's kept result is the one computed from the correct operands,
 so a divide replayed after an operand, decode or steering upset in one lane takes it from the
 partner and never recomputes. The tag compare uses codewords, so a flip in a kept tag only
@@ -2209,9 +2208,10 @@ ck_group_copy            Bit 1 of one of the three copies of the CK group's vali
 ======================== ==================================================================
 
 A case passes when every run is masked or corrected, at least one run shows a withhold (two for
-the second upset, none for the two WB store cases and the two group-bit copies), and no replay takes
-more than 10 cycles (none at all where no withhold is required). With a second upset the time from
-the first mismatch to the commit may reach 20 cycles, one replay budget for each upset.
+the second upset, none for the two WB store cases and the two group-bit copies), and no replay
+takes more than 10 cycles (none at all where no withhold is required). With a second upset the
+time from the first mismatch to the commit may reach 20 cycles, one replay budget for each
+upset.
 
 ``make fi-div-replay`` runs ``div_replay``, whose three bundles each split into a first group
 with a divide in slot 0 and a second group with a divide of the same operands in slot 4. Each of
