@@ -81,25 +81,30 @@ Missed targets and open results
   parity read registers beside the data macros (``side_rdata_q``) miss by up to 24 ps, on a path
   from the self-test control through the fetch fire into their enable. The F2 path meets it with
   422 ps to spare (see "I-cache F2 path" in ``doc/timing.rst``).
-* The full campaign (``make fi-full``: 24,000 injections, of them 20,000 into pipeline and checker
-  flops, on the large build in mandatory mode) did not finish on this release, because the shared
-  machine ran it at a fraction of its usual speed. This is the second attempt at the target. The
-  campaign leaves out the large build's known failures, the programs whose interrupts, DMA or
-  debug commands come from sidecars, which the injection harness does not replay, and
-  ``phase_steer_force``, whose golden run carries planted upsets. Its first 20,368 runs (16,932
-  pipeline, 1,739 register-file and 1,697 TCM flips) gave 3 data and 2 flow failures, all from
-  pipeline flops (0.03 % of those runs, against an allowance of 0.1 %), and none from
-  register-file or TCM flips. The failures came from the DMA sequencer state of the load-store
-  unit (three wrong DTCM words), the configuration port's queue of core window writes, and a
-  phase-table entry. Every replay without a divide took at most 10 cycles. Nine replays of divide
-  bundles took 39 or 40 cycles, over the target: a divide whose operand was read with a
-  correctable error (five register-file flips), or whose decode record carried a flip (three),
-  divides again on the replay instead of reusing its kept result, and so does one divide behind a
-  flip of the WB register's valid bit. In the first two cases the kept result was computed from
-  the flipped operand or operation, so its tag rightly misses on the replay. Meeting the target
-  there needs the divide to start from corrected operands, which the divider does not do. The
-  run before, on the release before the CSRs were triplicated, gave 44 failures (0.22 %) and a
-  worst replay of 12 cycles without a divide.
+* The full campaign (``make fi-full``: 20,000 injections into pipeline and checker flops, 2,000
+  into the register files and 2,000 into the TCMs, on the large build in mandatory mode) has not
+  finished on this release's final RTL, so its target (data and flow failures under 0.1 % of the
+  20,000, none from register-file or TCM flips, every replay within 10 cycles) is neither met
+  nor missed. The shared machine ran 1,729 of the injections in the time available, with no
+  data or flow failure, no hang and a worst replay of 9 cycles. An earlier run on the RTL before
+  the last two fault-tolerance changes ran 20,518 injections with no data failure, 37 flow
+  failures that all came from the two window-fault programs, which the campaign now leaves out
+  because they check that ``CNT_REPLAY`` reads zero, and two divide replays over the target (41
+  cycles, now 9, and the ITCM case below). The figures are in ``doc/fault_injection.rst``. Call
+  ``make fi-full`` again on the same RTL to finish the campaign, because it keeps every finished
+  batch.
+* A correctable flip of ITCM word ``0x1d60`` (bit 6) of ``randiss_large_6``, which makes slot 0
+  of a bundle whose slot 1 divides decode as an illegal system operation, withholds the group
+  as it should, but the replay divides again, so the bundle commits 40 cycles after the
+  withhold, over the replay target. It is one of the two replays over the target in the earlier
+  full run, and the same injection gives the same result on the final RTL. The divisor (``t2``,
+  written by the bundle before) came from the bypass, and the group's fetch ECC flag made the
+  divider correct it with the check bits of the register-file read, which belong to the older
+  word of ``t2``. The first pass divided by the wrongly corrected word (``0x20001`` instead of
+  1), so its kept result missed on the replay (traced in a waveform of that run). By the same
+  reasoning a bypassed operand beside a correctable register-file read in the same lane is
+  corrected wrongly too. The fix is to correct only an operand that
+  was read from the file, which needs the RR stage's per-operand source flags at the divider.
 * One mutant row survives and is waived in the table with its reason (``m18``, a read enable
   that is argued to be redundant but not proved so). Rows m10, m19, m28, m14, m36, m09 and m16
   left the table because their lines are gone, and replacements were drawn. The whole table was
