@@ -290,8 +290,9 @@ named here runs in ``make test`` unless the row says otherwise.
      - high
      - Each lane keeps the result of its last divide per engine, tagged with slot address,
        operation and operands in SECDED form, until a later divide on that engine replaces it.
-       The quotients of a checked pair are compared in EX2, and a difference restarts both
-       divides.
+       A replay takes a kept result whose operation and operands match, so a ``rem`` never
+       takes the quotient of a ``div``. The quotients of a checked pair are compared in EX2,
+       and a difference restarts both divides.
      - the split ``{div, rem}`` replays from the ``rem`` slot and the restart and reuse cases of
        the lane testbench (``make test-unit-lane``). ``div_replay`` holds three split bundles,
        each a divide in slot 0 and the remainder of the same operands at the start of the
@@ -437,4 +438,6 @@ named here runs in ``make test`` unless the row says otherwise.
        count, and each of two loads of a double-bit word, the second in a bundle that splits in
        mandatory mode, costs exactly one replay before its fault and one count.
        ``ecc_uncorrectable`` and ``safety_counters`` show that a real double-bit word still
-       traps and counts once
+       traps and counts once. The commit testbench (``make
+       test-unit-commit``) withholds such reads in a first pass and traps them in a replay, in
+       every scheme

@@ -74,32 +74,30 @@ Missed targets and open results
   and all 128 LRU bits miss by up to 234 ps, on paths from the self-test registers. The F2 path
   meets the clock with 362 ps to spare in the large build and 545 ps in the small one (see
   "I-cache F2 path" in ``doc/timing.rst``).
-* The full campaign (``make fi-full``: 24,000 injections, of them 20,000 into pipeline and checker
-  flops, on the large build in mandatory mode) did not finish on this release, because the shared
-  machine ran it at a fraction of its usual speed. This is the second attempt at the target. The
-  campaign leaves out the large build's known failures, the programs whose interrupts, DMA or
-  debug commands come from sidecars, which the injection harness does not replay, and
-  ``phase_steer_force``, whose golden run carries planted upsets. Its first 20,368 runs (16,932
-  pipeline, 1,739 register-file and 1,697 TCM flips) gave 3 data and 2 flow failures, all from
-  pipeline flops (0.03 % of those runs, against an allowance of 0.1 %), and none from
-  register-file or TCM flips. The failures came from the DMA sequencer state of the load-store
-  unit (three wrong DTCM words), the configuration port's queue of core window writes, and a
-  phase-table entry. Every replay without a divide took at most 10 cycles. Nine replays of divide
-  bundles took 39 or 40 cycles, over the target: a divide whose operand was read with a
-  correctable error (five register-file flips), or whose decode record carried a flip (three),
-  divides again on the replay instead of reusing its kept result, and so does one divide behind a
-  flip of the WB register's valid bit. In the first two cases the kept result was computed from
-  the flipped operand or operation, so its tag rightly misses on the replay. Meeting the target
-  there needs the divide to start from corrected operands, which the divider does not do. The
-  run before, on the release before the CSRs were triplicated, gave 44 failures (0.22 %) and a
-  worst replay of 12 cycles without a divide.
-* ``make fi-ci`` (1,000 injections, part of ``make test``) passes its allowance with 849 masked,
-  151 corrected and no data or flow failure. Every replay without a divide took at most 8
-  cycles. One divide replay took 39 cycles, over the target: after a flip of bit 16 of the main
-  steering map's pair select at cycle 294 of ``mul_div``, the replay divided again instead of
-  reusing the kept result. Why the kept result was not reused there is not traced. The partial full campaign ran before the
-  checker held its WB store data as a codeword and its strobes in three copies, and before the
-  gate compared the load and store address of a pair.
+* The full campaign (``make fi-full``: 20,000 injections into pipeline and checker flops, 2,000
+  into the register files and 2,000 into the TCMs, on the large build in mandatory mode) has not
+  finished on this release's final RTL, so its target (data and flow failures under 0.1 % of the
+  20,000, none from register-file or TCM flips, every replay within 10 cycles) is neither met
+  nor missed. The shared machine ran 1,729 of the injections in the time available, with no
+  data or flow failure, no hang and a worst replay of 9 cycles. An earlier run on the RTL before
+  the last two fault-tolerance changes ran 20,518 injections with no data failure, 37 flow
+  failures that all came from the two window-fault programs, which the campaign now leaves out
+  because they check that ``CNT_REPLAY`` reads zero, and two divide replays over the target (41
+  cycles, now 9, and the ITCM case below). The figures are in ``doc/fault_injection.rst``. Call
+  ``make fi-full`` again on the same RTL to finish the campaign, because it keeps every finished
+  batch.
+* A correctable flip of ITCM word ``0x1d60`` (bit 6) of ``randiss_large_6``, which makes slot 0
+  of a bundle whose slot 1 divides decode as an illegal system operation, withholds the group
+  as it should, but the replay divides again, so the bundle commits 40 cycles after the
+  withhold, over the replay target. It is one of the two replays over the target in the earlier
+  full run, and the same injection gives the same result on the final RTL. The divisor (``t2``,
+  written by the bundle before) came from the bypass, and the group's fetch ECC flag made the
+  divider correct it with the check bits of the register-file read, which belong to the older
+  word of ``t2``. The first pass divided by the wrongly corrected word (``0x20001`` instead of
+  1), so its kept result missed on the replay (traced in a waveform of that run). By the same
+  reasoning a bypassed operand beside a correctable register-file read in the same lane is
+  corrected wrongly too. The fix is to correct only an operand that
+  was read from the file, which needs the RR stage's per-operand source flags at the divider.
 * One mutant row survives and is waived in the table with its reason (``m18``, a read enable
   that is argued to be redundant but not proved so). Rows m10, m19, m28, m14, m36, m09 and m16
   left the table because their lines are gone, and replacements were drawn. The whole table was
@@ -192,13 +190,6 @@ Weaknesses
   read burst, because it comes from the unreset head of the AXI slave's read-response queue
   (``make gl-reset``). AXI reads it only with ``s_axi_rvalid_o``, which is known and low, but an
   interconnect or checker that flags unknown values on idle channels will flag it.
-* A flip of one lane's CK valid bit while CK is empty makes a phantom group, which the gate
-  withholds. When a divide waits in EX2 at that moment, the withhold flushes it and its replay
-  divides again, so the commit can come up to ``DIV_CYCLES`` + 8 (41) cycles after the
-  withhold, over the replay target. The WB stage no longer does this, because its group valid
-  bit is voted. The CK valid bits are held once per lane and are not voted in the same way,
-  because the CK bypass and the RR interlocks read them. A phantom CK record must therefore be
-  flushed together with every consumer that took its stale result. Found by reasoning.
 * The self-test places a test only while the gate has no replay pending and the resume PC starts
   a bundle. A replay flag or a resume PC that never meets these conditions holds every test back,
   and nothing reports that no test has run.
@@ -233,8 +224,10 @@ Weaknesses
   specification's chapter on error-correcting codes).
 * In a run of ``rand_p8_2`` (paired 8-slot build, opportunistic mode) in which pair 1 had been
   marked faulty by a shadow-load mismatch that is fixed since, ``csrr minstret`` at bundle
-  ``0x2280`` read one less than the model expects. The cause is not found, and no stuck-lane
-  run reads ``minstret`` after re-pairing.
+  ``0x2280`` read one less than the model expects. The cause is not found. The stuck-lane runs
+  of ``make test-faults`` that read ``minstret`` and ``minstreth`` after re-pairing
+  (``repair_counters``, a main and a shadow lane of a multiply pair and of an ALU pair) pass on
+  the large and paired 8-slot builds, so that case is not reproduced.
 * The bundle PC of a fetch-flag parity error is held once, without parity, from the issue of
   the bundle's first group until the next withhold, trap or interrupt entry. When a
   mispredicted branch flushes that bundle before it is withheld, the PC stays, and a later
@@ -254,13 +247,6 @@ Weaknesses
   slot whose shadow slot is live, its wrong results commit unseen. The stuck-at runs of
   ``make test-faults`` therefore run mandatory mode until the pair is marked before they test
   the off and opportunistic maps.
-* The AXI slave's response bookkeeping (the write tags and their IDs, the collected burst
-  response, the TCM of the writes in flight, the read count and the read beat count) is held
-  once without parity. A flip there gives a wrong ``BID``, ``RID`` or response, a B response
-  early or late, an early or late ``RLAST``, or a burst that never completes, but never a TCM
-  write. The same holds for a flip of the last flag of a beat that fails its parity check.
-* A flip of bit 41 of a phase-table entry ended in a flow failure in the partial full
-  campaign, although each entry carries parity. The cause is not found.
 * The MPU data check sits in EX1 between the address add and the bank request, one of the long
   paths of the design, and has not been timed.
 * Synthesis joins registers that are equal from reset on. It merged the F2 fault flag of fetch

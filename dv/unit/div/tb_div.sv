@@ -19,6 +19,7 @@ module tb_div;
   logic hold_ex2;
   logic kill;
   logic second;
+  word_t slot_address;
   logic withhold;
   logic discard;
   logic [LANES-1:0] ex1_div;
@@ -38,9 +39,6 @@ module tb_div;
   div_peer_t [LANES-1:0] peer;
 
   int errors;
-
-  // Slot address of the next divide
-  word_t place = 32'h0000_1040;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     cor_div_unit u_div (
@@ -120,7 +118,7 @@ module tb_div;
     a = {2{flag ? dividend ^ 32'h0000_0100 : dividend}};
     if (upset == 2) a[1] = dividend ^ 32'h0001_0000;
     b = {2{divisor}};
-    where = {2{place}};
+    where = {2{slot_address}};
     ecc_err = {2{flag}};
     hold_ex1 = 1'b1;
     @(negedge clk);
@@ -172,6 +170,7 @@ module tb_div;
     hold_ex1 = 1'b0;
     kill = 1'b0;
     second = 1'b0;
+    slot_address = 32'h0000_1040;
     withhold = 1'b0;
     discard = 1'b0;
     ex1_div = '0;
@@ -220,6 +219,19 @@ module tb_div;
     expect_run("replay with lane 1 taking lane 0's result", cycles, 2, main_result, shadow_result,
                want, want);
 
+    // A slot address upset in both lanes alike leaves the operation and operands, so the replay
+    // at the right address still takes the kept result
+    want = reference(OP_REMU, 32'h0bad_f00d, 32'd41);
+    slot_address = 32'h0000_5044;
+    run_divide(OP_REMU, 32'h0bad_f00d, 32'd41, 0, 1'b0, cycles, main_result, shadow_result);
+    expect_run("divide at an upset slot address", cycles, DIV_CYCLES + 1, main_result,
+               shadow_result, want, want);
+    slot_address = 32'h0000_1040;
+    pulse_withhold();
+    run_divide(OP_REMU, 32'h0bad_f00d, 32'd41, 0, 1'b0, cycles, main_result, shadow_result);
+    expect_run("replay at the right slot address", cycles, 2, main_result, shadow_result, want,
+               want);
+
     // A corrected read divides from the corrected word, so its replay finds the kept result
     want = reference(OP_DIVU, 32'h1357_9bdf, 32'd77);
     run_divide(OP_DIVU, 32'h1357_9bdf, 32'd77, 0, 1'b1, cycles, main_result, shadow_result);
@@ -247,20 +259,20 @@ module tb_div;
     expect_run("first group of a split bundle", cycles, DIV_CYCLES + 1, main_result,
                shadow_result, want, want);
     second = 1'b1;
-    place = 32'h0000_1050;
+    slot_address = 32'h0000_1050;
     run_divide(OP_REMU, 32'h0246_8ace, 32'd13, 0, 1'b0, cycles, main_result, shadow_result);
     expect_run("second group of a split bundle", cycles, DIV_CYCLES + 1, main_result,
                shadow_result, upset_want, upset_want);
     second = 1'b0;
     pulse_withhold();
-    place = 32'h0000_1040;
+    slot_address = 32'h0000_1040;
     run_divide(OP_DIVU, 32'h0246_8ace, 32'd13, 0, 1'b0, cycles, main_result, shadow_result);
     expect_run("replay of the first group", cycles, 2, main_result, shadow_result, want, want);
-    place = 32'h0000_1050;
+    slot_address = 32'h0000_1050;
     run_divide(OP_REMU, 32'h0246_8ace, 32'd13, 0, 1'b0, cycles, main_result, shadow_result);
     expect_run("replay of the second group", cycles, 2, main_result, shadow_result, upset_want,
                upset_want);
-    place = 32'h0000_1040;
+    slot_address = 32'h0000_1040;
 
     // A stuck second engine fails a second group. Its replay issues as a first group, takes
     // the second engine of its kept result and fails again, so the pair's failures add up.
