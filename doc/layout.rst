@@ -90,33 +90,38 @@ on every port                 the constraints of the sign-off run, or is a clock
 Layout results
 --------------
 
-Measured by ``make pnr`` on the RTL of commit ``cc5efca``. Every target is met on the first run.
+Measured by ``make pnr`` on the RTL of this release (commit ``d247f31``, whose last RTL change
+is ``9fec76b``). Every target is met on the first run. Synthesis of this build alone misses the
+clock by 327 ps (``make synth-p2``), and the router's setup repair after the clock tree closes
+that gap.
 
 ============================== ===================================================================
 Result                         Figure
 ============================== ===================================================================
-setup slack, slow corner       +171.2 ps, total negative slack 0
-hold slack, slow corner        +60.3 ps
-setup slack, fast corner       +996.4 ps
-hold slack, fast corner        +15.3 ps
+setup slack, slow corner       +126.8 ps, total negative slack 0
+hold slack, slow corner        +51.3 ps
+setup slack, fast corner       +1,024.8 ps
+hold slack, fast corner        +19.0 ps
 failing endpoints              0 setup, 0 hold
-routed nets                    250,773, none unrouted
+routed nets                    255,248, none unrouted
 router DRC violations          0
 antenna violations             0 (the router's own check)
 port delays                    1,078 ports with both, clock and three resets untimed
-core and die area              140,911 um2 and 142,516 um2
-cell area                      73,873 um2, of it 39,817 um2 of macros (52 % of the core)
-clock tree                     latency 426 to 453 ps, skew 27 ps at the slow corner
-hold buffers                   15,740 in the routed netlist (10,158 put in after the clock
-                               tree, 5,637 after global routing)
-run time                       2,048 s with three threads on a shared machine
+core and die area              141,886 um2 and 143,454 um2
+cell area                      74,569 um2, of it 39,817 um2 of macros (53 % of the core)
+instances                      635,704
+clock skew                     283 ps at the slow corner, between a register (latency 448 ps)
+                               and an I-cache data macro (latency 161 ps)
+hold buffers                   15,333 in the routed netlist (10,092 put in after the clock
+                               tree, 5,258 after global routing)
+run time                       1,327 s with three threads on a shared machine
 ============================== ===================================================================
 
-About a third of the hold buffers (5,612) sit in chains that start at an input port. An
-input's minimum delay of 50 ps is counted from the ideal clock at the port, while the registers
-that capture it see a clock tree latency of about 440 ps, so the router pads each such path by
-some 400 ps. The rest sit on paths between registers and macros. The cells, wires and timing of each
-step are in the flow's reports (``3_detailed_place.rpt`` to ``6_finish.rpt``).
+Many of the hold buffers sit in chains that start at an input port. An input's minimum delay of
+50 ps is counted from the ideal clock at the port, while the registers that capture it see a
+clock tree latency of about 440 ps, so the router pads each such path by some 400 ps. The rest
+sit on paths between registers and macros. The cells, wires and timing of each step are in the
+flow's reports (``3_detailed_place.rpt`` to ``6_finish.rpt``).
 
 Equivalence
 -----------

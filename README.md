@@ -164,7 +164,7 @@ unless the row says otherwise.
 | checker self-test stuck-at coverage of the checker and gate netlist, whole collapsed fault list | 74.24 % on the released RTL (146,556 of 197,416 classes), 80.11 % without the redundant faults, 81.77 % without the reset pins as well; the best of the two attempts at the patterns was 81.24 % (145,410 of 178,996 classes), measured before the gate's loop-write logic was added. The target of 95 % is missed, and no third attempt is made (`doc/selftest_coverage.rst`) | `make selftest-coverage` |
 | synthesis of the large build at 400 MHz, ASAP7 slow corner | 455,757 cells, 63,894 registers, 231,170 um2, worst setup slack -542 ps (core), total negative slack -2,549,265 ps, 12,961 failing endpoints (missed; measured on the released RTL, after two attempts at the pipeline's paths on the timing work's RTL, the second of which gave -455 ps; per unit: core -542, lanes -530, load-store unit -434, decode -423, commit gate -335, fetch -234, rollback -228, CSRs -200, register read -171, register file -170, checker -107, accumulator file -91, other -87, configuration -41 ps; the worst path of 12,813 failing endpoints starts at the self-test registers, see `doc/timing.rst`) | `make synth` |
 | synthesis of the small build, same conditions | 346,443 cells, 49,851 registers, 94,589 um2, worst setup slack -495 ps (lanes), total negative slack -1,587,249 ps, 8,496 failing endpoints, 8,344 of them from the self-test registers (missed, released RTL; per unit: lanes -495, core -464, load-store unit -440, decode -390, register file -277, commit gate -276, CSRs -274, fetch -270, rollback -261, other -210, configuration -143, register read -131, checker -40 ps, accumulator file met) | `make synth-small` |
-| layout of the paired 2-slot build at 400 MHz, ASAP7, slow and fast corners | every net routed, no router DRC violation, worst setup slack +171.2 ps (slow) and +996.4 ps (fast), worst hold slack +60.3 ps (slow) and +15.3 ps (fast), 73,873 um2 of cells in a 140,911 um2 core | `make pnr` |
+| layout of the paired 2-slot build at 400 MHz, ASAP7, slow and fast corners | every net routed (255,248), no router DRC violation, worst setup slack +126.8 ps (slow) and +1,024.8 ps (fast), worst hold slack +51.3 ps (slow) and +19.0 ps (fast), 74,569 um2 of cells in a 141,886 um2 core (released RTL) | `make pnr` |
 | large build's netlist from unknown values through reset | every control output known from the first cycle after reset | `make gl-reset` |
 | `mul_div` on the large build's netlist, mandatory mode | passes with the model's registers and DTCM; `alu_rv32i`, `load_store`, `dsp_mulq`, `mac_chain` and `branches` pass too | `make gl-test` |
 | protocol models | no error: 6,664 and 9,784,289 states (not run again on this release) | `make model` |
