@@ -67,6 +67,12 @@ Missed targets and open results
   ``doc/timing.rst`` lists every run per unit. The large build is not laid out. The paired
   2-slot build, which is, meets the clock at both corners after routing (``make pnr``,
   ``doc/layout.rst``).
+* The routed netlist of the paired 2-slot build is not proved equal to the RTL of this release
+  (``make pnr-eqcheck``). Its first proof, routed netlist against synthesized netlist, passed
+  with exit code 0. The second, synthesized netlist against the RTL, had no answer after
+  1,500 s of its 7,200 s budget when the run was stopped at the release deadline. An earlier
+  single proof of the routed netlist against the RTL ended twice without an answer, after 65
+  minutes and at its two-hour budget (``doc/layout.rst``).
 * The I-cache's F1 side misses the clock in the small build of the released RTL (``make
   synth-small``). Its 16 parity read registers beside the data macros (``side_rdata_q``) miss by
   up to 103 ps, on a path from the debug reset synchronizer, and 20 of its LRU bits by up to

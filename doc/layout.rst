@@ -126,11 +126,31 @@ flow's reports (``3_detailed_place.rpt`` to ``6_finish.rpt``).
 Equivalence
 -----------
 
-``make pnr-eqcheck`` writes a reference of the RTL of the paired 2-slot build and proves the
-routed netlist ``6_final.v`` equal to it, with the inner stages of the synthesis run as hints.
-The TCM and I-cache macros are compared at their pins. The reference holds unknown values where
-the self-test's pattern and expected-value tables are read past their end, and a value there
-may be anything in the netlist.
+``make pnr-eqcheck`` runs two proofs, and passes only if both end with exit code 0. The first
+proves the routed netlist ``6_final.v`` equal to the synthesized netlist, register by register.
+The second writes a reference of the RTL of the paired 2-slot build and proves the synthesized
+netlist equal to it, with the inner stages of the synthesis run as hints and the three resets
+held for eight cycles. The TCM and I-cache macros are compared at their pins. The reference
+holds unknown values where the self-test's pattern and expected-value tables are read past their
+end, and a value there may be anything in the netlist. Note that only one clock is declared, so
+the checker does not sign off clock crossings.
+
+On this release's RTL, the first proof passed and the second did not finish:
+
+======================================= =============================================== ======================
+Proof                                   Result                                          Make target
+======================================= =============================================== ======================
+routed netlist against the synthesized  equivalent (exit 0) after 118 s, 13 macros      ``make pnr-eqcheck``
+netlist                                 compared at their pins
+synthesized netlist against the RTL     no answer: still searching after 1,500 s of its ``make pnr-eqcheck``
+                                        7,200 s budget when the run was stopped
+======================================= =============================================== ======================
+
+The routed netlist is therefore not proved equal to the RTL on this release. The second proof
+was run as the job that ``make pnr-eqcheck`` writes, started beside the layout from the same
+synthesis run so that it could finish earlier, and ``make pnr-eqcheck``'s own copy of it was
+stopped after 70 s so that the two would not share the machine. It is listed in
+``doc/known_issues.rst``.
 
 Gate-level checks
 -----------------
