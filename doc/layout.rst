@@ -193,7 +193,7 @@ paired 2-slot build          cycle after reset
 ``mul_div``, paired 2-slot   passes, 16,384 DTCM words equal to the   ``make gl-test GL_BUILD=p2``
 build                        model's
 reset and ``mul_div``,       both pass on the layout of this          ``make gl-reset`` and ``make gl-test``
-routed paired 2-slot netlist release, 18 control outputs known after    with the routed netlist, see below
+routed paired 2-slot netlist release, 18 control outputs known after  with the routed netlist, see below
                              reset, 16,384 DTCM words equal to the
                              model's
 ============================ ======================================== ========================================
