@@ -182,7 +182,7 @@ is raised. Every control output is checked on every cycle of the run.
 Result                       Figure                                   Make target
 ============================ ======================================== ========================================
 reset from unknown values,   18 control outputs known from the first  ``make gl-reset``
-large build                  cycle after reset
+large build                  cycle after reset, on this release's RTL
 ``mul_div``, large build     passes, halted in the end loop, 65,536   ``make gl-test``
                              DTCM words equal to the model's
 five more programs, large    ``alu_rv32i``, ``load_store``,           ``make gl-test GL_PROGRAM=alu_rv32i``
