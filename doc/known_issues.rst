@@ -70,7 +70,7 @@ Missed targets and open results
 * The routed netlist of the paired 2-slot build is not proved equal to the RTL of this release
   (``make pnr-eqcheck``). Its first proof, routed netlist against synthesized netlist, passed
   with exit code 0. The second, synthesized netlist against the RTL, had no answer after
-  1,500 s of its 7,200 s budget when the run was stopped at the release deadline. An earlier
+  2,640 s of its 7,200 s budget when the run was stopped at the release deadline. An earlier
   single proof of the routed netlist against the RTL ended twice without an answer, after 65
   minutes and at its two-hour budget (``doc/layout.rst``).
 * The I-cache's F1 side misses the clock in the small build of the released RTL (``make

@@ -142,7 +142,7 @@ Proof                                   Result                                  
 ======================================= =============================================== ======================
 routed netlist against the synthesized  equivalent (exit 0) after 118 s, 13 macros      ``make pnr-eqcheck``
 netlist                                 compared at their pins
-synthesized netlist against the RTL     no answer: still searching after 1,500 s of its ``make pnr-eqcheck``
+synthesized netlist against the RTL     no answer: still searching after 2,640 s of its ``make pnr-eqcheck``
                                         7,200 s budget when the run was stopped
 ======================================= =============================================== ======================
 
