@@ -90,42 +90,67 @@ on every port                 the constraints of the sign-off run, or is a clock
 Layout results
 --------------
 
-Measured by ``make pnr`` on the RTL of commit ``cc5efca``. Every target is met on the first run.
+Measured by ``make pnr`` on the RTL of this release (commit ``d247f31``, whose last RTL change
+is ``9fec76b``). Every target is met on the first run. Synthesis of this build alone misses the
+clock by 327 ps (``make synth-p2``), and the router's setup repair after the clock tree closes
+that gap.
 
 ============================== ===================================================================
 Result                         Figure
 ============================== ===================================================================
-setup slack, slow corner       +171.2 ps, total negative slack 0
-hold slack, slow corner        +60.3 ps
-setup slack, fast corner       +996.4 ps
-hold slack, fast corner        +15.3 ps
+setup slack, slow corner       +126.8 ps, total negative slack 0
+hold slack, slow corner        +51.3 ps
+setup slack, fast corner       +1,024.8 ps
+hold slack, fast corner        +19.0 ps
 failing endpoints              0 setup, 0 hold
-routed nets                    250,773, none unrouted
+routed nets                    255,248, none unrouted
 router DRC violations          0
 antenna violations             0 (the router's own check)
 port delays                    1,078 ports with both, clock and three resets untimed
-core and die area              140,911 um2 and 142,516 um2
-cell area                      73,873 um2, of it 39,817 um2 of macros (52 % of the core)
-clock tree                     latency 426 to 453 ps, skew 27 ps at the slow corner
-hold buffers                   15,740 in the routed netlist (10,158 put in after the clock
-                               tree, 5,637 after global routing)
-run time                       2,048 s with three threads on a shared machine
+core and die area              141,886 um2 and 143,454 um2
+cell area                      74,569 um2, of it 39,817 um2 of macros (53 % of the core)
+instances                      635,704
+clock skew                     283 ps at the slow corner, between a register (latency 448 ps)
+                               and an I-cache data macro (latency 161 ps)
+hold buffers                   15,333 in the routed netlist (10,092 put in after the clock
+                               tree, 5,258 after global routing)
+run time                       1,327 s with three threads on a shared machine
 ============================== ===================================================================
 
-About a third of the hold buffers (5,612) sit in chains that start at an input port. An
-input's minimum delay of 50 ps is counted from the ideal clock at the port, while the registers
-that capture it see a clock tree latency of about 440 ps, so the router pads each such path by
-some 400 ps. The rest sit on paths between registers and macros. The cells, wires and timing of each
-step are in the flow's reports (``3_detailed_place.rpt`` to ``6_finish.rpt``).
+Many of the hold buffers sit in chains that start at an input port. An input's minimum delay of
+50 ps is counted from the ideal clock at the port, while the registers that capture it see a
+clock tree latency of about 440 ps, so the router pads each such path by some 400 ps. The rest
+sit on paths between registers and macros. The cells, wires and timing of each step are in the
+flow's reports (``3_detailed_place.rpt`` to ``6_finish.rpt``).
 
 Equivalence
 -----------
 
-``make pnr-eqcheck`` writes a reference of the RTL of the paired 2-slot build and proves the
-routed netlist ``6_final.v`` equal to it, with the inner stages of the synthesis run as hints.
-The TCM and I-cache macros are compared at their pins. The reference holds unknown values where
-the self-test's pattern and expected-value tables are read past their end, and a value there
-may be anything in the netlist.
+``make pnr-eqcheck`` runs two proofs, and passes only if both end with exit code 0. The first
+proves the routed netlist ``6_final.v`` equal to the synthesized netlist, register by register.
+The second writes a reference of the RTL of the paired 2-slot build and proves the synthesized
+netlist equal to it, with the inner stages of the synthesis run as hints and the three resets
+held for eight cycles. The TCM and I-cache macros are compared at their pins. The reference
+holds unknown values where the self-test's pattern and expected-value tables are read past their
+end, and a value there may be anything in the netlist. Note that only one clock is declared, so
+the checker does not sign off clock crossings.
+
+On this release's RTL, the first proof passed and the second did not finish:
+
+======================================= =============================================== ======================
+Proof                                   Result                                          Make target
+======================================= =============================================== ======================
+routed netlist against the synthesized  equivalent (exit 0) after 118 s, 13 macros      ``make pnr-eqcheck``
+netlist                                 compared at their pins
+synthesized netlist against the RTL     no answer: still searching after 2,640 s of its ``make pnr-eqcheck``
+                                        7,200 s budget when the run was stopped
+======================================= =============================================== ======================
+
+The routed netlist is therefore not proved equal to the RTL on this release. The second proof
+was run as the job that ``make pnr-eqcheck`` writes, started beside the layout from the same
+synthesis run so that it could finish earlier, and ``make pnr-eqcheck``'s own copy of it was
+stopped after 70 s so that the two would not share the machine. It is listed in
+``doc/known_issues.rst``.
 
 Gate-level checks
 -----------------
@@ -157,7 +182,7 @@ is raised. Every control output is checked on every cycle of the run.
 Result                       Figure                                   Make target
 ============================ ======================================== ========================================
 reset from unknown values,   18 control outputs known from the first  ``make gl-reset``
-large build                  cycle after reset
+large build                  cycle after reset, on this release's RTL
 ``mul_div``, large build     passes, halted in the end loop, 65,536   ``make gl-test``
                              DTCM words equal to the model's
 five more programs, large    ``alu_rv32i``, ``load_store``,           ``make gl-test GL_PROGRAM=alu_rv32i``
@@ -167,8 +192,10 @@ reset from unknown values,   18 control outputs known from the first  ``make gl-
 paired 2-slot build          cycle after reset
 ``mul_div``, paired 2-slot   passes, 16,384 DTCM words equal to the   ``make gl-test GL_BUILD=p2``
 build                        model's
-reset and ``mul_div``,       both pass                                ``make gl-reset`` and ``make gl-test``
-routed paired 2-slot netlist                                          with the routed netlist, see below
+reset and ``mul_div``,       both pass on the layout of this          ``make gl-reset`` and ``make gl-test``
+routed paired 2-slot netlist release, 18 control outputs known after  with the routed netlist, see below
+                             reset, 16,384 DTCM words equal to the
+                             model's
 ============================ ======================================== ========================================
 
 The routed netlist runs with ``GL_BUILD=p2
