@@ -162,7 +162,7 @@ unless the row says otherwise.
 | interrupt latency | 4 cycles from `irq_i` to the request; entry 4 to 5 cycles after the input, first handler commit 8 cycles later | `make test-unit-irq`, `make test-unit-irqcore` |
 | checker self-test beside 13 programs in three modes, a test every 40 cycles | 39 of 39 runs pass with the model's results on the released RTL; 1.1 to 14.5 cycles per test (`ecc_meet` left out) | `make selftest-top` |
 | checker self-test stuck-at coverage of the checker and gate netlist, whole collapsed fault list | 74.24 % on the released RTL (146,556 of 197,416 classes), 80.11 % without the redundant faults, 81.77 % without the reset pins as well; the best of the two attempts at the patterns was 81.24 % (145,410 of 178,996 classes), measured before the gate's loop-write logic was added. The target of 95 % is missed, and no third attempt is made (`doc/selftest_coverage.rst`) | `make selftest-coverage` |
-| synthesis of the large build at 400 MHz, ASAP7 slow corner | 455,757 cells, 63,894 registers, 231,170 um2, worst setup slack -542 ps (core), total negative slack -2,549,265 ps, 12,961 failing endpoints (missed; measured on the released RTL, after two attempts at the pipeline's paths on the timing work's RTL, the second of which gave -455 ps; per unit: core -542, lanes -530, load-store unit -434, decode -423, commit gate -335, fetch -234, rollback -228, CSRs -200, register read -171, register file -170, checker -107, accumulator file -91, other -87, configuration -41 ps; the worst path of 12,813 failing endpoints starts at the self-test registers, see `doc/timing.rst`) | `make synth` |
+| synthesis of the large build at 400 MHz, ASAP7 slow corner | 455,757 cells, 63,894 registers, 231,170 um2, worst setup slack -542 ps (core), total negative slack -2,549,265 ps, 12,961 failing endpoints (missed; measured on the released RTL, after two attempts at the pipeline's paths on the timing work's RTL, the second of which gave -455 ps; per unit: core -542, lanes -530, load-store unit -434, decode -423, commit gate -335, fetch -234, rollback -228, CSRs -200, register read -171, register file -170, checker -107, accumulator file -91, other -87, configuration -41 ps; the worst path of 12,813 failing endpoints starts at the self-test registers, see `doc/timing.rst`). A later run with three threads, on the RTL with this release's pipeline cycle-rule changes but before the CK group vote, gave 449,666 cells and -417 ps worst setup slack; its per-unit figures were not collected | `make synth` |
 | synthesis of the small build, same conditions | 346,443 cells, 49,851 registers, 94,589 um2, worst setup slack -495 ps (lanes), total negative slack -1,587,249 ps, 8,496 failing endpoints, 8,344 of them from the self-test registers (missed, released RTL; per unit: lanes -495, core -464, load-store unit -440, decode -390, register file -277, commit gate -276, CSRs -274, fetch -270, rollback -261, other -210, configuration -143, register read -131, checker -40 ps, accumulator file met) | `make synth-small` |
 | layout of the paired 2-slot build at 400 MHz, ASAP7, slow and fast corners | every net routed (255,248), no router DRC violation, worst setup slack +126.8 ps (slow) and +1,024.8 ps (fast), worst hold slack +51.3 ps (slow) and +19.0 ps (fast), 74,569 um2 of cells in a 141,886 um2 core (released RTL) | `make pnr` |
 | routed netlist of the paired 2-slot build against the RTL | not proved: the routed netlist equals the synthesized one (exit 0, 118 s), and the proof of the synthesized netlist against the RTL had no answer after 2,640 s of its 7,200 s budget when stopped (released RTL) | `make pnr-eqcheck` |
