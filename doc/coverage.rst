@@ -43,39 +43,35 @@ File                 Contents
 Measured figures
 ----------------
 
-The figures below come from ``make coverage`` on the merged tree, that is ``make test`` and then
-the report, on the shared 8-core machine with ``JOBS=2``. The ``lane`` unit testbench failed in
-that run and wrote no counters, so ``make coverage-report`` stopped for want of its data. The
-figures were then read with the same report and ``lane`` left out of its list of testbenches,
-after the programs ``cov_bank_dma_age``, ``cov_bank_scrub`` and ``cov_replay_limit`` had run on
-the same harnesses (see below). Because of the
-missing ``lane`` data they understate what the full suite reaches, mostly in ``rtl/ex``.
+The figures below come from ``make coverage-report`` at the end of the test stage of ``make ci``
+on this release, run in a clean clone on the shared 8-core machine with ``JOBS=8``. The report
+merged 24 unit testbenches and 2,092 harness runs into 21,791 counters.
 
 =========== ========= ======== ========== =========
 Unit        Lines     Line %   Branches   Branch %
 =========== ========= ======== ========== =========
 ``bus``     323       98.1     190        96.8
-``ck``      339       99.4     104        98.1
+``ck``      379       100.0    114        99.1
 ``common``  27        100.0    22         100.0
-``core``    409       99.5     99         96.0
-``ex``      447       100.0    222        98.6
+``core``    568       99.8     147        97.3
+``ex``      457       100.0    250        100.0
 ``fe``      159       100.0    92         100.0
-``id``      455       100.0    234        99.6
+``id``      462       100.0    236        99.6
 ``lsu``     437       100.0    241        99.2
 ``rf``      88        100.0    32         100.0
-``sys``     686       99.9     337        97.9
+``sys``     815       97.4     392        96.2
 ``top``     1         100.0    0          100.0
-total       3,371     99.7     1,573      98.4
+total       3,716     99.2     1,716      98.3
 =========== ========= ======== ========== =========
 
-Both figures are over the 90 % target. The exclusions take out 107 lines and 22 branches, all of
-them in constant functions. The check still fails on one design file:
-``rtl/bus/cor_bus_fifo.sv`` is in ``rtl/cor_rtl.f`` but no module instantiates it since the AXI
-slave moved to voted queues, so it holds no counter. The file is listed in
-``doc/known_issues.rst``.
+Both figures are over the 90 % target, all 50 cover points were hit, and the check passed. The
+exclusions take out 107 lines and 22 branches, all of them in constant functions. The run left
+57 lines and branches unreached, most of them in the self-test's pattern block and package
+(``cor_selftest_pattern.sv`` and ``cor_selftest_pkg.sv``) and in the AXI slave's burst address
+arms. They have not been analysed yet.
 
-What the tests leave unreached is listed in ``build/cover/unreached.txt``. In this run it comes
-to 9 lines and 25 branches, of these kinds:
+What the tests leave unreached is listed in ``build/cover/unreached.txt``. In the previous
+release's run it came to 9 lines and 25 branches, of these kinds:
 
 * arms that return from a function, which Verilator never counts (see below): ``next_addr`` and
   ``transfer_resp`` of the AXI slave, ``no_pair_left`` of the rollback controller, ``pick`` of

@@ -140,10 +140,6 @@ Missed targets and open results
   file includes. The mutant runner therefore builds the rows of one test together, and a row
   whose change sits in a function that sets a parameter (``m31``) still costs a build of its
   own (222 CPU seconds).
-* ``make coverage-report`` fails on ``rtl/bus/cor_bus_fifo.sv``, which ``rtl/cor_rtl.f`` lists
-  but no module instantiates since the AXI slave moved to voted queues, so it holds no
-  coverage counter. Its line figures are 99.7 % and 98.4 % of branches, and every cover point is
-  hit (``doc/coverage.rst``), measured without the ``lane`` testbench, which failed.
 
 Safety counting
 ---------------
