@@ -138,14 +138,17 @@ The team's tools are described in `tools/README.rst`.
 ## Measured results
 
 Results are listed with the make target that measured them. Each was measured on this release
-unless the row says otherwise.
+unless the row says otherwise. The test, coverage, formal and mutant rows come from one `make ci`
+run of the released RTL.
 
 | result | figure | make target |
 |---|---|---|
 | lint, Verilator `-Wall` and slang, five builds | clean | `make lint` |
 | synthesis lint, five builds | no latch, loop, undriven or multiply driven net | `make elab` |
-| unit testbenches (26, among them two that run the whole core) | 25 of 25 passed on the tree before the last merges (`selftest` did not finish there); on the final tree `commit`, `div`, `lane`, `selftest` and `selftest_blocks` were run again and pass | `make test-unit` |
-| directed and random programs against the reference model, three modes each | on the tree before the last merges (issue 22 and the last fault-tolerance and self-test changes): large 138 of 144, small 119 of 126, paired 2-slot 119 of 122, paired 8-slot 130 of 136, dedicated 2-slot 118 of 123 pass, the rest listed in `dv/tests/known_fail.txt`, and two small-build self-test programs hit the run's wall-clock limit on a machine loaded about 35 deep (each passes alone in 42 CPU seconds). The final tree was not run in full | `make test-top` |
+| unit testbenches (26, among them two that run the whole core) | 26 of 26 pass | `make test-unit` |
+| directed and random programs against the reference model, three modes each | large 170 of 172, small 152 of 152, paired 2-slot 143 of 147, paired 8-slot 160 of 163, dedicated 2-slot 147 of 147 pass; the rest are listed in `dv/tests/known_fail.txt` | `make test-top` |
+| line, branch and cover-point coverage of `make test`, merged | 99.2 % of 3,716 lines, 98.3 % of 1,716 branches, 50 of 50 cover points (`doc/coverage.rst`) | `make coverage-report` |
+| formal proofs and cover runs, and their assertion twins in the simulator | every proof passes; the four twin runs pass | `make formal`, `make sva-units` |
 | programs free of DSP operations against `qemu-riscv32`, commit by commit | 123 of 123 match | `make tests-iss-compare` |
 | opportunistic mode cycles equal to off mode | on every program that finishes | `make test-top` |
 | mandatory mode cycles equal to off mode plus one per split bundle | on every program held to the rule; 54 programs whose interrupts, DMA, resets, debug commands or forced faults meet each mode at a different bundle run without it, each with its reason (`doc/known_issues.rst`) | `make test-top` |
