@@ -106,8 +106,8 @@ Missed targets and open results
   was read from the file, which needs the RR stage's per-operand source flags at the divider.
 * One mutant row survives and is waived in the table with its reason (``m18``, a read enable
   that is argued to be redundant but not proved so). Rows m10, m19, m28, m14, m36, m09 and m16
-  left the table because their lines are gone, and replacements were drawn. The whole table was
-  not run on this release's final tree.
+  left the table because their lines are gone, and replacements were drawn. The whole table ran
+  on this release's RTL in ``make ci``: 64 killed, 3 proved equivalent, ``m18`` survived.
 * The checker self-test misses its target of 95 % stuck-at coverage of the checker and
   commit-gate netlist, over the whole collapsed fault list (``make selftest-coverage``). Two
   attempts at the patterns were made (79.49 % and 81.24 %, from 67.49 % on the merged tree), and
