@@ -25,8 +25,9 @@ Port               Dir   Width  Description
 ``boot_addr_i``    in    32     First PC after the core reset. Sampled when fetch starts.
 ``fetch_enable_i`` in    1      Fetch starts at the first rising edge with this input high
                                 after the core reset. It is ignored afterwards.
-``tcm_init_i``     in    1      Sampled when the core reset is released. When high, both TCMs
-                                are written with zero codewords before fetch may start.
+``tcm_init_i``     in    1      Sampled at the fourth edge that sees ``rst_ni`` high (see the
+                                table of reset edges). When high, both TCMs are written with
+                                zero codewords before fetch may start.
 ================== ===== ====== =============================================================
 
 The reset inputs may come from any source. The specification's section "Resets" gives how they
@@ -67,7 +68,8 @@ AXI slave                       Bus domain: ``AWREADY``, ``WREADY`` and ``ARREAD
 AXI master                      Bus domain: requests from the core are refused, and every
                                 request the core had handed over completes with an error.
                                 Core domain: requests from the core are refused.
-APB debug slave                 ``PSLVERR`` with no effect while ``dbg_rst_ni`` is asserted
+APB debug slave                 ``PSLVERR`` with no effect while the debug domain is blocked or
+                                in reset
 =============================== ================================================================
 
 AXI4 master
@@ -241,9 +243,9 @@ Port               Dir   Width  Description
 ``cfg_prdata_o``   out   32     Read data
 ``cfg_pready_o``   out   1      Ready
 ``cfg_pslverr_o``  out   1      Error. Set for an unmapped offset, for a write to a read-only
-                                register and while the core reset or the bus reset is
-                                asserted. A transfer with an error has no effect and reads
-                                zero.
+                                register and while the core domain or the bus domain is
+                                blocked or in reset (see the table of reset edges). A
+                                transfer with an error has no effect and reads zero.
 ================== ===== ====== =============================================================
 
 Every transfer completes in its access phase, with no wait state. A write changes only the
@@ -257,7 +259,8 @@ APB debug slave
 The debug slave has the same signals as the configuration slave, named ``dbg_psel_i``,
 ``dbg_penable_i``, ``dbg_pwrite_i``, ``dbg_paddr_i`` (12 bits), ``dbg_pwdata_i``,
 ``dbg_pstrb_i``, ``dbg_prdata_o``, ``dbg_pready_o`` and ``dbg_pslverr_o``. It is reset by the
-debug reset alone and answers ``PSLVERR`` with no effect while that reset is asserted. Every
+debug reset alone and answers ``PSLVERR`` with no effect while the debug domain is blocked or in
+reset. Every
 transfer completes in its access phase, with no wait state, and a write changes only the bytes
 whose strobe is set.
 
@@ -546,6 +549,7 @@ when the bundle starts at its first slot. The first bundle after a resume or a s
 halt at its own breakpoint, so you can resume from a breakpoint without clearing it.
 
 With halt-on-reset set, the core halts with cause 5 before the first bundle after every core
+reset. The bit acts on a core reset during which it is set; set later, it acts at the next core
 reset. With EBREAK entry set, an EBREAK halts the core with cause 4 before its own slot, and
 the slots before it commit. The core then resumes at the EBREAK unless you write DBG_PC.
 

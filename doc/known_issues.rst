@@ -220,10 +220,9 @@ Weaknesses
   lanes of a pair, so a fault in that read before the encoder is seen by both lanes alike. The
   access-fault decision of a window access is held once for both lanes too, so a flip of it
   raises or hides a window access fault on both lanes alike.
-* The DTCM address fold cannot detect every wrong-address read with seven check bits. Reads
-  whose word offset differs in an odd number of bits, in two bits or in one run of adjacent
-  bits always show as uncorrectable, and 1 in 64 of the other differences reads clean (see the
-  specification's chapter on error-correcting codes).
+* The DTCM address fold cannot detect every wrong-address read with seven check bits. Some
+  differences of the word offset read clean (the specification's chapter on error-correcting
+  codes gives the classes that never do and the share that does).
 * In a run of ``rand_p8_2`` (paired 8-slot build, opportunistic mode) in which pair 1 had been
   marked faulty by a shadow-load mismatch that is fixed since, ``csrr minstret`` at bundle
   ``0x2280`` read one less than the model expects. The cause is not found. The stuck-lane runs

@@ -109,7 +109,7 @@ the RISC-V unprivileged and privileged specifications define them, with these ex
 * Loads and stores must be naturally aligned. A misaligned access raises a load or store
   address-misaligned exception and has no effect, also when its address would raise an
   access fault.
-* A branch or jump whose target is not word aligned raises an instruction-address-misaligned
+* A taken branch or a jump whose target is not word aligned raises an instruction-address-misaligned
   exception on the branch slot, with ``mtval`` holding the target.
 * FENCE and FENCE.I wait until every older store has drained, and FENCE.I also invalidates the
   I-cache as it commits. The core decodes only the
@@ -1023,7 +1023,8 @@ Privilege and memory protection
 
 The core has machine and user modes and leaves reset in machine mode. MRET enters the mode held
 in ``mstatus.MPP``, and a trap always enters machine mode (see "Exceptions and traps"). In user
-mode every CSR access is an illegal instruction, and so is MRET. The privilege level is held in
+mode every CSR access is an illegal instruction, and so is MRET. LPSETUP is legal in user mode.
+The privilege level is held in
 three copies with a voter, like the CSRs.
 
 The MPU has 8 regions, each with a base, an inclusive limit and read, write, execute, user and
@@ -1625,8 +1626,8 @@ Every address column has bit 6 set and an odd number of set bits below it, so a 
 wrong address gives an even syndrome, never a correctable one. Seven check bits cannot tell
 every pair of rows apart, so the fold gives this exact guarantee: a clean word read at another
 word offset shows as an uncorrectable error whenever the two offsets differ in an odd number
-of bits, in exactly two bits, or in one run of adjacent bits (as a carry makes). Any other
-difference reads clean for 1 in 64 of the possible differences. The unit testbench of the codes
+of bits, in exactly two bits, or in one run of adjacent bits (as a carry makes). Of the
+131,071 possible differences, 2,047 read clean, all of them outside those classes. The unit testbench of the codes
 (``dv/unit/secded``) checks the guarantee over every difference of the 17-bit offset.
 
 The syndrome is the XOR of the stored and recomputed check bits. A zero syndrome is clean. A
@@ -2028,7 +2029,8 @@ No port accepts a transfer while the logic behind it is in reset or blocked ahea
   ``ARREADY`` low and hands no beat to a TCM, and the AXI master takes no request from the core
   and completes every request the core had handed to it with an error. While the core domain
   is blocked or in reset, the master takes no request from the core.
-* The debug APB answers ``PSLVERR`` with no effect while the debug reset is asserted.
+* The debug APB answers ``PSLVERR`` with no effect while the debug domain is blocked or in
+  reset.
 * While the core domain is blocked or in reset, or the TCMs are being zeroed, the AXI slave
   completes every transfer with ``SLVERR`` and no effect. After a core reset alone it takes the remaining W
   beats of an open burst without writing and answers ``SLVERR``. Beats it had handed to a TCM
@@ -2043,8 +2045,8 @@ No port accepts a transfer while the logic behind it is in reset or blocked ahea
 TCM zeroing
 ~~~~~~~~~~~
 
-``tcm_init_i`` is sampled in the first cycle after the core reset is released. When it is
-high, every ITCM word is written with the zero codeword and every DTCM word with zero data
+``tcm_init_i`` is sampled at the edge that the interface guide gives (the ``tcm_init_i`` row of
+its port table). When it is high, every ITCM word is written with the zero codeword and every DTCM word with zero data
 whose check bits carry the word's address. The ITCM takes one row of bundles per cycle
 (``ITCM_BYTES / (4 * NUM_SLOTS)`` cycles) and the DTCM one word per bank per cycle
 (``DTCM_BYTES / 32`` cycles), both at once. Fetch may start only after both TCMs are zeroed.
@@ -2058,6 +2060,8 @@ Shadows use only lanes that would otherwise be idle and touch no shared resource
 takes exactly the same cycles in opportunistic mode as in off mode. In mandatory mode it takes
 the off-mode cycles plus one cycle per split bundle. A split bundle counts when its second
 group issues and its first group does not trap.
+
+A read of ``mcycle`` in the second group of a split bundle counts that bundle's split cycle.
 
 With the phase table programmed, the three runs differ only in ``CFG_MODE`` and use the same
 table. Bundles that an entry holds run in that entry's mode in all three runs, so they add the
