@@ -1440,8 +1440,11 @@ of a DTCM word with two flipped bits therefore pops the FIFO once, when it runs 
 
 The response is held as a codeword, tagged with the load's slot address (bundle PC and slot) and
 its address, and given to both lanes of the pair with each lane's own address folded into the
-check bits, as for a DTCM word. A replay of the same uncommitted load reuses it when both tags
-match and the two lanes' addresses agree. A correctable error in the held word is corrected in
+check bits, as for a DTCM word. A replay of the same uncommitted load reuses it when its group
+is the oldest uncommitted group, both tags match and the two lanes' addresses agree. The next
+pass of a loop over the load can reach EX2 with the same tags while the pass that read the bus
+is still in CK or WB. It waits there until that pass has committed and then reads the bus
+itself, so every committed device load is one bus read. A correctable error in the held word is corrected in
 place, because every replay reads the same word. The two tags are held together in one (72,64)
 codeword. A correctable error in it is corrected in place while the load waits one cycle in
 EX2, so a flipped tag never sends the load to the bus a second time. The held response is

@@ -177,13 +177,17 @@ module cor_lsu_device
   assign tag_lost = held && tag_res.fatal;
 
   // Classify the EX2 loads
+  // Only the oldest uncommitted group may take the held response, because that group is the
+  // load's own replay. The next pass of the same load reaches EX2 while the pass that read the
+  // bus is still in CK or WB, and it must read the bus again once that pass has committed.
   always_comb begin
     for (int unsigned m = 0; m < NUM_MEM; m++) begin
       dev_load[m] = main_valid_q[m] && main_device_q[m] && main_q[m].load;
       agree[m] = !shadow_valid_q[m] || (shadow_q[m].addr == main_q[m].addr
                                          && shadow_q[m].size == main_q[m].size
                                          && shadow_q[m].load == main_q[m].load);
-      hit[m] = held && !tag_res.err && tag_pc == pc_q[m] && tag_addr == main_q[m].addr && agree[m];
+      hit[m] = held && older_clear_i && !tag_res.err && tag_pc == pc_q[m]
+            && tag_addr == main_q[m].addr && agree[m];
     end
   end
 

@@ -428,6 +428,25 @@ module tb_lsu_device;
     #1 trap = 1'b0;
     check(!hold_irq, "a trap did not drop the held response");
 
+    $display("phase: the next pass of a load reads the bus again once the last pass commits");
+    run_group(access (1'b1, FIFO, 0, '0), '0, '0, got, shadow_got);
+    check(reads == 5 && got.word == 32'h1234_567c, "first pass not read once");
+    older_clear = 1'b0;
+    fork
+      run_group(access (1'b1, FIFO, 0, '0), '0, '0, got, shadow_got);
+      begin
+        repeat (3) @(posedge clk);
+        check(reads == 5 && stall,
+              "the next pass did not wait for its older pass to commit");
+        commit_load(0);
+        older_clear = 1'b1;
+      end
+    join
+    check(reads == 6 && pops == 6 && got.word == 32'h1234_567d, $sformatf(
+          "next pass read %0d times in all and returned %h", reads, got.word));
+    commit_load(0);
+    check(!hold_irq, "the next pass left its response held after its commit");
+
     repeat (5) @(posedge clk);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
