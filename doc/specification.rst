@@ -964,7 +964,9 @@ safety manager recorded.
 
 Once the request of a device load has been issued on the bus, interrupts and debug halts are
 held off until the load's slot has committed, and the held response is kept through any replay
-in between (see "Device accesses").
+in between (see "Device accesses"). A waiting interrupt wins over a device load that has not yet
+been issued: the load stays off the bus and the interrupt is entered in place of its bundle, so
+the load reads the device only when the bundle runs again after MRET.
 
 WFI acts as a NOP.
 
@@ -1000,7 +1002,8 @@ as one halt request, so each is taken exactly where an interrupt would be:
   on the bundle of a withheld group does not halt there, because the replay commits that bundle
   and the resume PC has passed the breakpoint by the time the halt could be taken.
 * Once a device load's request has been issued, the halt waits until the load's bundle has
-  committed.
+  committed. A halt wins over a device load that has not yet been issued, so a step halts
+  before the next bundle with that bundle's device load still off the bus.
 
 Register commands are not bound by the mode in which the core halted. A CSR command follows the
 machine-mode rules of the CSR instructions also when the core halted in user mode, so it reads
@@ -1421,7 +1424,9 @@ device load issues when all of these hold:
 * its shadow address and size equal the main lane's, where the slot is checked,
 * no operand of the group carries an ECC flag,
 * no older slot of the group raises an exception or holds a load or store,
-* the store buffer is empty and every device store has its write response.
+* the store buffer is empty and every device store has its write response,
+* where the group starts a bundle and is not the replay of a withheld group, no interrupt or
+  debug halt is waiting.
 
 Younger groups cannot have allocated entries while the load's group is in EX2, so the empty
 buffer holds only older stores. The load waits in EX2 until the conditions hold and its response
@@ -1430,7 +1435,10 @@ returns. No store is ever forwarded to a device load.
 A load that cannot issue in its pass leaves EX2 without a bus access, marked with an internal
 cause that the checker compares like an exception. When an operand flag or a disagreeing
 shadow address is the reason, the commit gate withholds the group and it replays. When an older
-slot faults, the trap is taken at that slot. When an older slot of the group holds a store or
+slot faults, the trap is taken at that slot. When an interrupt or halt waits, it is taken in
+place of the group in WB, and the load issues when the bundle runs again. If the request has
+gone by the time the group reaches WB, the group is treated like a retried load behind an older
+access, described next. When an older slot of the group holds a store or
 another load, the gate commits the slots before the load and fetches again from the load's slot,
 where the load is now the first slot of its group. A slot-0 store followed by a slot-1 device load
 therefore commits the store, drains it, and then issues the load. In the same way a device load

@@ -49,6 +49,7 @@ module cor_check_commit
     output logic sb_flush_o,
     output logic replay_window_o,
     output logic older_clear_o,
+    output logic entry_wait_o,
 
     // Stage controls
     output logic  hold_rr_o,
@@ -592,6 +593,13 @@ module cor_check_commit
       older_clear_o = older_clear_o && !ck_rec[lane].valid && !wb_rec_o[lane].valid;
     end
   end
+
+  // Flag an interrupt or halt that waits for the next bundle boundary
+  // The gate takes it in place of a boundary group that has no device load on the bus, so the
+  // load-store unit keeps the oldest group's device load off the bus while it is set. The real
+  // requests are used, not the self-test's, because a test group in CK or WB is never oldest.
+  assign entry_wait_o = arch_pc_o[OFFSET_W-1:0] == '0 && !gate_replay_pending
+                        && (dbg_halt_req_i || (irq_valid_i && irq_enable_i));
 
   cor_pipe_ctrl #(
       .NUM_SLOTS(NUM_SLOTS),

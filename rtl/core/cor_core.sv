@@ -176,6 +176,7 @@ module cor_core
   logic [NUM_MEM-1:0] commit_dev_st;
   word_t [NUM_MEM-1:0] wb_st_data;
   logic older_clear;
+  logic entry_wait;
   logic dev_write_err;
   word_t dev_err_addr;
   logic lrw_clear;
@@ -434,6 +435,7 @@ module cor_core
       .machine_i       (priv == PRIV_M),
       .ex2_exc_slots_i (ex2_exc_slots),
       .older_clear_i   (older_clear),
+      .entry_wait_i    (entry_wait),
       .commit_dev_st_i (commit_dev_st),
       .commit_i        (commit),
       .trap_i          (trap.valid),
@@ -558,6 +560,7 @@ module cor_core
       .sb_flush_o               (sb_flush),
       .replay_window_o          (replay_window),
       .older_clear_o            (older_clear),
+      .entry_wait_o             (entry_wait),
       .hold_rr_o                (hold_rr),
       .hold_ex1_o               (hold_ex1),
       .hold_ex2_o               (hold_ex2),

@@ -27,6 +27,7 @@ module cor_lsu_device
     // State of the group in EX2 and of everything older
     input logic [MAX_SLOTS-1:0] ex2_exc_slots_i,
     input logic                 older_clear_i,
+    input logic                 entry_wait_i,
 
     // Device store at the head of the store buffer
     input  logic      sb_empty_i,
@@ -116,6 +117,7 @@ module cor_lsu_device
   logic [NUM_MEM-1:0] hit;
   logic [NUM_MEM-1:0] want;
   logic issue_clear;
+  logic yield;
   logic ld_take;
   logic drop;
   word_t issue_addr;
@@ -191,6 +193,12 @@ module cor_lsu_device
     end
   end
 
+  // Give way to an interrupt or halt that waits at the oldest group's bundle boundary
+  // The load leaves with the retry cause and the entry takes its group's place in WB. The load
+  // issues when the bundle runs again. A load already on the bus, or with its response held,
+  // holds the entry off instead, so it never yields.
+  assign yield = entry_wait_i && older_clear_i && !issued && !held;
+
   // Defer a load that cannot issue in this pass
   // An older memory access of the same group must commit first, and a group with an operand ECC
   // flag, an older exception or a shadow address that disagrees is withheld or trapped in WB.
@@ -214,7 +222,7 @@ module cor_lsu_device
         end
       end
       defer[m] = dev_load[m] && !hit[m] && !tag_fix
-              && (older_access || older_exc || ecc_q || !agree[m]);
+              && (older_access || older_exc || ecc_q || !agree[m] || yield);
       want[m] = dev_load[m] && !defer[m] && !hit[m] && !tag_fix;
     end
   end
@@ -413,6 +421,7 @@ module cor_lsu_device
   `COR_ASSERT(no_issue_behind_stores, ld_valid_o |-> sb_empty_i && !st_out)
   `COR_ASSERT(no_issue_when_disagreeing, ld_valid_o |-> (want & ~agree) == '0)
   `COR_ASSERT(no_issue_with_tag_error, ld_valid_o |-> !tag_fix)
+  `COR_ASSERT(no_issue_while_entry_waits, ld_valid_o && entry_wait_i |-> held)
   `COR_ASSERT(held_until_commit, held && !drop && !ld_take |=> held)
   `COR_ASSERT(one_store_on_bus, st_valid_o |-> !st_out)
   `COR_ASSERT(no_store_in_skipped_step, st_take |-> step_i)

@@ -188,6 +188,7 @@ module tb_lsu;
       .machine_i       (1'b1),
       .ex2_exc_slots_i ('0),
       .older_clear_i   (1'b1),
+      .entry_wait_i    (1'b0),
       .commit_dev_st_i (commit_dev_st),
       .commit_i        ('0),
       .trap_i          (1'b0),

@@ -32,6 +32,7 @@ module tb_lsu_device;
   logic kill = 1'b0;
   logic [MAX_SLOTS-1:0] exc_slots = '0;
   logic older_clear = 1'b1;
+  logic entry_wait = 1'b0;
   commit_t commit = '0;
   logic trap = 1'b0;
   logic stall;
@@ -84,6 +85,7 @@ module tb_lsu_device;
       .step_i             (1'b1),
       .ex2_exc_slots_i    (exc_slots),
       .older_clear_i      (older_clear),
+      .entry_wait_i       (entry_wait),
       .sb_empty_i         (sb_empty),
       .head_valid_i       (head_valid),
       .head_addr_i        (head_addr),
@@ -446,6 +448,46 @@ module tb_lsu_device;
           "next pass read %0d times in all and returned %h", reads, got.word));
     commit_load(0);
     check(!hold_irq, "the next pass left its response held after its commit");
+
+    $display("phase: a load not yet on the bus gives way to a waiting interrupt or halt");
+    entry_wait  = 1'b1;
+    older_clear = 1'b0;
+    fork
+      run_group(access (1'b1, FIFO, 0, '0), '0, '0, got, shadow_got);
+      begin
+        repeat (3) @(posedge clk);
+        check(stall, "a load behind an older group did not wait for it");
+        #1 older_clear = 1'b1;
+      end
+    join
+    check(reads == 6, "a load issued while an entry waited");
+    check(got.exc_valid && got.exc_cause == EXC_DEVICE_RETRY && shadow_got.exc_valid
+          && shadow_got.exc_cause == EXC_DEVICE_RETRY,
+          "a load that gave way did not leave with the retry cause");
+    check(!hold_irq, "a load that gave way held the entry off");
+    entry_wait = 1'b0;
+    run_group(access (1'b1, FIFO, 0, '0), '0, '0, got, shadow_got);
+    check(reads == 7 && pops == 7 && got.word == 32'h1234_567e && !got.exc_valid,
+          "the load did not read the FIFO once after the entry");
+    commit_load(0);
+
+    $display("phase: a load on the bus keeps its read when a request arrives");
+    fork
+      run_group(access (1'b1, FIFO, 0, '0), '0, '0, got, shadow_got);
+      begin
+        while (reads != 8) @(posedge clk);
+        #1 entry_wait = 1'b1;
+      end
+    join
+    check(reads == 8 && got.word == 32'h1234_567f && !got.exc_valid,
+          "a load on the bus did not return its response");
+    check(hold_irq, "the entry was not held off behind a load on the bus");
+    run_group(access (1'b1, FIFO, 0, '0), '0, '0, got, shadow_got);
+    check(reads == 8 && got.word == 32'h1234_567f && !got.exc_valid,
+          "a replay under a waiting entry did not reuse the held response");
+    commit_load(0);
+    check(!hold_irq, "the entry still held off after the load committed");
+    entry_wait = 1'b0;
 
     repeat (5) @(posedge clk);
     if (errors == 0) $display("TEST PASSED");
