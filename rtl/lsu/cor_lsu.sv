@@ -209,6 +209,7 @@ module cor_lsu
 
   // Device port
   logic dev_stall;
+  logic dev_bus_wait;
   logic dev_lost;
   logic dev_pop;
 
@@ -531,6 +532,7 @@ module cor_lsu
       .ex2_rsp_o          (dev_rsp),
       .ex2_shadow_rsp_o   (dev_shadow_rsp),
       .stall_o            (dev_stall),
+      .bus_wait_o         (dev_bus_wait),
       .hold_irq_o         (dev_hold_irq_o),
       .write_err_o        (dev_write_err_o),
       .write_err_addr_o   (dev_err_addr_o),
@@ -743,6 +745,9 @@ module cor_lsu
 
   // Checks
 
+  // Bound an EX2 stall, counting only the cycles without a device access on the bus
+  // AXI sets no bound on a response or a ready, so the count restarts while the device port
+  // waits on the bus.
 `ifndef SYNTHESIS
   localparam int unsigned STALL_BOUND = 64;
   localparam int unsigned STALL_W = $clog2(STALL_BOUND + 1);
@@ -752,7 +757,7 @@ module cor_lsu
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stall_ex2_cycles_q <= '0;
-    end else if (!stall_ex2_o || kill_ex2_i) begin
+    end else if (!stall_ex2_o || kill_ex2_i || dev_bus_wait) begin
       stall_ex2_cycles_q <= '0;
     end else if (stall_ex2_cycles_q != STALL_W'(STALL_BOUND)) begin
       stall_ex2_cycles_q <= stall_ex2_cycles_q + 1'b1;

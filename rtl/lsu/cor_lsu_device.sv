@@ -51,6 +51,7 @@ module cor_lsu_device
     output mem_rsp_t [NUM_MEM-1:0] ex2_rsp_o,
     output mem_rsp_t [NUM_MEM-1:0] ex2_shadow_rsp_o,
     output logic                   stall_o,
+    output logic                   bus_wait_o,
 
     // Reports
     output logic  hold_irq_o,
@@ -350,6 +351,10 @@ module cor_lsu_device
   assign ex2_device_o = main_valid_q & main_device_q;
   assign ex2_shadow_device_o = shadow_valid_q & shadow_device_q;
   assign stall_o = |(dev_load & ~defer & ~hit);
+
+  // Flag an access that waits on the bus, whose answer has no time bound, or a write response
+  // still owed in steps
+  assign bus_wait_o = ld_valid_o || issued || st_valid_o || st_out || debt != '0;
 
   // Device stores
 

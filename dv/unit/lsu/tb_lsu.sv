@@ -579,6 +579,7 @@ module tb_lsu;
   // Stores leave the buffer in commit order: DTCM entries through the drain, device entries to
   // the bus. The device takes a write when ready and answers a few cycles later.
   int bus_countdown = 0;
+  int slow_response = 0;
 
   always @(negedge clk) begin
     dev_rsp.st_done  = 1'b0;
@@ -612,7 +613,7 @@ module tb_lsu;
           void'(leaving.pop_front());
         end
         device_writes++;
-        bus_countdown = 1 + $urandom_range(5);
+        bus_countdown = slow_response > 0 ? slow_response : 1 + $urandom_range(5);
       end else if (bus_countdown > 0) begin
         bus_countdown--;
         if (bus_countdown == 0) begin
@@ -870,6 +871,30 @@ module tb_lsu;
   endtask
 
   // Directed cases
+
+  task automatic case_slow_device();
+    group_t g;
+    int stalls_before = ex2_stall_cycles;
+    int writes_before = device_writes;
+    $display("case: load behind a partial overlap that waits for slow device write responses");
+    slow_response = 300;
+    for (int i = 0; i < 3; i++) begin
+      g = empty_group();
+      set_device_store(g, 0, SIZE_W, 16 + 4 * i, 32'h1357_0000 + i);
+      issue_q.push_back(g);
+    end
+    g = empty_group();
+    set_op(g, 0, 1, SIZE_B, 40, 1, 32'h0000005c);
+    issue_q.push_back(g);
+    g = empty_group();
+    set_op(g, 0, 0, SIZE_W, 40, 0, '0);
+    issue_q.push_back(g);
+    settle();
+    slow_response = 0;
+    expect_true(device_writes == writes_before + 3, "the device stores did not all go out");
+    expect_true(ex2_stall_cycles > stalls_before + 2 * 300,
+                "the load did not wait for the device write responses");
+  endtask
 
   task automatic case_partial_overlap();
     group_t g;
@@ -1373,6 +1398,7 @@ module tb_lsu;
     case_window_drain();
     case_mid_reset();
     case_dma_age();
+    case_slow_device();
     check_memory("directed cases");
 
     random_phase("no faults", RANDOM_GROUPS / 2);

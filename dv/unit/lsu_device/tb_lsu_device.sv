@@ -36,6 +36,7 @@ module tb_lsu_device;
   commit_t commit = '0;
   logic trap = 1'b0;
   logic stall;
+  logic bus_wait;
   logic hold_irq;
   logic write_err;
   word_t write_err_addr;
@@ -100,6 +101,7 @@ module tb_lsu_device;
       .ex2_rsp_o          (rsp),
       .ex2_shadow_rsp_o   (shadow_rsp),
       .stall_o            (stall),
+      .bus_wait_o         (bus_wait),
       .hold_irq_o         (hold_irq),
       .write_err_o        (write_err),
       .write_err_addr_o   (write_err_addr),
@@ -318,6 +320,7 @@ module tb_lsu_device;
     check(got.valid && !got.exc_valid && got.word == 32'h1234_5678 && !res.err, $sformatf(
           "device load returned %h, error %0b", got.word, res.err));
     check(hold_irq, "interrupts not held while the response is held");
+    check(!bus_wait, "the port reports a bus wait with its response already held");
     run_group(access (1'b1, FIFO, 0, '0), '0, '0, got, shadow_got);
     check(reads == 1 && got.word == 32'h1234_5678, "a replay of the same load read the bus again");
 
@@ -379,6 +382,7 @@ module tb_lsu_device;
     next_write_err = 1'b1;
     push_device(RAM + 8, 32'h3333_4444, '0, '0);
     while (!store_open) @(posedge clk);
+    check(bus_wait, "the port reports no bus wait while a store waits for its response");
     #1 u_dut.out_addr_q[6] = !u_dut.out_addr_q[6];
     begin
       bit seen;
