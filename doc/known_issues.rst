@@ -31,23 +31,6 @@ gives the bundle at which a mandatory run leaves the rule, from the commit logs 
   cycles under and four cycles over the rule among bursts of sub-word stores in split bundles,
   where D waits for room in a nearly full store buffer. The cause has not been found.
 
-The directed programs below check rules of the specification that this release breaks. Each
-fails until the design is mended, in the builds and modes given.
-
-* ``device_fifo_loop`` (every build, every mode): a FIFO load in a loop of one or two bundles,
-  a branch loop or a hardware loop, takes the response held for the previous pass without a
-  bus read, because the next pass reaches EX2 before the older pass commits. The loaded values
-  repeat and the FIFO pops fewer times than the loop runs.
-* ``device_loop_stop`` (every build, every mode): a single step from a bundle without a load
-  runs on over the three following bundles, which each load from the device, and halts only
-  after the fourth bundle. In a loop whose every bundle loads from the device, no halt request
-  and no interrupt is taken. Each bundle's load issues before the commit gate sees a free
-  bundle boundary, and an issued load holds the halt and the interrupt off.
-* ``device_slow`` (every build, every mode): the assertion ``stall_ex2_bounded`` stops the
-  run when a device load waits 64 cycles or more for its response, or waits behind six device
-  stores on a device that answers each request after about 12 cycles. Neither AXI nor the
-  interface guide bounds the response time.
-
 Missed targets and open results
 -------------------------------
 
