@@ -596,8 +596,9 @@ module cor_check_commit
 
   // Flag an interrupt or halt that waits for the next bundle boundary
   // The gate takes it in place of a boundary group that has no device load on the bus, so the
-  // load-store unit keeps the oldest group's device load off the bus while it is set. The real
-  // requests are used, not the self-test's, because a test group in CK or WB is never oldest.
+  // load-store unit keeps the oldest group's device load off the bus while it is set. It takes
+  // the real requests, because the self-test drives the gate's copies only while the pipeline is
+  // empty.
   assign entry_wait_o = arch_pc_o[OFFSET_W-1:0] == '0 && !gate_replay_pending
                         && (dbg_halt_req_i || (irq_valid_i && irq_enable_i));
 
