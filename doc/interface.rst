@@ -656,6 +656,9 @@ Requests that meet
      - It waits until the second group has committed.
    * - Interrupt or debug halt after a device load's request was issued
      - It waits until the load's bundle has committed.
+   * - Interrupt or debug halt at the bundle boundary of a device load not yet issued
+     - It is taken before that bundle, and the load's request goes out when the bundle runs
+       again after the return or resume.
    * - Write of 1 to an IRQ_PENDING bit in the cycle of a rising edge of that source
      - The bit stays set.
    * - Interrupt entry against a rising edge of the entered source in the same cycle
