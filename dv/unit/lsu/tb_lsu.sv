@@ -896,6 +896,37 @@ module tb_lsu;
                 "the load did not wait for the device write responses");
   endtask
 
+  // Split bundles skip steps while the first store waits for its response, and the second store
+  // then waits for as many further steps after that response
+  task automatic case_slow_device_steps();
+    group_t g;
+    int stalls_before = ex2_stall_cycles;
+    int writes_before = device_writes;
+    $display("case: load behind device stores whose responses are owed in skipped steps");
+    slow_response = 500;
+    g = empty_group();
+    set_device_store(g, 0, SIZE_W, 48, 32'h2468_0001);
+    issue_q.push_back(g);
+    repeat (120) begin
+      issue_q.push_back(empty_group());
+      issue_q.push_back(second_group());
+    end
+    g = empty_group();
+    set_device_store(g, 0, SIZE_W, 52, 32'h2468_0002);
+    issue_q.push_back(g);
+    g = empty_group();
+    set_op(g, 0, 1, SIZE_B, 44, 2, 32'h000000c3);
+    issue_q.push_back(g);
+    g = empty_group();
+    set_op(g, 0, 0, SIZE_W, 44, 0, '0);
+    issue_q.push_back(g);
+    settle();
+    slow_response = 0;
+    expect_true(device_writes == writes_before + 2, "the device stores did not both go out");
+    expect_true(ex2_stall_cycles > stalls_before + 64,
+                "the load did not wait for the owed steps");
+  endtask
+
   task automatic case_partial_overlap();
     group_t g;
     int stalls_before = ex2_stall_cycles;
@@ -1399,6 +1430,7 @@ module tb_lsu;
     case_mid_reset();
     case_dma_age();
     case_slow_device();
+    case_slow_device_steps();
     check_memory("directed cases");
 
     random_phase("no faults", RANDOM_GROUPS / 2);
