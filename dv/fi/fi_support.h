@@ -7,6 +7,7 @@
 #include <cstring>
 #include <fstream>
 #include <map>
+#include <set>
 #include <sstream>
 #include <string>
 #include <vector>
@@ -220,10 +221,17 @@ class Tracker {
   std::vector<Latency> latencies;
   bool episodeOpen = false;
   Latency episode;
+  std::set<uint32_t> storedAfterEnd;
 
   // Compare or record the entries of one commit record
   void commit(const std::vector<Entry>& entries, uint64_t cycle) {
-    if (ended) return;
+    // Note the words that the exit loop stores to after the end
+    if (ended) {
+      for (const Entry& entry : entries) {
+        if (entry.value[4] & 2u) storedAfterEnd.insert(static_cast<uint32_t>(entry.value[4] >> 8) & ~3u);
+      }
+      return;
+    }
     if (!firstCommit) firstCommit = cycle;
     lastCommit = cycle;
     for (const Entry& entry : entries) {

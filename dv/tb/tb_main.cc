@@ -860,6 +860,7 @@ uint64_t fiStart = 0;
 uint64_t fiNow = 0;
 unsigned fiSlots = 8;
 bool fiCommitted = false;
+std::map<uint32_t, uint32_t> fiEndDtcm;
 std::map<std::tuple<std::string, int, int>, svScope> ramScopes;
 bool ramScopeMissing = false;
 
@@ -1033,10 +1034,7 @@ bool saveGolden(const std::string& path, const fi::Tracker& tracker, const cor::
   }
   golden.fetched.assign(fetched.begin(), fetched.end());
   golden.accessed.assign(accessed.begin(), accessed.end());
-  for (uint32_t word = 0; word < config.dtcmBytes / 4; ++word) {
-    uint32_t data = harness->model().dtcmWord(word);
-    if (data) golden.dtcm[word] = data;
-  }
+  golden.dtcm = fiEndDtcm;
   return golden.save(path);
 }
 
@@ -1171,11 +1169,13 @@ struct FaultRun {
       fixedInPlace = codeword == upsetWord.codeword;
     }
 
-    // Compare the final DTCM, where a single flipped bit still holds the right data
+    // Compare the final DTCM, where a single flipped bit still holds the right data. Words that
+    // the exit loop stored to after the end hold no result of the program.
     unsigned latent = 0;
     std::string memoryDifference;
     if (tracker.ended && !tracker.diverged && !fatal && !finished) {
       for (uint32_t word = 0; word < config.dtcmBytes / 4; ++word) {
+        if (tracker.storedAfterEnd.count(cor::DTCM_BASE + 4 * word)) continue;
         auto found = golden.dtcm.find(word);
         uint64_t expected = cor::encode32(found == golden.dtcm.end() ? 0 : found->second, true, word);
         uint64_t codeword = 0;
@@ -1398,7 +1398,14 @@ extern "C" void cor_tb_commit(int bundlePc, svBit trap, int cause, int epc, int 
   if (fiTracker) {
     fiTracker->commit(flatten(record), fiNow);
     fiCommitted = true;
-    if (harness->exited() && !fiTracker->ended && fiTracker->recorded.size()) fiTracker->close(fiNow);
+    // Keep the DTCM of the golden run at the exit call, before the exit loop stores on
+    if (harness->exited() && !fiTracker->ended && fiTracker->recorded.size()) {
+      fiTracker->close(fiNow);
+      for (uint32_t word = 0; word < harness->model().config().dtcmBytes / 4; ++word) {
+        uint32_t data = harness->model().dtcmWord(word);
+        if (data) fiEndDtcm[word] = data;
+      }
+    }
   }
 }
 
