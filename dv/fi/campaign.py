@@ -14,15 +14,49 @@ import sys
 import threading
 import time
 
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tb"))
+from run_programs import program_plusargs  # noqa: E402
+
 OUTCOMES = ("masked", "corrected", "data", "flow", "hang", "simulation")
 FLOP_CLASSES = ("pipeline", "regfile", "tcm")
 REGFILE_STORAGE = (".u_regfile.regs_q", ".u_accfile.accs_q")
 CAUSES = {0: "none", 1: "mismatch", 2: "ecc", 3: "control", 4: "resume_pc"}
 ROW_FIELDS = 13
+SIDECAR_SUFFIXES = (".cfg", ".flip", ".irq", ".dbg")
+
+# Stimulus that the harness times by cycle, or upsets and forces that the golden run itself would
+# withhold. An injection that delays the program meets such stimulus at another point of it.
+STIMULUS = {
+    "irq_file": "interrupt", "irq_random": "interrupt",
+    "dma": "DMA", "dma_mailbox": "DMA", "dma_data": "DMA", "dma_race": "DMA", "dma_race_lanes": "DMA",
+    "dbg_file": "debug",
+    "core_reset": "reset", "bus_reset": "reset", "dbg_reset": "reset", "cfg_traffic": "reset",
+    "flip_file": "flip", "flop_flip": "flip", "gpr_upset": "flip", "gpr_upset_mark": "flip", "acc_upset": "flip",
+    "dtcm_row_upset": "flip", "flag_upset": "flip",
+    "mismatch_force": "force", "device_force": "force", "stuck_lane": "force", "stuck_bit": "force",
+    "stuck_value": "force", "stuck_detect_mand": "force", "div_stuck_lane": "force", "div_stuck_engine": "force",
+    "selftest_stuck": "force", "safety_preset": "force", "allow_mismatch": "force", "syndrome_pc_moved": "force",
+}
+
+# Settings that hold for the whole run, which every injection run repeats from reset
+SETTINGS = ("cfg_file", "device_bus", "icache", "bus_ready", "bus_delay", "refill_error", "local_window",
+            "dtcm_replay_first", "max_cycles", "safety", "irq_bound", "units")
 
 
 def log(message):
     print(f"campaign: {message}", flush=True)
+
+
+def stimulus_of(plusargs):
+    """The plusargs that an injection run cannot replay, each with its kind"""
+    found = []
+    for word in plusargs:
+        name = word[1:].split("=", 1)[0]
+        if name in STIMULUS:
+            found.append((word, STIMULUS[name]))
+        elif name not in SETTINGS:
+            found.append((word, "not known to replay"))
+    return found
 
 
 def read_golden(path):
@@ -130,7 +164,8 @@ def golden_run(args, state_dir, program):
     path = os.path.join(state_dir, "golden", program + ".gold")
     if os.path.exists(path + ".done"):
         return program, path, True
-    command = [args.harness, f"+elf={elf}", "+mode=mand", f"+seed={args.harness_seed}", f"+fi_golden_out={path}"]
+    command = [args.harness, f"+elf={elf}", "+mode=mand", f"+seed={args.harness_seed}",
+               *args.plusargs[program], f"+fi_golden_out={path}"]
     status, _ = run(command, path + ".log", args.batch_timeout)
     if status != 0:
         return program, None, False
@@ -186,7 +221,7 @@ def batch_run(args, state_dir, batch_number, program, golden_path, batch):
     with open(base + ".list", "w") as handle:
         handle.writelines(batch_lines(batch))
     elf = os.path.join(args.elf_dir, program + ".elf")
-    command = [args.harness, f"+elf={elf}", "+mode=mand", f"+seed={args.harness_seed}",
+    command = [args.harness, f"+elf={elf}", "+mode=mand", f"+seed={args.harness_seed}", *args.plusargs[program],
                f"+fi_golden={golden_path}", f"+fi_list={base}.list", f"+fi_out={base}.csv",
                f"+fi_wall={args.run_timeout}"]
     started = time.time()
@@ -224,7 +259,10 @@ def main():
     parser.add_argument("--harness", required=True)
     parser.add_argument("--flops", required=True, help="flop list written by the harness (+fi_flops)")
     parser.add_argument("--elf-dir", required=True)
+    parser.add_argument("--cases", default="dv/tests/cases", help="folder of the programs' sidecars")
     parser.add_argument("--programs", required=True, help="program names, separated by spaces")
+    parser.add_argument("--left-out", default="",
+                        help="programs left out for stimulus that the injection runs cannot replay")
     parser.add_argument("--out-dir", required=True)
     parser.add_argument("--pipeline", type=int, default=0)
     parser.add_argument("--regfile", type=int, default=0)
@@ -242,9 +280,32 @@ def main():
     args.jobs = max(1, args.jobs)
     started = time.time()
 
-    # Key the saved results by everything that decides them, so a resumed campaign reuses only
-    # batches of the same harness, flop list, programs, counts and seed
+    # Sidecar plusargs of every program, as the program runner gives them
     programs = args.programs.split()
+    args.plusargs = {name: program_plusargs(args.cases, os.path.join(args.elf_dir, name + ".elf"))
+                     for name in programs}
+    refused = [(name, stimulus_of(args.plusargs[name])) for name in programs if stimulus_of(args.plusargs[name])]
+    for name, found in refused:
+        log(f"FAIL: {name} has stimulus that the injection runs cannot replay: "
+            + ", ".join(f"{word} ({kind})" for word, kind in found))
+    if refused:
+        return 1
+    for name in programs:
+        if args.plusargs[name]:
+            log(f"{name}: {' '.join(args.plusargs[name])}")
+
+    # Check that each program left out has such stimulus
+    left_out = args.left_out.split()
+    unfounded = [name for name in left_out
+                 if not stimulus_of(program_plusargs(args.cases, os.path.join(args.elf_dir, name + ".elf")))]
+    if unfounded:
+        log(f"FAIL: left out without stimulus that the injection runs cannot replay: {' '.join(unfounded)}")
+        return 1
+    if left_out:
+        log(f"{len(programs)} programs, {len(left_out)} left out for stimulus that the injection runs cannot replay")
+
+    # Key the saved results by everything that decides them, so a resumed campaign reuses only
+    # batches of the same harness, flop list, programs, sidecars, counts and seed
     flops = read_flops(args.flops)
     log(f"{len(flops['pipeline'])} pipeline and {len(flops['regfile'])} register-file flop variables, "
         f"{sum(w * e for _, w, e in flops['pipeline'])} and {sum(w * e for _, w, e in flops['regfile'])} bits")
@@ -255,6 +316,9 @@ def main():
         "harness": file_digest(args.harness),
         "flops": file_digest(args.flops),
         "elfs": {name: file_digest(os.path.join(args.elf_dir, name + ".elf")) for name in programs},
+        "plusargs": args.plusargs,
+        "sidecars": {word.split("=", 1)[1]: file_digest(word.split("=", 1)[1])
+                     for words in args.plusargs.values() for word in words if word.endswith(SIDECAR_SUFFIXES)},
         "seed": args.seed,
         "harness_seed": args.harness_seed,
         "counts": [args.pipeline, args.regfile, args.tcm],

@@ -12,24 +12,40 @@ FI_FULL_LIMIT ?= 0
 FI_FULL_RUN_TIMEOUT ?= 1800
 FI_PYTHON ?= python3
 
-# Programs per campaign, chosen for sub-word store traffic
-FI_SMOKE_PROGRAMS ?= load_store rand_large_1
+# Programs per campaign, chosen for sub-word store traffic, device accesses and refills
+FI_SMOKE_PROGRAMS ?= load_store rand_large_1 pipe_split_bus
 FI_SMOKE_SMALL_PROGRAMS ?= load_store rand_small_1
 FI_DIRECTED_PROGRAMS := fi_branch_store fi_serial_store load_store div_replay
-FI_CI_PROGRAMS ?= load_store mem_same_bundle store_drain_split mac_chain dsp_acc mul_div rand_large_1 rand_large_2 randiss_large_3
-FI_FULL_PROGRAMS ?= $(filter-out $(FI_FULL_SKIP),$(call tests_for_build,large)) \
+FI_CI_PROGRAMS ?= load_store mem_same_bundle store_drain_split mac_chain dsp_acc mul_div rand_large_1 rand_large_2 \
+	randiss_large_3 ext_fence_i exc_branch retry_divide pipe_split_bus
+FI_FULL_PROGRAMS ?= $(filter-out $(FI_FULL_LEFT_OUT) $(FI_FULL_SKIP),$(call tests_for_build,large)) \
 	$(foreach seed,$(TESTS_SEEDS),rand_large_$(seed) randiss_large_$(seed))
 
-# Leave out of the full campaign the large build's known failures, programs whose interrupts, DMA,
-# debug commands or planted flips come from sidecars that the injection harness does not replay,
-# the steering-force program, whose golden run holds planted upsets of its own, and the two
-# window-fault programs, which check that CNT_REPLAY reads zero and so change their flow after
-# every replay
-FI_FULL_SKIP ?= phase_steer_force window_fault window_access_fault \
+# Programs of the large build whose stimulus the injection runs cannot replay. The campaign
+# refuses such a program and checks that each one listed here has such stimulus.
+FI_LEFT_OUT_INTERRUPT := irq_basic irq_nest irq_split irq_divide hwloop_irq irq_mismatch irq_device
+FI_LEFT_OUT_DMA := dma_mailbox dma_shared dma_store_race dma_byte_race cov_bank_dma_age cov_bank_scrub rand_large_9 \
+	randdma_large_1
+FI_LEFT_OUT_DEBUG := dbg_run dbg_break dbg_loop dbg_mismatch dbg_user_csr dbg_split_withhold dbg_ebreak
+FI_LEFT_OUT_RESET := reset_core_drain reset_core_rmw reset_core_device reset_core_narrow reset_core_refill \
+	reset_bus_apb reset_bus_dma reset_bus_device reset_bus_store reset_bus_refill reset_bus_narrow reset_dbg_run \
+	reset_dbg_halt reset_dbg_device safety_machine_check safety_acc_uncorr
+FI_LEFT_OUT_FLIP := ecc_meet ecc_uncorrectable safety_counters safety_clear_order safety_rf_upset \
+	safety_icache_parity safety_fetch_flag device_rf_upset dtcm_row_replay dtcm_row_fifo dtcm_uncorr_replay \
+	dtcm_uncorr_fifo dtcm_uncorr_once rf_uncorr_bypass randpipe_large_3 randpipe_large_4 split_divide_replay \
+	split_divide_upset upset_behind_serial
+FI_LEFT_OUT_FORCE := device_shadow hwloop_mismatch safety_repair_count repair_minstret repair_minstret_main \
+	selftest_repair selftest_stuck_compare selftest_stuck_gate selftest_stuck_cause selftest_stuck_epc \
+	selftest_stuck_csr selftest_stuck_btb cov_replay_limit cov_resume_pc
+FI_FULL_LEFT_OUT := $(FI_LEFT_OUT_INTERRUPT) $(FI_LEFT_OUT_DMA) $(FI_LEFT_OUT_DEBUG) $(FI_LEFT_OUT_RESET) \
+	$(FI_LEFT_OUT_FLIP) $(FI_LEFT_OUT_FORCE)
+
+# Leave out the steering-force program, whose forces come from marker words that the campaign
+# cannot see, the large build's known failures in every mode, and the programs whose flow or
+# results depend on the timing that a replay changes (listed in doc/known_issues.rst)
+FI_FULL_SKIP ?= phase_steer_force window_fault window_access_fault device_store_error selftest_run selftest_period0 \
 	$(shell awk '/^[^\#]/ && NF >= 3 && $$3 == "*" && ($$2 == "*" || ("," $$2 ",") ~ /,large,/) { print $$1 }' \
-		dv/tests/known_fail.txt) \
-	$(basename $(notdir $(wildcard dv/tests/cases/*.args dv/tests/cases/*.irq dv/tests/cases/*.dbg \
-		dv/tests/cases/*.flip)))
+		dv/tests/known_fail.txt)
 
 .PHONY: fi-build fi-smoke fi-directed fi-ci fi-full
 
@@ -82,7 +98,8 @@ fi-ci: fi-build-large $(call fi_elfs,large,$(FI_CI_PROGRAMS))
 		--pipeline 800 --regfile 100 --tcm 100 --batch-size 40
 
 fi-full: fi-build-large $(call fi_elfs,large,$(FI_FULL_PROGRAMS))
-	$(call fi_campaign,large) --allowance full --programs "$(FI_FULL_PROGRAMS)" --out-dir $(FI_OUT)/full \
+	$(call fi_campaign,large) --allowance full --programs "$(FI_FULL_PROGRAMS)" --left-out "$(FI_FULL_LEFT_OUT)" \
+		--out-dir $(FI_OUT)/full \
 		--pipeline 20000 --regfile 2000 --tcm 2000 --batch-size 100 --jobs $(FI_FULL_JOBS) --limit $(FI_FULL_LIMIT) \
 		--run-timeout $(FI_FULL_RUN_TIMEOUT) --batch-timeout $$(( 100 * $(FI_FULL_RUN_TIMEOUT) ))
 

@@ -58,10 +58,10 @@ def cycle_rule_reason(cases, name):
     return reason
 
 
-def run(harness, elf, mode, seed, cases, timeout):
-    """Run one program in one mode; return (ok, cycles, splits, tail of the log)."""
+def program_plusargs(cases, elf):
+    """Plusargs of a program's sidecars: its .cfg, .flip, .irq and .dbg files, and its .args words."""
     name = Path(elf).stem
-    command = [harness, "+elf=" + elf, "+mode=" + mode, "+seed=%d" % seed]
+    plusargs = []
     for suffix, plusarg in ((".cfg", "cfg_file"), (".flip", "flip_file"), (".irq", "irq_file"),
                             (".dbg", "dbg_file")):
         # Generated programs keep their sidecar beside their source
@@ -69,8 +69,14 @@ def run(harness, elf, mode, seed, cases, timeout):
         if not sidecar.exists():
             sidecar = Path(elf).parent.parent / "gen" / (name + suffix)
         if sidecar.exists():
-            command.append("+%s=%s" % (plusarg, sidecar))
-    command += [word for word in program_args(cases, name) if word.startswith("+")]
+            plusargs.append("+%s=%s" % (plusarg, sidecar))
+    return plusargs + [word for word in program_args(cases, name) if word.startswith("+")]
+
+
+def run(harness, elf, mode, seed, cases, timeout):
+    """Run one program in one mode; return (ok, cycles, splits, tail of the log)."""
+    name = Path(elf).stem
+    command = [harness, "+elf=" + elf, "+mode=" + mode, "+seed=%d" % seed] + program_plusargs(cases, elf)
     if name.startswith("rand_"):
         command.append("+irq_random=%s" % os.environ.get("IRQ_RANDOM", "16"))
     try:
