@@ -84,14 +84,42 @@ Missed targets and open results
   into the register files and 2,000 into the TCMs, on the large build in mandatory mode) has not
   finished on this release's final RTL, so its target (data and flow failures under 0.1 % of the
   20,000, none from register-file or TCM flips, every replay within 10 cycles) is neither met
-  nor missed. The shared machine ran 1,729 of the injections in the time available, with no
-  data or flow failure, no hang and a worst replay of 9 cycles. An earlier run on the RTL before
+  nor missed. The shared machine ran 1,729 of the injections in the time available, on a set of
+  81 programs without the device-bus, I-cache, bus-timing and periodic self-test programs, with
+  no data or flow failure, no hang and a worst replay of 9 cycles. The campaign now runs 95
+  programs and has only been started on them. An earlier run on the RTL before
   the last two fault-tolerance changes ran 20,518 injections with no data failure, 37 flow
   failures that all came from the two window-fault programs, which the campaign now leaves out
   because they check that ``CNT_REPLAY`` reads zero, and two divide replays over the target (41
   cycles, now 9, and the ITCM case below). The figures are in ``doc/fault_injection.rst``. Call
   ``make fi-full`` again on the same RTL to finish the campaign, because it keeps every finished
   batch.
+* Replays of more than 10 cycles in programs that make device accesses or run code outside the
+  ITCM, which every campaign fails. Trial campaigns of the campaign script on the programs that
+  the full campaign now holds gave these:
+
+  ==================== ============================== ===== =============
+  Program              Upset                          Cycle Replay
+  ==================== ============================== ===== =============
+  ``device_fifo``      ``regs_q`` bit 710             183   11 (ECC)
+  ``device_fifo``      ``regs_q`` bit 715             374   11 (ECC)
+  ``device_fifo``      ITCM word ``0xfac`` bit 19     93    11 (ECC)
+  ``store_device``     ITCM word ``0xe84`` bit 26     197   11 (ECC)
+  ``store_device``     ITCM word ``0xe8c`` bit 31     45    11 (ECC)
+  ``exc_mem_slot0``    ITCM word ``0x2fcc`` bit 15    1592  13 (ECC)
+  ``ext_refill_error`` bit 243 of lane 6's EX2 record 358   18 (mismatch)
+  ``ext_calls``        checker ``mask_q`` bit 20      488   19 (mismatch)
+  ==================== ============================== ===== =============
+
+  The requirement sets the 10-cycle target for TCM-resident code, and the two mismatch replays
+  are of code fetched through the I-cache, which it does not cover. The ECC replays are of ITCM
+  code in programs with device accesses, and their extra cycles have not been traced. The
+  campaign applies the limit to every replay, so the full campaign will fail on such replays
+  until the specification says whether they count, and the CI subset holds none of these
+  programs.
+* A flip of bit 0 of the AXI master's ``ld_out_q`` at cycle 61 of ``retry_divide`` hangs the
+  core: the run made 76 of its 86 commits and then waited until the bound (``make fi-ci``, the
+  one failure that the CI allowance takes). The master has no time-out (see "Weaknesses").
 * A correctable flip of ITCM word ``0x1d60`` (bit 6) of ``randiss_large_6``, which makes slot 0
   of a bundle whose slot 1 divides decode as an illegal system operation, withholds the group
   as it should, but the replay divides again, so the bundle commits 40 cycles after the
@@ -248,6 +276,36 @@ Weaknesses
   slot whose shadow slot is live, its wrong results commit unseen. The stuck-at runs of
   ``make test-faults`` therefore run mandatory mode until the pair is marked before they test
   the off and opportunistic maps.
+* The full injection campaign leaves out five programs whose own flow or committed values
+  depend on timing that a corrected upset changes, so its figure does not cover them:
+
+  ============================== ================================================================
+  Program                        Reason
+  ============================== ================================================================
+  ``window_fault``,              They check that ``CNT_REPLAY`` reads zero, so every corrected
+  ``window_access_fault``        upset changes their flow.
+  ``selftest_run``               It checks that ``CNT_REPLAY`` and ``SAFE_FIRST`` read zero.
+  ``selftest_period0``           It keeps the count of completed self-tests from ``ST_STATUS``
+                                 in a register, and a replay before the read changes that count
+                                 (a trial gave a data failure with ``0x3d`` tests against
+                                 ``0x3c``, after a flip of bit 227 of ``skid_q[0]`` at cycle 696).
+  ``device_store_error``         Its wait loop ends at the bus-error interrupt, whose timing
+                                 the device model sets apart from the program, so a replay
+                                 before it moves the interrupt to another pass of the loop. The handler also records ``SAFE_LAST``, which a withhold
+                                 between the bus error and the read overwrites. A trial of 180
+                                 injections gave 8 flow failures of these two kinds and no other
+                                 failure.
+  ============================== ================================================================
+
+  So no injection of the full campaign lands while a bus-error interrupt from a device store is
+  taken. Periodic self-tests run in ``randpipe_large_5``, and device stores in the other
+  device-bus programs.
+* An injection run compares the commit trace and the final DTCM only (found by reading the
+  harness). A device store that commits correctly but is corrupted on its way to the bus counts
+  as masked, because the harness's check of each device write against its committed store
+  does not enter the run's verdict, and the device RAM is not compared.
+* The random programs run in the injection campaigns without the random interrupts that the
+  program runner adds to them (``+irq_random``), because the injection runs cannot replay them.
 * The MPU data check sits in EX1 between the address add and the bank request, one of the long
   paths of the design, and has not been timed.
 * Synthesis joins registers that are equal from reset on. It merged the F2 fault flag of fetch

@@ -154,12 +154,12 @@ run of the released RTL.
 | mandatory mode cycles equal to off mode plus one per split bundle | on every program held to the rule; 54 programs whose interrupts, DMA, resets, debug commands or forced faults meet each mode at a different bundle run without it, each with its reason (`doc/known_issues.rst`) | `make test-top` |
 | stuck result bit on every lane of the large build, re-paired | 26 of 26 runs finish with the model's state | `make test-faults` |
 | stuck result bit on a lane of the small build | 2 of 2 runs reach the fatal fault with the pair marked | `make test-faults` |
-| smoke injection campaign, large build, mandatory mode | 140 injections: 113 masked, 27 corrected, no data or flow failure, worst replay 8 cycles | `make fi-smoke` |
+| smoke injection campaign, large build, mandatory mode | 140 injections: 117 masked, 23 corrected, no data or flow failure, worst replay 8 cycles | `make fi-smoke` |
 | smoke injection campaign, small build | 100 injections: 79 masked, 21 corrected, no failure, worst replay 8 cycles | `make fi-smoke` |
 | directed upsets: a mismatch in a bundle with a taken branch and a store, a second upset during replay, an ECC flag on one read port, a replay behind a sub-word store, the checker's WB store data and strobes, a WB valid bit and a copy of the voted WB group bit around split divides | no failure; worst replay 7, 14 (two withholds), 7, 9 and 9 cycles, and every WB store-data, strobe and group-bit flip masked (`doc/fault_injection.rst`) | `make fi-directed`, part of `make fi-smoke` |
 | directed upsets of split divide bundles: CK result, register-file operands, decode record, EX1 and engine operands, tags and a kept result, every cycle | 2,884 injections, no failure, worst of 431 replays 8 cycles | `make fi-div-replay` |
-| 1,000-injection subset, large build | 875 masked, 125 corrected, no data, flow or hang failure, 120 replays, worst 9 cycles | `make fi-ci` |
-| full campaign, large build, mandatory mode | not finished on the released RTL: 1,729 of 24,000 runs, no data, flow or hang failure, worst replay 9 cycles. An earlier RTL ran 20,518: no data failure, 37 flow failures from two window-fault programs now left out, and two divide replays over 10 cycles (41, now 9, and 40 after an ITCM flip, still open; see `doc/known_issues.rst`) | `make fi-full` |
+| 1,000-injection subset, large build, 13 programs with device accesses and I-cache refills among them | 880 masked, 119 corrected, no data or flow failure, one hang (a flip of bit 0 of the AXI master's `ld_out_q`, within the allowance of one failure), 110 replays, worst 9 cycles (`doc/known_issues.rst`) | `make fi-ci` |
+| full campaign, large build, mandatory mode, 95 programs | started only. On a set of 81 programs without the device-bus, I-cache and self-test programs, not finished on the released RTL: 1,729 of 24,000 runs, no data, flow or hang failure, worst replay 9 cycles. An earlier RTL ran 20,518: no data failure, 37 flow failures from two window-fault programs now left out, and two divide replays over 10 cycles (41, now 9, and 40 after an ITCM flip, still open; see `doc/known_issues.rst`) | `make fi-full` |
 | I-cache miss to decode with a memory that never waits | 9 cycles | `make test-unit-icache` |
 | full-width DMA burst into an idle TCM | one beat per cycle (two on the paired 2-slot ITCM); 16-beat write 20 cycles from AW to B, 16-beat read 19 cycles from AR to the last beat | `make test-unit-axi_slave` |
 | interrupt latency | 4 cycles from `irq_i` to the request; entry 4 to 5 cycles after the input, first handler commit 8 cycles later | `make test-unit-irq`, `make test-unit-irqcore` |
