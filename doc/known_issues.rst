@@ -58,6 +58,12 @@ gives the bundle at which a mandatory run leaves the rule, from the commit logs 
   of the miss stays in D, so the refill waits for the end of the wait. The large and p8 builds
   are one cycle over the rule with the load at every latency and one cycle under it with the
   REMU. On p2 the load variants are 4, 6, 9 and 11 cycles over and the REMU variant 10 over.
+* ``illegal_load_reader`` (large, p2 and p8, off and opportunistic mode): the assertion
+  ``a_lane_load_response`` of the EX2 lane stops the run. The bundle ``{2: add x6, x10, x8
+  5: lw x10, 0(x1)}`` (slots 0 and 1 on p2) traps on the reader in slot 2 as specified, but the
+  load outside the memory slots reaches EX2 of its lane (lane 5, lane 1 on p2) with neither an
+  exception flag nor a memory response. Mandatory mode, and the small build, run the program to
+  its end.
 
 Missed targets and open results
 -------------------------------
