@@ -72,6 +72,13 @@ gives the bundle at which a mandatory run leaves the rule, from the commit logs 
   ``addi x20, x20, 1`` and ``csrr x8, minstret`` traps on each slot in turn, and
   ``a_select_matches_pick`` of register read fires in lanes 5 and 6. Off and opportunistic
   mode run both programs to their end.
+* ``refill_misaligned`` (large and p8, mandatory mode): six cycles under the rule. In device
+  code, a bundle whose slot 0 loads from a misaligned address ends a line, and the next line is
+  not cached. The refill of that line is released before the trap redirects fetch, because
+  the exception is raised in EX1, and it is still on the bus (``+bus_delay=100``) when the
+  handler returns to slot 1. Its wait absorbs the split cycles of the handler. The same code
+  with a rule-1 reader in slot 2 (``refill_misaligned_reader``) keeps the rule, because D
+  raises that exception and the refill is held.
 
 Missed targets and open results
 -------------------------------
