@@ -34,7 +34,7 @@ Full campaign
 
 ``make fi-full`` runs every program of the large build except the following:
 
-* the large build's known failures
+* the large build's known failures in every mode or in mandatory mode, the mode of the campaign
 * the programs whose interrupts, DMA, debug commands or planted flips come from sidecars,
   which the injection harness does not replay
 * ``phase_steer_force``, whose golden run holds planted upsets

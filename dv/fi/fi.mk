@@ -20,13 +20,13 @@ FI_CI_PROGRAMS ?= load_store mem_same_bundle store_drain_split mac_chain dsp_acc
 FI_FULL_PROGRAMS ?= $(filter-out $(FI_FULL_SKIP),$(call tests_for_build,large)) \
 	$(foreach seed,$(TESTS_SEEDS),rand_large_$(seed) randiss_large_$(seed))
 
-# Leave out of the full campaign the large build's known failures, programs whose interrupts, DMA,
-# debug commands or planted flips come from sidecars that the injection harness does not replay,
-# the steering-force program, whose golden run holds planted upsets of its own, and the two
-# window-fault programs, which check that CNT_REPLAY reads zero and so change their flow after
-# every replay
+# Leave out of the full campaign the large build's known failures in every mode or in mandatory
+# mode, which the campaign runs, programs whose interrupts, DMA, debug commands or planted flips
+# come from sidecars that the injection harness does not replay, the steering-force program,
+# whose golden run holds planted upsets of its own, and the two window-fault programs, which
+# check that CNT_REPLAY reads zero and so change their flow after every replay
 FI_FULL_SKIP ?= phase_steer_force window_fault window_access_fault \
-	$(shell awk '/^[^\#]/ && NF >= 3 && $$3 == "*" && ($$2 == "*" || ("," $$2 ",") ~ /,large,/) { print $$1 }' \
+	$(shell awk '/^[^\#]/ && NF >= 3 && ($$3 == "*" || $$3 == "mand") && ($$2 == "*" || ("," $$2 ",") ~ /,large,/) { print $$1 }' \
 		dv/tests/known_fail.txt) \
 	$(basename $(notdir $(wildcard dv/tests/cases/*.args dv/tests/cases/*.irq dv/tests/cases/*.dbg \
 		dv/tests/cases/*.flip)))
