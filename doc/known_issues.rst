@@ -83,9 +83,10 @@ gives the bundle at which a mandatory run leaves the rule, from the commit logs 
 Missed targets and open results
 -------------------------------
 
-* The cycle rules hold on every program that is held to them, on every build (``make
-  test-top``, which fails a program whose opportunistic count differs from off mode or whose
-  mandatory count differs from off mode plus one per split bundle). The 54 programs that run
+* The cycle rules hold on every program that is held to them, on every build, except the
+  failing programs listed above (``make test-top``, which fails a program whose opportunistic
+  count differs from off mode or whose mandatory count differs from off mode plus one per split
+  bundle). The 54 programs that run
   without them are listed under "Weaknesses" with their reasons, so the rules are not shown
   for interrupts, DMA traffic, resets, debug commands or forced faults.
 * An upper-slot divide now waits in every mode while the group in EX2 is held, so it no longer
@@ -255,7 +256,8 @@ Weaknesses
   access raised in EX1, an interrupt, a halt or a replay still redirects fetch after the
   refill has gone out, so that line is read off the program's path, and its refill wait can
   absorb the cycles of split bundles that run before the line is fetched. ``refill_hold``
-  covers an illegal word, an ECALL and a CSR write only.
+  covers an illegal word, an ECALL and a CSR write, and ``refill_misaligned``, which fails, a
+  misaligned load.
 * Holding a refill until the branches ahead have left EX1 slows code outside the ITCM in every
   mode, and so does the cycle that a refill waits after the last bundle ahead of it has left
   D, until that bundle's groups are in RR. ``ext_calls`` on the large build took 822 cycles in off mode with refills that started
