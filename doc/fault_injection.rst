@@ -39,7 +39,7 @@ Full campaign
 
 ``make fi-full`` runs 95 programs: every program of the large build and its random programs,
 except those whose stimulus an injection run cannot replay, a known failure of the large build
-in every mode (none at present), and the five programs listed in ``doc/known_issues.rst``
+in every mode or in mandatory mode, the mode of the campaign, and the five programs listed in ``doc/known_issues.rst``
 (``window_fault``, ``window_access_fault``, ``device_store_error``, ``selftest_run`` and
 ``selftest_period0``).
 

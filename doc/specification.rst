@@ -2400,10 +2400,13 @@ n-th refill, the n-th device read, the n-th device write and the n-th write beat
 checking modes of a program meet the same delays however their requests are timed. A ready
 output stays low for a random number of the request's valid cycles, each cycle passing with a
 probability of ``+bus_ready`` percent (70 by default, and at most 32 cycles of wait), and each
-response follows its request after a random delay of 0 to ``+bus_delay`` cycles (6 by
-default). ``+bus_delay_min=N`` raises the shortest delay to ``N`` cycles, and
+response follows its request after a random delay of ``+bus_delay_min`` (0 by default) to
+``+bus_delay`` cycles (6 by default). With ``+bus_ready=100`` and both delays set to ``d``, every
+read and write response comes ``d + 1`` cycles after its request's handshake.
 ``+device_read_delays=A,B,...`` answers the first device reads of the run (ID 1) exactly ``A``,
 ``B`` and so on cycles after their address handshake, whatever the other settings.
+``+refill_delay=N`` gives every refill the delay ``N`` instead, so that the ``refill_wait_*``
+programs run their device loads at a fixed latency beside refills that take no delay.
 
 The harness checks the following on every run:
 

@@ -41,10 +41,10 @@ FI_FULL_LEFT_OUT := $(FI_LEFT_OUT_INTERRUPT) $(FI_LEFT_OUT_DMA) $(FI_LEFT_OUT_DE
 	$(FI_LEFT_OUT_FLIP) $(FI_LEFT_OUT_FORCE)
 
 # Leave out the steering-force program, whose forces come from marker words that the campaign
-# cannot see, the large build's known failures in every mode, and the programs whose flow or
+# cannot see, the large build's known failures in every mode or in mandatory mode, which the campaign runs, and the programs whose flow or
 # results depend on the timing that a replay changes (listed in doc/known_issues.rst)
 FI_FULL_SKIP ?= phase_steer_force window_fault window_access_fault device_store_error selftest_run selftest_period0 \
-	$(shell awk '/^[^\#]/ && NF >= 3 && $$3 == "*" && ($$2 == "*" || ("," $$2 ",") ~ /,large,/) { print $$1 }' \
+	$(shell awk '/^[^\#]/ && NF >= 3 && ($$3 == "*" || $$3 == "mand") && ($$2 == "*" || ("," $$2 ",") ~ /,large,/) { print $$1 }' \
 		dv/tests/known_fail.txt)
 
 .PHONY: fi-build fi-smoke fi-directed fi-ci fi-full

@@ -54,8 +54,8 @@ struct DeviceWrite {
 
 class AxiDevice {
  public:
-  AxiDevice(uint32_t seed, unsigned readyPercent, unsigned maxDelay)
-      : seed_(seed), readyPercent_(readyPercent), maxDelay_(maxDelay) {}
+  AxiDevice(uint32_t seed, unsigned readyPercent, unsigned maxDelay, unsigned minDelay = 0)
+      : seed_(seed), readyPercent_(readyPercent), maxDelay_(maxDelay), minDelay_(minDelay) {}
 
   const std::string& error() const { return error_; }
   std::deque<DeviceRead>& reads() { return reads_; }
@@ -74,8 +74,11 @@ class AxiDevice {
   // Fixed response delays of the first device reads, in cycles from the AR handshake
   void readDelays(const std::vector<uint64_t>& delays) { readDelays_ = delays; }
 
-  // Shortest response delay of every read and write
-  void minDelay(unsigned cycles) { minDelay_ = cycles; }
+  // Every refill's data follows its request after exactly this many cycles
+  void refillDelay(unsigned cycles) {
+    refillFixed_ = true;
+    refillDelay_ = cycles;
+  }
 
   // Refills of the line at this address answer SLVERR
   void refillError(uint32_t address) {
@@ -420,6 +423,7 @@ class AxiDevice {
     uint64_t index = readIndex_[request.id & 1]++;
     read.due = cycle_ + 1 + delay(STREAM_R + (request.id & 1), index);
     if (request.id == ID_DEVICE && index < readDelays_.size()) read.due = cycle_ + readDelays_[index];
+    if (request.id == ID_REFILL && refillFixed_) read.due = cycle_ + 1 + refillDelay_;
     reads_.push_back(read.served);
     pendingReads_.push_back(read);
   }
@@ -435,7 +439,7 @@ class AxiDevice {
   uint32_t seed_;
   unsigned readyPercent_;
   unsigned maxDelay_;
-  unsigned minDelay_ = 0;
+  unsigned minDelay_;
   std::vector<uint64_t> readDelays_;
   uint64_t cycle_ = 0;
   uint64_t transfers_ = 0;
@@ -462,6 +466,8 @@ class AxiDevice {
   std::deque<DeviceWrite> writes_;
   std::map<uint32_t, uint32_t> ram_;
   uint32_t fifoPops_ = 0;
+  bool refillFixed_ = false;
+  unsigned refillDelay_ = 0;
   bool refillError_ = false;
   uint32_t refillErrorLine_ = 0;
   bool inReset_ = false;

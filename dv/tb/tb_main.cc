@@ -1463,6 +1463,7 @@ int main(int argc, char** argv) {
   bool localWindow = plusarg(argc, argv, "local_window", "1") != "0";
   unsigned busReady = static_cast<unsigned>(std::strtoul(plusarg(argc, argv, "bus_ready", "70").c_str(), nullptr, 0));
   unsigned busDelay = static_cast<unsigned>(std::strtoul(plusarg(argc, argv, "bus_delay", "6").c_str(), nullptr, 0));
+  unsigned busDelayMin = static_cast<unsigned>(std::strtoul(plusarg(argc, argv, "bus_delay_min", "0").c_str(), nullptr, 0));
   unsigned dmaTransfers = static_cast<unsigned>(std::strtoul(plusarg(argc, argv, "dma", "0").c_str(), nullptr, 0));
   bool dmaMailbox = plusarg(argc, argv, "dma_mailbox", "0") != "0";
   bool dmaShared = plusarg(argc, argv, "dma_data", "0") != "0";
@@ -1493,7 +1494,7 @@ int main(int argc, char** argv) {
                 "[+device_read_delays=N,...] [+dma=N] [+dma_mailbox=1] "
                 "[+safety=0] [+units=priv,irq,mpu,loop|all] [+irq_file=FILE] [+irq_random=N] [+irq_bound=N] "
                 "[+dbg_file=FILE] [+core_reset=WHEN:CYCLES,...] [+bus_reset=WHEN:CYCLES,...] [+dma_race=SYMBOL] "
-                "[+dbg_reset=WHEN:CYCLES,...] [+cfg_traffic=1|2] [+dma_data=1] [+icache=1] [+refill_error=ADDR] "
+                "[+dbg_reset=WHEN:CYCLES,...] [+cfg_traffic=1|2] [+dma_data=1] [+icache=1] [+refill_delay=N] [+refill_error=ADDR] "
                 "[+syndrome_pc_moved=1]\n");
     return 1;
   }
@@ -1641,9 +1642,8 @@ int main(int argc, char** argv) {
   bool debugWrite = false;
   uint32_t debugAddress = 0;
   uint32_t debugData = 0;
-  tb::AxiDevice device(seed, busReady, busDelay);
+  tb::AxiDevice device(seed, busReady, busDelay, busDelayMin);
   checker.setDevice(&device);
-  device.minDelay(static_cast<unsigned>(std::strtoul(plusarg(argc, argv, "bus_delay_min", "0").c_str(), nullptr, 0)));
 
   // Fixed delays of the first device reads, a comma-separated list
   std::string readDelayText = plusarg(argc, argv, "device_read_delays", "");
@@ -1692,6 +1692,12 @@ int main(int argc, char** argv) {
   }
   fi::Flops flipFlops;
   if (!flopFlip.target.empty()) flipFlops.scan(context.get(), "tb.tb_top.");
+
+  // Refills at a fixed delay, apart from the device accesses
+  std::string refillDelayText = plusarg(argc, argv, "refill_delay", "");
+  if (!refillDelayText.empty()) {
+    device.refillDelay(static_cast<unsigned>(std::strtoul(refillDelayText.c_str(), nullptr, 0)));
+  }
 
   // A code line whose refills answer with an error, by address or symbol
   std::string refillText = plusarg(argc, argv, "refill_error", "");
