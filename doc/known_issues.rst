@@ -31,6 +31,14 @@ gives the bundle at which a mandatory run leaves the rule, from the commit logs 
   cycles under and four cycles over the rule among bursts of sub-word stores in split bundles,
   where D waits for room in a nearly full store buffer. The cause has not been found.
 
+The directed programs below check rules of the specification that this release breaks. Each
+fails until the design is mended, in the builds and modes given.
+
+* ``device_fifo_loop`` (every build, every mode): a FIFO load in a loop of one or two bundles,
+  a branch loop or a hardware loop, takes the response held for the previous pass without a
+  bus read, because the next pass reaches EX2 before the older pass commits. The loaded values
+  repeat and the FIFO pops fewer times than the loop runs.
+
 Missed targets and open results
 -------------------------------
 
