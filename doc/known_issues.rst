@@ -38,6 +38,11 @@ fails until the design is mended, in the builds and modes given.
   a branch loop or a hardware loop, takes the response held for the previous pass without a
   bus read, because the next pass reaches EX2 before the older pass commits. The loaded values
   repeat and the FIFO pops fewer times than the loop runs.
+* ``device_loop_stop`` (every build, every mode): a single step from a bundle without a load
+  runs on over the three following bundles, which each load from the device, and halts only
+  after the fourth bundle. In a loop whose every bundle loads from the device, no halt request
+  and no interrupt is taken. Each bundle's load issues before the commit gate sees a free
+  bundle boundary, and an issued load holds the halt and the interrupt off.
 
 Missed targets and open results
 -------------------------------

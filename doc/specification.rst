@@ -2399,6 +2399,8 @@ The harness checks the following on every run:
 * Every committed device store reaches the bus exactly once, in commit order, with the
   store's address, size, strobes and data. No write reaches the bus without a committed store.
 * A device load's read goes out only after every older device store has its write response.
+* When the core halts, every device read on the bus belongs to a committed load, so a halt or
+  the end of a step never follows a load that has gone out for the next bundle.
 * The request fields of each ID are those of the interface guide, at most one device load, one
   device store and one refill are outstanding, each request holds its payload until its
   handshake, and no master valid is high while the bus reset is asserted.

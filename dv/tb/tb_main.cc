@@ -619,6 +619,16 @@ class Harness {
     stepping_ = false;
     haltPc_ = model_.pc();
     haltValid_ = true;
+
+    // Fail a halt taken with a device read on the bus that no committed load explains
+    if (!device_ || failed_) return;
+    deviceOrphans();
+    for (const tb::DeviceRead& read : device_->reads()) {
+      if (read.request.id != tb::ID_DEVICE) continue;
+      fail("halted before " + hex(haltPc_) + " after the device read of " + hex(read.request.address) +
+           " went out for a bundle that has not committed");
+      return;
+    }
   }
 
   // A bundle at an enabled breakpoint must be preceded by a halt there
