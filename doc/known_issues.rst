@@ -43,6 +43,10 @@ fails until the design is mended, in the builds and modes given.
   after the fourth bundle. In a loop whose every bundle loads from the device, no halt request
   and no interrupt is taken. Each bundle's load issues before the commit gate sees a free
   bundle boundary, and an issued load holds the halt and the interrupt off.
+* ``device_slow`` (every build, every mode): the assertion ``stall_ex2_bounded`` stops the
+  run when a device load waits 64 cycles or more for its response, or waits behind six device
+  stores on a device that answers each request after about 12 cycles. Neither AXI nor the
+  interface guide bounds the response time.
 
 Missed targets and open results
 -------------------------------

@@ -2390,7 +2390,9 @@ checking modes of a program meet the same delays however their requests are time
 output stays low for a random number of the request's valid cycles, each cycle passing with a
 probability of ``+bus_ready`` percent (70 by default, and at most 32 cycles of wait), and each
 response follows its request after a random delay of 0 to ``+bus_delay`` cycles (6 by
-default).
+default). ``+bus_delay_min=N`` raises the shortest delay to ``N`` cycles, and
+``+device_read_delays=A,B,...`` answers the first device reads of the run (ID 1) exactly ``A``,
+``B`` and so on cycles after their address handshake, whatever the other settings.
 
 The harness checks the following on every run:
 

@@ -6,6 +6,7 @@
 #include <deque>
 #include <map>
 #include <string>
+#include <vector>
 
 #include "Vtb_top.h"
 #include "cor_device.h"
@@ -69,6 +70,12 @@ class AxiDevice {
     unsigned shift = 8 * (address & 3);
     ram_[address & ~3u] = (word & ~(0xffu << shift)) | (static_cast<uint32_t>(byte) << shift);
   }
+
+  // Fixed response delays of the first device reads, in cycles from the AR handshake
+  void readDelays(const std::vector<uint64_t>& delays) { readDelays_ = delays; }
+
+  // Shortest response delay of every read and write
+  void minDelay(unsigned cycles) { minDelay_ = cycles; }
 
   // Refills of the line at this address answer SLVERR
   void refillError(uint32_t address) {
@@ -240,7 +247,8 @@ class AxiDevice {
   }
 
   uint64_t delay(unsigned stream, uint64_t index) const {
-    return maxDelay_ ? draw(stream, index, 0) % (maxDelay_ + 1) : 0;
+    if (maxDelay_ <= minDelay_) return minDelay_;
+    return minDelay_ + draw(stream, index, 0) % (maxDelay_ - minDelay_ + 1);
   }
 
   // Drop every device read and write still open at a bus reset, which the core completes with errors
@@ -409,7 +417,9 @@ class AxiDevice {
         read.data[beat][(request.address / 4) % (AXI_BYTES / 4)] = cor::deviceFifoWord(fifoPops_++);
       }
     }
-    read.due = cycle_ + 1 + delay(STREAM_R + (request.id & 1), readIndex_[request.id & 1]++);
+    uint64_t index = readIndex_[request.id & 1]++;
+    read.due = cycle_ + 1 + delay(STREAM_R + (request.id & 1), index);
+    if (request.id == ID_DEVICE && index < readDelays_.size()) read.due = cycle_ + readDelays_[index];
     reads_.push_back(read.served);
     pendingReads_.push_back(read);
   }
@@ -425,6 +435,8 @@ class AxiDevice {
   uint32_t seed_;
   unsigned readyPercent_;
   unsigned maxDelay_;
+  unsigned minDelay_ = 0;
+  std::vector<uint64_t> readDelays_;
   uint64_t cycle_ = 0;
   uint64_t transfers_ = 0;
   std::string error_;

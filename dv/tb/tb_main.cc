@@ -1482,7 +1482,8 @@ int main(int argc, char** argv) {
   std::string units = plusarg(argc, argv, "units", "");
   if (!known || elfPath.empty() || mode > 2 || (!units.empty() && !cor::parseUnits(units, config.units))) {
     std::printf("FAIL: usage: +elf=FILE [+mode=off|opp|mand] [+seed=N] [+max_cycles=N] [+trace=FILE] [+commit_log=FILE] "
-                "[+cfg_file=FILE] [+flip_file=FILE] [+device_bus=1] [+local_window=1] [+bus_ready=PERCENT] [+bus_delay=N] [+dma=N] [+dma_mailbox=1] "
+                "[+cfg_file=FILE] [+flip_file=FILE] [+device_bus=1] [+local_window=1] [+bus_ready=PERCENT] [+bus_delay=N] [+bus_delay_min=N] "
+                "[+device_read_delays=N,...] [+dma=N] [+dma_mailbox=1] "
                 "[+safety=0] [+units=priv,irq,mpu,loop|all] [+irq_file=FILE] [+irq_random=N] [+irq_bound=N] "
                 "[+dbg_file=FILE] [+core_reset=WHEN:CYCLES,...] [+bus_reset=WHEN:CYCLES,...] [+dma_race=SYMBOL] "
                 "[+dbg_reset=WHEN:CYCLES,...] [+cfg_traffic=1|2] [+dma_data=1] [+icache=1] [+refill_error=ADDR] "
@@ -1635,6 +1636,23 @@ int main(int argc, char** argv) {
   uint32_t debugData = 0;
   tb::AxiDevice device(seed, busReady, busDelay);
   checker.setDevice(&device);
+  device.minDelay(static_cast<unsigned>(std::strtoul(plusarg(argc, argv, "bus_delay_min", "0").c_str(), nullptr, 0)));
+
+  // Fixed delays of the first device reads, a comma-separated list
+  std::string readDelayText = plusarg(argc, argv, "device_read_delays", "");
+  if (!readDelayText.empty()) {
+    std::vector<uint64_t> readDelays;
+    std::istringstream items(readDelayText);
+    std::string item;
+    while (std::getline(items, item, ',')) {
+      readDelays.push_back(std::strtoull(item.c_str(), nullptr, 0));
+      if (readDelays.back() == 0) {
+        std::printf("FAIL: +device_read_delays=%s needs delays of at least one cycle\n", readDelayText.c_str());
+        return 1;
+      }
+    }
+    device.readDelays(readDelays);
+  }
 
   // A public flop of an injection build flipped once, NAME:BIT@SYMBOL+DELAY, DELAY cycles after
   // the bundle at SYMBOL first commits
