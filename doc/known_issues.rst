@@ -47,6 +47,11 @@ fails until the design is mended, in the builds and modes given.
   run when a device load waits 64 cycles or more for its response, or waits behind six device
   stores on a device that answers each request after about 12 cycles. Neither AXI nor the
   interface guide bounds the response time.
+* ``irq_divide_ack`` (every build and mode, except mandatory mode on the paired 2-slot build):
+  a loop whose first bundle divides makes no pass when an interrupt comes 30 or 50 cycles after
+  each handler's acknowledge. The entry takes the place of the divide's group after the divide
+  has finished, that group does not commit, and the refetched divide starts again, so the next
+  request is pending before it ends. With 80 and 100 cycles the loop runs.
 
 Missed targets and open results
 -------------------------------

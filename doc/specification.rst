@@ -2393,6 +2393,10 @@ response follows its request after a random delay of 0 to ``+bus_delay`` cycles 
 default). ``+bus_delay_min=N`` raises the shortest delay to ``N`` cycles, and
 ``+device_read_delays=A,B,...`` answers the first device reads of the run (ID 1) exactly ``A``,
 ``B`` and so on cycles after their address handshake, whatever the other settings.
+``+irq_after_store=S@A+D,...`` raises interrupt source ``S`` for one cycle ``D`` cycles after
+a device store to address ``A`` reaches the device, that is after the cycle in which the device
+has taken both its address and its data. A program can then make each interrupt follow its own
+handler's acknowledge, as ``irq_divide_ack`` does.
 
 The harness checks the following on every run:
 

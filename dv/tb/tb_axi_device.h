@@ -4,6 +4,7 @@
 #include <cstdint>
 #include <cstdio>
 #include <deque>
+#include <functional>
 #include <map>
 #include <string>
 #include <vector>
@@ -76,6 +77,9 @@ class AxiDevice {
 
   // Shortest response delay of every read and write
   void minDelay(unsigned cycles) { minDelay_ = cycles; }
+
+  // Called with the address of every write once the device has its address and data
+  std::function<void(uint32_t address, uint64_t cycle)> onWrite;
 
   // Refills of the line at this address answer SLVERR
   void refillError(uint32_t address) {
@@ -374,6 +378,7 @@ class AxiDevice {
         }
         storeBytes(request.address & ~(AXI_BYTES - 1), write);
       }
+      if (onWrite) onWrite(request.address, cycle_);
       write.resp = cor::deviceResponse(request.address);
       write.cycle = cycle_ + 1 + delay(STREAM_B, writeIndex_++);
       responses_.push_back(write);
