@@ -52,6 +52,10 @@ fails until the design is mended, in the builds and modes given.
   each handler's acknowledge. The entry takes the place of the divide's group after the divide
   has finished, that group does not commit, and the refetched divide starts again, so the next
   request is pending before it ends. With 80 and 100 cycles the loop runs.
+* ``minstret_write`` (large, p2 and p8, mandatory mode): a write of ``minstreth`` in the last
+  slot of a split bundle keeps the first group's operations in the low word of ``minstret``,
+  and a write of ``minstret`` there keeps their carry in the high word. The first group's count
+  is committed a cycle before the write replaces its word.
 
 Missed targets and open results
 -------------------------------
