@@ -56,6 +56,11 @@ fails until the design is mended, in the builds and modes given.
   slot of a split bundle keeps the first group's operations in the low word of ``minstret``,
   and a write of ``minstret`` there keeps their carry in the high word. The first group's count
   is committed a cycle before the write replaces its word.
+* ``reset_bus_apb_edges`` (every build, every mode): a configuration transfer whose setup phase
+  follows the second edge that sees ``bus_rst_ni`` high again answers ``OKAY`` and has no
+  effect. A write leaves the register unchanged, and a read of CFG_ID returns zero. The setup
+  phase is taken into registers that the bus domain reset still holds at that edge. One edge
+  earlier the port answers ``PSLVERR``, and one edge later it takes the transfer.
 
 Missed targets and open results
 -------------------------------
