@@ -81,6 +81,41 @@ gives the bundle at which a mandatory run leaves the rule, from the commit logs 
   with a rule-1 reader in slot 2 (``refill_misaligned_reader``) keeps the rule, because D
   raises that exception and the refill is held.
 
+The directed programs below check rules of the specification that this release breaks. Each
+fails until the design is mended, in the builds and modes given.
+
+* ``device_fifo_loop`` (every build, every mode): a FIFO load in a loop of one or two bundles,
+  a branch loop or a hardware loop, takes the response held for the previous pass without a
+  bus read, because the next pass reaches EX2 before the older pass commits. The loaded values
+  repeat and the FIFO pops fewer times than the loop runs.
+* ``device_loop_stop`` (every build, every mode): a single step from a bundle without a load
+  runs on over the three following bundles, which each load from the device, and halts only
+  after the fourth bundle. In a loop whose every bundle loads from the device, no halt request
+  and no interrupt is taken. Each bundle's load issues before the commit gate sees a free
+  bundle boundary, and an issued load holds the halt and the interrupt off.
+* ``device_slow`` (every build, every mode): the assertion ``stall_ex2_bounded`` stops the
+  run when a device load waits 64 cycles or more for its response, or waits behind six device
+  stores on a device that answers each request after about 12 cycles. Neither AXI nor the
+  interface guide bounds the response time.
+* ``irq_divide_ack`` (every build and mode, except mandatory mode on the paired 2-slot build):
+  a loop whose first bundle divides makes no pass when an interrupt comes 30 or 50 cycles after
+  each handler's acknowledge. The entry takes the place of the divide's group after the divide
+  has finished, that group does not commit, and the refetched divide starts again, so the next
+  request is pending before it ends. With 80 and 100 cycles the loop runs.
+* ``minstret_write`` (large, p2 and p8, mandatory mode): a write of ``minstreth`` in the last
+  slot of a split bundle keeps the first group's operations in the low word of ``minstret``,
+  and a write of ``minstret`` there keeps their carry in the high word. The first group's count
+  is committed a cycle before the write replaces its word.
+* ``reset_bus_apb_edges`` (every build, every mode): a configuration transfer whose setup phase
+  follows the second edge that sees ``bus_rst_ni`` high again answers ``OKAY`` and has no
+  effect. A write leaves the register unchanged, and a read of CFG_ID returns zero. The setup
+  phase is taken into registers that the bus domain reset still holds at that edge. One edge
+  earlier the port answers ``PSLVERR``, and one edge later it takes the transfer.
+* ``reset_bus_apb_hold`` (every build, every mode): the assertion ``a_no_write_at_pin`` stops
+  the run when a configuration write, with ``PSEL`` held, has its access phase end at the second
+  edge that sees ``bus_rst_ni`` low. The table of reset edges blocks the port only from the
+  cycle after that edge, so the port takes the write and answers ``OKAY``, as it should.
+
 Missed targets and open results
 -------------------------------
 

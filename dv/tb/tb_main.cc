@@ -1491,10 +1491,10 @@ int main(int argc, char** argv) {
   if (!known || elfPath.empty() || mode > 2 || (!units.empty() && !cor::parseUnits(units, config.units))) {
     std::printf("FAIL: usage: +elf=FILE [+mode=off|opp|mand] [+seed=N] [+max_cycles=N] [+trace=FILE] [+commit_log=FILE] "
                 "[+cfg_file=FILE] [+flip_file=FILE] [+device_bus=1] [+local_window=1] [+bus_ready=PERCENT] [+bus_delay=N] [+bus_delay_min=N] "
-                "[+device_read_delays=N,...] [+dma=N] [+dma_mailbox=1] "
+                "[+device_read_delays=N,...] [+irq_after_store=SOURCE@ADDR+DELAY,...] [+dma=N] [+dma_mailbox=1] "
                 "[+safety=0] [+units=priv,irq,mpu,loop|all] [+irq_file=FILE] [+irq_random=N] [+irq_bound=N] "
                 "[+dbg_file=FILE] [+core_reset=WHEN:CYCLES,...] [+bus_reset=WHEN:CYCLES,...] [+dma_race=SYMBOL] "
-                "[+dbg_reset=WHEN:CYCLES,...] [+cfg_traffic=1|2] [+dma_data=1] [+icache=1] [+refill_delay=N] [+refill_error=ADDR] "
+                "[+dbg_reset=WHEN:CYCLES,...] [+cfg_traffic=1|2] [+cfg_edge=EDGE@PULSE:w|r:ADDR[:DATA],...] [+dma_data=1] [+icache=1] [+refill_delay=N] [+refill_error=ADDR] "
                 "[+syndrome_pc_moved=1]\n");
     return 1;
   }
@@ -1591,6 +1591,21 @@ int main(int argc, char** argv) {
   unsigned cfgBackground =
       static_cast<unsigned>(std::strtoul(plusarg(argc, argv, "cfg_traffic", "0").c_str(), nullptr, 0));
   bool resetsAsked = corePulses.any() || busPulses.any() || debugPulses.any() || cfgBackground != 0;
+  tb::EdgeTransfers edgeTransfers;
+  std::string edgeText = plusarg(argc, argv, "cfg_edge", "");
+  if (!edgeText.empty() && !edgeTransfers.parse(edgeText, busPulses, irqError)) {
+    std::printf("FAIL: %s\n", irqError.c_str());
+    return 1;
+  }
+  edgeTransfers.onWrite = [&](uint32_t address, uint32_t data) { checker.model().configWrite(address, data); };
+  edgeTransfers.expected = [&](uint32_t address, uint32_t& value) {
+    const cor::Model& model = checker.model();
+    bool irq = (address >= 0x800 && address <= 0x814 && address != 0x808 && address != 0x80c) ||
+               (address >= 0x820 && address <= 0x83c);
+    if (model.configValue(address, value)) return true;
+    if (irq) value = model.configReg(address);
+    return irq;
+  };
   tb::CfgTraffic cfgTraffic(seed, cfgBackground);
   cfgTraffic.onWrite = [&](uint32_t address, uint32_t data) { checker.model().configWrite(address, data); };
   tb::DebugProbe debugProbe;
@@ -1644,6 +1659,42 @@ int main(int argc, char** argv) {
   uint32_t debugData = 0;
   tb::AxiDevice device(seed, busReady, busDelay, busDelayMin);
   checker.setDevice(&device);
+
+  // Interrupt pulses that follow device stores, SOURCE@ADDRESS+DELAY each: source SOURCE is
+  // raised for one cycle DELAY cycles after a store to ADDRESS reaches the device
+  struct StoreIrq {
+    unsigned source = 0;
+    uint32_t address = 0;
+    uint64_t delay = 0;
+  };
+  std::vector<StoreIrq> storeIrqs;
+  std::string storeIrqText = plusarg(argc, argv, "irq_after_store", "");
+  if (!storeIrqText.empty()) {
+    std::istringstream items(storeIrqText);
+    std::string item;
+    while (std::getline(items, item, ',')) {
+      StoreIrq rule;
+      size_t at = item.find('@');
+      size_t plus = item.find('+', at == std::string::npos ? 0 : at);
+      if (at == std::string::npos || plus == std::string::npos) {
+        std::printf("FAIL: +irq_after_store item %s needs SOURCE@ADDRESS+DELAY\n", item.c_str());
+        return 1;
+      }
+      rule.source = static_cast<unsigned>(std::strtoul(item.c_str(), nullptr, 0));
+      rule.address = static_cast<uint32_t>(std::strtoul(item.c_str() + at + 1, nullptr, 0));
+      rule.delay = std::strtoull(item.c_str() + plus + 1, nullptr, 0);
+      if (rule.source >= 64 || rule.delay == 0) {
+        std::printf("FAIL: +irq_after_store item %s needs a source below 64 and a delay\n", item.c_str());
+        return 1;
+      }
+      storeIrqs.push_back(rule);
+    }
+  }
+  device.onWrite = [storeIrqs](uint32_t address, uint64_t now) {
+    for (const StoreIrq& rule : storeIrqs) {
+      if (rule.address == address) irqStimulus.pulse(now - irqOrigin + rule.delay, rule.source);
+    }
+  };
 
   // Fixed delays of the first device reads, a comma-separated list
   std::string readDelayText = plusarg(argc, argv, "device_read_delays", "");
@@ -1737,6 +1788,7 @@ int main(int argc, char** argv) {
   top->dbg_rst_ni = 1;
   top->fetch_enable_i = 0;
   top->cfg_req_i = 0;
+  top->cfg_keep_i = 0;
   top->cfg_write_i = 1;
   top->cfg_addr_i = 0;
   top->cfg_wdata_i = 0;
@@ -1779,6 +1831,7 @@ int main(int argc, char** argv) {
   auto busResetEdge = [&](bool low, uint64_t now) {
     std::printf("harness: bus reset %s at cycle %" PRIu64 "\n", low ? "asserted" : "released", now);
     cfgTraffic.busReset(low, now);
+    edgeTransfers.busReset(low, now);
     checker.busReset(low);
     if (!low && dma) dma->probe();
   };
@@ -1813,7 +1866,9 @@ int main(int argc, char** argv) {
     top->dbg_addr_i = debugAddress;
     top->dbg_wdata_i = debugData;
     if (resetsLive) {
-      cfgTraffic.cycle(*top, now);
+      // Placed transfers own the configuration port, so the probe and background traffic stay off
+      if (edgeTransfers.any()) edgeTransfers.cycle(*top, now);
+      else cfgTraffic.cycle(*top, now);
       debugProbe.cycle(*top, now);
     }
     if (resetsLive) {
@@ -2298,7 +2353,7 @@ int main(int argc, char** argv) {
   while (dma && !stopped() && !dma->done() && dma->error().empty() && cycle < dmaEnd) tick();
   cfgTraffic.stop();
   uint64_t quietEnd = cycle + 200;
-  while (!stopped() && !cfgTraffic.idle() && cycle < quietEnd) tick();
+  while (!stopped() && (!cfgTraffic.idle() || !edgeTransfers.finished()) && cycle < quietEnd) tick();
   resetsLive = false;
   checker.setTrace(nullptr);
   if (trace) std::fclose(trace);
@@ -2337,7 +2392,11 @@ int main(int argc, char** argv) {
       pass = false;
     }
   }
-  for (const std::string& problem : {cfgTraffic.error(), debugProbe.error()}) {
+  if (edgeTransfers.any() && !edgeTransfers.finished() && edgeTransfers.error().empty()) {
+    std::printf("harness: a configuration transfer placed at a bus reset edge never completed\n");
+    pass = false;
+  }
+  for (const std::string& problem : {cfgTraffic.error(), debugProbe.error(), edgeTransfers.error()}) {
     if (pass && !problem.empty()) {
       std::printf("harness: %s\n", problem.c_str());
       pass = false;
