@@ -245,13 +245,15 @@ module cor_cfg
   end
 
   // Hold the response on the bus reset only, so a core reset cannot cut a transfer short
+  // Reset the error flag set, and set it in a blocked setup phase, because a setup phase that the
+  // bus reset held took neither the write nor the read data while its access phase may be live.
   always_ff @(posedge clk_i or negedge bus_rst_ni) begin
     if (!bus_rst_ni) begin
       rdata_q <= '0;
-      error_q <= 1'b0;
+      error_q <= 1'b1;
     end else if (setup) begin
       rdata_q <= rdata_d;
-      error_q <= error_d;
+      error_q <= error_d || !apb_live;
     end
   end
 
@@ -328,15 +330,19 @@ module cor_cfg
   assign default_mode_o = (mode_q == 2'd3) ? MODE_MANDATORY : mode_e'(mode_q);
 
   // Protocol
-  // A master drops PSEL with the reset pin, two or three edges before this slave's reset, and the
-  // transfer it cuts has no access phase and so no effect. The transfer checks stop at the pin.
+  // A master may drop PSEL with the reset pin, two or three edges before this slave's reset, and
+  // the transfer it cuts has no access phase and so no effect. The transfer checks stop at the pin.
   `COR_ASSERT(a_enable_needs_select, penable_i |-> psel_i, clk_i, bus_rst_ni)
   `COR_ASSERT(a_access_follows_setup, access |-> $past(setup), clk_i, bus_rst_ni && raw_bus_rst_ni)
   `COR_ASSERT(a_setup_holds, setup |=> access && $stable({paddr_i, pwrite_i, pwdata_i}), clk_i,
               bus_rst_ni && raw_bus_rst_ni)
   `COR_ASSERT(a_setup_strobes_hold, setup |=> $stable(pstrb_i), clk_i, bus_rst_ni && raw_bus_rst_ni)
   `COR_ASSERT(a_transfer_ends, access && pready_o |=> !access, clk_i, bus_rst_ni)
-  `COR_ASSERT_NORESET(a_no_write_at_pin, !raw_bus_rst_ni |-> !(port_commit && !core_wr_go), !clk_i)
+  // A write may still end at the first and second edges that see the pin low, and none ends at a
+  // later edge up to the third that sees the pin high again.
+  `COR_ASSERT_NORESET(a_no_write_at_pin,
+                      $past(!raw_bus_rst_ni, 2) || $past(!raw_bus_rst_ni, 3)
+                      |-> !(port_commit && !core_wr_go))
   `COR_ASSERT(a_error_only_on_ready, pslverr_o && access |-> pready_o, clk_i, bus_rst_ni)
   `COR_ASSERT_KNOWN(a_read_data_known, access && pready_o && !pwrite_i ? prdata_o : '0, clk_i,
                     bus_rst_ni)

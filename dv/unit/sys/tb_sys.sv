@@ -48,7 +48,9 @@ module tb_sys;
   csr_event_t event_q;
 
   // APB ports
-  logic psel, penable, pwrite;
+  logic psel = 1'b0;
+  logic penable = 1'b0;
+  logic pwrite;
   logic [11:0] paddr;
   word_t pwdata, prdata;
   logic [3:0] pstrb;
@@ -126,6 +128,69 @@ module tb_sys;
       .core_rd_gnt_o  (core_rd_gnt),
       .core_rd_data_o (core_rd_data),
       .core_rd_err_o  (core_rd_err),
+      .core_wr_i      ('0),
+      .core_wr_addr_i ('0),
+      .core_wr_data_i ('0),
+      .core_wr_busy_o (),
+      .copy_err_o     ()
+  );
+
+  // Configuration slave behind reset synchronizers, wired as in the top level
+  logic bus_pin = 1'b0;
+  logic core_pin = 1'b0;
+  logic pin_bus_rst_n, pin_bus_block;
+  logic pin_core_rst_n, pin_core_block;
+  word_t pin_prdata;
+  logic pin_pready, pin_pslverr;
+  mode_e pin_mode;
+  reg_req_t [NUM_REG_TARGETS-1:0] pin_reg_req;
+  reg_rsp_t [NUM_REG_TARGETS-1:0] pin_reg_rsp;
+
+  cor_rst_sync u_bus_sync (
+      .clk_i  (clk),
+      .rst_ni (bus_pin),
+      .rst_no (pin_bus_rst_n),
+      .block_o(pin_bus_block)
+  );
+
+  cor_rst_sync u_core_sync (
+      .clk_i  (clk),
+      .rst_ni (core_pin),
+      .rst_no (pin_core_rst_n),
+      .block_o(pin_core_block)
+  );
+
+  cor_cfg #(
+      .NUM_SLOTS (NUM_SLOTS),
+      .SCHEME    (SCHEME_DEDICATED),
+      .NUM_REGS  (32),
+      .ITCM_BYTES(32 * 1024),
+      .DTCM_BYTES(64 * 1024)
+  ) u_cfg_pin (
+      .clk_i          (clk),
+      .bus_rst_ni     (pin_bus_rst_n),
+      .raw_bus_rst_ni (bus_pin),
+      .rst_ni         (pin_core_rst_n),
+      .bus_block_i    (pin_bus_block),
+      .core_block_i   (pin_core_block),
+      .psel_i         (psel),
+      .penable_i      (penable),
+      .pwrite_i       (pwrite),
+      .paddr_i        (paddr),
+      .pwdata_i       (pwdata),
+      .pstrb_i        (pstrb),
+      .prdata_o       (pin_prdata),
+      .pready_o       (pin_pready),
+      .pslverr_o      (pin_pslverr),
+      .default_mode_o (pin_mode),
+      .reg_req_o      (pin_reg_req),
+      .reg_rsp_i      (pin_reg_rsp),
+      .core_rd_i      (1'b0),
+      .core_rd_write_i(1'b0),
+      .core_rd_addr_i ('0),
+      .core_rd_gnt_o  (),
+      .core_rd_data_o (),
+      .core_rd_err_o  (),
       .core_wr_i      ('0),
       .core_wr_addr_i ('0),
       .core_wr_data_i ('0),
@@ -250,6 +315,22 @@ module tb_sys;
     assign reg_rsp[target].err   = 1'b0;
   end
 
+  for (genvar target = 0; target < NUM_REG_TARGETS; target++) begin : g_pin_target
+    assign pin_reg_rsp[target].rdata = target_word(target, pin_reg_req[target].addr);
+    assign pin_reg_rsp[target].err   = 1'b0;
+  end
+
+  // Count the target writes of the slave behind the synchronizers
+  int unsigned pin_commits = 0;
+
+  always @(posedge clk) begin
+    for (int target = 0; target < NUM_REG_TARGETS; target++) begin
+      if (pin_reg_req[target].commit === 1'b1) begin
+        pin_commits++;
+      end
+    end
+  end
+
   // Count target writes, which may only land in the access phase of an APB write
   int unsigned target_commits[NUM_REG_TARGETS];
 
@@ -297,6 +378,100 @@ module tb_sys;
   word_t id_expected;
   logic [11:0] target_addr[NUM_REG_TARGETS] = '{12'h410, 12'h804, 12'hc10, 12'he00};
   logic [CSR_W-1:0] list[5] = '{CSR_MVENDORID, CSR_MARCHID, CSR_MIMPID, CSR_MHARTID, CSR_MIP};
+
+  function automatic string domain_name(bit core_domain);
+    string name;
+    if (core_domain) name = "core";
+    else name = "bus";
+    return name;
+  endfunction
+
+  // Run one transfer on the slave behind the synchronizers, driven just after the rising edges
+  task automatic pin_apb(input bit write, input logic [11:0] addr, input word_t data,
+                         output word_t read_data, output bit error);
+    @(posedge clk);
+    #1;
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = addr;
+    pwdata = data;
+    pstrb = 4'hf;
+    @(posedge clk);
+    #1;
+    penable = 1'b1;
+    #1;
+    check(pin_pready, "PREADY low in the access phase");
+    read_data = pin_prdata;
+    error = pin_pslverr;
+    @(posedge clk);
+    #1;
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  localparam int unsigned PIN_FALL = 2;
+  localparam int unsigned PIN_LOW = 6;
+
+  // Pulse one reset pin and place one transfer around the pulse, with PSEL held throughout
+  // Counted in falling edges of the trial, the pin falls at PIN_FALL, rises at PIN_FALL + PIN_LOW
+  // and the setup phase starts at start. The reset edge table gives the answer of every start
+  // but the one whose setup phase lies between the second and third edges that see the pin high,
+  // which may be either answer.
+  task automatic pin_trial(input bit core_domain, input int unsigned start, input int unsigned kind);
+    bit write;
+    logic [11:0] addr;
+    word_t read_data;
+    bit error;
+    bit took;
+    int unsigned commits;
+    string what;
+
+    write = kind != 2;
+    addr = (kind == 0) ? 12'h000 : (kind == 1) ? 12'h420 : 12'h004;
+    what = $sformatf("%s reset: read of %h with its setup phase at falling edge %0d",
+                     domain_name(core_domain), addr, start);
+    if (write) begin
+      what = $sformatf("%s reset: write of %h with its setup phase at falling edge %0d",
+                       domain_name(core_domain), addr, start);
+    end
+    commits = pin_commits;
+    fork
+      begin
+        repeat (PIN_FALL + 1) @(negedge clk);
+        if (core_domain) core_pin = 1'b0;
+        else bus_pin = 1'b0;
+        repeat (PIN_LOW) @(negedge clk);
+        if (core_domain) core_pin = 1'b1;
+        else bus_pin = 1'b1;
+      end
+      begin
+        repeat (start) @(negedge clk);
+        pin_apb(write, addr, (kind == 0) ? 32'd1 : 32'h0000_2000, read_data, error);
+        if (kind == 0) took = pin_mode == MODE_OPPORTUNISTIC;
+        else if (kind == 1) took = pin_commits == commits + 1;
+        else took = read_data == id_expected;
+      end
+    join
+
+    // Check the answer against the effect, then against the table
+    if (error) begin
+      check(!took && (write || read_data == '0), $sformatf("%s: refused with an effect", what));
+    end else begin
+      check(took, $sformatf("%s: OKAY without its effect", what));
+    end
+    if (start > PIN_FALL && start <= PIN_FALL + PIN_LOW + 1) begin
+      check(error, $sformatf("%s: taken while the domain is blocked", what));
+    end
+    if (start <= PIN_FALL || start > PIN_FALL + PIN_LOW + 2) begin
+      check(!error, $sformatf("%s: refused while the domain is live", what));
+    end
+
+    // Restore the mode once both domains are live
+    repeat (4) @(negedge clk);
+    pin_apb(1'b1, 12'h000, 32'd0, read_data, error);
+    check(!error && pin_mode == MODE_OFF, $sformatf("%s: mode not restored", what));
+  endtask
 
   initial begin
     raddr = '0;
@@ -729,6 +904,21 @@ module tb_sys;
             "window read of target %0d %h", target, data));
       check(target_commits == expected_commits, $sformatf(
             "window read of target %0d wrote a target", target));
+    end
+
+    $display("APB: transfers placed around a bus reset and a core reset at the pins");
+    bus_pin  = 1'b1;
+    core_pin = 1'b1;
+    repeat (6) @(negedge clk);
+    pin_apb(1'b1, 12'h000, 32'd0, data, error);
+    check(!error && pin_mode == MODE_OFF, "mode write behind the synchronizers");
+    for (int domain = 0; domain < 2; domain++) begin
+      $display("APB: %s reset at the pin", domain_name(domain == 1));
+      for (int unsigned start = 0; start <= PIN_FALL + PIN_LOW + 4; start++) begin
+        for (int unsigned kind = 0; kind < 3; kind++) begin
+          pin_trial(domain == 1, start, kind);
+        end
+      end
     end
 
     if (errors != 0) begin
