@@ -655,6 +655,7 @@ module cor_core
       .loop_setup_i     (loop_setup),
       .loop_counted_i   (loop_counted),
       .irq_take_i       (irq_take),
+      .bundle_done_i    (dbg_bundle_done_o),
       .loop_regs_o      (loop_regs),
       .loop_fetch_o     (loop_fetch),
       .priv_o           (priv),

@@ -34,6 +34,7 @@ module cor_system
     input loop_setup_t                           loop_setup_i,
     input logic        [          NUM_LOOPS-1:0] loop_counted_i,
     input logic                                  irq_take_i,
+    input logic                                  bundle_done_i,
 
     // Machine state
     output cor_sys_pkg::loop_regs_t loop_regs_o,
@@ -125,6 +126,7 @@ module cor_system
     csr_event_d.irq_prio   = irq_prio;
     csr_event_d.mret       = mret_i;
     csr_event_d.instret    = instret_inc_i;
+    csr_event_d.bundle_done = bundle_done_i;
     for (int unsigned i = 0; i < NUM_LOOPS; i++) begin
       csr_event_d.start_we[i] = csr_wr_i.we && csr_wr_i.addr == CSR_LPSTART0 + CSR_W'(i);
       csr_event_d.last_we[i]  = csr_wr_i.we && csr_wr_i.addr == CSR_LPEND0 + CSR_W'(i);

@@ -77,9 +77,13 @@ module cor_csr
 
   logic known, read_only;
   dword_t minstret_view;
+  dword_t minstret_before;
 
   // Count the operations committed in the previous cycle into every read of minstret
   assign minstret_view = state_q.minstret + dword_t'(event_i.instret);
+
+  // Take out the operations of the current bundle's earlier groups
+  assign minstret_before = state_q.minstret - dword_t'(state_q.bundle_ops);
 
   // Read and decode the address
   always_comb begin
@@ -169,16 +173,18 @@ module cor_csr
       endcase
     end
 
-    // Count cycles and retired operations. A counter write replaces the writing bundle's own
-    // operations, which are the increment registered beside it.
-    state_d.mcycle   = state_q.mcycle + 64'd1;
-    state_d.minstret = minstret_view;
+    // Count cycles and retired operations. A counter write drops the writing bundle's own
+    // operations, which are the increment registered beside it and the counts of the bundle's
+    // earlier groups, committed in earlier cycles of a split or re-paired bundle.
+    state_d.mcycle     = state_q.mcycle + 64'd1;
+    state_d.minstret   = minstret_view;
+    state_d.bundle_ops = event_i.bundle_done ? '0 : state_q.bundle_ops + event_i.instret;
     if (event_i.we && !event_i.trap && !event_i.mret) begin
       unique case (event_i.addr)
         CSR_MCYCLE: state_d.mcycle = {state_q.mcycle[63:32], event_i.data};
         CSR_MCYCLEH: state_d.mcycle = {event_i.data, state_q.mcycle[31:0]};
-        CSR_MINSTRET: state_d.minstret = {state_q.minstret[63:32], event_i.data};
-        CSR_MINSTRETH: state_d.minstret = {event_i.data, state_q.minstret[31:0]};
+        CSR_MINSTRET: state_d.minstret = {minstret_before[63:32], event_i.data};
+        CSR_MINSTRETH: state_d.minstret = {event_i.data, minstret_before[31:0]};
         default: ;
       endcase
     end
@@ -279,6 +285,7 @@ module cor_csr
       loop_setup_i || loop_counted_i != '0 |-> !event_i.trap && !event_i.mret && !event_i.we)
   `COR_ASSERT(a_loop_write_decoded,
               {event_i.start_we, event_i.last_we, event_i.count_we} != '0 |-> event_i.we)
+  `COR_ASSERT(a_bundle_ops_bounded, 32'(state_q.bundle_ops) <= NUM_SLOTS)
   `COR_ASSERT(a_mtvec_aligned, state_q.mtvec[OFFSET_W-1:0] == '0)
   `COR_ASSERT(a_mepc_aligned, state_q.mepc[1:0] == 2'b00)
   `COR_ASSERT(a_loop_count_nonzero,

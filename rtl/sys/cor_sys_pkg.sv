@@ -115,6 +115,9 @@ package cor_sys_pkg;
     dbg_cmd_t                     cmd;
   } dbg_state_t;
 
+  // Retired operations of one commit
+  localparam int unsigned INSTRET_W = $clog2(MAX_SLOTS + 1);
+
   // Machine CSR state, held triplicated
   typedef struct packed {
     priv_e  priv;
@@ -131,6 +134,7 @@ package cor_sys_pkg;
     word_t  mtval;
     dword_t mcycle;
     dword_t minstret;
+    logic [INSTRET_W-1:0] bundle_ops;
   } csr_state_t;
 
   // Interrupt controller registers, held triplicated
@@ -175,7 +179,6 @@ package cor_sys_pkg;
 
   // Commit events of the CSR state, registered at WB and applied in the next cycle. The writes
   // whose effect fetch must see in that next cycle also carry their target one-hot.
-  localparam int unsigned INSTRET_W = $clog2(MAX_SLOTS + 1);
   localparam int unsigned NUM_MPU_CFG = 2;
 
   // A trap cause is an exception code or 16 plus an interrupt source, so it needs seven code
@@ -201,6 +204,7 @@ package cor_sys_pkg;
     prio_t                  irq_prio;
     logic                   mret;
     logic [INSTRET_W-1:0]   instret;
+    logic                   bundle_done;
   } csr_event_t;
 
 endpackage

@@ -28,6 +28,7 @@ module tb_sys;
   word_t epc, tval;
   logic mret;
   logic [3:0] instret_inc;
+  logic bundle_done = 1'b1;
   word_t mtvec, mepc;
   logic mie;
   priv_e priv;
@@ -216,6 +217,7 @@ module tb_sys;
       event_q.irq_prio <= irq_prio;
       event_q.mret <= mret;
       event_q.instret <= instret_inc;
+      event_q.bundle_done <= bundle_done;
       for (int i = 0; i < NUM_LOOPS; i++) begin
         event_q.start_we[i] <= we && waddr == CSR_LPSTART0 + CSR_W'(i);
         event_q.last_we[i]  <= we && waddr == CSR_LPEND0 + CSR_W'(i);
@@ -689,6 +691,86 @@ module tb_sys;
       expect_csr(CSR_MINSTRET, 32'd1, "minstret write replaces the increment");
       csr_write(CSR_MCYCLEH, 32'h0000_00aa);
       expect_csr(CSR_MCYCLEH, 32'h0000_00aa, "mcycleh write");
+    end
+
+    $display("CSR: a counter write drops the earlier groups of its own bundle");
+    begin
+      // Write minstreth in the second group of a split bundle
+      csr_write(CSR_MINSTRETH, 32'h0000_0003);
+      csr_write(CSR_MINSTRET, 32'h0000_0100);
+      @(negedge clk);
+      bundle_done = 1'b0;
+      instret_inc = 4'd2;
+      @(negedge clk);
+      bundle_done = 1'b1;
+      we = 1'b1;
+      waddr = CSR_MINSTRETH;
+      wdata = 32'h0000_0005;
+      instret_inc = 4'd2;
+      @(negedge clk);
+      we = 1'b0;
+      instret_inc = 4'd0;
+      @(negedge clk);
+      expect_csr(CSR_MINSTRET, 32'h0000_0100, "minstreth write in a split bundle, low word");
+      expect_csr(CSR_MINSTRETH, 32'h0000_0005, "minstreth write in a split bundle, high word");
+
+      // Write minstret after a first group that carried into the high word
+      csr_write(CSR_MINSTRETH, 32'h0000_0007);
+      csr_write(CSR_MINSTRET, 32'hffff_fffe);
+      @(negedge clk);
+      bundle_done = 1'b0;
+      instret_inc = 4'd3;
+      @(negedge clk);
+      bundle_done = 1'b1;
+      we = 1'b1;
+      waddr = CSR_MINSTRET;
+      wdata = 32'h0000_0010;
+      instret_inc = 4'd1;
+      @(negedge clk);
+      we = 1'b0;
+      instret_inc = 4'd0;
+      @(negedge clk);
+      expect_csr(CSR_MINSTRET, 32'h0000_0010, "minstret write after a carry, low word");
+      expect_csr(CSR_MINSTRETH, 32'h0000_0007, "minstret write after a carry, high word");
+
+      // Write minstreth in the last of three groups
+      csr_write(CSR_MINSTRET, 32'h0000_0200);
+      @(negedge clk);
+      bundle_done = 1'b0;
+      instret_inc = 4'd1;
+      @(negedge clk);
+      instret_inc = 4'd2;
+      @(negedge clk);
+      bundle_done = 1'b1;
+      we = 1'b1;
+      waddr = CSR_MINSTRETH;
+      wdata = 32'h0000_0009;
+      instret_inc = 4'd1;
+      @(negedge clk);
+      we = 1'b0;
+      instret_inc = 4'd0;
+      @(negedge clk);
+      expect_csr(CSR_MINSTRET, 32'h0000_0200, "minstreth write in a third group, low word");
+      expect_csr(CSR_MINSTRETH, 32'h0000_0009, "minstreth write in a third group, high word");
+
+      // Count a split bundle without a write in full, then write alone
+      @(negedge clk);
+      bundle_done = 1'b0;
+      instret_inc = 4'd2;
+      @(negedge clk);
+      bundle_done = 1'b1;
+      instret_inc = 4'd3;
+      @(negedge clk);
+      we = 1'b1;
+      waddr = CSR_MINSTRETH;
+      wdata = 32'h0000_000a;
+      instret_inc = 4'd1;
+      @(negedge clk);
+      we = 1'b0;
+      instret_inc = 4'd0;
+      @(negedge clk);
+      expect_csr(CSR_MINSTRET, 32'h0000_0205, "a split bundle before a write counts in full");
+      expect_csr(CSR_MINSTRETH, 32'h0000_000a, "minstreth write alone");
     end
 
     $display("CSR: a flip in one copy is outvoted and scrubbed");
