@@ -785,6 +785,7 @@ BundleResult Model::step() {
   }
 
   // Execute the slots in order
+  const uint64_t minstretAtStart = minstret_;
   uint32_t nextPc = bundlePc + bundleBytes;
   bool redirected = false;
   for (unsigned slot = firstSlot; slot < slots; ++slot) {
@@ -1036,6 +1037,9 @@ BundleResult Model::step() {
           if ((d.funct3 & 3) == 3) updated = old & ~operand;
           // A set or clear leaves an unknown register unknown, except for the mstatus bits it forces.
           uint32_t unknownBefore = mstatusUnknown_;
+          // A count write replaces its word of the count as it was before the bundle, whose own
+          // operations are not added, so none of them carries into the other word either
+          if (csr == CSR_MINSTRET || csr == CSR_MINSTRETH) minstret_ = minstretAtStart;
           csrWrite(csr, updated);
           if (unknown && (d.funct3 & 3) != 1) {
             if (csr == CSR_MSTATUS) mstatusUnknown_ = unknownBefore & ~operand;
