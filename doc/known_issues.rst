@@ -31,14 +31,6 @@ gives the bundle at which a mandatory run leaves the rule, from the commit logs 
   cycles under and four cycles over the rule among bursts of sub-word stores in split bundles,
   where D waits for room in a nearly full store buffer. The cause has not been found.
 
-The directed programs below check rules of the specification that this release breaks. Each
-fails until the design is mended, in the builds and modes given.
-
-* ``minstret_write`` (large, p2 and p8, mandatory mode): a write of ``minstreth`` in the last
-  slot of a split bundle keeps the first group's operations in the low word of ``minstret``,
-  and a write of ``minstret`` there keeps their carry in the high word. The first group's count
-  is committed a cycle before the write replaces its word.
-
 Missed targets and open results
 -------------------------------
 
