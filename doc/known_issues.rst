@@ -31,6 +31,15 @@ gives the bundle at which a mandatory run leaves the rule, from the commit logs 
   cycles under and four cycles over the rule among bursts of sub-word stores in split bundles,
   where D waits for room in a nearly full store buffer. The cause has not been found.
 
+The directed programs below check rules of the specification that this release breaks. Each
+fails until the design is mended, in the builds and modes given.
+
+* ``reset_bus_apb_edges`` (every build, every mode): a configuration transfer whose setup phase
+  follows the second edge that sees ``bus_rst_ni`` high again answers ``OKAY`` and has no
+  effect. A write leaves the register unchanged, and a read of CFG_ID returns zero. The setup
+  phase is taken into registers that the bus domain reset still holds at that edge. One edge
+  earlier the port answers ``PSLVERR``, and one edge later it takes the transfer.
+
 Missed targets and open results
 -------------------------------
 

@@ -2681,6 +2681,18 @@ error only while a reset pin is low or in the 8 cycles after it rises, and must 
 effect. The same holds for the random DMA transfers of ``+dma=N``, except that each byte of a
 burst of more than one beat that answers ``SLVERR`` may hold its old or its new value.
 
+``+cfg_edge=EDGE@PULSE:w:ADDR:DATA,...`` (or ``:r:ADDR`` for a read, both in hexadecimal)
+places one configuration transfer at an edge of a bus reset given as a cycle count. The
+transfer's setup phase follows edge ``EDGE`` of pulse ``PULSE`` (counted from 1), where ``Ln``
+is the ``n``-th edge that sees ``bus_rst_ni`` low, ``L0`` the edge before ``L1``, and ``Rn``
+the ``n``-th edge that sees it high again. A transfer that answers ``PSLVERR`` must have had no
+effect, and one that answers ``OKAY`` must have its normal effect: a read returns the register
+value, a write is handed to the reference model, and every write is read back once the reset
+is over. With ``:hold`` the testbench keeps ``PSEL`` and ``PENABLE`` up while the pin falls,
+which the interface guide allows, and with ``:ok`` the transfer must answer ``OKAY``. A
+transfer that the pin cuts must have had no effect. While these transfers are placed, the
+testbench makes no configuration probe after a bus reset.
+
 ``+cfg_traffic=1`` adds a write of IRQ_PRIO(7) and its read-back every 20 to 60 cycles, and
 ``+cfg_traffic=2`` runs them back to back, so that a bus reset meets a transfer. The sources of
 that register stay disabled unless a program enables them, and every write that takes effect is
@@ -2692,31 +2704,34 @@ Programs with pulses restart after each core reset. They keep a run count in the
 the core reset leaves alone, and check the stores of each run themselves once every pulse has
 happened. The directed reset programs are:
 
-===================== ==========================================================================
-Program               Resets
-===================== ==========================================================================
-``reset_core_drain``  four core resets 0 to 3 cycles after a burst of eight word stores begins
-                      to commit, with random DMA and configuration traffic
-``reset_core_rmw``    four core resets 1 to 4 cycles after a burst of eight byte stores begins
-                      to commit, so that their read-modify-writes are cut
-``reset_bus_apb``     four bus resets among back-to-back configuration transfers
-``reset_bus_dma``     five bus resets among random DMA bursts into both TCMs
-``reset_dbg_run``     two debug resets while the core runs
-``reset_dbg_halt``    a debug reset while the debug port holds the core halted
-``reset_bus_device``  ten bus resets among device loads, FIFO pops, word and byte device stores
-                      and I-cache refills
-``reset_core_device`` six core resets in the same traffic, with random DMA and configuration
-                      traffic
-``reset_dbg_device``  three debug resets in the same traffic, with random DMA traffic
-``reset_bus_store``   eight bus resets among word and halfword device stores, with source 63
-                      enabled
-``reset_bus_refill``  six bus resets 0 to 5 cycles after the address of a refill is taken
-``reset_core_refill`` five core resets 0 to 5 cycles after the address of a refill is taken,
-                      with configuration traffic
-``reset_bus_narrow``  six bus resets 0 to 3 cycles after DMA hands over a beat that writes part
-                      of a word, among random DMA bursts
-``reset_core_narrow`` five core resets in the same way, with configuration traffic
-===================== ==========================================================================
+======================== ==========================================================================
+Program                  Resets
+======================== ==========================================================================
+``reset_core_drain``     four core resets 0 to 3 cycles after a burst of eight word stores begins
+                         to commit, with random DMA and configuration traffic
+``reset_core_rmw``       four core resets 1 to 4 cycles after a burst of eight byte stores begins
+                         to commit, so that their read-modify-writes are cut
+``reset_bus_apb``        four bus resets among back-to-back configuration transfers
+``reset_bus_apb_edges``  nine bus resets of six edges, each followed by one transfer whose setup
+                         phase follows edge ``R1``, ``R2`` or ``R3``: a write of PH_START(2), a
+                         read of CFG_ID and a write of IRQ_PRIO(7)
+``reset_bus_dma``        five bus resets among random DMA bursts into both TCMs
+``reset_dbg_run``        two debug resets while the core runs
+``reset_dbg_halt``       a debug reset while the debug port holds the core halted
+``reset_bus_device``     ten bus resets among device loads, FIFO pops, word and byte device stores
+                         and I-cache refills
+``reset_core_device``    six core resets in the same traffic, with random DMA and configuration
+                         traffic
+``reset_dbg_device``     three debug resets in the same traffic, with random DMA traffic
+``reset_bus_store``      eight bus resets among word and halfword device stores, with source 63
+                         enabled
+``reset_bus_refill``     six bus resets 0 to 5 cycles after the address of a refill is taken
+``reset_core_refill``    five core resets 0 to 5 cycles after the address of a refill is taken,
+                         with configuration traffic
+``reset_bus_narrow``     six bus resets 0 to 3 cycles after DMA hands over a beat that writes part
+                         of a word, among random DMA bursts
+``reset_core_narrow``    five core resets in the same way, with configuration traffic
+======================== ==========================================================================
 
 The table below gives what each reset meets in the programs above. Every program with
 pulses also makes the accesses of the first cycle after each reset ends (the configuration

@@ -201,6 +201,13 @@ class Model {
     return found == configRegs_.end() ? 0 : found->second;
   }
 
+  // Value of a configuration register that the model holds, as a read returns it
+  bool configValue(uint32_t offset, uint32_t& value) const {
+    if (!configKnown(offset)) return false;
+    value = configRead(offset);
+    return true;
+  }
+
   // Checking mode of a bundle, from the phase table or CFG_MODE
   unsigned bundleMode(uint32_t bundlePc, bool* fromTable = nullptr) const;
 

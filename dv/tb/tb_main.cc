@@ -1475,7 +1475,7 @@ int main(int argc, char** argv) {
                 "[+cfg_file=FILE] [+flip_file=FILE] [+device_bus=1] [+local_window=1] [+bus_ready=PERCENT] [+bus_delay=N] [+dma=N] [+dma_mailbox=1] "
                 "[+safety=0] [+units=priv,irq,mpu,loop|all] [+irq_file=FILE] [+irq_random=N] [+irq_bound=N] "
                 "[+dbg_file=FILE] [+core_reset=WHEN:CYCLES,...] [+bus_reset=WHEN:CYCLES,...] [+dma_race=SYMBOL] "
-                "[+dbg_reset=WHEN:CYCLES,...] [+cfg_traffic=1|2] [+dma_data=1] [+icache=1] [+refill_error=ADDR] "
+                "[+dbg_reset=WHEN:CYCLES,...] [+cfg_traffic=1|2] [+cfg_edge=EDGE@PULSE:w|r:ADDR[:DATA],...] [+dma_data=1] [+icache=1] [+refill_error=ADDR] "
                 "[+syndrome_pc_moved=1]\n");
     return 1;
   }
@@ -1572,6 +1572,21 @@ int main(int argc, char** argv) {
   unsigned cfgBackground =
       static_cast<unsigned>(std::strtoul(plusarg(argc, argv, "cfg_traffic", "0").c_str(), nullptr, 0));
   bool resetsAsked = corePulses.any() || busPulses.any() || debugPulses.any() || cfgBackground != 0;
+  tb::EdgeTransfers edgeTransfers;
+  std::string edgeText = plusarg(argc, argv, "cfg_edge", "");
+  if (!edgeText.empty() && !edgeTransfers.parse(edgeText, busPulses, irqError)) {
+    std::printf("FAIL: %s\n", irqError.c_str());
+    return 1;
+  }
+  edgeTransfers.onWrite = [&](uint32_t address, uint32_t data) { checker.model().configWrite(address, data); };
+  edgeTransfers.expected = [&](uint32_t address, uint32_t& value) {
+    const cor::Model& model = checker.model();
+    bool irq = (address >= 0x800 && address <= 0x814 && address != 0x808 && address != 0x80c) ||
+               (address >= 0x820 && address <= 0x83c);
+    if (model.configValue(address, value)) return true;
+    if (irq) value = model.configReg(address);
+    return irq;
+  };
   tb::CfgTraffic cfgTraffic(seed, cfgBackground);
   cfgTraffic.onWrite = [&](uint32_t address, uint32_t data) { checker.model().configWrite(address, data); };
   tb::DebugProbe debugProbe;
@@ -1696,6 +1711,7 @@ int main(int argc, char** argv) {
   top->dbg_rst_ni = 1;
   top->fetch_enable_i = 0;
   top->cfg_req_i = 0;
+  top->cfg_keep_i = 0;
   top->cfg_write_i = 1;
   top->cfg_addr_i = 0;
   top->cfg_wdata_i = 0;
@@ -1738,6 +1754,7 @@ int main(int argc, char** argv) {
   auto busResetEdge = [&](bool low, uint64_t now) {
     std::printf("harness: bus reset %s at cycle %" PRIu64 "\n", low ? "asserted" : "released", now);
     cfgTraffic.busReset(low, now);
+    edgeTransfers.busReset(low, now);
     checker.busReset(low);
     if (!low && dma) dma->probe();
   };
@@ -1772,7 +1789,9 @@ int main(int argc, char** argv) {
     top->dbg_addr_i = debugAddress;
     top->dbg_wdata_i = debugData;
     if (resetsLive) {
-      cfgTraffic.cycle(*top, now);
+      // Placed transfers own the configuration port, so the probe and background traffic stay off
+      if (edgeTransfers.any()) edgeTransfers.cycle(*top, now);
+      else cfgTraffic.cycle(*top, now);
       debugProbe.cycle(*top, now);
     }
     if (resetsLive) {
@@ -2257,7 +2276,7 @@ int main(int argc, char** argv) {
   while (dma && !stopped() && !dma->done() && dma->error().empty() && cycle < dmaEnd) tick();
   cfgTraffic.stop();
   uint64_t quietEnd = cycle + 200;
-  while (!stopped() && !cfgTraffic.idle() && cycle < quietEnd) tick();
+  while (!stopped() && (!cfgTraffic.idle() || !edgeTransfers.finished()) && cycle < quietEnd) tick();
   resetsLive = false;
   checker.setTrace(nullptr);
   if (trace) std::fclose(trace);
@@ -2296,7 +2315,11 @@ int main(int argc, char** argv) {
       pass = false;
     }
   }
-  for (const std::string& problem : {cfgTraffic.error(), debugProbe.error()}) {
+  if (edgeTransfers.any() && !edgeTransfers.finished() && edgeTransfers.error().empty()) {
+    std::printf("harness: a configuration transfer placed at a bus reset edge never completed\n");
+    pass = false;
+  }
+  for (const std::string& problem : {cfgTraffic.error(), debugProbe.error(), edgeTransfers.error()}) {
     if (pass && !problem.empty()) {
       std::printf("harness: %s\n", problem.c_str());
       pass = false;

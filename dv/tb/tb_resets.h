@@ -1,6 +1,7 @@
 // Reset pulses and port traffic around them
 #pragma once
 
+#include <algorithm>
 #include <cctype>
 #include <cinttypes>
 #include <cstdint>
@@ -77,6 +78,21 @@ class ResetPulses {
       pulses_.push_back(pulse);
     }
     return true;
+  }
+
+  // Cycle whose clock edge is edge n of a fixed-cycle pulse: Ln the n-th edge that sees the pin
+  // low, Rn the n-th that sees it high again, L0 the last edge before L1
+  bool edgeCycle(size_t pulse, char kind, unsigned n, uint64_t& cycle) const {
+    if (pulse >= pulses_.size() || pulses_[pulse].symbolic || !pulses_[pulse].event.empty()) return false;
+    if (kind == 'L' && pulses_[pulse].at + n >= 1) {
+      cycle = pulses_[pulse].at + n - 1;
+      return true;
+    }
+    if (kind == 'R' && n >= 1) {
+      cycle = pulses_[pulse].at + pulses_[pulse].length + n - 1;
+      return true;
+    }
+    return false;
   }
 
   // A commit of the bundle that arms the next pulse
@@ -271,6 +287,195 @@ class CfgTraffic {
   uint32_t value_ = 0;
   unsigned transfers_ = 0;
   std::set<uint32_t> candidates_;
+  std::string error_;
+};
+
+// Configuration transfers placed at bus reset edges, each EDGE@PULSE:w:ADDR:DATA or
+// EDGE@PULSE:r:ADDR in hexadecimal, optionally followed by :hold (PSEL and PENABLE stay up
+// while the pin falls) and :ok (the transfer must answer OKAY). EDGE names the clock edge that
+// starts the setup phase (L0, Ln or Rn of ResetPulses::edgeCycle) of the PULSE-th bus reset,
+// counted from 1. A transfer that answers PSLVERR must have had no effect, and one that answers
+// OKAY must have its normal effect. Each write is read back once the reset is over.
+class EdgeTransfers {
+ public:
+  std::function<void(uint32_t, uint32_t)> onWrite;
+  std::function<bool(uint32_t, uint32_t&)> expected;
+
+  bool any() const { return !transfers_.empty(); }
+  const std::string& error() const { return error_; }
+  bool finished() const { return next_ >= transfers_.size() && state_ == IDLE; }
+
+  bool parse(const std::string& text, const ResetPulses& pulses, std::string& error) {
+    size_t begin = 0;
+    while (begin < text.size()) {
+      size_t end = text.find(',', begin);
+      if (end == std::string::npos) end = text.size();
+      std::string item = text.substr(begin, end - begin);
+      begin = end + 1;
+      std::vector<std::string> fields;
+      size_t from = 0;
+      while (from <= item.size()) {
+        size_t colon = item.find(':', from);
+        if (colon == std::string::npos) colon = item.size();
+        fields.push_back(item.substr(from, colon - from));
+        from = colon + 1;
+      }
+      Transfer transfer;
+      transfer.text = item;
+      size_t at = fields[0].find('@');
+      bool shaped = fields.size() >= 3 && at != std::string::npos && at >= 2 &&
+                    (fields[0][0] == 'L' || fields[0][0] == 'R') && (fields[1] == "w" || fields[1] == "r");
+      size_t options = shaped ? (fields[1] == "w" ? 4 : 3) : 0;
+      uint64_t cycle = 0;
+      if (shaped && fields.size() >= options) {
+        unsigned n = static_cast<unsigned>(std::strtoul(fields[0].c_str() + 1, nullptr, 10));
+        size_t pulse = std::strtoul(fields[0].c_str() + at + 1, nullptr, 10);
+        shaped = pulse >= 1 && pulses.edgeCycle(pulse - 1, fields[0][0], n, cycle);
+      }
+      if (!shaped || fields.size() < options) {
+        error = "+cfg_edge item " + item + " needs EDGE@PULSE:w:ADDR:DATA or EDGE@PULSE:r:ADDR on a fixed bus reset pulse";
+        return false;
+      }
+      transfer.at = cycle;
+      transfer.write = fields[1] == "w";
+      transfer.address = static_cast<uint32_t>(std::strtoul(fields[2].c_str(), nullptr, 16));
+      if (transfer.write) transfer.data = static_cast<uint32_t>(std::strtoul(fields[3].c_str(), nullptr, 16));
+      for (size_t index = options; index < fields.size(); ++index) {
+        if (fields[index] == "hold") {
+          transfer.hold = true;
+        } else if (fields[index] == "ok") {
+          transfer.mustTake = true;
+        } else {
+          error = "+cfg_edge item " + item + " has the unknown option " + fields[index];
+          return false;
+        }
+      }
+      transfers_.push_back(transfer);
+    }
+    std::stable_sort(transfers_.begin(), transfers_.end(),
+                     [](const Transfer& left, const Transfer& right) { return left.at < right.at; });
+    return true;
+  }
+
+  void busReset(bool low, uint64_t now) {
+    busLow_ = low;
+    if (!low) release_ = now;
+  }
+
+  // Drive the request for the coming clock edge from the outputs of the last one
+  void cycle(Vtb_top& top, uint64_t now) {
+    if (state_ == WAIT && top.cfg_done_o) {
+      finish(top, now);
+      top.cfg_req_i = 0;
+      top.cfg_keep_i = 0;
+      return;
+    }
+    if (state_ == WAIT) {
+      // A transfer that the pin cuts must have no effect, which the read-back shows
+      if (!top.cfg_keep_i && busLow_) {
+        std::printf("harness: configuration %s of %03x at %s was cut by the bus reset\n",
+                    current().write ? "write" : "read", current().address, edgeName().c_str());
+        if (current().mustTake) fail(current().text + ": the bus reset cut the transfer");
+        top.cfg_req_i = 0;
+        if (phase_ == PLACED && current().write) {
+          state_ = READ_BACK;
+        } else {
+          state_ = phase_ == PLACED ? IDLE : READ_BACK;
+          if (phase_ == PLACED) ++next_;
+        }
+      }
+      return;
+    }
+
+    // Placed transfer at its edge, then its read-back once the reset is over
+    if (state_ == IDLE && next_ < transfers_.size() && now >= current().at) {
+      if (now != current().at) {
+        fail(current().text + ": the port was still busy at its edge");
+        ++next_;
+        return;
+      }
+      start(top, current().write, current().address, current().data);
+      top.cfg_keep_i = current().hold;
+      state_ = WAIT;
+      phase_ = PLACED;
+      return;
+    }
+    if (state_ == READ_BACK && !busLow_ && now >= release_ + 2 * RESET_MARGIN) {
+      start(top, false, current().address, 0);
+      state_ = WAIT;
+      phase_ = CHECK;
+    }
+  }
+
+ private:
+  enum State { IDLE, WAIT, READ_BACK };
+  enum Phase { PLACED, CHECK };
+
+  struct Transfer {
+    std::string text;
+    uint64_t at = 0;
+    bool write = false;
+    uint32_t address = 0;
+    uint32_t data = 0;
+    bool hold = false;
+    bool mustTake = false;
+  };
+
+  const Transfer& current() const { return transfers_[next_]; }
+  std::string edgeName() const { return current().text.substr(0, current().text.find(':')); }
+
+  void fail(const std::string& message) {
+    if (error_.empty()) error_ = message;
+  }
+
+  void start(Vtb_top& top, bool write, uint32_t address, uint32_t data) {
+    top.cfg_write_i = write;
+    top.cfg_addr_i = address;
+    top.cfg_wdata_i = data;
+    top.cfg_req_i = 1;
+  }
+
+  void finish(const Vtb_top& top, uint64_t now) {
+    const Transfer& transfer = current();
+    bool error = top.cfg_error_o;
+    uint32_t data = top.cfg_rdata_o;
+    char text[200];
+    uint32_t model = 0;
+    bool decoded = expected && expected(transfer.address, model);
+    if (phase_ == PLACED) {
+      std::snprintf(text, sizeof text, "harness: configuration %s of %03x at %s answered %s with %08x, cycle %" PRIu64 "\n",
+                    transfer.write ? "write" : "read", transfer.address, edgeName().c_str(),
+                    error ? "PSLVERR" : "OKAY", data, now);
+      std::printf("%s", text);
+      if (transfer.mustTake && error) fail(transfer.text + ": answered PSLVERR, expected the normal transfer");
+      if (!error && !decoded) fail(transfer.text + ": answered OKAY for an offset that no register decodes");
+      if (transfer.write && !error && onWrite) onWrite(transfer.address, transfer.data);
+      if (!transfer.write && !error && decoded && data != model) {
+        std::snprintf(text, sizeof text, "%s: read answered OKAY with %08x, expected %08x", transfer.text.c_str(), data, model);
+        fail(text);
+      }
+      state_ = transfer.write ? READ_BACK : IDLE;
+      if (!transfer.write) ++next_;
+      return;
+    }
+
+    // The read-back shows whether the placed write had its effect
+    if (error != !decoded) {
+      fail(transfer.text + ": read-back answered " + (error ? "PSLVERR" : "OKAY") + " away from any reset");
+    } else if (!error && data != model) {
+      std::snprintf(text, sizeof text, "%s: read-back gave %08x, expected %08x", transfer.text.c_str(), data, model);
+      fail(text);
+    }
+    state_ = IDLE;
+    ++next_;
+  }
+
+  std::vector<Transfer> transfers_;
+  size_t next_ = 0;
+  State state_ = IDLE;
+  Phase phase_ = PLACED;
+  bool busLow_ = false;
+  uint64_t release_ = 0;
   std::string error_;
 };
 

@@ -9,6 +9,7 @@ module tb_top
     input  logic        dbg_rst_ni,
     input  logic        fetch_enable_i,
     input  logic        cfg_req_i,
+    input  logic        cfg_keep_i,
     input  logic [63:0] irq_i,
     input  logic        dbg_req_i,
     input  logic        dbg_write_i,
@@ -149,6 +150,7 @@ module tb_top
   logic [31:0] dbg_prdata;
   logic dbg_pready;
   logic dbg_pslverr;
+  logic apb_rst_n;
   logic cfg_psel;
   logic cfg_penable;
   logic [31:0] cfg_prdata;
@@ -263,9 +265,12 @@ module tb_top
   assign trace = dut.trace;
   assign fault_pairs_o = fault_pairs;
 
+  // Keep a transfer's PSEL and PENABLE up while the bus reset pin falls, where the harness asks
+  assign apb_rst_n = bus_rst_ni || cfg_keep_i;
+
   // Run one APB transfer per request, holding done until the request drops
-  always_ff @(posedge clk_i or negedge bus_rst_ni) begin
-    if (!bus_rst_ni) begin
+  always_ff @(posedge clk_i or negedge apb_rst_n) begin
+    if (!apb_rst_n) begin
       apb_state_q <= APB_IDLE;
       cfg_error_o <= 1'b0;
       cfg_rdata_o <= '0;
