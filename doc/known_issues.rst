@@ -39,6 +39,10 @@ fails until the design is mended, in the builds and modes given.
   effect. A write leaves the register unchanged, and a read of CFG_ID returns zero. The setup
   phase is taken into registers that the bus domain reset still holds at that edge. One edge
   earlier the port answers ``PSLVERR``, and one edge later it takes the transfer.
+* ``reset_bus_apb_hold`` (every build, every mode): the assertion ``a_no_write_at_pin`` stops
+  the run when a configuration write, with ``PSEL`` held, has its access phase end at the second
+  edge that sees ``bus_rst_ni`` low. The table of reset edges blocks the port only from the
+  cycle after that edge, so the port takes the write and answers ``OKAY``, as it should.
 
 Missed targets and open results
 -------------------------------

@@ -2715,6 +2715,8 @@ Program                  Resets
 ``reset_bus_apb_edges``  nine bus resets of six edges, each followed by one transfer whose setup
                          phase follows edge ``R1``, ``R2`` or ``R3``: a write of PH_START(2), a
                          read of CFG_ID and a write of IRQ_PRIO(7)
+``reset_bus_apb_hold``   a bus reset that falls under a write of IRQ_PRIO(7) with ``PSEL`` held,
+                         whose access phase ends at edge ``L2`` and which must take effect
 ``reset_bus_dma``        five bus resets among random DMA bursts into both TCMs
 ``reset_dbg_run``        two debug resets while the core runs
 ``reset_dbg_halt``       a debug reset while the debug port holds the core halted
