@@ -31,19 +31,6 @@ gives the bundle at which a mandatory run leaves the rule, from the commit logs 
   cycles under and four cycles over the rule among bursts of sub-word stores in split bundles,
   where D waits for room in a nearly full store buffer. The cause has not been found.
 
-The directed programs below check rules of the specification that this release breaks. Each
-fails until the design is mended, in the builds and modes given.
-
-* ``reset_bus_apb_edges`` (every build, every mode): a configuration transfer whose setup phase
-  follows the second edge that sees ``bus_rst_ni`` high again answers ``OKAY`` and has no
-  effect. A write leaves the register unchanged, and a read of CFG_ID returns zero. The setup
-  phase is taken into registers that the bus domain reset still holds at that edge. One edge
-  earlier the port answers ``PSLVERR``, and one edge later it takes the transfer.
-* ``reset_bus_apb_hold`` (every build, every mode): the assertion ``a_no_write_at_pin`` stops
-  the run when a configuration write, with ``PSEL`` held, has its access phase end at the second
-  edge that sees ``bus_rst_ni`` low. The table of reset edges blocks the port only from the
-  cycle after that edge, so the port takes the write and answers ``OKAY``, as it should.
-
 Missed targets and open results
 -------------------------------
 
