@@ -654,8 +654,9 @@ module cor_commit_gate
 
   // Count down the loops of a bundle that falls through its end
   // A written count is counted down here, in the write data, because the CSR file applies a
-  // write over its own count-down.
-  assign loop_count_down = commit && grp.bundle_end && !trap && !branch && !mret;
+  // write over its own count-down. A retried load ends the commit short of the bundle end, and
+  // the refetched rest of the bundle counts down instead.
+  assign loop_count_down = commit && grp.bundle_end && !trap && !branch && !mret && !device_retry;
   assign loop_counted_o  = loop_count_down ? loop_after_step.counted & ~count_written : '0;
 
   // Count committed operations
@@ -669,7 +670,7 @@ module cor_commit_gate
   assign trap_o = (trap && !ebreak_halt) || irq_take;
   assign dbg_take_o = dbg_take;
   assign dbg_ebreak_o = ebreak_halt;
-  assign bundle_done_o = (commit && (grp.bundle_end || trap)) || irq_take;
+  assign bundle_done_o = (commit && ((grp.bundle_end && !device_retry) || trap)) || irq_take;
   assign trap_cause_o = irq_take ? {1'b1, (XLEN - 1)'(IRQ_CAUSE_BASE + irq_source_i)} : trap_cause;
   assign trap_epc_o = irq_take ? arch_pc : trap_epc;
   assign trap_tval_o = irq_take ? '0 : trap_tval;
