@@ -39,6 +39,7 @@ test_main:
   chk s5, \count
   .endr
 
+#if NUM_SLOTS >= 4
   /* The same with a serializing operation in the last slot */
   op1 lw s4, 4(s2)
   op1 addi s1, x0, 0
@@ -56,6 +57,7 @@ test_main:
   op1 lw s5, 4(s2)
   op1 sub s5, s5, s4
   chk s5, 3
+#endif
 
   /* Window load behind a window store of the same register */
   op1 lw a3, 0(s3)

@@ -633,7 +633,8 @@ class Build:
                 loop_setup = True
                 loop_field, loop_count = lane["csr"], lane["csr_wdata"]
 
-        count_down = commit and grp["bundle_end"] and not trap and not branch and not mret
+        count_down = (commit and grp["bundle_end"] and not trap and not branch and not mret
+                      and not device_retry)
         loop_counted = after_counted & ~count_written if count_down else 0
         if count_down and count_written & after_counted:
             csr_wdata = (csr_wdata - 1) & MASK32
@@ -685,7 +686,7 @@ class Build:
             "loop_field": loop_field,
             "loop_count": loop_count,
             "loop_counted": loop_counted,
-            "bundle_done": (commit and (bundle_end or trap)) or irq_take,
+            "bundle_done": (commit and ((bundle_end and not device_retry) or trap)) or irq_take,
             "withhold_fast": withhold and ck_fail,
             "gpr_en": gpr_armed if commit else 0,
             "acc_en": acc_armed if commit else 0,
