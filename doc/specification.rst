@@ -827,10 +827,12 @@ Divider reuse
 Each engine of a multiply lane keeps the result of its last compared divide with its tag, in
 SECDED form, whether or not the pair agreed. The result is kept in the cycle of the compare, so
 an upset of the engine after the compare reaches only the CK record. Only a later divide on the
-same engine replaces the kept result, which cannot happen before the bundle has committed or
-been withheld. A withhold marks every kept result as reusable, and a result kept in the cycle
-of a withhold is reusable at once. Marking a pair faulty discards the kept results of both its
-lanes.
+same engine replaces the kept result, which cannot happen before the bundle has committed,
+been withheld or given way to an interrupt entry or a debug halt. A withhold marks every kept
+result as reusable, and a result kept in the cycle of a withhold is reusable at once. An
+interrupt entry or a debug halt marks every kept result, including one kept in its cycle, as
+reusable by its own lane only, so that each lane of a checked pair still brings a result of its
+own to the compare. Marking a pair faulty discards the kept results of both its lanes.
 
 A divide whose operation and operands equal those of a reusable kept result takes that result
 instead of dividing. The bundle PC and slot of the tag take no part in the look-up, because the
@@ -923,6 +925,10 @@ not commit, and the interrupt is entered in its place. An interrupt is therefore
 between the groups of a split bundle, and after a resume inside a bundle (a branch target, MRET
 target or trap return that is not bundle aligned) it waits until that bundle has ended. After a
 withheld group no interrupt is entered until a group has committed, so the replay commits first.
+After MRET the divides of the group that the entry replaced take the results that their lanes
+kept instead of dividing again, unless the handler has divided on the same engines (see
+"Divider reuse"), so an interrupt load that leaves a program the time of its longest bundle
+never stops it.
 
 On entry the core does all of the following:
 

@@ -337,6 +337,7 @@ module cor_core
       .kill_ck_i       (kill_ck),
       .div_block_i     (div_block),
       .withhold_i      (withhold),
+      .entry_i         (irq_take || dbg_take_o),
       .faulty_pairs_i  (faulty_pairs),
       .rr_rec_i        (rr_rec),
       .d_slot_src_i    (d_slot_src),

@@ -30,6 +30,7 @@ module cor_execute
     input logic kill_ck_i,
     input logic div_block_i,
     input logic withhold_i,
+    input logic entry_i,
     input logic [NUM_PAIRS-1:0] faulty_pairs_i,
 
     // Stage records
@@ -394,6 +395,7 @@ module cor_execute
         .div_peer_i       (div_peer[Peer]),
         .div_peer_o       (div_peer[lane]),
         .div_discard_i    (faulty_pairs_i[Port]),
+        .div_entry_i      (entry_i),
         .div_ex2_o        (div_ex2_o[lane]),
         .div_wait_o       (div_wait_o[lane]),
         .div_exc_o        (div_exc_o[lane]),

@@ -45,8 +45,9 @@ module cor_div_unit
     input  div_peer_t peer_i,
     output div_peer_t peer_o,
 
-    // Replay and repair
+    // Replay, interrupt or halt entry, and repair
     input logic withhold_i,
+    input logic entry_i,
     input logic discard_i
 );
 
@@ -100,6 +101,8 @@ module cor_div_unit
   div_keep_t                     [DIV_ENGINES-1:0] keep_q;
   logic                          [DIV_ENGINES-1:0] keep_valid_q;
   logic                          [DIV_ENGINES-1:0] keep_reusable_q;
+  logic                          [DIV_ENGINES-1:0] keep_resumable_q;
+  logic                          [DIV_ENGINES-1:0] own_usable;
   logic                          [DIV_ENGINES-1:0] write_keep;
   logic                                            hit;
   word_t                                           hit_result;
@@ -167,7 +170,7 @@ module cor_div_unit
         div_keep_t entry;
         logic usable;
         entry = (side == 0) ? keep_q[e] : peer_i.keep[e];
-        usable = (side == 0) ? keep_valid_q[e] && keep_reusable_q[e] : peer_i.keep_usable[e];
+        usable = (side == 0) ? own_usable[e] : peer_i.keep_usable[e];
         kept = cor_secded_pkg::secded39_check(entry.result_cw);
         if (!hit && usable && reuse_match(entry.tag) && !kept.fatal) begin
           hit = 1'b1;
@@ -189,8 +192,7 @@ module cor_div_unit
       cor_secded_pkg::secded32_res_t kept;
       /* verilator lint_on UNUSEDSIGNAL */
       kept = cor_secded_pkg::secded39_check(keep_q[e].result_cw);
-      if (!own_hit && keep_valid_q[e] && keep_reusable_q[e] && reuse_match(keep_q[e].tag)
-          && !kept.fatal) begin
+      if (!own_hit && own_usable[e] && reuse_match(keep_q[e].tag) && !kept.fatal) begin
         own_hit = 1'b1;
         own_hit_engine = div_engine_t'(e);
       end
@@ -334,25 +336,37 @@ module cor_div_unit
   end
 
   // Keep every compared result with its tag, agreed or not, until a later divide replaces it
-  // A withhold makes the kept results reusable, and a pair marked faulty drops them.
+  // A withhold makes the kept results reusable, and a pair marked faulty drops them. An
+  // interrupt or halt entry makes them reusable by this lane only, so that each lane of a
+  // checked pair still brings a result of its own to the compare.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      keep_valid_q    <= '0;
-      keep_reusable_q <= '0;
+      keep_valid_q     <= '0;
+      keep_reusable_q  <= '0;
+      keep_resumable_q <= '0;
     end else if (discard_i) begin
-      keep_valid_q    <= '0;
-      keep_reusable_q <= '0;
+      keep_valid_q     <= '0;
+      keep_reusable_q  <= '0;
+      keep_resumable_q <= '0;
     end else begin
       for (int e = 0; e < DIV_ENGINES; e++) begin
         if (write_keep[e]) begin
-          keep_valid_q[e]    <= 1'b1;
-          keep_reusable_q[e] <= withhold_i;
-        end else if (withhold_i) begin
-          keep_reusable_q[e] <= keep_valid_q[e];
+          keep_valid_q[e]     <= 1'b1;
+          keep_reusable_q[e]  <= withhold_i;
+          keep_resumable_q[e] <= entry_i;
+        end else begin
+          if (withhold_i) begin
+            keep_reusable_q[e] <= keep_valid_q[e];
+          end
+          if (entry_i) begin
+            keep_resumable_q[e] <= keep_valid_q[e];
+          end
         end
       end
     end
   end
+
+  assign own_usable = keep_valid_q & (keep_reusable_q | keep_resumable_q);
 
   always_ff @(posedge clk_i) begin
     for (int e = 0; e < DIV_ENGINES; e++) begin

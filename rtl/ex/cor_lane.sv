@@ -68,6 +68,7 @@ module cor_lane
     input  div_peer_t              div_peer_i,
     output div_peer_t              div_peer_o,
     input  logic                   div_discard_i,
+    input  logic                   div_entry_i,
     output logic                   div_ex2_o,
     output logic                   div_wait_o,
     output logic                   div_exc_o,
@@ -371,6 +372,7 @@ module cor_lane
         .peer_i       (div_peer_i),
         .peer_o       (div_peer_o),
         .withhold_i   (withhold_i),
+        .entry_i      (div_entry_i),
         .discard_i    (div_discard_i)
     );
 
@@ -381,7 +383,7 @@ module cor_lane
     logic unused_div;
     assign unused_div = div_valid ^ div_leave ^ div_block ^ withhold_i ^ (^div_peer_i)
                         ^ (^div_a_check_i) ^ (^div_b_check_i) ^ div_discard_i ^ ex2_work
-                        ^ div_skip_i;
+                        ^ div_skip_i ^ div_entry_i;
     /* verilator lint_on UNUSEDSIGNAL */
     assign ex2_div = 1'b0;
     assign div_peer_o = '0;

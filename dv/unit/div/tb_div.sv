@@ -21,6 +21,7 @@ module tb_div;
   logic second;
   word_t slot_address;
   logic withhold;
+  logic entry;
   logic discard;
   logic [LANES-1:0] ex1_div;
   logic [LANES-1:0] ecc_err;
@@ -67,6 +68,7 @@ module tb_div;
         .peer_i       (peer[LANES-1-lane]),
         .peer_o       (peer[lane]),
         .withhold_i   (withhold),
+        .entry_i      (entry),
         .discard_i    (discard)
     );
   end
@@ -151,6 +153,14 @@ module tb_div;
     withhold = 1'b0;
   endtask
 
+  // Mark the kept results for reuse by their own lanes, as an interrupt or halt entry does
+  task automatic pulse_entry();
+    @(negedge clk);
+    entry = 1'b1;
+    @(negedge clk);
+    entry = 1'b0;
+  endtask
+
   task automatic expect_run(string what, int cycles, int want_cycles, word_t got_main,
                             word_t got_shadow, word_t want_main, word_t want_shadow);
     if (cycles != want_cycles) fail($sformatf("%s: %0d EX2 cycles, expected %0d", what, cycles, want_cycles));
@@ -172,6 +182,7 @@ module tb_div;
     second = 1'b0;
     slot_address = 32'h0000_1040;
     withhold = 1'b0;
+    entry = 1'b0;
     discard = 1'b0;
     ex1_div = '0;
     leave = '0;
@@ -194,6 +205,30 @@ module tb_div;
     pulse_withhold();
     run_divide(OP_DIVU, 32'd1000003, 32'd97, 0, 1'b0, cycles, main_result, shadow_result);
     expect_run("replay of the clean divide", cycles, 2, main_result, shadow_result, want, want);
+
+    // After an entry both lanes reuse their own kept results, once
+    want = reference(OP_REMU, 32'd100, 32'd7);
+    run_divide(OP_REMU, 32'd100, 32'd7, 0, 1'b0, cycles, main_result, shadow_result);
+    expect_run("divide before an entry", cycles, DIV_CYCLES + 1, main_result, shadow_result, want,
+               want);
+    pulse_entry();
+    run_divide(OP_REMU, 32'd100, 32'd7, 0, 1'b0, cycles, main_result, shadow_result);
+    expect_run("same divide after the entry", cycles, 2, main_result, shadow_result, want, want);
+    run_divide(OP_REMU, 32'd100, 32'd7, 0, 1'b0, cycles, main_result, shadow_result);
+    expect_run("same divide again", cycles, DIV_CYCLES + 1, main_result, shadow_result, want,
+               want);
+
+    // An entry offers no lane its partner's result, so a lane whose own kept result does not
+    // match divides again and the pair waits for it
+    want = reference(OP_DIVU, 32'h0135_7531, 32'd5);
+    upset_want = reference(OP_DIVU, 32'h0135_7531 ^ 32'h0001_0000, 32'd5);
+    run_divide(OP_DIVU, 32'h0135_7531, 32'd5, 2, 1'b0, cycles, main_result, shadow_result);
+    expect_run("operand upset in lane 1 before an entry", cycles, DIV_CYCLES + 1, main_result,
+               shadow_result, want, upset_want);
+    pulse_entry();
+    run_divide(OP_DIVU, 32'h0135_7531, 32'd5, 0, 1'b0, cycles, main_result, shadow_result);
+    expect_run("lane 1 divides again after the entry", cycles, DIV_CYCLES + 1, main_result,
+               shadow_result, want, want);
 
     // A stuck engine restarts once, then goes on with the pair's results different
     want = reference(OP_REMU, 32'hfedc_ba98, 32'd1234567);

@@ -61,6 +61,7 @@ module tb_lane;
   logic      csr_illegal;
   logic      div_block;
   logic      withhold;
+  logic      entry;
   logic      mem_wait;
   mem_rsp_t  mem_rsp;
   dword_t    ex2_acc;
@@ -149,6 +150,7 @@ module tb_lane;
       .div_peer_i       (div_peer_c),
       .div_peer_o       (div_peer_a),
       .div_discard_i    (1'b0),
+      .div_entry_i      (entry),
       .div_ex2_o        (div_ex2_a),
       .div_wait_o       (div_wait_a),
       .div_exc_o        (),
@@ -208,6 +210,7 @@ module tb_lane;
       .div_peer_i       ('0),
       .div_peer_o       (div_peer_b),
       .div_discard_i    (1'b0),
+      .div_entry_i      (entry),
       .div_ex2_o        (div_ex2_b),
       .div_wait_o       (div_wait_b),
       .div_exc_o        (),
@@ -266,6 +269,7 @@ module tb_lane;
       .div_peer_i       (div_peer_a),
       .div_peer_o       (div_peer_c),
       .div_discard_i    (1'b0),
+      .div_entry_i      (entry),
       .div_ex2_o        (div_ex2_c),
       .div_wait_o       (div_wait_c),
       .div_exc_o        (),
@@ -969,7 +973,7 @@ module tb_lane;
       end
     end
 
-    // Keep every compared result, mark kept results on a withhold
+    // Keep every compared result, mark kept results on a withhold or an entry
     if (div_ex2.active && cycle == div_ex2.done_at) begin
       s = ops[div_ex2.index];
       keep_model[div_ex2.engine] = '{1'b1, 1'b0, s.rec.dec.op, s.a, s.b, where_of(s)};
@@ -978,7 +982,7 @@ module tb_lane;
       s = ops[div_ex1.index];
       keep_model[div_ex1.engine] = '{1'b1, 1'b0, s.rec.dec.op, s.a, s.b, where_of(s)};
     end
-    if (withhold) begin
+    if (withhold || entry) begin
       foreach (keep_model[e]) keep_model[e].reusable = keep_model[e].valid;
     end
 
@@ -1187,6 +1191,7 @@ module tb_lane;
     kill_ex2 = 0;
     kill_ck = 0;
     withhold = 0;
+    entry = 0;
     ex1_rec = '0;
     mem_rsp = '0;
 
@@ -1231,6 +1236,7 @@ module tb_lane;
       withhold = $urandom_range(0, 99) < 4 || split_withhold;
       split_withhold = 1'b0;
       if (withhold) withholds++;
+      entry = !withhold && $urandom_range(0, 99) < 2;
       drive_inputs();
       plant_divider_fault();
 
