@@ -2396,7 +2396,10 @@ checking modes of a program meet the same delays however their requests are time
 output stays low for a random number of the request's valid cycles, each cycle passing with a
 probability of ``+bus_ready`` percent (70 by default, and at most 32 cycles of wait), and each
 response follows its request after a random delay of 0 to ``+bus_delay`` cycles (6 by
-default).
+default). ``+irq_after_store=S@A+D,...`` raises interrupt source ``S`` for one cycle ``D``
+cycles after a device store to address ``A`` reaches the device, that is after the cycle in
+which the device has taken both its address and its data. A program can then make each
+interrupt follow its own handler's acknowledge, as ``irq_divide_ack`` does.
 
 The harness checks the following on every run:
 

@@ -71,6 +71,22 @@ class IrqStimulus {
 
   size_t size() const { return events_.size(); }
 
+  // A one-cycle pulse added during the run, at a cycle not yet driven
+  void pulse(uint64_t cycle, unsigned source) {
+    IrqEvent rise;
+    rise.cycle = cycle;
+    rise.source = source;
+    rise.level = true;
+    IrqEvent fall = rise;
+    fall.cycle = cycle + 1;
+    fall.level = false;
+    for (const IrqEvent& event : {rise, fall}) {
+      auto at = std::upper_bound(events_.begin() + static_cast<std::ptrdiff_t>(next_), events_.end(), event,
+                                 [](const IrqEvent& left, const IrqEvent& right) { return left.cycle < right.cycle; });
+      events_.insert(at, event);
+    }
+  }
+
   // Lines in one cycle, after every event up to it
   uint64_t lines(uint64_t cycle) {
     while (next_ < events_.size() && events_[next_].cycle <= cycle) {

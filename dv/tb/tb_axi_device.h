@@ -4,6 +4,7 @@
 #include <cstdint>
 #include <cstdio>
 #include <deque>
+#include <functional>
 #include <map>
 #include <string>
 
@@ -69,6 +70,9 @@ class AxiDevice {
     unsigned shift = 8 * (address & 3);
     ram_[address & ~3u] = (word & ~(0xffu << shift)) | (static_cast<uint32_t>(byte) << shift);
   }
+
+  // Called with the address of every write once the device has its address and data
+  std::function<void(uint32_t address, uint64_t cycle)> onWrite;
 
   // Refills of the line at this address answer SLVERR
   void refillError(uint32_t address) {
@@ -366,6 +370,7 @@ class AxiDevice {
         }
         storeBytes(request.address & ~(AXI_BYTES - 1), write);
       }
+      if (onWrite) onWrite(request.address, cycle_);
       write.resp = cor::deviceResponse(request.address);
       write.cycle = cycle_ + 1 + delay(STREAM_B, writeIndex_++);
       responses_.push_back(write);

@@ -1472,7 +1472,8 @@ int main(int argc, char** argv) {
   std::string units = plusarg(argc, argv, "units", "");
   if (!known || elfPath.empty() || mode > 2 || (!units.empty() && !cor::parseUnits(units, config.units))) {
     std::printf("FAIL: usage: +elf=FILE [+mode=off|opp|mand] [+seed=N] [+max_cycles=N] [+trace=FILE] [+commit_log=FILE] "
-                "[+cfg_file=FILE] [+flip_file=FILE] [+device_bus=1] [+local_window=1] [+bus_ready=PERCENT] [+bus_delay=N] [+dma=N] [+dma_mailbox=1] "
+                "[+cfg_file=FILE] [+flip_file=FILE] [+device_bus=1] [+local_window=1] [+bus_ready=PERCENT] [+bus_delay=N] "
+                "[+irq_after_store=SOURCE@ADDR+DELAY,...] [+dma=N] [+dma_mailbox=1] "
                 "[+safety=0] [+units=priv,irq,mpu,loop|all] [+irq_file=FILE] [+irq_random=N] [+irq_bound=N] "
                 "[+dbg_file=FILE] [+core_reset=WHEN:CYCLES,...] [+bus_reset=WHEN:CYCLES,...] [+dma_race=SYMBOL] "
                 "[+dbg_reset=WHEN:CYCLES,...] [+cfg_traffic=1|2] [+dma_data=1] [+icache=1] [+refill_error=ADDR] "
@@ -1625,6 +1626,42 @@ int main(int argc, char** argv) {
   uint32_t debugData = 0;
   tb::AxiDevice device(seed, busReady, busDelay);
   checker.setDevice(&device);
+
+  // Interrupt pulses that follow device stores, SOURCE@ADDRESS+DELAY each: source SOURCE is
+  // raised for one cycle DELAY cycles after a store to ADDRESS reaches the device
+  struct StoreIrq {
+    unsigned source = 0;
+    uint32_t address = 0;
+    uint64_t delay = 0;
+  };
+  std::vector<StoreIrq> storeIrqs;
+  std::string storeIrqText = plusarg(argc, argv, "irq_after_store", "");
+  if (!storeIrqText.empty()) {
+    std::istringstream items(storeIrqText);
+    std::string item;
+    while (std::getline(items, item, ',')) {
+      StoreIrq rule;
+      size_t at = item.find('@');
+      size_t plus = item.find('+', at == std::string::npos ? 0 : at);
+      if (at == std::string::npos || plus == std::string::npos) {
+        std::printf("FAIL: +irq_after_store item %s needs SOURCE@ADDRESS+DELAY\n", item.c_str());
+        return 1;
+      }
+      rule.source = static_cast<unsigned>(std::strtoul(item.c_str(), nullptr, 0));
+      rule.address = static_cast<uint32_t>(std::strtoul(item.c_str() + at + 1, nullptr, 0));
+      rule.delay = std::strtoull(item.c_str() + plus + 1, nullptr, 0);
+      if (rule.source >= 64 || rule.delay == 0) {
+        std::printf("FAIL: +irq_after_store item %s needs a source below 64 and a delay\n", item.c_str());
+        return 1;
+      }
+      storeIrqs.push_back(rule);
+    }
+  }
+  device.onWrite = [storeIrqs](uint32_t address, uint64_t now) {
+    for (const StoreIrq& rule : storeIrqs) {
+      if (rule.address == address) irqStimulus.pulse(now - irqOrigin + rule.delay, rule.source);
+    }
+  };
 
   // A public flop of an injection build flipped once, NAME:BIT@SYMBOL+DELAY, DELAY cycles after
   // the bundle at SYMBOL first commits
