@@ -31,15 +31,6 @@ gives the bundle at which a mandatory run leaves the rule, from the commit logs 
   cycles under and four cycles over the rule among bursts of sub-word stores in split bundles,
   where D waits for room in a nearly full store buffer. The cause has not been found.
 
-The directed programs below check rules of the specification that this release breaks. Each
-fails until the design is mended, in the builds and modes given.
-
-* ``irq_divide_ack`` (every build and mode, except mandatory mode on the paired 2-slot build):
-  a loop whose first bundle divides makes no pass when an interrupt comes 30 or 50 cycles after
-  each handler's acknowledge. The entry takes the place of the divide's group after the divide
-  has finished, that group does not commit, and the refetched divide starts again, so the next
-  request is pending before it ends. With 80 and 100 cycles the loop runs.
-
 Missed targets and open results
 -------------------------------
 
