@@ -201,17 +201,17 @@ Weaknesses
   loads. Device loads are tested in the device port's own testbench (``make
   test-unit-lsu_device``), which drives the store-buffer head from a model, and by the
   top-level device programs.
-* An I-cache refill waits for older groups that trap or serialize only where D raised the
-  exception or decoded the system operation. A load or store access fault or a misaligned
-  access raised in EX1, an interrupt, a halt or a replay still redirects fetch after the
-  refill has gone out, so that line is read off the program's path, and its refill wait can
-  absorb the cycles of split bundles that run before the line is fetched. ``refill_hold``
-  covers an illegal word, an ECALL and a CSR write only.
-* Holding a refill until the branches ahead have left EX1 slows code outside the ITCM in every
-  mode, and so does the cycle that a refill waits after the last bundle ahead of it has left
-  D, until that bundle's groups are in RR. ``ext_calls`` on the large build took 822 cycles in off mode with refills that started
-  at the miss and 880 with the release, both before the BTB held cached branches
-  (``make tb-modes BUILD=large ELFS=build/tests/8/ext_calls.elf``, seed 1).
+* An interrupt, a halt or a replay can still redirect fetch after an I-cache refill has been
+  released, so that line is read off the program's path. Cached code then waits for the refill
+  to end, and that wait can absorb the cycles of split bundles that run meanwhile. The
+  ``refill_*`` programs place an illegal word, an ECALL, a CSR write, a misaligned load, a window
+  access fault and a device error response ahead of a miss, but no program places a retried
+  device or window load there.
+* Holding a refill until every group ahead of the miss has left EX2 slows code outside the ITCM
+  in every mode, most of all behind a group that waits in EX2, because the refill does not
+  overlap the wait. ``ext_calls`` on the large build takes 644 cycles in off mode, and 578 with
+  the release tied to the miss (``make tb-modes BUILD=large ELFS=build/tests/8/ext_calls.elf``,
+  seed 1).
 * The bank request of a load, its grant and the bank word are shared by both lanes of a pair.
   A flip that drops a load's request before its grant gives both lanes the word held from the
   previous cycle, and the address fold catches it only when that word came from another

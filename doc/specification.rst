@@ -1256,24 +1256,20 @@ on every kept refill the way is marked as the most recently used of its set.
 
 On a miss the bundle is held back, the bundle fetched behind it is dropped, and fetch waits at
 the missed PC. The refill goes to an invalid way (way 0 first), or else to the least recently
-used way. It is released only when every bundle ahead of the missed one has left D, no branch
-is left in RR or EX1, and no group that traps or serializes is left between RR and WB. D
-counts as left from the cycle after its last bundle issued, when that bundle's groups are in
-RR. A group that traps or serializes is one with a system operation or with an exception
-raised by D, and it is recognized as it enters RR. It redirects fetch from WB, and the redirect drops the miss, so the refill never
-reads a line off the program's path on its account. If an older branch flushes such a group
-instead, the refill waits until the pipeline and the store buffer are empty. The missed bundle
-is then the next one that D would take, and no older group can still send fetch elsewhere,
-except through an exception raised in EX1 (a load or store access fault or a misaligned
-access), an interrupt, a halt or a replay. Because the release follows D and the branches,
-it falls at the same point of the bundle stream in every checking mode (see "Cycle-count
-rules"). A redirect or FENCE.I before the release drops the miss and leaves the cache as it
-was. A
-released refill invalidates its way as its request goes out and reads the whole line as one
-4-beat INCR burst on AXI ID 0. One refill is outstanding at a time, and no lookup is made from
-the miss until the refill ends, so a redirect to cached code waits for it while ITCM code runs
-on. Each beat's parity is taken as it arrives, and each entry is written after its second
-beat. The last write sets the tag and the valid bit, and the missed PC is then fetched again.
+used way. It is released in the first cycle in which every group ahead of the missed bundle
+has left EX2 and none of them is left in CK or WB with a system operation, an exception or a
+retried device or window load. Such a group redirects fetch from WB, and the redirect drops the
+miss, so the refill never reads a line off the program's path on its account. Branches resolve
+in EX1 and every exception of a group is raised by the time it leaves EX2, so after the release
+only an interrupt, a halt or a replay can still send fetch elsewhere. In mandatory mode a group
+leaves EX2 one cycle later for every split bundle up to its own, so the release falls at the
+same point of the bundle stream in every checking mode (see "Cycle-count rules"). A redirect or
+FENCE.I before the release drops the miss and leaves the cache as it was. A released refill
+invalidates its way as its request goes out and reads the whole line as one 4-beat INCR burst
+on AXI ID 0. One refill is outstanding at a time, and no lookup is made from the miss until the
+refill ends, so a redirect to cached code waits for it while ITCM code runs on. Each beat's
+parity is taken as it arrives, and each entry is written after its second beat. The last write
+sets the tag and the valid bit, and the missed PC is then fetched again.
 
 ==================================================== =========================================
 Event                                                Cycle
@@ -2071,11 +2067,11 @@ Three rules make the split's extra cycle a pure delay:
 
 1. Interlocks are evaluated per bundle (see "Latencies").
 2. D takes no new bundle while it issues a second group, so fetch only fills its skid buffer
-   and ITCM code reaches D one cycle later. An I-cache refill is released only when the
-   bundles ahead of the miss have left D and their branches have resolved, so it starts one
-   cycle later for every split bundle ahead of it, like the code around it (see "I-cache").
-   A miss behind a bundle that traps or serializes is never released before that bundle's
-   redirect drops it, so its refill wait absorbs no split cycle.
+   and ITCM code reaches D one cycle later. An I-cache refill is released only when every
+   group ahead of the miss has left EX2, so it starts one cycle later for every split bundle
+   ahead of it, like the code around it (see "I-cache"). A miss behind a group that redirects
+   fetch from WB is never released before that redirect drops it, so its refill wait absorbs
+   no split cycle.
 3. The memory back end (bank grants, drains, read-modify-writes, scrubs and the full-buffer
    check) advances in steps. A step is every cycle except the one in which a split bundle's
    second group leaves EX1. That is the second group's first EX1 cycle, unless the first group
@@ -2767,15 +2763,21 @@ program rewrites with device stores runs in its new form after a FENCE.I.
 
 The programs ``ext_calls`` (a loop that calls out of the ITCM and is called back, an entry in
 the middle of an outside bundle, and a loop over two cache lines outside the ITCM),
-``ext_fence_i``, ``ext_refill_error`` and ``refill_hold`` run with ``+icache=1``. They take the
-device RAM as the cacheable region until the interface guide states the I-cache's address map.
+``ext_fence_i``, ``ext_refill_error``, ``refill_hold``, ``refill_behind_wait`` and
+``refill_behind_trap`` run with ``+icache=1``. They take the device RAM as the cacheable region
+until the interface guide states the I-cache's address map.
 In ``refill_hold`` the last bundle of an outside cache line holds an illegal word, an ECALL
 or a CSR write, and the next line is not cached. After the two traps the handler returns
 behind the call, so the next line is off the program's path, and split bundles run before the
 program calls into another uncached line. A refill of the off-path line that went out ahead of
 the redirect would make that call's refill wait for it, which hides the split cycles from the
 cycle rule. The refills are slow (``+bus_delay=100``), so that the wait outlasts the split
-bundles.
+bundles. In ``refill_behind_wait`` the first group of the second last bundle of an outside line
+waits in EX2 for a device load, a divide or a device load that meets an error response, while
+the next line misses, and mandatory mode splits that bundle on the paired builds. In
+``refill_behind_trap`` a misaligned load or a window access fault in the last bundle of an
+outside line traps behind split bundles, the handler resumes at the next slot, and the refills
+are as slow as in ``refill_hold``.
 
 Random programs with DMA
 ~~~~~~~~~~~~~~~~~~~~~~~~

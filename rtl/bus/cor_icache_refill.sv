@@ -87,9 +87,9 @@ module cor_icache_refill
   );
 
   // Step through the wait, address, beats and the last write
-  // The request waits until every bundle ahead of the miss has left D and its branches have
-  // resolved, so that the refill starts at the same point of the bundle stream in every checking
-  // mode. A redirect or a flush in that wait drops the miss before anything reaches the bus.
+  // The request waits until every group ahead of the miss has left EX2, so that the refill starts
+  // at the same point of the bundle stream in every checking mode. A redirect or a flush in that
+  // wait drops the miss before anything reaches the bus.
   // A burst that ends early counts as an error, so a short line is never kept.
   always_comb begin
     ctrl_d = ctrl;

@@ -44,6 +44,11 @@ module cor_front
     input logic                    [NUM_LANES-1:0] br_valid_i,
     input logic                    [NUM_LANES-1:0] br_taken_i,
 
+    // Older groups that a refill waits for
+    input logic    [NUM_LANES-1:0] ex2_valid_i,
+    input ck_rec_t [NUM_LANES-1:0] ck_rec_i,
+    input wb_rec_t [NUM_LANES-1:0] wb_rec_i,
+
     // Decode controls
     input  logic                      kill_d_i,
     input  logic                      hold_rr_i,
@@ -94,9 +99,8 @@ module cor_front
   fe_bundle_t                 fe_bundle;
   logic                       de_ready;
   logic                       de_drained;
-  logic                       branch_ahead;
-  logic                       redirect_ahead;
-  logic                       redirect_ahead_q;
+  logic                       older_busy;
+  logic                       older_redirect;
   word_t                      itcm_fix_addr;
   word_t      [NUM_LOOPS-1:0] loop_ex1_count_q;
   word_t      [NUM_LOOPS-1:0] loop_ex1_through_q;
@@ -129,34 +133,22 @@ module cor_front
     end
   end
 
-  // Find a branch in RR or EX1, which the I-cache waits for before it refills
+  // Release a refill once every group ahead of the miss has left EX2 and none in CK or WB will
+  // redirect fetch
+  // Every branch and exception of a group is known once it has left EX2, and mandatory mode
+  // delays that point by one cycle per split bundle, so the refill starts at the same point of
+  // the bundle stream in every checking mode. The redirect of a group that traps, serializes or
+  // retries a load drops the miss.
   always_comb begin
-    branch_ahead = 1'b0;
+    older_busy = !de_drained;
+    older_redirect = 1'b0;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      if ((rr_rec_o[lane].valid && rr_rec_o[lane].dec.fu == FU_BRANCH)
-          || (ex1_rec_i[lane].valid && ex1_rec_i[lane].dec.fu == FU_BRANCH)) begin
-        branch_ahead = 1'b1;
-      end
-    end
-  end
-
-  // Hold refills from a group that traps or serializes in RR until the pipeline has drained,
-  // because that group redirects fetch from WB
-  always_comb begin
-    redirect_ahead = redirect_ahead_q;
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      if (rr_rec_o[lane].valid && (rr_rec_o[lane].serialize || rr_rec_o[lane].exc_valid
-                                   || rr_rec_o[lane].dec.fu == FU_SYS)) begin
-        redirect_ahead = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      redirect_ahead_q <= 1'b0;
-    end else begin
-      redirect_ahead_q <= redirect_ahead && !pipe_empty_i && !rollback_redirect_valid_i;
+      older_busy = older_busy || rr_rec_o[lane].valid || ex1_rec_i[lane].valid || ex2_valid_i[lane];
+      older_redirect = older_redirect
+                       || (ck_rec_i[lane].valid && ck_rec_i[lane].role != ROLE_IDLE
+                           && (ck_rec_i[lane].exc_valid || ck_rec_i[lane].op >= OP_CSRRW))
+                       || (wb_rec_i[lane].valid && wb_rec_i[lane].role != ROLE_IDLE
+                           && (wb_rec_i[lane].exc_valid || wb_rec_i[lane].op >= OP_CSRRW));
     end
   end
 
@@ -179,7 +171,7 @@ module cor_front
       .fe_valid_o        (fe_valid),
       .fe_bundle_o       (fe_bundle),
       .de_ready_i        (de_ready),
-      .ahead_done_i      (de_drained && !branch_ahead && !redirect_ahead),
+      .ahead_done_i      (!older_busy && !older_redirect),
       .btb_upd_valid_i   (btb_upd_i.valid),
       .btb_upd_pc_i      (btb_upd_i.pc),
       .btb_upd_taken_i   (btb_upd_i.taken),

@@ -294,9 +294,9 @@ module cor_fetch
   assign f2_check = f2_valid && f2_in_cache && !f2_fault_q && !redirect_valid_i && cache_ready;
   assign f2_stop = cache_miss || cache_fault;
 
-  // Start a refill only once every bundle ahead of the miss has issued and its branches have
-  // resolved. A refill that starts earlier, or on a wrong path, would hide the cycles that
-  // mandatory mode adds for the bundles around it.
+  // Start a refill only once nothing ahead of the miss can send fetch elsewhere. A refill that
+  // starts earlier, or on a wrong path, would hide the cycles that mandatory mode adds for the
+  // bundles around it.
   logic refill_go;
 
   assign refill_go = skid_count == count_t'(0) && ahead_done_i;

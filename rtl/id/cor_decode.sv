@@ -394,8 +394,7 @@ module cor_decode
 
   assign de_ready_o = ready_q;
 
-  // Tell fetch when D holds no bundle. The last bundle ahead of a miss counts until it has
-  // reached RR, where fetch sees its branches and the groups that trap or serialize.
+  // Tell fetch when D holds no bundle
   assign drained_o = !skid_valid_q && !d_valid_q;
 
   // Request one ITCM correction per bundle
