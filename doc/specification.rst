@@ -2385,8 +2385,10 @@ n-th refill, the n-th device read, the n-th device write and the n-th write beat
 checking modes of a program meet the same delays however their requests are timed. A ready
 output stays low for a random number of the request's valid cycles, each cycle passing with a
 probability of ``+bus_ready`` percent (70 by default, and at most 32 cycles of wait), and each
-response follows its request after a random delay of 0 to ``+bus_delay`` cycles (6 by
-default).
+response follows its request after a random delay of ``+bus_delay_min`` (0 by default) to
+``+bus_delay`` cycles (6 by default). With ``+bus_ready=100`` and both delays set to ``d``, every
+read and write response comes ``d + 1`` cycles after its request's handshake, which the
+``refill_wait_*`` programs use to run at a fixed device latency.
 
 The harness checks the following on every run:
 

@@ -53,8 +53,8 @@ struct DeviceWrite {
 
 class AxiDevice {
  public:
-  AxiDevice(uint32_t seed, unsigned readyPercent, unsigned maxDelay)
-      : seed_(seed), readyPercent_(readyPercent), maxDelay_(maxDelay) {}
+  AxiDevice(uint32_t seed, unsigned readyPercent, unsigned maxDelay, unsigned minDelay = 0)
+      : seed_(seed), readyPercent_(readyPercent), maxDelay_(maxDelay), minDelay_(minDelay) {}
 
   const std::string& error() const { return error_; }
   std::deque<DeviceRead>& reads() { return reads_; }
@@ -240,7 +240,8 @@ class AxiDevice {
   }
 
   uint64_t delay(unsigned stream, uint64_t index) const {
-    return maxDelay_ ? draw(stream, index, 0) % (maxDelay_ + 1) : 0;
+    if (maxDelay_ <= minDelay_) return minDelay_;
+    return minDelay_ + draw(stream, index, 0) % (maxDelay_ - minDelay_ + 1);
   }
 
   // Drop every device read and write still open at a bus reset, which the core completes with errors
@@ -425,6 +426,7 @@ class AxiDevice {
   uint32_t seed_;
   unsigned readyPercent_;
   unsigned maxDelay_;
+  unsigned minDelay_;
   uint64_t cycle_ = 0;
   uint64_t transfers_ = 0;
   std::string error_;

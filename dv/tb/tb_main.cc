@@ -1446,6 +1446,7 @@ int main(int argc, char** argv) {
   bool localWindow = plusarg(argc, argv, "local_window", "1") != "0";
   unsigned busReady = static_cast<unsigned>(std::strtoul(plusarg(argc, argv, "bus_ready", "70").c_str(), nullptr, 0));
   unsigned busDelay = static_cast<unsigned>(std::strtoul(plusarg(argc, argv, "bus_delay", "6").c_str(), nullptr, 0));
+  unsigned busDelayMin = static_cast<unsigned>(std::strtoul(plusarg(argc, argv, "bus_delay_min", "0").c_str(), nullptr, 0));
   unsigned dmaTransfers = static_cast<unsigned>(std::strtoul(plusarg(argc, argv, "dma", "0").c_str(), nullptr, 0));
   bool dmaMailbox = plusarg(argc, argv, "dma_mailbox", "0") != "0";
   bool dmaShared = plusarg(argc, argv, "dma_data", "0") != "0";
@@ -1472,7 +1473,7 @@ int main(int argc, char** argv) {
   std::string units = plusarg(argc, argv, "units", "");
   if (!known || elfPath.empty() || mode > 2 || (!units.empty() && !cor::parseUnits(units, config.units))) {
     std::printf("FAIL: usage: +elf=FILE [+mode=off|opp|mand] [+seed=N] [+max_cycles=N] [+trace=FILE] [+commit_log=FILE] "
-                "[+cfg_file=FILE] [+flip_file=FILE] [+device_bus=1] [+local_window=1] [+bus_ready=PERCENT] [+bus_delay=N] [+dma=N] [+dma_mailbox=1] "
+                "[+cfg_file=FILE] [+flip_file=FILE] [+device_bus=1] [+local_window=1] [+bus_ready=PERCENT] [+bus_delay=N] [+bus_delay_min=N] [+dma=N] [+dma_mailbox=1] "
                 "[+safety=0] [+units=priv,irq,mpu,loop|all] [+irq_file=FILE] [+irq_random=N] [+irq_bound=N] "
                 "[+dbg_file=FILE] [+core_reset=WHEN:CYCLES,...] [+bus_reset=WHEN:CYCLES,...] [+dma_race=SYMBOL] "
                 "[+dbg_reset=WHEN:CYCLES,...] [+cfg_traffic=1|2] [+dma_data=1] [+icache=1] [+refill_error=ADDR] "
@@ -1623,7 +1624,7 @@ int main(int argc, char** argv) {
   bool debugWrite = false;
   uint32_t debugAddress = 0;
   uint32_t debugData = 0;
-  tb::AxiDevice device(seed, busReady, busDelay);
+  tb::AxiDevice device(seed, busReady, busDelay, busDelayMin);
   checker.setDevice(&device);
 
   // A public flop of an injection build flipped once, NAME:BIT@SYMBOL+DELAY, DELAY cycles after
