@@ -38,6 +38,13 @@ gives the bundle at which a mandatory run leaves the rule, from the commit logs 
   of the miss stays in D, so the refill waits for the end of the wait. The large and p8 builds
   are one cycle over the rule with the load at every latency and one cycle under it with the
   REMU. On p2 the load variants are 4, 6, 9 and 11 cycles over and the REMU variant 10 over.
+* ``refill_misaligned`` (large and p8, mandatory mode): six cycles under the rule. In device
+  code, a bundle whose slot 0 loads from a misaligned address ends a line, and the next line is
+  not cached. The refill of that line is released before the trap redirects fetch, because
+  the exception is raised in EX1, and it is still on the bus (``+bus_delay=100``) when the
+  handler returns to slot 1. Its wait absorbs the split cycles of the handler. The same code
+  with a rule-1 reader in slot 2 (``refill_misaligned_reader``) keeps the rule, because D
+  raises that exception and the refill is held.
 
 Missed targets and open results
 -------------------------------
