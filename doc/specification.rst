@@ -2387,8 +2387,9 @@ output stays low for a random number of the request's valid cycles, each cycle p
 probability of ``+bus_ready`` percent (70 by default, and at most 32 cycles of wait), and each
 response follows its request after a random delay of ``+bus_delay_min`` (0 by default) to
 ``+bus_delay`` cycles (6 by default). With ``+bus_ready=100`` and both delays set to ``d``, every
-read and write response comes ``d + 1`` cycles after its request's handshake, which the
-``refill_wait_*`` programs use to run at a fixed device latency.
+read and write response comes ``d + 1`` cycles after its request's handshake. ``+refill_delay=N``
+gives every refill the delay ``N`` instead, so that the ``refill_wait_*`` programs run their
+device loads at a fixed latency beside refills that take no delay.
 
 The harness checks the following on every run:
 

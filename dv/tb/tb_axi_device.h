@@ -70,6 +70,12 @@ class AxiDevice {
     ram_[address & ~3u] = (word & ~(0xffu << shift)) | (static_cast<uint32_t>(byte) << shift);
   }
 
+  // Every refill's data follows its request after exactly this many cycles
+  void refillDelay(unsigned cycles) {
+    refillFixed_ = true;
+    refillDelay_ = cycles;
+  }
+
   // Refills of the line at this address answer SLVERR
   void refillError(uint32_t address) {
     refillError_ = true;
@@ -411,6 +417,7 @@ class AxiDevice {
       }
     }
     read.due = cycle_ + 1 + delay(STREAM_R + (request.id & 1), readIndex_[request.id & 1]++);
+    if (request.id == ID_REFILL && refillFixed_) read.due = cycle_ + 1 + refillDelay_;
     reads_.push_back(read.served);
     pendingReads_.push_back(read);
   }
@@ -452,6 +459,8 @@ class AxiDevice {
   std::deque<DeviceWrite> writes_;
   std::map<uint32_t, uint32_t> ram_;
   uint32_t fifoPops_ = 0;
+  bool refillFixed_ = false;
+  unsigned refillDelay_ = 0;
   bool refillError_ = false;
   uint32_t refillErrorLine_ = 0;
   bool inReset_ = false;

@@ -1476,7 +1476,7 @@ int main(int argc, char** argv) {
                 "[+cfg_file=FILE] [+flip_file=FILE] [+device_bus=1] [+local_window=1] [+bus_ready=PERCENT] [+bus_delay=N] [+bus_delay_min=N] [+dma=N] [+dma_mailbox=1] "
                 "[+safety=0] [+units=priv,irq,mpu,loop|all] [+irq_file=FILE] [+irq_random=N] [+irq_bound=N] "
                 "[+dbg_file=FILE] [+core_reset=WHEN:CYCLES,...] [+bus_reset=WHEN:CYCLES,...] [+dma_race=SYMBOL] "
-                "[+dbg_reset=WHEN:CYCLES,...] [+cfg_traffic=1|2] [+dma_data=1] [+icache=1] [+refill_error=ADDR] "
+                "[+dbg_reset=WHEN:CYCLES,...] [+cfg_traffic=1|2] [+dma_data=1] [+icache=1] [+refill_delay=N] [+refill_error=ADDR] "
                 "[+syndrome_pc_moved=1]\n");
     return 1;
   }
@@ -1658,6 +1658,12 @@ int main(int argc, char** argv) {
   }
   fi::Flops flipFlops;
   if (!flopFlip.target.empty()) flipFlops.scan(context.get(), "tb.tb_top.");
+
+  // Refills at a fixed delay, apart from the device accesses
+  std::string refillDelayText = plusarg(argc, argv, "refill_delay", "");
+  if (!refillDelayText.empty()) {
+    device.refillDelay(static_cast<unsigned>(std::strtoul(refillDelayText.c_str(), nullptr, 0)));
+  }
 
   // A code line whose refills answer with an error, by address or symbol
   std::string refillText = plusarg(argc, argv, "refill_error", "");
