@@ -30,22 +30,6 @@ gives the bundle at which a mandatory run leaves the rule, from the commit logs 
 * ``randhaz_large_3`` (large, mandatory mode) and ``randhaz_p8_4`` (p8, mandatory mode): two
   cycles under and four cycles over the rule among bursts of sub-word stores in split bundles,
   where D waits for room in a nearly full store buffer. The cause has not been found.
-* ``refill_wait_load_1``, ``_3``, ``_6``, ``_8`` and ``refill_wait_divide`` (large, p2 and p8,
-  mandatory mode): off the rule at an I-cache miss in cold device code. The first group of the
-  bundle two ahead of the miss waits in EX2 for a device load (at a fixed device latency of 1,
-  3, 6 or 8 cycles, with refills that take no delay) or for a REMU. Off mode moves the bundles
-  behind it on and releases the refill during the wait, while in mandatory mode the second
-  group holds EX1 and a bundle ahead of the miss stays in D, so the refill waits for the end of
-  the wait. The large and p8 builds are 1, 2, 4 and 4 cycles over the rule with the load and
-  one cycle under it with the REMU. On p2 the load variants are 4, 6, 8 and 8 cycles over and
-  the REMU variant 10 over.
-* ``refill_misaligned`` (large and p8, mandatory mode): six cycles under the rule. In device
-  code, a bundle whose slot 0 loads from a misaligned address ends a line, and the next line is
-  not cached. The refill of that line is released before the trap redirects fetch, because
-  the exception is raised in EX1, and it is still on the bus (``+bus_delay=100``) when the
-  handler returns to slot 1. Its wait absorbs the split cycles of the handler. The same code
-  with a rule-1 reader in slot 2 (``refill_misaligned_reader``) keeps the rule, because D
-  raises that exception and the refill is held.
 
 Missed targets and open results
 -------------------------------
