@@ -2059,7 +2059,8 @@ Cycle-count rules
 Shadows use only lanes that would otherwise be idle and touch no shared resource, so a program
 takes exactly the same cycles in opportunistic mode as in off mode. In mandatory mode it takes
 the off-mode cycles plus one cycle per split bundle. A split bundle counts when its second
-group issues and its first group does not trap.
+group issues and its first group does not trap. A bundle whose device or window load is retried
+counts once.
 
 A read of ``mcycle`` in the second group of a split bundle counts that bundle's split cycle.
 
@@ -2084,8 +2085,8 @@ Three rules make the split's extra cycle a pure delay:
    group by the one cycle. A re-paired second group that holds a load and misses its bank in
    the skipped step waits for it in EX2 like any other load. The third and fourth groups of a
    re-paired bundle skip no step. No step is
-   skipped when a trap or a serializing operation in EX2, CK or WB will flush the second
-   group, because the split then costs nothing. A committed
+   skipped when a trap, a serializing operation or a retried device or window load in EX2, CK
+   or WB will flush the second group, because the split then costs nothing. A committed
    store becomes eligible to drain on the fourth step counted from the cycle its group leaves
    EX2, that cycle included when it is a step. Steps that the group waits in EX2 do not count,
    because in off mode its store is committed only three cycles after it leaves EX2. A first

@@ -155,6 +155,7 @@ module cor_core
   logic [NUM_LANES-1:0] div_ex2;
   logic [NUM_LANES-1:0] div_wait;
   logic [NUM_LANES-1:0] div_exc;
+  logic ex2_retry;
 
   // Memory
   mem_req_t [NUM_MEM-1:0] mem_req;
@@ -353,6 +354,7 @@ module cor_core
       .div_ex2_o       (div_ex2),
       .div_wait_o      (div_wait),
       .div_exc_o       (div_exc),
+      .ex2_retry_o     (ex2_retry),
       .gpr_wr_i        (gpr_wr),
       .acc_wr_i        (acc_wr),
       .wb_fwd_i        (wb_fwd),
@@ -551,6 +553,7 @@ module cor_core
       .div_wait_i               (div_wait),
       .div_ex2_i                (div_ex2),
       .div_exc_i                (div_exc),
+      .ex2_retry_i              (ex2_retry),
       .lsu_stall_ex2_i          (lsu_stall_ex2),
       .sb_empty_i               (stores_empty),
       .sb_fatal_i               (sb_fatal),

@@ -50,6 +50,7 @@ module cor_execute
     output logic  [NUM_LANES-1:0] div_ex2_o,
     output logic  [NUM_LANES-1:0] div_wait_o,
     output logic  [NUM_LANES-1:0] div_exc_o,
+    output logic                  ex2_retry_o,
 
     // Register writes at commit and the write-back bypass
     input  gpr_wr_t  [NUM_GPR_WR-1:0] gpr_wr_i,
@@ -551,10 +552,13 @@ module cor_execute
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       retry_skip_q <= '0;
+      ex2_retry_o  <= 1'b0;
     end else if (kill_ex2_i) begin
       retry_skip_q <= '0;
+      ex2_retry_o  <= 1'b0;
     end else if (!hold_ex2_i) begin
       retry_skip_q <= (hold_ex1_i || kill_ex1_i) ? '0 : retry_skip_d;
+      ex2_retry_o  <= !hold_ex1_i && !kill_ex1_i && |retry_ahead;
     end
   end
 
@@ -708,6 +712,7 @@ module cor_execute
   end
 
   `COR_ASSERT(retry_skip_meets_retry, |(retry_skip_q & div_ex2_o) && !hold_ex2_i |-> retry_seen)
+  `COR_ASSERT(retry_flag_meets_retry, ex2_retry_o && !hold_ex2_i && !kill_ex2_i |-> retry_seen)
 `endif
 
 endmodule
