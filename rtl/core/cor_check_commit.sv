@@ -40,7 +40,7 @@ module cor_check_commit
     input logic      [NUM_LANES-1:0] div_wait_i,
     input logic      [NUM_LANES-1:0] div_ex2_i,
     input logic      [NUM_LANES-1:0] div_exc_i,
-    input logic                      ex2_retry_i,
+    input logic                      ex2_flush_i,
 
     // Load-store unit
     input  logic lsu_stall_ex2_i,
@@ -568,12 +568,13 @@ module cor_check_commit
   assign ck_copy_err_o = checker_copy_err || gate_copy_err || rollback_copy_err || ck_group_fix;
 
   // Find an older group that will flush the groups behind it
-  // A device or window load that the EX2 group retries flushes the rest of its bundle as an
-  // exception does. The retry follows from the EX1 requests, so it comes from a register.
+  // A device or window load that the EX2 group retries, and a window access fault, flush the
+  // rest of the bundle as an exception does. Both follow from the EX1 requests, so they come
+  // from a register.
   logic flush_ahead;
 
   always_comb begin
-    flush_ahead = |div_exc_i || ex2_retry_i;
+    flush_ahead = |div_exc_i || ex2_flush_i;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       flush_ahead = flush_ahead
                     || (ck_rec[lane].valid && ck_rec[lane].role != ROLE_IDLE

@@ -155,7 +155,7 @@ module cor_core
   logic [NUM_LANES-1:0] div_ex2;
   logic [NUM_LANES-1:0] div_wait;
   logic [NUM_LANES-1:0] div_exc;
-  logic ex2_retry;
+  logic ex2_flush;
 
   // Memory
   mem_req_t [NUM_MEM-1:0] mem_req;
@@ -316,15 +316,17 @@ module cor_core
 
   // Register read and lanes
   cor_execute #(
-      .NUM_SLOTS (NUM_SLOTS),
-      .NUM_REGS  (NUM_REGS),
-      .ITCM_BYTES(ITCM_BYTES),
-      .DTCM_BYTES(DTCM_BYTES),
-      .NUM_LANES (NUM_LANES),
-      .NUM_PAIRS (NUM_PAIRS),
-      .NUM_MEM   (NUM_MEM),
-      .NUM_GPR_WR(NUM_GPR_WR),
-      .NUM_MAC   (NUM_MAC)
+      .NUM_SLOTS    (NUM_SLOTS),
+      .SCHEME       (SCHEME),
+      .PHASE_ENTRIES(PHASE_ENTRIES),
+      .NUM_REGS     (NUM_REGS),
+      .ITCM_BYTES   (ITCM_BYTES),
+      .DTCM_BYTES   (DTCM_BYTES),
+      .NUM_LANES    (NUM_LANES),
+      .NUM_PAIRS    (NUM_PAIRS),
+      .NUM_MEM      (NUM_MEM),
+      .NUM_GPR_WR   (NUM_GPR_WR),
+      .NUM_MAC      (NUM_MAC)
   ) u_execute (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -354,7 +356,7 @@ module cor_core
       .div_ex2_o       (div_ex2),
       .div_wait_o      (div_wait),
       .div_exc_o       (div_exc),
-      .ex2_retry_o     (ex2_retry),
+      .ex2_flush_o     (ex2_flush),
       .gpr_wr_i        (gpr_wr),
       .acc_wr_i        (acc_wr),
       .wb_fwd_i        (wb_fwd),
@@ -553,7 +555,7 @@ module cor_core
       .div_wait_i               (div_wait),
       .div_ex2_i                (div_ex2),
       .div_exc_i                (div_exc),
-      .ex2_retry_i              (ex2_retry),
+      .ex2_flush_i              (ex2_flush),
       .lsu_stall_ex2_i          (lsu_stall_ex2),
       .sb_empty_i               (stores_empty),
       .sb_fatal_i               (sb_fatal),

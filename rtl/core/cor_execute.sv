@@ -7,6 +7,8 @@ module cor_execute
   import cor_core_pkg::*;
 #(
     parameter int unsigned NUM_SLOTS = 8,
+    parameter scheme_e SCHEME = SCHEME_PAIRED,
+    parameter int unsigned PHASE_ENTRIES = 64,
     parameter int unsigned NUM_REGS = 64,
     parameter int unsigned ITCM_BYTES = 128 * 1024,
     parameter int unsigned DTCM_BYTES = 256 * 1024,
@@ -50,7 +52,7 @@ module cor_execute
     output logic  [NUM_LANES-1:0] div_ex2_o,
     output logic  [NUM_LANES-1:0] div_wait_o,
     output logic  [NUM_LANES-1:0] div_exc_o,
-    output logic                  ex2_retry_o,
+    output logic                  ex2_flush_o,
 
     // Register writes at commit and the write-back bypass
     input  gpr_wr_t  [NUM_GPR_WR-1:0] gpr_wr_i,
@@ -121,6 +123,30 @@ module cor_execute
   endfunction
 
   localparam logic [NUM_LANES-1:0] MEM_LANES = mem_lane_mask();
+
+  // Window offsets that the configuration registers refuse, as their own decode answers
+  function automatic logic window_refused(logic [REG_ADDR_W-1:0] offset, logic write);
+    logic [8:0] low;
+    low = offset[8:0];
+    unique case (offset[11:10])
+      // Mode and identification
+      2'd0: return !(offset == 12'h000 || (offset == 12'h004 && !write));
+      // Phase table, built in the paired scheme only
+      2'd1:
+      return SCHEME != SCHEME_PAIRED || 32'(offset[9:4]) >= PHASE_ENTRIES || offset[3:2] == 2'd3;
+      // Interrupt controller
+      2'd2: return !(offset[9:8] == 2'b00 && (offset[7:3] <= 5'd2 || offset[7:5] == 3'd1));
+      // Safety manager and self-test
+      default: begin
+        if (!offset[9]) begin
+          return !(low == 9'h000 || low == 9'h008
+                   || (!write && (low == 9'h004 || (low >= 9'h010 && low <= 9'h01c)
+                                  || (low >= 9'h040 && low < 9'h08c))));
+        end
+        return !(low == 9'h000 || low == 9'h004 || (!write && low >= 9'h008 && low <= 9'h010));
+      end
+    endcase
+  endfunction
 
   // Operands
   word_t [NUM_LANES-1:0] ex1_a;
@@ -520,6 +546,8 @@ module cor_execute
   // as behind an exception. The retry follows from the EX1 requests alone and is registered as
   // the group enters EX2.
   logic [NUM_MEM-1:0] retry_ahead;
+  logic [NUM_MEM-1:0] window_ahead;
+  logic [NUM_MEM-1:0] window_fault_ahead;
   logic [NUM_LANES-1:0] retry_skip_d;
 
   always_comb begin
@@ -538,6 +566,10 @@ module cor_execute
           end
         end
       end
+      window_ahead[port] = mem_req_o[port].valid && !retry_ahead[port]
+                           && addr_region(mem_req_o[port].addr) == REGION_LRW;
+      window_fault_ahead[port] = window_ahead[port]
+          && window_refused(mem_req_o[port].addr[REG_ADDR_W-1:0], mem_req_o[port].store);
     end
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       retry_skip_d[lane] = 1'b0;
@@ -552,13 +584,13 @@ module cor_execute
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       retry_skip_q <= '0;
-      ex2_retry_o  <= 1'b0;
+      ex2_flush_o  <= 1'b0;
     end else if (kill_ex2_i) begin
       retry_skip_q <= '0;
-      ex2_retry_o  <= 1'b0;
+      ex2_flush_o  <= 1'b0;
     end else if (!hold_ex2_i) begin
       retry_skip_q <= (hold_ex1_i || kill_ex1_i) ? '0 : retry_skip_d;
-      ex2_retry_o  <= !hold_ex1_i && !kill_ex1_i && |retry_ahead;
+      ex2_flush_o  <= !hold_ex1_i && !kill_ex1_i && (|retry_ahead || |window_fault_ahead);
     end
   end
 
@@ -585,7 +617,8 @@ module cor_execute
   // The skip is decided as the group enters EX2 and held in a register per lane, because it
   // feeds the divide wait and with it every pipeline hold. A group with an ECC flag is withheld
   // anyway, and its exception may come from the flipped word itself, so its divides run and
-  // keep their results for the replay.
+  // keep their results for the replay. A window access fault is raised in EX2 from the
+  // registers' answer, so the skip takes it from the EX1 copy of their decode.
   logic [NUM_LANES-1:0] skip_d;
   logic [NUM_LANES-1:0] skip_q;
 
@@ -595,6 +628,12 @@ module cor_execute
       for (int other = 0; other < NUM_LANES; other++) begin
         if (ex1_exc[other] && ex1_rec_o[other].slot < ex1_rec_o[lane].slot && !ex1_group_ecc_o)
         begin
+          skip_d[lane] = 1'b1;
+        end
+      end
+      for (int port = 0; port < NUM_MEM; port++) begin
+        if (window_fault_ahead[port] && mem_req_o[port].slot < ex1_rec_o[lane].slot
+            && !ex1_group_ecc_o) begin
           skip_d[lane] = 1'b1;
         end
       end
@@ -616,12 +655,26 @@ module cor_execute
 `ifndef SYNTHESIS
   logic [NUM_LANES-1:0] skip_ref;
   logic                 skip_ecc_q;
+  logic [NUM_MEM-1:0]   window_q;
+  logic [NUM_MEM-1:0]   window_fault_q;
+  slot_t [NUM_MEM-1:0]  window_slot_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       skip_ecc_q <= 1'b0;
+      window_q <= '0;
+      window_fault_q <= '0;
+      window_slot_q <= '0;
+    end else if (kill_ex2_i) begin
+      window_q <= '0;
+      window_fault_q <= '0;
     end else if (!hold_ex2_i) begin
       skip_ecc_q <= ex1_group_ecc_o;
+      window_q <= (hold_ex1_i || kill_ex1_i) ? '0 : window_ahead;
+      window_fault_q <= (hold_ex1_i || kill_ex1_i) ? '0 : window_fault_ahead;
+      for (int port = 0; port < NUM_MEM; port++) begin
+        window_slot_q[port] <= mem_req_o[port].slot;
+      end
     end
   end
 
@@ -633,7 +686,19 @@ module cor_execute
           skip_ref[lane] = 1'b1;
         end
       end
+      for (int port = 0; port < NUM_MEM; port++) begin
+        if (window_fault_q[port] && window_slot_q[port] < ex2_fwd[lane].slot && !skip_ecc_q) begin
+          skip_ref[lane] = 1'b1;
+        end
+      end
     end
+  end
+
+  // Hold the EX1 copy of the window decode to the registers' own answer
+  for (genvar port = 0; port < NUM_MEM; port++) begin : g_window_check
+    `COR_ASSERT(window_fault_copy_exact,
+                window_q[port] && !hold_ex2_i && !kill_ex2_i
+                |-> mem_rsp_i[port].exc_valid == window_fault_q[port])
   end
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_skip_check
@@ -712,7 +777,8 @@ module cor_execute
   end
 
   `COR_ASSERT(retry_skip_meets_retry, |(retry_skip_q & div_ex2_o) && !hold_ex2_i |-> retry_seen)
-  `COR_ASSERT(retry_flag_meets_retry, ex2_retry_o && !hold_ex2_i && !kill_ex2_i |-> retry_seen)
+  `COR_ASSERT(flush_flag_meets_exception,
+              ex2_flush_o && !hold_ex2_i && !kill_ex2_i |-> retry_seen || |window_fault_q)
 `endif
 
 endmodule

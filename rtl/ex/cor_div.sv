@@ -165,7 +165,9 @@ module cor_div
   assign state_o  = state_q;
   assign result_o = final_result;
 
-  `COR_ASSERT(a_div_start_when_free, start_i |-> state_q != DIV_BUSY)
+  // A divide that its group leaves behind, because an older slot will trap or retry, is still
+  // running when the next bundle's divide takes the engine in the cycle of the release.
+  `COR_ASSERT(a_div_start_when_free, start_i |-> state_q != DIV_BUSY || release_i || abort_i)
   `COR_ASSERT(a_div_release_when_running, release_i && !start_i |-> state_q != DIV_IDLE)
   `COR_ASSERT(
       a_div_fixed_latency,
