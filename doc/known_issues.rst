@@ -30,6 +30,10 @@ gives the bundle at which a mandatory run leaves the rule, from the commit logs 
 * ``randhaz_large_3`` (large, mandatory mode) and ``randhaz_p8_4`` (p8, mandatory mode): two
   cycles under and four cycles over the rule among bursts of sub-word stores in split bundles,
   where D waits for room in a nearly full store buffer. The cause has not been found.
+* ``retry_store_split`` (large and p8, mandatory mode): one cycle over the rule. A split bundle
+  holds a DTCM store in slot 0 and a FIFO load in slot 1, behind two bundles of DTCM stores, so
+  the load is retried from slot 1. The second group of the first pass, which the retry flushes,
+  still skips a memory step, and the slot-0 store drains a cycle later than in off mode.
 
 Missed targets and open results
 -------------------------------
