@@ -34,6 +34,15 @@ gives the bundle at which a mandatory run leaves the rule, from the commit logs 
   holds a DTCM store in slot 0 and a FIFO load in slot 1, behind two bundles of DTCM stores, so
   the load is retried from slot 1. The second group of the first pass, which the retry flushes,
   still skips a memory step, and the slot-0 store drains a cycle later than in off mode.
+* ``window_fault_divide`` (every build and mode, except mandatory mode on p2) and
+  ``window_fault_divide_upper`` (large and p8, mandatory mode): a divide in a later slot than a
+  window load of an offset that no register decodes is waited for, although the load faults.
+  ``window_fault_divide`` times the bundle ``{lw, rem}`` with the window load and with a
+  misaligned load in slot 0, and the window case takes 33 cycles more (144 against 111 on the
+  large build in off mode), where only the window waits may differ. With the divide in slot 5,
+  mandatory mode flushes it with the second group and takes 250 cycles, 32 under the off-mode
+  258 plus 24 split bundles. The window access fault is decided in EX2, and the divide skip
+  does not take it into account.
 
 Missed targets and open results
 -------------------------------
