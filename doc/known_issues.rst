@@ -43,6 +43,13 @@ gives the bundle at which a mandatory run leaves the rule, from the commit logs 
   mandatory mode flushes it with the second group and takes 250 cycles, 32 under the off-mode
   258 plus 24 split bundles. The window access fault is decided in EX2, and the divide skip
   does not take it into account.
+* ``window_store_serial`` (large and p8) and ``window_store_serial_short`` (large, p2 and p8),
+  mandatory mode: one cycle under the rule. A window store in the first group of a split bundle
+  is followed by a second split bundle and then by ``csrr mcycle``, which waits for the window
+  queue. The store keeps the queue busy for one more cycle only for a reader right behind its
+  own bundle, so the read behind the further split bundle waits one cycle less than in off
+  mode. On the large build the code between the two reads takes 21 cycles in off mode and 24
+  in mandatory mode, with four split bundles.
 
 Missed targets and open results
 -------------------------------
