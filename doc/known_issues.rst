@@ -50,6 +50,12 @@ gives the bundle at which a mandatory run leaves the rule, from the commit logs 
   own bundle, so the read behind the further split bundle waits one cycle less than in off
   mode. On the large build the code between the two reads takes 21 cycles in off mode and 24
   in mandatory mode, with four split bundles.
+* ``illegal_load_reader`` (large, p2 and p8, off and opportunistic mode): the assertion
+  ``a_lane_load_response`` of the EX2 lane stops the run. The bundle ``{2: add x6, x10, x8
+  5: lw x10, 0(x1)}`` (slots 0 and 1 on p2) traps on the reader in slot 2 as specified, but the
+  load outside the memory slots reaches EX2 of its lane (lane 5, lane 1 on p2) with neither an
+  exception flag nor a memory response. Mandatory mode, and the small build, run the program to
+  its end.
 
 Missed targets and open results
 -------------------------------
