@@ -56,6 +56,14 @@ gives the bundle at which a mandatory run leaves the rule, from the commit logs 
   load outside the memory slots reaches EX2 of its lane (lane 5, lane 1 on p2) with neither an
   exception flag nor a memory response. Mandatory mode, and the small build, run the program to
   its end.
+* ``resume_split_mac`` and ``resume_split_chain`` (large and p8, mandatory mode): an operand
+  select assertion stops the run after a rule-1 trap whose handler returns to ``mepc + 4``. In
+  ``resume_split_mac`` the bundle ``{0: mac acc0, x5, x6  4: mac acc0, x7, x8}`` traps on slot 0
+  and is entered again at slot 1, so the slot-4 MAC runs as the second group of that bundle, and
+  ``ex2_acc_select_matches_pick`` fires in lane 4. In ``resume_split_chain`` the bundle of seven
+  ``addi x20, x20, 1`` and ``csrr x8, minstret`` traps on each slot in turn, and
+  ``a_select_matches_pick`` of register read fires in lanes 5 and 6. Off and opportunistic
+  mode run both programs to their end.
 
 Missed targets and open results
 -------------------------------
