@@ -1170,10 +1170,12 @@ rest of the 64 KiB window, raises a load or store access fault.
 A group with a window access waits in EX2 until every older group has committed and every
 earlier window store has written its register. It then waits one more cycle, because the
 safety manager takes a write to SAFE_CLEAR one cycle after the write, so a window load always
-sees the stores before it in program order and their effects. A window store in the first group
-of a split bundle keeps the queue busy for one more cycle after it commits, so a window load
-right behind that bundle waits as long as in off mode, where the store commits with the whole
-bundle. Each window access of the group
+sees the stores before it in program order and their effects. In mandatory mode the queue
+stays busy after its last write for one step (see "Cycle-count rules") per step skipped from the
+cycle before a window store commits until that write, and for one more step when the store sits
+in the first group of a split bundle, because off mode commits it with the whole bundle. A window
+access or a serializing bundle behind the store therefore waits as long as in off mode. Each
+window access of the group
 then uses the register port for one cycle. A load reads its register, and a store looks up its
 register's decode without writing it. When both memory slots hold window accesses, slot 0 goes
 first and slot 1 one cycle later. The word of a load reaches both lanes of the pair as a
@@ -2818,6 +2820,8 @@ Known deviations and limits
 * The count of steps skipped while a device store is on the bus saturates at 255. A store that
   stays on the bus for more than about 510 cycles can therefore let mandatory mode gain cycles
   on the rule.
+* The count of steps that the window queue stays busy after its last write saturates at 7,
+  which APB transfers that hold the queue for many cycles can reach.
 * A divide whose two engines' quotients still differ after one restart is passed to the
   checker, which withholds it. Both lanes keep their own results, so the replay finds the
   results different again and restarts once, which takes more than the replay target. Two

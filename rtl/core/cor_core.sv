@@ -483,15 +483,21 @@ module cor_core
     end
   end
 
-  // Extend the window queue's busy by a cycle behind a window store of a split bundle's first group
-  // That group commits a cycle ahead of its bundle's last group, while off mode commits the store
-  // with the whole bundle. Without the extra cycle a window access or a serializing bundle right
-  // behind would absorb the split cycle. The first group is the one in WB two cycles after the
-  // skipped memory step, and a group that stops at an exception or a retry keeps no split cycle.
+  // Extend the window queue's busy by the split cycles that off mode does not spend on it
+  // A window store of a split bundle's first group commits a cycle ahead of its bundle's last
+  // group, while off mode commits it with the whole bundle. A younger split bundle, whose step
+  // is skipped from the cycle before the store commits on, delays the code behind it but not
+  // the queue. Without the owed cycles a window access or a serializing bundle behind would
+  // absorb those split cycles. The first group is the one in WB two cycles after the skipped
+  // memory step, and a group that stops at an exception or a retry keeps no split cycle.
+  localparam int unsigned OWED_W = 3;
+
   logic [1:0] skip_q;
   logic lrw_first_stop;
-  logic lrw_split_q;
-  logic lrw_tail_q;
+  logic lrw_commit;
+  logic lrw_active_q;
+  logic [OWED_W-1:0] lrw_owed_d;
+  logic [OWED_W-1:0] lrw_owed_q;
   logic lrw_busy;
 
   always_comb begin
@@ -502,19 +508,39 @@ module cor_core
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      skip_q      <= '0;
-      lrw_split_q <= 1'b0;
-      lrw_tail_q  <= 1'b0;
-    end else begin
-      skip_q      <= {skip_q[0], !step};
-      lrw_split_q <= (lrw_split_q && lrw_wr_busy_i) || (skip_q[1] && |lrw_wr_o && !lrw_first_stop);
-      lrw_tail_q  <= lrw_split_q && lrw_wr_busy_i;
+  assign lrw_commit = |lrw_wr_o;
+
+  // Add the first group's own cycle and each step skipped while the queue writes or in the
+  // cycle before, and pay the owed cycles back on steps once it is idle
+  logic [OWED_W:0] lrw_owed_sum;
+
+  assign lrw_owed_sum = {1'b0, lrw_owed_q}
+                        + (OWED_W + 1)'(skip_q[1] && lrw_commit && !lrw_first_stop)
+                        + (OWED_W + 1)'(skip_q[0] && lrw_commit && !lrw_active_q)
+                        + (OWED_W + 1)'(!step);
+
+  always_comb begin
+    lrw_owed_d = lrw_owed_q;
+    if (lrw_wr_busy_i || lrw_commit) begin
+      lrw_owed_d = lrw_owed_sum[OWED_W] ? '1 : lrw_owed_sum[OWED_W-1:0];
+    end else if (step && lrw_owed_q != '0) begin
+      lrw_owed_d = lrw_owed_q - 1'b1;
     end
   end
 
-  assign lrw_busy = lrw_wr_busy_i || lrw_tail_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skip_q       <= '0;
+      lrw_owed_q   <= '0;
+      lrw_active_q <= 1'b0;
+    end else begin
+      skip_q       <= {skip_q[0], !step};
+      lrw_owed_q   <= lrw_owed_d;
+      lrw_active_q <= lrw_wr_busy_i || lrw_commit;
+    end
+  end
+
+  assign lrw_busy  = lrw_wr_busy_i || lrw_owed_q != '0;
 
   // A window access waits in EX2 until every older group has committed
   assign lrw_clear = !lrw_busy && older_clear;
