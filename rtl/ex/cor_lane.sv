@@ -545,7 +545,8 @@ module cor_lane
 
   // EX2 and CK
   cor_lane_ex2 #(
-      .HAS_MEM_PATH(HAS_MEM_PATH)
+      .HAS_MEM_PATH(HAS_MEM_PATH),
+      .SHADOW_SIDE (LANE >= NUM_PAIRS)
   ) u_ex2 (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),

@@ -6,7 +6,8 @@ module cor_lane_ex2
   import cor_pkg::*;
   import cor_ex_pkg::*;
 #(
-    parameter bit HAS_MEM_PATH = 1'b1
+    parameter bit HAS_MEM_PATH = 1'b1,
+    parameter bit SHADOW_SIDE  = 1'b0
 ) (
     input logic clk_i,
     // Assertions use the reset in their disable clause, which the linter counts as a synchronous use.
@@ -241,9 +242,14 @@ module cor_lane_ex2
     ck_acc_fwd_o.data    = ck_q.acc_result;
   end
 
+  // Expect a response for every load that this lane's memory path was asked for
+  // A shadow-side lane that runs its own slot holds no memory slot, so a load there breaks a
+  // bundle rule and is never requested. Only the lowest offending slot of a bundle carries the
+  // illegal flag, so that load can reach EX2 without a flag of its own behind an earlier one.
   if (HAS_MEM_PATH) begin : gen_load_assert
     logic load_leaves;
-    assign load_leaves = work && ex2_i.ld_en && !ex2_i.exc_valid && !hold_ex2_i && !kill_ex2_i;
+    assign load_leaves = work && ex2_i.ld_en && !ex2_i.exc_valid && !hold_ex2_i && !kill_ex2_i
+                         && ex2_i.role == (SHADOW_SIDE ? ROLE_SHADOW : ROLE_MAIN);
     `COR_ASSERT(a_lane_load_response, load_leaves && !captured_q |-> mem_rsp_i.valid)
   end
 
