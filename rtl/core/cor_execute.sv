@@ -216,6 +216,20 @@ module cor_execute
   logic [CSR_W-1:0] csr_waddr_port;
   word_t csr_wdata_port;
 
+  // Exceptions of the EX2 and CK groups, which flush the groups behind them
+  logic ex2_group_exc;
+  logic ck_group_exc;
+
+  always_comb begin
+    ex2_group_exc = |div_exc_o;
+    ck_group_exc  = 1'b0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      ck_group_exc = ck_group_exc
+                     || (ck_rec_o[lane].valid && ck_rec_o[lane].role != ROLE_IDLE
+                         && ck_rec_o[lane].exc_valid);
+    end
+  end
+
   // Register read
   cor_regfile #(
       .NUM_REGS(NUM_REGS),
@@ -285,6 +299,7 @@ module cor_execute
       .wb_acc_fwd_i   (wb_acc_fwd_i),
       .hold_ex1_i     (hold_ex1_i),
       .kill_ex1_i     (kill_ex1_i),
+      .ahead_exc_i    (ex2_group_exc || ck_group_exc),
       .ex1_rec_o      (ex1_rec_o),
       .ex1_br_o       (ex1_br),
       .ex1_a_o        (ex1_a),
@@ -510,9 +525,22 @@ module cor_execute
           .hit_o        ()
       );
 
+      // Leave out a lane that an exception of its own group or of a group ahead flushes. Only
+      // there can it read an earlier group of its own bundle, which the marks leave out.
+      logic acc_flushed;
+
+      always_comb begin
+        acc_flushed = ck_group_exc || kill_ex2_i;
+        for (int other = 0; other < NUM_LANES; other++) begin
+          if (div_exc_o[other] && ex2_fwd[other].slot < ex2_fwd[lane].slot) begin
+            acc_flushed = 1'b1;
+          end
+        end
+      end
+
       `COR_ASSERT(ex2_acc_select_matches_pick,
                   ex2_acc_fwd[lane].valid && ex2_acc_fwd[lane].role != ROLE_IDLE
-                  && ex2_acc_read[lane] |-> ex2_acc[lane] == acc_ref)
+                  && ex2_acc_read[lane] && !acc_flushed |-> ex2_acc[lane] == acc_ref)
 `endif
     end else begin : g_no_ex2_acc
       assign ex2_acc[lane] = '0;

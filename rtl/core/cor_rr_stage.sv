@@ -50,6 +50,10 @@ module cor_rr_stage
     // EX1 register control
     input logic hold_ex1_i,
     input logic kill_ex1_i,
+    // Only the operand checks read it
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic ahead_exc_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // EX1 group toward the lanes
     output lane_rec_t [NUM_LANES-1:0] ex1_rec_o,
@@ -418,10 +422,26 @@ module cor_rr_stage
     end
 
     // Check the EX1 selects against a pick by slot over the same sources
+    // The pick also sees the earlier groups of the lane's own bundle, which the marks leave out
+    // on purpose. A lane can read such a writer only where its bundle breaks the register rule,
+    // and then only the lowest offending slot carries the illegal flag. That flag lies in an
+    // older slot of the group, in a group ahead, or is taken in WB, which kills EX1. Such a lane
+    // never commits, so the check leaves it out.
     word_t ref_a;
     word_t ref_b;
     logic  ref_a_stale;
     logic  ref_b_stale;
+    logic  flushed;
+
+    always_comb begin
+      flushed = ahead_exc_i || kill_ex1_i;
+      for (int other = 0; other < NUM_LANES; other++) begin
+        if (ex1_rec_q[other].valid && ex1_rec_q[other].role != ROLE_IDLE
+            && ex1_rec_q[other].exc_valid && ex1_rec_q[other].slot < ex1_rec_q[lane].slot) begin
+          flushed = 1'b1;
+        end
+      end
+    end
 
     cor_fwd_pick #(
         .NUM_LANES(NUM_LANES),
@@ -456,11 +476,11 @@ module cor_rr_stage
     `COR_ASSERT(a_select_matches_pick,
                 ex1_rec_q[lane].valid && ex1_rec_q[lane].role != ROLE_IDLE
                 && !ex1_rec_q[lane].exc_valid && ex1_rec_q[lane].dec.rs1_re && !ref_a_stale
-                |-> ex1_a[lane] == ref_a)
+                && !flushed |-> ex1_a[lane] == ref_a)
     `COR_ASSERT(b_select_matches_pick,
                 ex1_rec_q[lane].valid && ex1_rec_q[lane].role != ROLE_IDLE
                 && !ex1_rec_q[lane].exc_valid && ex1_rec_q[lane].dec.rs2_re && !ref_b_stale
-                |-> ex1_b[lane] == ref_b)
+                && !flushed |-> ex1_b[lane] == ref_b)
 `endif
   end
 
