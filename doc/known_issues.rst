@@ -30,40 +30,6 @@ gives the bundle at which a mandatory run leaves the rule, from the commit logs 
 * ``randhaz_large_3`` (large, mandatory mode) and ``randhaz_p8_4`` (p8, mandatory mode): two
   cycles under and four cycles over the rule among bursts of sub-word stores in split bundles,
   where D waits for room in a nearly full store buffer. The cause has not been found.
-* ``retry_store_split`` (large and p8, mandatory mode): one cycle over the rule. A split bundle
-  holds a DTCM store in slot 0 and a FIFO load in slot 1, behind two bundles of DTCM stores, so
-  the load is retried from slot 1. The second group of the first pass, which the retry flushes,
-  still skips a memory step, and the slot-0 store drains a cycle later than in off mode.
-* ``window_fault_divide`` (every build and mode, except mandatory mode on p2) and
-  ``window_fault_divide_upper`` (large and p8, mandatory mode): a divide in a later slot than a
-  window load of an offset that no register decodes is waited for, although the load faults.
-  ``window_fault_divide`` times the bundle ``{lw, rem}`` with the window load and with a
-  misaligned load in slot 0, and the window case takes 33 cycles more (144 against 111 on the
-  large build in off mode), where only the window waits may differ. With the divide in slot 5,
-  mandatory mode flushes it with the second group and takes 250 cycles, 32 under the off-mode
-  258 plus 24 split bundles. The window access fault is decided in EX2, and the divide skip
-  does not take it into account.
-* ``window_store_serial`` (large and p8) and ``window_store_serial_short`` (large, p2 and p8),
-  mandatory mode: one cycle under the rule. A window store in the first group of a split bundle
-  is followed by a second split bundle and then by ``csrr mcycle``, which waits for the window
-  queue. The store keeps the queue busy for one more cycle only for a reader right behind its
-  own bundle, so the read behind the further split bundle waits one cycle less than in off
-  mode. On the large build the code between the two reads takes 21 cycles in off mode and 24
-  in mandatory mode, with four split bundles.
-* ``illegal_load_reader`` (large, p2 and p8, off and opportunistic mode): the assertion
-  ``a_lane_load_response`` of the EX2 lane stops the run. The bundle ``{2: add x6, x10, x8
-  5: lw x10, 0(x1)}`` (slots 0 and 1 on p2) traps on the reader in slot 2 as specified, but the
-  load outside the memory slots reaches EX2 of its lane (lane 5, lane 1 on p2) with neither an
-  exception flag nor a memory response. Mandatory mode, and the small build, run the program to
-  its end.
-* ``resume_split_mac`` and ``resume_split_chain`` (large and p8, mandatory mode): an operand
-  select assertion stops the run after a rule-1 trap whose handler returns to ``mepc + 4``. In
-  ``resume_split_mac`` the bundle ``{0: mac acc0, x5, x6  4: mac acc0, x7, x8}`` traps on slot 0
-  and is entered again at slot 1, so the slot-4 MAC runs as the second group of that bundle, and
-  ``ex2_acc_select_matches_pick`` fires in lane 4. In ``resume_split_chain`` the bundle of seven
-  ``addi x20, x20, 1`` and ``csrr x8, minstret`` traps on each slot in turn, and
-  ``a_select_matches_pick`` of register read fires in lanes 5 and 6. Off and opportunistic
-  mode run both programs to their end.
 
 Missed targets and open results
 -------------------------------
