@@ -155,6 +155,7 @@ module cor_core
   logic [NUM_LANES-1:0] div_ex2;
   logic [NUM_LANES-1:0] div_wait;
   logic [NUM_LANES-1:0] div_exc;
+  logic ex2_flush;
 
   // Memory
   mem_req_t [NUM_MEM-1:0] mem_req;
@@ -319,15 +320,17 @@ module cor_core
 
   // Register read and lanes
   cor_execute #(
-      .NUM_SLOTS (NUM_SLOTS),
-      .NUM_REGS  (NUM_REGS),
-      .ITCM_BYTES(ITCM_BYTES),
-      .DTCM_BYTES(DTCM_BYTES),
-      .NUM_LANES (NUM_LANES),
-      .NUM_PAIRS (NUM_PAIRS),
-      .NUM_MEM   (NUM_MEM),
-      .NUM_GPR_WR(NUM_GPR_WR),
-      .NUM_MAC   (NUM_MAC)
+      .NUM_SLOTS    (NUM_SLOTS),
+      .SCHEME       (SCHEME),
+      .PHASE_ENTRIES(PHASE_ENTRIES),
+      .NUM_REGS     (NUM_REGS),
+      .ITCM_BYTES   (ITCM_BYTES),
+      .DTCM_BYTES   (DTCM_BYTES),
+      .NUM_LANES    (NUM_LANES),
+      .NUM_PAIRS    (NUM_PAIRS),
+      .NUM_MEM      (NUM_MEM),
+      .NUM_GPR_WR   (NUM_GPR_WR),
+      .NUM_MAC      (NUM_MAC)
   ) u_execute (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -358,6 +361,7 @@ module cor_core
       .div_ex2_o       (div_ex2),
       .div_wait_o      (div_wait),
       .div_exc_o       (div_exc),
+      .ex2_flush_o     (ex2_flush),
       .gpr_wr_i        (gpr_wr),
       .acc_wr_i        (acc_wr),
       .wb_fwd_i        (wb_fwd),
@@ -485,15 +489,21 @@ module cor_core
     end
   end
 
-  // Extend the window queue's busy by a cycle behind a window store of a split bundle's first group
-  // That group commits a cycle ahead of its bundle's last group, while off mode commits the store
-  // with the whole bundle. Without the extra cycle a window access or a serializing bundle right
-  // behind would absorb the split cycle. The first group is the one in WB two cycles after the
-  // skipped memory step, and a group that stops at an exception or a retry keeps no split cycle.
+  // Extend the window queue's busy by the split cycles that off mode does not spend on it
+  // A window store of a split bundle's first group commits a cycle ahead of its bundle's last
+  // group, while off mode commits it with the whole bundle. A younger split bundle, whose step
+  // is skipped from the cycle before the store commits on, delays the code behind it but not
+  // the queue. Without the owed cycles a window access or a serializing bundle behind would
+  // absorb those split cycles. The first group is the one in WB two cycles after the skipped
+  // memory step, and a group that stops at an exception or a retry keeps no split cycle.
+  localparam int unsigned OWED_W = 3;
+
   logic [1:0] skip_q;
   logic lrw_first_stop;
-  logic lrw_split_q;
-  logic lrw_tail_q;
+  logic lrw_commit;
+  logic lrw_active_q;
+  logic [OWED_W-1:0] lrw_owed_d;
+  logic [OWED_W-1:0] lrw_owed_q;
   logic lrw_busy;
 
   always_comb begin
@@ -504,19 +514,39 @@ module cor_core
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      skip_q      <= '0;
-      lrw_split_q <= 1'b0;
-      lrw_tail_q  <= 1'b0;
-    end else begin
-      skip_q      <= {skip_q[0], !step};
-      lrw_split_q <= (lrw_split_q && lrw_wr_busy_i) || (skip_q[1] && |lrw_wr_o && !lrw_first_stop);
-      lrw_tail_q  <= lrw_split_q && lrw_wr_busy_i;
+  assign lrw_commit = |lrw_wr_o;
+
+  // Add the first group's own cycle and each step skipped while the queue writes or in the
+  // cycle before, and pay the owed cycles back on steps once it is idle
+  logic [OWED_W:0] lrw_owed_sum;
+
+  assign lrw_owed_sum = {1'b0, lrw_owed_q}
+                        + (OWED_W + 1)'(skip_q[1] && lrw_commit && !lrw_first_stop)
+                        + (OWED_W + 1)'(skip_q[0] && lrw_commit && !lrw_active_q)
+                        + (OWED_W + 1)'(!step);
+
+  always_comb begin
+    lrw_owed_d = lrw_owed_q;
+    if (lrw_wr_busy_i || lrw_commit) begin
+      lrw_owed_d = lrw_owed_sum[OWED_W] ? '1 : lrw_owed_sum[OWED_W-1:0];
+    end else if (step && lrw_owed_q != '0) begin
+      lrw_owed_d = lrw_owed_q - 1'b1;
     end
   end
 
-  assign lrw_busy = lrw_wr_busy_i || lrw_tail_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skip_q       <= '0;
+      lrw_owed_q   <= '0;
+      lrw_active_q <= 1'b0;
+    end else begin
+      skip_q       <= {skip_q[0], !step};
+      lrw_owed_q   <= lrw_owed_d;
+      lrw_active_q <= lrw_wr_busy_i || lrw_commit;
+    end
+  end
+
+  assign lrw_busy  = lrw_wr_busy_i || lrw_owed_q != '0;
 
   // A window access waits in EX2 until every older group has committed
   assign lrw_clear = !lrw_busy && older_clear;
@@ -557,6 +587,7 @@ module cor_core
       .div_wait_i               (div_wait),
       .div_ex2_i                (div_ex2),
       .div_exc_i                (div_exc),
+      .ex2_flush_i              (ex2_flush),
       .lsu_stall_ex2_i          (lsu_stall_ex2),
       .sb_empty_i               (stores_empty),
       .sb_fatal_i               (sb_fatal),
