@@ -30,91 +30,6 @@ gives the bundle at which a mandatory run leaves the rule, from the commit logs 
 * ``randhaz_large_3`` (large, mandatory mode) and ``randhaz_p8_4`` (p8, mandatory mode): two
   cycles under and four cycles over the rule among bursts of sub-word stores in split bundles,
   where D waits for room in a nearly full store buffer. The cause has not been found.
-* ``retry_store_split`` (large and p8, mandatory mode): one cycle over the rule. A split bundle
-  holds a DTCM store in slot 0 and a FIFO load in slot 1, behind two bundles of DTCM stores, so
-  the load is retried from slot 1. The second group of the first pass, which the retry flushes,
-  still skips a memory step, and the slot-0 store drains a cycle later than in off mode.
-* ``window_fault_divide`` (every build and mode, except mandatory mode on p2) and
-  ``window_fault_divide_upper`` (large and p8, mandatory mode): a divide in a later slot than a
-  window load of an offset that no register decodes is waited for, although the load faults.
-  ``window_fault_divide`` times the bundle ``{lw, rem}`` with the window load and with a
-  misaligned load in slot 0, and the window case takes 33 cycles more (144 against 111 on the
-  large build in off mode), where only the window waits may differ. With the divide in slot 5,
-  mandatory mode flushes it with the second group and takes 250 cycles, 32 under the off-mode
-  258 plus 24 split bundles. The window access fault is decided in EX2, and the divide skip
-  does not take it into account.
-* ``window_store_serial`` (large and p8) and ``window_store_serial_short`` (large, p2 and p8),
-  mandatory mode: one cycle under the rule. A window store in the first group of a split bundle
-  is followed by a second split bundle and then by ``csrr mcycle``, which waits for the window
-  queue. The store keeps the queue busy for one more cycle only for a reader right behind its
-  own bundle, so the read behind the further split bundle waits one cycle less than in off
-  mode. On the large build the code between the two reads takes 21 cycles in off mode and 24
-  in mandatory mode, with four split bundles.
-* ``refill_wait_load_1``, ``_3``, ``_6``, ``_8`` and ``refill_wait_divide`` (large, p2 and p8,
-  mandatory mode): off the rule at an I-cache miss in cold device code. The first group of the
-  bundle two ahead of the miss waits in EX2 for a device load (at a fixed device latency of 1,
-  3, 6 or 8 cycles, with refills that take no delay) or for a REMU. Off mode moves the bundles
-  behind it on and releases the refill during the wait, while in mandatory mode the second
-  group holds EX1 and a bundle ahead of the miss stays in D, so the refill waits for the end of
-  the wait. The large and p8 builds are 1, 2, 4 and 4 cycles over the rule with the load and
-  one cycle under it with the REMU. On p2 the load variants are 4, 6, 8 and 8 cycles over and
-  the REMU variant 10 over.
-* ``illegal_load_reader`` (large, p2 and p8, off and opportunistic mode): the assertion
-  ``a_lane_load_response`` of the EX2 lane stops the run. The bundle ``{2: add x6, x10, x8
-  5: lw x10, 0(x1)}`` (slots 0 and 1 on p2) traps on the reader in slot 2 as specified, but the
-  load outside the memory slots reaches EX2 of its lane (lane 5, lane 1 on p2) with neither an
-  exception flag nor a memory response. Mandatory mode, and the small build, run the program to
-  its end.
-* ``resume_split_mac`` and ``resume_split_chain`` (large and p8, mandatory mode): an operand
-  select assertion stops the run after a rule-1 trap whose handler returns to ``mepc + 4``. In
-  ``resume_split_mac`` the bundle ``{0: mac acc0, x5, x6  4: mac acc0, x7, x8}`` traps on slot 0
-  and is entered again at slot 1, so the slot-4 MAC runs as the second group of that bundle, and
-  ``ex2_acc_select_matches_pick`` fires in lane 4. In ``resume_split_chain`` the bundle of seven
-  ``addi x20, x20, 1`` and ``csrr x8, minstret`` traps on each slot in turn, and
-  ``a_select_matches_pick`` of register read fires in lanes 5 and 6. Off and opportunistic
-  mode run both programs to their end.
-* ``refill_misaligned`` (large and p8, mandatory mode): six cycles under the rule. In device
-  code, a bundle whose slot 0 loads from a misaligned address ends a line, and the next line is
-  not cached. The refill of that line is released before the trap redirects fetch, because
-  the exception is raised in EX1, and it is still on the bus (``+bus_delay=100``) when the
-  handler returns to slot 1. Its wait absorbs the split cycles of the handler. The same code
-  with a rule-1 reader in slot 2 (``refill_misaligned_reader``) keeps the rule, because D
-  raises that exception and the refill is held.
-
-The directed programs below check rules of the specification that this release breaks. Each
-fails until the design is mended, in the builds and modes given.
-
-* ``device_fifo_loop`` (every build, every mode): a FIFO load in a loop of one or two bundles,
-  a branch loop or a hardware loop, takes the response held for the previous pass without a
-  bus read, because the next pass reaches EX2 before the older pass commits. The loaded values
-  repeat and the FIFO pops fewer times than the loop runs.
-* ``device_loop_stop`` (every build, every mode): a single step from a bundle without a load
-  runs on over the three following bundles, which each load from the device, and halts only
-  after the fourth bundle. In a loop whose every bundle loads from the device, no halt request
-  and no interrupt is taken. Each bundle's load issues before the commit gate sees a free
-  bundle boundary, and an issued load holds the halt and the interrupt off.
-* ``device_slow`` (every build, every mode): the assertion ``stall_ex2_bounded`` stops the
-  run when a device load waits 64 cycles or more for its response, or waits behind six device
-  stores on a device that answers each request after about 12 cycles. Neither AXI nor the
-  interface guide bounds the response time.
-* ``irq_divide_ack`` (every build and mode, except mandatory mode on the paired 2-slot build):
-  a loop whose first bundle divides makes no pass when an interrupt comes 30 or 50 cycles after
-  each handler's acknowledge. The entry takes the place of the divide's group after the divide
-  has finished, that group does not commit, and the refetched divide starts again, so the next
-  request is pending before it ends. With 80 and 100 cycles the loop runs.
-* ``minstret_write`` (large, p2 and p8, mandatory mode): a write of ``minstreth`` in the last
-  slot of a split bundle keeps the first group's operations in the low word of ``minstret``,
-  and a write of ``minstret`` there keeps their carry in the high word. The first group's count
-  is committed a cycle before the write replaces its word.
-* ``reset_bus_apb_edges`` (every build, every mode): a configuration transfer whose setup phase
-  follows the second edge that sees ``bus_rst_ni`` high again answers ``OKAY`` and has no
-  effect. A write leaves the register unchanged, and a read of CFG_ID returns zero. The setup
-  phase is taken into registers that the bus domain reset still holds at that edge. One edge
-  earlier the port answers ``PSLVERR``, and one edge later it takes the transfer.
-* ``reset_bus_apb_hold`` (every build, every mode): the assertion ``a_no_write_at_pin`` stops
-  the run when a configuration write, with ``PSEL`` held, has its access phase end at the second
-  edge that sees ``bus_rst_ni`` low. The table of reset edges blocks the port only from the
-  cycle after that edge, so the port takes the write and answers ``OKAY``, as it should.
 
 Missed targets and open results
 -------------------------------
