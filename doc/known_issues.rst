@@ -37,9 +37,9 @@ Missed targets and open results
 * The cycle rules hold on every program that is held to them, on every build, except the
   failing programs listed above (``make test-top``, which fails a program whose opportunistic
   count differs from off mode or whose mandatory count differs from off mode plus one per split
-  bundle). The 54 programs that run
-  without them are listed under "Weaknesses" with their reasons, so the rules are not shown
-  for interrupts, DMA traffic, resets, debug commands or forced faults.
+  bundle). The 67 programs that run without them are listed under "Weaknesses" with their
+  reasons, so the rules are not shown for interrupts, DMA traffic, resets, debug commands or
+  forced faults.
 * An upper-slot divide now waits in every mode while the group in EX2 is held, so it no longer
   overlaps a device access or a bank wait of the bundle before it. This costs off mode cycles
   where a program has such a divide right behind one. Measured on the same code base with and
@@ -317,31 +317,37 @@ Weaknesses
   of another iteration (an assertion on phase entry 1 fired after a write to entry 0). The phase
   table's assertions avoid that form, but assertions elsewhere that use it may check the wrong
   signal.
-* 54 programs run without the cycle rules (their ``.args`` sidecars say ``no-cycle-rule`` and
+* 67 programs run without the cycle rules (their ``.args`` sidecars say ``no-cycle-rule`` and
   give the reason), because something outside the program meets each mode at a different
   bundle or costs a mode cycles that the rule does not count:
 
   ========================================================= =====================================
   Programs                                                  Reason
   ========================================================= =====================================
-  ``irq_basic``, ``irq_nest``, ``irq_divide``,              interrupts arrive at fixed cycles
-  ``irq_mismatch``, ``irq_device``, ``hwloop_irq``
+  ``irq_basic``, ``irq_nest``, ``irq_divide``,              interrupts arrive at fixed cycles, or
+  ``irq_mismatch``, ``irq_device``, ``hwloop_irq``,         a set time after a device store
+  ``irq_divide_ack``
   ``dbg_run``, ``dbg_break``, ``dbg_loop``,                 the debug driver polls the status
   ``dbg_mismatch``, ``dbg_ebreak``, ``dbg_user_csr``,       over APB, or the halt lands at a
-  ``dbg_split_withhold``, ``reset_dbg_halt``                fixed cycle
+  ``dbg_split_withhold``, ``reset_dbg_halt``,               fixed cycle
+  ``device_loop_stop``
   ``dma_mailbox``, ``dma_shared``, ``dma_store_race``,      DMA takes TCM ports at fixed cycles
-  ``dma_byte_race``,
+  ``dma_byte_race``, ``cov_bank_dma_age``,
+  ``cov_bank_scrub``,
   ``rand_BUILD_9``, ``randdma_BUILD_1``,
   ``reset_bus_apb``, ``reset_bus_dma``,
   ``reset_bus_narrow``, ``reset_dbg_device``
   ``reset_bus_device``, ``reset_bus_refill``,               a reset meets each mode at another
-  ``reset_bus_store``                                       access, and a cut access costs a trap
+  ``reset_bus_store``, ``reset_bus_apb_edges``,             access, and a cut access costs a trap
+  ``reset_bus_apb_hold``
   ``reset_core_*``, ``safety_machine_check``,               every run after a core reset takes
   ``safety_acc_uncorr``                                     the reset value of ``CFG_MODE``
+  ``cov_replay_limit``                                      the configuration sets mandatory mode
+                                                            in every run
   ``hwloop_mismatch``, ``device_shadow``,                   forced upsets or a stuck lane replay
   ``safety_repair_count``, ``repair_minstret``,             in the checked modes only
   ``repair_minstret_main``
-  ``selftest_*``                                            each self-test takes issue cycles
+  ``selftest_*``, ``randpipe_BUILD_5``                      each self-test takes issue cycles
   ========================================================= =====================================
 
 * The core-reset programs and the random programs with DMA traffic (``rand_BUILD_9``) do not
