@@ -167,86 +167,79 @@ carry that the bit below produces. The mispredict register (``mispredict_q`` of
 Release figures
 ---------------
 
-``make synth`` and ``make synth-small`` were run on the released RTL, which holds the timing
-work below merged with the fault-tolerance and self-test changes of this release (the second
-set of self-test patterns among them). This is a measurement of that RTL. No path was reworked
-for it, so the two attempts under "Results" stay the attempts at the pipeline's paths. Both runs
-used four threads on a shared machine, so their run times say little.
+``make synth`` and ``make synth-small`` were run on commit ``e26245e``, the released RTL with the
+mends of the design faults found at the ports (commit gate, device port, divider reuse, the EX1
+window decode, the refill release, the counters and the configuration port). This is a
+measurement of that RTL. No path was reworked for it, so the two attempts under "Results" stay
+the attempts at the pipeline's paths. Both runs used four threads on a shared machine, so their
+run times say little.
 
 =========================== ============================ ============================
 Figure                      Large (``make synth``)       Small (``make synth-small``)
 =========================== ============================ ============================
-cells                       455,757                      346,443
-registers                   63,894                       49,851
-area                        231,170 um2                  94,589 um2
-worst setup slack           -542 ps (core)               -495 ps (lanes)
-total negative slack        -2,549,265 ps                -1,587,249 ps
-failing endpoints           12,961                       8,496
-layout estimate             met, 38 ps to spare          missed by 14 ps
-I-cache F2 paths            +362 ps                      +545 ps
-triplicated registers       114 and one held-apart       50 and one held-apart
+cells                       452,056                      345,519
+registers                   63,873                       49,873
+area                        230,841 um2                  94,505 um2
+worst setup slack           -734 ps (fetch)              -426 ps (lanes)
+total negative slack        -1,501,601 ps                -831,833 ps
+failing endpoints           7,592                        5,773
+layout estimate             met, 51 ps to spare          missed by 29 ps
+I-cache F2 paths            +110 ps                      +316 ps
+triplicated registers       115 and one held-apart       51 and one held-apart
                             pair, each copy on flops of  pair, each copy on flops of
                             its own                      its own
-run time                    1,172 s                      834 s
+run time                    181 s                        57 s
 =========================== ============================ ============================
 
 The worst slack of each unit's endpoints (ps) and its failing endpoints were these. In both
-builds the worst path of every unit that misses starts at the self-test's pattern register.
+builds the worst path of every unit that misses starts at the self-test's pattern or control
+register.
 
 ================ ======= ======= ======= ======= ===================================================
 Unit             Large   Failing Small   Failing End of the large build's worst path
 ================ ======= ======= ======= ======= ===================================================
-core             -542    281     -464    305     the self-test's expected-value register
-lanes            -530    2,428   -495    2,443   EX2 record of lane 3
-load-store unit  -434    3,416   -440    2,556   write data of a DTCM macro
-decode           -423    1,417   -390    726     D's bundle register (``d_q``)
-commit gate      -335    96      -276    93      the gate's resume PC
-fetch            -234    4,327   -270    633     an I-cache LRU bit
-rollback         -228    3       -261    3       the rollback state
-CSRs             -200    333     -274    342     the triplicated loop registers
-register read    -171    144     -131    88      an RR select
-register file    -170    143     -277    995     the pending correction set
-checker          -107    4       -40     1       the checker's fail flag
-accumulator file -91     216     +61     0       an accumulator word
-other            -87     63      -210    83      the safety manager's event register
-configuration    -41     90      -143    228     the configuration state
+fetch            -734    883     -262    482     a row register of an ITCM column's read mux
+core             -498    317     -392    234     the CSR event register
+lanes            -436    1,302   -426    1,362   EX2 record of lane 2
+load-store unit  -402    2,631   -346    2,405   write data of a DTCM macro
+commit gate      -354    96      -246    96      the gate's resume PC
+decode           -336    1,048   -278    718     D's bundle register (``d_q``)
+CSRs             -256    357     -124    84      the triplicated loop registers
+rollback         -139    3       +498    0       the rollback state
+register file    -123    617     -93     61      a register word
+other            -117    3       -69     51      the safety manager's event register
+configuration    -99     261     -85     231     the configuration state
+checker          -30     1       -5      1       the checker's fail flag
+accumulator file -10     73      +198    0       an accumulator word
+register read    +59     0       -128    48      none
 ================ ======= ======= ======= ======= ===================================================
 
-Of the failing endpoints of the large build, 12,813 have their worst path from the self-test
-registers (12,675 from the pattern register and 138 from the control register), and 8,344 of
-the small build's do. The self-test places its pattern at the inputs of the checker and the
-commit gate, so these paths run through the gate's verdict into the kill, the redirect and the
-commit writes, as under "Results". The worst paths that start elsewhere are these:
+Of the failing endpoints, 7,532 of the large build's and 5,765 of the small build's have their
+worst path from the self-test registers. The self-test places its pattern at the inputs of the
+checker and the commit gate, so these paths run through the gate's verdict into the kill, the
+redirect and the commit writes, as under "Results". The worst paths that start elsewhere are
+these:
 
 ================================================= =============== ===============
 Start and end                                     Large (ps)      Small (ps)
 ================================================= =============== ===============
-EX1 operand select for a CK result (``a_ck_q``)   -211            none
-into a lane's EX2 record and the EX1 skip bits
-a lane's EX2 record into its CK payload or EX2    -100            -67
+EX1 operand select for an EX2 result              -361            none
+(``b_ex2_q``) into a lane's EX2 record
+configuration APB enable into the window read     -64             none
+data
+store-buffer tail into a lane's CK payload        -64             none
+between the triplicated CSR copies                -43             none
+MAC write value into a lane's CK payload or EX2   none            -58
 capture
-store-buffer tail into a lane's CK payload        -87             -6
-between the triplicated CSR copies                -64             -127
-MAC write value into a lane's CK payload or EX2   -62             -109
-capture
-device port's tag into a lane's CK payload        -49             -29
-D's bundle register into decode's RR register     -49             none
-EX1 operand select for an EX2 result              none            -24
-(``b_ex2_q``) into a MAC's carry-save sum
-debug reset synchronizer into the register file's none            -205
+decode's RR register into the register file's     none            -8
 pending set
-debug reset synchronizer into the I-cache's       none            -103
-parity read registers (``side_rdata_q``)
-debug reset synchronizer into fetch's stop flag   none            -15
 ================================================= =============== ===============
 
 An entry of none means that no failing endpoint of that build has its worst path on that
-route. Against the second run under "Results", the large build lost 87 ps of worst slack and
-658,035 ps of total negative slack, with 17,000 more cells. The small build gained 213 ps of
-worst slack, because its path from the debug reset synchronizer into the loop counter of fetch
-(-708 ps then) no longer shows. The I-cache parity read registers meet the clock in the large
-build with 29 ps to spare and miss by 103 ps in the small one. The 128 LRU bits of the large
-build miss by up to 234 ps, on paths from the self-test.
+route. The previous release's RTL gave -542 ps (large) and -495 ps (small) worst setup slack,
+with 12,961 and 8,496 failing endpoints. Note that a small change of the RTL moves these
+figures by some tens of picoseconds either way, and that the worst path of the large build now
+ends in the ITCM read mux of fetch, on a path from the self-test's pattern register.
 
 Results
 -------
