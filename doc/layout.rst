@@ -7,7 +7,7 @@ large build. The large build synthesizes to about 440,000 cells, twice as many, 
 clock in synthesis (``doc/timing.rst``), so a layout of it would take over an hour on the shared
 machines and would only confirm that miss. The paired 2-slot build has every unit of the large build,
 with the same pipeline, checker, commit gate, self-test and bus interfaces, at two slots,
-16 KiB TCMs and eight phase-table entries. Its netlist has 212,758 cells. Laying out the large
+16 KiB TCMs and eight phase-table entries. Its netlist has 219,111 cells (commit ``e26245e``). Laying out the large
 build unit by unit was not chosen, because the units have no port constraints of their own and
 each would need a budget of the paths between units.
 
@@ -90,32 +90,36 @@ on every port                 the constraints of the sign-off run, or is a clock
 Layout results
 --------------
 
-Measured by ``make pnr`` on the RTL of this release (commit ``d247f31``, whose last RTL change
-is ``9fec76b``). Every target is met on the first run. Synthesis of this build alone misses the
-clock by 327 ps (``make synth-p2``), and the router's setup repair after the clock tree closes
-that gap.
+Measured by ``make pnr`` on commit ``e26245e``, the released RTL with the mends of the design
+faults found at the ports. Every target is met on the first run. Synthesis of this build alone misses the
+clock by 292 ps (``make synth-p2``, run by ``make pnr``), and the router's setup repair after the
+clock tree closes that gap. The layout was made from the RTL again, and no ECO script or patch
+of an earlier layout is used or needed.
 
 ============================== ===================================================================
 Result                         Figure
 ============================== ===================================================================
-setup slack, slow corner       +126.8 ps, total negative slack 0
-hold slack, slow corner        +51.3 ps
-setup slack, fast corner       +1,024.8 ps
-hold slack, fast corner        +19.0 ps
+setup slack, slow corner       +32.1 ps, total negative slack 0
+hold slack, slow corner        +55.7 ps
+setup slack, fast corner       +890.1 ps
+hold slack, fast corner        +17.8 ps
 failing endpoints              0 setup, 0 hold
-routed nets                    255,248, none unrouted
+routed nets                    254,889, none unrouted
 router DRC violations          0
 antenna violations             0 (the router's own check)
-port delays                    1,078 ports with both, clock and three resets untimed
-core and die area              141,886 um2 and 143,454 um2
-cell area                      74,569 um2, of it 39,817 um2 of macros (53 % of the core)
-instances                      635,704
-clock skew                     283 ps at the slow corner, between a register (latency 448 ps)
-                               and an I-cache data macro (latency 161 ps)
-hold buffers                   15,333 in the routed netlist (10,092 put in after the clock
-                               tree, 5,258 after global routing)
-run time                       1,327 s with three threads on a shared machine
+port delays                    1,082 ports with both, clock and three resets untimed
+core and die area              141,967 um2 and 143,639 um2
+cell area                      74,331 um2, of it 39,817 um2 of macros (52 % of the core)
+instances                      632,765
+clock skew                     51 ps setup skew at the slow corner, between a checker register
+                               (latency 387 ps) and an I-cache data macro (latency 325 ps)
+hold buffers                   15,216 in the routed netlist (8,562 put in after the clock tree,
+                               6,654 after global routing)
+run time                       304 s with three threads
 ============================== ===================================================================
+
+The layout of the previous release's RTL (commit ``d247f31``) had +126.8 ps of setup slack at
+the slow corner, so this RTL leaves less margin at the same settings.
 
 Many of the hold buffers sit in chains that start at an input port. An input's minimum delay of
 50 ps is counted from the ideal clock at the port, while the registers that capture it see a
@@ -178,24 +182,27 @@ start-up code, every GPR but ``t5`` and ``t6`` (which the end loop's trap handle
 equals the model's, the exit code is 0, every DTCM word equals the model's and no fault output
 is raised. Every control output is checked on every cycle of the run.
 
+All runs below were made on commit ``e26245e``, except the two runs of the synthesized paired
+2-slot netlist, which were last made on the previous release's RTL (commit ``d247f31``) and not
+again, because the routed netlist of the same build was run instead.
+
 ============================ ======================================== ========================================
 Result                       Figure                                   Make target
 ============================ ======================================== ========================================
 reset from unknown values,   18 control outputs known from the first  ``make gl-reset``
-large build                  cycle after reset, on this release's RTL
+large build                  cycle after reset
 ``mul_div``, large build     passes, halted in the end loop, 65,536   ``make gl-test``
                              DTCM words equal to the model's
 five more programs, large    ``alu_rv32i``, ``load_store``,           ``make gl-test GL_PROGRAM=alu_rv32i``
 build                        ``dsp_mulq``, ``mac_chain`` and          and so on
                              ``branches`` pass
 reset from unknown values,   18 control outputs known from the first  ``make gl-reset GL_BUILD=p2``
-paired 2-slot build          cycle after reset
+paired 2-slot build          cycle after reset (``d247f31``)
 ``mul_div``, paired 2-slot   passes, 16,384 DTCM words equal to the   ``make gl-test GL_BUILD=p2``
-build                        model's
-reset and ``mul_div``,       both pass on the layout of this          ``make gl-reset`` and ``make gl-test``
-routed paired 2-slot netlist release, 18 control outputs known after  with the routed netlist, see below
-                             reset, 16,384 DTCM words equal to the
-                             model's
+build                        model's (``d247f31``)
+reset and ``mul_div``,       both pass, 18 control outputs known      ``make gl-reset`` and ``make gl-test``
+routed paired 2-slot netlist after reset, 16,384 DTCM words equal to  with the routed netlist, see below
+                             the model's
 ============================ ======================================== ========================================
 
 The routed netlist runs with ``GL_BUILD=p2

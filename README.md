@@ -126,7 +126,7 @@ What is missing or misses its target is listed in `doc/known_issues.rst`.
 | `make gl-reset`, `make gl-test` | the netlist of `make synth` from unknown values through reset, and one program on it (outside CI) |
 
 The layout is of the paired 2-slot build, which has every unit of the large build at two
-slots and 212,758 cells. The large build has twice as many cells, would take over an hour to
+slots and 219,111 cells. The large build has twice as many cells, would take over an hour to
 lay out on a shared machine, and misses its clock in synthesis already. `doc/layout.rst` gives
 the reasons and the settings.
 
@@ -151,7 +151,7 @@ run of the released RTL.
 | formal proofs and cover runs, and their assertion twins in the simulator | every proof passes; the four twin runs pass | `make formal`, `make sva-units` |
 | programs free of DSP operations against `qemu-riscv32`, commit by commit | 123 of 123 match | `make tests-iss-compare` |
 | opportunistic mode cycles equal to off mode | on every program that finishes | `make test-top` |
-| mandatory mode cycles equal to off mode plus one per split bundle | on every program held to the rule; 54 programs whose interrupts, DMA, resets, debug commands or forced faults meet each mode at a different bundle run without it, each with its reason (`doc/known_issues.rst`) | `make test-top` |
+| mandatory mode cycles equal to off mode plus one per split bundle | on every program held to the rule, except the known failures listed in `doc/known_issues.rst`; 67 programs whose interrupts, DMA, resets, debug commands, self-tests or forced faults meet each mode at a different bundle run without it, each with its reason (`doc/known_issues.rst`) | `make test-top` |
 | stuck result bit on every lane of the large build, re-paired | 26 of 26 runs finish with the model's state | `make test-faults` |
 | stuck result bit on a lane of the small build | 2 of 2 runs reach the fatal fault with the pair marked | `make test-faults` |
 | smoke injection campaign, large build, mandatory mode | 140 injections: 117 masked, 23 corrected, no data or flow failure, worst replay 8 cycles | `make fi-smoke` |
@@ -165,12 +165,12 @@ run of the released RTL.
 | interrupt latency | 4 cycles from `irq_i` to the request; entry 4 to 5 cycles after the input, first handler commit 8 cycles later | `make test-unit-irq`, `make test-unit-irqcore` |
 | checker self-test beside 13 programs in three modes, a test every 40 cycles | 39 of 39 runs pass with the model's results on the released RTL; 1.1 to 14.5 cycles per test (`ecc_meet` left out) | `make selftest-top` |
 | checker self-test stuck-at coverage of the checker and gate netlist, whole collapsed fault list | 74.24 % on the released RTL (146,556 of 197,416 classes), 80.11 % without the redundant faults, 81.77 % without the reset pins as well; the best of the two attempts at the patterns was 81.24 % (145,410 of 178,996 classes), measured before the gate's loop-write logic was added. The target of 95 % is missed, and no third attempt is made (`doc/selftest_coverage.rst`) | `make selftest-coverage` |
-| synthesis of the large build at 400 MHz, ASAP7 slow corner | 455,757 cells, 63,894 registers, 231,170 um2, worst setup slack -542 ps (core), total negative slack -2,549,265 ps, 12,961 failing endpoints (missed; measured on the released RTL, after two attempts at the pipeline's paths on the timing work's RTL, the second of which gave -455 ps; per unit: core -542, lanes -530, load-store unit -434, decode -423, commit gate -335, fetch -234, rollback -228, CSRs -200, register read -171, register file -170, checker -107, accumulator file -91, other -87, configuration -41 ps; the worst path of 12,813 failing endpoints starts at the self-test registers, see `doc/timing.rst`). A later run with three threads, on the RTL with this release's pipeline cycle-rule changes but before the CK group vote, gave 449,666 cells and -417 ps worst setup slack; its per-unit figures were not collected | `make synth` |
-| synthesis of the small build, same conditions | 346,443 cells, 49,851 registers, 94,589 um2, worst setup slack -495 ps (lanes), total negative slack -1,587,249 ps, 8,496 failing endpoints, 8,344 of them from the self-test registers (missed, released RTL; per unit: lanes -495, core -464, load-store unit -440, decode -390, register file -277, commit gate -276, CSRs -274, fetch -270, rollback -261, other -210, configuration -143, register read -131, checker -40 ps, accumulator file met) | `make synth-small` |
-| layout of the paired 2-slot build at 400 MHz, ASAP7, slow and fast corners | every net routed (255,248), no router DRC violation, worst setup slack +126.8 ps (slow) and +1,024.8 ps (fast), worst hold slack +51.3 ps (slow) and +19.0 ps (fast), 74,569 um2 of cells in a 141,886 um2 core (released RTL) | `make pnr` |
+| synthesis of the large build at 400 MHz, ASAP7 slow corner | 452,056 cells, 63,873 registers, 230,841 um2, worst setup slack -734 ps (fetch), total negative slack -1,501,601 ps, 7,592 failing endpoints (missed; measured at commit `e26245e`; per unit: fetch -734, core -498, lanes -436, load-store unit -402, commit gate -354, decode -336, CSRs -256, rollback -139, register file -123, other -117, configuration -99, checker -30, accumulator file -10 ps, register read met; 7,532 of the failing endpoints have their worst path from the self-test registers, see `doc/timing.rst`). The two attempts at the pipeline's paths on the timing work's RTL gave -455 ps at best | `make synth` |
+| synthesis of the small build, same conditions | 345,519 cells, 49,873 registers, 94,505 um2, worst setup slack -426 ps (lanes), total negative slack -831,833 ps, 5,773 failing endpoints, 5,765 of them from the self-test registers (missed, commit `e26245e`; per unit: lanes -426, core -392, load-store unit -346, decode -278, fetch -262, commit gate -246, register read -128, CSRs -124, register file -93, configuration -85, other -69, checker -5 ps, rollback and accumulator file met) | `make synth-small` |
+| layout of the paired 2-slot build at 400 MHz, ASAP7, slow and fast corners | every net routed (254,889), no router DRC violation, worst setup slack +32.1 ps (slow) and +890.1 ps (fast), worst hold slack +55.7 ps (slow) and +17.8 ps (fast), 74,331 um2 of cells in a 141,967 um2 core (commit `e26245e`) | `make pnr` |
 | routed netlist of the paired 2-slot build against the RTL | not proved: the routed netlist equals the synthesized one (exit 0, 118 s), and the proof of the synthesized netlist against the RTL had no answer after 2,640 s of its 7,200 s budget when stopped (released RTL) | `make pnr-eqcheck` |
-| large build's netlist from unknown values through reset | every control output (18) known from the first cycle after reset (released RTL) | `make gl-reset` |
-| `mul_div` on the large build's netlist, mandatory mode | passes with the model's registers and DTCM; `alu_rv32i`, `load_store`, `dsp_mulq`, `mac_chain` and `branches` pass too | `make gl-test` |
+| large build's netlist from unknown values through reset | every control output (18) known from the first cycle after reset (commit `e26245e`) | `make gl-reset` |
+| `mul_div` on the large build's netlist, mandatory mode | passes with the model's registers and DTCM; `alu_rv32i`, `load_store`, `dsp_mulq`, `mac_chain` and `branches` pass too; the routed paired 2-slot netlist passes `make gl-reset` and `mul_div` (commit `e26245e`) | `make gl-test` |
 | protocol models | no error: 6,664 and 9,784,289 states (not run again on this release) | `make model` |
 | deliberate RTL faults (mutants) | 68 rows: 64 killed, 3 proved equivalent (m12, m38, m72), 1 survivor waived (m18), none unrun; 2,911 CPU seconds | `make mutants` |
 | CI run time | one `make ci` of the released RTL on the shared 8-core machine (warm compiler cache, other jobs running) took 64 minutes; the estimate for a clean run on two cores is about 10,400 CPU seconds, over the 9,720 that a margin of a quarter allows (`doc/ci.rst`) | `.ci/run` |
