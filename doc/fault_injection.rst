@@ -5,8 +5,10 @@ Each injection run flips one bit of one flop of the large build for one cycle, i
 mode, and compares the run with a golden run of the same program. The golden run and every
 injection run get the program's sidecars (its ``.args`` plusargs and its ``.cfg`` writes, or
 the phase table generated beside a random program) as the program runner gives them, except
-the random interrupts that the runner adds to the random programs. The final DTCM of an
-injection run is compared with that of the golden run at its exit call, leaving out the words
+the random interrupts that the runner adds to the random programs. The campaign sets every
+checking mode in the ``.cfg`` writes to mandatory, so no region of the program runs off or
+opportunistic, and refuses a program whose golden run commits a bundle in another mode. The
+final DTCM of an injection run is compared with that of the golden run at its exit call, leaving out the words
 that the exit loop stores to after it. The classes, the flop
 classes and the allowance are defined in the specification's chapter on fault injection. This
 page gives the results measured on this release, each with the make target that measured it.
@@ -41,7 +43,9 @@ Full campaign
 except those whose stimulus an injection run cannot replay, a known failure of the large build
 in every mode or in mandatory mode, the mode of the campaign, and the five programs listed in ``doc/known_issues.rst``
 (``window_fault``, ``window_access_fault``, ``device_store_error``, ``selftest_run`` and
-``selftest_period0``).
+``selftest_period0``). It also leaves out ``phase_core_write`` and ``phase_window``, which
+select off and opportunistic regions with stores of their own, so their golden runs leave
+mandatory mode.
 
 The harness applies interrupts, DMA transfers, debug commands and resets at fixed cycles or a
 fixed number of cycles after a bundle commits. An upset that delays the program by even one

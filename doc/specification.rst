@@ -2159,6 +2159,12 @@ Flops fall into three classes: pipeline and checker flops (every flop outside th
 storage and the TCM macros), register-file flops (the storage of the GPRs and accumulators) and
 TCM words (bits of ITCM and DTCM words that the golden run fetches, loads or stores).
 
+Every bundle of a campaign runs in mandatory mode, because an upset in a slot that off or
+opportunistic mode leaves unchecked cannot be caught. A program's configuration writes are
+therefore given with the mode field of ``CFG_MODE`` and of every ``PH_CTRL`` set to mandatory,
+and every other write is kept. A program whose golden run still commits a bundle in another
+mode, through table writes of its own, is refused.
+
 =============================== =========================== =================================
 Campaign                        Build, mode and flops       Injections
 =============================== =========================== =================================

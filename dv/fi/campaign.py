@@ -43,6 +43,15 @@ SETTINGS = ("cfg_file", "device_bus", "icache", "bus_ready", "bus_delay", "refil
             "dtcm_replay_first", "max_cycles", "safety", "irq_bound", "units")
 
 
+# Configuration registers that select a checking mode
+CFG_MODE = 0x000
+PHASE_BASE = 0x400
+PHASE_LIMIT = 0x800
+PHASE_STRIDE = 16
+PHASE_CTRL = 8
+MODE_MANDATORY = 2
+
+
 def log(message):
     print(f"campaign: {message}", flush=True)
 
@@ -59,6 +68,35 @@ def stimulus_of(plusargs):
     return found
 
 
+def mandatory_write(address, data):
+    """A configuration write with the checking mode that it selects set to mandatory"""
+    if address == CFG_MODE:
+        return (data & ~0x3) | MODE_MANDATORY
+    if PHASE_BASE <= address < PHASE_LIMIT and (address - PHASE_BASE) % PHASE_STRIDE == PHASE_CTRL:
+        return (data & ~0x6) | (MODE_MANDATORY << 1)
+    return data
+
+
+def mandatory_cfg(source, target):
+    """Copy a program's configuration writes with every mode field set to mandatory; count the changes"""
+    changed = 0
+    lines = []
+    with open(source) as handle:
+        for line in handle:
+            fields = line.split("#", 1)[0].split()
+            if len(fields) >= 2:
+                address, data = int(fields[0], 0), int(fields[1], 0)
+                mandatory = mandatory_write(address, data)
+                if mandatory != data:
+                    changed += 1
+                    line = f"0x{address:03x} 0x{mandatory:08x}  # mode set to mandatory, was 0x{data:08x}\n"
+            lines.append(line)
+    os.makedirs(os.path.dirname(target), exist_ok=True)
+    with open(target, "w") as handle:
+        handle.writelines(lines)
+    return changed
+
+
 def read_golden(path):
     golden = {"fetched": [], "accessed": []}
     with open(path) as handle:
@@ -66,13 +104,13 @@ def read_golden(path):
             fields = line.split()
             if not fields:
                 continue
-            if fields[0] in ("cycles", "first_commit", "last_commit"):
+            if fields[0] in ("cycles", "first_commit", "last_commit", "outside_mandatory"):
                 golden[fields[0]] = int(fields[1])
             elif fields[0] == "F":
                 golden["fetched"].append(int(fields[1], 16))
             elif fields[0] == "M":
                 golden["accessed"].append(int(fields[1], 16))
-    for key in ("cycles", "first_commit", "last_commit"):
+    for key in ("cycles", "first_commit", "last_commit", "outside_mandatory"):
         if key not in golden:
             raise ValueError(f"{path} has no {key} line")
     return golden
@@ -290,6 +328,18 @@ def main():
             + ", ".join(f"{word} ({kind})" for word, kind in found))
     if refused:
         return 1
+
+    # Run every region in mandatory mode
+    # A program's phase table or CFG_MODE write would run some bundles in off or opportunistic
+    # mode, where an unchecked slot cannot catch an upset. The copy keeps every other write.
+    for name in programs:
+        for index, word in enumerate(args.plusargs[name]):
+            if word.startswith("+cfg_file="):
+                copy = os.path.join(args.out_dir, "cfg", name + ".cfg")
+                changed = mandatory_cfg(word.split("=", 1)[1], copy)
+                args.plusargs[name][index] = f"+cfg_file={copy}"
+                if changed:
+                    log(f"{name}: {changed} configuration writes set to mandatory mode")
     for name in programs:
         if args.plusargs[name]:
             log(f"{name}: {' '.join(args.plusargs[name])}")
@@ -344,6 +394,13 @@ def main():
             goldens[program] = read_golden(path)
             log(f"golden {program}{' (kept)' if reused else ''}: {goldens[program]['cycles']} cycles, commits "
                 f"from cycle {goldens[program]['first_commit']} to {goldens[program]['last_commit']}")
+
+    # Refuse a program that still leaves mandatory mode, through table writes of its own
+    outside = [(name, goldens[name]["outside_mandatory"]) for name in programs if goldens[name]["outside_mandatory"]]
+    for name, bundles in outside:
+        log(f"FAIL: {name} ran {bundles} bundles outside mandatory mode in its golden run")
+    if outside:
+        return 1
 
     # Draw the injections and split them into batches per program
     injections = draw_injections(args, programs, goldens, flops)

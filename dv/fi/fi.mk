@@ -43,7 +43,10 @@ FI_FULL_LEFT_OUT := $(FI_LEFT_OUT_INTERRUPT) $(FI_LEFT_OUT_DMA) $(FI_LEFT_OUT_DE
 # Leave out the steering-force program, whose forces come from marker words that the campaign
 # cannot see, the large build's known failures in every mode or in mandatory mode, which the campaign runs, and the programs whose flow or
 # results depend on the timing that a replay changes (listed in doc/known_issues.rst)
+# phase_core_write and phase_window select other modes with stores of their own, which the
+# campaign cannot hold in mandatory mode.
 FI_FULL_SKIP ?= phase_steer_force window_fault window_access_fault device_store_error selftest_run selftest_period0 \
+	phase_core_write phase_window \
 	$(shell awk '/^[^\#]/ && NF >= 3 && ($$3 == "*" || $$3 == "mand") && ($$2 == "*" || ("," $$2 ",") ~ /,large,/) { print $$1 }' \
 		dv/tests/known_fail.txt)
 

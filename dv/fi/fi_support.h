@@ -42,6 +42,7 @@ struct Golden {
   uint64_t cycles = 0;
   uint64_t firstCommit = 0;
   uint64_t lastCommit = 0;
+  uint64_t outsideMandatory = 0;
   std::vector<Entry> entries;
   std::vector<uint32_t> fetched;
   std::vector<uint32_t> accessed;
@@ -52,6 +53,7 @@ struct Golden {
     if (!file) return false;
     std::fprintf(file, "cycles %" PRIu64 "\nfirst_commit %" PRIu64 "\nlast_commit %" PRIu64 "\n", cycles,
                  firstCommit, lastCommit);
+    std::fprintf(file, "outside_mandatory %" PRIu64 "\n", outsideMandatory);
     for (const Entry& entry : entries) {
       std::fprintf(file, "E %x %u", entry.pc, entry.slot);
       for (uint64_t value : entry.value) std::fprintf(file, " %" PRIx64, value);
@@ -79,6 +81,8 @@ struct Golden {
         fields >> firstCommit;
       } else if (tag == "last_commit") {
         fields >> lastCommit;
+      } else if (tag == "outside_mandatory") {
+        fields >> outsideMandatory;
       } else if (tag == "E") {
         Entry entry;
         fields >> std::hex >> entry.pc >> std::dec >> entry.slot >> std::hex;

@@ -105,6 +105,7 @@ class Harness {
   uint64_t lastStoreCycle() const { return lastStoreCycle_; }
   uint64_t splits() const { return exited_ ? exitSplits_ : splits_; }
   uint64_t bundles() const { return exited_ ? exitBundles_ : bundles_; }
+  uint64_t outsideMandatory() const { return exited_ ? exitOutsideMandatory_ : outsideMandatory_; }
   uint64_t mismatches() const { return mismatches_; }
   uint64_t withholds() const { return withholds_; }
   uint64_t pairMismatches(unsigned pair) const { return pairMismatches_[pair & 3]; }
@@ -187,6 +188,7 @@ class Harness {
       pendingReplayed_ = replayed;
       // Table regions split in every run, so only the splits that CFG_MODE adds count
       if (pending_.split && !pending_.modeFromTable) ++splits_;
+      if (pending_.mode != cor::MODE_MANDATORY) ++outsideMandatory_;
       ++bundles_;
     }
     const cor::BundleResult& expected = pending_;
@@ -785,6 +787,7 @@ class Harness {
       exitCycle_ = cycle_;
       exitSplits_ = splits_;
       exitBundles_ = bundles_;
+      exitOutsideMandatory_ = outsideMandatory_;
     }
   }
 
@@ -801,10 +804,12 @@ class Harness {
   uint64_t exitCycle_ = 0;
   uint64_t exitSplits_ = 0;
   uint64_t exitBundles_ = 0;
+  uint64_t exitOutsideMandatory_ = 0;
   uint64_t cycle_ = 0;
   uint64_t lastStoreCycle_ = 0;
   uint64_t splits_ = 0;
   uint64_t bundles_ = 0;
+  uint64_t outsideMandatory_ = 0;
   uint64_t mismatches_ = 0;
   uint64_t withholds_ = 0;
   std::array<uint64_t, 4> pairMismatches_{};
@@ -1024,9 +1029,11 @@ bool dtcmAfterCoreReset(cor::Model& model, const cor::Config& config, const std:
 }
 
 // Golden run of one program, for fault injection
-bool saveGolden(const std::string& path, const fi::Tracker& tracker, const cor::Config& config) {
+bool saveGolden(const std::string& path, const fi::Tracker& tracker, const cor::Config& config,
+                uint64_t outsideMandatory) {
   fi::Golden golden;
   golden.cycles = tracker.lastCommit;
+  golden.outsideMandatory = outsideMandatory;
   golden.firstCommit = tracker.firstCommit;
   golden.lastCommit = tracker.lastCommit;
   golden.entries = tracker.recorded;
@@ -2596,7 +2603,7 @@ int main(int argc, char** argv) {
     if (checker.withholds() != 0 || goldenTracker.recorded.empty()) {
       std::printf("harness: golden run withheld groups or committed nothing\n");
       pass = false;
-    } else if (!saveGolden(goldenOutPath, goldenTracker, config)) {
+    } else if (!saveGolden(goldenOutPath, goldenTracker, config, checker.outsideMandatory())) {
       std::printf("harness: cannot write %s\n", goldenOutPath.c_str());
       pass = false;
     } else {
