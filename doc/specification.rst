@@ -2205,8 +2205,10 @@ Three corner cases of the requirements run as directed upsets on the program
 last slot. A fourth runs on ``fi_serial_store``, whose loop bundles split into a first group
 with a byte store and a second group that reads a CSR. Two more flip the store data and
 strobes that the checker keeps in WB, on ``load_store``, and four more the WB and CK valid bits
-on ``div_replay`` (see below). Each case sweeps the upset over every cycle of its program in
-mandatory mode.
+on ``div_replay`` (see below). The last runs on ``randiss_large_3``, whose phase table selects
+off and opportunistic regions, with that table given as a campaign gives it. Each case sweeps
+the upset over every cycle of its program in mandatory mode, or over every 16th cycle on
+``randiss_large_3``.
 
 ======================== ==================================================================
 Case                     Upset
@@ -2234,6 +2236,9 @@ ck_valid                 The CK valid bit of the highest lane. In an empty CK st
                          in EX2 is not flushed, and a real group without it is withheld.
 ck_group_copy            Bit 1 of one of the three copies of the CK group's valid bit, which
                          the vote hides.
+phase_table_mandatory    Bit 2 of the destination register in lane 5's EX2 record. Slot 5
+                         of a divide bundle that waits in EX2 has its shadow on lane 1 only
+                         while its region is held in mandatory mode.
 ======================== ==================================================================
 
 A case passes when every run is masked or corrected, at least one run shows a withhold (two for

@@ -7,6 +7,9 @@ import os
 import subprocess
 import sys
 
+from campaign import mandatory_cfg
+from run_programs import program_plusargs
+
 # Case name, program, flop, bit, delays of a second upset after the first withhold (none for one
 # upset), and the fewest withholds that one run of the case must show
 CASES = (
@@ -36,8 +39,15 @@ CASES = (
     # pair disagrees.
     ("ck_valid", "div_replay", "dut.u_core.u_execute.g_lane[7].u_lane.u_ex2.ck_valid_q", 0, None, 1),
     ("ck_group_copy", "div_replay", "dut.u_core.u_check_commit.u_ck_group.copy_q", 1, None, 0),
+    # Bit 2 of the destination register in lane 5's EX2 record, on a program whose phase table
+    # selects off and opportunistic regions. The campaign's copy of the table holds them in
+    # mandatory mode, so slot 5 of a divide bundle waiting in EX2 has a shadow there.
+    ("phase_table_mandatory", "randiss_large_3", "dut.u_core.u_execute.g_lane[5].u_lane.ex2_q", 198, None, 1),
 )
 REPLAY_LIMIT = 10
+
+# Cycles between two upsets of a sweep, where every cycle would take too long
+STEPS = {"phase_table_mandatory": 16}
 
 
 def log(message):
@@ -46,8 +56,8 @@ def log(message):
 
 def golden(args, program, path):
     elf = os.path.join(args.elf_dir, program + ".elf")
-    result = subprocess.run([args.harness, f"+elf={elf}", "+mode=mand", f"+fi_golden_out={path}"],
-                            capture_output=True, text=True, timeout=600)
+    result = subprocess.run([args.harness, f"+elf={elf}", "+mode=mand", *args.plusargs[program],
+                             f"+fi_golden_out={path}"], capture_output=True, text=True, timeout=600)
     if result.returncode != 0:
         log(f"FAIL: golden run of {program} failed")
         print(result.stdout[-2000:])
@@ -65,15 +75,15 @@ def run_case(args, name, program, flop, bit, delays, gold_path, first, last):
     base = os.path.join(args.out_dir, name)
     with open(base + ".list", "w") as handle:
         number = 0
-        step = 1 if delays is None else 4
+        step = STEPS.get(name, 1 if delays is None else 4)
         for cycle in range(max(1, first - 8), last + 1, step):
             for delay in (delays or [None]):
                 second = "" if delay is None else f" {flop} {bit} {delay}"
                 handle.write(f"{name}{number:05d} {flop} {bit} {cycle}{second}\n")
                 number += 1
     elf = os.path.join(args.elf_dir, program + ".elf")
-    command = [args.harness, f"+elf={elf}", "+mode=mand", f"+fi_golden={gold_path}", f"+fi_list={base}.list",
-               f"+fi_out={base}.csv", "+fi_wall=60"]
+    command = [args.harness, f"+elf={elf}", "+mode=mand", *args.plusargs[program], f"+fi_golden={gold_path}",
+               f"+fi_list={base}.list", f"+fi_out={base}.csv", "+fi_wall=60"]
     with open(base + ".log", "w") as handle:
         status = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT, timeout=3600).returncode
     rows = []
@@ -113,9 +123,23 @@ def main():
     parser.add_argument("--harness", required=True)
     parser.add_argument("--elf-dir", required=True)
     parser.add_argument("--out-dir", required=True)
+    parser.add_argument("--cases", default="dv/tests/cases", help="folder of the programs' sidecars")
     args = parser.parse_args()
     args.need = {name: need for name, _, _, _, _, need in CASES}
     os.makedirs(args.out_dir, exist_ok=True)
+
+    # Give each program its sidecars as the campaign does, with the checking modes set to mandatory
+    args.plusargs = {}
+    for program in sorted({case[1] for case in CASES}):
+        words = program_plusargs(args.cases, os.path.join(args.elf_dir, program + ".elf"))
+        for index, word in enumerate(words):
+            if word.startswith("+cfg_file="):
+                copy = os.path.join(args.out_dir, "cfg", program + ".cfg")
+                mandatory_cfg(word.split("=", 1)[1], copy)
+                words[index] = f"+cfg_file={copy}"
+        args.plusargs[program] = words
+        if words:
+            log(f"{program}: {' '.join(words)}")
 
     # Golden run of each program
     windows = {}

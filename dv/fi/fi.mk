@@ -15,7 +15,7 @@ FI_PYTHON ?= python3
 # Programs per campaign, chosen for sub-word store traffic, device accesses and refills
 FI_SMOKE_PROGRAMS ?= load_store rand_large_1 pipe_split_bus
 FI_SMOKE_SMALL_PROGRAMS ?= load_store rand_small_1
-FI_DIRECTED_PROGRAMS := fi_branch_store fi_serial_store load_store div_replay
+FI_DIRECTED_PROGRAMS := fi_branch_store fi_serial_store load_store div_replay randiss_large_3
 FI_CI_PROGRAMS ?= load_store mem_same_bundle store_drain_split mac_chain dsp_acc mul_div rand_large_1 rand_large_2 \
 	randiss_large_3 ext_fence_i exc_branch retry_divide pipe_split_bus
 FI_FULL_PROGRAMS ?= $(filter-out $(FI_FULL_LEFT_OUT) $(FI_FULL_SKIP),$(call tests_for_build,large)) \
