@@ -2159,6 +2159,12 @@ Flops fall into three classes: pipeline and checker flops (every flop outside th
 storage and the TCM macros), register-file flops (the storage of the GPRs and accumulators) and
 TCM words (bits of ITCM and DTCM words that the golden run fetches, loads or stores).
 
+Every bundle of a campaign runs in mandatory mode, because an upset in a slot that off or
+opportunistic mode leaves unchecked cannot be caught. A program's configuration writes are
+therefore given with the mode field of ``CFG_MODE`` and of every ``PH_CTRL`` set to mandatory,
+and every other write is kept. A program whose golden run still commits a bundle in another
+mode, through table writes of its own, is refused.
+
 =============================== =========================== =================================
 Campaign                        Build, mode and flops       Injections
 =============================== =========================== =================================
@@ -2199,8 +2205,10 @@ Three corner cases of the requirements run as directed upsets on the program
 last slot. A fourth runs on ``fi_serial_store``, whose loop bundles split into a first group
 with a byte store and a second group that reads a CSR. Two more flip the store data and
 strobes that the checker keeps in WB, on ``load_store``, and four more the WB and CK valid bits
-on ``div_replay`` (see below). Each case sweeps the upset over every cycle of its program in
-mandatory mode.
+on ``div_replay`` (see below). The last runs on ``randiss_large_3``, whose phase table selects
+off and opportunistic regions, with that table given as a campaign gives it. Each case sweeps
+the upset over every cycle of its program in mandatory mode, or over every 16th cycle on
+``randiss_large_3``.
 
 ======================== ==================================================================
 Case                     Upset
@@ -2228,6 +2236,9 @@ ck_valid                 The CK valid bit of the highest lane. In an empty CK st
                          in EX2 is not flushed, and a real group without it is withheld.
 ck_group_copy            Bit 1 of one of the three copies of the CK group's valid bit, which
                          the vote hides.
+phase_table_mandatory    Bit 2 of the destination register in lane 5's EX2 record. Slot 5
+                         of a divide bundle that waits in EX2 has its shadow on lane 1 only
+                         while its region is held in mandatory mode.
 ======================== ==================================================================
 
 A case passes when every run is masked or corrected, at least one run shows a withhold (two for
