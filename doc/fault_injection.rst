@@ -39,10 +39,10 @@ listed in ``results.csv`` beside it.
 Full campaign
 -------------
 
-``make fi-full`` runs 95 programs: every program of the large build and its random programs,
+``make fi-full`` runs 113 programs: every program of the large build and its random programs,
 except those whose stimulus an injection run cannot replay, a known failure of the large build
-in every mode or in mandatory mode, the mode of the campaign, and the five programs listed in ``doc/known_issues.rst``
-(``window_fault``, ``window_access_fault``, ``device_store_error``, ``selftest_run`` and
+in every mode or in mandatory mode, the mode of the campaign, and the five programs listed in
+``doc/known_issues.rst`` (``window_fault``, ``window_access_fault``, ``device_store_error``, ``selftest_run`` and
 ``selftest_period0``). It also leaves out ``phase_core_write`` and ``phase_window``, which
 select off and opportunistic regions with stores of their own, so their golden runs leave
 mandatory mode.
@@ -59,17 +59,17 @@ programs left out are these:
 Stimulus     Programs
 ============ ===========================================================================
 interrupt    ``irq_basic``, ``irq_nest``, ``irq_split``, ``irq_divide``, ``hwloop_irq``,
-             ``irq_mismatch``, ``irq_device``
+             ``irq_mismatch``, ``irq_device``, ``irq_divide_ack``
 DMA          ``dma_mailbox``, ``dma_shared``, ``dma_store_race``, ``dma_byte_race``,
              ``cov_bank_dma_age``, ``cov_bank_scrub``, ``rand_large_9``, ``randdma_large_1``
 debug        ``dbg_run``, ``dbg_break``, ``dbg_loop``, ``dbg_mismatch``, ``dbg_user_csr``,
-             ``dbg_split_withhold``, ``dbg_ebreak``
+             ``dbg_split_withhold``, ``dbg_ebreak``, ``device_loop_stop``
 reset        ``reset_core_drain``, ``reset_core_rmw``, ``reset_core_device``,
              ``reset_core_narrow``, ``reset_core_refill``, ``reset_bus_apb``,
              ``reset_bus_dma``, ``reset_bus_device``, ``reset_bus_store``,
              ``reset_bus_refill``, ``reset_bus_narrow``, ``reset_dbg_run``,
              ``reset_dbg_halt``, ``reset_dbg_device``, ``safety_machine_check``,
-             ``safety_acc_uncorr``
+             ``safety_acc_uncorr``, ``reset_bus_apb_edges``, ``reset_bus_apb_hold``
 flip         ``ecc_meet``, ``ecc_uncorrectable``, ``safety_counters``,
              ``safety_clear_order``, ``safety_rf_upset``, ``safety_icache_parity``,
              ``safety_fetch_flag``, ``device_rf_upset``, ``dtcm_row_replay``,

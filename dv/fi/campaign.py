@@ -27,10 +27,10 @@ SIDECAR_SUFFIXES = (".cfg", ".flip", ".irq", ".dbg")
 # Stimulus that the harness times by cycle, or upsets and forces that the golden run itself would
 # withhold. An injection that delays the program meets such stimulus at another point of it.
 STIMULUS = {
-    "irq_file": "interrupt", "irq_random": "interrupt",
+    "irq_file": "interrupt", "irq_random": "interrupt", "irq_after_store": "interrupt",
     "dma": "DMA", "dma_mailbox": "DMA", "dma_data": "DMA", "dma_race": "DMA", "dma_race_lanes": "DMA",
     "dbg_file": "debug",
-    "core_reset": "reset", "bus_reset": "reset", "dbg_reset": "reset", "cfg_traffic": "reset",
+    "core_reset": "reset", "bus_reset": "reset", "dbg_reset": "reset", "cfg_traffic": "reset", "cfg_edge": "reset",
     "flip_file": "flip", "flop_flip": "flip", "gpr_upset": "flip", "gpr_upset_mark": "flip", "acc_upset": "flip",
     "dtcm_row_upset": "flip", "flag_upset": "flip",
     "mismatch_force": "force", "device_force": "force", "stuck_lane": "force", "stuck_bit": "force",
@@ -39,7 +39,8 @@ STIMULUS = {
 }
 
 # Settings that hold for the whole run, which every injection run repeats from reset
-SETTINGS = ("cfg_file", "device_bus", "icache", "bus_ready", "bus_delay", "refill_error", "local_window",
+SETTINGS = ("cfg_file", "device_bus", "icache", "bus_ready", "bus_delay", "bus_delay_min", "device_read_delays",
+            "refill_delay", "refill_error", "local_window",
             "dtcm_replay_first", "max_cycles", "safety", "irq_bound", "units")
 
 
