@@ -88,9 +88,10 @@ A program that takes two kinds of stimulus is listed under one. The steering for
 ``phase_steer_force`` come from marker words in the program rather than from a plusarg, so the
 make file names it apart and the campaign cannot check it.
 
-On the 95 programs ``make fi-full`` has only been started, with three harness processes. Every
-golden run passed, and the campaign was stopped after its first two batches (142 injections on
-``priv_csr``: 135 masked and 7 corrected).
+On the 113 programs ``make fi-full`` has only been started, with ``FI_FULL_LIMIT=1`` and two
+harness processes, on commit ``b5613f7``. Every golden run passed and stayed in mandatory mode,
+and the first batch (100 injections on ``alu_rv32i``) gave 87 masked and 13 corrected, with a
+worst replay of 8 cycles.
 
 The results below were measured on a set of 81 programs, which held none of the device-bus,
 I-cache, bus-timing and periodic self-test programs (``device_fifo``, ``randdev_large_1``,

@@ -46,20 +46,20 @@ Missed targets and open results
   without the rule, it added 20 cycles to ``randdev_p2_1`` in off mode (1463 against 1443), 21
   to ``randdev_p8_1`` (2649 against 2628) and 3 to ``rand_large_8`` (2825 against 2822), and
   the other programs of the large build kept their off-mode counts (the same runner).
-* Timing at 400 MHz is not met at the ASAP7 slow corner. On the released RTL the large build's
-  worst setup slack is -542 ps and its total negative slack -2,549,265 ps, with 12,961 failing
-  endpoints (``make synth``), and the small build's are -495 ps and -1,587,249 ps, with 8,496
-  (``make synth-small``). The worst path of 12,813 of the large build's failing endpoints, and
-  of 8,344 of the small build's, starts at the checker self-test's triplicated pattern or
+* Timing at 400 MHz is not met at the ASAP7 slow corner. At commit ``e26245e`` the large build's
+  worst setup slack is -734 ps and its total negative slack -1,501,601 ps, with 7,592 failing
+  endpoints (``make synth``), and the small build's are -426 ps and -831,833 ps, with 5,773
+  (``make synth-small``). The worst path of 7,532 of the large build's failing endpoints, and
+  of 5,765 of the small build's, starts at the checker self-test's triplicated pattern or
   control register, which feeds the checker and commit gate inputs through a voter and a select.
-  Every unit of the large build misses: core -542 ps (into the self-test's own expected-value
-  register), lanes -530 ps, the load-store unit -434 ps, decode -423 ps, the commit gate -335 ps,
-  fetch -234 ps, rollback -228 ps, the CSRs -200 ps, register read -171 ps, the register file
-  -170 ps, the checker -107 ps, the accumulator file -91 ps, the safety manager and other units
-  -87 ps and the configuration port -41 ps. Of the paths that start elsewhere, the worst run from
-  the EX1 operand select of a CK result into the lane's EX2 record (-211 ps) in the large build,
-  and from the debug reset synchronizer into the register file's pending set (-205 ps) in the
-  small one. This run measures the released RTL and is no further attempt. The two attempts at
+  Every unit of the large build but register read misses: fetch -734 ps (into a row register of
+  an ITCM column's read mux), core -498 ps, lanes -436 ps, the load-store unit -402 ps, the
+  commit gate -354 ps, decode -336 ps, the CSRs -256 ps, rollback -139 ps, the register file
+  -123 ps, the safety manager and other units -117 ps, the configuration port -99 ps, the
+  checker -30 ps and the accumulator file -10 ps. Of the paths that start elsewhere, the worst
+  runs from the EX1 operand select of an EX2 result into a lane's EX2 record (-361 ps) in the
+  large build, and from a MAC's write value into a lane's CK payload (-58 ps) in the small one.
+  This run measures the released RTL and is no further attempt. The two attempts at
   the pipeline's path groups under the timing rules were made on the timing work's RTL before its
   merge with this release's fault-tolerance and self-test changes, and their best figure is
   -455 ps (total -1,891,230 ps, ``make synth``), so these path groups are listed here with that
@@ -87,8 +87,9 @@ Missed targets and open results
   20,000, none from register-file or TCM flips, every replay within 10 cycles) is neither met
   nor missed. The shared machine ran 1,729 of the injections in the time available, on a set of
   81 programs without the device-bus, I-cache, bus-timing and periodic self-test programs, with
-  no data or flow failure, no hang and a worst replay of 9 cycles. The campaign now runs 95
-  programs and has only been started on them. An earlier run on the RTL before
+  no data or flow failure, no hang and a worst replay of 9 cycles. The campaign now runs 113
+  programs, every checking-mode write of their configuration set to mandatory, and has only been
+  started on them (one batch of 100 injections on commit ``b5613f7``). An earlier run on the RTL before
   the last two fault-tolerance changes ran 20,518 injections with no data failure, 37 flow
   failures that all came from the two window-fault programs, which the campaign now leaves out
   because they check that ``CNT_REPLAY`` reads zero, and two divide replays over the target (41
