@@ -138,32 +138,33 @@ The team's tools are described in `tools/README.rst`.
 ## Measured results
 
 Results are listed with the make target that measured them. Each was measured on this release
-unless the row says otherwise. The test, coverage, formal and mutant rows come from one `make ci`
-run of the released RTL.
+unless the row says otherwise. The test, coverage, formal, injection and mutant rows come from
+one `make ci` run of commit `b5613f7`, whose RTL is that of the synthesis, layout and gate-level
+rows (commit `e26245e`).
 
 | result | figure | make target |
 |---|---|---|
 | lint, Verilator `-Wall` and slang, five builds | clean | `make lint` |
 | synthesis lint, five builds | no latch, loop, undriven or multiply driven net | `make elab` |
 | unit testbenches (26, among them two that run the whole core) | 26 of 26 pass | `make test-unit` |
-| directed and random programs against the reference model, three modes each | large 170 of 172, small 152 of 152, paired 2-slot 143 of 147, paired 8-slot 160 of 163, dedicated 2-slot 147 of 147 pass; the rest are listed in `dv/tests/known_fail.txt` | `make test-top` |
-| line, branch and cover-point coverage of `make test`, merged | 99.2 % of 3,716 lines, 98.3 % of 1,716 branches, 50 of 50 cover points (`doc/coverage.rst`) | `make coverage-report` |
+| directed and random programs against the reference model, three modes each | large 196 of 198, small 172 of 172, paired 2-slot 161 of 165, paired 8-slot 186 of 189, dedicated 2-slot 165 of 165 pass; the rest are listed in `dv/tests/known_fail.txt` | `make test-top` |
+| line, branch and cover-point coverage of `make test`, merged | 99.1 % of 3,764 lines, 98.0 % of 1,738 branches, 50 of 50 cover points (`doc/coverage.rst`) | `make coverage-report` |
 | formal proofs and cover runs, and their assertion twins in the simulator | every proof passes; the four twin runs pass | `make formal`, `make sva-units` |
 | programs free of DSP operations against `qemu-riscv32`, commit by commit | 123 of 123 match | `make tests-iss-compare` |
 | opportunistic mode cycles equal to off mode | on every program that finishes | `make test-top` |
 | mandatory mode cycles equal to off mode plus one per split bundle | on every program held to the rule, except the known failures listed in `doc/known_issues.rst`; 67 programs whose interrupts, DMA, resets, debug commands, self-tests or forced faults meet each mode at a different bundle run without it, each with its reason (`doc/known_issues.rst`) | `make test-top` |
 | stuck result bit on every lane of the large build, re-paired | 26 of 26 runs finish with the model's state | `make test-faults` |
 | stuck result bit on a lane of the small build | 2 of 2 runs reach the fatal fault with the pair marked | `make test-faults` |
-| smoke injection campaign, large build, mandatory mode | 140 injections: 117 masked, 23 corrected, no data or flow failure, worst replay 8 cycles | `make fi-smoke` |
-| smoke injection campaign, small build | 100 injections: 79 masked, 21 corrected, no failure, worst replay 8 cycles | `make fi-smoke` |
-| directed upsets: a mismatch in a bundle with a taken branch and a store, a second upset during replay, an ECC flag on one read port, a replay behind a sub-word store, the checker's WB store data and strobes, a WB valid bit and a copy of the voted WB group bit around split divides | no failure; worst replay 7, 14 (two withholds), 7, 9 and 9 cycles, and every WB store-data, strobe and group-bit flip masked (`doc/fault_injection.rst`) | `make fi-directed`, part of `make fi-smoke` |
+| smoke injection campaign, large build, mandatory mode | 140 injections: 119 masked, 21 corrected, no data or flow failure, worst replay 8 cycles | `make fi-smoke` |
+| smoke injection campaign, small build | 100 injections: 80 masked, 20 corrected, no failure, worst replay 8 cycles | `make fi-smoke` |
+| directed upsets: a mismatch in a bundle with a taken branch and a store, a second upset during replay, an ECC flag on one read port, a replay behind a sub-word store, the checker's WB store data and strobes, a WB valid bit and a copy of the voted WB group bit around split divides, and a destination flip on a random program whose phase table is set to mandatory mode | no failure; worst replay 7, 14 (two withholds), 7, 9 and 9 cycles, and every WB store-data, strobe and group-bit flip masked, worst replay 8 cycles on the random program (`doc/fault_injection.rst`) | `make fi-directed`, part of `make fi-smoke` |
 | directed upsets of split divide bundles: CK result, register-file operands, decode record, EX1 and engine operands, tags and a kept result, every cycle | 2,884 injections, no failure, worst of 431 replays 8 cycles | `make fi-div-replay` |
-| 1,000-injection subset, large build, 13 programs with device accesses and I-cache refills among them | 880 masked, 119 corrected, no data or flow failure, one hang (a flip of bit 0 of the AXI master's `ld_out_q`, within the allowance of one failure), 110 replays, worst 9 cycles (`doc/known_issues.rst`) | `make fi-ci` |
-| full campaign, large build, mandatory mode, 95 programs | started only. On a set of 81 programs without the device-bus, I-cache and self-test programs, not finished on the released RTL: 1,729 of 24,000 runs, no data, flow or hang failure, worst replay 9 cycles. An earlier RTL ran 20,518: no data failure, 37 flow failures from two window-fault programs now left out, and two divide replays over 10 cycles (41, now 9, and 40 after an ITCM flip, still open; see `doc/known_issues.rst`) | `make fi-full` |
+| 1,000-injection subset, large build, 13 programs with device accesses and I-cache refills among them | 881 masked, 118 corrected, no data or flow failure, one hang (a flip of bit 0 of the AXI master's `ld_out_q`, within the allowance of one failure), 110 replays, worst 9 cycles (`doc/known_issues.rst`) | `make fi-ci` |
+| full campaign, large build, mandatory mode, 113 programs | started only: every golden run passes in mandatory mode, and the first batch of 100 injections gave 87 masked and 13 corrected, worst replay 8 cycles (commit `b5613f7`). On a set of 81 programs without the device-bus, I-cache and self-test programs, an earlier release ran 1,729 of 24,000 runs with no data, flow or hang failure, worst replay 9 cycles, and an earlier RTL ran 20,518: no data failure, 37 flow failures from two window-fault programs now left out, and two divide replays over 10 cycles (41, now 9, and 40 after an ITCM flip, still open; see `doc/known_issues.rst`) | `make fi-full` |
 | I-cache miss to decode with a memory that never waits | 9 cycles | `make test-unit-icache` |
 | full-width DMA burst into an idle TCM | one beat per cycle (two on the paired 2-slot ITCM); 16-beat write 20 cycles from AW to B, 16-beat read 19 cycles from AR to the last beat | `make test-unit-axi_slave` |
 | interrupt latency | 4 cycles from `irq_i` to the request; entry 4 to 5 cycles after the input, first handler commit 8 cycles later | `make test-unit-irq`, `make test-unit-irqcore` |
-| checker self-test beside 13 programs in three modes, a test every 40 cycles | 39 of 39 runs pass with the model's results on the released RTL; 1.1 to 14.5 cycles per test (`ecc_meet` left out) | `make selftest-top` |
+| checker self-test beside 13 programs in three modes, a test every 40 cycles | 39 of 39 runs pass with the model's results; 1.1 to 14.5 cycles per test (`ecc_meet` left out) | `make selftest-top` |
 | checker self-test stuck-at coverage of the checker and gate netlist, whole collapsed fault list | 74.24 % on the released RTL (146,556 of 197,416 classes), 80.11 % without the redundant faults, 81.77 % without the reset pins as well; the best of the two attempts at the patterns was 81.24 % (145,410 of 178,996 classes), measured before the gate's loop-write logic was added. The target of 95 % is missed, and no third attempt is made (`doc/selftest_coverage.rst`) | `make selftest-coverage` |
 | synthesis of the large build at 400 MHz, ASAP7 slow corner | 452,056 cells, 63,873 registers, 230,841 um2, worst setup slack -734 ps (fetch), total negative slack -1,501,601 ps, 7,592 failing endpoints (missed; measured at commit `e26245e`; per unit: fetch -734, core -498, lanes -436, load-store unit -402, commit gate -354, decode -336, CSRs -256, rollback -139, register file -123, other -117, configuration -99, checker -30, accumulator file -10 ps, register read met; 7,532 of the failing endpoints have their worst path from the self-test registers, see `doc/timing.rst`). The two attempts at the pipeline's paths on the timing work's RTL gave -455 ps at best | `make synth` |
 | synthesis of the small build, same conditions | 345,519 cells, 49,873 registers, 94,505 um2, worst setup slack -426 ps (lanes), total negative slack -831,833 ps, 5,773 failing endpoints, 5,765 of them from the self-test registers (missed, commit `e26245e`; per unit: lanes -426, core -392, load-store unit -346, decode -278, fetch -262, commit gate -246, register read -128, CSRs -124, register file -93, configuration -85, other -69, checker -5 ps, rollback and accumulator file met) | `make synth-small` |
@@ -172,5 +173,5 @@ run of the released RTL.
 | large build's netlist from unknown values through reset | every control output (18) known from the first cycle after reset (commit `e26245e`) | `make gl-reset` |
 | `mul_div` on the large build's netlist, mandatory mode | passes with the model's registers and DTCM; `alu_rv32i`, `load_store`, `dsp_mulq`, `mac_chain` and `branches` pass too; the routed paired 2-slot netlist passes `make gl-reset` and `mul_div` (commit `e26245e`) | `make gl-test` |
 | protocol models | no error: 6,664 and 9,784,289 states (not run again on this release) | `make model` |
-| deliberate RTL faults (mutants) | 68 rows: 64 killed, 3 proved equivalent (m12, m38, m72), 1 survivor waived (m18), none unrun; 2,911 CPU seconds | `make mutants` |
-| CI run time | one `make ci` of the released RTL on the shared 8-core machine (warm compiler cache, other jobs running) took 64 minutes; the estimate for a clean run on two cores is about 10,400 CPU seconds, over the 9,720 that a margin of a quarter allows (`doc/ci.rst`) | `.ci/run` |
+| deliberate RTL faults (mutants) | 68 rows: 64 killed, 3 proved equivalent (m12, m38, m72), 1 survivor waived (m18), none unrun; 1,582 CPU seconds with a warm cache of shared builds | `make mutants` |
+| CI run time | one clean `.ci/run` of commit `b5613f7` (empty home and compiler cache) on the 8-core machine took 1,738 s and 10,417 CPU seconds, about 96 minutes on two cores by the estimate of `doc/ci.rst`, within the 120 minutes of CI but over the 9,720 CPU seconds that a margin of a quarter allows | `.ci/run` |
