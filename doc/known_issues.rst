@@ -314,6 +314,11 @@ Weaknesses
   with the copy that its parity is taken from, so the synthesis script holds that pair apart by
   name. ``make synth`` checks that pair and every triplicated register, but a deliberate copy
   added later is not held apart until the script or the RTL names it.
+* ``make tb-sva-build``, which builds the top-level harness in the simulator of ``tools/`` for
+  its concurrent assertions, stops at the compile of ``tb_main.cc``, because the injection
+  support header that the harness includes needs ``verilated_syms.h``, which that front end does
+  not provide. It is not part of CI, and the unit testbenches' assertion runs (``make
+  sva-units``) are not affected.
 * The simulator evaluated ``$past`` of a signal declared inside a generate loop with the value
   of another iteration (an assertion on phase entry 1 fired after a write to entry 0). The phase
   table's assertions avoid that form, but assertions elsewhere that use it may check the wrong
