@@ -626,30 +626,29 @@ fetch skid select into D's bundle register. Each ``make synth`` reports the path
 the I-cache macros in ``icache_f2.rpt`` (the four worst, cell by cell) and ``icache_f2_end.rpt``
 (every endpoint), and prints their worst slack in the summary.
 
-``make synth`` on the released RTL gave the figures below. The path meets the clock, so F2 is
+``make synth`` on commit ``e26245e`` gave the figures below. The path meets the clock, so F2 is
 not pipelined.
 
 ========================================= ====================================================
 Figure                                    Value (``make synth``)
 ========================================= ====================================================
-worst setup slack of the I-cache paths    +362 ps, and +545 ps in the small build
+worst setup slack of the I-cache paths    +110 ps, and +316 ps in the small build
                                           (``make synth-small``)
-arrival at the endpoint                   2,094 ps, of which 218 ps is the macro's read
-worst endpoint                            a bit of D's skid register (``skid_q``), from a data
-                                          macro of way 0
+arrival at the endpoint                   2,346 ps
+worst endpoint                            a bit of the fetch PC (``pc_q``), from a data macro
+                                          of way 0
 endpoints reached from the I-cache macros 3,171, none failing
 ========================================= ====================================================
 
-A run of an earlier release gave +422 ps for the same paths, with its worst endpoint in the
-same register, and a run before the refill waited for the branches in RR and EX1 and before
+The previous release's RTL gave +362 ps, with its worst endpoint in D's skid register
+(``skid_q``), a run of an earlier release gave +422 ps, and a run before the refill waited for the branches in RR and EX1 and before
 the BTB held cached branches gave +471 ps.
 
 The F1 side of the I-cache did not meet the clock in the +422 ps run. Ten of the parity read
 registers beside the data macros (``side_rdata_q``) missed by up to 24 ps, on a path from the
 self-test control through the fetch fire into their enable. Later runs met it with 44 ps to
 179 ps to spare (see "Registered writes and the system units"), with no change to that path,
-and the released RTL meets it by 29 ps in the large build and misses it by 103 ps in the small
-one (see "Release figures"). The +422 ps run gave 405,830 cells, 54,122 registers, 223,589 um2,
+and commit ``e26245e`` meets it by 24 ps in the large build and by 260 ps in the small one. The +422 ps run gave 405,830 cells, 54,122 registers, 223,589 um2,
 a worst setup slack of -421 ps (load-store unit) and a total negative slack of -635,156 ps for
 the whole design.
 
@@ -664,8 +663,8 @@ triplicated register, the flops of each copy against the RTL's bits. Bits that s
 removes from all three copies alike (unused or constant) are counted apart. The run fails if two
 copies share a flop or if one copy of a bit is removed and another is not.
 
-On the released RTL every copy of the 114 triplicated registers of the large build (``make
-synth``) and of the 50 of the small build (``make synth-small``) has flops of its own. These are
+At commit ``e26245e`` every copy of the 115 triplicated registers of the large build (``make
+synth``) and of the 51 of the small build (``make synth-small``) has flops of its own. These are
 the registers of fetch, the store buffer, the commit gate, the checker, the self-test, the
 configuration port, the debug state and the ``cor_tmr_reg`` instances of the CSRs, the phase
 table, the interrupt controller, the MPU and the safety manager. Synthesis had once merged one

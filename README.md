@@ -165,7 +165,7 @@ rows (commit `e26245e`).
 | full-width DMA burst into an idle TCM | one beat per cycle (two on the paired 2-slot ITCM); 16-beat write 20 cycles from AW to B, 16-beat read 19 cycles from AR to the last beat | `make test-unit-axi_slave` |
 | interrupt latency | 4 cycles from `irq_i` to the request; entry 4 to 5 cycles after the input, first handler commit 8 cycles later | `make test-unit-irq`, `make test-unit-irqcore` |
 | checker self-test beside 13 programs in three modes, a test every 40 cycles | 39 of 39 runs pass with the model's results; 1.1 to 14.5 cycles per test (`ecc_meet` left out) | `make selftest-top` |
-| checker self-test stuck-at coverage of the checker and gate netlist, whole collapsed fault list | 74.24 % on the released RTL (146,556 of 197,416 classes), 80.11 % without the redundant faults, 81.77 % without the reset pins as well; the best of the two attempts at the patterns was 81.24 % (145,410 of 178,996 classes), measured before the gate's loop-write logic was added. The target of 95 % is missed, and no third attempt is made (`doc/selftest_coverage.rst`) | `make selftest-coverage` |
+| checker self-test stuck-at coverage of the checker and gate netlist, whole collapsed fault list | 74.24 % on the previous release's RTL, not measured again after the commit gate's loop and bundle-end change (146,556 of 197,416 classes), 80.11 % without the redundant faults, 81.77 % without the reset pins as well; the best of the two attempts at the patterns was 81.24 % (145,410 of 178,996 classes), measured before the gate's loop-write logic was added. The target of 95 % is missed, and no third attempt is made (`doc/selftest_coverage.rst`) | `make selftest-coverage` |
 | synthesis of the large build at 400 MHz, ASAP7 slow corner | 452,056 cells, 63,873 registers, 230,841 um2, worst setup slack -734 ps (fetch), total negative slack -1,501,601 ps, 7,592 failing endpoints (missed; measured at commit `e26245e`; per unit: fetch -734, core -498, lanes -436, load-store unit -402, commit gate -354, decode -336, CSRs -256, rollback -139, register file -123, other -117, configuration -99, checker -30, accumulator file -10 ps, register read met; 7,532 of the failing endpoints have their worst path from the self-test registers, see `doc/timing.rst`). The two attempts at the pipeline's paths on the timing work's RTL gave -455 ps at best | `make synth` |
 | synthesis of the small build, same conditions | 345,519 cells, 49,873 registers, 94,505 um2, worst setup slack -426 ps (lanes), total negative slack -831,833 ps, 5,773 failing endpoints, 5,765 of them from the self-test registers (missed, commit `e26245e`; per unit: lanes -426, core -392, load-store unit -346, decode -278, fetch -262, commit gate -246, register read -128, CSRs -124, register file -93, configuration -85, other -69, checker -5 ps, rollback and accumulator file met) | `make synth-small` |
 | layout of the paired 2-slot build at 400 MHz, ASAP7, slow and fast corners | every net routed (254,889), no router DRC violation, worst setup slack +32.1 ps (slow) and +890.1 ps (fast), worst hold slack +55.7 ps (slow) and +17.8 ps (fast), 74,331 um2 of cells in a 141,967 um2 core (commit `e26245e`) | `make pnr` |
