@@ -68,19 +68,19 @@ Missed targets and open results
   ``doc/timing.rst`` lists every run per unit. The large build is not laid out. The paired
   2-slot build, which is, meets the clock at both corners after routing (``make pnr``,
   ``doc/layout.rst``).
-* The routed netlist of the paired 2-slot build is not proved equal to the RTL of this release
-  (``make pnr-eqcheck``). Its first proof, routed netlist against synthesized netlist, passed
-  with exit code 0. The second, synthesized netlist against the RTL, had no answer after
-  2,640 s of its 7,200 s budget when the run was stopped at the release deadline. An earlier
-  single proof of the routed netlist against the RTL ended twice without an answer, after 65
-  minutes and at its two-hour budget (``doc/layout.rst``).
-* The I-cache's F1 side misses the clock in the small build of the released RTL (``make
-  synth-small``). Its 16 parity read registers beside the data macros (``side_rdata_q``) miss by
-  up to 103 ps, on a path from the debug reset synchronizer, and 20 of its LRU bits by up to
-  111 ps, on paths from the self-test registers. In the large build (``make synth``) the parity read registers meet the clock by 29 ps
-  and all 128 LRU bits miss by up to 234 ps, on paths from the self-test registers. The F2 path
-  meets the clock with 362 ps to spare in the large build and 545 ps in the small one (see
-  "I-cache F2 path" in ``doc/timing.rst``).
+* The routed netlist of the paired 2-slot build is not proved equal to the RTL at commit
+  ``e26245e`` (``make pnr-eqcheck``). Its first proof, routed netlist against synthesized
+  netlist, passed with exit code 0. The second, synthesized netlist against the RTL, ended
+  without an answer when its 7,200 s budget ran out (exit code 2). On the previous release's RTL
+  the same proof had no answer after 2,640 s, and an earlier single proof of the routed netlist
+  against the RTL ended twice without an answer, after 65 minutes and at its two-hour budget
+  (``doc/layout.rst``). No further attempt is made.
+* The I-cache's F1 side misses the clock in both builds at commit ``e26245e``. All 128 LRU bits
+  of the large build (``make synth``) miss by up to 144 ps and all 64 of the small build (``make
+  synth-small``) by up to 172 ps, on paths from the self-test registers. The parity read
+  registers beside the data macros (``side_rdata_q``) meet the clock by 24 ps in the large build
+  and 260 ps in the small one. The F2 path meets the clock with 110 ps to spare in the large
+  build and 316 ps in the small one (see "I-cache F2 path" in ``doc/timing.rst``).
 * The full campaign (``make fi-full``: 20,000 injections into pipeline and checker flops, 2,000
   into the register files and 2,000 into the TCMs, on the large build in mandatory mode) has not
   finished on this release's final RTL, so its target (data and flow failures under 0.1 % of the

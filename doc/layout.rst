@@ -139,22 +139,21 @@ holds unknown values where the self-test's pattern and expected-value tables are
 end, and a value there may be anything in the netlist. Note that only one clock is declared, so
 the checker does not sign off clock crossings.
 
-On this release's RTL, the first proof passed and the second did not finish:
+On commit ``e26245e``, the first proof passed and the second did not finish:
 
 ======================================= =============================================== ======================
 Proof                                   Result                                          Make target
 ======================================= =============================================== ======================
-routed netlist against the synthesized  equivalent (exit 0) after 118 s, 13 macros      ``make pnr-eqcheck``
+routed netlist against the synthesized  equivalent (exit 0) after 12 s, 13 macros       ``make pnr-eqcheck``
 netlist                                 compared at their pins
-synthesized netlist against the RTL     no answer: still searching after 2,640 s of its ``make pnr-eqcheck``
-                                        7,200 s budget when the run was stopped
+synthesized netlist against the RTL     no answer: the 7,200 s budget ran out (exit 2)  ``make pnr-eqcheck``
 ======================================= =============================================== ======================
 
-The routed netlist is therefore not proved equal to the RTL on this release. The second proof
-was run as the job that ``make pnr-eqcheck`` writes, started beside the layout from the same
-synthesis run so that it could finish earlier, and ``make pnr-eqcheck``'s own copy of it was
-stopped after 70 s so that the two would not share the machine. It is listed in
-``doc/known_issues.rst``.
+The routed netlist is therefore not proved equal to the RTL. The second proof was run as the job
+that ``make pnr-eqcheck`` writes, started beside the layout from the same synthesis run so that
+it could finish earlier, and ``make pnr-eqcheck``'s own copy of it was stopped after a few
+seconds so that the two would not share the machine. On the previous release's RTL the same
+proof had no answer after 2,640 s. It is listed in ``doc/known_issues.rst``.
 
 Gate-level checks
 -----------------

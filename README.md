@@ -169,7 +169,7 @@ rows (commit `e26245e`).
 | synthesis of the large build at 400 MHz, ASAP7 slow corner | 452,056 cells, 63,873 registers, 230,841 um2, worst setup slack -734 ps (fetch), total negative slack -1,501,601 ps, 7,592 failing endpoints (missed; measured at commit `e26245e`; per unit: fetch -734, core -498, lanes -436, load-store unit -402, commit gate -354, decode -336, CSRs -256, rollback -139, register file -123, other -117, configuration -99, checker -30, accumulator file -10 ps, register read met; 7,532 of the failing endpoints have their worst path from the self-test registers, see `doc/timing.rst`). The two attempts at the pipeline's paths on the timing work's RTL gave -455 ps at best | `make synth` |
 | synthesis of the small build, same conditions | 345,519 cells, 49,873 registers, 94,505 um2, worst setup slack -426 ps (lanes), total negative slack -831,833 ps, 5,773 failing endpoints, 5,765 of them from the self-test registers (missed, commit `e26245e`; per unit: lanes -426, core -392, load-store unit -346, decode -278, fetch -262, commit gate -246, register read -128, CSRs -124, register file -93, configuration -85, other -69, checker -5 ps, rollback and accumulator file met) | `make synth-small` |
 | layout of the paired 2-slot build at 400 MHz, ASAP7, slow and fast corners | every net routed (254,889), no router DRC violation, worst setup slack +32.1 ps (slow) and +890.1 ps (fast), worst hold slack +55.7 ps (slow) and +17.8 ps (fast), 74,331 um2 of cells in a 141,967 um2 core (commit `e26245e`) | `make pnr` |
-| routed netlist of the paired 2-slot build against the RTL | not proved: the routed netlist equals the synthesized one (exit 0, 118 s), and the proof of the synthesized netlist against the RTL had no answer after 2,640 s of its 7,200 s budget when stopped (released RTL) | `make pnr-eqcheck` |
+| routed netlist of the paired 2-slot build against the RTL | not proved: the routed netlist equals the synthesized one (exit 0, 12 s), and the proof of the synthesized netlist against the RTL ended without an answer when its 7,200 s budget ran out (commit `e26245e`) | `make pnr-eqcheck` |
 | large build's netlist from unknown values through reset | every control output (18) known from the first cycle after reset (commit `e26245e`) | `make gl-reset` |
 | `mul_div` on the large build's netlist, mandatory mode | passes with the model's registers and DTCM; `alu_rv32i`, `load_store`, `dsp_mulq`, `mac_chain` and `branches` pass too; the routed paired 2-slot netlist passes `make gl-reset` and `mul_div` (commit `e26245e`) | `make gl-test` |
 | protocol models | no error: 6,664 and 9,784,289 states (not run again on this release) | `make model` |
