@@ -1099,11 +1099,11 @@ write, so it is legal on a read-only register. A CSRRW or CSRRWI always writes, 
 read-only register it is an illegal instruction even with rd ``x0``.
 
 ``minstret`` counts committed operations. NOP slots and slots that are not issued are not
-operations, and a slot that traps does not count. A read of ``minstret`` returns the operations
-committed before it in program order, so the earlier slots of its own bundle are counted, as if
-the slots ran one after the other. A read of ``minstreth`` does not see a carry out of those
-earlier slots. A write to ``minstret`` or ``minstreth``
-replaces that word of the count, and the writing bundle's own operations are not added.
+operations, and a slot that traps does not count. A read of ``minstret`` or ``minstreth``
+returns that word of the operations committed before it in program order, so the earlier slots
+of its own bundle are counted, carry included, as if the slots ran one after the other. A write
+to ``minstret`` or ``minstreth`` replaces that word of the count, and the writing bundle's own
+operations are not added.
 ``mcycle`` counts every clock cycle after the core reset, and a write to one of its words sets
 that word in the cycle after the bundle commits, so the first cycle after the commit still
 counts the old value up.
