@@ -827,10 +827,12 @@ Divider reuse
 Each engine of a multiply lane keeps the result of its last compared divide with its tag, in
 SECDED form, whether or not the pair agreed. The result is kept in the cycle of the compare, so
 an upset of the engine after the compare reaches only the CK record. Only a later divide on the
-same engine replaces the kept result, which cannot happen before the bundle has committed or
-been withheld. A withhold marks every kept result as reusable, and a result kept in the cycle
-of a withhold is reusable at once. Marking a pair faulty discards the kept results of both its
-lanes.
+same engine replaces the kept result, which cannot happen before the bundle has committed, been
+withheld or been replaced by an interrupt entry or a halt. A withhold marks every kept result as
+reusable, and a result kept in the cycle of a withhold is reusable at once. An interrupt entry or
+a halt marks the kept results of each lane as reusable by that lane alone, also a result kept in
+the cycle of the entry, because each lane of a checked pair must bring its own result to the
+compare. Marking a pair faulty discards the kept results of both its lanes.
 
 A divide whose operation and operands equal those of a reusable kept result takes that result
 instead of dividing. The bundle PC and slot of the tag take no part in the look-up, because the
@@ -924,6 +926,11 @@ between the groups of a split bundle, and after a resume inside a bundle (a bran
 target or trap return that is not bundle aligned) it waits until that bundle has ended. After a
 withheld group no interrupt is entered until a group has committed, so the replay commits first.
 
+A first group that holds a divide which commits with it is not replaced. It commits with the rest
+of its bundle, and the interrupt is entered at the next bundle boundary in place of the group
+there, whatever that group holds. The divide that an entry waited for therefore commits, whatever
+the handler runs, and a loop of divide bundles delays an entry by one bundle at most.
+
 On entry the core does all of the following:
 
 * ``mepc`` receives the resume PC, which is the bundle PC of the group that did not commit.
@@ -946,7 +953,8 @@ bundle's first group reaches WB at a bundle boundary in every cycle, the entry h
 later, and the first bundle of the handler commits 8 cycles after the entry, for ITCM code. The
 entry waits for the next bundle boundary while a group is held (a divide, a load behind a
 partial store), while a split bundle completes, while a serializing operation refills the
-pipeline, and while a replay completes. The controller's part of this latency is measured by
+pipeline, and while a replay completes, and it waits for one more bundle after a first group
+that holds a divide. The controller's part of this latency is measured by
 ``make test-unit-irq`` (4 cycles to the request) and the whole path by
 ``make test-unit-irqcore``, which raises an edge source 60 times at random points of a loop of
 split and single-group bundles in mandatory mode and measured 4 to 5 cycles to the entry and 8
@@ -992,7 +1000,9 @@ step flags and the command registers are held in three copies with a voter, in t
 domain. The interface guide gives the register map and the command rules.
 
 A halt request, the halt at the end of a single step and a breakpoint all reach the commit gate
-as one halt request, so each is taken exactly where an interrupt would be:
+as one halt request, so each is taken where an interrupt would be, with one difference. A halt
+replaces a first group that holds a divide, so a step runs exactly one bundle and a breakpoint
+halts before its own bundle. Otherwise:
 
 * Between the two groups of a split bundle, the halt waits until the second group has
   committed. A step counts the whole bundle.
