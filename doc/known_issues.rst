@@ -31,13 +31,25 @@ gives the bundle at which a mandatory run leaves the rule, from the commit logs 
   cycles under and four cycles over the rule among bursts of sub-word stores in split bundles,
   where D waits for room in a nearly full store buffer. The cause has not been found.
 
+The directed programs below check rules of the specification that this release breaks. Each
+fails until the design is mended, in the builds and modes given.
+
+* ``irq_divide_handler`` (every build and mode): a loop whose first bundle holds a REM makes no
+  pass once the interrupt handler divides in the same lane and each request comes 30 or 50
+  cycles after the handler's acknowledge. The entry takes the place of the REM's group after
+  its divide has finished, the handler's divide replaces the kept REM result on the same
+  engine, and the refetched REM divides again, so the next request is pending before it ends.
+  The run stops at the watchdog. In mandatory mode on the paired 2-slot build the slot-1 phases
+  pass, because the REM runs in a second group there, and the run stops in the first slot-0
+  phase.
+
 Missed targets and open results
 -------------------------------
 
 * The cycle rules hold on every program that is held to them, on every build, except the
   failing programs listed above (``make test-top``, which fails a program whose opportunistic
   count differs from off mode or whose mandatory count differs from off mode plus one per split
-  bundle). The 67 programs that run without them are listed under "Weaknesses" with their
+  bundle). The 68 programs that run without them are listed under "Weaknesses" with their
   reasons, so the rules are not shown for interrupts, DMA traffic, resets, debug commands or
   forced faults.
 * An upper-slot divide now waits in every mode while the group in EX2 is held, so it no longer
@@ -323,7 +335,7 @@ Weaknesses
   of another iteration (an assertion on phase entry 1 fired after a write to entry 0). The phase
   table's assertions avoid that form, but assertions elsewhere that use it may check the wrong
   signal.
-* 67 programs run without the cycle rules (their ``.args`` sidecars say ``no-cycle-rule`` and
+* 68 programs run without the cycle rules (their ``.args`` sidecars say ``no-cycle-rule`` and
   give the reason), because something outside the program meets each mode at a different
   bundle or costs a mode cycles that the rule does not count:
 
@@ -332,7 +344,7 @@ Weaknesses
   ========================================================= =====================================
   ``irq_basic``, ``irq_nest``, ``irq_divide``,              interrupts arrive at fixed cycles, or
   ``irq_mismatch``, ``irq_device``, ``hwloop_irq``,         a set time after a device store
-  ``irq_divide_ack``
+  ``irq_divide_ack``, ``irq_divide_handler``
   ``dbg_run``, ``dbg_break``, ``dbg_loop``,                 the debug driver polls the status
   ``dbg_mismatch``, ``dbg_ebreak``, ``dbg_user_csr``,       over APB, or the halt lands at a
   ``dbg_split_withhold``, ``reset_dbg_halt``,               fixed cycle
