@@ -33,6 +33,9 @@ module cor_commit_gate
     input logic    [NUM_PAIRS-1:0]      mismatch_i,
     input logic                         ck_fail_i,
 
+    // WB group holds a divide that commits with it, in user (bit 0) and machine mode (bit 1)
+    input logic [1:0] wb_div_commit_i,
+
     // Trap and return targets and the privilege level
     input word_t mtvec_i,
     input word_t mepc_i,
@@ -130,9 +133,11 @@ module cor_commit_gate
   word_t [NUM_COPIES-1:0] pc_d, pc_q;
   logic [NUM_COPIES-1:0] started_d, started_q;
   logic [NUM_COPIES-1:0] replay_d, replay_q;
+  logic [NUM_COPIES-1:0] deferred_d, deferred_q;
   word_t arch_pc;
   logic  started;
   logic  replay_pending;
+  logic  deferred;
 
   grp_t  grp;
   logic [NUM_LANES-1:0] lane_valid, lane_main, lane_busy;
@@ -147,7 +152,7 @@ module cor_commit_gate
   logic device_retry;
   logic [NUM_LANES-1:0] lane_keep, lane_commit, lane_trap, lane_exc, lane_mret_user;
   logic commit, trap, fatal_trap, mret, serialize, branch;
-  logic at_boundary, irq_take;
+  logic at_boundary, irq_waiting, irq_ready, divide_commits, let_through, irq_take;
   word_t irq_vector;
   word_t branch_target, next_pc;
   logic [XLEN-1:0] trap_cause;
@@ -161,10 +166,13 @@ module cor_commit_gate
         | (started_q[1] & started_q[2]);
     replay_pending = (replay_q[0] & replay_q[1]) | (replay_q[0] & replay_q[2])
         | (replay_q[1] & replay_q[2]);
+    deferred = (deferred_q[0] & deferred_q[1]) | (deferred_q[0] & deferred_q[2])
+        | (deferred_q[1] & deferred_q[2]);
   end
 
   assign copy_err_o = pc_q[0] != pc_q[1] || pc_q[0] != pc_q[2]
-      || (&started_q) != (|started_q) || (&replay_q) != (|replay_q);
+      || (&started_q) != (|started_q) || (&replay_q) != (|replay_q)
+      || (&deferred_q) != (|deferred_q);
 
   // Classify lanes
   always_comb begin
@@ -386,8 +394,16 @@ module cor_commit_gate
   // Enter an interrupt in place of a first group that starts a bundle. A withheld group's
   // replay and a bundle whose device load has issued commit first.
   assign at_boundary = arch_pc[OFFSET_W-1:0] == '0;
-  assign irq_take = group_valid && !withhold_o && at_boundary && irq_valid_i && irq_enable_i
-      && !replay_pending && !irq_hold_i && !dbg_halt_req_i;
+  assign irq_waiting = irq_valid_i && irq_enable_i;
+  assign irq_ready = group_valid && !withhold_o && at_boundary && irq_waiting && !replay_pending
+      && !irq_hold_i && !dbg_halt_req_i;
+
+  // Let a first group whose divide commits go ahead of the entry, once
+  // The divide flag comes from CK, so the late decision adds only one gate. A test group is never
+  // let through, so its outcome depends on the pattern alone.
+  assign divide_commits = !test_i && (priv_i == PRIV_M ? wb_div_commit_i[1] : wb_div_commit_i[0]);
+  assign let_through = irq_ready && divide_commits && !deferred;
+  assign irq_take = irq_ready && !let_through;
 
   // Halt for debug under the same rules, ahead of an interrupt
   logic dbg_take;
@@ -545,6 +561,8 @@ module cor_commit_gate
         started_d[c] = 1'b1;
       end
       replay_d[c] = test_i ? replay_pending : (withhold_o || (replay_pending && !commit));
+      deferred_d[c] = test_i ? deferred : (let_through
+          || (deferred && !irq_take && !(commit && at_boundary && !irq_waiting)));
     end
   end
 
@@ -553,10 +571,12 @@ module cor_commit_gate
       pc_q <= '0;
       started_q <= '0;
       replay_q <= '0;
+      deferred_q <= '0;
     end else begin
       pc_q <= pc_d;
       started_q <= started_d;
       replay_q <= replay_d;
+      deferred_q <= deferred_d;
     end
   end
 
@@ -814,5 +834,30 @@ module cor_commit_gate
   `COR_ASSERT(a_slot_precise, commit |-> (slot_done & ~slot_clear) == '0)
   `COR_ASSERT(a_trap_on_exception, commit && (|lane_exc) && !device_retry |-> trap)
   `COR_ASSERT(a_resume_from_group, commit && !test_i && !dbg_pc_we_i |=> arch_pc == $past(next_pc))
+
+  // Commits ahead of a ready interrupt entry since the last entry
+`ifndef SYNTHESIS
+  logic entry_passed;
+  logic entry_passed_q;
+
+  assign entry_passed = commit && !test_i && at_boundary && irq_waiting && !replay_pending
+      && !irq_hold_i && !dbg_halt_req_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_passed_q <= 1'b0;
+    end else if (test_i) begin
+      entry_passed_q <= entry_passed_q;
+    end else if (irq_take || (commit && at_boundary && !irq_waiting)) begin
+      entry_passed_q <= 1'b0;
+    end else if (entry_passed) begin
+      entry_passed_q <= 1'b1;
+    end
+  end
+`endif
+
+  `COR_ASSERT(a_entry_passed_for_divide, entry_passed |-> divide_commits)
+  `COR_ASSERT(a_entry_passed_once, entry_passed |-> !entry_passed_q)
+  `COR_ASSERT(a_divide_replaced_after_pass, irq_take && divide_commits |-> entry_passed_q)
 
 endmodule

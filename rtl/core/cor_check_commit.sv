@@ -138,6 +138,7 @@ module cor_check_commit
   logic [NUM_PAIRS-1:0] checker_mismatch;
   field_mask_t [NUM_PAIRS-1:0] checker_mask;
   logic checker_fail;
+  logic [1:0] wb_div_commit;
   logic [NUM_MEM-1:0][3:0] wb_st_strb;
   gpr_wr_t [NUM_GPR_WR-1:0] gate_gpr_wr;
   acc_wr_t [NUM_MAC-1:0] gate_acc_wr;
@@ -257,21 +258,22 @@ module cor_check_commit
       .NUM_SLOTS(NUM_SLOTS),
       .SCHEME   (SCHEME)
   ) u_checker (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .ck_i        (st_ck_rec),
-      .hold_ck_i   (hold_ck_o && !st_test_ck),
-      .kill_ck_i   (kill_ck_o && !st_test_ck),
-      .wb_o        (wb_rec_o),
-      .wb_st_data_o(wb_st_data_o),
-      .wb_st_strb_o(wb_st_strb),
-      .compared_o  (compared),
-      .mismatch_o  (checker_mismatch),
-      .mask_o      (checker_mask),
-      .ck_fail_o   (checker_fail),
-      .copy_err_o  (checker_copy_err),
-      .wb_fwd_o    (wb_fwd_o),
-      .wb_acc_fwd_o(wb_acc_fwd_o)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .ck_i           (st_ck_rec),
+      .hold_ck_i      (hold_ck_o && !st_test_ck),
+      .kill_ck_i      (kill_ck_o && !st_test_ck),
+      .wb_o           (wb_rec_o),
+      .wb_st_data_o   (wb_st_data_o),
+      .wb_st_strb_o   (wb_st_strb),
+      .compared_o     (compared),
+      .mismatch_o     (checker_mismatch),
+      .mask_o         (checker_mask),
+      .ck_fail_o      (checker_fail),
+      .wb_div_commit_o(wb_div_commit),
+      .copy_err_o     (checker_copy_err),
+      .wb_fwd_o       (wb_fwd_o),
+      .wb_acc_fwd_o   (wb_acc_fwd_o)
   );
 
   cor_commit_gate #(
@@ -288,6 +290,7 @@ module cor_check_commit
       .compared_i        (st_compared),
       .mismatch_i        (st_mismatch),
       .ck_fail_i         (st_ck_fail),
+      .wb_div_commit_i   (wb_div_commit),
       .mtvec_i           (st_mtvec),
       .mepc_i            (st_mepc),
       .priv_i            (st_priv),

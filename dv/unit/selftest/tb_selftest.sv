@@ -50,6 +50,7 @@ module tb_selftest_build
   logic [NUM_PAIRS-1:0] mismatch;
   field_mask_t [NUM_PAIRS-1:0] mask;
   logic ck_fail;
+  logic [1:0] wb_div_commit;
   logic ck_copy_err;
   fwd_t [NUM_LANES-1:0] wb_fwd;
   acc_fwd_t [NUM_LANES-1:0] wb_acc_fwd;
@@ -119,21 +120,22 @@ module tb_selftest_build
       .NUM_SLOTS(NUM_SLOTS),
       .SCHEME   (SCHEME)
   ) u_checker (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .ck_i        (ck_rec),
-      .hold_ck_i   (1'b0),
-      .kill_ck_i   (1'b0),
-      .wb_o        (wb_rec),
-      .wb_st_data_o(wb_st_data),
-      .wb_st_strb_o(wb_st_strb),
-      .compared_o  (compared),
-      .mismatch_o  (mismatch),
-      .mask_o      (mask),
-      .ck_fail_o   (ck_fail),
-      .copy_err_o  (ck_copy_err),
-      .wb_fwd_o    (wb_fwd),
-      .wb_acc_fwd_o(wb_acc_fwd)
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .ck_i           (ck_rec),
+      .hold_ck_i      (1'b0),
+      .kill_ck_i      (1'b0),
+      .wb_o           (wb_rec),
+      .wb_st_data_o   (wb_st_data),
+      .wb_st_strb_o   (wb_st_strb),
+      .compared_o     (compared),
+      .mismatch_o     (mismatch),
+      .mask_o         (mask),
+      .ck_fail_o      (ck_fail),
+      .wb_div_commit_o(wb_div_commit),
+      .copy_err_o     (ck_copy_err),
+      .wb_fwd_o       (wb_fwd),
+      .wb_acc_fwd_o   (wb_acc_fwd)
   );
 
   cor_commit_gate #(
@@ -150,6 +152,7 @@ module tb_selftest_build
       .compared_i        (gate_compared),
       .mismatch_i        (gate_mismatch),
       .ck_fail_i         (gate_ck_fail),
+      .wb_div_commit_i   (wb_div_commit),
       .mtvec_i           (mtvec),
       .mepc_i            (mepc),
       .priv_i            (priv),
