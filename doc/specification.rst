@@ -926,10 +926,19 @@ between the groups of a split bundle, and after a resume inside a bundle (a bran
 target or trap return that is not bundle aligned) it waits until that bundle has ended. After a
 withheld group no interrupt is entered until a group has committed, so the replay commits first.
 
-A first group that holds a divide which commits with it is not replaced. It commits with the rest
-of its bundle, and the interrupt is entered at the next bundle boundary in place of the group
-there, whatever that group holds. The divide that an entry waited for therefore commits, whatever
-the handler runs, and a loop of divide bundles delays an entry by one bundle at most.
+A first group that holds a divide which commits with it is not replaced. The divide commits when
+no slot of its group up to its own raises an exception, reads an uncorrectable operand or holds
+an MRET in user mode. Such a group commits with the rest of its bundle, and the interrupt is
+entered at the next bundle boundary in place of the group there, whatever that group holds. The
+divide that an entry waited for therefore commits, whatever the handler runs, and a loop of
+divide bundles delays an entry by one bundle at most.
+
+Only one group goes ahead of each entry in this way. The commit gate sets a flag when it lets a
+group go ahead, and while the flag is set the entry takes the place of the first group at the
+next bundle boundary. The flag is cleared by an interrupt entry, and by a group that commits at a
+bundle boundary while no request is made or ``mstatus.MIE`` or ``mie.MEIE`` is clear. A halt, a
+replay or a device-load hold in between leaves the flag as it is, and so does a self-test group,
+which is never let through. The flag is held in three copies with a voter.
 
 On entry the core does all of the following:
 
@@ -974,7 +983,10 @@ Once the request of a device load has been issued on the bus, interrupts and deb
 held off until the load's slot has committed, and the held response is kept through any replay
 in between (see "Device accesses"). A waiting interrupt wins over a device load that has not yet
 been issued: the load stays off the bus and the interrupt is entered in place of its bundle, so
-the load reads the device only when the bundle runs again after MRET.
+the load reads the device only when the bundle runs again after MRET. When the load's group is a
+first group that goes ahead of the entry because of a divide in an earlier slot, the slots before
+the load commit, and the load issues when the rest of its bundle is fetched again, ahead of the
+entry.
 
 WFI acts as a NOP.
 
