@@ -53,6 +53,8 @@ module tb_commit_env
   wb_rec_t [NUM_LANES-1:0] wb_flip;
   logic [NUM_PAIRS-1:0] mismatch_flip, compared_flip;
   logic ck_fail_flip;
+  logic irq_valid, irq_enable, irq_hold, dbg_halt_req, test_group;
+  priv_e priv;
 
   // Checker outputs
   wb_rec_t [NUM_LANES-1:0] wb;
@@ -93,6 +95,7 @@ module tb_commit_env
   word_t btb_pc, btb_target;
   word_t   arch_pc;
   commit_t commit;
+  logic irq_take, dbg_take;
 
   // Rollback outputs
   logic redirect_valid, kill_all, sb_flush, replay_window;
@@ -148,25 +151,25 @@ module tb_commit_env
       .wb_div_commit_i   (wb_div_commit),
       .mtvec_i           (MTVEC),
       .mepc_i            (mepc),
-      .priv_i            (PRIV_M),
-      .irq_valid_i       (1'b0),
+      .priv_i            (priv),
+      .irq_valid_i       (irq_valid),
       .irq_source_i      ('0),
-      .irq_enable_i      (1'b0),
-      .irq_hold_i        (1'b0),
+      .irq_enable_i      (irq_enable),
+      .irq_hold_i        (irq_hold),
       .loop_i            ('0),
       .loop_setup_o      (),
       .loop_setup_field_o(),
       .loop_setup_count_o(),
       .loop_counted_o    (),
-      .dbg_halt_req_i    (1'b0),
+      .dbg_halt_req_i    (dbg_halt_req),
       .dbg_ebreak_en_i   (1'b0),
       .dbg_pc_we_i       (1'b0),
       .dbg_pc_i          ('0),
-      .dbg_take_o        (),
+      .dbg_take_o        (dbg_take),
       .dbg_ebreak_o      (),
       .bundle_done_o     (),
-      .test_i            (1'b0),
-      .irq_take_o        (),
+      .test_i            (test_group),
+      .irq_take_o        (irq_take),
       .gpr_wr_o          (gpr_wr),
       .acc_wr_o          (acc_wr),
       .commit_st_o       (commit_st),
@@ -1241,9 +1244,13 @@ module tb_commit_env
         value = u_checker.st_cw_q[0][3];
         force u_checker.st_cw_q[0][3] = !value;
       end
-      default: begin
+      3: begin
         value = u_gate.pc_q[1][5];
         force u_gate.pc_q[1][5] = !value;
+      end
+      default: begin
+        value = u_gate.deferred_q[2];
+        force u_gate.deferred_q[2] = !value;
       end
     endcase
     #1;
@@ -1251,10 +1258,11 @@ module tb_commit_env
       0: release u_rollback.state_q[1][0];
       1: release u_checker.u_st_strb.copy_q[2][0];
       2: release u_checker.st_cw_q[0][3];
-      default: release u_gate.pc_q[1][5];
+      3: release u_gate.pc_q[1][5];
+      default: release u_gate.deferred_q[2];
     endcase
     #1;
-    if (!(target == 0 ? rb_copy_err : (target == 3 ? gate_copy_err : checker_copy_err))) begin
+    if (!(target == 0 ? rb_copy_err : (target >= 3 ? gate_copy_err : checker_copy_err))) begin
       fail({what, ": upset not reported"});
     end
     @(posedge clk);
@@ -1268,6 +1276,176 @@ module tb_commit_env
     copy_repair_one("store strobe copy", 1);
     copy_repair_one("store data codeword", 2);
     copy_repair_one("resume PC copy", 3);
+    copy_repair_one("interrupt let-through copy", 4);
+  endtask
+
+  // Interrupt entry beside divides
+
+  // Build a group of one bundle with operations in its first two slots. OP_NONE leaves a slot
+  // empty. Every busy slot sits on its own lane, checked in the dedicated scheme.
+  function automatic void entry_group(input word_t bundle_pc, input int first, input int last,
+                                      input op_e first_op, input bit first_exc,
+                                      input op_e second_op,
+                                      output ck_rec_t [NUM_LANES-1:0] lanes);
+    grp_t g = '0;
+    g.bundle_pc = bundle_pc;
+    g.first_slot = slot_t'(first);
+    g.last_slot = slot_t'(last);
+    g.bundle_end = last == int'(NUM_SLOTS) - 1;
+    g.split = !g.bundle_end || first != 0;
+    g.second = first != 0;
+    g.next_pc = g.bundle_end ? bundle_pc + BUNDLE_BYTES : bundle_pc + word_t'(4 * (last + 1));
+    g.mode = (SCHEME == SCHEME_DEDICATED) ? MODE_MANDATORY : MODE_OFF;
+    for (int l = 0; l < int'(NUM_LANES); l++) begin
+      lanes[l] = '0;
+      lanes[l].valid = 1'b1;
+      lanes[l].role = ROLE_IDLE;
+      lanes[l].grp = g;
+    end
+    for (int s = first; s <= first + 1 && s <= last; s++) begin
+      op_e op = (s == first) ? first_op : second_op;
+      if (op != OP_NONE) begin
+        lanes[s].role = ROLE_MAIN;
+        lanes[s].slot = slot_t'(s);
+        lanes[s].op = op;
+        lanes[s].rd = reg_t'(8 + s);
+        lanes[s].rd_we = op != OP_MRET;
+        lanes[s].result = 32'h0000_1000 + 32'(s);
+        if (s == first && first_exc) begin
+          lanes[s].exc_valid = 1'b1;
+          lanes[s].exc_cause = EXC_ILLEGAL;
+        end
+        if (SCHEME == SCHEME_DEDICATED) begin
+          g.req_pairs[s] = 1'b1;
+          lanes[s].checked = 1'b1;
+          lanes[s+int'(H)] = lanes[s];
+          lanes[s+int'(H)].role = ROLE_SHADOW;
+        end
+      end
+    end
+    for (int l = 0; l < int'(NUM_LANES); l++) begin
+      lanes[l].grp = g;
+    end
+  endfunction
+
+  // Place one group in WB and check whether it commits or an entry or a halt takes its place
+  word_t entry_pc;
+
+  task automatic entry_step(input string what, input int first, input int last,
+                            input op_e first_op, input bit first_exc, input op_e second_op,
+                            input bit want_commit, input bit want_entry, input bit want_halt);
+    ck_rec_t [NUM_LANES-1:0] lanes;
+    entry_group(entry_pc & ~word_t'(BUNDLE_BYTES - 1), first, last, first_op, first_exc,
+                second_op, lanes);
+    @(negedge clk);
+    ck = lanes;
+    hold_ck = 1'b0;
+    @(posedge clk);
+    #1 ck = '0;
+    if (withhold || commit_valid != want_commit || irq_take != want_entry
+        || dbg_take != want_halt) begin
+      fail($sformatf("%s: withhold %b commit %b entry %b halt %b, expected commit %b entry %b halt %b",
+                     what, withhold, commit_valid, irq_take, dbg_take, want_commit, want_entry,
+                     want_halt));
+    end
+    if (!test_group && want_entry) begin
+      entry_pc = MTVEC;
+    end else if (!test_group && want_commit) begin
+      entry_pc = (first_op == OP_MRET && priv == PRIV_M) ? mepc
+                 : (first_exc ? MTVEC : lanes[0].grp.next_pc);
+    end
+
+    // Leave a bubble for the slow redirect of an entry, a trap or a return
+    repeat (2) @(posedge clk);
+    #1;
+    if (arch_pc != entry_pc) fail($sformatf("%s: resume PC %h, expected %h", what, arch_pc, entry_pc));
+  endtask
+
+  task automatic entry_test();
+    localparam word_t RETURN_PC = 32'h0000_0400;
+    $display("[%s] interrupt entry beside divides", NAME);
+    rst_n = 1'b0;
+    ck = '0;
+    hold_ck = 1'b0;
+    @(posedge clk);
+    #1 rst_n = 1'b1;
+    @(posedge clk);
+    #1;
+    entry_pc = BOOT_PC;
+    mepc = RETURN_PC;
+    irq_valid = 1'b1;
+    irq_enable = 1'b1;
+
+    entry_step("a divide goes ahead of a waiting entry", 0, NUM_SLOTS - 1, OP_ADD, 1'b0, OP_DIVU,
+               1'b1, 1'b0, 1'b0);
+    entry_step("the next boundary enters", 0, NUM_SLOTS - 1, OP_ADD, 1'b0, OP_DIVU, 1'b0, 1'b1,
+               1'b0);
+    entry_step("the entry clears the let-through", 0, NUM_SLOTS - 1, OP_ADD, 1'b0, OP_DIVU, 1'b1,
+               1'b0, 1'b0);
+
+    irq_valid = 1'b0;
+    entry_step("a boundary commit with no interrupt", 0, NUM_SLOTS - 1, OP_ADD, 1'b0, OP_ADD,
+               1'b1, 1'b0, 1'b0);
+    irq_valid = 1'b1;
+    entry_step("the let-through after a commit with no interrupt", 0, NUM_SLOTS - 1, OP_ADD, 1'b0,
+               OP_DIV, 1'b1, 1'b0, 1'b0);
+    irq_hold = 1'b1;
+    entry_step("a held entry", 0, NUM_SLOTS - 1, OP_ADD, 1'b0, OP_REM, 1'b1, 1'b0, 1'b0);
+    irq_hold = 1'b0;
+    entry_step("the entry after a hold", 0, NUM_SLOTS - 1, OP_ADD, 1'b0, OP_REMU, 1'b0, 1'b1,
+               1'b0);
+
+    entry_step("a divide behind an exception", 0, NUM_SLOTS - 1, OP_ADD, 1'b1, OP_DIVU, 1'b0,
+               1'b1, 1'b0);
+    priv = PRIV_U;
+    entry_step("a divide behind an MRET in user mode", 0, NUM_SLOTS - 1, OP_MRET, 1'b0, OP_DIVU,
+               1'b0, 1'b1, 1'b0);
+    priv = PRIV_M;
+    entry_step("a divide beside an MRET in machine mode", 0, NUM_SLOTS - 1, OP_MRET, 1'b0,
+               OP_DIVU, 1'b1, 1'b0, 1'b0);
+    entry_step("the entry at the return target", 0, NUM_SLOTS - 1, OP_ADD, 1'b0, OP_ADD, 1'b0,
+               1'b1, 1'b0);
+
+    test_group = 1'b1;
+    entry_step("a test group", 0, NUM_SLOTS - 1, OP_ADD, 1'b0, OP_DIVU, 1'b0, 1'b1, 1'b0);
+    test_group = 1'b0;
+    entry_step("a divide after a test group", 0, NUM_SLOTS - 1, OP_ADD, 1'b0, OP_DIVU, 1'b1, 1'b0,
+               1'b0);
+    test_group = 1'b1;
+    entry_step("a test group after a let-through", 0, NUM_SLOTS - 1, OP_ADD, 1'b0, OP_DIVU, 1'b0,
+               1'b1, 1'b0);
+    test_group = 1'b0;
+    entry_step("the entry after a test group", 0, NUM_SLOTS - 1, OP_ADD, 1'b0, OP_DIVU, 1'b0,
+               1'b1, 1'b0);
+
+    $display("[%s] halts beside divides", NAME);
+    dbg_halt_req = 1'b1;
+    entry_step("a halt replaces a divide", 0, NUM_SLOTS - 1, OP_ADD, 1'b0, OP_DIVU, 1'b0, 1'b0,
+               1'b1);
+    dbg_halt_req = 1'b0;
+    entry_step("a divide after a halt", 0, NUM_SLOTS - 1, OP_ADD, 1'b0, OP_DIVU, 1'b1, 1'b0,
+               1'b0);
+    dbg_halt_req = 1'b1;
+    entry_step("a halt after a let-through", 0, NUM_SLOTS - 1, OP_ADD, 1'b0, OP_DIVU, 1'b0, 1'b0,
+               1'b1);
+    dbg_halt_req = 1'b0;
+    entry_step("the entry after a halt", 0, NUM_SLOTS - 1, OP_ADD, 1'b0, OP_DIVU, 1'b0, 1'b1,
+               1'b0);
+    irq_valid = 1'b0;
+    dbg_halt_req = 1'b1;
+    entry_step("a halt with no interrupt", 0, NUM_SLOTS - 1, OP_ADD, 1'b0, OP_DIVU, 1'b0, 1'b0,
+               1'b1);
+    dbg_halt_req = 1'b0;
+    irq_valid = 1'b1;
+
+    $display("[%s] interrupt entry beside a split bundle", NAME);
+    entry_step("a first group with a divide", 0, 0, OP_DIVU, 1'b0, OP_NONE, 1'b1, 1'b0, 1'b0);
+    entry_step("the second group", 1, NUM_SLOTS - 1, OP_ADD, 1'b0, OP_NONE, 1'b1, 1'b0, 1'b0);
+    entry_step("the entry after the split bundle", 0, 0, OP_DIVU, 1'b0, OP_NONE, 1'b0, 1'b1,
+               1'b0);
+
+    irq_valid = 1'b0;
+    irq_enable = 1'b0;
   endtask
 
   // Main loop
@@ -1284,6 +1462,12 @@ module tb_commit_env
     mismatch_flip = '0;
     compared_flip = '0;
     ck_fail_flip = 1'b0;
+    irq_valid = 1'b0;
+    irq_enable = 1'b0;
+    irq_hold = 1'b0;
+    dbg_halt_req = 1'b0;
+    test_group = 1'b0;
+    priv = PRIV_M;
     cov_commit = 0;
     cov_trap = 0;
     cov_mret = 0;
@@ -1474,6 +1658,7 @@ module tb_commit_env
     if (cov_lost_withheld == 0 || cov_lost_trap == 0) fail("no uncorrectable DTCM read both ways");
 
     copy_repair_test();
+    entry_test();
 
     errors_o = errors;
     done_o   = 1'b1;

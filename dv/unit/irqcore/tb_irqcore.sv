@@ -11,6 +11,7 @@ module tb_irqcore;
   localparam int unsigned NUM_TRIALS = 60;
   localparam int unsigned SOURCE = 5;
   localparam int unsigned HIGH_SOURCE = 12;
+  localparam int unsigned DIV_SOURCE = 3;
   localparam word_t VECTOR_BASE = 32'h400;
   localparam word_t LOOP_PC = 32'h080;
   localparam int unsigned EXPECTED_ENTRY = 4;
@@ -166,6 +167,15 @@ module tb_irqcore;
     return op_i(rd, rs1, 1, shamt, OPC_OP_IMM);
   endfunction
 
+  // REM and DIVU
+  function automatic word_t rem(input int rd, input int rs1, input int rs2);
+    return {7'h01, 5'(rs2), 5'(rs1), 3'd6, 5'(rd), OPC_OP};
+  endfunction
+
+  function automatic word_t divu(input int rd, input int rs1, input int rs2);
+    return {7'h01, 5'(rs2), 5'(rs1), 3'd5, 5'(rd), OPC_OP};
+  endfunction
+
   function automatic word_t csr_op(input int rd, input int funct3, input int rs1,
                                    input logic [11:0] csr);
     return {csr, 5'(rs1), 3'(funct3), 5'(rd), OPC_SYSTEM};
@@ -179,6 +189,7 @@ module tb_irqcore;
 
   localparam word_t MRET = 32'h3020_0073;
   localparam word_t LOOP_SETUP_PC = 32'h600;
+  localparam word_t DIV_LOOP_PC = 32'h700;
   localparam int unsigned LOOP_PASSES = 50;
 
   // Set up hardware loop 0 with its count in rs1 and a body of imm6 + 1 bundles
@@ -252,6 +263,14 @@ module tb_irqcore;
     // Handler of the high source
     put(at(VECTOR_BASE + HIGH_SOURCE * BUNDLE_BYTES, 0), addi(22, 22, 1));
     put(at(VECTOR_BASE + HIGH_SOURCE * BUNDLE_BYTES, NUM_SLOTS - 1), MRET);
+
+    // Loop whose first bundle divides in slot 1, and a handler that divides in the same slot
+    put(at(DIV_LOOP_PC, 0), addi(23, 23, 1));
+    put(at(DIV_LOOP_PC, 1), rem(24, 25, 26));
+    put(at(DIV_LOOP_PC + 32'h20, NUM_SLOTS - 1), jal(
+        0, int'(DIV_LOOP_PC) - int'(at(DIV_LOOP_PC + 32'h20, NUM_SLOTS - 1))));
+    put(at(VECTOR_BASE + DIV_SOURCE * BUNDLE_BYTES, 1), divu(27, 28, 26));
+    put(at(VECTOR_BASE + DIV_SOURCE * BUNDLE_BYTES + 32'h20, NUM_SLOTS - 1), MRET);
   endtask
 
   // Run one APB transfer on the configuration port
@@ -378,6 +397,29 @@ module tb_irqcore;
         replays_first++;
       end
       replay_open = 1'b0;
+    end
+  end
+
+  // Every entry into the divide loop's handler follows a pass of the loop's divide bundle, and
+  // takes the place of the bundle after it
+  logic div_pass_seen = 1'b0;
+  logic div_returned = 1'b0;
+  int unsigned div_entries = 0;
+
+  always @(negedge clk) begin
+    if (rst_n && trace.commit.valid && trace.commit.bundle_pc == DIV_LOOP_PC) begin
+      div_pass_seen = 1'b1;
+    end
+    if (rst_n && trace.commit.valid && trace.commit.slot[NUM_SLOTS-1].valid
+        && trace.commit.bundle_pc == VECTOR_BASE + DIV_SOURCE * BUNDLE_BYTES + 32'h20) begin
+      div_returned = 1'b1;
+    end
+    if (rst_n && trace.irq_taken && trace.irq_source == DIV_SOURCE) begin
+      div_entries++;
+      check(div_pass_seen, $sformatf("entry %0d without a pass of the divide bundle", div_entries));
+      check(u_dut.u_core.u_check_commit.u_gate.arch_pc == DIV_LOOP_PC + 32'h20, $sformatf(
+            "entry %0d at %h", div_entries, u_dut.u_core.u_check_commit.u_gate.arch_pc));
+      div_pass_seen = 1'b0;
     end
   end
 
@@ -693,6 +735,102 @@ module tb_irqcore;
     end
     $display("IRQCORE: %0d of 8 loop-count upsets withheld a group", loop_upsets_seen);
     check(loop_upsets_seen >= 4, "too few loop-count upsets reached the commit gate");
+
+    $display("IRQCORE: a divide loop passes under an interrupt whose handler divides");
+    apb_write(12'h800, (32'h1 << SOURCE) | (32'h1 << HIGH_SOURCE) | (32'h1 << DIV_SOURCE));
+    apb_write(12'h810, (32'h1 << SOURCE) | (32'h1 << DIV_SOURCE));
+    apb_write(12'h820, (32'h3 << (4 * SOURCE)) | (32'h2 << (4 * DIV_SOURCE)));
+    begin
+      word_t passes;
+      dbg_write(DBG_CTRL, 32'h1);
+      dbg_wait_halted(1'b1, "halt before the divide loop");
+      dbg_write(DBG_DATA0, 32'd0);
+      dbg_write(DBG_CMD, 32'h0001_0000 | 32'd23);
+      dbg_write(DBG_DATA0, 32'd100);
+      dbg_write(DBG_CMD, 32'h0001_0000 | 32'd25);
+      dbg_write(DBG_DATA0, 32'd7);
+      dbg_write(DBG_CMD, 32'h0001_0000 | 32'd26);
+      dbg_write(DBG_DATA0, 32'd9000);
+      dbg_write(DBG_CMD, 32'h0001_0000 | 32'd28);
+      dbg_write(DBG_PC, DIV_LOOP_PC);
+      dbg_write(DBG_CTRL, 32'h2);
+      dbg_wait_halted(1'b0, "resume into the divide loop");
+      div_entries = 0;
+
+      // Raise the source a fixed time after each return of its handler, while the loop's divide
+      // runs again
+      for (int trial = 0; trial < 20; trial++) begin
+        int unsigned entries_before;
+        entries_before = entries;
+        div_returned = 1'b0;
+        repeat (12 + 8 * (trial % 3)) @(negedge clk);
+        irq[DIV_SOURCE] = 1'b1;
+        @(negedge clk);
+        irq[DIV_SOURCE] = 1'b0;
+        for (
+            int wait_cycles = 0;
+            wait_cycles < 200 && !(entries > entries_before && div_returned);
+            wait_cycles++
+        ) begin
+          @(negedge clk);
+        end
+        check(entries == entries_before + 1 && div_returned, $sformatf(
+              "divide trial %0d: %0d entries", trial, entries - entries_before));
+      end
+      dbg_write(DBG_CTRL, 32'h1);
+      dbg_wait_halted(1'b1, "halt after the divide loop");
+      dbg_write(DBG_CMD, 32'd23);
+      dbg_read(DBG_DATA0, passes);
+      $display("IRQCORE: %0d passes of the divide loop under %0d entries", passes, div_entries);
+      check(div_entries == 20, "every pulse entered the divide loop's handler");
+      check(passes >= div_entries, $sformatf("%0d passes under %0d entries", passes, div_entries));
+      dbg_write(DBG_CTRL, 32'h2);
+      dbg_wait_halted(1'b0, "resume in the divide loop");
+    end
+
+    $display("IRQCORE: a halt takes the place of a divide bundle");
+    for (int trial = 0; trial < 4; trial++) begin
+      word_t pc;
+      word_t passes_before;
+      word_t passes;
+      int unsigned entries_before;
+      dbg_write(DBG_CTRL, 32'h1);
+      dbg_wait_halted(1'b1, "halt before the divide bundle");
+      dbg_write(DBG_CMD, 32'd23);
+      dbg_read(DBG_DATA0, passes_before);
+      dbg_write(DBG_PC, DIV_LOOP_PC);
+      dbg_write(DBG_CTRL, 32'h2);
+      dbg_wait_halted(1'b0, "resume at the divide bundle");
+
+      // Keep an interrupt waiting in every second trial, which the halt takes priority over. The
+      // step lets the divide bundle go ahead of it, and the entry follows the resume.
+      entries_before = entries;
+      irq[DIV_SOURCE] = trial[0];
+      @(negedge clk);
+      irq[DIV_SOURCE] = 1'b0;
+      dbg_write(DBG_CTRL, 32'h1);
+      dbg_wait_halted(1'b1, "halt at the divide bundle");
+      dbg_read(DBG_PC, pc);
+      dbg_write(DBG_CMD, 32'd23);
+      dbg_read(DBG_DATA0, passes);
+      check(pc == DIV_LOOP_PC && passes == passes_before, $sformatf(
+            "halt trial %0d at %h after %0d passes", trial, pc, passes - passes_before));
+      dbg_write(DBG_CTRL, 32'h6);
+      dbg_wait_halted(1'b1, "step over the divide bundle");
+      dbg_read(DBG_PC, pc);
+      check(pc == DIV_LOOP_PC + 32'h20, $sformatf("step from the divide bundle halted at %h", pc));
+      dbg_write(DBG_CTRL, 32'h2);
+      dbg_wait_halted(1'b0, "resume after the step");
+      for (
+          int wait_cycles = 0;
+          wait_cycles < 200 && trial[0] && !(entries > entries_before && returned);
+          wait_cycles++
+      ) begin
+        @(negedge clk);
+      end
+      check(entries == entries_before + int'(trial[0]), $sformatf(
+            "halt trial %0d: %0d entries", trial, entries - entries_before));
+    end
 
     if (errors != 0) begin
       $display("TEST FAILED: %0d errors", errors);
