@@ -173,12 +173,19 @@ class Harness {
     bool boundary = !active_ && !afterWithhold_ && (model_.pc() & (config_.bundleBytes() - 1)) == 0;
     bool replayed = afterWithhold_;
     afterWithhold_ = false;
+
+    // A first group whose divide commits may go ahead of an overdue entry, once per entry
     unsigned overdue = 0;
-    if (boundary && model_.irqOverdue(cycle_, irqBound_, overdue)) {
-      fail("bundle " + hex(dut.bundlePc) + ": interrupt " + std::to_string(overdue) + " eligible for " +
-           std::to_string(irqBound_) + " cycles and not taken");
+    bool late = boundary && model_.irqOverdue(cycle_, irqBound_, overdue);
+    auto lateText = [&]() {
+      return "bundle " + hex(dut.bundlePc) + ": interrupt " + std::to_string(overdue) + " eligible for " +
+             std::to_string(irqBound_) + " cycles and not taken";
+    };
+    if (late && irqPassed_) {
+      fail(lateText() + " after the bundle that went ahead of it");
       return;
     }
+    if (boundary) irqPassed_ = late;
     if (!active_) {
       if (dut.trap && busResets_ && cycle_ <= busWindowEnd_) busResetFault(dut);
       pending_ = model_.step();
@@ -193,6 +200,10 @@ class Harness {
     }
     const cor::BundleResult& expected = pending_;
     std::string where = "bundle " + hex(expected.bundlePc);
+    if (late && !commitsDivide(dut, expected)) {
+      fail(lateText());
+      return;
+    }
     if (dut.bundlePc != expected.bundlePc) {
       fail(where + ": expected bundle PC " + hex(expected.bundlePc) + ", seen " + hex(dut.bundlePc));
       return;
@@ -352,6 +363,7 @@ class Harness {
   void coreReset() {
     active_ = false;
     afterWithhold_ = false;
+    irqPassed_ = false;
     halted_ = false;
     ebreakHalt_ = false;
     stepping_ = false;
@@ -648,6 +660,16 @@ class Harness {
     return false;
   }
 
+  // Find a divide among the slots of a commit record
+  static bool commitsDivide(const DutCommit& dut, const cor::BundleResult& expected) {
+    for (const cor::SlotEffect& effect : expected.slots) {
+      uint32_t word = effect.word;
+      bool divide = (word & 0x7fu) == 0x33u && (word >> 25) == 0x01u && ((word >> 12) & 7u) >= 4u;
+      if (divide && effect.slot < MAX_SLOTS && dut.slots[effect.slot].valid) return true;
+    }
+    return false;
+  }
+
   // Interrupt entry, which commits nothing, legal only where the model allows it
   void interruptEntry(unsigned source) {
     std::string where = "interrupt " + std::to_string(source) + " entered at " + hex(model_.pc());
@@ -672,6 +694,7 @@ class Harness {
     }
     ++irqEntries_;
     ++stepBundles_;
+    irqPassed_ = false;
   }
 
  public:
@@ -830,6 +853,7 @@ class Harness {
   std::vector<uint32_t> dutGprs_;
   DutCommit record_;
   bool afterWithhold_ = false;
+  bool irqPassed_ = false;
   bool machine_ = true;
   uint64_t irqBound_ = cor::IRQ_ENTRY_CYCLES;
   bool dtcmReplayFirst_ = false;
