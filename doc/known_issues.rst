@@ -31,18 +31,6 @@ gives the bundle at which a mandatory run leaves the rule, from the commit logs 
   cycles under and four cycles over the rule among bursts of sub-word stores in split bundles,
   where D waits for room in a nearly full store buffer. The cause has not been found.
 
-The directed programs below check rules of the specification that this release breaks. Each
-fails until the design is mended, in the builds and modes given.
-
-* ``irq_divide_handler`` (every build and mode): a loop whose first bundle holds a REM makes no
-  pass once the interrupt handler divides in the same lane and each request comes 30 or 50
-  cycles after the handler's acknowledge. The entry takes the place of the REM's group after
-  its divide has finished, the handler's divide replaces the kept REM result on the same
-  engine, and the refetched REM divides again, so the next request is pending before it ends.
-  The run stops at the watchdog. In mandatory mode on the paired 2-slot build the slot-1 phases
-  pass, because the REM runs in a second group there, and the run stops in the first slot-0
-  phase.
-
 Missed targets and open results
 -------------------------------
 
