@@ -254,6 +254,9 @@ class Model {
                 std::string& error);
   bool irqOverdue(uint64_t cycle, uint64_t bound, unsigned& source) const;
 
+  // A request that may be seen now: eligible, and pending within the last bound cycles
+  bool irqRequested(uint64_t cycle, uint64_t bound) const;
+
   // Register commands of the debug port: space 0 GPR, 1 accumulator, 2 CSR, 3 PC
   bool debugRead(unsigned space, uint32_t index, uint64_t& value) const;
   void debugWrite(unsigned space, uint32_t index, uint64_t value);

@@ -317,6 +317,16 @@ void Model::sysBundleDone() {
   sys_.eligibleKey = key;
 }
 
+bool Model::irqRequested(uint64_t cycle, uint64_t bound) const {
+  if (!irqEligible()) return false;
+  unsigned level = sys_.mintlevel & 0xfu;
+  for (const IrqSource& source : sys_.irqs) {
+    bool recent = source.pending || (source.everPending && cycle - source.lastPending <= bound);
+    if (source.enabled && recent && source.priority > level) return true;
+  }
+  return false;
+}
+
 bool Model::irqOverdue(uint64_t cycle, uint64_t bound, unsigned& source) const {
   if (!irqEligible() || cycle < bound || sys_.eligibleSince > cycle - bound) return false;
   int winner = irqWinner(cycle - bound);

@@ -170,15 +170,13 @@ class Harness {
     }
 
     // A bundle that starts at its first slot, and is not a replay, is where a request enters
-    bool boundary = !active_ && !afterWithhold_ && (model_.pc() & (config_.bundleBytes() - 1)) == 0;
+    bool start = !active_ && (model_.pc() & (config_.bundleBytes() - 1)) == 0;
+    bool boundary = start && !afterWithhold_;
     bool replayed = afterWithhold_;
     afterWithhold_ = false;
-    unsigned overdue = 0;
-    if (boundary && model_.irqOverdue(cycle_, irqBound_, overdue)) {
-      fail("bundle " + hex(dut.bundlePc) + ": interrupt " + std::to_string(overdue) + " eligible for " +
-           std::to_string(irqBound_) + " cycles and not taken");
-      return;
-    }
+    unsigned overdueSource = 0;
+    bool overdue = boundary && model_.irqOverdue(cycle_, irqBound_, overdueSource);
+    bool requested = start && model_.irqRequested(cycle_, irqBound_);
     if (!active_) {
       if (dut.trap && busResets_ && cycle_ <= busWindowEnd_) busResetFault(dut);
       pending_ = model_.step();
@@ -193,6 +191,18 @@ class Harness {
     }
     const cor::BundleResult& expected = pending_;
     std::string where = "bundle " + hex(expected.bundlePc);
+
+    // An overdue request lets one bundle commit whose first group commits a divide, and no more
+    if (start) {
+      bool divides = firstGroupDivides(expected, &dut);
+      if (overdue && (!divides || irqDeferred_)) {
+        fail(where + ": interrupt " + std::to_string(overdueSource) + " eligible for " + std::to_string(irqBound_) +
+             " cycles and not taken" + (divides ? ", after the bundle before it held the entry off" : ""));
+        return;
+      }
+      if (boundary) irqDeferred_ = overdue;
+      irqMayDefer_ = divides && requested;
+    }
     if (dut.bundlePc != expected.bundlePc) {
       fail(where + ": expected bundle PC " + hex(expected.bundlePc) + ", seen " + hex(dut.bundlePc));
       return;
@@ -356,6 +366,8 @@ class Harness {
     ebreakHalt_ = false;
     stepping_ = false;
     haltValid_ = false;
+    irqDeferred_ = false;
+    irqMayDefer_ = false;
     mismatches_ = 0;
     withholds_ = 0;
     pairMismatches_.fill(0);
@@ -513,6 +525,17 @@ class Harness {
     failingPairs_ = 0;
   }
 
+  // A divide among the slots that the bundle's first group commits, or among those of the commit
+  // record when one is given
+  bool firstGroupDivides(const cor::BundleResult& bundle, const DutCommit* dut) const {
+    for (const cor::SlotEffect& effect : bundle.slots) {
+      bool divide = (effect.word & 0x7fu) == 0x33u && (effect.word >> 25) == 1u && ((effect.word >> 12) & 7u) >= 4u;
+      bool first = dut ? dut->slots[effect.slot].valid : !bundle.split || effect.slot < config_.halfSlots();
+      if (divide && first) return true;
+    }
+    return false;
+  }
+
   static bool hasEffect(const DutSlot& seen) {
     return (seen.rdWrite && seen.rd != 0) || seen.accWrite || seen.load || seen.store;
   }
@@ -622,6 +645,10 @@ class Harness {
     haltPc_ = model_.pc();
     haltValid_ = true;
 
+    // A halt takes the boundary that a deferred entry was due at, and the specification leaves
+    // open whether the first bundle after the resume may hold the entry off again, so allow both
+    irqDeferred_ = false;
+
     // Fail a halt taken with a device read on the bus that no committed load explains
     if (!device_ || failed_) return;
     deviceOrphans();
@@ -664,6 +691,16 @@ class Harness {
       model_.busErrorSet(cycle_);
       ++resetBusErrors_;
     }
+    // The group replaced must not commit a divide, unless the bundle before it held the entry off
+    if (!irqMayDefer_) {
+      cor::Model ahead = model_;
+      if (firstGroupDivides(ahead.step(), nullptr)) {
+        fail(where + ": the interrupt replaced a first group that commits a divide");
+        return;
+      }
+    }
+    irqDeferred_ = false;
+    irqMayDefer_ = false;
     cor::BundleResult entry;
     std::string error;
     if (!model_.irqEntry(source, cycle_, irqBound_, entry, error)) {
@@ -830,6 +867,10 @@ class Harness {
   std::vector<uint32_t> dutGprs_;
   DutCommit record_;
   bool afterWithhold_ = false;
+
+  // A first group that committed a divide while a request was overdue, or while one was pending
+  bool irqDeferred_ = false;
+  bool irqMayDefer_ = false;
   bool machine_ = true;
   uint64_t irqBound_ = cor::IRQ_ENTRY_CYCLES;
   bool dtcmReplayFirst_ = false;
