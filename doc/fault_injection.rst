@@ -59,11 +59,13 @@ programs left out are these:
 Stimulus     Programs
 ============ ===========================================================================
 interrupt    ``irq_basic``, ``irq_nest``, ``irq_split``, ``irq_divide``, ``hwloop_irq``,
-             ``irq_mismatch``, ``irq_device``, ``irq_divide_ack``
+             ``irq_mismatch``, ``irq_device``, ``irq_divide_ack``, ``irq_divide_tight``,
+             ``irq_divide_split``
 DMA          ``dma_mailbox``, ``dma_shared``, ``dma_store_race``, ``dma_byte_race``,
              ``cov_bank_dma_age``, ``cov_bank_scrub``, ``rand_large_9``, ``randdma_large_1``
 debug        ``dbg_run``, ``dbg_break``, ``dbg_loop``, ``dbg_mismatch``, ``dbg_user_csr``,
-             ``dbg_split_withhold``, ``dbg_ebreak``, ``device_loop_stop``
+             ``dbg_split_withhold``, ``dbg_ebreak``, ``device_loop_stop``,
+             ``dbg_step_divide``, ``dbg_break_divide_irq``
 reset        ``reset_core_drain``, ``reset_core_rmw``, ``reset_core_device``,
              ``reset_core_narrow``, ``reset_core_refill``, ``reset_bus_apb``,
              ``reset_bus_dma``, ``reset_bus_device``, ``reset_bus_store``,

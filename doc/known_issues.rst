@@ -323,7 +323,7 @@ Weaknesses
   of another iteration (an assertion on phase entry 1 fired after a write to entry 0). The phase
   table's assertions avoid that form, but assertions elsewhere that use it may check the wrong
   signal.
-* 67 programs run without the cycle rules (their ``.args`` sidecars say ``no-cycle-rule`` and
+* 71 programs run without the cycle rules (their ``.args`` sidecars say ``no-cycle-rule`` and
   give the reason), because something outside the program meets each mode at a different
   bundle or costs a mode cycles that the rule does not count:
 
@@ -332,11 +332,13 @@ Weaknesses
   ========================================================= =====================================
   ``irq_basic``, ``irq_nest``, ``irq_divide``,              interrupts arrive at fixed cycles, or
   ``irq_mismatch``, ``irq_device``, ``hwloop_irq``,         a set time after a device store
-  ``irq_divide_ack``
+  ``irq_divide_ack``, ``irq_divide_tight``,
+  ``irq_divide_split``
   ``dbg_run``, ``dbg_break``, ``dbg_loop``,                 the debug driver polls the status
   ``dbg_mismatch``, ``dbg_ebreak``, ``dbg_user_csr``,       over APB, or the halt lands at a
   ``dbg_split_withhold``, ``reset_dbg_halt``,               fixed cycle
-  ``device_loop_stop``
+  ``device_loop_stop``, ``dbg_step_divide``,
+  ``dbg_break_divide_irq``
   ``dma_mailbox``, ``dma_shared``, ``dma_store_race``,      DMA takes TCM ports at fixed cycles
   ``dma_byte_race``, ``cov_bank_dma_age``,
   ``cov_bank_scrub``,
@@ -411,6 +413,10 @@ question for the specification, and the model changes with its answer.
 * An uncorrectable ITCM word in a slot before the one at which execution enters its bundle is
   taken to raise nothing, because that slot is not issued. ``ecc_uncorrectable`` resumes after
   the fault at the next bundle and does not test this.
+* An interrupt that a first group with a divide held off is due at the next bundle boundary.
+  When a halt takes that boundary, the specification does not say whether the first bundle after
+  the resume may hold the entry off once more. The testbench accepts both readings there, and
+  ``dbg_break_divide_irq`` lets its first entry come after up to six passes for this reason.
 
 * ``lpend`` holds the address of the last bundle of the body. A count of 0 or 1 runs the body
   once. Where both loops end on one bundle, loop 0 is the inner loop. A taken branch in the last
