@@ -170,13 +170,12 @@ class Harness {
     }
 
     // A bundle that starts at its first slot, and is not a replay, is where a request enters
-    bool start = !active_ && (model_.pc() & (config_.bundleBytes() - 1)) == 0;
-    bool boundary = start && !afterWithhold_;
+    bool boundary = !active_ && !afterWithhold_ && (model_.pc() & (config_.bundleBytes() - 1)) == 0;
     bool replayed = afterWithhold_;
     afterWithhold_ = false;
     unsigned overdueSource = 0;
     bool overdue = boundary && model_.irqOverdue(cycle_, irqBound_, overdueSource);
-    bool requested = start && model_.irqRequested(cycle_, irqBound_);
+    bool requested = boundary && model_.irqRequested(cycle_, irqBound_);
     if (!active_) {
       if (dut.trap && busResets_ && cycle_ <= busWindowEnd_) busResetFault(dut);
       pending_ = model_.step();
@@ -192,15 +191,16 @@ class Harness {
     const cor::BundleResult& expected = pending_;
     std::string where = "bundle " + hex(expected.bundlePc);
 
-    // An overdue request lets one bundle commit whose first group commits a divide, and no more
-    if (start) {
+    // An overdue request lets one bundle commit whose first group commits a divide, and no more.
+    // Halts and replays in between leave this as it is.
+    if (boundary) {
       bool divides = firstGroupDivides(expected, &dut);
       if (overdue && (!divides || irqDeferred_)) {
         fail(where + ": interrupt " + std::to_string(overdueSource) + " eligible for " + std::to_string(irqBound_) +
-             " cycles and not taken" + (divides ? ", after the bundle before it held the entry off" : ""));
+             " cycles and not taken" + (divides ? ", after the bundle before it went ahead of it" : ""));
         return;
       }
-      if (boundary) irqDeferred_ = overdue;
+      irqDeferred_ = overdue;
       irqMayDefer_ = divides && requested;
     }
     if (dut.bundlePc != expected.bundlePc) {
@@ -645,10 +645,6 @@ class Harness {
     haltPc_ = model_.pc();
     haltValid_ = true;
 
-    // A halt takes the boundary that a deferred entry was due at, and the specification leaves
-    // open whether the first bundle after the resume may hold the entry off again, so allow both
-    irqDeferred_ = false;
-
     // Fail a halt taken with a device read on the bus that no committed load explains
     if (!device_ || failed_) return;
     deviceOrphans();
@@ -691,7 +687,7 @@ class Harness {
       model_.busErrorSet(cycle_);
       ++resetBusErrors_;
     }
-    // The group replaced must not commit a divide, unless the bundle before it held the entry off
+    // The group replaced must not commit a divide, unless the bundle before it went ahead of the entry
     if (!irqMayDefer_) {
       cor::Model ahead = model_;
       if (firstGroupDivides(ahead.step(), nullptr)) {
