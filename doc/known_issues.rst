@@ -413,10 +413,6 @@ question for the specification, and the model changes with its answer.
 * An uncorrectable ITCM word in a slot before the one at which execution enters its bundle is
   taken to raise nothing, because that slot is not issued. ``ecc_uncorrectable`` resumes after
   the fault at the next bundle and does not test this.
-* An interrupt that a first group with a divide held off is due at the next bundle boundary.
-  When a halt takes that boundary, the specification does not say whether the first bundle after
-  the resume may hold the entry off once more. The testbench accepts both readings there, and
-  ``dbg_break_divide_irq`` lets its first entry come after up to six passes for this reason.
 
 * ``lpend`` holds the address of the last bundle of the body. A count of 0 or 1 runs the body
   once. Where both loops end on one bundle, loop 0 is the inner loop. A taken branch in the last

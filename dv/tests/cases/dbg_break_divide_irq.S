@@ -2,19 +2,17 @@
 
 #include "irq.inc"
 
-#define ENTRIES 10
+#define PASSES 10
 #define LEVEL_SOURCE 5
 
-/*
- * Passes before the first entry at most. A halt takes the boundary at which an entry was due,
- * and the debug sidecar resumes or steps six times before the first entry can come.
- */
-#define FIRST_PASSES 6
+/* s0 after PASSES passes */
+#define LOOP_END (0x80000000 >> PASSES)
 
   /*
-   * Register use: s0 halves once per pass and the handler logs it at every entry. s4 ends
-   * the loop, s1 points at the pass log, t2 counts the entries, and t0, t1 and s7 belong to
-   * the handler's own divide.
+   * Register use: s0 halves once per pass and the handler logs it at every entry. The loop
+   * ends only after PASSES passes, so a loop that makes no progress runs into the cycle limit.
+   * s4 ends the loop, s1 points at the pass log, t2 counts the entries, and t0, t1 and s7
+   * belong to the handler's own divide.
    */
 
   .text
@@ -42,22 +40,19 @@ break_loop:
   beq s4, x0, break_loop
   endb
 
-  chk t2, ENTRIES
-  chk s5, ENTRIES
+  chk t2, PASSES
+  chk s5, PASSES
+  chk s0, LOOP_END >> 1
   chk_log_aligned
 
-  /* Check that the first entry comes after 1 to FIRST_PASSES passes and each later one after one more */
+  /* Check that every entry comes after exactly one more pass, halts and steps included */
   la32 a1, pass_log
   la32 a2, irq_log
-  op1 lw a5, 0(a1)
-  op1 addi a5, a5, -1
-  li32 a6, 0x40000000
-  opl bgeu a5, a6, .Lpass_fail
-  li32 a6, (0x80000000 >> FIRST_PASSES) - 1
-  opl bltu a5, a6, .Lpass_fail
-  li32 a4, ENTRIES
+  li32 a4, PASSES
+  op1 lui a6, 0x40000
 .Lentries:
-  op1 lw a6, 0(a1)
+  op1 lw a5, 0(a1)
+  opl bne a5, a6, .Lpass_fail
   op1 lw a5, 0(a2)
   chk a5, IRQ_CAUSE(LEVEL_SOURCE)
   op1 lw a5, 8(a2)
@@ -68,12 +63,7 @@ break_loop:
   endb
   op1 srli a6, a6, 1
   op1 addi a4, a4, -1
-  opl beq a4, x0, .Lentries_done
-  op1 lw a5, 0(a1)
-  opl bne a5, a6, .Lpass_fail
-  opl j .Lentries
-.Lentries_done:
-  chkr s0, a6
+  opl bne a4, x0, .Lentries
   test_pass
 
   /* Fail with the entry's pass log word left in a5 */
@@ -95,17 +85,19 @@ irq_body:
   addi s1, s1, 4
   addi t2, t2, 1
   endb
-  op1 addi s6, x0, ENTRIES
-  opl bne t2, s6, .Lbody_return
+
+  /* End the loop once s0 has halved PASSES times */
+  op1 lui s6, LOOP_END >> 12
+  opl bltu s6, s0, .Lbody_return
   op1 addi s4, x0, 1
   irq_mask_on_return
 .Lbody_return:
   opl jalr x0, 0(t4)
 
   irq_handler
-  irq_log_space ENTRIES
+  irq_log_space PASSES
 
   .data
   .balign 4
 pass_log:
-  .space 4 * ENTRIES
+  .space 4 * PASSES
