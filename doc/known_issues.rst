@@ -323,7 +323,7 @@ Weaknesses
   of another iteration (an assertion on phase entry 1 fired after a write to entry 0). The phase
   table's assertions avoid that form, but assertions elsewhere that use it may check the wrong
   signal.
-* 71 programs run without the cycle rules (their ``.args`` sidecars say ``no-cycle-rule`` and
+* 72 programs run without the cycle rules (their ``.args`` sidecars say ``no-cycle-rule`` and
   give the reason), because something outside the program meets each mode at a different
   bundle or costs a mode cycles that the rule does not count:
 
@@ -333,7 +333,7 @@ Weaknesses
   ``irq_basic``, ``irq_nest``, ``irq_divide``,              interrupts arrive at fixed cycles, or
   ``irq_mismatch``, ``irq_device``, ``hwloop_irq``,         a set time after a device store
   ``irq_divide_ack``, ``irq_divide_tight``,
-  ``irq_divide_split``
+  ``irq_divide_split``, ``irq_divide_device``
   ``dbg_run``, ``dbg_break``, ``dbg_loop``,                 the debug driver polls the status
   ``dbg_mismatch``, ``dbg_ebreak``, ``dbg_user_csr``,       over APB, or the halt lands at a
   ``dbg_split_withhold``, ``reset_dbg_halt``,               fixed cycle
