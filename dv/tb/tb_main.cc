@@ -173,19 +173,9 @@ class Harness {
     bool boundary = !active_ && !afterWithhold_ && (model_.pc() & (config_.bundleBytes() - 1)) == 0;
     bool replayed = afterWithhold_;
     afterWithhold_ = false;
-
-    // A first group whose divide commits may go ahead of an overdue entry, once per entry
-    unsigned overdue = 0;
-    bool late = boundary && model_.irqOverdue(cycle_, irqBound_, overdue);
-    auto lateText = [&]() {
-      return "bundle " + hex(dut.bundlePc) + ": interrupt " + std::to_string(overdue) + " eligible for " +
-             std::to_string(irqBound_) + " cycles and not taken";
-    };
-    if (late && irqPassed_) {
-      fail(lateText() + " after the bundle that went ahead of it");
-      return;
-    }
-    if (boundary) irqPassed_ = late;
+    unsigned overdueSource = 0;
+    bool overdue = boundary && model_.irqOverdue(cycle_, irqBound_, overdueSource);
+    bool requested = boundary && model_.irqRequested(cycle_, irqBound_);
     if (!active_) {
       if (dut.trap && busResets_ && cycle_ <= busWindowEnd_) busResetFault(dut);
       pending_ = model_.step();
@@ -200,9 +190,18 @@ class Harness {
     }
     const cor::BundleResult& expected = pending_;
     std::string where = "bundle " + hex(expected.bundlePc);
-    if (late && !commitsDivide(dut, expected)) {
-      fail(lateText());
-      return;
+
+    // An overdue request lets one bundle commit whose first group commits a divide, and no more.
+    // Halts and replays in between leave this as it is.
+    if (boundary) {
+      bool divides = firstGroupDivides(expected, &dut);
+      if (overdue && (!divides || irqDeferred_)) {
+        fail(where + ": interrupt " + std::to_string(overdueSource) + " eligible for " + std::to_string(irqBound_) +
+             " cycles and not taken" + (divides ? ", after the bundle before it went ahead of it" : ""));
+        return;
+      }
+      irqDeferred_ = overdue;
+      irqMayDefer_ = divides && requested;
     }
     if (dut.bundlePc != expected.bundlePc) {
       fail(where + ": expected bundle PC " + hex(expected.bundlePc) + ", seen " + hex(dut.bundlePc));
@@ -363,11 +362,12 @@ class Harness {
   void coreReset() {
     active_ = false;
     afterWithhold_ = false;
-    irqPassed_ = false;
     halted_ = false;
     ebreakHalt_ = false;
     stepping_ = false;
     haltValid_ = false;
+    irqDeferred_ = false;
+    irqMayDefer_ = false;
     mismatches_ = 0;
     withholds_ = 0;
     pairMismatches_.fill(0);
@@ -525,6 +525,17 @@ class Harness {
     failingPairs_ = 0;
   }
 
+  // A divide among the slots that the bundle's first group commits, or among those of the commit
+  // record when one is given
+  bool firstGroupDivides(const cor::BundleResult& bundle, const DutCommit* dut) const {
+    for (const cor::SlotEffect& effect : bundle.slots) {
+      bool divide = (effect.word & 0x7fu) == 0x33u && (effect.word >> 25) == 1u && ((effect.word >> 12) & 7u) >= 4u;
+      bool first = dut ? dut->slots[effect.slot].valid : !bundle.split || effect.slot < config_.halfSlots();
+      if (divide && first) return true;
+    }
+    return false;
+  }
+
   static bool hasEffect(const DutSlot& seen) {
     return (seen.rdWrite && seen.rd != 0) || seen.accWrite || seen.load || seen.store;
   }
@@ -660,16 +671,6 @@ class Harness {
     return false;
   }
 
-  // Find a divide among the slots of a commit record
-  static bool commitsDivide(const DutCommit& dut, const cor::BundleResult& expected) {
-    for (const cor::SlotEffect& effect : expected.slots) {
-      uint32_t word = effect.word;
-      bool divide = (word & 0x7fu) == 0x33u && (word >> 25) == 0x01u && ((word >> 12) & 7u) >= 4u;
-      if (divide && effect.slot < MAX_SLOTS && dut.slots[effect.slot].valid) return true;
-    }
-    return false;
-  }
-
   // Interrupt entry, which commits nothing, legal only where the model allows it
   void interruptEntry(unsigned source) {
     std::string where = "interrupt " + std::to_string(source) + " entered at " + hex(model_.pc());
@@ -686,6 +687,16 @@ class Harness {
       model_.busErrorSet(cycle_);
       ++resetBusErrors_;
     }
+    // The group replaced must not commit a divide, unless the bundle before it went ahead of the entry
+    if (!irqMayDefer_) {
+      cor::Model ahead = model_;
+      if (firstGroupDivides(ahead.step(), nullptr)) {
+        fail(where + ": the interrupt replaced a first group that commits a divide");
+        return;
+      }
+    }
+    irqDeferred_ = false;
+    irqMayDefer_ = false;
     cor::BundleResult entry;
     std::string error;
     if (!model_.irqEntry(source, cycle_, irqBound_, entry, error)) {
@@ -694,7 +705,6 @@ class Harness {
     }
     ++irqEntries_;
     ++stepBundles_;
-    irqPassed_ = false;
   }
 
  public:
@@ -853,7 +863,10 @@ class Harness {
   std::vector<uint32_t> dutGprs_;
   DutCommit record_;
   bool afterWithhold_ = false;
-  bool irqPassed_ = false;
+
+  // A first group that committed a divide while a request was overdue, or while one was pending
+  bool irqDeferred_ = false;
+  bool irqMayDefer_ = false;
   bool machine_ = true;
   uint64_t irqBound_ = cor::IRQ_ENTRY_CYCLES;
   bool dtcmReplayFirst_ = false;
