@@ -37,7 +37,7 @@ Missed targets and open results
 * The cycle rules hold on every program that is held to them, on every build, except the
   failing programs listed above (``make test-top``, which fails a program whose opportunistic
   count differs from off mode or whose mandatory count differs from off mode plus one per split
-  bundle). The 68 programs that run without them are listed under "Weaknesses" with their
+  bundle). The 73 programs that run without them are listed under "Weaknesses" with their
   reasons, so the rules are not shown for interrupts, DMA traffic, resets, debug commands or
   forced faults.
 * An upper-slot divide now waits in every mode while the group in EX2 is held, so it no longer

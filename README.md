@@ -152,7 +152,7 @@ rows (commit `e26245e`).
 | formal proofs and cover runs, and their assertion twins in the simulator | every proof passes; the four twin runs pass | `make formal`, `make sva-units` |
 | programs free of DSP operations against `qemu-riscv32`, commit by commit | 123 of 123 match | `make tests-iss-compare` |
 | opportunistic mode cycles equal to off mode | on every program that finishes | `make test-top` |
-| mandatory mode cycles equal to off mode plus one per split bundle | on every program held to the rule, except the known failures listed in `doc/known_issues.rst`; 67 programs whose interrupts, DMA, resets, debug commands, self-tests or forced faults meet each mode at a different bundle run without it, each with its reason (`doc/known_issues.rst`) | `make test-top` |
+| mandatory mode cycles equal to off mode plus one per split bundle | on every program held to the rule, except the known failures listed in `doc/known_issues.rst`; 73 programs whose interrupts, DMA, resets, debug commands, self-tests or forced faults meet each mode at a different bundle run without it, each with its reason (`doc/known_issues.rst`) | `make test-top` |
 | stuck result bit on every lane of the large build, re-paired | 26 of 26 runs finish with the model's state | `make test-faults` |
 | stuck result bit on a lane of the small build | 2 of 2 runs reach the fatal fault with the pair marked | `make test-faults` |
 | smoke injection campaign, large build, mandatory mode | 140 injections: 119 masked, 21 corrected, no data or flow failure, worst replay 8 cycles | `make fi-smoke` |
