@@ -405,7 +405,7 @@ module cor_commit_gate
   assign let_through = irq_ready && divide_commits && !deferred;
   assign irq_take = irq_ready && !let_through;
 
-  // Halt for debug under the same rules, ahead of an interrupt
+  // Halt for debug at the same boundaries, ahead of an interrupt and of a divide's let-through
   logic dbg_take;
 
   assign dbg_take = group_valid && !withhold_o && at_boundary && dbg_halt_req_i && started
