@@ -26,7 +26,7 @@ module cor_commit_fv
     input logic        [NUM_PAIRS-1:0]      mismatch_i,
     input field_mask_t [NUM_PAIRS-1:0]      mismatch_mask_i,
     input logic                             ck_fail_i,
-    input logic        [          1:0]      wb_div_commit_i,
+    input logic                             wb_div_commit_i,
     input word_t                            mtvec_i,
     input word_t                            mepc_i,
     input priv_e                            priv_i,

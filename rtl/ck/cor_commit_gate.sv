@@ -33,8 +33,8 @@ module cor_commit_gate
     input logic    [NUM_PAIRS-1:0]      mismatch_i,
     input logic                         ck_fail_i,
 
-    // WB group holds a divide that commits with it, in user (bit 0) and machine mode (bit 1)
-    input logic [1:0] wb_div_commit_i,
+    // WB group holds a divide that commits with it at the core's privilege level
+    input logic wb_div_commit_i,
 
     // Trap and return targets and the privilege level
     input word_t mtvec_i,
@@ -399,9 +399,10 @@ module cor_commit_gate
       && !irq_hold_i && !dbg_halt_req_i;
 
   // Let a first group whose divide commits go ahead of the entry, once
-  // The divide flag comes from CK, so the late decision adds only one gate. A test group is never
-  // let through, so its outcome depends on the pattern alone.
-  assign divide_commits = !test_i && (priv_i == PRIV_M ? wb_div_commit_i[1] : wb_div_commit_i[0]);
+  // The divide flag is registered in CK and picked by the core's own privilege level, not by the
+  // self-test's, so the late entry decision gains one gate. A test group is never let through, so
+  // its outcome depends on the pattern alone.
+  assign divide_commits = !test_i && wb_div_commit_i;
   assign let_through = irq_ready && divide_commits && !deferred;
   assign irq_take = irq_ready && !let_through;
 

@@ -139,6 +139,7 @@ module cor_check_commit
   field_mask_t [NUM_PAIRS-1:0] checker_mask;
   logic checker_fail;
   logic [1:0] wb_div_commit;
+  logic wb_div_go;
   logic [NUM_MEM-1:0][3:0] wb_st_strb;
   gpr_wr_t [NUM_GPR_WR-1:0] gate_gpr_wr;
   acc_wr_t [NUM_MAC-1:0] gate_acc_wr;
@@ -276,6 +277,12 @@ module cor_check_commit
       .wb_acc_fwd_o   (wb_acc_fwd_o)
   );
 
+  // Pick the divide flag by the core's privilege level
+  // The self-test drives the gate's level from its pattern, a late path that the entry decision
+  // must not wait for. The two levels differ only for a test group, which the gate never lets
+  // through.
+  assign wb_div_go = priv_i == PRIV_M ? wb_div_commit[1] : wb_div_commit[0];
+
   cor_commit_gate #(
       .NUM_SLOTS(NUM_SLOTS),
       .SCHEME   (SCHEME)
@@ -290,7 +297,7 @@ module cor_check_commit
       .compared_i        (st_compared),
       .mismatch_i        (st_mismatch),
       .ck_fail_i         (st_ck_fail),
-      .wb_div_commit_i   (wb_div_commit),
+      .wb_div_commit_i   (wb_div_go),
       .mtvec_i           (st_mtvec),
       .mepc_i            (st_mepc),
       .priv_i            (st_priv),

@@ -148,7 +148,7 @@ module tb_commit_env
       .compared_i        (compared_gate),
       .mismatch_i        (mismatch_gate),
       .ck_fail_i         (ck_fail_gate),
-      .wb_div_commit_i   (wb_div_commit),
+      .wb_div_commit_i   (priv == PRIV_M ? wb_div_commit[1] : wb_div_commit[0]),
       .mtvec_i           (MTVEC),
       .mepc_i            (mepc),
       .priv_i            (priv),

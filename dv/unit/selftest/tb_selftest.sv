@@ -152,7 +152,7 @@ module tb_selftest_build
       .compared_i        (gate_compared),
       .mismatch_i        (gate_mismatch),
       .ck_fail_i         (gate_ck_fail),
-      .wb_div_commit_i   (wb_div_commit),
+      .wb_div_commit_i   (wb_div_commit[0]),
       .mtvec_i           (mtvec),
       .mepc_i            (mepc),
       .priv_i            (priv),

@@ -138,7 +138,7 @@ module tb_selftest_cov_top
       .compared_i        (compared_i),
       .mismatch_i        (mismatch_i),
       .ck_fail_i         (ck_fail_i),
-      .wb_div_commit_i   (wb_div_commit),
+      .wb_div_commit_i   (priv_i == PRIV_M ? wb_div_commit[1] : wb_div_commit[0]),
       .mtvec_i           (mtvec_i),
       .mepc_i            (mepc_i),
       .priv_i            (priv_i),
