@@ -9,7 +9,7 @@ from collections import defaultdict
 TRIPLICATED = [
     r"u_core[./]u_front[./]u_fetch[./](pc_q|started_q|stopped_q|f2_valid_q|skid_count_q)",
     r"u_core[./]u_lsu[./]u_store_buffer[./](head_q|tail_q|cmt_q|valid_q|committed_q)",
-    r"u_core[./]u_check_commit[./]u_gate[./](pc_q|started_q)",
+    r"u_core[./]u_check_commit[./]u_gate[./](pc_q|started_q|replay_q|deferred_q)",
     r".*[./]copy_q",
 ]
 COPIES = 3
