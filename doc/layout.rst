@@ -3,13 +3,14 @@ Layout and gate-level checks
 
 The core is laid out on ASAP7 by the stock OpenROAD-flow-scripts flow, from the netlist that
 synthesis writes. The layout is of the paired 2-slot build (``rtl/cor_p2_syn.f``), not of the
-large build. The large build synthesizes to about 440,000 cells, twice as many, and misses its
+large build. The large build synthesizes to about 450,000 cells, twice as many, and misses its
 clock in synthesis (``doc/timing.rst``), so a layout of it would take over an hour on the shared
-machines and would only confirm that miss. The paired 2-slot build has every unit of the large build,
-with the same pipeline, checker, commit gate, self-test and bus interfaces, at two slots,
-16 KiB TCMs and eight phase-table entries. Its netlist has 219,111 cells (commit ``e26245e``). Laying out the large
-build unit by unit was not chosen, because the units have no port constraints of their own and
-each would need a budget of the paths between units.
+machines and would only confirm that miss. The paired 2-slot build has every unit of the large
+build, with the same pipeline, checker, commit gate, self-test and bus interfaces, at two slots,
+16 KiB TCMs and eight phase-table entries. Its netlist has 219,125 cells (commit ``460930d``,
+``make synth-p2`` as run by ``make pnr``). Laying out the large build unit by unit was not
+chosen, because the units have no port constraints of their own and each would need a budget of
+the paths between units.
 
 The tools that run each step are listed in ``tools/README.rst``.
 
@@ -17,7 +18,7 @@ Running the layout
 ------------------
 
 You need OpenROAD-flow-scripts with its ASAP7 platform (``$FLOW_HOME``). Every target below
-runs outside CI, because the layout alone takes over half an hour.
+runs outside CI, because the layout takes minutes and the proof against the RTL up to two hours.
 
 ========================= =====================================================================
 Command                   What it does
@@ -90,40 +91,36 @@ on every port                 the constraints of the sign-off run, or is a clock
 Layout results
 --------------
 
-Measured by ``make pnr`` on commit ``e26245e``, the released RTL with the mends of the design
-faults found at the ports. Every target is met on the first run. Synthesis of this build alone misses the
-clock by 292 ps (``make synth-p2``, run by ``make pnr``), and the router's setup repair after the
-clock tree closes that gap. The layout was made from the RTL again, and no ECO script or patch
-of an earlier layout is used or needed.
+Measured by ``make pnr`` on commit ``460930d``. Every target is met on the first run.
+Synthesis of this build alone misses the clock by 333 ps (``make synth-p2``, run by ``make
+pnr``), and the router's setup repair after the clock tree closes that gap. The layout is made
+from the RTL, and no ECO script or patch of an earlier layout is used or needed.
 
 ============================== ===================================================================
 Result                         Figure
 ============================== ===================================================================
-setup slack, slow corner       +32.1 ps, total negative slack 0
-hold slack, slow corner        +55.7 ps
-setup slack, fast corner       +890.1 ps
-hold slack, fast corner        +17.8 ps
+setup slack, slow corner       +139.6 ps, total negative slack 0
+hold slack, slow corner        +62.6 ps
+setup slack, fast corner       +976.6 ps
+hold slack, fast corner        +8.9 ps
 failing endpoints              0 setup, 0 hold
-routed nets                    254,889, none unrouted
+routed nets                    251,077, none unrouted
 router DRC violations          0
 antenna violations             0 (the router's own check)
 port delays                    1,082 ports with both, clock and three resets untimed
-core and die area              141,967 um2 and 143,639 um2
-cell area                      74,331 um2, of it 39,817 um2 of macros (52 % of the core)
-instances                      632,765
-clock skew                     51 ps setup skew at the slow corner, between a checker register
-                               (latency 387 ps) and an I-cache data macro (latency 325 ps)
-hold buffers                   15,216 in the routed netlist (8,562 put in after the clock tree,
-                               6,654 after global routing)
-run time                       304 s with three threads
+core and die area              141,967 um2 and 143,635 um2
+cell area                      74,160 um2, of it 39,817 um2 of macros (52 % of the core)
+instances                      629,238
+clock skew                     56 ps setup skew, between an EX1 operand register of register
+                               read (latency 354 ps) and a DTCM macro (latency 289 ps)
+hold buffers                   10,663 in the routed netlist (7,025 put in after the clock tree,
+                               3,638 after global routing)
+run time                       302 s with three threads
 ============================== ===================================================================
 
-The layout of the previous release's RTL (commit ``d247f31``) had +126.8 ps of setup slack at
-the slow corner, so this RTL leaves less margin at the same settings.
-
 Many of the hold buffers sit in chains that start at an input port. An input's minimum delay of
-50 ps is counted from the ideal clock at the port, while the registers that capture it see a
-clock tree latency of about 440 ps, so the router pads each such path by some 400 ps. The rest
+50 ps is counted from the ideal clock at the port, while the registers that capture it see the
+latency of the clock tree, so the router pads each such path by about that latency. The rest
 sit on paths between registers and macros. The cells, wires and timing of each step are in the
 flow's reports (``3_detailed_place.rpt`` to ``6_finish.rpt``).
 
@@ -139,21 +136,22 @@ holds unknown values where the self-test's pattern and expected-value tables are
 end, and a value there may be anything in the netlist. Note that only one clock is declared, so
 the checker does not sign off clock crossings.
 
-On commit ``e26245e``, the first proof passed and the second did not finish:
+On commit ``460930d`` the first proof passed. The second was still running within its
+7,200 s budget when these results were written, so the routed netlist is not proved equal to the
+RTL:
 
 ======================================= =============================================== ======================
 Proof                                   Result                                          Make target
 ======================================= =============================================== ======================
-routed netlist against the synthesized  equivalent (exit 0) after 12 s, 13 macros       ``make pnr-eqcheck``
+routed netlist against the synthesized  equivalent (exit 0) after 15 s, 13 macros       ``make pnr-eqcheck``
 netlist                                 compared at their pins
-synthesized netlist against the RTL     no answer: the 7,200 s budget ran out (exit 2)  ``make pnr-eqcheck``
+synthesized netlist against the RTL     no verdict yet (``build/eq/p2/rtl/run.out``)    ``make pnr-eqcheck``
 ======================================= =============================================== ======================
 
-The routed netlist is therefore not proved equal to the RTL. The second proof was run as the job
-that ``make pnr-eqcheck`` writes, started beside the layout from the same synthesis run so that
-it could finish earlier, and ``make pnr-eqcheck``'s own copy of it was stopped after a few
-seconds so that the two would not share the machine. On the previous release's RTL the same
-proof had no answer after 2,640 s. It is listed in ``doc/known_issues.rst``.
+Only exit code 0 counts as proved, and a proof that ends at its budget has no answer. The same
+proof of the synthesized netlist ended without an answer on the two RTLs before this one, at its
+budget and after 2,640 s, and no further attempt is made. It is listed in
+``doc/known_issues.rst``.
 
 Gate-level checks
 -----------------
@@ -181,9 +179,7 @@ start-up code, every GPR but ``t5`` and ``t6`` (which the end loop's trap handle
 equals the model's, the exit code is 0, every DTCM word equals the model's and no fault output
 is raised. Every control output is checked on every cycle of the run.
 
-All runs below were made on commit ``e26245e``, except the two runs of the synthesized paired
-2-slot netlist, which were last made on the previous release's RTL (commit ``d247f31``) and not
-again, because the routed netlist of the same build was run instead.
+Every run below was made on commit ``460930d``.
 
 ============================ ======================================== ========================================
 Result                       Figure                                   Make target
@@ -194,11 +190,12 @@ large build                  cycle after reset
                              DTCM words equal to the model's
 five more programs, large    ``alu_rv32i``, ``load_store``,           ``make gl-test GL_PROGRAM=alu_rv32i``
 build                        ``dsp_mulq``, ``mac_chain`` and          and so on
-                             ``branches`` pass
+                             ``branches`` pass, 65,536 DTCM words
+                             equal to the model's in each
 reset from unknown values,   18 control outputs known from the first  ``make gl-reset GL_BUILD=p2``
-paired 2-slot build          cycle after reset (``d247f31``)
+paired 2-slot build          cycle after reset
 ``mul_div``, paired 2-slot   passes, 16,384 DTCM words equal to the   ``make gl-test GL_BUILD=p2``
-build                        model's (``d247f31``)
+build                        model's
 reset and ``mul_div``,       both pass, 18 control outputs known      ``make gl-reset`` and ``make gl-test``
 routed paired 2-slot netlist after reset, 16,384 DTCM words equal to  with the routed netlist, see below
                              the model's

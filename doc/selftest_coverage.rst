@@ -91,15 +91,15 @@ Results
 -------
 
 Every figure is over the whole collapsed list of the large build (``make selftest-coverage``).
-The target of 95 % is missed. Two attempts at the patterns were made, and the better one reached
-81.24 %. No third attempt is made, so the miss stands at that figure and is listed in
-``doc/known_issues.rst``. On the released RTL the same patterns reach 74.24 %, because the
-gate gained logic after the second attempt that the patterns do not reach (see "Undetected
-faults").
+On commit ``460930d`` the patterns reach 73.68 % (142,289 of 193,130 classes), so the target of
+95 % is missed. Two attempts at the patterns were made, and no third is made. The better attempt
+reached 81.24 % on its own tree, before the gate gained the loop write and the divide
+let-through, which the patterns do not reach (see "Undetected faults"). The miss is listed in
+``doc/known_issues.rst``.
 
-On the released RTL the netlist has 21,152 cells and 3,732 flops. The list holds 454,870 faults
-on 227,435 lines in 197,416 equivalence classes, with 27,828 faults of unused cell outputs left
-out. Of the classes, 14,463 are redundant and 3,733 hold a reset pin at its inactive value.
+On commit ``460930d`` the netlist has 21,497 cells and 3,737 flops. The list holds 448,146 faults
+on 224,073 lines in 193,130 equivalence classes, with 27,612 faults of unused cell outputs left
+out. Of the classes, 14,474 are redundant and 3,738 hold a reset pin at its inactive value.
 
 =========================== =========== ========== ================= ==================
 Patterns                    Classes     Whole      Without           Without redundant
@@ -111,15 +111,15 @@ work (1,030 tests)
 first attempt (1,308)       142,282     79.49 %    85.53 %           87.50 %
 second attempt (2,019),     145,410     81.24 %    87.42 %           89.42 %
 in the RTL
-second attempt on the       146,556     74.24 %    80.11 %           81.77 %
-released RTL
+second attempt on commit    142,289     73.68 %    79.64 %           81.35 %
+``460930d``
 =========================== =========== ========== ================= ==================
 
 The first three rows were measured on the tree of their attempt, whose netlist had 18,574 cells,
 3,729 flops and 178,996 classes. Over the uncollapsed list the four rows reach 70.42 %,
-79.93 %, 81.36 % and 75.64 %. The round of the second set has 8,076 test groups, of which the
-fault-free netlist withholds 5,516 and commits 2,544. On the released RTL its simulation took
-2,695 s with one process on the shared machine.
+79.93 %, 81.36 % and 75.92 %. The round of the second set has 8,076 test groups, of which the
+fault-free netlist withholds 5,516 and commits 2,544. On commit ``460930d`` the fault simulation
+took 173 s with two processes on the shared machine, and the whole target 508 s.
 
 The merged tree flipped each record bit in one lane of the pair under test and placed every
 pair on its own slot. The first attempt set each bit in one lane and cleared it in the other, so
@@ -136,7 +136,7 @@ single-lane tests.
 Undetected faults
 -----------------
 
-The table groups the 50,860 undetected classes of the released RTL by cause.
+The table groups the 50,841 undetected classes of commit ``460930d`` by cause.
 ``build/unit/selftest/undetected.txt`` lists every one with the outputs and registers that it
 reaches, and whether any test excites it.
 
@@ -144,32 +144,34 @@ reaches, and whether any test excites it.
 Group                                         Stuck    Stuck    Cause
                                               at 0     at 1
 ============================================= ======== ======== ==========================
-loop write and count-down of the gate         5,204    9,622    added after the second
+redundant faults                              4,000    10,474   no test can find them
+loop write and count-down of the gate         4,920    9,040    added after the second
                                                                 attempt
-redundant faults                              4,400    10,063   no test can find them
-withhold decision of the gate                 3,954    3,245    masked by a higher cause
-resume PC load, debug PC write, boot address  1,723    2,713    held by the test marker
-reset pins at their inactive value            0        3,733    act only in reset
-write-back selection                          1,672    1,721    too few selecting tests
-store-data correction and copy compares       1,200    1,325    need a codeword or copy
+withhold decision of the gate                 1,485    6,312    masked by a higher cause
+reset pins at their inactive value            0        3,738    act only in reset
+resume PC load, debug PC write, boot address  1,398    2,003    held by the test marker
+store-data correction and copy compares       1,255    1,449    need a codeword or copy
                                                                 error
-checker verdict registers                     66       217      masked by a higher cause
+write-back selection                          1,106    1,494    too few selecting tests
+divide flag of the checker and deferral flag  728      1,273    ignored and held during a
+of the gate                                                     test
+checker verdict registers                     45       119      masked by a higher cause
 pending-replay tap                            1        1        not read back
 ============================================= ======== ======== ==========================
 
 The groups are these:
 
+- Redundant faults. They lie on the set pins of the flops, which the synthesis ties high, and in
+  the cells that have one net on two input pins (for example an AO32 whose inputs A2 and A3
+  share a net).
 - The loop write and count-down of the gate. The gate applies a loop write (LPSETUP, or a CSR
   write to a loop's start, end or count) of a group that ends its bundle before that bundle's
   count-down. It forms the loop registers after the write, steps the loops from them to the
   next PC, and counts a written count down in the CSR write data. These faults reach only the
   next PC, the gate's resume PC, the loop count-down and the CSR write data, and only in a test
   that commits a bundle-end group with a kept loop write and falls through. The patterns were
-  written before this logic was added and do not aim at it. Most of its undetected faults are
-  excited, but no read-back sees them. This group accounts for the drop from 81.24 % to 74.24 %.
-- Redundant faults. Of them, 3,732 lie on the set pins of the flops, which the synthesis ties
-  high, and the other 10,731 in the 2,977 cells that have one net on two input pins (for
-  example an AO32 whose inputs A2 and A3 share a net).
+  written before this logic was added and do not aim at it. Of its undetected classes, 12,655
+  are excited, but no read-back sees them.
 - The withhold decision of the gate. Each term (the group and pair compares, the lane layout
   and slot checks, the loop compares, the verdict recompute and the resume-PC match) is seen
   only in a test where no higher-ranked cause withholds the group. A mismatch or an ECC flag
@@ -179,19 +181,36 @@ The groups are these:
   PC write is never driven, and the boot address is read only before fetch starts, so the
   multiplexer inputs of these paths and the replay flag's withhold path are never selected
   while a test runs.
-- The write-back selection. The loop setup count and field, the CSR write data and address, the
-  trap value and cause, the BTB target, the next resume PC, the commit record's slot bits and
-  the write ports' overwrite checks are priority multiplexers over eight lanes. A fault on one
-  lane's path shows only when that lane alone is selected with the right data bit, which the
-  single-lane tests give about sixteen times per lane and round.
 - The store-data correction and the copy compares. The SECDED correction of the WB store data
-  and the votes and compares of the triplicated strobes, resume PC, start and replay flags
-  act only when a codeword or a copy is wrong, which no pattern can cause.
+  and the votes and compares of the triplicated strobes, resume PC and start, replay and
+  deferral flags act only when a codeword or a copy is wrong, which no pattern can cause.
+- The write-back selection. The loop setup count and field, the CSR write data and address, the
+  trap value and cause, the BTB target, the commit record's slot bits and PC and the write
+  ports' overwrite checks are priority multiplexers over eight lanes. A fault on one lane's path
+  shows only when that lane alone is selected with the right data bit, which the single-lane
+  tests give about sixteen times per lane and round.
+- The divide let-through. The checker registers whether a divide commits with the WB group
+  (``div_commit_q``), and the gate holds a triplicated flag once it has let such a group go
+  ahead of an interrupt entry (``deferred_q``). The gate ignores the divide flag while a test
+  group is in WB and holds the deferral flag, so a test cannot change either decision, and
+  neither register is read back. Of these classes, 1,985 are excited.
 - The checker verdict registers. The fast verdict and the field masks of a pair are masked in
   the same way as the gate's decision where another lane already fails.
 
-The groups are formed from the outputs and registers that each fault reaches, as the report
-lists them. A fault that reaches the loop count-down output is counted with the loop write,
-one that reaches only the resume PC, the next PC, the architectural PC or the gate's start and
-replay flags with the resume PC load, and one that reaches many outputs through shared logic
-with the withhold decision.
+The report lists each undetected class with the outputs and registers that it reaches, and the
+table merges those lists by the following rules, in this order:
+
+1. A class on a redundant line or on a reset pin at its inactive value is counted as such.
+2. One that reaches many outputs through shared logic is counted with the withhold decision.
+3. One that reaches the loop count-down output is counted with the loop write.
+4. One that reaches only the checker's divide flag or the gate's deferral flag is counted with
+   the divide let-through.
+5. One that reaches only the resume PC, the next PC, the architectural PC or the gate's start
+   and replay flags is counted with the resume PC load.
+6. One that reaches only the store data, its strobes, the checker's store codeword or a copy
+   error output is counted with the store-data correction.
+7. One that reaches only checker registers is counted with the verdict registers.
+8. One that reaches only the pending-replay output is counted with its tap.
+9. One that reaches only the write-back outputs named above is counted with the write-back
+   selection, and the rest (trap, debug break, serialize and withhold cause outputs) with the
+   withhold decision.

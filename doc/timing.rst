@@ -167,79 +167,89 @@ carry that the bit below produces. The mispredict register (``mispredict_q`` of
 Release figures
 ---------------
 
-``make synth`` and ``make synth-small`` were run on commit ``e26245e``, the released RTL with the
-mends of the design faults found at the ports (commit gate, device port, divider reuse, the EX1
-window decode, the refill release, the counters and the configuration port). This is a
-measurement of that RTL. No path was reworked for it, so the two attempts under "Results" stay
-the attempts at the pipeline's paths. Both runs used four threads on a shared machine, so their
-run times say little.
+``make synth`` and ``make synth-small`` were run on commit ``460930d``, whose RTL is unchanged
+since commit ``4bc8310``. It lets a first group whose divide commits go ahead of an interrupt
+entry, which adds a triplicated deferral flag to the commit gate and a registered divide flag to
+the checker. No path was reworked for these runs, so the two attempts under "Results" stay the
+attempts at the pipeline's paths. Both runs used four threads on a shared machine, so their run
+times say little.
 
 =========================== ============================ ============================
 Figure                      Large (``make synth``)       Small (``make synth-small``)
 =========================== ============================ ============================
-cells                       452,056                      345,519
-registers                   63,873                       49,873
-area                        230,841 um2                  94,505 um2
-worst setup slack           -734 ps (fetch)              -426 ps (lanes)
-total negative slack        -1,501,601 ps                -831,833 ps
-failing endpoints           7,592                        5,773
-layout estimate             met, 51 ps to spare          missed by 29 ps
-I-cache F2 paths            +110 ps                      +316 ps
-triplicated registers       115 and one held-apart       51 and one held-apart
+cells                       453,852                      348,203
+registers                   63,878                       49,878
+area                        230,962 um2                  94,675 um2
+worst setup slack           -853 ps (fetch)              -714 ps (load-store unit)
+total negative slack        -1,399,805 ps                -1,595,709 ps
+failing endpoints           9,600                        6,790
+layout estimate             met, 61 ps to spare          met, 42 ps to spare
+I-cache F2 paths            +376 ps                      +293 ps
+triplicated registers       117 and one held-apart       53 and one held-apart
                             pair, each copy on flops of  pair, each copy on flops of
                             its own                      its own
-run time                    181 s                        57 s
+run time                    94 s                         62 s
 =========================== ============================ ============================
 
-The worst slack of each unit's endpoints (ps) and its failing endpoints were these. In both
-builds the worst path of every unit that misses starts at the self-test's pattern or control
-register.
+The failing endpoints are those listed in ``endpoints.rpt``, and their count is the sum of the
+unit rows below. The worst slack of each unit's endpoints (ps) and its failing endpoints were
+these:
 
 ================ ======= ======= ======= ======= ===================================================
 Unit             Large   Failing Small   Failing End of the large build's worst path
 ================ ======= ======= ======= ======= ===================================================
-fetch            -734    883     -262    482     a row register of an ITCM column's read mux
-core             -498    317     -392    234     the CSR event register
-lanes            -436    1,302   -426    1,362   EX2 record of lane 2
-load-store unit  -402    2,631   -346    2,405   write data of a DTCM macro
-commit gate      -354    96      -246    96      the gate's resume PC
-decode           -336    1,048   -278    718     D's bundle register (``d_q``)
-CSRs             -256    357     -124    84      the triplicated loop registers
-rollback         -139    3       +498    0       the rollback state
-register file    -123    617     -93     61      a register word
-other            -117    3       -69     51      the safety manager's event register
-configuration    -99     261     -85     231     the configuration state
-checker          -30     1       -5      1       the checker's fail flag
-accumulator file -10     73      +198    0       an accumulator word
-register read    +59     0       -128    48      none
+fetch            -853    1,750   -166    230     a row register of an ITCM column's read mux
+load-store unit  -459    3,209   -714    2,030   write data of a DTCM macro
+core             -377    257     -538    336     the CSR event register
+lanes            -374    1,256   -578    2,451   EX2 record of lane 0
+decode           -324    1,594   -493    1,037   D's bundle register (``d_q``)
+register read    -259    95      -261    172     an RR bypass select (``rr_b_ck_q``)
+commit gate      -229    96      -277    96      the gate's resume PC
+CSRs             -211    333     -253    336     the triplicated loop registers
+register file    -130    819     -274    31      a register word
+rollback         -124    3       -323    3       the rollback state
+configuration    -103    123     +25     0       the configuration state
+other            -97     63      -166    63      the safety manager's event register
+checker          -65     2       -101    3       the checker's fail flag
+accumulator file +106    0       -11     2       none
 ================ ======= ======= ======= ======= ===================================================
 
-Of the failing endpoints, 7,532 of the large build's and 5,765 of the small build's have their
-worst path from the self-test registers. The self-test places its pattern at the inputs of the
-checker and the commit gate, so these paths run through the gate's verdict into the kill, the
-redirect and the commit writes, as under "Results". The worst paths that start elsewhere are
-these:
+Of the failing endpoints, 8,474 of the large build's and 6,762 of the small build's have their
+worst path from the self-test's pattern register. The self-test places its pattern at the
+inputs of the checker and the commit gate, so these paths run through the gate's verdict into
+the kill, the redirect and the commit writes, as under "Results". In the small build every
+unit's worst path starts there. In the large build the worst paths of the lanes, the commit
+gate, the register file and the safety manager start elsewhere. The failing routes that start
+elsewhere are these:
 
 ================================================= =============== ===============
 Start and end                                     Large (ps)      Small (ps)
 ================================================= =============== ===============
-EX1 operand select for an EX2 result              -361            none
-(``b_ex2_q``) into a lane's EX2 record
-configuration APB enable into the window read     -64             none
+a lane's CK payload through the EX1 operand       -374 (3)        none
+bypass and an adder into another lane's EX2
+record
+checker's WB record into the gate's resume PC     -229 (96)       none
+checker's WB group bit into the gate's resume PC  none            -180 (12)
+checker's WB record into the CSR event register   -221 (24)       none
+configuration APB select into the window read     -172 (14)       none
 data
-store-buffer tail into a lane's CK payload        -64             none
-between the triplicated CSR copies                -43             none
-MAC write value into a lane's CK payload or EX2   none            -58
-capture
-decode's RR register into the register file's     none            -8
+a divider engine's quotient register into its     -168 (37)       none
+quotient and divisor registers
+checker's WB record into a GPR word               -130 (783)      none
+D's bundle register into decode's RR register     -125 (47)       none
+decode's RR register into the register file's     -114 (36)       none
 pending set
+checker's WB record into the safety manager's     -97 (3)         none
+event register
+load unit's EX2 write address into a lane's CK    -22 (32)        none
+payload
+between the triplicated CSR copies                -16 (9)         -25 (12)
+debug reset synchronizer into the I-cache's       none            -19 (1)
+parity read registers
 ================================================= =============== ===============
 
-An entry of none means that no failing endpoint of that build has its worst path on that
-route. The previous release's RTL gave -542 ps (large) and -495 ps (small) worst setup slack,
-with 12,961 and 8,496 failing endpoints. Note that a small change of the RTL moves these
-figures by some tens of picoseconds either way, and that the worst path of the large build now
-ends in the ITCM read mux of fetch, on a path from the self-test's pattern register.
+The number of failing endpoints on each route is given in parentheses. An entry of none means
+that no failing endpoint of that build has its worst path on that route.
 
 Results
 -------
@@ -626,48 +636,48 @@ fetch skid select into D's bundle register. Each ``make synth`` reports the path
 the I-cache macros in ``icache_f2.rpt`` (the four worst, cell by cell) and ``icache_f2_end.rpt``
 (every endpoint), and prints their worst slack in the summary.
 
-``make synth`` on commit ``e26245e`` gave the figures below. The path meets the clock, so F2 is
+``make synth`` on commit ``460930d`` gave the figures below. The path meets the clock, so F2 is
 not pipelined.
 
 ========================================= ====================================================
 Figure                                    Value (``make synth``)
 ========================================= ====================================================
-worst setup slack of the I-cache paths    +110 ps, and +316 ps in the small build
+worst setup slack of the I-cache paths    +376 ps, and +293 ps in the small build
                                           (``make synth-small``)
-arrival at the endpoint                   2,346 ps
-worst endpoint                            a bit of the fetch PC (``pc_q``), from a data macro
-                                          of way 0
+arrival at the endpoint                   2,114 ps
+worst endpoint                            a bit of fetch's skid register (``skid_q``), from a
+                                          data macro of way 0
 endpoints reached from the I-cache macros 3,171, none failing
 ========================================= ====================================================
 
-The previous release's RTL gave +362 ps, with its worst endpoint in D's skid register
-(``skid_q``), a run of an earlier release gave +422 ps, and a run before the refill waited for the branches in RR and EX1 and before
-the BTB held cached branches gave +471 ps.
-
-The F1 side of the I-cache did not meet the clock in the +422 ps run. Ten of the parity read
-registers beside the data macros (``side_rdata_q``) missed by up to 24 ps, on a path from the
-self-test control through the fetch fire into their enable. Later runs met it with 44 ps to
-179 ps to spare (see "Registered writes and the system units"), with no change to that path,
-and commit ``e26245e`` meets it by 24 ps in the large build and by 260 ps in the small one. The +422 ps run gave 405,830 cells, 54,122 registers, 223,589 um2,
-a worst setup slack of -421 ps (load-store unit) and a total negative slack of -635,156 ps for
-the whole design.
+The F1 side of the I-cache misses the clock in both builds. Of the 128 LRU bit endpoints, 78 miss
+by up to 90 ps in the large build and 74 by up to 30 ps in the small one, on paths from the
+self-test's pattern register. The parity read registers beside the data macros
+(``side_rdata_q``) meet the clock by 104 ps in the large build and miss by 19 ps in the small
+one, where the path starts at the debug reset synchronizer.
 
 Triplicated registers
 ---------------------
 
 The fault-tolerance design rule holds the fetch PC and state, the store-buffer pointers and
-valid bits, the commit gate's resume PC and the CSRs in three copies behind a voter. Synthesis
-joins registers that it finds equal from reset on, which would leave one flop behind the voter.
-Each ``make synth`` therefore reads the register record of the run and counts, for every
-triplicated register, the flops of each copy against the RTL's bits. Bits that synthesis
-removes from all three copies alike (unused or constant) are counted apart. The run fails if two
-copies share a flop or if one copy of a bit is removed and another is not.
+valid bits, the commit gate's resume PC and flags and the CSRs in three copies behind a voter.
+Synthesis joins registers that it finds equal from reset on, which would leave one flop behind
+the voter. Each ``make synth`` therefore reads the register record of the run and counts, for
+every triplicated register on the list of ``tools/tmr_check.py``, the flops of each copy against
+the RTL's bits. Bits that synthesis removes from all three copies alike (unused or constant) are
+counted apart. The run fails if two copies share a flop or if one copy of a bit is removed and
+another is not.
 
-At commit ``e26245e`` every copy of the 115 triplicated registers of the large build (``make
-synth``) and of the 51 of the small build (``make synth-small``) has flops of its own. These are
-the registers of fetch, the store buffer, the commit gate, the checker, the self-test, the
-configuration port, the debug state and the ``cor_tmr_reg`` instances of the CSRs, the phase
-table, the interrupt controller, the MPU and the safety manager. Synthesis had once merged one
-deliberate copy, the F2 fault flag of fetch and the copy that its parity is taken from
-(``f2_fault_q`` and ``f2_fault_copy_q``). The synthesis script now holds that pair apart, and
-the check counts two flops for it.
+At commit ``460930d`` every copy of the 117 listed registers of the large build (``make synth``)
+and of the 53 of the small build (``make synth-small``) has flops of its own. These are the
+registers of fetch, the store buffer, the commit gate (resume PC, start, replay and deferral
+flags), the checker, the self-test, the configuration port, the debug state and the
+``cor_tmr_reg`` instances of the CSRs, the phase table, the interrupt controller, the MPU and the
+safety manager. Synthesis had once merged one deliberate copy, the F2 fault flag of fetch and
+the copy that its parity is taken from (``f2_fault_q`` and ``f2_fault_copy_q``). The synthesis
+script now holds that pair apart, and the check counts two flops for it.
+
+The list does not yet hold every triplicated register of the RTL. The reset synchronizers, the
+TCM read rows, the rollback state, the store buffer's entry kinds, the ITCM start-up state and the
+``cor_tmr_hold`` registers of the AXI slave, fetch and the load-store unit are triplicated
+as well, and no run checks their copies.

@@ -126,7 +126,7 @@ What is missing or misses its target is listed in `doc/known_issues.rst`.
 | `make gl-reset`, `make gl-test` | the netlist of `make synth` from unknown values through reset, and one program on it (outside CI) |
 
 The layout is of the paired 2-slot build, which has every unit of the large build at two
-slots and 219,111 cells. The large build has twice as many cells, would take over an hour to
+slots and 219,125 cells. The large build has twice as many cells, would take over an hour to
 lay out on a shared machine, and misses its clock in synthesis already. `doc/layout.rst` gives
 the reasons and the settings.
 
@@ -139,8 +139,9 @@ The team's tools are described in `tools/README.rst`.
 
 Results are listed with the make target that measured them. Each was measured on this release
 unless the row says otherwise. The test, coverage, formal, injection and mutant rows come from
-one `make ci` run of commit `b5613f7`, whose RTL is that of the synthesis, layout and gate-level
-rows (commit `e26245e`).
+one `make ci` run of commit `b5613f7`. The synthesis, layout, equivalence, gate-level and
+self-test coverage rows come from commit `460930d`, whose RTL (unchanged since `4bc8310`) lets a
+first group whose divide commits go ahead of an interrupt entry.
 
 | result | figure | make target |
 |---|---|---|
@@ -165,13 +166,13 @@ rows (commit `e26245e`).
 | full-width DMA burst into an idle TCM | one beat per cycle (two on the paired 2-slot ITCM); 16-beat write 20 cycles from AW to B, 16-beat read 19 cycles from AR to the last beat | `make test-unit-axi_slave` |
 | interrupt latency | 4 cycles from `irq_i` to the request; entry 4 to 5 cycles after the input, first handler commit 8 cycles later | `make test-unit-irq`, `make test-unit-irqcore` |
 | checker self-test beside 13 programs in three modes, a test every 40 cycles | 39 of 39 runs pass with the model's results; 1.1 to 14.5 cycles per test (`ecc_meet` left out) | `make selftest-top` |
-| checker self-test stuck-at coverage of the checker and gate netlist, whole collapsed fault list | 74.24 % on the previous release's RTL, not measured again after the commit gate's loop and bundle-end change (146,556 of 197,416 classes), 80.11 % without the redundant faults, 81.77 % without the reset pins as well; the best of the two attempts at the patterns was 81.24 % (145,410 of 178,996 classes), measured before the gate's loop-write logic was added. The target of 95 % is missed, and no third attempt is made (`doc/selftest_coverage.rst`) | `make selftest-coverage` |
-| synthesis of the large build at 400 MHz, ASAP7 slow corner | 452,056 cells, 63,873 registers, 230,841 um2, worst setup slack -734 ps (fetch), total negative slack -1,501,601 ps, 7,592 failing endpoints (missed; measured at commit `e26245e`; per unit: fetch -734, core -498, lanes -436, load-store unit -402, commit gate -354, decode -336, CSRs -256, rollback -139, register file -123, other -117, configuration -99, checker -30, accumulator file -10 ps, register read met; 7,532 of the failing endpoints have their worst path from the self-test registers, see `doc/timing.rst`). The two attempts at the pipeline's paths on the timing work's RTL gave -455 ps at best | `make synth` |
-| synthesis of the small build, same conditions | 345,519 cells, 49,873 registers, 94,505 um2, worst setup slack -426 ps (lanes), total negative slack -831,833 ps, 5,773 failing endpoints, 5,765 of them from the self-test registers (missed, commit `e26245e`; per unit: lanes -426, core -392, load-store unit -346, decode -278, fetch -262, commit gate -246, register read -128, CSRs -124, register file -93, configuration -85, other -69, checker -5 ps, rollback and accumulator file met) | `make synth-small` |
-| layout of the paired 2-slot build at 400 MHz, ASAP7, slow and fast corners | every net routed (254,889), no router DRC violation, worst setup slack +32.1 ps (slow) and +890.1 ps (fast), worst hold slack +55.7 ps (slow) and +17.8 ps (fast), 74,331 um2 of cells in a 141,967 um2 core (commit `e26245e`) | `make pnr` |
-| routed netlist of the paired 2-slot build against the RTL | not proved: the routed netlist equals the synthesized one (exit 0, 12 s), and the proof of the synthesized netlist against the RTL ended without an answer when its 7,200 s budget ran out (commit `e26245e`) | `make pnr-eqcheck` |
-| large build's netlist from unknown values through reset | every control output (18) known from the first cycle after reset (commit `e26245e`) | `make gl-reset` |
-| `mul_div` on the large build's netlist, mandatory mode | passes with the model's registers and DTCM; `alu_rv32i`, `load_store`, `dsp_mulq`, `mac_chain` and `branches` pass too; the routed paired 2-slot netlist passes `make gl-reset` and `mul_div` (commit `e26245e`) | `make gl-test` |
+| checker self-test stuck-at coverage of the checker and gate netlist, whole collapsed fault list | 73.68 % (142,289 of 193,130 classes), 79.64 % without the redundant faults, 81.35 % without the reset pins as well (commit `460930d`). The target of 95 % is missed. The better of the two attempts at the patterns reached 81.24 % before the gate gained its loop write and divide let-through, and no third attempt is made (`doc/selftest_coverage.rst`) | `make selftest-coverage` |
+| synthesis of the large build at 400 MHz, ASAP7 slow corner | 453,852 cells, 63,878 registers, 230,962 um2, worst setup slack -853 ps (fetch, from the self-test pattern register into an ITCM read row), total negative slack -1,399,805 ps, 9,600 failing endpoints, 8,474 of them from the self-test registers (missed, commit `460930d`; per unit: fetch -853, load-store unit -459, core -377, lanes -374, decode -324, register read -259, commit gate -229, CSRs -211, register file -130, rollback -124, configuration -103, other -97, checker -65 ps, accumulator file met; see `doc/timing.rst`). The two attempts at the pipeline's paths on the timing work's RTL gave -455 ps at best | `make synth` |
+| synthesis of the small build, same conditions | 348,203 cells, 49,878 registers, 94,675 um2, worst setup slack -714 ps (load-store unit), total negative slack -1,595,709 ps, 6,790 failing endpoints, 6,762 of them from the self-test registers (missed, commit `460930d`; per unit: load-store unit -714, lanes -578, core -538, decode -493, rollback -323, commit gate -277, register file -274, register read -261, CSRs -253, fetch -166, other -166, checker -101, accumulator file -11 ps, configuration met) | `make synth-small` |
+| layout of the paired 2-slot build at 400 MHz, ASAP7, slow and fast corners | every net routed (251,077), no router DRC violation, worst setup slack +139.6 ps (slow) and +976.6 ps (fast), worst hold slack +62.6 ps (slow) and +8.9 ps (fast), 74,160 um2 of cells in a 141,967 um2 core, no ECO script or patch (commit `460930d`) | `make pnr` |
+| routed netlist of the paired 2-slot build against the RTL | not proved: the routed netlist equals the synthesized one (exit 0, 15 s), and the proof of the synthesized netlist against the RTL had no verdict yet within its 7,200 s budget when this table was written (commit `460930d`) | `make pnr-eqcheck` |
+| large build's netlist from unknown values through reset | every control output (18) known from the first cycle after reset (commit `460930d`) | `make gl-reset` |
+| `mul_div` on the large build's netlist, mandatory mode | passes with the model's registers and DTCM; `alu_rv32i`, `load_store`, `dsp_mulq`, `mac_chain` and `branches` pass too; the synthesized and the routed paired 2-slot netlists each pass `make gl-reset` and `mul_div` (commit `460930d`) | `make gl-test` |
 | protocol models | no error: 6,664 and 9,784,289 states (not run again on this release) | `make model` |
 | deliberate RTL faults (mutants) | 68 rows: 64 killed, 3 proved equivalent (m12, m38, m72), 1 survivor waived (m18), none unrun; 1,582 CPU seconds | `make mutants` |
 | CI run time | one clean `.ci/run` of commit `b5613f7` (empty home and compiler cache) on the 8-core machine took 1,738 s and 10,417 CPU seconds, about 96 minutes on two cores by the estimate of `doc/ci.rst`, within the 120 minutes of CI but over the 9,720 CPU seconds that a margin of a quarter allows | `.ci/run` |
