@@ -46,41 +46,41 @@ Missed targets and open results
   without the rule, it added 20 cycles to ``randdev_p2_1`` in off mode (1463 against 1443), 21
   to ``randdev_p8_1`` (2649 against 2628) and 3 to ``rand_large_8`` (2825 against 2822), and
   the other programs of the large build kept their off-mode counts (the same runner).
-* Timing at 400 MHz is not met at the ASAP7 slow corner. At commit ``e26245e`` the large build's
-  worst setup slack is -734 ps and its total negative slack -1,501,601 ps, with 7,592 failing
-  endpoints (``make synth``), and the small build's are -426 ps and -831,833 ps, with 5,773
-  (``make synth-small``). The worst path of 7,532 of the large build's failing endpoints, and
-  of 5,765 of the small build's, starts at the checker self-test's triplicated pattern or
-  control register, which feeds the checker and commit gate inputs through a voter and a select.
-  Every unit of the large build but register read misses: fetch -734 ps (into a row register of
-  an ITCM column's read mux), core -498 ps, lanes -436 ps, the load-store unit -402 ps, the
-  commit gate -354 ps, decode -336 ps, the CSRs -256 ps, rollback -139 ps, the register file
-  -123 ps, the safety manager and other units -117 ps, the configuration port -99 ps, the
-  checker -30 ps and the accumulator file -10 ps. Of the paths that start elsewhere, the worst
-  runs from the EX1 operand select of an EX2 result into a lane's EX2 record (-361 ps) in the
-  large build, and from a MAC's write value into a lane's CK payload (-58 ps) in the small one.
-  This run measures the released RTL and is no further attempt. The two attempts at
-  the pipeline's path groups under the timing rules were made on the timing work's RTL before its
-  merge with this release's fault-tolerance and self-test changes, and their best figure is
-  -455 ps (total -1,891,230 ps, ``make synth``), so these path groups are listed here with that
-  figure. The hold is still a combinational cone from EX2 (see "Holds and kills" in
-  ``doc/timing.rst``), and the divider engines start on a signal that the kill reaches.
-  ``doc/timing.rst`` lists every run per unit. The large build is not laid out. The paired
-  2-slot build, which is, meets the clock at both corners after routing (``make pnr``,
-  ``doc/layout.rst``).
+* Timing at 400 MHz is not met at the ASAP7 slow corner. At commit ``460930d`` the large build's
+  worst setup slack is -853 ps and its total negative slack -1,399,805 ps, with 9,600 failing
+  endpoints (``make synth``), and the small build's are -714 ps and -1,595,709 ps, with 6,790
+  (``make synth-small``). The worst path of 8,474 of the large build's failing endpoints, and
+  of 6,762 of the small build's, starts at the checker self-test's triplicated pattern register,
+  which feeds the checker and commit gate inputs through a voter and a select. Every unit of the
+  large build but the accumulator file misses: fetch -853 ps (into a row register of an ITCM
+  column's read mux), the load-store unit -459 ps, core -377 ps, lanes -374 ps, decode -324 ps,
+  register read -259 ps, the commit gate -229 ps, the CSRs -211 ps, the register file -130 ps,
+  rollback -124 ps, the configuration port -103 ps, the safety manager and other units -97 ps
+  and the checker -65 ps. Of the paths that start elsewhere, the worst runs from a lane's CK
+  payload through the EX1 operand bypass into another lane's EX2 record (-374 ps) in the large
+  build, and from the checker's WB group bit into the gate's resume PC (-180 ps) in the small
+  one. This run measures the RTL and is no further attempt. The two attempts at the pipeline's
+  path groups under the timing rules were made on the timing work's RTL before its merge with
+  the fault-tolerance and self-test changes, and their best figure is -455 ps (total
+  -1,891,230 ps, ``make synth``), so these path groups are listed here with that figure. The
+  hold is still a combinational cone from EX2 (see "Holds and kills" in ``doc/timing.rst``), and
+  the divider engines start on a signal that the kill reaches. ``doc/timing.rst`` lists every
+  run per unit. The large build is not laid out. The paired 2-slot build, which is, meets the
+  clock at both corners after routing (``make pnr``, ``doc/layout.rst``).
 * The routed netlist of the paired 2-slot build is not proved equal to the RTL at commit
-  ``e26245e`` (``make pnr-eqcheck``). Its first proof, routed netlist against synthesized
-  netlist, passed with exit code 0. The second, synthesized netlist against the RTL, ended
-  without an answer when its 7,200 s budget ran out (exit code 2). On the previous release's RTL
-  the same proof had no answer after 2,640 s, and an earlier single proof of the routed netlist
-  against the RTL ended twice without an answer, after 65 minutes and at its two-hour budget
-  (``doc/layout.rst``). No further attempt is made.
-* The I-cache's F1 side misses the clock in both builds at commit ``e26245e``. All 128 LRU bits
-  of the large build (``make synth``) miss by up to 144 ps and all 64 of the small build (``make
-  synth-small``) by up to 172 ps, on paths from the self-test registers. The parity read
-  registers beside the data macros (``side_rdata_q``) meet the clock by 24 ps in the large build
-  and 260 ps in the small one. The F2 path meets the clock with 110 ps to spare in the large
-  build and 316 ps in the small one (see "I-cache F2 path" in ``doc/timing.rst``).
+  ``460930d`` (``make pnr-eqcheck``). Its first proof, routed netlist against synthesized
+  netlist, passed with exit code 0. The second, synthesized netlist against the RTL, had no
+  verdict yet within its 7,200 s budget when this list was written. On the two RTLs before this
+  one the same proof ended without an answer, at its budget and after 2,640 s, and an earlier
+  single proof of the routed netlist against the RTL ended twice without an answer, after 65
+  minutes and at its two-hour budget (``doc/layout.rst``). No further attempt is made.
+* The I-cache's F1 side misses the clock in both builds at commit ``460930d``. Of the 128 LRU
+  bit endpoints, 78 miss by up to 90 ps in the large build (``make synth``) and 74 by up to 30 ps
+  in the small one (``make synth-small``), on paths from the self-test's pattern register. The
+  parity read registers beside the data macros (``side_rdata_q``) meet the clock by 104 ps in the
+  large build and miss by 19 ps in the small one, on a path from the debug reset synchronizer.
+  The F2 path meets the clock with 376 ps to spare in the large build and 293 ps in the small
+  one (see "I-cache F2 path" in ``doc/timing.rst``).
 * The full campaign (``make fi-full``: 20,000 injections into pipeline and checker flops, 2,000
   into the register files and 2,000 into the TCMs, on the large build in mandatory mode) has not
   finished on this release's final RTL, so its target (data and flow failures under 0.1 % of the
@@ -139,22 +139,24 @@ Missed targets and open results
   left the table because their lines are gone, and replacements were drawn. The whole table ran
   on this release's RTL in ``make ci``: 64 killed, 3 proved equivalent, ``m18`` survived.
 * The checker self-test misses its target of 95 % stuck-at coverage of the checker and
-  commit-gate netlist, over the whole collapsed fault list (``make selftest-coverage``). Two
-  attempts at the patterns were made (79.49 % and 81.24 %, from 67.49 % on the merged tree), and
-  no third is made, so the miss is listed here with its best figure, 81.24 % (145,410 of 178,996
-  classes). On the released RTL the same patterns reach 74.24 % (146,556 of 197,416 classes),
-  80.11 % without the 14,463 redundant classes and 81.77 % without the 3,733 reset pins held at
-  their inactive value as well. The drop comes from the gate's loop write, which applies a loop
-  write of a bundle-end group before that bundle's count-down and was added after the second
-  attempt. Its 14,826 undetected classes show only in a test that commits a bundle-end group
-  with a kept loop write, and the patterns were not written to make one. The other remaining faults lie in the gate's withhold
-  decision where a higher cause masks a term, in the write-back multiplexers over eight lanes,
-  in the resume-PC load that the test marker holds, and in the store-data correction and copy
-  compares, which see no error during a test. ``doc/selftest_coverage.rst`` lists them by group.
-  The redundant faults, the reset pins and the resume-PC load alone keep the whole list below
-  89 % for any set of patterns. Without the redundant faults and reset pins, 95 % would need the
-  decision, selection and loop-write logic found almost in full, beside a test that may load the
-  resume PC, which the marker forbids.
+  commit-gate netlist, over the whole collapsed fault list (``make selftest-coverage``). At
+  commit ``460930d`` its patterns reach 73.68 % (142,289 of 193,130 classes), 79.64 % without
+  the 14,474 redundant classes and 81.35 % without the 3,738 reset pins held at their inactive
+  value as well. Two attempts at the patterns were made (79.49 % and 81.24 %, from 67.49 % on the
+  merged tree, each on its own tree), and no third is made. Since the second attempt the gate has
+  gained the loop write, which applies a loop write of a bundle-end group before that bundle's
+  count-down, and the divide let-through. The loop write's 13,960 undetected classes show only
+  in a test that commits a bundle-end group with a kept loop write, and the patterns were not
+  written to make one. The let-through's 2,001 classes sit behind the checker's divide flag and
+  the gate's deferral flag, which the gate ignores and holds while a test runs. The other
+  remaining faults lie in the gate's withhold decision where a higher cause masks a term, in the
+  write-back multiplexers over eight lanes, in the resume-PC load that the test marker holds,
+  and in the store-data correction and copy compares, which see no error during a test.
+  ``doc/selftest_coverage.rst`` lists them by group. The redundant faults, the reset pins and
+  the resume-PC load alone keep the whole list below 89 % for any set of patterns. Without the
+  redundant faults and reset pins, 95 % would need the decision, selection, loop-write and
+  let-through logic found almost in full, beside a test that may load the resume PC, which the
+  marker forbids.
 * CI time: the last whole measurement of ``make ci`` with coverage, formal proofs, the
   simulator's assertion runs and the mutants came to about 11,800 CPU seconds, 109 minutes on
   two cores. The testbench code now carries no coverage counters, the small generated C++ files
@@ -312,8 +314,11 @@ Weaknesses
   paths of the design, and has not been timed.
 * Synthesis joins registers that are equal from reset on. It merged the F2 fault flag of fetch
   with the copy that its parity is taken from, so the synthesis script holds that pair apart by
-  name. ``make synth`` checks that pair and every triplicated register, but a deliberate copy
-  added later is not held apart until the script or the RTL names it.
+  name. ``make synth`` checks that pair and the triplicated registers on its list, but a
+  deliberate copy added later is not held apart until the script or the RTL names it. The list
+  leaves out the reset synchronizers, the TCM read rows, the rollback state, the store buffer's
+  entry kinds, the ITCM start-up state and the ``cor_tmr_hold`` registers, whose copies no run
+  checks (``doc/timing.rst``).
 * ``make tb-sva-build``, which builds the top-level harness in the simulator of ``tools/`` for
   its concurrent assertions, stops at the compile of ``tb_main.cc``, because the injection
   support header that the harness includes needs ``verilated_syms.h``, which that front end does
