@@ -7,7 +7,7 @@ large build. The large build synthesizes to about 450,000 cells, twice as many, 
 clock in synthesis (``doc/timing.rst``), so a layout of it would take over an hour on the shared
 machines and would only confirm that miss. The paired 2-slot build has every unit of the large
 build, with the same pipeline, checker, commit gate, self-test and bus interfaces, at two slots,
-16 KiB TCMs and eight phase-table entries. Its netlist has 219,125 cells (commit ``460930d``,
+16 KiB TCMs and eight phase-table entries. Its netlist has 218,900 cells (commit ``cef0e79``,
 ``make synth-p2`` as run by ``make pnr``). Laying out the large build unit by unit was not
 chosen, because the units have no port constraints of their own and each would need a budget of
 the paths between units.
@@ -91,31 +91,31 @@ on every port                 the constraints of the sign-off run, or is a clock
 Layout results
 --------------
 
-Measured by ``make pnr`` on commit ``460930d``. Every target is met on the first run.
-Synthesis of this build alone misses the clock by 333 ps (``make synth-p2``, run by ``make
+Measured by ``make pnr`` on commit ``cef0e79``. Every target is met on the first run.
+Synthesis of this build alone misses the clock by 369 ps (``make synth-p2``, run by ``make
 pnr``), and the router's setup repair after the clock tree closes that gap. The layout is made
 from the RTL, and no ECO script or patch of an earlier layout is used or needed.
 
 ============================== ===================================================================
 Result                         Figure
 ============================== ===================================================================
-setup slack, slow corner       +139.6 ps, total negative slack 0
-hold slack, slow corner        +62.6 ps
-setup slack, fast corner       +976.6 ps
-hold slack, fast corner        +8.9 ps
+setup slack, slow corner       +135.4 ps, total negative slack 0
+hold slack, slow corner        +58.2 ps
+setup slack, fast corner       +1,045.6 ps
+hold slack, fast corner        +10.9 ps
 failing endpoints              0 setup, 0 hold
-routed nets                    251,077, none unrouted
+routed nets                    254,395, none unrouted
 router DRC violations          0
 antenna violations             0 (the router's own check)
 port delays                    1,082 ports with both, clock and three resets untimed
-core and die area              141,967 um2 and 143,635 um2
-cell area                      74,160 um2, of it 39,817 um2 of macros (52 % of the core)
-instances                      629,238
-clock skew                     56 ps setup skew, between an EX1 operand register of register
-                               read (latency 354 ps) and a DTCM macro (latency 289 ps)
-hold buffers                   10,663 in the routed netlist (7,025 put in after the clock tree,
-                               3,638 after global routing)
-run time                       302 s with three threads
+core and die area              141,967 um2 and 143,604 um2
+cell area                      74,376 um2, of it 39,817 um2 of macros (52 % of the core)
+instances                      636,506
+clock skew                     83 ps setup skew, between the commit gate's resume PC register
+                               (latency 374 ps) and a DTCM macro (latency 286 ps)
+hold buffers                   12,442 in the routed netlist (7,126 put in after the clock tree,
+                               5,316 after global routing)
+run time                       277 s with three threads
 ============================== ===================================================================
 
 Many of the hold buffers sit in chains that start at an input port. An input's minimum delay of
@@ -136,21 +136,21 @@ holds unknown values where the self-test's pattern and expected-value tables are
 end, and a value there may be anything in the netlist. Note that only one clock is declared, so
 the checker does not sign off clock crossings.
 
-On commit ``460930d`` the first proof passed. The second was still running within its
+On commit ``cef0e79`` the first proof passed. The second was still running within its
 7,200 s budget when these results were written, so the routed netlist is not proved equal to the
 RTL:
 
 ======================================= =============================================== ======================
 Proof                                   Result                                          Make target
 ======================================= =============================================== ======================
-routed netlist against the synthesized  equivalent (exit 0) after 15 s, 13 macros       ``make pnr-eqcheck``
+routed netlist against the synthesized  equivalent (exit 0) after 16 s, 13 macros       ``make pnr-eqcheck``
 netlist                                 compared at their pins
 synthesized netlist against the RTL     no verdict yet (``build/eq/p2/rtl/run.out``)    ``make pnr-eqcheck``
 ======================================= =============================================== ======================
 
 Only exit code 0 counts as proved, and a proof that ends at its budget has no answer. The same
-proof of the synthesized netlist ended without an answer on the two RTLs before this one, at its
-budget and after 2,640 s, and no further attempt is made. It is listed in
+proof of the synthesized netlist ended without an answer on two earlier RTLs, once at its budget
+and once after 2,640 s, and no further attempt is made. It is listed in
 ``doc/known_issues.rst``.
 
 Gate-level checks
@@ -179,7 +179,7 @@ start-up code, every GPR but ``t5`` and ``t6`` (which the end loop's trap handle
 equals the model's, the exit code is 0, every DTCM word equals the model's and no fault output
 is raised. Every control output is checked on every cycle of the run.
 
-Every run below was made on commit ``460930d``.
+Every run below was made on commit ``cef0e79``.
 
 ============================ ======================================== ========================================
 Result                       Figure                                   Make target

@@ -91,13 +91,13 @@ Results
 -------
 
 Every figure is over the whole collapsed list of the large build (``make selftest-coverage``).
-On commit ``460930d`` the patterns reach 73.68 % (142,289 of 193,130 classes), so the target of
+On commit ``cef0e79`` the patterns reach 73.68 % (142,289 of 193,130 classes), so the target of
 95 % is missed. Two attempts at the patterns were made, and no third is made. The better attempt
 reached 81.24 % on its own tree, before the gate gained the loop write and the divide
 let-through, which the patterns do not reach (see "Undetected faults"). The miss is listed in
 ``doc/known_issues.rst``.
 
-On commit ``460930d`` the netlist has 21,497 cells and 3,737 flops. The list holds 448,146 faults
+On commit ``cef0e79`` the netlist has 21,497 cells and 3,737 flops. The list holds 448,146 faults
 on 224,073 lines in 193,130 equivalence classes, with 27,612 faults of unused cell outputs left
 out. Of the classes, 14,474 are redundant and 3,738 hold a reset pin at its inactive value.
 
@@ -112,14 +112,14 @@ first attempt (1,308)       142,282     79.49 %    85.53 %           87.50 %
 second attempt (2,019),     145,410     81.24 %    87.42 %           89.42 %
 in the RTL
 second attempt on commit    142,289     73.68 %    79.64 %           81.35 %
-``460930d``
+``cef0e79``
 =========================== =========== ========== ================= ==================
 
 The first three rows were measured on the tree of their attempt, whose netlist had 18,574 cells,
 3,729 flops and 178,996 classes. Over the uncollapsed list the four rows reach 70.42 %,
 79.93 %, 81.36 % and 75.92 %. The round of the second set has 8,076 test groups, of which the
-fault-free netlist withholds 5,516 and commits 2,544. On commit ``460930d`` the fault simulation
-took 173 s with two processes on the shared machine, and the whole target 508 s.
+fault-free netlist withholds 5,516 and commits 2,544. On commit ``cef0e79`` the fault simulation
+took 141 s with two processes on the shared machine, and the whole target 439 s.
 
 The merged tree flipped each record bit in one lane of the pair under test and placed every
 pair on its own slot. The first attempt set each bit in one lane and cleared it in the other, so
@@ -136,7 +136,7 @@ single-lane tests.
 Undetected faults
 -----------------
 
-The table groups the 50,841 undetected classes of commit ``460930d`` by cause.
+The table groups the 50,841 undetected classes of commit ``cef0e79`` by cause.
 ``build/unit/selftest/undetected.txt`` lists every one with the outputs and registers that it
 reaches, and whether any test excites it.
 

@@ -167,28 +167,28 @@ carry that the bit below produces. The mispredict register (``mispredict_q`` of
 Release figures
 ---------------
 
-``make synth`` and ``make synth-small`` were run on commit ``460930d``, whose RTL is unchanged
-since commit ``4bc8310``. It lets a first group whose divide commits go ahead of an interrupt
-entry, which adds a triplicated deferral flag to the commit gate and a registered divide flag to
-the checker. No path was reworked for these runs, so the two attempts under "Results" stay the
-attempts at the pipeline's paths. Both runs used four threads on a shared machine, so their run
-times say little.
+``make synth`` and ``make synth-small`` were run on commit ``cef0e79``. Its commit gate lets a
+first group whose divide commits go ahead of an interrupt entry, with a triplicated deferral
+flag in the gate and a registered divide flag in the checker, and takes the divide flag by the
+core's own privilege level. No path was reworked for these runs, so the two attempts under
+"Results" stay the attempts at the pipeline's paths. Both runs used four threads on a shared
+machine, so their run times say little.
 
 =========================== ============================ ============================
 Figure                      Large (``make synth``)       Small (``make synth-small``)
 =========================== ============================ ============================
-cells                       453,852                      348,203
-registers                   63,878                       49,878
-area                        230,962 um2                  94,675 um2
-worst setup slack           -853 ps (fetch)              -714 ps (load-store unit)
-total negative slack        -1,399,805 ps                -1,595,709 ps
-failing endpoints           9,600                        6,790
-layout estimate             met, 61 ps to spare          met, 42 ps to spare
-I-cache F2 paths            +376 ps                      +293 ps
+cells                       453,500                      347,869
+registers                   63,878                       49,874
+area                        230,987 um2                  94,753 um2
+worst setup slack           -702 ps (fetch)              -400 ps (lanes)
+total negative slack        -1,172,620 ps                -456,399 ps
+failing endpoints           8,740                        3,594
+layout estimate             met, 67 ps to spare          met, 26 ps to spare
+I-cache F2 paths            +273 ps                      +412 ps
 triplicated registers       117 and one held-apart       53 and one held-apart
                             pair, each copy on flops of  pair, each copy on flops of
                             its own                      its own
-run time                    94 s                         62 s
+run time                    85 s                         58 s
 =========================== ============================ ============================
 
 The failing endpoints are those listed in ``endpoints.rpt``, and their count is the sum of the
@@ -198,54 +198,62 @@ these:
 ================ ======= ======= ======= ======= ===================================================
 Unit             Large   Failing Small   Failing End of the large build's worst path
 ================ ======= ======= ======= ======= ===================================================
-fetch            -853    1,750   -166    230     a row register of an ITCM column's read mux
-load-store unit  -459    3,209   -714    2,030   write data of a DTCM macro
-core             -377    257     -538    336     the CSR event register
-lanes            -374    1,256   -578    2,451   EX2 record of lane 0
-decode           -324    1,594   -493    1,037   D's bundle register (``d_q``)
-register read    -259    95      -261    172     an RR bypass select (``rr_b_ck_q``)
-commit gate      -229    96      -277    96      the gate's resume PC
-CSRs             -211    333     -253    336     the triplicated loop registers
-register file    -130    819     -274    31      a register word
-rollback         -124    3       -323    3       the rollback state
-configuration    -103    123     +25     0       the configuration state
-other            -97     63      -166    63      the safety manager's event register
-checker          -65     2       -101    3       the checker's fail flag
-accumulator file +106    0       -11     2       none
+fetch            -702    3,176   -139    1       a row register of an ITCM column's read mux
+load-store unit  -366    2,350   -222    1,043   an address pin of a DTCM macro
+lanes            -330    1,079   -400    1,271   EX2 record of lane 3
+core             -271    312     -308    153     the debug access read data (``rdata_q``)
+decode           -255    1,088   -217    674     D's bundle register (``d_q``)
+CSRs             -234    594     -178    225     the triplicated loop registers
+commit gate      -225    96      -91     96      the gate's resume PC
+checker          -113    3       -118    6       the checker's divide flag (``div_commit_q``)
+other            -42     12      -170    63      the safety manager's event register
+register file    -21     30      -175    58      a register word
+configuration    +14     0       +29     0       none
+register read    +83     0       -2      1       none
+accumulator file +177    0       +228    0       none
+rollback         +374    0       -59     3       none
 ================ ======= ======= ======= ======= ===================================================
 
-Of the failing endpoints, 8,474 of the large build's and 6,762 of the small build's have their
-worst path from the self-test's pattern register. The self-test places its pattern at the
-inputs of the checker and the commit gate, so these paths run through the gate's verdict into
-the kill, the redirect and the commit writes, as under "Results". In the small build every
-unit's worst path starts there. In the large build the worst paths of the lanes, the commit
-gate, the register file and the safety manager start elsewhere. The failing routes that start
-elsewhere are these:
+Of the failing endpoints, 8,483 of the large build's and 3,242 of the small build's have their
+worst path from the self-test registers. All of them start at the pattern register but one of
+the large build, which runs from the control register into the phase table's parity register
+(-25 ps). The self-test places its pattern at the inputs of the checker and the commit gate, so
+these paths run through the gate's verdict into the kill, the redirect and the commit writes,
+as under "Results". In the large build the worst paths of the commit gate and the register file
+start at the checker's WB record, and in the small build those of the register file and
+register read start at the debug reset synchronizer. Every other unit that misses has its worst
+path from the pattern register. The failing routes that start elsewhere are these:
 
 ================================================= =============== ===============
 Start and end                                     Large (ps)      Small (ps)
 ================================================= =============== ===============
-a lane's CK payload through the EX1 operand       -374 (3)        none
-bypass and an adder into another lane's EX2
-record
-checker's WB record into the gate's resume PC     -229 (96)       none
-checker's WB group bit into the gate's resume PC  none            -180 (12)
-checker's WB record into the CSR event register   -221 (24)       none
-configuration APB select into the window read     -172 (14)       none
-data
-a divider engine's quotient register into its     -168 (37)       none
-quotient and divisor registers
-checker's WB record into a GPR word               -130 (783)      none
-D's bundle register into decode's RR register     -125 (47)       none
-decode's RR register into the register file's     -114 (36)       none
-pending set
-checker's WB record into the safety manager's     -97 (3)         none
-event register
-load unit's EX2 write address into a lane's CK    -22 (32)        none
-payload
-between the triplicated CSR copies                -16 (9)         -25 (12)
-debug reset synchronizer into the I-cache's       none            -19 (1)
-parity read registers
+checker's WB record into the gate's resume PC     -225 (93)       none
+checker's WB record into the self-test's          -171 (39)       none
+observed signature
+between the triplicated CSR copies                -142 (18)       -120 (21)
+checker's WB record into the CSR event register   -121 (33)       none
+D's bundle register into decode's RR data         -48 (40)        none
+register
+checker's WB record into a GPR word               -21 (30)        none
+configuration APB write input into the window     -12 (2)         none
+read data
+a divider engine's quotient register into its     -2 (2)          -246 (161)
+own quotient, divisor, remainder and control
+registers
+debug reset synchronizer into the register        none            -175 (31)
+file's pending set
+a lane's EX2 record into its own CK payload and   none            -152 (85)
+EX2 capture
+a lane's CK payload into the shadow load unit's   none            -116 (12)
+EX2 registers
+MAC write value into a lane's CK payload or EX2   none            -56 (3)
+capture
+EX1 operand select for an EX2 result              none            -39 (33)
+(``a_ex2_q``) into a lane's EX2 record
+EX1 operand select for a CK result (``b_ck_q``)   none            -38 (5)
+into a MAC sum
+debug reset synchronizer into register read's     none            -2 (1)
+fatal flag
 ================================================= =============== ===============
 
 The number of failing endpoints on each route is given in parentheses. An entry of none means
@@ -636,25 +644,24 @@ fetch skid select into D's bundle register. Each ``make synth`` reports the path
 the I-cache macros in ``icache_f2.rpt`` (the four worst, cell by cell) and ``icache_f2_end.rpt``
 (every endpoint), and prints their worst slack in the summary.
 
-``make synth`` on commit ``460930d`` gave the figures below. The path meets the clock, so F2 is
+``make synth`` on commit ``cef0e79`` gave the figures below. The path meets the clock, so F2 is
 not pipelined.
 
 ========================================= ====================================================
 Figure                                    Value (``make synth``)
 ========================================= ====================================================
-worst setup slack of the I-cache paths    +376 ps, and +293 ps in the small build
+worst setup slack of the I-cache paths    +273 ps, and +412 ps in the small build
                                           (``make synth-small``)
-arrival at the endpoint                   2,114 ps
-worst endpoint                            a bit of fetch's skid register (``skid_q``), from a
-                                          data macro of way 0
+arrival at the endpoint                   2,192 ps
+worst endpoint                            a bit of D's skid register (``skid_q`` of decode),
+                                          from a data macro of way 0
 endpoints reached from the I-cache macros 3,171, none failing
 ========================================= ====================================================
 
-The F1 side of the I-cache misses the clock in both builds. Of the 128 LRU bit endpoints, 78 miss
-by up to 90 ps in the large build and 74 by up to 30 ps in the small one, on paths from the
-self-test's pattern register. The parity read registers beside the data macros
-(``side_rdata_q``) meet the clock by 104 ps in the large build and miss by 19 ps in the small
-one, where the path starts at the debug reset synchronizer.
+The F1 side of the I-cache misses the clock in the large build. All 128 LRU bit endpoints miss
+by up to 81 ps, on paths from the self-test's pattern register. In the small build they meet
+it with less than 1 ps to spare. The parity read registers beside the data macros
+(``side_rdata_q``) meet the clock by 40 ps in the large build and 70 ps in the small one.
 
 Triplicated registers
 ---------------------
@@ -668,7 +675,7 @@ the RTL's bits. Bits that synthesis removes from all three copies alike (unused 
 counted apart. The run fails if two copies share a flop or if one copy of a bit is removed and
 another is not.
 
-At commit ``460930d`` every copy of the 117 listed registers of the large build (``make synth``)
+At commit ``cef0e79`` every copy of the 117 listed registers of the large build (``make synth``)
 and of the 53 of the small build (``make synth-small``) has flops of its own. These are the
 registers of fetch, the store buffer, the commit gate (resume PC, start, replay and deferral
 flags), the checker, the self-test, the configuration port, the debug state and the
