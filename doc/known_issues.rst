@@ -46,19 +46,19 @@ Missed targets and open results
   without the rule, it added 20 cycles to ``randdev_p2_1`` in off mode (1463 against 1443), 21
   to ``randdev_p8_1`` (2649 against 2628) and 3 to ``rand_large_8`` (2825 against 2822), and
   the other programs of the large build kept their off-mode counts (the same runner).
-* Timing at 400 MHz is not met at the ASAP7 slow corner. At commit ``460930d`` the large build's
-  worst setup slack is -853 ps and its total negative slack -1,399,805 ps, with 9,600 failing
-  endpoints (``make synth``), and the small build's are -714 ps and -1,595,709 ps, with 6,790
-  (``make synth-small``). The worst path of 8,474 of the large build's failing endpoints, and
-  of 6,762 of the small build's, starts at the checker self-test's triplicated pattern register,
-  which feeds the checker and commit gate inputs through a voter and a select. Every unit of the
-  large build but the accumulator file misses: fetch -853 ps (into a row register of an ITCM
-  column's read mux), the load-store unit -459 ps, core -377 ps, lanes -374 ps, decode -324 ps,
-  register read -259 ps, the commit gate -229 ps, the CSRs -211 ps, the register file -130 ps,
-  rollback -124 ps, the configuration port -103 ps, the safety manager and other units -97 ps
-  and the checker -65 ps. Of the paths that start elsewhere, the worst runs from a lane's CK
-  payload through the EX1 operand bypass into another lane's EX2 record (-374 ps) in the large
-  build, and from the checker's WB group bit into the gate's resume PC (-180 ps) in the small
+* Timing at 400 MHz is not met at the ASAP7 slow corner. At commit ``cef0e79`` the large build's
+  worst setup slack is -702 ps and its total negative slack -1,172,620 ps, with 8,740 failing
+  endpoints (``make synth``), and the small build's are -400 ps and -456,399 ps, with 3,594
+  (``make synth-small``). The worst path of 8,483 of the large build's failing endpoints, and
+  of 3,242 of the small build's, starts at the checker self-test's triplicated pattern or
+  control register, which feeds the checker and commit gate inputs through a voter and a select.
+  In the large build fetch misses by 702 ps (into a row register of an ITCM column's read mux),
+  the load-store unit by 366 ps, lanes by 330 ps, core by 271 ps, decode by 255 ps, the CSRs by
+  234 ps, the commit gate by 225 ps, the checker by 113 ps, the safety manager and other units
+  by 42 ps and the register file by 21 ps. The configuration port, register read, the
+  accumulator file and rollback meet the clock. Of the paths that start elsewhere, the worst
+  runs from the checker's WB record into the gate's resume PC (-225 ps) in the large build, and
+  from a divider engine's quotient register into its own divisor register (-246 ps) in the small
   one. This run measures the RTL and is no further attempt. The two attempts at the pipeline's
   path groups under the timing rules were made on the timing work's RTL before its merge with
   the fault-tolerance and self-test changes, and their best figure is -455 ps (total
@@ -68,19 +68,18 @@ Missed targets and open results
   run per unit. The large build is not laid out. The paired 2-slot build, which is, meets the
   clock at both corners after routing (``make pnr``, ``doc/layout.rst``).
 * The routed netlist of the paired 2-slot build is not proved equal to the RTL at commit
-  ``460930d`` (``make pnr-eqcheck``). Its first proof, routed netlist against synthesized
+  ``cef0e79`` (``make pnr-eqcheck``). Its first proof, routed netlist against synthesized
   netlist, passed with exit code 0. The second, synthesized netlist against the RTL, had no
-  verdict yet within its 7,200 s budget when this list was written. On the two RTLs before this
-  one the same proof ended without an answer, at its budget and after 2,640 s, and an earlier
+  verdict yet within its 7,200 s budget when this list was written. On two earlier RTLs the same
+  proof ended without an answer, once at its budget and once after 2,640 s, and an earlier
   single proof of the routed netlist against the RTL ended twice without an answer, after 65
   minutes and at its two-hour budget (``doc/layout.rst``). No further attempt is made.
-* The I-cache's F1 side misses the clock in both builds at commit ``460930d``. Of the 128 LRU
-  bit endpoints, 78 miss by up to 90 ps in the large build (``make synth``) and 74 by up to 30 ps
-  in the small one (``make synth-small``), on paths from the self-test's pattern register. The
-  parity read registers beside the data macros (``side_rdata_q``) meet the clock by 104 ps in the
-  large build and miss by 19 ps in the small one, on a path from the debug reset synchronizer.
-  The F2 path meets the clock with 376 ps to spare in the large build and 293 ps in the small
-  one (see "I-cache F2 path" in ``doc/timing.rst``).
+* The I-cache's F1 side misses the clock in the large build at commit ``cef0e79`` (``make
+  synth``). All 128 LRU bit endpoints miss by up to 81 ps, on paths from the self-test's pattern
+  register. In the small build (``make synth-small``) they meet the clock with less than 1 ps to
+  spare. The parity read registers beside the data macros (``side_rdata_q``) meet it by 40 ps in
+  the large build and 70 ps in the small one. The F2 path meets the clock with 273 ps to spare in
+  the large build and 412 ps in the small one (see "I-cache F2 path" in ``doc/timing.rst``).
 * The full campaign (``make fi-full``: 20,000 injections into pipeline and checker flops, 2,000
   into the register files and 2,000 into the TCMs, on the large build in mandatory mode) has not
   finished on this release's final RTL, so its target (data and flow failures under 0.1 % of the
@@ -140,7 +139,7 @@ Missed targets and open results
   on this release's RTL in ``make ci``: 64 killed, 3 proved equivalent, ``m18`` survived.
 * The checker self-test misses its target of 95 % stuck-at coverage of the checker and
   commit-gate netlist, over the whole collapsed fault list (``make selftest-coverage``). At
-  commit ``460930d`` its patterns reach 73.68 % (142,289 of 193,130 classes), 79.64 % without
+  commit ``cef0e79`` its patterns reach 73.68 % (142,289 of 193,130 classes), 79.64 % without
   the 14,474 redundant classes and 81.35 % without the 3,738 reset pins held at their inactive
   value as well. Two attempts at the patterns were made (79.49 % and 81.24 %, from 67.49 % on the
   merged tree, each on its own tree), and no third is made. Since the second attempt the gate has
