@@ -920,25 +920,25 @@ made only when both selections agree, so a flip in one of them delays the reques
 instead of entering the wrong source.
 
 An interrupt is entered only at a bundle boundary, that is when the resume PC is the first slot
-of a bundle and the group in WB is that bundle's first group and would commit. That group does
-not commit, and the interrupt is entered in its place. An interrupt is therefore never entered
-between the groups of a split bundle, and after a resume inside a bundle (a branch target, MRET
-target or trap return that is not bundle aligned) it waits until that bundle has ended. After a
-withheld group no interrupt is entered until a group has committed, so the replay commits first.
+of a bundle and the group in WB is that bundle's first group and would commit. Unless the divide
+rule below lets it through, that group does not commit, and the interrupt is entered in its
+place. An interrupt is therefore never entered between the groups of a split bundle, and after a
+resume inside a bundle (a branch target, MRET target or trap return that is not bundle aligned)
+it waits until that bundle has ended. After a withheld group no interrupt is entered until a
+group has committed, so the replay commits first.
 
-A first group that holds a divide which commits with it is not replaced. The divide commits when
-no slot of its group up to its own raises an exception, reads an uncorrectable operand or holds
-an MRET in user mode. Such a group commits with the rest of its bundle, and the interrupt is
-entered at the next bundle boundary in place of the group there, whatever that group holds. The
-divide that an entry waited for therefore commits, whatever the handler runs, and a loop of
-divide bundles delays an entry by one bundle at most.
+A first group that holds a divide which commits with it is not replaced while the commit gate's
+let-through flag is clear. The divide commits when no slot of its group up to its own raises an
+exception, reads an uncorrectable operand or holds an MRET in user mode. Such a group commits
+with the rest of its bundle and sets the flag. While the flag is set, the entry takes the place
+of the first group at the next bundle boundary, whatever that group holds. The divide that an
+entry waited for therefore commits, whatever the handler runs, and a loop of divide bundles
+delays an entry by one bundle at most.
 
-Only one group goes ahead of each entry in this way. The commit gate sets a flag when it lets a
-group go ahead, and while the flag is set the entry takes the place of the first group at the
-next bundle boundary. The flag is cleared by an interrupt entry, and by a group that commits at a
-bundle boundary while no request is made or ``mstatus.MIE`` or ``mie.MEIE`` is clear. A halt, a
-replay or a device-load hold in between leaves the flag as it is, and so does a self-test group,
-which is never let through. The flag is held in three copies with a voter.
+The flag is cleared by an interrupt entry, and by a group that commits at a bundle boundary
+while no request is made or ``mstatus.MIE`` or ``mie.MEIE`` is clear. A halt, a replay or a
+device-load hold leaves the flag as it is. A self-test group is never let through and leaves the
+flag as it is too. The flag is held in three copies with a voter.
 
 On entry the core does all of the following:
 
@@ -962,8 +962,8 @@ bundle's first group reaches WB at a bundle boundary in every cycle, the entry h
 later, and the first bundle of the handler commits 8 cycles after the entry, for ITCM code. The
 entry waits for the next bundle boundary while a group is held (a divide, a load behind a
 partial store), while a split bundle completes, while a serializing operation refills the
-pipeline, and while a replay completes, and it waits for one more bundle after a first group
-that holds a divide. The controller's part of this latency is measured by
+pipeline, and while a replay completes. A first group that goes ahead of the entry with its
+divide adds one bundle. The controller's part of this latency is measured by
 ``make test-unit-irq`` (4 cycles to the request) and the whole path by
 ``make test-unit-irqcore``, which raises an edge source 60 times at random points of a loop of
 split and single-group bundles in mandatory mode and measured 4 to 5 cycles to the entry and 8
@@ -1003,18 +1003,18 @@ The debug port is an APB slave in its own reset domain. It offers these function
 * register commands, which read and write GPRs, accumulators, CSRs and the PC while halted,
 * EBREAK entry, which makes EBREAK halt the core instead of raising a breakpoint exception.
 
-A halt follows the same boundary rules as an interrupt and takes priority over one. The group
-that would start the bundle is not committed, every younger group is flushed, and decode issues
-nothing until the core resumes. While halted the pipeline is empty, and the store buffer drains
+A halt is taken at a bundle boundary and takes priority over an interrupt. The group that would
+start the bundle is not committed, every younger group is flushed, and decode issues nothing
+until the core resumes. While halted the pipeline is empty, and the store buffer drains
 its committed stores. A resume flushes fetch and refetches from the resume PC, so a PC, CSR or
 register written while halted is seen by the first bundle. The debug registers, the halt and
 step flags and the command registers are held in three copies with a voter, in the debug reset
 domain. The interface guide gives the register map and the command rules.
 
 A halt request, the halt at the end of a single step and a breakpoint all reach the commit gate
-as one halt request, so each is taken where an interrupt would be, with one difference. A halt
-replaces a first group that holds a divide, so a step runs exactly one bundle and a breakpoint
-halts before its own bundle. Otherwise:
+as one halt request, so each follows the boundary rules of an interrupt, with one difference. A
+halt also replaces a first group whose divide commits with it, so a step runs exactly one bundle
+and a breakpoint halts before its own bundle. The other rules apply as follows:
 
 * Between the two groups of a split bundle, the halt waits until the second group has
   committed. A step counts the whole bundle.
