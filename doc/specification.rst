@@ -1138,9 +1138,10 @@ logic, and it is overwritten at the next clock edge.
 The CSR writes, trap entries, MRETs and retired-operation counts of WB are taken into a
 triplicated register and applied to the CSRs in the next cycle. No bundle can see the delay,
 because CSR accesses, traps and MRET all flush the bundles behind them, and a read of
-``minstret`` or ``minstreth`` adds the count of the previous cycle. Fetch restarts in that next
-cycle, so the MPU's fetch check takes the regions and the privilege level as that cycle's
-update leaves them, and fetch sees a written ``lpstart``, ``lpend`` or ``lpcount`` at once.
+``minstret`` or ``minstreth`` includes the count still held in that register. Fetch restarts in
+that next cycle, so the MPU's fetch check takes the regions and the privilege level as that
+cycle's update leaves them, and fetch sees a written ``lpstart``, ``lpend`` or ``lpcount`` at
+once.
 
 The CSRs below belong to the interrupt controller, the MPU and the hardware loops.
 
