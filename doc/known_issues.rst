@@ -69,11 +69,9 @@ Missed targets and open results
   clock at both corners after routing (``make pnr``, ``doc/layout.rst``).
 * The routed netlist of the paired 2-slot build is not proved equal to the RTL at commit
   ``cef0e79`` (``make pnr-eqcheck``). Its first proof, routed netlist against synthesized
-  netlist, passed with exit code 0. The second, synthesized netlist against the RTL, had no
-  verdict yet within its 7,200 s budget when this list was written. On two earlier RTLs the same
-  proof ended without an answer, once at its budget and once after 2,640 s, and an earlier
-  single proof of the routed netlist against the RTL ended twice without an answer, after 65
-  minutes and at its two-hour budget (``doc/layout.rst``). No further attempt is made.
+  netlist, passed with exit code 0. The second, synthesized netlist against the RTL, has no
+  recorded verdict. The same proof gave no answer on two older RTLs (``doc/layout.rst``), and no
+  further attempt is made.
 * The I-cache's F1 side misses the clock in the large build at commit ``cef0e79`` (``make
   synth``). All 128 LRU bit endpoints miss by up to 81 ps, on paths from the self-test's pattern
   register. In the small build (``make synth-small``) they meet the clock with less than 1 ps to
@@ -139,23 +137,22 @@ Missed targets and open results
   on this release's RTL in ``make ci``: 64 killed, 3 proved equivalent, ``m18`` survived.
 * The checker self-test misses its target of 95 % stuck-at coverage of the checker and
   commit-gate netlist, over the whole collapsed fault list (``make selftest-coverage``). At
-  commit ``cef0e79`` its patterns reach 73.68 % (142,289 of 193,130 classes), 79.64 % without
-  the 14,474 redundant classes and 81.35 % without the 3,738 reset pins held at their inactive
-  value as well. Two attempts at the patterns were made (79.49 % and 81.24 %, from 67.49 % on the
-  merged tree, each on its own tree), and no third is made. Since the second attempt the gate has
-  gained the loop write, which applies a loop write of a bundle-end group before that bundle's
-  count-down, and the divide let-through. The loop write's 13,960 undetected classes show only
-  in a test that commits a bundle-end group with a kept loop write, and the patterns were not
-  written to make one. The let-through's 2,001 classes sit behind the checker's divide flag and
-  the gate's deferral flag, which the gate ignores and holds while a test runs. The other
-  remaining faults lie in the gate's withhold decision where a higher cause masks a term, in the
-  write-back multiplexers over eight lanes, in the resume-PC load that the test marker holds,
-  and in the store-data correction and copy compares, which see no error during a test.
-  ``doc/selftest_coverage.rst`` lists them by group. The redundant faults, the reset pins and
-  the resume-PC load alone keep the whole list below 89 % for any set of patterns. Without the
-  redundant faults and reset pins, 95 % would need the decision, selection, loop-write and
-  let-through logic found almost in full, beside a test that may load the resume PC, which the
-  marker forbids.
+  commit ``cef0e79`` its patterns reach 73.68 % (142,289 of 193,130 classes), 79.64 % without the
+  14,474 redundant classes and 81.35 % without the 3,738 reset pins held at their inactive value
+  as well. Two attempts at the patterns were made (79.49 % and 81.24 %, from 67.49 % on the
+  merged tree), each on a tree without the gate's loop write and divide let-through, and no third
+  is made. The loop write applies a loop write of a bundle-end group before that bundle's
+  count-down. Its 13,960 undetected classes show only in a test that commits a bundle-end group
+  with a kept loop write, and the patterns do not make one. The let-through's 2,001 classes sit
+  behind the checker's divide flag and the gate's deferral flag, which the gate ignores and holds
+  while a test runs. The other remaining faults lie in the gate's withhold decision where a
+  higher cause masks a term, in the write-back multiplexers over eight lanes, in the resume-PC
+  load that the test marker holds, and in the store-data correction and copy compares, which see
+  no error during a test. ``doc/selftest_coverage.rst`` lists them by group. The redundant
+  faults, the reset pins and the resume-PC load alone keep the whole list below 89 % for any set
+  of patterns. Without the redundant faults and reset pins, 95 % would need the decision,
+  selection, loop-write and let-through logic found almost in full, beside a test that may load
+  the resume PC, which the marker forbids.
 * CI time: the last whole measurement of ``make ci`` with coverage, formal proofs, the
   simulator's assertion runs and the mutants came to about 11,800 CPU seconds, 109 minutes on
   two cores. The testbench code now carries no coverage counters, the small generated C++ files
@@ -311,13 +308,13 @@ Weaknesses
   program runner adds to them (``+irq_random``), because the injection runs cannot replay them.
 * The MPU data check sits in EX1 between the address add and the bank request, one of the long
   paths of the design, and has not been timed.
-* Synthesis joins registers that are equal from reset on. It merged the F2 fault flag of fetch
-  with the copy that its parity is taken from, so the synthesis script holds that pair apart by
-  name. ``make synth`` checks that pair and the triplicated registers on its list, but a
-  deliberate copy added later is not held apart until the script or the RTL names it. The list
-  leaves out the reset synchronizers, the TCM read rows, the rollback state, the store buffer's
-  entry kinds, the ITCM start-up state and the ``cor_tmr_hold`` registers, whose copies no run
-  checks (``doc/timing.rst``).
+* Synthesis joins registers that are equal from reset on, such as the F2 fault flag of fetch and
+  the copy that its parity is taken from, so the synthesis script holds that pair apart by name.
+  ``make synth`` checks that pair and the triplicated registers on its list, but a deliberate
+  copy added later is not held apart until the script or the RTL names it. The list leaves out
+  the reset synchronizers, the TCM read rows, the rollback state, the store buffer's entry kinds,
+  the ITCM start-up state and the ``cor_tmr_hold`` registers, whose copies no run checks
+  (``doc/timing.rst``).
 * ``make tb-sva-build``, which builds the top-level harness in the simulator of ``tools/`` for
   its concurrent assertions, stops at the compile of ``tb_main.cc``, because the injection
   support header that the harness includes needs ``verilated_syms.h``, which that front end does
