@@ -167,12 +167,10 @@ carry that the bit below produces. The mispredict register (``mispredict_q`` of
 Release figures
 ---------------
 
-``make synth`` and ``make synth-small`` were run on commit ``cef0e79``. Its commit gate lets a
-first group whose divide commits go ahead of an interrupt entry, with a triplicated deferral
-flag in the gate and a registered divide flag in the checker, and takes the divide flag by the
-core's own privilege level. No path was reworked for these runs, so the two attempts under
-"Results" stay the attempts at the pipeline's paths. Both runs used four threads on a shared
-machine, so their run times say little.
+``make synth`` and ``make synth-small`` were run on commit ``cef0e79``, whose RTL is that of
+the release. No path was reworked for these runs, so the two attempts under "Results" stay the
+attempts at the pipeline's paths. Both runs used four threads on a shared machine, so their run
+times say little.
 
 =========================== ============================ ============================
 Figure                      Large (``make synth``)       Small (``make synth-small``)
@@ -680,11 +678,11 @@ and of the 53 of the small build (``make synth-small``) has flops of its own. Th
 registers of fetch, the store buffer, the commit gate (resume PC, start, replay and deferral
 flags), the checker, the self-test, the configuration port, the debug state and the
 ``cor_tmr_reg`` instances of the CSRs, the phase table, the interrupt controller, the MPU and the
-safety manager. Synthesis had once merged one deliberate copy, the F2 fault flag of fetch and
-the copy that its parity is taken from (``f2_fault_q`` and ``f2_fault_copy_q``). The synthesis
-script now holds that pair apart, and the check counts two flops for it.
+safety manager. One deliberate copy, the F2 fault flag of fetch and the copy that its parity is
+taken from (``f2_fault_q`` and ``f2_fault_copy_q``), is equal from reset on, so the synthesis
+script holds that pair apart and the check counts two flops for it.
 
-The list does not yet hold every triplicated register of the RTL. The reset synchronizers, the
+The list does not hold every triplicated register of the RTL. The reset synchronizers, the
 TCM read rows, the rollback state, the store buffer's entry kinds, the ITCM start-up state and the
 ``cor_tmr_hold`` registers of the AXI slave, fetch and the load-store unit are triplicated
 as well, and no run checks their copies.
