@@ -149,9 +149,9 @@ synthesized netlist against the RTL     no verdict yet (``build/eq/p2/rtl/run.ou
 ======================================= =============================================== ======================
 
 Only exit code 0 counts as proved, and a proof that ends at its budget has no answer. The same
-proof of the synthesized netlist ended without an answer on two earlier RTLs, once at its budget
-and once after 2,640 s, and no further attempt is made. It is listed in
-``doc/known_issues.rst``.
+proof of the synthesized netlist gave no answer on commit ``e26245e``, where its 7,200 s budget
+ran out (exit 2), nor on commit ``d247f31``, where it was stopped after 2,640 s. No further
+attempt is made. It is listed in ``doc/known_issues.rst``.
 
 Gate-level checks
 -----------------
