@@ -93,8 +93,8 @@ Results
 Every figure is over the whole collapsed list of the large build (``make selftest-coverage``).
 On commit ``cef0e79`` the patterns reach 73.68 % (142,289 of 193,130 classes), so the target of
 95 % is missed. Two attempts at the patterns were made, and no third is made. The better attempt
-reached 81.24 % on its own tree, before the gate gained the loop write and the divide
-let-through, which the patterns do not reach (see "Undetected faults"). The miss is listed in
+reached 81.24 % on its own tree, which has neither the gate's loop write nor its divide
+let-through. The patterns reach neither (see "Undetected faults"). The miss is listed in
 ``doc/known_issues.rst``.
 
 On commit ``cef0e79`` the netlist has 21,497 cells and 3,737 flops. The list holds 448,146 faults
@@ -145,8 +145,8 @@ Group                                         Stuck    Stuck    Cause
                                               at 0     at 1
 ============================================= ======== ======== ==========================
 redundant faults                              4,000    10,474   no test can find them
-loop write and count-down of the gate         4,920    9,040    added after the second
-                                                                attempt
+loop write and count-down of the gate         4,920    9,040    not aimed at by the
+                                                                patterns
 withhold decision of the gate                 1,485    6,312    masked by a higher cause
 reset pins at their inactive value            0        3,738    act only in reset
 resume PC load, debug PC write, boot address  1,398    2,003    held by the test marker
@@ -169,9 +169,8 @@ The groups are these:
   count-down. It forms the loop registers after the write, steps the loops from them to the
   next PC, and counts a written count down in the CSR write data. These faults reach only the
   next PC, the gate's resume PC, the loop count-down and the CSR write data, and only in a test
-  that commits a bundle-end group with a kept loop write and falls through. The patterns were
-  written before this logic was added and do not aim at it. Of its undetected classes, 12,655
-  are excited, but no read-back sees them.
+  that commits a bundle-end group with a kept loop write and falls through, and the patterns do
+  not aim at it. Of its undetected classes, 12,655 are excited, but no read-back sees them.
 - The withhold decision of the gate. Each term (the group and pair compares, the lane layout
   and slot checks, the loop compares, the verdict recompute and the resume-PC match) is seen
   only in a test where no higher-ranked cause withholds the group. A mismatch or an ECC flag
