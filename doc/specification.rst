@@ -927,10 +927,11 @@ resume inside a bundle (a branch target, MRET target or trap return that is not 
 it waits until that bundle has ended. After a withheld group no interrupt is entered until a
 group has committed, so the replay commits first.
 
-A first group that holds a divide which commits with it is not replaced while the commit gate's
-let-through flag is clear. The divide commits when no slot of its group up to its own raises an
-exception, reads an uncorrectable operand or holds an MRET in user mode. Such a group commits
-with the rest of its bundle and sets the flag. While the flag is set, the entry takes the place
+A first group that holds a divide which commits with it is not replaced by a waiting entry
+while the commit gate's let-through flag is clear. The divide commits when no slot of its group
+up to its own raises an exception, reads an uncorrectable operand or holds an MRET in user mode.
+Such a group commits with the rest of its bundle, and the gate sets the flag as it lets the
+group through. While the flag is set, the entry takes the place
 of the first group at the next bundle boundary, whatever that group holds. The divide that an
 entry waited for therefore commits, whatever the handler runs, and a loop of divide bundles
 delays an entry by one bundle at most.
