@@ -44,31 +44,31 @@ Measured figures
 ----------------
 
 The figures below come from ``make coverage-report`` at the end of the test stage of ``make ci``
-on this release, run in a clean clone on the shared 8-core machine with ``JOBS=8``. The report
-merged 24 unit testbenches and 2,092 harness runs into 21,791 counters.
+of commit ``daee0a5``, run in a clean clone on the shared 8-core machine with ``JOBS=8``. The
+report merged 24 unit testbenches and 2,415 harness runs into 22,443 counters.
 
 =========== ========= ======== ========== =========
 Unit        Lines     Line %   Branches   Branch %
 =========== ========= ======== ========== =========
 ``bus``     323       98.1     190        96.8
-``ck``      379       100.0    114        99.1
+``ck``      403       100.0    126        99.2
 ``common``  27        100.0    22         100.0
-``core``    568       99.8     147        97.3
-``ex``      457       100.0    250        100.0
+``core``    613       98.9     165        93.9
+``ex``      456       100.0    254        100.0
 ``fe``      159       100.0    92         100.0
 ``id``      462       100.0    236        99.6
-``lsu``     437       100.0    241        99.2
+``lsu``     439       100.0    241        99.2
 ``rf``      88        100.0    32         100.0
-``sys``     815       97.4     392        96.2
+``sys``     817       97.4     394        96.2
 ``top``     1         100.0    0          100.0
-total       3,716     99.2     1,716      98.3
+total       3,788     99.1     1,752      98.0
 =========== ========= ======== ========== =========
 
 Both figures are over the 90 % target, all 50 cover points were hit, and the check passed. The
 exclusions take out 107 lines and 22 branches, all of them in constant functions. The run left
-57 lines and branches unreached, most of them in the self-test's pattern block and package
-(``cor_selftest_pattern.sv`` and ``cor_selftest_pkg.sv``) and in the AXI slave's burst address
-arms. They have not been analysed yet.
+69 lines and branches unreached, most of them in the self-test's pattern block and package
+(``cor_selftest_pattern.sv`` and ``cor_selftest_pkg.sv``), in the AXI slave's burst address
+arms and in the return arms of the configuration window decode in ``cor_execute.sv``. They have not been analysed yet.
 
 What the tests leave unreached is listed in ``build/cover/unreached.txt``. In the previous
 release's run it came to 9 lines and 25 branches, of these kinds:

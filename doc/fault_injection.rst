@@ -161,21 +161,21 @@ through the I-cache.
 ============ ======== ========= ============= ============= ======
 Flop class   Masked   Corrected Data failure  Flow failure  Hang
 ============ ======== ========= ============= ============= ======
-pipeline     737      62        0             0             1
-regfile      89       11        0             0             0
-tcm          54       46        0             0             0
-all          880      119       0             0             1
+pipeline     741      58        0             0             1
+regfile      90       10        0             0             0
+tcm          55       45        0             0             0
+all          886      113       0             0             1
 ============ ======== ========= ============= ============= ======
 
-The hang follows a flip of bit 0 of the AXI master's ``ld_out_q`` at cycle 61 of
-``retry_divide``, after which the program made 76 of its 86 commits and then waited for good
-(see ``doc/known_issues.rst``). The CI allowance takes one failure, so the campaign passes. Of
-the 110 replays, 6 were of divide bundles. The worst replay took 9 cycles, after a flip of bit
-364 of lane 2's EX2 record at cycle 152 of ``retry_divide`` (a write-control withhold of a
-divide bundle). By cause, 28 mismatch replays took at most 8 cycles, 53 ECC replays at most 7,
-28 write-control replays at most 9 and the one resume-PC replay 8. The campaign took 151 s
-with 3 harness processes and 380 CPU seconds in all (0.37 CPU seconds per run), so about
-190 s on two cores.
+The figures are of the ``make ci`` run of commit ``daee0a5``. The hang follows a flip of bit 0
+of the AXI master's ``ld_out_q`` at cycle 61 of ``retry_divide``, after which the program made
+76 of its 86 commits and then waited for good (see ``doc/known_issues.rst``). The CI allowance
+takes one failure, so the campaign passes. Of the 105 replays, 5 were of divide bundles. The
+worst replay took 9 cycles, after a flip of bit 343 of lane 2's EX2 record at cycle 152 of
+``retry_divide`` (a write-control withhold of a divide bundle). By cause, 25 mismatch replays
+took at most 8 cycles, 52 ECC replays at most 7 and 28 write-control replays at most 9. The
+campaign took 305 s with 8 harness processes and 0.43 CPU seconds per run, about 430 CPU
+seconds in all, so about 240 s on two cores.
 
 The CI subset leaves out ``device_fifo``, ``store_device``, ``exc_mem_slot0``,
 ``ext_refill_error`` and ``ext_calls``, because trial campaigns on them gave replays of more

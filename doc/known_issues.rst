@@ -153,16 +153,10 @@ Missed targets and open results
   of patterns. Without the redundant faults and reset pins, 95 % would need the decision,
   selection, loop-write and let-through logic found almost in full, beside a test that may load
   the resume PC, which the marker forbids.
-* CI time: the last whole measurement of ``make ci`` with coverage, formal proofs, the
-  simulator's assertion runs and the mutants came to about 11,800 CPU seconds, 109 minutes on
-  two cores. The testbench code now carries no coverage counters, the small generated C++ files
-  are compiled in four groups, and a mutant row that changes a returned value shares its test's
-  build. With the phases measured again after these changes (the unit testbenches, the harness
-  builds and ``make mutants``), the estimate in ``doc/ci.rst`` is about 10,400 CPU seconds, or
-  96 minutes. This is within the 120-minute limit of CI but not within its margin of a quarter
-  (9,720 CPU seconds), and far from the aim of half an hour. The programs, campaigns, lint,
-  formal proofs and coverage report were not measured again after the changes, and every figure
-  was taken on the shared machine under a load average of about 25.
+* CI time: a clean ``.ci/run`` of commit ``daee0a5`` (empty home and compiler cache) used
+  10,444 CPU seconds in 1,671 s on the 8-core machine, about 97 minutes on two cores by the
+  estimate of ``doc/ci.rst``. This is within the 120-minute limit of CI but not within its
+  margin of a quarter (9,720 CPU seconds), and far from the aim of half an hour.
 * A model build takes little from the compiler cache. Verilator puts the design into one root
   class, and a change that adds or drops a variable changes its header, which every generated
   file includes. The mutant runner therefore builds the rows of one test together, and a row

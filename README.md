@@ -138,18 +138,17 @@ The team's tools are described in `tools/README.rst`.
 ## Measured results
 
 Results are listed with the make target that measured them. The test, coverage, formal,
-injection and mutant rows come from one `make ci` run of commit `b5613f7`, whose RTL is older
-than this release's. The synthesis, layout, equivalence, gate-level and self-test coverage rows
-come from commit `cef0e79`, whose RTL is this release's. A row that was not run on either
-commit says so.
+injection and mutant rows come from one clean `.ci/run` (`make ci`) of commit `daee0a5`, and the
+synthesis, layout, equivalence, gate-level and self-test coverage rows from commit `cef0e79`.
+Both commits hold this release's RTL. A row measured on another commit names it.
 
 | result | figure | make target |
 |---|---|---|
 | lint, Verilator `-Wall` and slang, five builds | clean | `make lint` |
 | synthesis lint, five builds | no latch, loop, undriven or multiply driven net | `make elab` |
 | unit testbenches (26, among them two that run the whole core) | 26 of 26 pass | `make test-unit` |
-| directed and random programs against the reference model, three modes each | large 196 of 198, small 172 of 172, paired 2-slot 161 of 165, paired 8-slot 186 of 189, dedicated 2-slot 165 of 165 pass; the rest are listed in `dv/tests/known_fail.txt` | `make test-top` |
-| line, branch and cover-point coverage of `make test`, merged | 99.1 % of 3,764 lines, 98.0 % of 1,738 branches, 50 of 50 cover points (`doc/coverage.rst`) | `make coverage-report` |
+| directed and random programs against the reference model, three modes each | large 202 of 204, small 178 of 178, paired 2-slot 166 of 170, paired 8-slot 192 of 195, dedicated 2-slot 171 of 171 pass; the rest are listed in `dv/tests/known_fail.txt` | `make test-top` |
+| line, branch and cover-point coverage of `make test`, merged | 99.1 % of 3,788 lines, 98.0 % of 1,752 branches, 50 of 50 cover points (`doc/coverage.rst`) | `make coverage-report` |
 | formal proofs and cover runs, and their assertion twins in the simulator | every proof passes; the four twin runs pass | `make formal`, `make sva-units` |
 | programs free of DSP operations against `qemu-riscv32`, commit by commit | 123 of 123 match | `make tests-iss-compare` |
 | opportunistic mode cycles equal to off mode | on every program that finishes | `make test-top` |
@@ -160,7 +159,7 @@ commit says so.
 | smoke injection campaign, small build | 100 injections: 80 masked, 20 corrected, no failure, worst replay 8 cycles | `make fi-smoke` |
 | directed upsets: a mismatch in a bundle with a taken branch and a store, a second upset during replay, an ECC flag on one read port, a replay behind a sub-word store, the checker's WB store data and strobes, a WB valid bit and a copy of the voted WB group bit around split divides, and a destination flip on a random program whose phase table is set to mandatory mode | no failure; worst replay 7, 14 (two withholds), 7, 9 and 9 cycles, and every WB store-data, strobe and group-bit flip masked, worst replay 8 cycles on the random program (`doc/fault_injection.rst`) | `make fi-directed`, part of `make fi-smoke` |
 | directed upsets of split divide bundles: CK result, register-file operands, decode record, EX1 and engine operands, tags and a kept result, every cycle | 2,884 injections, no failure, worst of 431 replays 8 cycles | `make fi-div-replay` |
-| 1,000-injection subset, large build, 13 programs with device accesses and I-cache refills among them | 881 masked, 118 corrected, no data or flow failure, one hang (a flip of bit 0 of the AXI master's `ld_out_q`, within the allowance of one failure), 110 replays, worst 9 cycles (`doc/known_issues.rst`) | `make fi-ci` |
+| 1,000-injection subset, large build, 13 programs with device accesses and I-cache refills among them | 886 masked, 113 corrected, no data or flow failure, one hang (a flip of bit 0 of the AXI master's `ld_out_q`, within the allowance of one failure), 105 replays, worst 9 cycles (`doc/known_issues.rst`) | `make fi-ci` |
 | full campaign, large build, mandatory mode, 113 programs | started only: every golden run passes in mandatory mode, and the first batch of 100 injections gave 87 masked and 13 corrected, worst replay 8 cycles (commit `b5613f7`). On a set of 81 programs without the device-bus, I-cache and self-test programs, an earlier release ran 1,729 of 24,000 runs with no data, flow or hang failure, worst replay 9 cycles, and an earlier RTL ran 20,518: no data failure, 37 flow failures from two window-fault programs now left out, and two divide replays over 10 cycles (41, now 9, and 40 after an ITCM flip, still open; see `doc/known_issues.rst`) | `make fi-full` |
 | I-cache miss to decode with a memory that never waits | 9 cycles | `make test-unit-icache` |
 | full-width DMA burst into an idle TCM | one beat per cycle (two on the paired 2-slot ITCM); 16-beat write 20 cycles from AW to B, 16-beat read 19 cycles from AR to the last beat | `make test-unit-axi_slave` |
@@ -174,5 +173,5 @@ commit says so.
 | large build's netlist from unknown values through reset | every control output (18) known from the first cycle after reset (commit `cef0e79`) | `make gl-reset` |
 | `mul_div` on the large build's netlist, mandatory mode | passes with the model's registers and DTCM; `alu_rv32i`, `load_store`, `dsp_mulq`, `mac_chain` and `branches` pass too; the synthesized and the routed paired 2-slot netlists each pass `make gl-reset` and `mul_div` (commit `cef0e79`) | `make gl-test` |
 | protocol models | no error: 6,664 and 9,784,289 states (not run again on this release) | `make model` |
-| deliberate RTL faults (mutants) | 68 rows: 64 killed, 3 proved equivalent (m12, m38, m72), 1 survivor waived (m18), none unrun; 1,582 CPU seconds | `make mutants` |
-| CI run time | one clean `.ci/run` of commit `b5613f7` (empty home and compiler cache) on the 8-core machine took 1,738 s and 10,417 CPU seconds, about 96 minutes on two cores by the estimate of `doc/ci.rst`, within the 120 minutes of CI but over the 9,720 CPU seconds that a margin of a quarter allows | `.ci/run` |
+| deliberate RTL faults (mutants) | 68 rows: 64 killed, 3 proved equivalent (m12, m38, m72), 1 survivor waived (m18), none unrun; 1,644 CPU seconds | `make mutants` |
+| CI run time | one clean `.ci/run` of commit `daee0a5` (empty home and compiler cache) on the 8-core machine took 1,671 s and 10,444 CPU seconds, about 97 minutes on two cores by the estimate of `doc/ci.rst`, within the 120 minutes of CI but over the 9,720 CPU seconds that a margin of a quarter allows | `.ci/run` |
