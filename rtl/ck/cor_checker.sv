@@ -170,7 +170,7 @@ module cor_checker
 
   // Find a divide that commits with its group
   // The gate stops a group at the lowest slot with an exception or an uncorrectable operand, and
-  // at an MRET in user mode. The privilege level is only known in WB, so both outcomes are kept.
+  // at an MRET in user mode. Both outcomes are kept, and WB picks one by the privilege level.
   logic [MAX_SLOTS-1:0] stop_machine, stop_user, clear_machine, clear_user;
   logic [NUM_LANES-1:0] lane_main;
 
