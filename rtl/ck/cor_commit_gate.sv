@@ -836,7 +836,7 @@ module cor_commit_gate
   `COR_ASSERT(a_trap_on_exception, commit && (|lane_exc) && !device_retry |-> trap)
   `COR_ASSERT(a_resume_from_group, commit && !test_i && !dbg_pc_we_i |=> arch_pc == $past(next_pc))
 
-  // Commits ahead of a ready interrupt entry since the last entry
+  // Track a commit that goes ahead of a ready interrupt entry
 `ifndef SYNTHESIS
   logic entry_passed;
   logic entry_passed_q;
