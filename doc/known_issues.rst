@@ -212,7 +212,7 @@ Weaknesses
 
 * The checker's divide flag (``div_commit_q``), which tells the gate that a first group's
   divide commits with it, is formed from the CK records after the self-test's multiplexer and
-  is loaded only when CK advances. Its worst path therefore starts at the self-test's pattern
+  is cleared when CK does not advance. Its worst path therefore starts at the self-test's pattern
   register and misses the clock by 113 ps in the large build and 118 ps in the small one
   (``make synth``, ``make synth-small``, commit ``cef0e79``). The gate reads the flag only for a
   core group that CK has passed on, so the core's own records without the advance term would
@@ -224,7 +224,7 @@ Weaknesses
   the interrupt request and the halt request low, so it does not cover the let-through either.
   The rule is checked by the commit and interrupt unit testbenches and by the top-level
   programs against the reference model. The self-test testbench (``tb_selftest.sv``) wires the
-  machine-mode divide flag to the gate instead of picking by privilege level, and no cover
+  user-mode divide flag to the gate instead of picking by privilege level, and no cover
   point counts a let-through.
 
 * ``s_axi_rlast_o`` is unknown in a four-state run of the netlist from reset until the first
