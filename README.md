@@ -140,7 +140,8 @@ The team's tools are described in `tools/README.rst`.
 Results are listed with the make target that measured them. The test, coverage, formal,
 injection and mutant rows come from one clean `.ci/run` (`make ci`) of commit `daee0a5`, and the
 synthesis, layout, equivalence, gate-level and self-test coverage rows from commit `cef0e79`.
-Both commits hold this release's RTL. A row measured on another commit names it.
+The RTL of both differs from this release's in two comments only. A row measured on another
+commit names it.
 
 | result | figure | make target |
 |---|---|---|
