@@ -928,14 +928,18 @@ it waits until that bundle has ended. After a withheld group no interrupt is ent
 group has committed, so the replay commits first.
 
 A first group that holds a divide which commits with it is not replaced by a waiting entry
-while the commit gate's let-through flag is clear. The divide commits when no slot of its group
-up to its own raises an exception, reads an uncorrectable operand or holds an MRET in user mode.
-Such a group commits with the rest of its bundle, and the gate sets the flag as it lets the
-group through. While the flag is set, the entry takes the place of the first group at the next
-bundle boundary, whatever that group holds. The divide that an entry waited for therefore
-commits, whatever the handler runs, and the let-through delays an entry by one bundle at most.
-A replay or a device-load hold before it can delay the entry by one more bundle, as for any
-other group.
+while the commit gate's let-through flag is clear. Such a group commits with the rest of its
+bundle, and the gate sets the flag as it lets the group through. While the flag is set, the
+entry takes the place of the first group at the next bundle boundary, whatever that group holds.
+The divide that an entry waited for therefore commits, whatever the handler runs, and the
+let-through delays an entry by one bundle at most. A replay or a device-load hold before it can
+delay the entry by one more bundle, as for any other group.
+
+The divide commits when no slot of its group up to its own raises an exception, holds a retried
+device or window load, reads an uncorrectable operand or holds an MRET in user mode. A device
+load that gives way to the waiting entry is retried, so a divide behind it does not commit and
+its group is replaced. The load gives way only while it waits to issue, so whether the entry
+replaces such a group does not depend on how long its divide takes.
 
 The flag is cleared by an interrupt entry, and by a group that commits at a bundle boundary
 while no request is made or ``mstatus.MIE`` or ``mie.MEIE`` is clear. A halt, a replay or a
