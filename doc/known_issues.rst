@@ -70,7 +70,9 @@ Missed targets and open results
 * The routed netlist of the paired 2-slot build is not proved equal to the RTL at commit
   ``cef0e79`` (``make pnr-eqcheck``). Its first proof, routed netlist against synthesized
   netlist, passed with exit code 0. The second, synthesized netlist against the RTL, has no
-  recorded verdict. The same proof gave no answer on two older RTLs (``doc/layout.rst``), and no
+  answer (exit 2 after 2,499 s), because the checker found no partner in the RTL reference for
+  the first reset flop of the bus reset synchronizer, which its rule on clear pulses needs. The
+  same proof gave no answer on two older RTLs (``doc/layout.rst``), and no
   further attempt is made.
 * The I-cache's F1 side misses the clock in the large build at commit ``cef0e79`` (``make
   synth``). All 128 LRU bit endpoints miss by up to 81 ps, on paths from the self-test's pattern

@@ -136,17 +136,25 @@ holds unknown values where the self-test's pattern and expected-value tables are
 end, and a value there may be anything in the netlist. Note that only one clock is declared, so
 the checker does not sign off clock crossings.
 
-On commit ``cef0e79`` the first proof passed. The second was still running within its
-7,200 s budget when these results were written, so the routed netlist is not proved equal to the
-RTL:
+On commit ``cef0e79`` the first proof passed. The results below are of a second ``make pnr``
+and ``make pnr-eqcheck`` of the same RTL (commit ``4eea7ca``), whose layout figures equal those
+above. The second proof ended without an answer, so the routed netlist is not proved equal to
+the RTL:
 
 ======================================= =============================================== ======================
 Proof                                   Result                                          Make target
 ======================================= =============================================== ======================
-routed netlist against the synthesized  equivalent (exit 0) after 16 s, 13 macros       ``make pnr-eqcheck``
+routed netlist against the synthesized  equivalent (exit 0) after 27 s, 13 macros       ``make pnr-eqcheck``
 netlist                                 compared at their pins
-synthesized netlist against the RTL     no verdict yet (``build/eq/p2/rtl/run.out``)    ``make pnr-eqcheck``
+synthesized netlist against the RTL     no answer (exit 2) after 2,499 s                ``make pnr-eqcheck``
 ======================================= =============================================== ======================
+
+The second proof stopped at its rule against clock and clear pulses that the RTL does not have.
+For that rule each register that drives a clear needs a partner of its own in the RTL
+reference, and the checker found none for the first of the three reset flops of the bus reset
+synchronizer (``u_bus_rst_sync.rst_q[0]``). The netlist keeps all three copies. The rule can be
+switched off in the job file, but a pass would then leave pulses on the clears unchecked, and no
+run was made that way.
 
 Only exit code 0 counts as proved, and a proof that ends at its budget has no answer. The same
 proof of the synthesized netlist gave no answer on commit ``e26245e``, where its 7,200 s budget

@@ -170,7 +170,7 @@ commit names it.
 | synthesis of the large build at 400 MHz, ASAP7 slow corner | 453,500 cells, 63,878 registers, 230,987 um2, worst setup slack -702 ps (fetch, from the self-test pattern register into an ITCM read row), total negative slack -1,172,620 ps, 8,740 failing endpoints, 8,483 of them from the self-test registers (missed, commit `cef0e79`; per unit: fetch -702, load-store unit -366, lanes -330, core -271, decode -255, CSRs -234, commit gate -225, checker -113, other -42, register file -21 ps, configuration, register read, accumulator file and rollback met; see `doc/timing.rst`). The two attempts at the pipeline's paths on the timing work's RTL gave -455 ps at best | `make synth` |
 | synthesis of the small build, same conditions | 347,869 cells, 49,874 registers, 94,753 um2, worst setup slack -400 ps (lanes, from the self-test pattern register into a divider engine), total negative slack -456,399 ps, 3,594 failing endpoints, 3,242 of them from the self-test registers (missed, commit `cef0e79`; per unit: lanes -400, core -308, load-store unit -222, decode -217, CSRs -178, register file -175, other -170, fetch -139, checker -118, commit gate -91, rollback -59, register read -2 ps, configuration and accumulator file met) | `make synth-small` |
 | layout of the paired 2-slot build at 400 MHz, ASAP7, slow and fast corners | every net routed (254,395), no router DRC violation, worst setup slack +135.4 ps (slow) and +1,045.6 ps (fast), worst hold slack +58.2 ps (slow) and +10.9 ps (fast), 74,376 um2 of cells in a 141,967 um2 core, no ECO script or patch (commit `cef0e79`) | `make pnr` |
-| routed netlist of the paired 2-slot build against the RTL | not proved: the routed netlist equals the synthesized one (exit 0, 16 s), and the proof of the synthesized netlist against the RTL has no recorded verdict (commit `cef0e79`, `doc/layout.rst`) | `make pnr-eqcheck` |
+| routed netlist of the paired 2-slot build against the RTL | not proved: the routed netlist equals the synthesized one (exit 0, 16 s), and the proof of the synthesized netlist against the RTL ended without an answer (exit 2 after 2,499 s) at its rule on clear pulses, finding no partner for a reset synchronizer flop (RTL of commit `cef0e79`, `doc/layout.rst`) | `make pnr-eqcheck` |
 | large build's netlist from unknown values through reset | every control output (18) known from the first cycle after reset (commit `cef0e79`) | `make gl-reset` |
 | `mul_div` on the large build's netlist, mandatory mode | passes with the model's registers and DTCM; `alu_rv32i`, `load_store`, `dsp_mulq`, `mac_chain` and `branches` pass too; the synthesized and the routed paired 2-slot netlists each pass `make gl-reset` and `mul_div` (commit `cef0e79`) | `make gl-test` |
 | protocol models | no error: 6,664 and 9,784,289 states (not run again on this release) | `make model` |
