@@ -61,7 +61,7 @@ Stimulus     Programs
 interrupt    ``irq_basic``, ``irq_nest``, ``irq_split``, ``irq_divide``, ``hwloop_irq``,
              ``irq_mismatch``, ``irq_device``, ``irq_divide_ack``, ``irq_divide_handler``,
              ``irq_divide_tight``, ``irq_divide_split``, ``irq_divide_device``,
-             ``irq_divide_clear``, ``irq_divide_user``
+             ``irq_divide_clear``, ``irq_divide_user``, ``irq_divide_device_first``
 DMA          ``dma_mailbox``, ``dma_shared``, ``dma_store_race``, ``dma_byte_race``,
              ``cov_bank_dma_age``, ``cov_bank_scrub``, ``rand_large_9``, ``randdma_large_1``
 debug        ``dbg_run``, ``dbg_break``, ``dbg_loop``, ``dbg_mismatch``, ``dbg_user_csr``,

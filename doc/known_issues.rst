@@ -10,9 +10,10 @@ Failing tests
 -------------
 
 A failing program is listed in ``dv/tests/known_fail.txt`` with the builds and modes in which
-it fails, and ``make test`` reports it without failing. The programs below were added with the
-pipeline programs of the generator (``--pipeline``) and fail on this release. ``dv/tb/mode_compare.py``
-gives the bundle at which a mandatory run leaves the rule, from the commit logs of both runs.
+it fails, and ``make test`` reports it without failing. The programs below that miss the cycle
+rule were added with the pipeline programs of the generator (``--pipeline``) and fail on this
+release. ``dv/tb/mode_compare.py`` gives the bundle at which a mandatory run leaves the rule,
+from the commit logs of both runs.
 
 * ``split_divide_replay`` (p2) and ``split_divide_upset`` (large, p2 and p8), mandatory mode:
   after a correctable DTCM or register-file upset withholds one group of a split bundle with
@@ -30,6 +31,16 @@ gives the bundle at which a mandatory run leaves the rule, from the commit logs 
 * ``randhaz_large_3`` (large, mandatory mode) and ``randhaz_p8_4`` (p8, mandatory mode): two
   cycles under and four cycles over the rule among bursts of sub-word stores in split bundles,
   where D waits for room in a nearly full store buffer. The cause has not been found.
+* ``irq_divide_device_first`` (every mode on the large, small, p8 and d2 builds, off and
+  opportunistic mode on p2): each pass sets ``mstatus.MIE`` with a level source requested and
+  then runs a bundle with a device load in slot 0 and a divide in slot 1. The core keeps the
+  load off the bus and enters the interrupt in place of the bundle, as "Device accesses" and
+  "Interrupts" describe, but the harness fails the entry, because its model commits the divide
+  and the harness takes every first group whose model commits a divide for one that an entry
+  must not replace. The specification's list of what stops such a divide from committing (an
+  exception, an uncorrectable operand, MRET in user mode) does not name a device load that the
+  entry keeps off the bus. On p2 the divide sits in the second group in mandatory mode, so that
+  run passes.
 
 Missed targets and open results
 -------------------------------

@@ -24,7 +24,8 @@ FI_FULL_PROGRAMS ?= $(filter-out $(FI_FULL_LEFT_OUT) $(FI_FULL_SKIP),$(call test
 # Programs of the large build whose stimulus the injection runs cannot replay. The campaign
 # refuses such a program and checks that each one listed here has such stimulus.
 FI_LEFT_OUT_INTERRUPT := irq_basic irq_nest irq_split irq_divide hwloop_irq irq_mismatch irq_device irq_divide_ack \
-	irq_divide_handler irq_divide_tight irq_divide_split irq_divide_device irq_divide_clear irq_divide_user
+	irq_divide_handler irq_divide_tight irq_divide_split irq_divide_device irq_divide_clear irq_divide_user \
+	irq_divide_device_first
 FI_LEFT_OUT_DMA := dma_mailbox dma_shared dma_store_race dma_byte_race cov_bank_dma_age cov_bank_scrub rand_large_9 \
 	randdma_large_1
 FI_LEFT_OUT_DEBUG := dbg_run dbg_break dbg_loop dbg_mismatch dbg_user_csr dbg_split_withhold dbg_ebreak device_loop_stop \
