@@ -525,15 +525,34 @@ class Harness {
     failingPairs_ = 0;
   }
 
+  static bool isDivide(uint32_t word) {
+    return (word & 0x7fu) == 0x33u && (word >> 25) == 1u && ((word >> 12) & 7u) >= 4u;
+  }
+
   // A divide among the slots that the bundle's first group commits, or among those of the commit
   // record when one is given
   bool firstGroupDivides(const cor::BundleResult& bundle, const DutCommit* dut) const {
     for (const cor::SlotEffect& effect : bundle.slots) {
-      bool divide = (effect.word & 0x7fu) == 0x33u && (effect.word >> 25) == 1u && ((effect.word >> 12) & 7u) >= 4u;
       bool first = dut ? dut->slots[effect.slot].valid : !bundle.split || effect.slot < config_.halfSlots();
-      if (divide && first) return true;
+      if (isDivide(effect.word) && first) return true;
     }
     return false;
+  }
+
+  // The device load, or the window load behind a window store, that stands ahead of the first
+  // group's first divide. The core retries such a load at an entry, so the divide behind it does
+  // not commit.
+  const cor::SlotEffect* retriedBeforeDivide(const cor::BundleResult& bundle) const {
+    const cor::SlotEffect* retried = nullptr;
+    bool windowStore = false;
+    for (const cor::SlotEffect& effect : bundle.slots) {
+      if (bundle.split && effect.slot >= config_.halfSlots()) break;
+      if (isDivide(effect.word)) return retried;
+      bool window = (effect.load || effect.store) && effect.address - cor::LRW_BASE < cor::LRW_REGISTERS;
+      if (!retried && effect.load && (effect.device || (window && windowStore))) retried = &effect;
+      windowStore = windowStore || (window && effect.store);
+    }
+    return nullptr;
   }
 
   static bool hasEffect(const DutSlot& seen) {
@@ -687,11 +706,21 @@ class Harness {
       model_.busErrorSet(cycle_);
       ++resetBusErrors_;
     }
-    // The group replaced must not commit a divide, unless the bundle before it went ahead of the entry
+    // The group replaced must not commit a divide, unless the bundle before it went ahead of the
+    // entry or a retried load stands ahead of the divide
     if (!irqMayDefer_) {
       cor::Model ahead = model_;
-      if (firstGroupDivides(ahead.step(), nullptr)) {
+      cor::BundleResult group = ahead.step();
+      const cor::SlotEffect* retried = retriedBeforeDivide(group);
+      if (!retried && firstGroupDivides(group, nullptr)) {
         fail(where + ": the interrupt replaced a first group that commits a divide");
+        return;
+      }
+
+      // A device load gives way only while it waits to issue
+      if (retried && retried->device && deviceReadOut()) {
+        fail(where + ": the entry replaced the group of the device load at " + hex(retried->pc) +
+             " after the load reached the bus");
         return;
       }
     }
@@ -730,6 +759,16 @@ class Harness {
     cutWords_.insert(expectedStores_.front().effect.address & ~3u);
     ++cutStores_;
     expectedStores_.pop_front();
+  }
+
+  // A device read on the bus that no committed load explains
+  bool deviceReadOut() {
+    if (!device_) return false;
+    deviceOrphans();
+    for (const tb::DeviceRead& read : device_->reads()) {
+      if (read.request.id == tb::ID_DEVICE) return true;
+    }
+    return false;
   }
 
   // Reads that a reset cut or whose response the core discarded, with the FIFO pops they made
