@@ -10,10 +10,10 @@ Failing tests
 -------------
 
 A failing program is listed in ``dv/tests/known_fail.txt`` with the builds and modes in which
-it fails, and ``make test`` reports it without failing. The programs below that miss the cycle
-rule were added with the pipeline programs of the generator (``--pipeline``) and fail on this
-release. ``dv/tb/mode_compare.py`` gives the bundle at which a mandatory run leaves the rule,
-from the commit logs of both runs.
+it fails, and ``make test`` reports it without failing. The programs below miss the cycle rule
+on this release, and most of them were added with the pipeline programs of the generator
+(``--pipeline``). ``dv/tb/mode_compare.py`` gives the bundle at which a mandatory run leaves the
+rule, from the commit logs of both runs.
 
 * ``split_divide_replay`` (p2) and ``split_divide_upset`` (large, p2 and p8), mandatory mode:
   after a correctable DTCM or register-file upset withholds one group of a split bundle with
@@ -31,16 +31,17 @@ from the commit logs of both runs.
 * ``randhaz_large_3`` (large, mandatory mode) and ``randhaz_p8_4`` (p8, mandatory mode): two
   cycles under and four cycles over the rule among bursts of sub-word stores in split bundles,
   where D waits for room in a nearly full store buffer. The cause has not been found.
-* ``irq_divide_device_first`` (every mode on the large, small, p8 and d2 builds, off and
-  opportunistic mode on p2): each pass sets ``mstatus.MIE`` with a level source requested and
-  then runs a bundle with a device load in slot 0 and a divide in slot 1. The core keeps the
-  load off the bus and enters the interrupt in place of the bundle, as "Device accesses" and
-  "Interrupts" describe, but the harness fails the entry, because its model commits the divide
-  and the harness takes every first group whose model commits a divide for one that an entry
-  must not replace. The specification's list of what stops such a divide from committing (an
-  exception, an uncorrectable operand, MRET in user mode) does not name a device load that the
-  entry keeps off the bus. On p2 the divide sits in the second group in mandatory mode, so that
-  run passes.
+* ``irq_divide_device_first`` (p2, mandatory mode): 32 cycles under the rule (1217 against 1113
+  in off mode plus 136 splits, ``make tb-test-p2`` at commit ``3fbbe83``). Each pass sets
+  ``mstatus.MIE`` with a level source requested and runs a bundle with a device load in slot 0
+  and a divide in slot 1. In every mode the load stays off the bus and the entry takes the place
+  of the bundle. In off mode the handler's first bundle commits 49 cycles after the bundle that
+  sets ``mstatus.MIE``, against 17 in mandatory mode, which runs the divide in the second group.
+  The entry therefore waits for a divide that does not commit, although "Latencies" says such a
+  divide is not waited for. When the bundle runs again after MRET, off mode takes the
+  kept quotient and mandatory mode divides again, which makes up all but 6 to 11 cycles of each
+  pass (``dv/tb/mode_compare.py``). The other builds keep the divide in the first group in every
+  mode, so every mode waits alike and the rule holds.
 
 Missed targets and open results
 -------------------------------

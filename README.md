@@ -148,7 +148,7 @@ commit names it.
 | lint, Verilator `-Wall` and slang, five builds | clean | `make lint` |
 | synthesis lint, five builds | no latch, loop, undriven or multiply driven net | `make elab` |
 | unit testbenches (26, among them two that run the whole core) | 26 of 26 pass | `make test-unit` |
-| directed and random programs against the reference model, three modes each | large 202 of 204, small 178 of 178, paired 2-slot 166 of 170, paired 8-slot 192 of 195, dedicated 2-slot 171 of 171 pass; the rest are listed in `dv/tests/known_fail.txt` | `make test-top` |
+| directed and random programs against the reference model, three modes each | large 205 of 207, small 181 of 181, paired 2-slot 168 of 173, paired 8-slot 195 of 198, dedicated 2-slot 174 of 174 pass; the rest are listed in `dv/tests/known_fail.txt` | `make test-top` |
 | line, branch and cover-point coverage of `make test`, merged | 99.1 % of 3,788 lines, 98.0 % of 1,752 branches, 50 of 50 cover points (`doc/coverage.rst`) | `make coverage-report` |
 | formal proofs and cover runs, and their assertion twins in the simulator | every proof passes; the four twin runs pass | `make formal`, `make sva-units` |
 | programs free of DSP operations against `qemu-riscv32`, commit by commit | 123 of 123 match | `make tests-iss-compare` |
