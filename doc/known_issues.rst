@@ -239,6 +239,15 @@ Weaknesses
   user-mode divide flag to the gate instead of picking by privilege level, and no cover
   point counts a let-through.
 
+* The harness counts a divide let-through only once the request is overdue, so a core that lets
+  a divide through just before the bound and then once more passes every program that does not
+  check its exact pass counts. ``irq_divide_handler`` has no run with a handler that does not
+  divide to compare against. ``irq_divide_split`` and ``irq_divide_device`` reach their rare
+  cases through the timing of their pulses and do not assert that they reached them. The
+  asynchronous halts of ``dbg_step_divide`` are compared only with the model. No program places
+  a window load behind a window store ahead of a divide while an interrupt waits, so the
+  harness's rule for that case has not run.
+
 * ``s_axi_rlast_o`` is unknown in a four-state run of the netlist from reset until the first
   read burst, because it comes from the unreset head of the AXI slave's read-response queue
   (``make gl-reset``). AXI reads it only with ``s_axi_rvalid_o``, which is known and low, but an
