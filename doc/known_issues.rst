@@ -10,9 +10,10 @@ Failing tests
 -------------
 
 A failing program is listed in ``dv/tests/known_fail.txt`` with the builds and modes in which
-it fails, and ``make test`` reports it without failing. The programs below were added with the
-pipeline programs of the generator (``--pipeline``) and fail on this release. ``dv/tb/mode_compare.py``
-gives the bundle at which a mandatory run leaves the rule, from the commit logs of both runs.
+it fails, and ``make test`` reports it without failing. The programs below miss the cycle rule
+on this release, and most of them were added with the pipeline programs of the generator
+(``--pipeline``). ``dv/tb/mode_compare.py`` gives the bundle at which a mandatory run leaves the
+rule, from the commit logs of both runs.
 
 * ``split_divide_replay`` (p2) and ``split_divide_upset`` (large, p2 and p8), mandatory mode:
   after a correctable DTCM or register-file upset withholds one group of a split bundle with
@@ -30,6 +31,17 @@ gives the bundle at which a mandatory run leaves the rule, from the commit logs 
 * ``randhaz_large_3`` (large, mandatory mode) and ``randhaz_p8_4`` (p8, mandatory mode): two
   cycles under and four cycles over the rule among bursts of sub-word stores in split bundles,
   where D waits for room in a nearly full store buffer. The cause has not been found.
+* ``irq_divide_device_first`` (p2, mandatory mode): 32 cycles under the rule (1217 against 1113
+  in off mode plus 136 splits, ``make tb-test-p2`` at commit ``3fbbe83``). Each pass sets
+  ``mstatus.MIE`` with a level source requested and runs a bundle with a device load in slot 0
+  and a divide in slot 1. In every mode the load stays off the bus and the entry takes the place
+  of the bundle. In off mode the handler's first bundle commits 49 cycles after the bundle that
+  sets ``mstatus.MIE``, against 17 in mandatory mode, which runs the divide in the second group.
+  The entry therefore waits for a divide that does not commit, although "Latencies" says such a
+  divide is not waited for. When the bundle runs again after MRET, off mode takes the
+  kept quotient and mandatory mode divides again, which makes up all but 6 to 11 cycles of each
+  pass (``dv/tb/mode_compare.py``). The other builds keep the divide in the first group in every
+  mode, so every mode waits alike and the rule holds.
 
 Missed targets and open results
 -------------------------------
@@ -228,6 +240,15 @@ Weaknesses
   programs against the reference model. The self-test testbench (``tb_selftest.sv``) wires the
   user-mode divide flag to the gate instead of picking by privilege level, and no cover
   point counts a let-through.
+
+* The harness counts a divide let-through only once the request is overdue, so a core that lets
+  a divide through just before the bound and then once more passes every program that does not
+  check its exact pass counts. ``irq_divide_handler`` has no run with a handler that does not
+  divide to compare against. ``irq_divide_split`` and ``irq_divide_device`` reach their rare
+  cases through the timing of their pulses and do not assert that they reached them. The
+  asynchronous halts of ``dbg_step_divide`` are compared only with the model. No program places
+  a window load behind a window store ahead of a divide while an interrupt waits, so the
+  harness's rule for that case has not run.
 
 * ``s_axi_rlast_o`` is unknown in a four-state run of the netlist from reset until the first
   read burst, because it comes from the unreset head of the AXI slave's read-response queue
