@@ -44,8 +44,8 @@ Measured figures
 ----------------
 
 The figures below come from ``make coverage-report`` at the end of the test stage of ``make ci``
-of commit ``daee0a5``, run in a clean clone on the shared 8-core machine with ``JOBS=8``. The
-report merged 24 unit testbenches and 2,415 harness runs into 22,443 counters.
+of commit ``afcf90b``, run in a clean clone on the shared 8-core machine with ``JOBS=8``. The
+report merged 24 unit testbenches and 2,451 harness runs into 22,443 counters.
 
 =========== ========= ======== ========== =========
 Unit        Lines     Line %   Branches   Branch %

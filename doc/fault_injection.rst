@@ -168,7 +168,7 @@ tcm          55       45        0             0             0
 all          886      113       0             0             1
 ============ ======== ========= ============= ============= ======
 
-The figures are of the ``make ci`` run of commit ``daee0a5``. The hang follows a flip of bit 0
+The figures are of the ``make ci`` run of commit ``afcf90b``. The hang follows a flip of bit 0
 of the AXI master's ``ld_out_q`` at cycle 61 of ``retry_divide``, after which the program made
 76 of its 86 commits and then waited for good (see ``doc/known_issues.rst``). The CI allowance
 takes one failure, so the campaign passes. Of the 105 replays, 5 were of divide bundles. The

@@ -32,7 +32,7 @@ rule, from the commit logs of both runs.
   cycles under and four cycles over the rule among bursts of sub-word stores in split bundles,
   where D waits for room in a nearly full store buffer. The cause has not been found.
 * ``irq_divide_device_first`` (p2, mandatory mode): 32 cycles under the rule (1217 against 1113
-  in off mode plus 136 splits, ``make tb-test-p2`` at commit ``3fbbe83``). Each pass sets
+  in off mode plus 136 splits, ``make test`` at commit ``afcf90b``). Each pass sets
   ``mstatus.MIE`` with a level source requested and runs a bundle with a device load in slot 0
   and a divide in slot 1. In every mode the load stays off the bus and the entry takes the place
   of the bundle. In off mode the handler's first bundle commits 49 cycles after the bundle that
@@ -167,8 +167,8 @@ Missed targets and open results
   of patterns. Without the redundant faults and reset pins, 95 % would need the decision,
   selection, loop-write and let-through logic found almost in full, beside a test that may load
   the resume PC, which the marker forbids.
-* CI time: a clean ``.ci/run`` of commit ``daee0a5`` (empty home and compiler cache) used
-  10,444 CPU seconds in 1,671 s on the 8-core machine, about 97 minutes on two cores by the
+* CI time: a clean ``.ci/run`` of commit ``afcf90b`` (empty home and compiler cache) used
+  10,780 CPU seconds in 1,739 s on the 8-core machine, about 100 minutes on two cores by the
   estimate of ``doc/ci.rst``. This is within the 120-minute limit of CI but not within its
   margin of a quarter (9,720 CPU seconds), and far from the aim of half an hour.
 * A model build takes little from the compiler cache. Verilator puts the design into one root

@@ -138,7 +138,7 @@ The team's tools are described in `tools/README.rst`.
 ## Measured results
 
 Results are listed with the make target that measured them. The test, coverage, formal,
-injection and mutant rows come from one clean `.ci/run` (`make ci`) of commit `daee0a5`, and the
+injection and mutant rows come from one clean `.ci/run` (`make ci`) of commit `afcf90b`, and the
 synthesis, layout, equivalence, gate-level and self-test coverage rows from commit `cef0e79`.
 The RTL of both differs from this release's in two comments only. A row measured on another
 commit names it.
@@ -174,5 +174,5 @@ commit names it.
 | large build's netlist from unknown values through reset | every control output (18) known from the first cycle after reset (commit `cef0e79`) | `make gl-reset` |
 | `mul_div` on the large build's netlist, mandatory mode | passes with the model's registers and DTCM; `alu_rv32i`, `load_store`, `dsp_mulq`, `mac_chain` and `branches` pass too; the synthesized and the routed paired 2-slot netlists each pass `make gl-reset` and `mul_div` (commit `cef0e79`) | `make gl-test` |
 | protocol models | no error: 6,664 and 9,784,289 states (not run again on this release) | `make model` |
-| deliberate RTL faults (mutants) | 68 rows: 64 killed, 3 proved equivalent (m12, m38, m72), 1 survivor waived (m18), none unrun; 1,644 CPU seconds | `make mutants` |
-| CI run time | one clean `.ci/run` of commit `daee0a5` (empty home and compiler cache) on the 8-core machine took 1,671 s and 10,444 CPU seconds, about 97 minutes on two cores by the estimate of `doc/ci.rst`, within the 120 minutes of CI but over the 9,720 CPU seconds that a margin of a quarter allows | `.ci/run` |
+| deliberate RTL faults (mutants) | 68 rows: 64 killed, 3 proved equivalent (m12, m38, m72), 1 survivor waived (m18), none unrun; 1,688 CPU seconds | `make mutants` |
+| CI run time | one clean `.ci/run` of commit `afcf90b` (empty home and compiler cache) on the 8-core machine took 1,739 s and 10,780 CPU seconds, about 100 minutes on two cores by the estimate of `doc/ci.rst`, within the 120 minutes of CI but over the 9,720 CPU seconds that a margin of a quarter allows | `.ci/run` |
