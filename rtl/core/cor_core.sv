@@ -166,6 +166,7 @@ module cor_core
   logic ex1_group_ecc;
   logic [MAX_SLOTS-1:0] ex2_exc_slots;
   logic lsu_stall_ex2;
+  logic [NUM_MEM-1:0] dev_cut;
   logic sb_stall;
   logic sb_empty;
   logic sb_fatal;
@@ -390,6 +391,7 @@ module cor_core
       .mem_rsp_i       (mem_rsp),
       .mem_shadow_rsp_i(mem_shadow_rsp),
       .mem_wait_i      (lsu_stall_ex2),
+      .mem_cut_i       (dev_cut),
       .mem_pc_o        (mem_pc),
       .ex1_group_ecc_o (ex1_group_ecc),
       .ex2_exc_slots_o (ex2_exc_slots)
@@ -447,6 +449,7 @@ module cor_core
       .commit_dev_st_i (commit_dev_st),
       .commit_i        (commit),
       .trap_i          (trap.valid),
+      .dev_cut_o       (dev_cut),
       .dev_hold_irq_o  (irq_hold),
       .dev_write_err_o (dev_write_err),
       .dev_err_addr_o  (dev_err_addr),

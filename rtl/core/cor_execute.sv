@@ -92,6 +92,7 @@ module cor_execute
     input  mem_rsp_t [  NUM_MEM-1:0] mem_rsp_i,
     input  mem_rsp_t [  NUM_MEM-1:0] mem_shadow_rsp_i,
     input  logic                     mem_wait_i,
+    input  logic     [  NUM_MEM-1:0] mem_cut_i,
     output word_t    [  NUM_MEM-1:0] mem_pc_o,
     output logic                     ex1_group_ecc_o,
     output logic     [MAX_SLOTS-1:0] ex2_exc_slots_o
@@ -201,6 +202,7 @@ module cor_execute
 
   // Divider engines of the lanes
   logic [NUM_LANES-1:0] div_skip;
+  logic [NUM_LANES-1:0] div_cut;
   logic [NUM_LANES-1:0] retry_skip_q;
   logic [NUM_LANES-1:0] ex1_exc;
   cor_ex_pkg::div_peer_t [NUM_LANES-1:0] div_peer;
@@ -443,6 +445,7 @@ module cor_execute
         .div_exc_o        (div_exc_o[lane]),
         .ex1_exc_o        (ex1_exc[lane]),
         .div_skip_i       (div_skip[lane] || retry_skip_q[lane]),
+        .div_cut_i        (div_cut[lane]),
         .mem_rsp_i        (lane_rsp),
         .mem_wait_i       (mem_wait_i),
         .ex2_acc_base_o   (ex2_acc_base[lane]),
@@ -682,6 +685,69 @@ module cor_execute
 
   assign div_skip = skip_q;
 
+  // Skip the divides behind a device load that ends its pass in EX2
+  // Keep each lane's cut from the cycle in which the lane captures its load data, so that the
+  // wait follows the captured response and depends on registers alone after that cycle. The
+  // copies are per lane, so that a flip of one leaves its partner waiting.
+  logic [NUM_MEM-1:0][NUM_LANES-1:0] older_q;
+  logic [NUM_LANES-1:0] cut_live;
+  logic [NUM_LANES-1:0] cut_taken_q;
+  logic [NUM_LANES-1:0] cut_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      older_q <= '0;
+    end else if (kill_ex2_i) begin
+      older_q <= '0;
+    end else if (!hold_ex2_i) begin
+      for (int port = 0; port < NUM_MEM; port++) begin
+        for (int lane = 0; lane < NUM_LANES; lane++) begin
+          older_q[port][lane] <= !hold_ex1_i && !kill_ex1_i && mem_req_o[port].valid
+                                 && mem_req_o[port].slot < ex1_rec_o[lane].slot;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      cut_live[lane] = 1'b0;
+      for (int port = 0; port < NUM_MEM; port++) begin
+        cut_live[lane] = cut_live[lane] || (mem_cut_i[port] && older_q[port][lane]);
+      end
+    end
+  end
+
+  // Mark the lanes that took their load data, as the lanes' own capture does
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cut_taken_q <= '0;
+    end else if (kill_ex2_i || !hold_ex2_i) begin
+      cut_taken_q <= '0;
+    end else begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (ex2_fwd[lane].valid && !mem_wait_i) begin
+          cut_taken_q[lane] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Load the kept cut until the capture
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cut_q <= '0;
+    end else begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (!cut_taken_q[lane]) begin
+          cut_q[lane] <= cut_live[lane];
+        end
+      end
+    end
+  end
+
+  assign div_cut = (cut_taken_q & cut_q) | (~cut_taken_q & cut_live);
+
 `ifndef SYNTHESIS
   logic [NUM_LANES-1:0] skip_ref;
   logic                 skip_ecc_q;
@@ -733,6 +799,29 @@ module cor_execute
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_skip_check
     `COR_ASSERT(skip_register_matches, div_ex2_o[lane] |-> skip_q[lane] == skip_ref[lane])
+  end
+
+  // Check that a divide left by a cut reaches CK behind an older slot that takes an exception
+  logic [NUM_LANES-1:0] ck_exc_older;
+
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      ck_exc_older[lane] = 1'b0;
+      for (int other = 0; other < NUM_LANES; other++) begin
+        if (ck_rec_o[other].valid && ck_rec_o[other].role != ROLE_IDLE
+            && ck_rec_o[other].exc_valid && ck_rec_o[other].slot < ck_rec_o[lane].slot) begin
+          ck_exc_older[lane] = 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_cut_check
+    `COR_ASSERT(cut_meets_exception,
+                div_cut[lane] && div_ex2_o[lane] && ex2_fwd[lane].valid && !hold_ex2_i
+                && !kill_ex2_i && !hold_ck_i && !kill_ck_i |=> ck_exc_older[lane])
+    `COR_ASSERT(cut_kept_after_capture,
+                cut_taken_q[lane] && $past(cut_taken_q[lane]) |-> $stable(cut_q[lane]))
   end
 `endif
 

@@ -37,6 +37,7 @@ module cor_div_unit
     input  logic  hold_ex2_i,
     input  logic  kill_ex2_i,
     input  logic  ex2_skip_i,
+    input  logic  ex2_cut_i,
     output logic  ex2_div_o,
     output logic  ex2_wait_o,
     output word_t ex2_result_o,
@@ -393,9 +394,11 @@ module cor_div_unit
   // EX2 view
   // The wait leaves out the kill, which flushes the group anyway, to keep the rollback's kill
   // out of the pipeline holds. A divide behind an older slot's exception will not commit, so its
-  // group does not wait.
+  // group does not wait. The cut of a device load found in EX2 ends the wait alone and leaves
+  // the engine and its restart running, because the cut can still fall away before the group
+  // takes its load data.
   assign ex2_div_o    = ex2_own_q;
-  assign ex2_wait_o   = ex2_own_q && !ex2_skip_i && !settled_q[ex2_engine_q];
+  assign ex2_wait_o   = ex2_own_q && !ex2_skip_i && !ex2_cut_i && !settled_q[ex2_engine_q];
   assign ex2_result_o = result[ex2_engine_q];
 
   `COR_ASSERT(a_div_unit_leave_started, ex1_div_i && ex1_leave_i |-> ex1_takes)

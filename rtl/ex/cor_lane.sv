@@ -74,6 +74,7 @@ module cor_lane
     output logic                   div_exc_o,
     output logic                   ex1_exc_o,
     input  logic                   div_skip_i,
+    input  logic                   div_cut_i,
 
     // EX2
     input  mem_rsp_t mem_rsp_i,
@@ -366,6 +367,7 @@ module cor_lane
         .hold_ex2_i   (hold_ex2_i),
         .kill_ex2_i   (kill_ex2_i),
         .ex2_skip_i   (div_skip_i),
+        .ex2_cut_i    (div_cut_i),
         .ex2_div_o    (ex2_div),
         .ex2_wait_o   (div_wait_o),
         .ex2_result_o (div_result),
@@ -383,7 +385,7 @@ module cor_lane
     logic unused_div;
     assign unused_div = div_valid ^ div_leave ^ div_block ^ withhold_i ^ (^div_peer_i)
                         ^ (^div_a_check_i) ^ (^div_b_check_i) ^ div_discard_i ^ ex2_work
-                        ^ div_skip_i ^ div_entry_i;
+                        ^ div_skip_i ^ div_cut_i ^ div_entry_i;
     /* verilator lint_on UNUSEDSIGNAL */
     assign ex2_div = 1'b0;
     assign div_peer_o = '0;

@@ -51,6 +51,7 @@ module cor_lsu_device
     output mem_rsp_t [NUM_MEM-1:0] ex2_rsp_o,
     output mem_rsp_t [NUM_MEM-1:0] ex2_shadow_rsp_o,
     output logic                   stall_o,
+    output logic     [NUM_MEM-1:0] ex2_cut_o,
     output logic                   bus_wait_o,
 
     // Reports
@@ -348,6 +349,16 @@ module cor_lsu_device
     end
   end
 
+  // Flag a load that ends its group's pass at its slot, so the divides behind it are not awaited
+  // A group with an ECC flag or a disagreeing shadow address is withheld and replayed instead,
+  // and its divides must run to keep their results for the replay.
+  always_comb begin
+    for (int unsigned m = 0; m < NUM_MEM; m++) begin
+      ex2_cut_o[m] = dev_load[m] && !ecc_q && agree[m]
+                     && ((defer[m] && yield) || (hit[m] && held_err));
+    end
+  end
+
   assign ex2_device_o = main_valid_q & main_device_q;
   assign ex2_shadow_device_o = shadow_valid_q & shadow_device_q;
   assign stall_o = |(dev_load & ~defer & ~hit);
@@ -434,5 +445,10 @@ module cor_lsu_device
   `COR_ASSERT_KNOWN(load_valid_known, ld_valid_o)
   `COR_ASSERT_KNOWN(store_valid_known, st_valid_o)
   `COR_ASSERT_KNOWN(stall_known, stall_o)
+  `COR_ASSERT_KNOWN(cut_known, ex2_cut_o)
+
+  for (genvar m = 0; m < NUM_MEM; m++) begin : g_cut_check
+    `COR_ASSERT(cut_has_exception, ex2_cut_o[m] |-> ex2_rsp_o[m].exc_valid)
+  end
 
 endmodule

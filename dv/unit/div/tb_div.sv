@@ -62,6 +62,7 @@ module tb_div;
         .hold_ex2_i   (hold_ex2),
         .kill_ex2_i   (kill),
         .ex2_skip_i   (1'b0),
+        .ex2_cut_i    (1'b0),
         .ex2_div_o    (ex2_div[lane]),
         .ex2_wait_o   (ex2_wait[lane]),
         .ex2_result_o (ex2_result[lane]),

@@ -192,6 +192,7 @@ module tb_lsu;
       .commit_dev_st_i (commit_dev_st),
       .commit_i        ('0),
       .trap_i          (1'b0),
+      .dev_cut_o       (),
       .dev_hold_irq_o  (),
       .dev_write_err_o (dev_write_err),
       .dev_err_addr_o  (dev_err_addr),

@@ -36,6 +36,8 @@ module tb_lsu_device;
   commit_t commit = '0;
   logic trap = 1'b0;
   logic stall;
+  logic [NUM_MEM-1:0] cut;
+  logic [NUM_MEM-1:0] cut_leaving;
   logic bus_wait;
   logic hold_irq;
   logic write_err;
@@ -101,6 +103,7 @@ module tb_lsu_device;
       .ex2_rsp_o          (rsp),
       .ex2_shadow_rsp_o   (shadow_rsp),
       .stall_o            (stall),
+      .ex2_cut_o          (cut),
       .bus_wait_o         (bus_wait),
       .hold_irq_o         (hold_irq),
       .write_err_o        (write_err),
@@ -131,6 +134,7 @@ module tb_lsu_device;
   word_t last_write_addr;
   word_t last_write_data;
   logic next_write_err = 1'b0;
+  logic next_read_err = 1'b0;
   bit store_open = 1'b0;
 
   // Sample each handshake before its edge, so the port's own update cannot hide it
@@ -145,9 +149,12 @@ module tb_lsu_device;
         repeat (4) @(posedge clk);
         #1;
         ld_done = 1'b1;
+        ld_err  = next_read_err;
         ld_data = cor_secded_pkg::secded39_encode(value);
         @(posedge clk);
-        #1 ld_done = 1'b0;
+        #1;
+        ld_done = 1'b0;
+        ld_err  = 1'b0;
       end
     end
   end
@@ -267,7 +274,7 @@ module tb_lsu_device;
     return r;
   endfunction
 
-  // Returns the EX2 response of port 0 in the cycle the group leaves
+  // Returns the EX2 response of port 0 in the cycle the group leaves, and sets cut_leaving
   task automatic run_group(mem_req_t r0, mem_req_t r1, word_t shadow_flip, output mem_rsp_t leaving,
                            output mem_rsp_t shadow_leaving);
     #1;
@@ -286,6 +293,7 @@ module tb_lsu_device;
     while (stall) @(posedge clk);
     leaving = rsp[0];
     shadow_leaving = shadow_rsp[0];
+    cut_leaving = cut;
     @(posedge clk);
     #1;
   endtask
@@ -362,11 +370,14 @@ module tb_lsu_device;
     run_group('0, access (1'b1, FIFO, 1, '0), '0, got, shadow_got);
     exc_slots = '0;
     check(reads == 3, "a load behind an older exception issued");
+    check(cut_leaving == '0,
+          "a load deferred behind an older exception flagged the end of its pass");
 
     $display("phase: older store of the same group defers the load");
     run_group(access (1'b0, RAM, 0, 32'hcafe_f00d), access (1'b1, FIFO, 1, '0), '0, got,
               shadow_got);
     check(reads == 3, "a load behind a store of its own group issued");
+    check(cut_leaving == '0, "a load deferred behind an older store flagged the end of its pass");
 
     $display("phase: device stores leave in order, one on the bus at a time");
     push_device(RAM, 32'hcafe_f00d, '0, '0);
@@ -468,11 +479,13 @@ module tb_lsu_device;
     check(got.exc_valid && got.exc_cause == EXC_DEVICE_RETRY && shadow_got.exc_valid
           && shadow_got.exc_cause == EXC_DEVICE_RETRY,
           "a load that gave way did not leave with the retry cause");
+    check(cut_leaving == 2'b01, "a load that gave way did not flag the end of its pass");
     check(!hold_irq, "a load that gave way held the entry off");
     entry_wait = 1'b0;
     run_group(access (1'b1, FIFO, 0, '0), '0, '0, got, shadow_got);
     check(reads == 7 && pops == 7 && got.word == 32'h1234_567e && !got.exc_valid,
           "the load did not read the FIFO once after the entry");
+    check(cut_leaving == '0, "a load with a clean response flagged the end of its pass");
     commit_load(0);
 
     $display("phase: a load on the bus keeps its read when a request arrives");
@@ -492,6 +505,44 @@ module tb_lsu_device;
     commit_load(0);
     check(!hold_irq, "the entry still held off after the load committed");
     entry_wait = 1'b0;
+
+    $display("phase: a load that gives way ends its pass unless its group is withheld");
+    entry_wait = 1'b1;
+    ecc = 1'b1;
+    run_group(access (1'b1, FIFO, 0, '0), '0, '0, got, shadow_got);
+    ecc = 1'b0;
+    check(reads == 8 && got.exc_valid && cut_leaving == '0,
+          "a load of a group with an ECC flag flagged the end of its pass");
+    run_group(access (1'b1, FIFO, 0, '0), '0, 32'h100, got, shadow_got);
+    check(reads == 8 && got.exc_valid && cut_leaving == '0,
+          "a load with a disagreeing shadow address flagged the end of its pass");
+    run_group('0, access (1'b1, FIFO, 1, '0), '0, got, shadow_got);
+    check(reads == 8 && cut_leaving == 2'b10, $sformatf(
+          "a slot-1 load that gave way flagged ports %b", cut_leaving));
+    entry_wait = 1'b0;
+
+    $display("phase: a load whose response is an error ends its pass unless withheld");
+    next_read_err = 1'b1;
+    run_group(access (1'b1, FIFO, 0, '0), '0, '0, got, shadow_got);
+    next_read_err = 1'b0;
+    check(reads == 9 && got.exc_valid && got.exc_cause == EXC_LOAD_ACCESS && shadow_got.exc_valid,
+          "an error response did not leave as a load access fault");
+    check(cut_leaving == 2'b01, "a load with an error response did not flag the end of its pass");
+    ecc = 1'b1;
+    run_group(access (1'b1, FIFO, 0, '0), '0, '0, got, shadow_got);
+    ecc = 1'b0;
+    check(reads == 9 && got.exc_valid && got.exc_cause == EXC_LOAD_ACCESS && cut_leaving == '0,
+          "a held error response flagged the end of the pass of a group with an ECC flag");
+    run_group(access (1'b1, FIFO, 0, '0), '0, 32'h100, got, shadow_got);
+    check(reads == 9 && got.exc_valid && cut_leaving == '0,
+          "a held error response flagged the end of the pass of a disagreeing load");
+    run_group(access (1'b1, FIFO, 0, '0), '0, '0, got, shadow_got);
+    check(reads == 9 && got.exc_valid && cut_leaving == 2'b01,
+          "the replay of a load with a held error response did not flag the end of its pass");
+    #1 trap = 1'b1;
+    @(posedge clk);
+    #1 trap = 1'b0;
+    check(!hold_irq, "the trap did not drop the held error response");
 
     repeat (5) @(posedge clk);
     if (errors == 0) $display("TEST PASSED");
