@@ -31,17 +31,6 @@ rule, from the commit logs of both runs.
 * ``randhaz_large_3`` (large, mandatory mode) and ``randhaz_p8_4`` (p8, mandatory mode): two
   cycles under and four cycles over the rule among bursts of sub-word stores in split bundles,
   where D waits for room in a nearly full store buffer. The cause has not been found.
-* ``irq_divide_device_first`` (p2, mandatory mode): 32 cycles under the rule (1217 against 1113
-  in off mode plus 136 splits, ``make test`` at commit ``afcf90b``). Each pass sets
-  ``mstatus.MIE`` with a level source requested and runs a bundle with a device load in slot 0
-  and a divide in slot 1. In every mode the load stays off the bus and the entry takes the place
-  of the bundle. In off mode the handler's first bundle commits 49 cycles after the bundle that
-  sets ``mstatus.MIE``, against 17 in mandatory mode, which runs the divide in the second group.
-  The entry therefore waits for a divide that does not commit, although "Latencies" says such a
-  divide is not waited for. When the bundle runs again after MRET, off mode takes the
-  kept quotient and mandatory mode divides again, which makes up all but 6 to 11 cycles of each
-  pass (``dv/tb/mode_compare.py``). The other builds keep the divide in the first group in every
-  mode, so every mode waits alike and the rule holds.
 
 Missed targets and open results
 -------------------------------

@@ -366,9 +366,12 @@ and that off mode loses the cycles in which such a divide would have run during 
 
 A divide in a later slot than an exception or a retried device or window load of its own group
 is not waited for, because it will not commit. Its engine is released as the group leaves EX2.
-This does not apply to a group with an operand or fetch ECC flag. Such a group is withheld
-anyway, and its exception may come from the flipped word itself, so its divides run and keep
-their results for the replay.
+A device load that gives way to a waiting interrupt or halt, or whose response is an error, is
+known in its group's first EX2 cycle without a memory wait, and a divide behind it stops waiting
+in that cycle. This does not apply to a group that is withheld first, because it has an
+operand or fetch ECC flag, a device load whose shadow address disagrees, or a load that reads an
+uncorrectable DTCM word or forwarded store-buffer entry. The exception of such a group may come
+from the flipped word itself, so its divides run and keep their results for the replay.
 
 CSR accesses and the other system operations serialize. Their bundle waits in D until every
 older group has committed and the store buffer and the window queue are empty, and the

@@ -141,9 +141,11 @@ serializing bundle until the flush after its commit.
 
 The rest of the hold is not known a cycle ahead, because it is found in EX2 from the EX2
 address: the store buffer's partial overlap with a load, the wait of a window access for its
-older groups, and the wait of a device access. These and the divide waits of the eight lanes
-meet in one OR, which drives the stage enables as one net. Copies of the hold per stage and per
-side would each still be that cone, so none are built. Making these waits a register of their
+older groups, and the wait of a device access. The device terms that make a load give way to
+an entry or answer an error also end the divide waits behind that load, in the group's first EX2
+cycle without a memory wait only, and a register per lane holds that end after it. These and the
+divide waits of the eight lanes meet in one OR, which drives the stage enables as one net.
+Copies of the hold per stage and per side would each still be that cone, so none are built. Making these waits a register of their
 own needs them found in EX1 or turned into waits of CK, which is a change of the load-store
 unit's EX2 path that has not been made.
 
