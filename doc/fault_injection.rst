@@ -66,7 +66,7 @@ DMA          ``dma_mailbox``, ``dma_shared``, ``dma_store_race``, ``dma_byte_rac
              ``cov_bank_dma_age``, ``cov_bank_scrub``, ``rand_large_9``, ``randdma_large_1``
 debug        ``dbg_run``, ``dbg_break``, ``dbg_loop``, ``dbg_mismatch``, ``dbg_user_csr``,
              ``dbg_split_withhold``, ``dbg_ebreak``, ``device_loop_stop``,
-             ``dbg_step_divide``, ``dbg_break_divide_irq``
+             ``dbg_step_divide``, ``dbg_break_divide_irq``, ``dbg_halt_divide_yield``
 reset        ``reset_core_drain``, ``reset_core_rmw``, ``reset_core_device``,
              ``reset_core_narrow``, ``reset_core_refill``, ``reset_bus_apb``,
              ``reset_bus_dma``, ``reset_bus_device``, ``reset_bus_store``,

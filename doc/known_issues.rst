@@ -358,7 +358,7 @@ Weaknesses
   of another iteration (an assertion on phase entry 1 fired after a write to entry 0). The phase
   table's assertions avoid that form, but assertions elsewhere that use it may check the wrong
   signal.
-* 73 programs run without the cycle rules (their ``.args`` sidecars say ``no-cycle-rule`` and
+* 74 programs run without the cycle rules (their ``.args`` sidecars say ``no-cycle-rule`` and
   give the reason), because something outside the program meets each mode at a different
   bundle or costs a mode cycles that the rule does not count:
 
@@ -374,7 +374,7 @@ Weaknesses
   ``dbg_mismatch``, ``dbg_ebreak``, ``dbg_user_csr``,       over APB, or the halt lands at a
   ``dbg_split_withhold``, ``reset_dbg_halt``,               fixed cycle
   ``device_loop_stop``, ``dbg_step_divide``,
-  ``dbg_break_divide_irq``
+  ``dbg_break_divide_irq``, ``dbg_halt_divide_yield``
   ``dma_mailbox``, ``dma_shared``, ``dma_store_race``,      DMA takes TCM ports at fixed cycles
   ``dma_byte_race``, ``cov_bank_dma_age``,
   ``cov_bank_scrub``,

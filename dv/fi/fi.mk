@@ -29,7 +29,7 @@ FI_LEFT_OUT_INTERRUPT := irq_basic irq_nest irq_split irq_divide hwloop_irq irq_
 FI_LEFT_OUT_DMA := dma_mailbox dma_shared dma_store_race dma_byte_race cov_bank_dma_age cov_bank_scrub rand_large_9 \
 	randdma_large_1
 FI_LEFT_OUT_DEBUG := dbg_run dbg_break dbg_loop dbg_mismatch dbg_user_csr dbg_split_withhold dbg_ebreak device_loop_stop \
-	dbg_step_divide dbg_break_divide_irq
+	dbg_step_divide dbg_break_divide_irq dbg_halt_divide_yield
 FI_LEFT_OUT_RESET := reset_core_drain reset_core_rmw reset_core_device reset_core_narrow reset_core_refill \
 	reset_bus_apb reset_bus_dma reset_bus_device reset_bus_store reset_bus_refill reset_bus_narrow reset_dbg_run \
 	reset_dbg_halt reset_dbg_device safety_machine_check safety_acc_uncorr reset_bus_apb_edges reset_bus_apb_hold

@@ -127,7 +127,23 @@ class DebugDriver {
     return true;
   }
 
-  bool finished() const { return next_ >= commands_.size() && ops_.empty() && !busy_; }
+  bool finished() const { return next_ >= commands_.size() && ops_.empty() && !busy_ && !armed_; }
+
+  // Commits and the halted edge, for halts timed from a program point
+  void committed(uint32_t bundlePc, uint64_t now) {
+    lastCommit_ = now;
+    if (armed_ && triggerAt_ == UINT64_MAX && bundlePc == armPc_) triggerAt_ = now + armDelay_;
+  }
+
+  void haltSeen(uint64_t now) {
+    if (!timing_) return;
+    timing_ = false;
+    HaltTiming timing{now - requested_, now - lastCommit_};
+    latencies_[label_] = timing;
+    std::printf("harness: halt %" PRIu64 " requested at cycle %" PRIu64 ", halted at cycle %" PRIu64
+                ": %" PRIu64 " cycles after the request, %" PRIu64 " after the last commit\n",
+                label_, requested_, now, timing.request, timing.commit);
+  }
 
   // One cycle ahead of the clock edge: take the last response and drive the next request
   void cycle(uint64_t now, bool done, bool error, uint32_t readData, bool& request, bool& write, uint32_t& address,
@@ -156,6 +172,13 @@ class DebugDriver {
       return;
     }
     if (busy_ || done) return;
+
+    // Hold the queue until the armed program point has committed and its delay has passed
+    if (armed_) {
+      if (now < triggerAt_) return;
+      armed_ = false;
+      timedHalt(now);
+    }
     if (ops_.empty() && next_ < commands_.size() && commands_[next_].cycle <= now) expand(commands_[next_++]);
     if (ops_.empty()) return;
     const Op& op = ops_.front();
@@ -196,7 +219,7 @@ class DebugDriver {
         {"halt", 0},      {"resume", 0},    {"step", 0},      {"expect-halt", 1}, {"check-pc", 0},
         {"set-pc", 1},    {"check-gpr", 1}, {"set-gpr", 2},   {"check-acc", 1},   {"set-acc", 2},
         {"check-csr", 1}, {"set-csr", 2},   {"break", 2},     {"unbreak", 1},     {"ctrl", 1},
-        {"command-error", 1}, {"step-cause", 1}};
+        {"command-error", 1}, {"step-cause", 1}, {"halt-after", 3}, {"halt-compare", 3}, {"expect-pc", 1}};
     for (const auto& entry : table) {
       if (entry.first == command.name) return entry.second == command.arguments.size();
     }
@@ -275,6 +298,14 @@ class DebugDriver {
     read(DBG_STATUS, [this, space, index, value](uint32_t) { hooks_.modelWrite(space, index, value); });
   }
 
+  void timedHalt(uint64_t now) {
+    requested_ = now;
+    timing_ = true;
+    write(DBG_CTRL, DBG_HALTED | sticky_);
+    poll(DBG_HALTED, DBG_HALTED, 200);
+    expectCause(1);
+  }
+
   void commandOk(bool errorExpected) {
     read(DBG_STATUS, [this, errorExpected](uint32_t status) {
       if (((status & DBG_ERROR) != 0) != errorExpected) {
@@ -334,8 +365,45 @@ class DebugDriver {
       write(DBG_CMD, static_cast<uint32_t>(args[0]) | (SPACE_GPR << 12));
       poll(DBG_BUSY, 0, 100);
       commandOk(true);
+    } else if (name == "halt-after") {
+      // Request a halt DELAY cycles after the bundle at the symbol commits, and time it under LABEL
+      armed_ = true;
+      armPc_ = static_cast<uint32_t>(args[0]);
+      armDelay_ = args[1];
+      triggerAt_ = UINT64_MAX;
+      label_ = args[2];
+    } else if (name == "halt-compare") {
+      // Fail a halt that took more than SLACK cycles longer than the reference halt
+      auto reference = latencies_.find(args[0]);
+      auto measured = latencies_.find(args[1]);
+      if (reference == latencies_.end() || measured == latencies_.end()) {
+        hooks_.fail("no halt timed under label " + std::to_string(reference == latencies_.end() ? args[0] : args[1]) +
+                    " (" + where_ + ")");
+        return;
+      }
+      uint64_t limit = reference->second.request + args[2];
+      std::printf("harness: halt %" PRIu64 " took %" PRIu64 " cycles, halt %" PRIu64 " took %" PRIu64
+                  ", at most %" PRIu64 " allowed\n",
+                  args[0], reference->second.request, args[1], measured->second.request, limit);
+      if (measured->second.request > limit) {
+        hooks_.fail("halt " + std::to_string(args[1]) + " came " + std::to_string(measured->second.request) +
+                    " cycles after its request, against " + std::to_string(reference->second.request) + " for halt " +
+                    std::to_string(args[0]) + " (" + where_ + ")");
+      }
+    } else if (name == "expect-pc") {
+      uint32_t expected = static_cast<uint32_t>(args[0]);
+      read(DBG_PC, [this, expected](uint32_t seen) {
+        if (seen != expected) {
+          hooks_.fail("halted at PC " + hex(seen) + ", expected " + hex(expected) + " (" + where_ + ")");
+        }
+      });
     }
   }
+
+  struct HaltTiming {
+    uint64_t request = 0;
+    uint64_t commit = 0;
+  };
 
   Hooks hooks_;
   std::vector<Command> commands_;
@@ -344,6 +412,15 @@ class DebugDriver {
   bool busy_ = false;
   uint32_t sticky_ = 0;
   std::string where_;
+  bool armed_ = false;
+  uint32_t armPc_ = 0;
+  uint64_t armDelay_ = 0;
+  uint64_t triggerAt_ = UINT64_MAX;
+  bool timing_ = false;
+  uint64_t label_ = 0;
+  uint64_t requested_ = 0;
+  uint64_t lastCommit_ = 0;
+  std::map<uint64_t, HaltTiming> latencies_;
 };
 
 }  // namespace cor

@@ -131,6 +131,7 @@ class Harness {
   }
   const std::string& message() const { return message_; }
   std::function<void(uint32_t)> onCommit;
+  std::function<void()> onHalt;
 
   // Committed store bytes, kept for the DMA writes that may meet them
   std::function<void(uint32_t address, uint8_t value)> onStoreByte;
@@ -391,7 +392,10 @@ class Harness {
   void sysEvents(bool irqTaken, unsigned source, bool halted, bool machine) {
     if (failed_) return;
     machine_ = machine;
-    if (halted && !halted_) haltEntry();
+    if (halted && !halted_) {
+      haltEntry();
+      if (onHalt) onHalt();
+    }
     halted_ = halted;
     if (!irqTaken) return;
     if (active_) {
@@ -1982,13 +1986,16 @@ int main(int argc, char** argv) {
     checker.setCycle(cycle);
   };
 
-  // Symbol-timed reset pulses count from the commits
+  // Symbol-timed reset pulses and debug halts count from the commits
   checker.onCommit = [&](uint32_t bundlePc) {
+    debugDriver.committed(bundlePc, cycle - irqOrigin);
     for (tb::ResetPulses* pulses : {&corePulses, &busPulses, &debugPulses}) pulses->commit(bundlePc, cycle - irqOrigin);
     if (!flopFlip.target.empty() && flopFlip.at == UINT64_MAX && bundlePc == flopFlip.bundlePc) {
       flopFlip.at = cycle + flopFlip.delay;
     }
   };
+
+  checker.onHalt = [&]() { debugDriver.haltSeen(cycle - irqOrigin); };
 
   // The flip of the planted flop, once it is due
   auto flopUpset = [&]() -> std::function<void()> {
