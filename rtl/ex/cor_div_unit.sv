@@ -257,8 +257,13 @@ module cor_div_unit
     assign ex1_owns = ex1_own_q && ex1_engine == div_engine_t'(e);
     assign ex2_owns = ex2_own_q && ex2_engine_q == div_engine_t'(e);
     assign ex1_starts = ex1_go && ex1_engine == div_engine_t'(e);
+
+    // Hold off the restart of a divide that will not commit. Behind a cut the group can leave in
+    // the restart's cycle, and the restart would then take the engine from the next bundle's
+    // divide starting on it. A cut that falls away before the group takes its load data may drop
+    // a restart, and the pair's mismatch then withholds the group.
     assign restarts = restart[e] && !(ex1_owns && kill_ex1_i) && !(ex2_owns && kill_ex2_i)
-                      && !(ex2_owns && ex2_skip_i);
+                      && !(ex2_owns && (ex2_skip_i || ex2_cut_i));
 
     // Read the operands of a restart back from the pending tag
     assign restart_where = cor_secded_pkg::secded39_check(pending_q[e].where_cw);
@@ -394,9 +399,7 @@ module cor_div_unit
   // EX2 view
   // The wait leaves out the kill, which flushes the group anyway, to keep the rollback's kill
   // out of the pipeline holds. A divide behind an older slot's exception will not commit, so its
-  // group does not wait. The cut of a device load found in EX2 ends the wait alone and leaves
-  // the engine and its restart running, because the cut can still fall away before the group
-  // takes its load data.
+  // group does not wait. The cut of a device load found in EX2 ends the wait in the same way.
   assign ex2_div_o    = ex2_own_q;
   assign ex2_wait_o   = ex2_own_q && !ex2_skip_i && !ex2_cut_i && !settled_q[ex2_engine_q];
   assign ex2_result_o = result[ex2_engine_q];
