@@ -57,6 +57,7 @@ rtl/lsu/cor_lsu_device.sv
 rtl/lsu/cor_store_buffer.sv
 rtl/lsu/cor_lsu.sv
 rtl/ck/cor_checker.sv
+rtl/ck/cor_ck_divide.sv
 rtl/ck/cor_commit_gate.sv
 rtl/ck/cor_rollback.sv
 rtl/sys/cor_tmr_reg.sv

@@ -32,9 +32,6 @@ module cor_checker
     output field_mask_t [NUM_PAIRS-1:0]      mask_o,
     output logic                             ck_fail_o,
 
-    // WB group holds a divide that commits with it, in user (bit 0) and machine mode (bit 1)
-    output logic [1:0] wb_div_commit_o,
-
     // Corrected store data or a repaired strobe copy
     output logic copy_err_o,
 
@@ -57,7 +54,6 @@ module cor_checker
   logic [NUM_PAIRS-1:0] compared_d, compared_q;
   field_mask_t [NUM_PAIRS-1:0] mask_d, mask_q;
   logic ck_fail_d, ck_fail_q;
-  logic [1:0] div_commit_d, div_commit_q;
 
   logic advance;
   logic [NUM_PAIRS-1:0] compare;
@@ -168,45 +164,6 @@ module cor_checker
     return any;
   endfunction
 
-  // Find a divide that commits with its group
-  // The gate stops a group at the lowest slot with an exception or an uncorrectable operand, and
-  // at an MRET in user mode. Both outcomes are kept, and WB picks one by the privilege level.
-  logic [MAX_SLOTS-1:0] stop_machine, stop_user, clear_machine, clear_user;
-  logic [NUM_LANES-1:0] lane_main;
-
-  always_comb begin
-    stop_machine = '0;
-    stop_user = '0;
-    for (int l = 0; l < NUM_LANES; l++) begin
-      lane_main[l] = ck_i[l].valid && ck_i[l].role == ROLE_MAIN
-          && (SCHEME == SCHEME_PAIRED || l < NUM_PAIRS);
-      if ((lane_main[l] && ck_i[l].exc_valid)
-          || (ck_i[l].valid && ck_i[l].role != ROLE_IDLE && ck_i[l].ecc_fatal)) begin
-        stop_machine[ck_i[l].slot] = 1'b1;
-      end
-      if (lane_main[l] && ck_i[l].op == OP_MRET) begin
-        stop_user[ck_i[l].slot] = 1'b1;
-      end
-    end
-    stop_user = stop_user | stop_machine;
-  end
-
-  for (genvar s = 0; s < MAX_SLOTS; s++) begin : g_slot
-    assign clear_machine[s] = !(|stop_machine[s:0]);
-    assign clear_user[s] = !(|stop_user[s:0]);
-  end
-
-  always_comb begin
-    div_commit_d = '0;
-    for (int l = 0; l < NUM_LANES; l++) begin
-      if (lane_main[l] && ck_i[l].op inside {[OP_DIV : OP_REMU]}) begin
-        div_commit_d[0] = div_commit_d[0] || clear_user[ck_i[l].slot];
-        div_commit_d[1] = div_commit_d[1] || clear_machine[ck_i[l].slot];
-      end
-    end
-    div_commit_d = advance ? div_commit_d : '0;
-  end
-
   // Hold the WB group's valid bit in three copies
   // The lanes' own valid bits still show a lane dropped from a group, but a single flip can no
   // longer make a group out of an empty WB stage. Such a phantom group was withheld, which
@@ -241,14 +198,12 @@ module cor_checker
       compared_q <= '0;
       mask_q <= '0;
       ck_fail_q <= 1'b0;
-      div_commit_q <= '0;
     end else begin
       wb_q <= wb_d;
       st_cw_q <= st_cw_d;
       compared_q <= compared_d;
       mask_q <= mask_d;
       ck_fail_q <= ck_fail_d;
-      div_commit_q <= div_commit_d;
     end
   end
 
@@ -263,7 +218,6 @@ module cor_checker
   assign mask_o = mask_q;
   assign mismatch_o = diff_any(mask_q);
   assign ck_fail_o = ck_fail_q;
-  assign wb_div_commit_o = div_commit_q;
 
   // Correct the store data
   logic [NUM_MEM-1:0] st_data_fix;

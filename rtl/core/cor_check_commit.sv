@@ -259,29 +259,86 @@ module cor_check_commit
       .NUM_SLOTS(NUM_SLOTS),
       .SCHEME   (SCHEME)
   ) u_checker (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .ck_i        (st_ck_rec),
+      .hold_ck_i   (hold_ck_o && !st_test_ck),
+      .kill_ck_i   (kill_ck_o && !st_test_ck),
+      .wb_o        (wb_rec_o),
+      .wb_st_data_o(wb_st_data_o),
+      .wb_st_strb_o(wb_st_strb),
+      .compared_o  (compared),
+      .mismatch_o  (checker_mismatch),
+      .mask_o      (checker_mask),
+      .ck_fail_o   (checker_fail),
+      .copy_err_o  (checker_copy_err),
+      .wb_fwd_o    (wb_fwd_o),
+      .wb_acc_fwd_o(wb_acc_fwd_o)
+  );
+
+  // Find a divide that commits with the CK group
+  // Take the core's own records and stage controls, so that no path runs from the self-test's
+  // pattern register to the flag. The self-test sends a group only into an empty CK stage, so
+  // the flag is clear while a test group is in WB, where the gate ignores it anyway.
+  cor_ck_divide #(
+      .NUM_SLOTS(NUM_SLOTS),
+      .SCHEME   (SCHEME)
+  ) u_ck_divide (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .ck_i           (st_ck_rec),
-      .hold_ck_i      (hold_ck_o && !st_test_ck),
-      .kill_ck_i      (kill_ck_o && !st_test_ck),
-      .wb_o           (wb_rec_o),
-      .wb_st_data_o   (wb_st_data_o),
-      .wb_st_strb_o   (wb_st_strb),
-      .compared_o     (compared),
-      .mismatch_o     (checker_mismatch),
-      .mask_o         (checker_mask),
-      .ck_fail_o      (checker_fail),
-      .wb_div_commit_o(wb_div_commit),
-      .copy_err_o     (checker_copy_err),
-      .wb_fwd_o       (wb_fwd_o),
-      .wb_acc_fwd_o   (wb_acc_fwd_o)
+      .ck_i           (ck_rec),
+      .hold_ck_i      (hold_ck_o),
+      .kill_ck_i      (kill_ck_o),
+      .wb_div_commit_o(wb_div_commit)
   );
 
   // Pick the divide flag by the core's privilege level
   // The self-test drives the gate's level from its pattern, a late path that the entry decision
-  // must not wait for. The two levels differ only for a test group, which the gate never lets
-  // through.
+  // must not wait for. The two levels differ only while a test group is in WB.
   assign wb_div_go = priv_i == PRIV_M ? wb_div_commit[1] : wb_div_commit[0];
+
+  // Recompute the divide flag from the WB group
+  // A divide commits when it comes before the lowest slot that stops the group.
+`ifndef SYNTHESIS
+  logic [1:0] wb_div_expect;
+  int wb_stop_machine;
+  int wb_stop_user;
+  int wb_slot;
+  logic wb_lane_main;
+
+  always_comb begin
+    wb_stop_machine = int'(MAX_SLOTS);
+    wb_stop_user = int'(MAX_SLOTS);
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      wb_slot = int'(wb_rec_o[lane].slot);
+      wb_lane_main = wb_rec_o[lane].valid && wb_rec_o[lane].role == ROLE_MAIN
+          && (SCHEME == SCHEME_PAIRED || lane < NUM_PAIRS);
+      if (((wb_lane_main && wb_rec_o[lane].exc_valid) || (wb_rec_o[lane].valid
+          && wb_rec_o[lane].role != ROLE_IDLE && wb_rec_o[lane].ecc_fatal))
+          && wb_slot < wb_stop_machine) begin
+        wb_stop_machine = wb_slot;
+      end
+      if (wb_lane_main && wb_rec_o[lane].op == OP_MRET && wb_slot < wb_stop_user) begin
+        wb_stop_user = wb_slot;
+      end
+    end
+    if (wb_stop_machine < wb_stop_user) begin
+      wb_stop_user = wb_stop_machine;
+    end
+    wb_div_expect = '0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      wb_slot = int'(wb_rec_o[lane].slot);
+      wb_lane_main = wb_rec_o[lane].valid && wb_rec_o[lane].role == ROLE_MAIN
+          && (SCHEME == SCHEME_PAIRED || lane < NUM_PAIRS);
+      if (wb_lane_main && wb_rec_o[lane].op inside {[OP_DIV : OP_REMU]}) begin
+        wb_div_expect[0] = wb_div_expect[0] || wb_slot < wb_stop_user;
+        wb_div_expect[1] = wb_div_expect[1] || wb_slot < wb_stop_machine;
+      end
+    end
+  end
+`endif
+
+  `COR_ASSERT(a_divide_flag_matches_wb, wb_div_commit == (st_test_wb ? 2'b00 : wb_div_expect))
 
   cor_commit_gate #(
       .NUM_SLOTS(NUM_SLOTS),

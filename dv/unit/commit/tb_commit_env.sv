@@ -116,22 +116,33 @@ module tb_commit_env
       .NUM_SLOTS(NUM_SLOTS),
       .SCHEME   (SCHEME)
   ) u_checker (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .ck_i        (ck),
+      .hold_ck_i   (hold_ck),
+      .kill_ck_i   (kill_all),
+      .wb_o        (wb),
+      .wb_st_data_o(wb_st_data),
+      .wb_st_strb_o(wb_st_strb),
+      .compared_o  (compared),
+      .mismatch_o  (mismatch),
+      .mask_o      (mask),
+      .ck_fail_o   (ck_fail),
+      .copy_err_o  (checker_copy_err),
+      .wb_fwd_o    (wb_fwd),
+      .wb_acc_fwd_o(wb_acc_fwd)
+  );
+
+  cor_ck_divide #(
+      .NUM_SLOTS(NUM_SLOTS),
+      .SCHEME   (SCHEME)
+  ) u_ck_divide (
       .clk_i          (clk),
       .rst_ni         (rst_n),
       .ck_i           (ck),
       .hold_ck_i      (hold_ck),
       .kill_ck_i      (kill_all),
-      .wb_o           (wb),
-      .wb_st_data_o   (wb_st_data),
-      .wb_st_strb_o   (wb_st_strb),
-      .compared_o     (compared),
-      .mismatch_o     (mismatch),
-      .mask_o         (mask),
-      .ck_fail_o      (ck_fail),
-      .wb_div_commit_o(wb_div_commit),
-      .copy_err_o     (checker_copy_err),
-      .wb_fwd_o       (wb_fwd),
-      .wb_acc_fwd_o   (wb_acc_fwd)
+      .wb_div_commit_o(wb_div_commit)
   );
 
   cor_commit_gate #(

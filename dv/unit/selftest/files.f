@@ -6,6 +6,7 @@ rtl/sys/cor_selftest_pkg.sv
 rtl/sys/cor_selftest_table_pkg.sv
 rtl/sys/cor_tmr_reg.sv
 rtl/ck/cor_checker.sv
+rtl/ck/cor_ck_divide.sv
 rtl/ck/cor_commit_gate.sv
 rtl/sys/cor_selftest_pattern.sv
 rtl/sys/cor_selftest_expect.sv

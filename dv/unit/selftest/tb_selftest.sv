@@ -38,6 +38,7 @@ module tb_selftest_build
 
   // Checker, gate and self-test, wired as in the core. CK holds no real group.
   ck_rec_t [NUM_LANES-1:0] ck_idle;
+  priv_e core_priv;
   ck_rec_t [NUM_LANES-1:0] ck_rec;
   logic test_ck;
   logic test_wb;
@@ -51,6 +52,7 @@ module tb_selftest_build
   field_mask_t [NUM_PAIRS-1:0] mask;
   logic ck_fail;
   logic [1:0] wb_div_commit;
+  logic wb_div_go;
   logic ck_copy_err;
   fwd_t [NUM_LANES-1:0] wb_fwd;
   acc_fwd_t [NUM_LANES-1:0] wb_acc_fwd;
@@ -109,6 +111,7 @@ module tb_selftest_build
   logic copy_err;
 
   assign ck_idle = '0;
+  assign core_priv = PRIV_U;
 
   always_comb begin
     for (int l = 0; l < NUM_LANES; l++) begin
@@ -120,23 +123,37 @@ module tb_selftest_build
       .NUM_SLOTS(NUM_SLOTS),
       .SCHEME   (SCHEME)
   ) u_checker (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .ck_i        (ck_rec),
+      .hold_ck_i   (1'b0),
+      .kill_ck_i   (1'b0),
+      .wb_o        (wb_rec),
+      .wb_st_data_o(wb_st_data),
+      .wb_st_strb_o(wb_st_strb),
+      .compared_o  (compared),
+      .mismatch_o  (mismatch),
+      .mask_o      (mask),
+      .ck_fail_o   (ck_fail),
+      .copy_err_o  (ck_copy_err),
+      .wb_fwd_o    (wb_fwd),
+      .wb_acc_fwd_o(wb_acc_fwd)
+  );
+
+  cor_ck_divide #(
+      .NUM_SLOTS(NUM_SLOTS),
+      .SCHEME   (SCHEME)
+  ) u_ck_divide (
       .clk_i          (clk),
       .rst_ni         (rst_n),
-      .ck_i           (ck_rec),
+      .ck_i           (ck_idle),
       .hold_ck_i      (1'b0),
       .kill_ck_i      (1'b0),
-      .wb_o           (wb_rec),
-      .wb_st_data_o   (wb_st_data),
-      .wb_st_strb_o   (wb_st_strb),
-      .compared_o     (compared),
-      .mismatch_o     (mismatch),
-      .mask_o         (mask),
-      .ck_fail_o      (ck_fail),
-      .wb_div_commit_o(wb_div_commit),
-      .copy_err_o     (ck_copy_err),
-      .wb_fwd_o       (wb_fwd),
-      .wb_acc_fwd_o   (wb_acc_fwd)
+      .wb_div_commit_o(wb_div_commit)
   );
+
+  // Pick the divide flag by the core's privilege level
+  assign wb_div_go = core_priv == PRIV_M ? wb_div_commit[1] : wb_div_commit[0];
 
   cor_commit_gate #(
       .NUM_SLOTS(NUM_SLOTS),
@@ -152,7 +169,7 @@ module tb_selftest_build
       .compared_i        (gate_compared),
       .mismatch_i        (gate_mismatch),
       .ck_fail_i         (gate_ck_fail),
-      .wb_div_commit_i   (wb_div_commit[0]),
+      .wb_div_commit_i   (wb_div_go),
       .mtvec_i           (mtvec),
       .mepc_i            (mepc),
       .priv_i            (priv),
@@ -235,7 +252,7 @@ module tb_selftest_build
       .irq_source_i      ('0),
       .irq_enable_i      (1'b0),
       .irq_hold_i        (1'b0),
-      .priv_i            (PRIV_U),
+      .priv_i            (core_priv),
       .mtvec_i           ('0),
       .mepc_i            ('0),
       .loop_i            ('0),

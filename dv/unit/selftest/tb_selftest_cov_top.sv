@@ -37,6 +37,7 @@ module tb_selftest_cov_top
     input  logic       [NUM_PAIRS-1:0] compared_i,
     input  logic       [NUM_PAIRS-1:0] mismatch_i,
     input  logic                       ck_fail_i,
+    input  logic                       wb_div_commit_i,
     input  word_t                      mtvec_i,
     input  word_t                      mepc_i,
     input  priv_e                      priv_i,
@@ -96,7 +97,6 @@ module tb_selftest_cov_top
   word_t [NUM_MEM-1:0] wb_st_data;
   logic [NUM_MEM-1:0][3:0] wb_st_strb;
   commit_t commit;
-  logic [1:0] wb_div_commit;
 
   assign wb_o = wb;
   assign wb_st_data_o = wb_st_data;
@@ -106,22 +106,21 @@ module tb_selftest_cov_top
       .NUM_SLOTS(NUM_SLOTS),
       .SCHEME   (SCHEME)
   ) u_checker (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .ck_i           (ck_i),
-      .hold_ck_i      (hold_ck_i),
-      .kill_ck_i      (kill_ck_i),
-      .wb_o           (wb),
-      .wb_st_data_o   (wb_st_data),
-      .wb_st_strb_o   (wb_st_strb),
-      .compared_o     (compared_o),
-      .mismatch_o     (mismatch_o),
-      .mask_o         (mask_o),
-      .ck_fail_o      (ck_fail_o),
-      .wb_div_commit_o(wb_div_commit),
-      .copy_err_o     (ck_copy_err_o),
-      .wb_fwd_o       (wb_fwd_o),
-      .wb_acc_fwd_o   (wb_acc_fwd_o)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .ck_i        (ck_i),
+      .hold_ck_i   (hold_ck_i),
+      .kill_ck_i   (kill_ck_i),
+      .wb_o        (wb),
+      .wb_st_data_o(wb_st_data),
+      .wb_st_strb_o(wb_st_strb),
+      .compared_o  (compared_o),
+      .mismatch_o  (mismatch_o),
+      .mask_o      (mask_o),
+      .ck_fail_o   (ck_fail_o),
+      .copy_err_o  (ck_copy_err_o),
+      .wb_fwd_o    (wb_fwd_o),
+      .wb_acc_fwd_o(wb_acc_fwd_o)
   );
 
   cor_commit_gate #(
@@ -138,7 +137,7 @@ module tb_selftest_cov_top
       .compared_i        (compared_i),
       .mismatch_i        (mismatch_i),
       .ck_fail_i         (ck_fail_i),
-      .wb_div_commit_i   (priv_i == PRIV_M ? wb_div_commit[1] : wb_div_commit[0]),
+      .wb_div_commit_i   (wb_div_commit_i),
       .mtvec_i           (mtvec_i),
       .mepc_i            (mepc_i),
       .priv_i            (priv_i),
