@@ -188,11 +188,12 @@ The groups are these:
   ports' overwrite checks are priority multiplexers over eight lanes. A fault on one lane's path
   shows only when that lane alone is selected with the right data bit, which the single-lane
   tests give about sixteen times per lane and round.
-- The divide let-through. The checker registers whether a divide commits with the WB group
-  (``div_commit_q``), and the gate holds a triplicated flag once it has let such a group go
-  ahead of an interrupt entry (``deferred_q``). The gate ignores the divide flag while a test
-  group is in WB and holds the deferral flag, so a test cannot change either decision, and
-  neither register is read back. Of these classes, 1,985 are excited.
+- The divide let-through. The gate holds a triplicated flag once it has let a group with a
+  committing divide go ahead of an interrupt entry (``deferred_q``). The divide flag itself is
+  registered outside the checker and gate, from the core's own CK records, and reaches the
+  netlist as a port that the patterns hold low. The gate ignores that port while a test group is
+  in WB and holds the deferral flag, so a test cannot change either decision, and the deferral
+  flag is not read back. Of these classes, 1,985 are excited.
 - The checker verdict registers. The fast verdict and the field masks of a pair are masked in
   the same way as the gate's decision where another lane already fails.
 
@@ -202,8 +203,7 @@ table merges those lists by the following rules, in this order:
 1. A class on a redundant line or on a reset pin at its inactive value is counted as such.
 2. One that reaches many outputs through shared logic is counted with the withhold decision.
 3. One that reaches the loop count-down output is counted with the loop write.
-4. One that reaches only the checker's divide flag or the gate's deferral flag is counted with
-   the divide let-through.
+4. One that reaches only the gate's deferral flag is counted with the divide let-through.
 5. One that reaches only the resume PC, the next PC, the architectural PC or the gate's start
    and replay flags is counted with the resume PC load.
 6. One that reaches only the store data, its strobes, the checker's store codeword or a copy

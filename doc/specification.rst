@@ -293,7 +293,8 @@ Block                Instance           Contains
                                         (``u_dbg_access``), lanes with their dividers (``g_lane``),
                                         the CSR read port and the memory requests
 ``cor_lsu``          ``u_lsu``          load-store unit with the DTCM, store buffer and device port
-``cor_check_commit`` ``u_check_commit`` checker (``u_checker``), periodic self-test
+``cor_check_commit`` ``u_check_commit`` checker (``u_checker``), divide commit flag of the CK
+                                        group (``u_ck_divide``), periodic self-test
                                         (``u_selftest``), commit gate (``u_gate``), rollback
                                         (``u_rollback``) and pipeline control (``u_pipe_ctrl``)
 ``cor_system``       ``u_system``       CSRs (``u_csr``), MPU (``u_mpu``), interrupt controller
