@@ -41,9 +41,9 @@ Full campaign
 
 ``make fi-full`` runs 113 programs: every program of the large build and its random programs,
 except those whose stimulus an injection run cannot replay, a known failure of the large build
-in every mode or in mandatory mode, the mode of the campaign, and the five programs listed in
-``doc/known_issues.rst`` (``window_fault``, ``window_access_fault``, ``device_store_error``, ``selftest_run`` and
-``selftest_period0``). It also leaves out ``phase_core_write`` and ``phase_window``, which
+in every mode or in mandatory mode, the mode of the campaign, and the six programs listed in
+``doc/known_issues.rst`` (``window_fault``, ``window_access_fault``, ``device_store_error``,
+``device_error_divide``, ``selftest_run`` and ``selftest_period0``). It also leaves out ``phase_core_write`` and ``phase_window``, which
 select off and opportunistic regions with stores of their own, so their golden runs leave
 mandatory mode.
 
@@ -61,7 +61,8 @@ Stimulus     Programs
 interrupt    ``irq_basic``, ``irq_nest``, ``irq_split``, ``irq_divide``, ``hwloop_irq``,
              ``irq_mismatch``, ``irq_device``, ``irq_divide_ack``, ``irq_divide_handler``,
              ``irq_divide_tight``, ``irq_divide_split``, ``irq_divide_device``,
-             ``irq_divide_clear``, ``irq_divide_user``, ``irq_divide_device_first``
+             ``irq_divide_clear``, ``irq_divide_user``, ``irq_divide_device_first``,
+             ``irq_divide_yield``, ``irq_divide_yield_slow``
 DMA          ``dma_mailbox``, ``dma_shared``, ``dma_store_race``, ``dma_byte_race``,
              ``cov_bank_dma_age``, ``cov_bank_scrub``, ``rand_large_9``, ``randdma_large_1``
 debug        ``dbg_run``, ``dbg_break``, ``dbg_loop``, ``dbg_mismatch``, ``dbg_user_csr``,

@@ -299,7 +299,7 @@ Weaknesses
   slot whose shadow slot is live, its wrong results commit unseen. The stuck-at runs of
   ``make test-faults`` therefore run mandatory mode until the pair is marked before they test
   the off and opportunistic maps.
-* The full injection campaign leaves out five programs whose own flow or committed values
+* The full injection campaign leaves out six programs whose own flow or committed values
   depend on timing that a corrected upset changes, so its figure does not cover them:
 
   ============================== ================================================================
@@ -318,6 +318,9 @@ Weaknesses
                                  between the bus error and the read overwrites. A trial of 180
                                  injections gave 8 flow failures of these two kinds and no other
                                  failure.
+  ``device_error_divide``        It requires each pass with a divide to trap exactly as early as
+                                 the pass without one, so a replay inside a timed pass reads as
+                                 a failure.
   ============================== ================================================================
 
   So no injection of the full campaign lands while a bus-error interrupt from a device store is

@@ -25,7 +25,7 @@ FI_FULL_PROGRAMS ?= $(filter-out $(FI_FULL_LEFT_OUT) $(FI_FULL_SKIP),$(call test
 # refuses such a program and checks that each one listed here has such stimulus.
 FI_LEFT_OUT_INTERRUPT := irq_basic irq_nest irq_split irq_divide hwloop_irq irq_mismatch irq_device irq_divide_ack \
 	irq_divide_handler irq_divide_tight irq_divide_split irq_divide_device irq_divide_clear irq_divide_user \
-	irq_divide_device_first
+	irq_divide_device_first irq_divide_yield irq_divide_yield_slow
 FI_LEFT_OUT_DMA := dma_mailbox dma_shared dma_store_race dma_byte_race cov_bank_dma_age cov_bank_scrub rand_large_9 \
 	randdma_large_1
 FI_LEFT_OUT_DEBUG := dbg_run dbg_break dbg_loop dbg_mismatch dbg_user_csr dbg_split_withhold dbg_ebreak device_loop_stop \
@@ -48,8 +48,8 @@ FI_FULL_LEFT_OUT := $(FI_LEFT_OUT_INTERRUPT) $(FI_LEFT_OUT_DMA) $(FI_LEFT_OUT_DE
 # results depend on the timing that a replay changes (listed in doc/known_issues.rst)
 # phase_core_write and phase_window select other modes with stores of their own, which the
 # campaign cannot hold in mandatory mode.
-FI_FULL_SKIP ?= phase_steer_force window_fault window_access_fault device_store_error selftest_run selftest_period0 \
-	phase_core_write phase_window \
+FI_FULL_SKIP ?= phase_steer_force window_fault window_access_fault device_store_error device_error_divide selftest_run \
+	selftest_period0 	phase_core_write phase_window \
 	$(shell awk '/^[^\#]/ && NF >= 3 && ($$3 == "*" || $$3 == "mand") && ($$2 == "*" || ("," $$2 ",") ~ /,large,/) { print $$1 }' \
 		dv/tests/known_fail.txt)
 
