@@ -213,22 +213,20 @@ Weaknesses
   generator's ``--motifs`` option builds the same kind of program without the motifs whose
   failures are known.
 
-* The checker's divide flag (``div_commit_q``), which tells the gate that a first group's
-  divide commits with it, is formed from the CK records after the self-test's multiplexer and
-  is cleared when CK does not advance. Its worst path therefore starts at the self-test's pattern
-  register and misses the clock by 113 ps in the large build and 118 ps in the small one
-  (``make synth``, ``make synth-small``, commit ``cef0e79``). The gate reads the flag only for a
-  core group that CK has passed on, so the core's own records without the advance term would
-  give the same value wherever it is read. That change has not been made or run.
-
 * The commit gate's three assertions on the divide let-through restate its own set and take
-  rules, so they cannot catch a wrong rule or a wrong divide flag from the checker. No
-  assertion compares the flag with the group that WB holds. The formal proof of the gate ties
-  the interrupt request and the halt request low, so it does not cover the let-through either.
-  The rule is checked by the commit and interrupt unit testbenches and by the top-level
-  programs against the reference model. The self-test testbench (``tb_selftest.sv``) wires the
-  user-mode divide flag to the gate instead of picking by privilege level, and no cover
-  point counts a let-through.
+  rules, so they cannot catch a wrong rule. The divide flag itself is compared with a
+  recomputation from the WB group. The formal proof of the gate ties the interrupt request and
+  the halt request low, so it does not cover the let-through either. The rule is checked by the
+  commit and interrupt unit testbenches and by the top-level programs against the reference
+  model, and no cover point counts a let-through. No top-level program puts a divide behind a
+  user-mode MRET or an uncorrectable operand of its group, so the flag's recomputation has met
+  only its exception stop there.
+
+* A divide behind a device load that gives way or answers an error holds off its engine's
+  restart while that cut is set. If a divider upset asks for the restart before the group has
+  taken its load data, and the cut then falls away because the interrupt request was withdrawn,
+  the restart is lost, the pair's quotients differ, and the group is withheld and replayed
+  instead of restarting. No test reaches this case.
 
 * The harness counts a divide let-through only once the request is overdue, so a core that lets
   a divide through just before the bound and then once more passes every program that does not
