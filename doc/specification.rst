@@ -1830,18 +1830,18 @@ guide.
 
 While it is on, the self-test counts the cycles since its last test ended. When the count
 reaches ``ST_PERIOD`` it asks D for a test group, and D issues nothing until the test group has
-been placed. The test group carries no operation. It is placed in the first cycle in which RR
-to WB hold no group, fetch has started, the resume PC starts a bundle and the gate has no
-replay pending, so the resume PC cannot move under it, no group follows it down the pipeline,
-and its outcome depends on the pattern alone. When the pipeline has drained but the resume PC
-lies inside a bundle or a replay is pending, the request lets D issue again from the next cycle
-until the pipeline next drains. In the cycle of placement the self-test drives the lane record
-of every lane at the checker's inputs. In the next cycle the group is in WB, and the self-test
-drives the gate's verdict inputs (the compared and mismatch vectors and the fast verdict), its
-interrupt inputs, the privilege level, ``mtvec``, ``mepc`` and the hardware-loop registers, and
-holds its debug halt request and EBREAK enable low, so a halt waits for the next group. The
-boot address and fetch enable of the gate are not driven, because the gate reads them only
-before fetch starts.
+been placed. The test group carries no operation. It is placed in the second of two consecutive
+cycles in which RR to WB hold no group, fetch has started, the resume PC starts the same bundle
+and the gate has no replay pending, so the resume PC cannot move under it, no group follows it
+down the pipeline, and its outcome depends on the pattern alone. When the pipeline has drained
+but the resume PC lies inside a bundle or a replay is pending, the request lets D issue again
+from the next cycle until the pipeline next drains. In the cycle of placement the self-test
+drives the lane record of every lane at the checker's inputs. In the next cycle the group is in
+WB, and the self-test drives the gate's verdict inputs (the compared and mismatch vectors and
+the fast verdict), its interrupt inputs, the privilege level, ``mtvec``, ``mepc`` and the
+hardware-loop registers, and holds its debug halt request and EBREAK enable low, so a halt waits
+for the next group. The boot address and fetch enable of the gate are not driven, because the
+gate reads them only before fetch starts.
 
 The test group is marked while it is in WB. The marker is triplicated. It keeps the gate's
 resume PC and replay state as they were, and the core clears every write enable, the commit,
@@ -1892,7 +1892,9 @@ its start, and the rerun is counted in ``ST_STATUS``. Only a failure in the reru
 failure. It clears bit 0 of ``ST_STATUS``, counts in ``CNT_SELFTEST_FAIL``, records syndrome
 cause 7 and raises ``fault_fatal_o``, and the self-test then moves to the next pair. A single
 upset in the self-test's own flops, or in a flop that it observes, therefore costs a rerun and
-never a fatal fault. The control and pattern registers are triplicated as well.
+never a fatal fault. The control and pattern registers are triplicated as well. The next PC,
+branch target and loop count-down flags of the lane records are registered in one copy in the
+cycle before placement, because an upset there costs at most a rerun.
 
 Patterns
 ^^^^^^^^

@@ -147,6 +147,7 @@ module cor_selftest
   word_t period_d, period_q;
   word_t count_d, count_q;
   logic pending_d, pending_q;
+  logic settled_d, settled_q;
   logic release_d, release_q;
   logic started_d, started_q;
   logic test_wb_d, test_wb_q;
@@ -213,6 +214,9 @@ module cor_selftest
   // Place the test group when RR to WB hold no group, so that the resume PC holds still and no
   // group follows it. The resume PC must start a bundle with no replay pending, so that the
   // outcome depends on the pattern alone. Otherwise D is let go until the pipeline drains again.
+  // Send the group in the second such cycle, and only at an unchanged bundle PC, because the
+  // checker takes part of its records from the stage register. A debug PC write can move the
+  // resume PC of an empty pipeline.
   logic  ck_empty;
   logic  drained;
   logic  ready;
@@ -229,7 +233,8 @@ module cor_selftest
   assign base_pc = {arch_pc_i[XLEN-1:OFFSET_W], OFFSET_W'(0)};
   assign drained = pending_q && started_q && ck_empty && wb_valid_i == '0 && !busy_i;
   assign ready = arch_pc_i[OFFSET_W-1:0] == '0 && !replay_pending_i;
-  assign fire = drained && ready;
+  assign settled_d = drained && ready;
+  assign fire = settled_d && settled_q && base_pc == base_q;
   assign release_d = drained && !ready;
   assign gap_o = pending_q && !release_q;
 
@@ -304,9 +309,32 @@ module cor_selftest
       .loop_o         (pattern_loop)
   );
 
+  // Stage the record fields that come through the pattern's adders, so that the checker's
+  // compare starts from flops
+  typedef struct packed {
+    word_t next_pc;
+    logic [NUM_LOOPS-1:0] counted;
+    word_t br_target;
+  } staged_t;
+
+  staged_t [NUM_LANES-1:0] staged_d, staged_q;
+  ck_rec_t [NUM_LANES-1:0] placed_rec;
+
+  always_comb begin
+    placed_rec = test_rec;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      staged_d[l].next_pc = test_rec[l].grp.next_pc;
+      staged_d[l].counted = test_rec[l].grp.loop.counted;
+      staged_d[l].br_target = test_rec[l].br_target;
+      placed_rec[l].grp.next_pc = staged_q[l].next_pc;
+      placed_rec[l].grp.loop.counted = staged_q[l].counted;
+      placed_rec[l].br_target = staged_q[l].br_target;
+    end
+  end
+
   // Drive the checker in the test cycle
   assign test_ck_o = fire;
-  assign ck_o = fire ? test_rec : ck_i;
+  assign ck_o = fire ? placed_rec : ck_i;
 
   // Drive the gate while the test group is in WB. A debug halt waits for the next group.
   assign test_wb_o = test_wb_q;
@@ -551,15 +579,15 @@ module cor_selftest
       .match_o    (signature_ok)
   );
 
-  // Hold the control and pattern registers in three copies. The capture, expected value and
-  // signature are single, because an upset there only costs a rerun.
+  // Hold the control and pattern registers in three copies. The staged records, capture,
+  // expected value and signature are single, because an upset there only costs a rerun.
   logic [1:0] copy_err;
 
-  localparam int unsigned CONTROL_W = 1 + 2 * XLEN + 6 + 16 + 8 + PAIR_W + NUM_PAIRS + 1;
+  localparam int unsigned CONTROL_W = 1 + 2 * XLEN + 7 + 16 + 8 + PAIR_W + NUM_PAIRS + 1;
 
   cor_tmr_reg #(
       .WIDTH      (CONTROL_W),
-      .RESET_VALUE({1'b0, 32'd0, 32'd0, 6'd0, 16'd0, 8'd0, PAIR_W'(0), ALL_PAIRS, 1'b0})
+      .RESET_VALUE({1'b0, 32'd0, 32'd0, 7'd0, 16'd0, 8'd0, PAIR_W'(0), ALL_PAIRS, 1'b0})
   ) u_control (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -568,6 +596,7 @@ module cor_selftest
         period_d,
         count_d,
         pending_d,
+        settled_d,
         release_d,
         started_d,
         test_wb_d,
@@ -584,6 +613,7 @@ module cor_selftest
         period_q,
         count_q,
         pending_q,
+        settled_q,
         release_q,
         started_q,
         test_wb_q,
@@ -609,18 +639,21 @@ module cor_selftest
       .err_o (copy_err[1])
   );
 
-  // Keep the resume PC of the test, which must not move until the check
+  // Stage the record fields in every cycle, and the bundle PC while a test waits. The bundle PC
+  // then holds from the test cycle to the check, where the resume PC must still equal it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       capture_q  <= '0;
       expected_q <= '0;
       base_q     <= '0;
+      staged_q   <= '0;
     end else begin
       capture_q <= capture_d;
+      staged_q  <= staged_d;
       if (test_wb_q) begin
         expected_q <= expected_d;
       end
-      if (fire) begin
+      if (pending_q) begin
         base_q <= base_pc;
       end
     end
@@ -639,6 +672,7 @@ module cor_selftest
 `endif
 
   `COR_ASSERT(a_fire_needs_empty_ck, fire |-> ck_empty)
+  `COR_ASSERT(a_fire_staged, fire |-> placed_rec == test_rec)
   `COR_ASSERT(a_fire_at_bundle_start, fire |-> arch_pc_i[OFFSET_W-1:0] == '0)
   `COR_ASSERT(a_one_group_at_a_time, fire |-> !test_wb_q && !check_q)
   `COR_ASSERT(a_check_follows_capture, test_wb_q |=> check_q)
