@@ -141,13 +141,15 @@ serializing bundle until the flush after its commit.
 
 The rest of the hold is not known a cycle ahead, because it is found in EX2 from the EX2
 address: the store buffer's partial overlap with a load, the wait of a window access for its
-older groups, and the wait of a device access. The device terms that make a load give way to
-an entry or answer an error also end the divide waits behind that load, in the group's first EX2
-cycle without a memory wait only, and a register per lane holds that end after it. These and the
-divide waits of the eight lanes meet in one OR, which drives the stage enables as one net.
-Copies of the hold per stage and per side would each still be that cone, so none are built. Making these waits a register of their
-own needs them found in EX1 or turned into waits of CK, which is a change of the load-store
-unit's EX2 path that has not been made.
+older groups, and the wait of a device access. A divide behind a device load that gives way to
+an interrupt or a halt, or whose response is an error, is not waited for. The device unit's
+cut, formed from the same terms as its stall and response, ends that divide's wait in the first
+EX2 cycle of the load's group without a memory wait, and a flop per lane keeps the cut after the
+lanes capture their load data. These waits and the divide waits of the eight lanes meet in one
+OR, which drives the stage enables as one net. Copies of the hold per stage and per side would
+each still be that cone, so none are built. Making these waits a register of their own needs
+them found in EX1 or turned into waits of CK, which is a change of the load-store unit's EX2
+path that has not been made.
 
 A kill clears valid bits only. The RR and EX1 registers (records, operands, selects and branch
 parts), the lane's EX2 record, D's bundle and skid registers, the multiplier's carry-save pair and
@@ -169,92 +171,91 @@ carry that the bit below produces. The mispredict register (``mispredict_q`` of
 Release figures
 ---------------
 
-``make synth`` and ``make synth-small`` were run on commit ``cef0e79``, whose RTL is that of
-the release. No path was reworked for these runs, so the two attempts under "Results" stay the
-attempts at the pipeline's paths. Both runs used four threads on a shared machine, so their run
-times say little.
+``make synth`` and ``make synth-small`` were run on commit ``c64f12e``, whose RTL is that of
+the release. Both runs used four threads on a shared machine, so their run times say little.
+Neither build meets the 400 MHz clock.
 
 =========================== ============================ ============================
 Figure                      Large (``make synth``)       Small (``make synth-small``)
 =========================== ============================ ============================
-cells                       453,500                      347,869
-registers                   63,878                       49,874
-area                        230,987 um2                  94,753 um2
-worst setup slack           -702 ps (fetch)              -400 ps (lanes)
-total negative slack        -1,172,620 ps                -456,399 ps
-failing endpoints           8,740                        3,594
-layout estimate             met, 67 ps to spare          met, 26 ps to spare
-I-cache F2 paths            +273 ps                      +412 ps
+cells                       454,190                      353,421
+registers                   64,423                       50,412
+area                        231,195 um2                  95,347 um2
+worst setup slack           -491 ps (fetch)              -490 ps (load-store unit)
+total negative slack        -1,886,898 ps                -1,131,146 ps
+failing endpoints           9,998                        8,673
+layout estimate             met, 13 ps to spare          met, 13 ps to spare
+I-cache F2 paths            +360 ps                      +384 ps
 triplicated registers       117 and one held-apart       53 and one held-apart
                             pair, each copy on flops of  pair, each copy on flops of
                             its own                      its own
-run time                    85 s                         58 s
+run time                    77 s                         53 s
 =========================== ============================ ============================
 
 The failing endpoints are those listed in ``endpoints.rpt``, and their count is the sum of the
-unit rows below. The worst slack of each unit's endpoints (ps) and its failing endpoints were
+unit rows below. The worst slack of each unit's endpoints (ps) and its failing endpoints are
 these:
 
 ================ ======= ======= ======= ======= ===================================================
 Unit             Large   Failing Small   Failing End of the large build's worst path
 ================ ======= ======= ======= ======= ===================================================
-fetch            -702    3,176   -139    1       a row register of an ITCM column's read mux
-load-store unit  -366    2,350   -222    1,043   an address pin of a DTCM macro
-lanes            -330    1,079   -400    1,271   EX2 record of lane 3
-core             -271    312     -308    153     the debug access read data (``rdata_q``)
-decode           -255    1,088   -217    674     D's bundle register (``d_q``)
-CSRs             -234    594     -178    225     the triplicated loop registers
-commit gate      -225    96      -91     96      the gate's resume PC
-checker          -113    3       -118    6       the checker's divide flag (``div_commit_q``)
-other            -42     12      -170    63      the safety manager's event register
-register file    -21     30      -175    58      a register word
-configuration    +14     0       +29     0       none
-register read    +83     0       -2      1       none
-accumulator file +177    0       +228    0       none
-rollback         +374    0       -59     3       none
+fetch            -491    1,813   -191    3,514   a row register of an ITCM column's read mux
+lanes            -488    1,448   -436    1,726   EX2 record of lane 6
+load-store unit  -471    3,923   -490    1,466   a row register of a DTCM bank's read mux
+core             -456    351     -366    286     the debug access read data (``rdata_q``)
+decode           -441    1,152   -275    723     D's bundle register (``d_q``)
+CSRs             -359    405     -165    348     the triplicated loop registers
+commit gate      -282    96      -227    87      the gate's resume PC
+other            -212    103     -78     57      the safety manager's event register
+configuration    -120    135     +64     0       the triplicated mode and write queue
+register file    -111    561     -159    463     a register word
+register read    -29     11      +48     0       a WB select of RR (``rr_a_wb_q``)
+accumulator file +63     0       +120    0       none
+rollback         +130    0       -352    3       none
+checker          +258    0       +404    0       none
 ================ ======= ======= ======= ======= ===================================================
 
-Of the failing endpoints, 8,483 of the large build's and 3,242 of the small build's have their
-worst path from the self-test registers. All of them start at the pattern register but one of
-the large build, which runs from the control register into the phase table's parity register
-(-25 ps). The self-test places its pattern at the inputs of the checker and the commit gate, so
-these paths run through the gate's verdict into the kill, the redirect and the commit writes,
-as under "Results". In the large build the worst paths of the commit gate and the register file
-start at the checker's WB record, and in the small build those of the register file and
-register read start at the debug reset synchronizer. Every other unit that misses has its worst
-path from the pattern register. The failing routes that start elsewhere are these:
+Of the failing endpoints, 9,861 of the large build's and 8,561 of the small build's have their
+worst path from the self-test registers. All of them start at the pattern register but 11 of
+the small build, which run from the control register into the self-test's expected capture
+(``expected_q``, charged to the core) at up to -230 ps. The pattern register feeds the commit
+gate in the WB cycle (the pattern's ``mtvec``, ``mepc`` and loop registers), so these paths run
+through the gate's verdict into the kill, the redirect and the commit writes, as under
+"Results". Every unit that misses has its worst path from the pattern register, except
+register read in the large build, whose worst path starts at the main load path's EX2 address
+(``ex2_waddr_q``).
 
-================================================= =============== ===============
-Start and end                                     Large (ps)      Small (ps)
-================================================= =============== ===============
-checker's WB record into the gate's resume PC     -225 (93)       none
-checker's WB record into the self-test's          -171 (39)       none
-observed signature
-between the triplicated CSR copies                -142 (18)       -120 (21)
-checker's WB record into the CSR event register   -121 (33)       none
-D's bundle register into decode's RR data         -48 (40)        none
-register
-checker's WB record into a GPR word               -21 (30)        none
-configuration APB write input into the window     -12 (2)         none
-read data
-a divider engine's quotient register into its     -2 (2)          -246 (161)
-own quotient, divisor, remainder and control
-registers
-debug reset synchronizer into the register        none            -175 (31)
-file's pending set
-a lane's EX2 record into its own CK payload and   none            -152 (85)
-EX2 capture
-a lane's CK payload into the shadow load unit's   none            -116 (12)
-EX2 registers
-MAC write value into a lane's CK payload or EX2   none            -56 (3)
-capture
-EX1 operand select for an EX2 result              none            -39 (33)
-(``a_ex2_q``) into a lane's EX2 record
-EX1 operand select for a CK result (``b_ck_q``)   none            -38 (5)
-into a MAC sum
-debug reset synchronizer into register read's     none            -2 (1)
-fatal flag
-================================================= =============== ===============
+The self-test registers the record fields that come through its pattern's PC adders (the next
+PC, the loop count-down flags and the branch target of every lane, 528 flops in both builds) a
+cycle before the test group, so the checker's compare starts from flops. The checker meets the
+clock in both builds. The flag that tells the gate that a first group's divide commits
+(``div_commit_q``) is formed from the core's own CK records in ``u_ck_divide``
+(``cor_ck_divide``), which is charged to the core and meets the clock by 642 ps in the large
+build and 682 ps in the small one.
+
+The failing routes that start elsewhere are these:
+
+======================================================================== ========== ==========
+Start and end                                                            Large (ps) Small (ps)
+======================================================================== ========== ==========
+between the triplicated CSR copies                                       -142 (27)  -38 (6)
+configuration APB enable (``cfg_penable_i``) into the window read data   -117 (12)  -46 (4)
+checker's WB record into the gate's resume PC                            -61 (9)    none
+checker's WB record into the self-test's observed signature              -44 (1)    none
+main load path's EX2 address into decode's RR and late-write registers   -34 (29)   none
+main load path's EX2 address into the register file's pending set        -31 (22)   none
+main load path's EX2 address into register read's WB selects             -29 (11)   none
+main load path's EX2 address into a lane's CK payload                    -7 (1)     none
+D's bundle register into decode's RR register                            -18 (14)   none
+a divider engine's quotient into its own quotient and remainder          -11 (11)   -87 (33)
+a store-buffer entry's metadata (``meta_q``) into lane 1's EX2 record    none       -256 (13)
+EX1 operand select for a CK result (``b_ck_q``) into a lane's EX2 record none       -256 (1)
+MAC write value into its lane's CK payload and EX2 capture               none       -182 (2)
+lane 4's divider quotient into lane 0's divider quotient and divisor     none       -142 (14)
+a store-buffer entry's metadata into the register file's pending set     none       -70 (30)
+decode's RR register into the register file's pending set                none       -29 (1)
+a lane's EX2 record into its own CK payload and EX2 capture              none       -20 (8)
+======================================================================== ========== ==========
 
 The number of failing endpoints on each route is given in parentheses. An entry of none means
 that no failing endpoint of that build has its worst path on that route.
@@ -644,24 +645,22 @@ fetch skid select into D's bundle register. Each ``make synth`` reports the path
 the I-cache macros in ``icache_f2.rpt`` (the four worst, cell by cell) and ``icache_f2_end.rpt``
 (every endpoint), and prints their worst slack in the summary.
 
-``make synth`` on commit ``cef0e79`` gave the figures below. The path meets the clock, so F2 is
-not pipelined.
+The path meets the clock in both release runs (see "Release figures"), so F2 is not pipelined.
 
-========================================= ====================================================
-Figure                                    Value (``make synth``)
-========================================= ====================================================
-worst setup slack of the I-cache paths    +273 ps, and +412 ps in the small build
-                                          (``make synth-small``)
-arrival at the endpoint                   2,192 ps
-worst endpoint                            a bit of D's skid register (``skid_q`` of decode),
-                                          from a data macro of way 0
-endpoints reached from the I-cache macros 3,171, none failing
-========================================= ====================================================
+========================================= ============================ ============================
+Figure                                    Large (``make synth``)       Small (``make synth-small``)
+========================================= ============================ ============================
+arrival at the endpoint                   2,125 ps                     2,077 ps
+worst endpoint                            a bit of D's bundle register a bit of D's bundle register
+                                          (``d_q`` of decode), from a  (``d_q`` of decode), from a
+                                          data macro of way 0          data macro of way 0
+endpoints reached from the I-cache macros 3,171, none failing          2,479, none failing
+========================================= ============================ ============================
 
-The F1 side of the I-cache misses the clock in the large build. All 128 LRU bit endpoints miss
-by up to 81 ps, on paths from the self-test's pattern register. In the small build they meet
-it with less than 1 ps to spare. The parity read registers beside the data macros
-(``side_rdata_q``) meet the clock by 40 ps in the large build and 70 ps in the small one.
+The F1 side of the I-cache misses the clock in the small build, where 126 of the 128 LRU bit
+endpoints miss by up to 182 ps, on paths from the self-test's pattern register. In the large
+build they meet it with 8 ps to spare. The parity read registers beside the data macros
+(``side_rdata_q``) meet the clock by 67 ps in the large build and 289 ps in the small one.
 
 Triplicated registers
 ---------------------
@@ -675,14 +674,13 @@ the RTL's bits. Bits that synthesis removes from all three copies alike (unused 
 counted apart. The run fails if two copies share a flop or if one copy of a bit is removed and
 another is not.
 
-At commit ``cef0e79`` every copy of the 117 listed registers of the large build (``make synth``)
-and of the 53 of the small build (``make synth-small``) has flops of its own. These are the
-registers of fetch, the store buffer, the commit gate (resume PC, start, replay and deferral
-flags), the checker, the self-test, the configuration port, the debug state and the
-``cor_tmr_reg`` instances of the CSRs, the phase table, the interrupt controller, the MPU and the
-safety manager. One deliberate copy, the F2 fault flag of fetch and the copy that its parity is
-taken from (``f2_fault_q`` and ``f2_fault_copy_q``), is equal from reset on, so the synthesis
-script holds that pair apart and the check counts two flops for it.
+In both release runs (see "Release figures") every copy of the listed registers has flops of
+its own. These are the registers of fetch, the store buffer, the commit gate (resume PC, start,
+replay and deferral flags), the checker, the self-test, the configuration port, the debug state
+and the ``cor_tmr_reg`` instances of the CSRs, the phase table, the interrupt controller, the
+MPU and the safety manager. One deliberate copy, the F2 fault flag of fetch and the copy that
+its parity is taken from (``f2_fault_q`` and ``f2_fault_copy_q``), is equal from reset on, so
+the synthesis script holds that pair apart and the check counts two flops for it.
 
 The list does not hold every triplicated register of the RTL. The reset synchronizers, the
 TCM read rows, the rollback state, the store buffer's entry kinds, the ITCM start-up state and the
