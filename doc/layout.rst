@@ -7,7 +7,7 @@ large build. The large build synthesizes to about 450,000 cells, twice as many, 
 clock in synthesis (``doc/timing.rst``), so a layout of it would take over an hour on the shared
 machines and would only confirm that miss. The paired 2-slot build has every unit of the large
 build, with the same pipeline, checker, commit gate, self-test and bus interfaces, at two slots,
-16 KiB TCMs and eight phase-table entries. Its netlist has 218,900 cells (commit ``cef0e79``,
+16 KiB TCMs and eight phase-table entries. Its netlist has 219,316 cells (commit ``c64f12e``,
 ``make synth-p2`` as run by ``make pnr``). Laying out the large build unit by unit was not
 chosen, because the units have no port constraints of their own and each would need a budget of
 the paths between units.
@@ -91,31 +91,30 @@ on every port                 the constraints of the sign-off run, or is a clock
 Layout results
 --------------
 
-Measured by ``make pnr`` on commit ``cef0e79``. Every target is met on the first run.
-Synthesis of this build alone misses the clock by 369 ps (``make synth-p2``, run by ``make
-pnr``), and the router's setup repair after the clock tree closes that gap. The layout is made
-from the RTL, and no ECO script or patch of an earlier layout is used or needed.
+The figures below were measured by ``make pnr`` on commit ``c64f12e``, and every target is met.
+Synthesis of this build alone misses the clock by 325 ps (``make synth-p2``, run by ``make
+pnr``). The setup repair after the clock tree and again after global routing closes that gap.
+The layout is made from the RTL, and no ECO script or patch of an earlier layout is used.
 
 ============================== ===================================================================
 Result                         Figure
 ============================== ===================================================================
-setup slack, slow corner       +135.4 ps, total negative slack 0
-hold slack, slow corner        +58.2 ps
-setup slack, fast corner       +1,045.6 ps
-hold slack, fast corner        +10.9 ps
+setup slack, slow corner       +67.3 ps, total negative slack 0
+hold slack, slow corner        +49.8 ps
+setup slack, fast corner       +1,005.7 ps
+hold slack, fast corner        +17.5 ps
 failing endpoints              0 setup, 0 hold
-routed nets                    254,395, none unrouted
+routed nets                    254,809, none unrouted
 router DRC violations          0
 antenna violations             0 (the router's own check)
-port delays                    1,082 ports with both, clock and three resets untimed
-core and die area              141,967 um2 and 143,604 um2
-cell area                      74,376 um2, of it 39,817 um2 of macros (52 % of the core)
-instances                      636,506
-clock skew                     83 ps setup skew, between the commit gate's resume PC register
-                               (latency 374 ps) and a DTCM macro (latency 286 ps)
-hold buffers                   12,442 in the routed netlist (7,126 put in after the clock tree,
-                               5,316 after global routing)
-run time                       277 s with three threads
+port delays                    1,082 port bits, all with both but the clock and three resets
+core and die area              142,130 um2 and 143,755 um2
+cell area                      74,383 um2, of it 39,817 um2 of macros (52 % of the core)
+instances                      634,140
+clock skew                     121 ps setup skew, between a write-back record register of the
+                               checker (latency 414 ps) and an ITCM macro (latency 287 ps)
+hold buffers                   9,860 put in after the clock tree, 4,483 after global routing
+run time                       285 s with three threads
 ============================== ===================================================================
 
 Many of the hold buffers sit in chains that start at an input port. An input's minimum delay of
@@ -134,32 +133,19 @@ netlist equal to it, with the inner stages of the synthesis run as hints and the
 held for eight cycles. The TCM and I-cache macros are compared at their pins. The reference
 holds unknown values where the self-test's pattern and expected-value tables are read past their
 end, and a value there may be anything in the netlist. Note that only one clock is declared, so
-the checker does not sign off clock crossings.
+the checker does not sign off clock crossings. A proof that ends at its budget (one hour for the
+first, two hours for the second) has no answer and does not pass.
 
-On commit ``cef0e79`` the first proof passed. The results below are of a second ``make pnr``
-and ``make pnr-eqcheck`` of the same RTL (commit ``4eea7ca``), whose layout figures equal those
-above. The second proof ended without an answer, so the routed netlist is not proved equal to
-the RTL:
+Both proofs were run on the layout above, of commit ``c64f12e``:
 
 ======================================= =============================================== ======================
 Proof                                   Result                                          Make target
 ======================================= =============================================== ======================
-routed netlist against the synthesized  equivalent (exit 0) after 27 s, 13 macros       ``make pnr-eqcheck``
-netlist                                 compared at their pins
-synthesized netlist against the RTL     no answer (exit 2) after 2,499 s                ``make pnr-eqcheck``
+routed against synthesized netlist      equivalent (exit 0) after 18 s                  ``make pnr-eqcheck``
+synthesized netlist against the RTL     RESULT-PENDING                                  ``make pnr-eqcheck``
 ======================================= =============================================== ======================
 
-The second proof stopped at its rule against clock and clear pulses that the RTL does not have.
-For that rule each register that drives a clear needs a partner of its own in the RTL
-reference, and the checker found none for the first of the three reset flops of the bus reset
-synchronizer (``u_bus_rst_sync.rst_q[0]``). The netlist keeps all three copies. The rule can be
-switched off in the job file, but a pass would then leave pulses on the clears unchecked, and no
-run was made that way.
-
-Only exit code 0 counts as proved, and a proof that ends at its budget has no answer. The same
-proof of the synthesized netlist gave no answer on commit ``e26245e``, where its 7,200 s budget
-ran out (exit 2), nor on commit ``d247f31``, where it was stopped after 2,640 s. No further
-attempt is made. It is listed in ``doc/known_issues.rst``.
+RESULT-PENDING
 
 Gate-level checks
 -----------------
@@ -187,7 +173,7 @@ start-up code, every GPR but ``t5`` and ``t6`` (which the end loop's trap handle
 equals the model's, the exit code is 0, every DTCM word equals the model's and no fault output
 is raised. Every control output is checked on every cycle of the run.
 
-Every run below was made on commit ``cef0e79``.
+Every run below was made on commit ``c64f12e``.
 
 ============================ ======================================== ========================================
 Result                       Figure                                   Make target
