@@ -47,27 +47,27 @@ Missed targets and open results
   without the rule, it added 20 cycles to ``randdev_p2_1`` in off mode (1463 against 1443), 21
   to ``randdev_p8_1`` (2649 against 2628) and 3 to ``rand_large_8`` (2825 against 2822), and
   the other programs of the large build kept their off-mode counts (the same runner).
-* Timing at 400 MHz is not met at the ASAP7 slow corner. At commit ``cef0e79`` the large build's
-  worst setup slack is -702 ps and its total negative slack -1,172,620 ps, with 8,740 failing
-  endpoints (``make synth``), and the small build's are -400 ps and -456,399 ps, with 3,594
-  (``make synth-small``). The worst path of 8,483 of the large build's failing endpoints, and
-  of 3,242 of the small build's, starts at the checker self-test's triplicated pattern or
-  control register, which feeds the checker and commit gate inputs through a voter and a select.
-  In the large build fetch misses by 702 ps (into a row register of an ITCM column's read mux),
-  the load-store unit by 366 ps, lanes by 330 ps, core by 271 ps, decode by 255 ps, the CSRs by
-  234 ps, the commit gate by 225 ps, the checker by 113 ps, the safety manager and other units
-  by 42 ps and the register file by 21 ps. The configuration port, register read, the
-  accumulator file and rollback meet the clock. Of the paths that start elsewhere, the worst
-  runs from the checker's WB record into the gate's resume PC (-225 ps) in the large build, and
-  from a divider engine's quotient register into its own divisor register (-246 ps) in the small
-  one. This run measures the RTL and is no further attempt. The two attempts at the pipeline's
-  path groups under the timing rules were made on the timing work's RTL before its merge with
-  the fault-tolerance and self-test changes, and their best figure is -455 ps (total
-  -1,891,230 ps, ``make synth``), so these path groups are listed here with that figure. The
-  hold is still a combinational cone from EX2 (see "Holds and kills" in ``doc/timing.rst``), and
-  the divider engines start on a signal that the kill reaches. ``doc/timing.rst`` lists every
-  run per unit. The large build is not laid out. The paired 2-slot build, which is, meets the
-  clock at both corners after routing (``make pnr``, ``doc/layout.rst``).
+* Timing at 400 MHz is not met at the ASAP7 slow corner. At commit ``c64f12e`` the large build's
+  worst setup slack is -491 ps and its total negative slack -1,886,898 ps, with 9,998 failing
+  endpoints (``make synth``), and the small build's are -490 ps and -1,131,146 ps, with 8,673
+  (``make synth-small``). The worst path of 9,861 of the large build's failing endpoints, and
+  of 8,561 of the small build's, starts at the checker self-test's triplicated pattern or
+  control register, which feeds the commit gate's inputs in the WB cycle through a voter and a
+  select. In the large build fetch misses by 491 ps (into a row register of an ITCM column's
+  read mux), lanes by 488 ps, the load-store unit by 471 ps, core by 456 ps, decode by 441 ps,
+  the CSRs by 359 ps, the commit gate by 282 ps, the safety manager and other units by 212 ps,
+  the configuration port by 120 ps, the register file by 111 ps and register read by 29 ps. The
+  checker, the accumulator file and rollback meet the clock. Of the paths that start elsewhere,
+  the worst runs between the triplicated CSR copies (-142 ps) in the large build, and from the
+  store buffer's meta register into a lane's EX2 record (-256 ps) in the small one. This run
+  measures the RTL and is no further attempt. The two attempts at the pipeline's path groups
+  under the timing rules were made on the timing work's RTL before its merge with the
+  fault-tolerance and self-test changes, and their best figure is -455 ps (total -1,891,230 ps,
+  ``make synth``), so these path groups are listed here with that figure. The hold is still a
+  combinational cone from EX2 (see "Holds and kills" in ``doc/timing.rst``), and the divider
+  engines start on a signal that the kill reaches. ``doc/timing.rst`` lists every run per unit.
+  The large build is not laid out. The paired 2-slot build, which is, meets the clock at both
+  corners after routing (``make pnr``, ``doc/layout.rst``).
 * The routed netlist of the paired 2-slot build is not proved equal to the RTL at commit
   ``cef0e79`` (``make pnr-eqcheck``). Its first proof, routed netlist against synthesized
   netlist, passed with exit code 0. The second, synthesized netlist against the RTL, has no
@@ -75,12 +75,12 @@ Missed targets and open results
   the first reset flop of the bus reset synchronizer, which its rule on clear pulses needs. The
   same proof gave no answer on two older RTLs (``doc/layout.rst``), and no
   further attempt is made.
-* The I-cache's F1 side misses the clock in the large build at commit ``cef0e79`` (``make
-  synth``). All 128 LRU bit endpoints miss by up to 81 ps, on paths from the self-test's pattern
-  register. In the small build (``make synth-small``) they meet the clock with less than 1 ps to
-  spare. The parity read registers beside the data macros (``side_rdata_q``) meet it by 40 ps in
-  the large build and 70 ps in the small one. The F2 path meets the clock with 273 ps to spare in
-  the large build and 412 ps in the small one (see "I-cache F2 path" in ``doc/timing.rst``).
+* The I-cache's F1 side misses the clock in the small build at commit ``c64f12e`` (``make
+  synth-small``). 126 of its 128 LRU bit endpoints miss by up to 182 ps, on paths from the
+  self-test's pattern register. In the large build (``make synth``) they meet the clock with 8 ps
+  to spare. The parity read registers beside the data macros meet it by 67 ps in the large build
+  and 289 ps in the small one, and the F2 path by 360 ps and 384 ps (see "I-cache F2 path" in
+  ``doc/timing.rst``).
 * The full campaign (``make fi-full``: 20,000 injections into pipeline and checker flops, 2,000
   into the register files and 2,000 into the TCMs, on the large build in mandatory mode) has not
   finished on this release's final RTL, so its target (data and flow failures under 0.1 % of the

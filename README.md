@@ -126,7 +126,7 @@ What is missing or misses its target is listed in `doc/known_issues.rst`.
 | `make gl-reset`, `make gl-test` | the netlist of `make synth` from unknown values through reset, and one program on it (outside CI) |
 
 The layout is of the paired 2-slot build, which has every unit of the large build at two
-slots and 218,900 cells (`make synth-p2` as run by `make pnr`, commit `cef0e79`). The large
+slots and 219,316 cells (`make synth-p2` as run by `make pnr`, commit `c64f12e`). The large
 build has twice as many cells, would take over an hour to lay out on a shared machine, and
 misses its clock in synthesis already. `doc/layout.rst` gives the reasons and the settings.
 
@@ -167,12 +167,12 @@ commit names it.
 | interrupt latency | 4 cycles from `irq_i` to the request; entry 4 to 5 cycles after the input, first handler commit 8 cycles later | `make test-unit-irq`, `make test-unit-irqcore` |
 | checker self-test beside 13 programs in three modes, a test every 40 cycles | 39 of 39 runs pass with the model's results; 1.1 to 14.5 cycles per test (`ecc_meet` left out) | `make selftest-top` |
 | checker self-test stuck-at coverage of the checker and gate netlist, whole collapsed fault list | 73.68 % (142,289 of 193,130 classes), 79.64 % without the redundant faults, 81.35 % without the reset pins as well (commit `cef0e79`). The target of 95 % is missed. The better of the two attempts at the patterns reached 81.24 % on a tree without the gate's loop write and divide let-through, and no third attempt is made (`doc/selftest_coverage.rst`) | `make selftest-coverage` |
-| synthesis of the large build at 400 MHz, ASAP7 slow corner | 453,500 cells, 63,878 registers, 230,987 um2, worst setup slack -702 ps (fetch, from the self-test pattern register into an ITCM read row), total negative slack -1,172,620 ps, 8,740 failing endpoints, 8,483 of them from the self-test registers (missed, commit `cef0e79`; per unit: fetch -702, load-store unit -366, lanes -330, core -271, decode -255, CSRs -234, commit gate -225, checker -113, other -42, register file -21 ps, configuration, register read, accumulator file and rollback met; see `doc/timing.rst`). The two attempts at the pipeline's paths on the timing work's RTL gave -455 ps at best | `make synth` |
-| synthesis of the small build, same conditions | 347,869 cells, 49,874 registers, 94,753 um2, worst setup slack -400 ps (lanes, from the self-test pattern register into a divider engine), total negative slack -456,399 ps, 3,594 failing endpoints, 3,242 of them from the self-test registers (missed, commit `cef0e79`; per unit: lanes -400, core -308, load-store unit -222, decode -217, CSRs -178, register file -175, other -170, fetch -139, checker -118, commit gate -91, rollback -59, register read -2 ps, configuration and accumulator file met) | `make synth-small` |
-| layout of the paired 2-slot build at 400 MHz, ASAP7, slow and fast corners | every net routed (254,395), no router DRC violation, worst setup slack +135.4 ps (slow) and +1,045.6 ps (fast), worst hold slack +58.2 ps (slow) and +10.9 ps (fast), 74,376 um2 of cells in a 141,967 um2 core, no ECO script or patch (commit `cef0e79`) | `make pnr` |
+| synthesis of the large build at 400 MHz, ASAP7 slow corner | 454,190 cells, 64,423 registers, 231,195 um2, worst setup slack -491 ps (fetch, from the self-test pattern register into an ITCM read row), total negative slack -1,886,898 ps, 9,998 failing endpoints, 9,861 of them from the self-test registers (missed, commit `c64f12e`; per unit: fetch -491, lanes -488, load-store unit -471, core -456, decode -441, CSRs -359, commit gate -282, other -212, configuration -120, register file -111, register read -29 ps, accumulator file, rollback and checker (+258 ps) met; see `doc/timing.rst`). The two attempts at the pipeline's paths on the timing work's RTL gave -455 ps at best | `make synth` |
+| synthesis of the small build, same conditions | 353,421 cells, 50,412 registers, 95,347 um2, worst setup slack -490 ps (load-store unit, from the self-test pattern register), total negative slack -1,131,146 ps, 8,673 failing endpoints, 8,561 of them from the self-test registers (missed, commit `c64f12e`; per unit: load-store unit -490, lanes -436, core -366, rollback -352, decode -275, commit gate -227, fetch -191, CSRs -165, register file -159, other -78 ps, configuration, register read, accumulator file and checker (+404 ps) met) | `make synth-small` |
+| layout of the paired 2-slot build at 400 MHz, ASAP7, slow and fast corners | every net routed (254,809), no router DRC violation, worst setup slack +67.3 ps (slow) and +1,005.7 ps (fast), worst hold slack +49.8 ps (slow) and +17.5 ps (fast), 74,383 um2 of cells in a 142,130 um2 core, no ECO script or patch (commit `c64f12e`) | `make pnr` |
 | routed netlist of the paired 2-slot build against the RTL | not proved: the routed netlist equals the synthesized one (exit 0, 16 s), and the proof of the synthesized netlist against the RTL ended without an answer (exit 2 after 2,499 s) at its rule on clear pulses, finding no partner for a reset synchronizer flop (RTL of commit `cef0e79`, `doc/layout.rst`) | `make pnr-eqcheck` |
-| large build's netlist from unknown values through reset | every control output (18) known from the first cycle after reset (commit `cef0e79`) | `make gl-reset` |
-| `mul_div` on the large build's netlist, mandatory mode | passes with the model's registers and DTCM; `alu_rv32i`, `load_store`, `dsp_mulq`, `mac_chain` and `branches` pass too; the synthesized and the routed paired 2-slot netlists each pass `make gl-reset` and `mul_div` (commit `cef0e79`) | `make gl-test` |
+| large build's netlist from unknown values through reset | every control output (18) known from the first cycle after reset (commit `c64f12e`) | `make gl-reset` |
+| `mul_div` on the large build's netlist, mandatory mode | passes with the model's registers and DTCM; `alu_rv32i`, `load_store`, `dsp_mulq`, `mac_chain` and `branches` pass too; the synthesized and the routed paired 2-slot netlists each pass `make gl-reset` and `mul_div` (commit `c64f12e`) | `make gl-test` |
 | protocol models | no error: 6,664 and 9,784,289 states (not run again on this release) | `make model` |
 | deliberate RTL faults (mutants) | 68 rows: 64 killed, 3 proved equivalent (m12, m38, m72), 1 survivor waived (m18), none unrun; 1,688 CPU seconds | `make mutants` |
 | CI run time | one clean `.ci/run` of commit `afcf90b` (empty home and compiler cache) on the 8-core machine took 1,739 s and 10,780 CPU seconds, about 100 minutes on two cores by the estimate of `doc/ci.rst`, within the 120 minutes of CI but over the 9,720 CPU seconds that a margin of a quarter allows | `.ci/run` |
