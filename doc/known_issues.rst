@@ -140,22 +140,22 @@ Missed targets and open results
   on this release's RTL in ``make ci``: 64 killed, 3 proved equivalent, ``m18`` survived.
 * The checker self-test misses its target of 95 % stuck-at coverage of the checker and
   commit-gate netlist, over the whole collapsed fault list (``make selftest-coverage``). At
-  commit ``cef0e79`` its patterns reach 73.68 % (142,289 of 193,130 classes), 79.64 % without the
-  14,474 redundant classes and 81.35 % without the 3,738 reset pins held at their inactive value
+  commit ``c64f12e`` its patterns reach 74.35 % (144,210 of 193,958 classes), 80.25 % without the
+  14,256 redundant classes and 81.95 % without the 3,736 reset pins held at their inactive value
   as well. Two attempts at the patterns were made (79.49 % and 81.24 %, from 67.49 % on the
   merged tree), each on a tree without the gate's loop write and divide let-through, and no third
   is made. The loop write applies a loop write of a bundle-end group before that bundle's
-  count-down. Its 13,960 undetected classes show only in a test that commits a bundle-end group
-  with a kept loop write, and the patterns do not make one. The let-through's 2,001 classes sit
-  behind the checker's divide flag and the gate's deferral flag, which the gate ignores and holds
-  while a test runs. The other remaining faults lie in the gate's withhold decision where a
-  higher cause masks a term, in the write-back multiplexers over eight lanes, in the resume-PC
-  load that the test marker holds, and in the store-data correction and copy compares, which see
-  no error during a test. ``doc/selftest_coverage.rst`` lists them by group. The redundant
-  faults, the reset pins and the resume-PC load alone keep the whole list below 89 % for any set
-  of patterns. Without the redundant faults and reset pins, 95 % would need the decision,
-  selection, loop-write and let-through logic found almost in full, beside a test that may load
-  the resume PC, which the marker forbids.
+  count-down. Its 13,678 undetected classes show only in a test that commits a bundle-end group
+  with a kept loop write, and the patterns do not make one. The gate's deferral flag keeps 34
+  classes undetected, because the gate ignores its divide input and holds the flag while a test
+  group is in WB. The other remaining faults lie in the gate's withhold decision where a higher
+  cause masks a term, in the write-back multiplexers over eight lanes, in the resume-PC load
+  that the test marker holds, and in the store-data correction and copy compares, which see no
+  error during a test. ``doc/selftest_coverage.rst`` lists them by group. The redundant faults,
+  the reset pins and the resume-PC load alone keep the whole list below 89 % for any set of
+  patterns. Without the redundant faults and reset pins, 95 % leaves room for 8,798 undetected
+  classes, fewer than the withhold decision (9,635) or the loop write leaves alone, so both
+  would have to be found almost in full.
 * CI time: a clean ``.ci/run`` of commit ``afcf90b`` (empty home and compiler cache) used
   10,780 CPU seconds in 1,739 s on the 8-core machine, about 100 minutes on two cores by the
   estimate of ``doc/ci.rst``. This is within the 120-minute limit of CI but not within its

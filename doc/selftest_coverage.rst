@@ -91,15 +91,15 @@ Results
 -------
 
 Every figure is over the whole collapsed list of the large build (``make selftest-coverage``).
-On commit ``cef0e79`` the patterns reach 73.68 % (142,289 of 193,130 classes), so the target of
+On commit ``c64f12e`` the patterns reach 74.35 % (144,210 of 193,958 classes), so the target of
 95 % is missed. Two attempts at the patterns were made, and no third is made. The better attempt
 reached 81.24 % on its own tree, which has neither the gate's loop write nor its divide
 let-through. The patterns reach neither (see "Undetected faults"). The miss is listed in
 ``doc/known_issues.rst``.
 
-On commit ``cef0e79`` the netlist has 21,497 cells and 3,737 flops. The list holds 448,146 faults
-on 224,073 lines in 193,130 equivalence classes, with 27,612 faults of unused cell outputs left
-out. Of the classes, 14,474 are redundant and 3,738 hold a reset pin at its inactive value.
+On commit ``c64f12e`` the netlist has 21,098 cells and 3,735 flops. The list holds 447,638 faults
+on 223,819 lines in 193,958 equivalence classes, with 27,936 faults of unused cell outputs left
+out. Of the classes, 14,256 are redundant and 3,736 hold a reset pin at its inactive value.
 
 =========================== =========== ========== ================= ==================
 Patterns                    Classes     Whole      Without           Without redundant
@@ -111,15 +111,16 @@ work (1,030 tests)
 first attempt (1,308)       142,282     79.49 %    85.53 %           87.50 %
 second attempt (2,019),     145,410     81.24 %    87.42 %           89.42 %
 in the RTL
-second attempt on commit    142,289     73.68 %    79.64 %           81.35 %
-``cef0e79``
+second attempt on commit    144,210     74.35 %    80.25 %           81.95 %
+``c64f12e``
 =========================== =========== ========== ================= ==================
 
 The first three rows were measured on the tree of their attempt, whose netlist had 18,574 cells,
 3,729 flops and 178,996 classes. Over the uncollapsed list the four rows reach 70.42 %,
-79.93 %, 81.36 % and 75.92 %. The round of the second set has 8,076 test groups, of which the
-fault-free netlist withholds 5,516 and commits 2,544. On commit ``cef0e79`` the fault simulation
-took 141 s with two processes on the shared machine, and the whole target 439 s.
+79.93 %, 81.36 % and 76.13 %. The round of the second set has 8,076 test groups, of which the
+fault-free netlist withholds 5,516 and commits 2,544. On commit ``c64f12e`` the fault simulation
+took 215 s with two processes, and the whole target about 16 minutes on the loaded shared
+machine.
 
 The merged tree flipped each record bit in one lane of the pair under test and placed every
 pair on its own slot. The first attempt set each bit in one lane and cleared it in the other, so
@@ -136,7 +137,7 @@ single-lane tests.
 Undetected faults
 -----------------
 
-The table groups the 50,841 undetected classes of commit ``cef0e79`` by cause.
+The table groups the 49,748 undetected classes of commit ``c64f12e`` by cause.
 ``build/unit/selftest/undetected.txt`` lists every one with the outputs and registers that it
 reaches, and whether any test excites it.
 
@@ -144,18 +145,17 @@ reaches, and whether any test excites it.
 Group                                         Stuck    Stuck    Cause
                                               at 0     at 1
 ============================================= ======== ======== ==========================
-redundant faults                              4,000    10,474   no test can find them
-loop write and count-down of the gate         4,920    9,040    not aimed at by the
+redundant faults                              4,048    10,208   no test can find them
+loop write and count-down of the gate         5,107    8,571    not aimed at by the
                                                                 patterns
-withhold decision of the gate                 1,485    6,312    masked by a higher cause
-reset pins at their inactive value            0        3,738    act only in reset
-resume PC load, debug PC write, boot address  1,398    2,003    held by the test marker
-store-data correction and copy compares       1,255    1,449    need a codeword or copy
+withhold decision of the gate                 3,319    6,316    masked by a higher cause
+reset pins at their inactive value            0        3,736    act only in reset
+resume PC load, debug PC write, boot address  1,645    1,834    held by the test marker
+store-data correction and copy compares       1,073    1,656    need a codeword or copy
                                                                 error
-write-back selection                          1,106    1,494    too few selecting tests
-divide flag of the checker and deferral flag  728      1,273    ignored and held during a
-of the gate                                                     test
-checker verdict registers                     45       119      masked by a higher cause
+write-back selection                          779      1,139    too few selecting tests
+checker verdict registers                     65       216      masked by a higher cause
+deferral flag of the gate                     16       18       held during a test
 pending-replay tap                            1        1        not read back
 ============================================= ======== ======== ==========================
 
@@ -170,12 +170,14 @@ The groups are these:
   next PC, and counts a written count down in the CSR write data. These faults reach only the
   next PC, the gate's resume PC, the loop count-down and the CSR write data, and only in a test
   that commits a bundle-end group with a kept loop write and falls through, and the patterns do
-  not aim at it. Of its undetected classes, 12,655 are excited, but no read-back sees them.
+  not aim at it. Of its undetected classes, 12,547 are excited, but no read-back sees them.
 - The withhold decision of the gate. Each term (the group and pair compares, the lane layout
   and slot checks, the loop compares, the verdict recompute and the resume-PC match) is seen
   only in a test where no higher-ranked cause withholds the group. A mismatch or an ECC flag
   masks every term below it, and most undetected faults here sit in compares of a lane against
-  lane 0 or against another lane's slot in layouts that the patterns reach too rarely.
+  lane 0 or against another lane's slot in layouts that the patterns reach too rarely. The
+  last rule adds 872 classes, most of which reach the BTB target together with the next PC
+  (419) or the trap and debug outputs (428).
 - The resume PC load. The test marker keeps the gate from loading its next resume PC, the debug
   PC write is never driven, and the boot address is read only before fetch starts, so the
   multiplexer inputs of these paths and the replay flag's withhold path are never selected
@@ -188,14 +190,14 @@ The groups are these:
   ports' overwrite checks are priority multiplexers over eight lanes. A fault on one lane's path
   shows only when that lane alone is selected with the right data bit, which the single-lane
   tests give about sixteen times per lane and round.
-- The divide let-through. The gate holds a triplicated flag once it has let a group with a
-  committing divide go ahead of an interrupt entry (``deferred_q``). The divide flag itself is
-  registered outside the checker and gate, from the core's own CK records, and reaches the
-  netlist as a port that the patterns hold low. The gate ignores that port while a test group is
-  in WB and holds the deferral flag, so a test cannot change either decision, and the deferral
-  flag is not read back. Of these classes, 1,985 are excited.
 - The checker verdict registers. The fast verdict and the field masks of a pair are masked in
   the same way as the gate's decision where another lane already fails.
+- The deferral flag of the gate. The gate holds a triplicated flag once it has let a group with
+  a committing divide go ahead of an interrupt entry (``deferred_q``). The divide flag is
+  formed outside the checker and gate, from the core's own CK records, and reaches the netlist
+  as a port that the fault simulation holds at 0. The gate ignores that port and holds the
+  deferral flag while a test group is in WB, so no test changes either decision, and the flag is
+  not read back. Of these classes, 26 are excited.
 
 The report lists each undetected class with the outputs and registers that it reaches, and the
 table merges those lists by the following rules, in this order:
@@ -203,7 +205,7 @@ table merges those lists by the following rules, in this order:
 1. A class on a redundant line or on a reset pin at its inactive value is counted as such.
 2. One that reaches many outputs through shared logic is counted with the withhold decision.
 3. One that reaches the loop count-down output is counted with the loop write.
-4. One that reaches only the gate's deferral flag is counted with the divide let-through.
+4. One that reaches only the gate's deferral flag is counted with that flag.
 5. One that reaches only the resume PC, the next PC, the architectural PC or the gate's start
    and replay flags is counted with the resume PC load.
 6. One that reaches only the store data, its strobes, the checker's store codeword or a copy
