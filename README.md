@@ -166,7 +166,7 @@ commit names it.
 | full-width DMA burst into an idle TCM | one beat per cycle (two on the paired 2-slot ITCM); 16-beat write 20 cycles from AW to B, 16-beat read 19 cycles from AR to the last beat | `make test-unit-axi_slave` |
 | interrupt latency | 4 cycles from `irq_i` to the request; entry 4 to 5 cycles after the input, first handler commit 8 cycles later | `make test-unit-irq`, `make test-unit-irqcore` |
 | checker self-test beside 13 programs in three modes, a test every 40 cycles | 39 of 39 runs pass with the model's results; 1.1 to 14.5 cycles per test (`ecc_meet` left out) | `make selftest-top` |
-| checker self-test stuck-at coverage of the checker and gate netlist, whole collapsed fault list | 73.68 % (142,289 of 193,130 classes), 79.64 % without the redundant faults, 81.35 % without the reset pins as well (commit `cef0e79`). The target of 95 % is missed. The better of the two attempts at the patterns reached 81.24 % on a tree without the gate's loop write and divide let-through, and no third attempt is made (`doc/selftest_coverage.rst`) | `make selftest-coverage` |
+| checker self-test stuck-at coverage of the checker and gate netlist, whole collapsed fault list | 74.35 % (144,210 of 193,958 classes), 80.25 % without the redundant faults, 81.95 % without the reset pins as well (commit `c64f12e`). The target of 95 % is missed. The better of the two attempts at the patterns reached 81.24 % on a tree without the gate's loop write and divide let-through, and no third attempt is made (`doc/selftest_coverage.rst`) | `make selftest-coverage` |
 | synthesis of the large build at 400 MHz, ASAP7 slow corner | 454,190 cells, 64,423 registers, 231,195 um2, worst setup slack -491 ps (fetch, from the self-test pattern register into an ITCM read row), total negative slack -1,886,898 ps, 9,998 failing endpoints, 9,861 of them from the self-test registers (missed, commit `c64f12e`; per unit: fetch -491, lanes -488, load-store unit -471, core -456, decode -441, CSRs -359, commit gate -282, other -212, configuration -120, register file -111, register read -29 ps, accumulator file, rollback and checker (+258 ps) met; see `doc/timing.rst`). The two attempts at the pipeline's paths on the timing work's RTL gave -455 ps at best | `make synth` |
 | synthesis of the small build, same conditions | 353,421 cells, 50,412 registers, 95,347 um2, worst setup slack -490 ps (load-store unit, from the self-test pattern register), total negative slack -1,131,146 ps, 8,673 failing endpoints, 8,561 of them from the self-test registers (missed, commit `c64f12e`; per unit: load-store unit -490, lanes -436, core -366, rollback -352, decode -275, commit gate -227, fetch -191, CSRs -165, register file -159, other -78 ps, configuration, register read, accumulator file and checker (+404 ps) met) | `make synth-small` |
 | layout of the paired 2-slot build at 400 MHz, ASAP7, slow and fast corners | every net routed (254,809), no router DRC violation, worst setup slack +67.3 ps (slow) and +1,005.7 ps (fast), worst hold slack +49.8 ps (slow) and +17.5 ps (fast), 74,383 um2 of cells in a 142,130 um2 core, no ECO script or patch (commit `c64f12e`) | `make pnr` |
