@@ -210,11 +210,12 @@ cost before the changes, worked back from the side-by-side reductions (8,740 - 6
 ``lint``, ``elab``, ``formal``, ``sva-units`` and ``coverage-report`` phases keep their last
 figures (460 together).
 
-A clean ``.ci/run`` of commit ``afcf90b`` (empty home and compiler cache, 8 cores) measured
-10,780 CPU seconds in 1,739 s, close to the estimate. This is within the 120-minute limit of CI,
-but it misses the 9,720 CPU seconds of the margin by about 1,060, and it is far from the aim of
-half an hour. ``doc/known_issues.rst`` lists it. The
-largest items left are the unit testbenches (3,044), the self-test testbench and its mutant
+A clean ``.ci/run`` of commit ``f51b033`` (empty home and compiler cache, 8 cores) measured
+9,082 CPU seconds in 1,470 s, while an equivalence proof ran beside it on three threads. That
+gives 5,046 s or 84 minutes on two cores, within the 120-minute limit of CI and the 9,720 CPU
+seconds of the margin, but far from the aim of half an hour. The make ci stages reported 1,351
+CPU seconds for the mutants. The largest items
+left are the unit testbenches (3,044), the self-test testbench and its mutant
 rows in particular (504 and 333), the two core testbenches (about 600), the harness builds and
 the proofs of the mutant rows. Every harness run still registers and writes its counters
 (about 0.15 CPU seconds a run on the paired 2-slot build, against 0.13 for a whole run without

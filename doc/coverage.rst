@@ -44,24 +44,24 @@ Measured figures
 ----------------
 
 The figures below come from ``make coverage-report`` at the end of the test stage of ``make ci``
-of commit ``afcf90b``, run in a clean clone on the shared 8-core machine with ``JOBS=8``. The
-report merged 24 unit testbenches and 2,451 harness runs into 22,443 counters.
+of commit ``f51b033``, run in a clean clone on the shared 8-core machine with ``JOBS=8``. The
+report merged 24 unit testbenches and 2,499 harness runs into 22,632 counters.
 
 =========== ========= ======== ========== =========
 Unit        Lines     Line %   Branches   Branch %
 =========== ========= ======== ========== =========
 ``bus``     323       98.1     190        96.8
-``ck``      403       100.0    126        99.2
+``ck``      404       100.0    128        99.2
 ``common``  27        100.0    22         100.0
-``core``    613       98.9     165        93.9
+``core``    655       98.9     183        94.5
 ``ex``      456       100.0    254        100.0
 ``fe``      159       100.0    92         100.0
 ``id``      462       100.0    236        99.6
-``lsu``     439       100.0    241        99.2
+``lsu``     445       100.0    241        99.2
 ``rf``      88        100.0    32         100.0
-``sys``     817       97.4     394        96.2
+``sys``     827       97.5     394        96.2
 ``top``     1         100.0    0          100.0
-total       3,788     99.1     1,752      98.0
+total       3,847     99.1     1,772      98.0
 =========== ========= ======== ========== =========
 
 Both figures are over the 90 % target, all 50 cover points were hit, and the check passed. The

@@ -38,7 +38,7 @@ Missed targets and open results
 * The cycle rules hold on every program that is held to them, on every build, except the
   failing programs listed above (``make test-top``, which fails a program whose opportunistic
   count differs from off mode or whose mandatory count differs from off mode plus one per split
-  bundle). The 73 programs that run without them are listed under "Weaknesses" with their
+  bundle). The 74 programs that run without them are listed under "Weaknesses" with their
   reasons, so the rules are not shown for interrupts, DMA traffic, resets, debug commands or
   forced faults.
 * An upper-slot divide now waits in every mode while the group in EX2 is held, so it no longer
@@ -156,10 +156,11 @@ Missed targets and open results
   patterns. Without the redundant faults and reset pins, 95 % leaves room for 8,798 undetected
   classes, fewer than the withhold decision (9,635) or the loop write leaves alone, so both
   would have to be found almost in full.
-* CI time: a clean ``.ci/run`` of commit ``afcf90b`` (empty home and compiler cache) used
-  10,780 CPU seconds in 1,739 s on the 8-core machine, about 100 minutes on two cores by the
-  estimate of ``doc/ci.rst``. This is within the 120-minute limit of CI but not within its
-  margin of a quarter (9,720 CPU seconds), and far from the aim of half an hour.
+* CI time: a clean ``.ci/run`` of commit ``f51b033`` (empty home and compiler cache) used
+  9,082 CPU seconds in 1,470 s on the 8-core machine, about 84 minutes on two cores by the
+  estimate of ``doc/ci.rst``. This is within the 120-minute limit of CI and its margin of a
+  quarter (9,720 CPU seconds), with 638 CPU seconds to spare, but far from the aim of half an
+  hour.
 * A model build takes little from the compiler cache. Verilator puts the design into one root
   class, and a change that adds or drops a variable changes its header, which every generated
   file includes. The mutant runner therefore builds the rows of one test together, and a row

@@ -138,34 +138,33 @@ The team's tools are described in `tools/README.rst`.
 ## Measured results
 
 Results are listed with the make target that measured them. The test, coverage, formal,
-injection and mutant rows come from one clean `.ci/run` (`make ci`) of commit `afcf90b`, and the
-synthesis, layout, equivalence, gate-level and self-test coverage rows from commit `cef0e79`.
-The RTL of both differs from this release's in two comments only. A row measured on another
-commit names it.
+injection and mutant rows come from one clean `.ci/run` (`make ci`) of commit `f51b033`, and the
+synthesis, layout, equivalence, gate-level and self-test coverage rows from commit `c64f12e`.
+The RTL of both is this release's. A row measured on another commit names it.
 
 | result | figure | make target |
 |---|---|---|
 | lint, Verilator `-Wall` and slang, five builds | clean | `make lint` |
 | synthesis lint, five builds | no latch, loop, undriven or multiply driven net | `make elab` |
 | unit testbenches (26, among them two that run the whole core) | 26 of 26 pass | `make test-unit` |
-| directed and random programs against the reference model, three modes each | large 205 of 207, small 181 of 181, paired 2-slot 168 of 173, paired 8-slot 195 of 198, dedicated 2-slot 174 of 174 pass; the rest are listed in `dv/tests/known_fail.txt` | `make test-top` |
-| line, branch and cover-point coverage of `make test`, merged | 99.1 % of 3,788 lines, 98.0 % of 1,752 branches, 50 of 50 cover points (`doc/coverage.rst`) | `make coverage-report` |
+| directed and random programs against the reference model, three modes each | large 209 of 211, small 185 of 185, paired 2-slot 173 of 177, paired 8-slot 199 of 202, dedicated 2-slot 178 of 178 pass; the rest are listed in `dv/tests/known_fail.txt` | `make test-top` |
+| line, branch and cover-point coverage of `make test`, merged | 99.1 % of 3,847 lines, 98.0 % of 1,772 branches, 50 of 50 cover points (`doc/coverage.rst`) | `make coverage-report` |
 | formal proofs and cover runs, and their assertion twins in the simulator | every proof passes; the four twin runs pass | `make formal`, `make sva-units` |
 | programs free of DSP operations against `qemu-riscv32`, commit by commit | 123 of 123 match | `make tests-iss-compare` |
 | opportunistic mode cycles equal to off mode | on every program that finishes | `make test-top` |
-| mandatory mode cycles equal to off mode plus one per split bundle | on every program held to the rule, except the known failures listed in `doc/known_issues.rst`; 73 programs whose interrupts, DMA, resets, debug commands, self-tests or forced faults meet each mode at a different bundle run without it, each with its reason (`doc/known_issues.rst`) | `make test-top` |
+| mandatory mode cycles equal to off mode plus one per split bundle | on every program held to the rule, except the known failures listed in `doc/known_issues.rst`; 74 programs whose interrupts, DMA, resets, debug commands, self-tests or forced faults meet each mode at a different bundle run without it, each with its reason (`doc/known_issues.rst`) | `make test-top` |
 | stuck result bit on every lane of the large build, re-paired | 26 of 26 runs finish with the model's state | `make test-faults` |
 | stuck result bit on a lane of the small build | 2 of 2 runs reach the fatal fault with the pair marked | `make test-faults` |
-| smoke injection campaign, large build, mandatory mode | 140 injections: 119 masked, 21 corrected, no data or flow failure, worst replay 8 cycles | `make fi-smoke` |
-| smoke injection campaign, small build | 100 injections: 80 masked, 20 corrected, no failure, worst replay 8 cycles | `make fi-smoke` |
+| smoke injection campaign, large build, mandatory mode | 140 injections: 121 masked, 19 corrected, no data or flow failure, worst replay 9 cycles | `make fi-smoke` |
+| smoke injection campaign, small build | 100 injections: 81 masked, 19 corrected, no failure, worst replay 8 cycles | `make fi-smoke` |
 | directed upsets: a mismatch in a bundle with a taken branch and a store, a second upset during replay, an ECC flag on one read port, a replay behind a sub-word store, the checker's WB store data and strobes, a WB valid bit and a copy of the voted WB group bit around split divides, and a destination flip on a random program whose phase table is set to mandatory mode | no failure; worst replay 7, 14 (two withholds), 7, 9 and 9 cycles, and every WB store-data, strobe and group-bit flip masked, worst replay 8 cycles on the random program (`doc/fault_injection.rst`) | `make fi-directed`, part of `make fi-smoke` |
 | directed upsets of split divide bundles: CK result, register-file operands, decode record, EX1 and engine operands, tags and a kept result, every cycle | 2,884 injections, no failure, worst of 431 replays 8 cycles | `make fi-div-replay` |
-| 1,000-injection subset, large build, 13 programs with device accesses and I-cache refills among them | 886 masked, 113 corrected, no data or flow failure, one hang (a flip of bit 0 of the AXI master's `ld_out_q`, within the allowance of one failure), 105 replays, worst 9 cycles (`doc/known_issues.rst`) | `make fi-ci` |
+| 1,000-injection subset, large build, 13 programs with device accesses and I-cache refills among them | 884 masked, 115 corrected, no data or flow failure, one hang (a flip of bit 0 of the AXI master's `ld_out_q`, within the allowance of one failure), 107 replays, worst 9 cycles (`doc/known_issues.rst`) | `make fi-ci` |
 | full campaign, large build, mandatory mode, 113 programs | started only: every golden run passes in mandatory mode, and the first batch of 100 injections gave 87 masked and 13 corrected, worst replay 8 cycles (commit `b5613f7`). On a set of 81 programs without the device-bus, I-cache and self-test programs, an earlier release ran 1,729 of 24,000 runs with no data, flow or hang failure, worst replay 9 cycles, and an earlier RTL ran 20,518: no data failure, 37 flow failures from two window-fault programs now left out, and two divide replays over 10 cycles (41, now 9, and 40 after an ITCM flip, still open; see `doc/known_issues.rst`) | `make fi-full` |
 | I-cache miss to decode with a memory that never waits | 9 cycles | `make test-unit-icache` |
 | full-width DMA burst into an idle TCM | one beat per cycle (two on the paired 2-slot ITCM); 16-beat write 20 cycles from AW to B, 16-beat read 19 cycles from AR to the last beat | `make test-unit-axi_slave` |
 | interrupt latency | 4 cycles from `irq_i` to the request; entry 4 to 5 cycles after the input, first handler commit 8 cycles later | `make test-unit-irq`, `make test-unit-irqcore` |
-| checker self-test beside 13 programs in three modes, a test every 40 cycles | 39 of 39 runs pass with the model's results; 1.1 to 14.5 cycles per test (`ecc_meet` left out) | `make selftest-top` |
+| checker self-test beside 13 programs in three modes, a test every 40 cycles | 39 of 39 runs pass with the model's results; 1.8 to 15.0 cycles per test (`ecc_meet` left out) | `make selftest-top` |
 | checker self-test stuck-at coverage of the checker and gate netlist, whole collapsed fault list | 74.35 % (144,210 of 193,958 classes), 80.25 % without the redundant faults, 81.95 % without the reset pins as well (commit `c64f12e`). The target of 95 % is missed. The better of the two attempts at the patterns reached 81.24 % on a tree without the gate's loop write and divide let-through, and no third attempt is made (`doc/selftest_coverage.rst`) | `make selftest-coverage` |
 | synthesis of the large build at 400 MHz, ASAP7 slow corner | 454,190 cells, 64,423 registers, 231,195 um2, worst setup slack -491 ps (fetch, from the self-test pattern register into an ITCM read row), total negative slack -1,886,898 ps, 9,998 failing endpoints, 9,861 of them from the self-test registers (missed, commit `c64f12e`; per unit: fetch -491, lanes -488, load-store unit -471, core -456, decode -441, CSRs -359, commit gate -282, other -212, configuration -120, register file -111, register read -29 ps, accumulator file, rollback and checker (+258 ps) met; see `doc/timing.rst`). The two attempts at the pipeline's paths on the timing work's RTL gave -455 ps at best | `make synth` |
 | synthesis of the small build, same conditions | 353,421 cells, 50,412 registers, 95,347 um2, worst setup slack -490 ps (load-store unit, from the self-test pattern register), total negative slack -1,131,146 ps, 8,673 failing endpoints, 8,561 of them from the self-test registers (missed, commit `c64f12e`; per unit: load-store unit -490, lanes -436, core -366, rollback -352, decode -275, commit gate -227, fetch -191, CSRs -165, register file -159, other -78 ps, configuration, register read, accumulator file and checker (+404 ps) met) | `make synth-small` |
@@ -174,5 +173,5 @@ commit names it.
 | large build's netlist from unknown values through reset | every control output (18) known from the first cycle after reset (commit `c64f12e`) | `make gl-reset` |
 | `mul_div` on the large build's netlist, mandatory mode | passes with the model's registers and DTCM; `alu_rv32i`, `load_store`, `dsp_mulq`, `mac_chain` and `branches` pass too; the synthesized and the routed paired 2-slot netlists each pass `make gl-reset` and `mul_div` (commit `c64f12e`) | `make gl-test` |
 | protocol models | no error: 6,664 and 9,784,289 states (not run again on this release) | `make model` |
-| deliberate RTL faults (mutants) | 68 rows: 64 killed, 3 proved equivalent (m12, m38, m72), 1 survivor waived (m18), none unrun; 1,688 CPU seconds | `make mutants` |
-| CI run time | one clean `.ci/run` of commit `afcf90b` (empty home and compiler cache) on the 8-core machine took 1,739 s and 10,780 CPU seconds, about 100 minutes on two cores by the estimate of `doc/ci.rst`, within the 120 minutes of CI but over the 9,720 CPU seconds that a margin of a quarter allows | `.ci/run` |
+| deliberate RTL faults (mutants) | 68 rows: 64 killed, 3 proved equivalent (m12, m38, m72), 1 survivor waived (m18), none unrun; 1,351 CPU seconds | `make mutants` |
+| CI run time | one clean `.ci/run` of commit `f51b033` (empty home and compiler cache) on the 8-core machine took 1,470 s and 9,082 CPU seconds while an equivalence proof ran beside it on three threads, about 84 minutes on two cores by the estimate of `doc/ci.rst`, within the 120 minutes of CI and the 9,720 CPU seconds that a margin of a quarter allows | `.ci/run` |
