@@ -69,12 +69,11 @@ Missed targets and open results
   The large build is not laid out. The paired 2-slot build, which is, meets the clock at both
   corners after routing (``make pnr``, ``doc/layout.rst``).
 * The routed netlist of the paired 2-slot build is not proved equal to the RTL at commit
-  ``cef0e79`` (``make pnr-eqcheck``). Its first proof, routed netlist against synthesized
+  ``c64f12e`` (``make pnr-eqcheck``). Its first proof, routed netlist against synthesized
   netlist, passed with exit code 0. The second, synthesized netlist against the RTL, has no
-  answer (exit 2 after 2,499 s), because the checker found no partner in the RTL reference for
-  the first reset flop of the bus reset synchronizer, which its rule on clear pulses needs. The
-  same proof gave no answer on two older RTLs (``doc/layout.rst``), and no
-  further attempt is made.
+  answer (exit 2 after 5,923 s): the search for a relation between the registers used up its
+  share of the budget, with 2,462 registers of the reference left without a partner. No further
+  attempt is made.
 * The I-cache's F1 side misses the clock in the small build at commit ``c64f12e`` (``make
   synth-small``). 126 of its 128 LRU bit endpoints miss by up to 182 ps, on paths from the
   self-test's pattern register. In the large build (``make synth``) they meet the clock with 8 ps

@@ -142,10 +142,14 @@ Both proofs were run on the layout above, of commit ``c64f12e``:
 Proof                                   Result                                          Make target
 ======================================= =============================================== ======================
 routed against synthesized netlist      equivalent (exit 0) after 18 s                  ``make pnr-eqcheck``
-synthesized netlist against the RTL     RESULT-PENDING                                  ``make pnr-eqcheck``
+synthesized netlist against the RTL     no answer (exit 2) after 5,923 s                ``make pnr-eqcheck``
 ======================================= =============================================== ======================
 
-RESULT-PENDING
+The second proof used up its two-hour budget's share for the search of a relation between the
+registers after 5,921 s and found none. It reported 2,462 registers of the reference without a
+partner in the netlist, 39 of them with none found and 217 merged into others, among the ones it
+looked at. The routed netlist is therefore not proved equal to the RTL, and no further attempt is
+made. It is listed in ``doc/known_issues.rst``.
 
 Gate-level checks
 -----------------

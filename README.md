@@ -169,7 +169,7 @@ The RTL of both is this release's. A row measured on another commit names it.
 | synthesis of the large build at 400 MHz, ASAP7 slow corner | 454,190 cells, 64,423 registers, 231,195 um2, worst setup slack -491 ps (fetch, from the self-test pattern register into an ITCM read row), total negative slack -1,886,898 ps, 9,998 failing endpoints, 9,861 of them from the self-test registers (missed, commit `c64f12e`; per unit: fetch -491, lanes -488, load-store unit -471, core -456, decode -441, CSRs -359, commit gate -282, other -212, configuration -120, register file -111, register read -29 ps, accumulator file, rollback and checker (+258 ps) met; see `doc/timing.rst`). The two attempts at the pipeline's paths on the timing work's RTL gave -455 ps at best | `make synth` |
 | synthesis of the small build, same conditions | 353,421 cells, 50,412 registers, 95,347 um2, worst setup slack -490 ps (load-store unit, from the self-test pattern register), total negative slack -1,131,146 ps, 8,673 failing endpoints, 8,561 of them from the self-test registers (missed, commit `c64f12e`; per unit: load-store unit -490, lanes -436, core -366, rollback -352, decode -275, commit gate -227, fetch -191, CSRs -165, register file -159, other -78 ps, configuration, register read, accumulator file and checker (+404 ps) met) | `make synth-small` |
 | layout of the paired 2-slot build at 400 MHz, ASAP7, slow and fast corners | every net routed (254,809), no router DRC violation, worst setup slack +67.3 ps (slow) and +1,005.7 ps (fast), worst hold slack +49.8 ps (slow) and +17.5 ps (fast), 74,383 um2 of cells in a 142,130 um2 core, no ECO script or patch (commit `c64f12e`) | `make pnr` |
-| routed netlist of the paired 2-slot build against the RTL | not proved: the routed netlist equals the synthesized one (exit 0, 16 s), and the proof of the synthesized netlist against the RTL ended without an answer (exit 2 after 2,499 s) at its rule on clear pulses, finding no partner for a reset synchronizer flop (RTL of commit `cef0e79`, `doc/layout.rst`) | `make pnr-eqcheck` |
+| routed netlist of the paired 2-slot build against the RTL | not proved: the routed netlist equals the synthesized one (exit 0, 18 s), and the proof of the synthesized netlist against the RTL ended without an answer (exit 2 after 5,923 s) when its search for a relation between the registers used up its budget, with 2,462 registers left without a partner (RTL of commit `c64f12e`, `doc/layout.rst`) | `make pnr-eqcheck` |
 | large build's netlist from unknown values through reset | every control output (18) known from the first cycle after reset (commit `c64f12e`) | `make gl-reset` |
 | `mul_div` on the large build's netlist, mandatory mode | passes with the model's registers and DTCM; `alu_rv32i`, `load_store`, `dsp_mulq`, `mac_chain` and `branches` pass too; the synthesized and the routed paired 2-slot netlists each pass `make gl-reset` and `mul_div` (commit `c64f12e`) | `make gl-test` |
 | protocol models | no error: 6,664 and 9,784,289 states (not run again on this release) | `make model` |
