@@ -113,6 +113,56 @@ ran 1,729 of the 24,000 injections in the time available, the longest programs f
 ============ ======== ========= ============= ============= ======
 Flop class   Masked   Corrected Data failure  Flow failure  Hang
 ============ ======== ========= ============= ============= ======
+pipeline     1,356    88        0             0             0
+regfile      100      43        0             0             0
+tcm          74       68        0             0             0
+all          1,530    199       0             0             0
+============ ======== ========= ============= ============= ======
+
+No run failed, and none hung. Of the 180 replays, 37 were of divide bundles. The worst replay
+took 9 cycles, after a flip of bit 334 of lane 1's EX2 record at cycle 265 of ``rand_large_4``
+(a write-control withhold of a divide bundle).
+
+An earlier run of ``make fi-full`` on the RTL before the kept-result look-up on operation and
+operands and before the voted CK group bit, with the two window-fault programs still in, ran
+20,518 of the 24,000 injections.
+
+============ ======== ========= ============= ============= ======
+Flop class   Masked   Corrected Data failure  Flow failure  Hang
+============ ======== ========= ============= ============= ======
+pipeline     15,743   1,326     0             19            0
+regfile      1,463    252       0             5             0
+tcm          962      735       0             13            0
+all          18,168   2,313     0             37            0
+============ ======== ========= ============= ============= ======
+
+All 37 flow failures came from ``window_fault`` and ``window_access_fault``, whose own check of
+``CNT_REPLAY`` failed after the first replay (for example after a flip of bit 16 of lane 4's CK
+record at cycle 240 of ``window_access_fault``). That is why the campaign now leaves them out.
+Of the 2,228 replays, 255 were of divide bundles. Every replay without a divide took at most 9
+cycles. Two divide replays were over the target:
+
+* 41 cycles after a flip of bit 508 of D's bundle register at cycle 632 of
+  ``randhaz_large_1``. The upset moved the slot address of a divide in both lanes alike, so the
+  kept result, whose tag held the address, missed on the replay. The look-up now matches the
+  operation and operands only, and with it the same injection replays in 9 cycles.
+* 40 cycles after a flip of bit 6 of ITCM word ``0x1d60`` at cycle 1392 of
+  ``randiss_large_6``. The group's fetch ECC flag made the divider correct its bypassed
+  divisor with the check bits of an older register-file word, so the kept result missed. The
+  same injection still takes 40 cycles on the final RTL (see ``doc/known_issues.rst``).
+
+CI subset
+---------
+
+``make fi-ci`` ran 1,000 injections on ``load_store``, ``mem_same_bundle``,
+``store_drain_split``, ``mac_chain``, ``dsp_acc``, ``mul_div``, ``rand_large_1``,
+``rand_large_2``, ``randiss_large_3``, ``ext_fence_i``, ``exc_branch``, ``retry_divide`` and
+``pipe_split_bus``. Three of them make device accesses over the AXI master and one fetches
+through the I-cache.
+
+============ ======== ========= ============= ============= ======
+Flop class   Masked   Corrected Data failure  Flow failure  Hang
+============ ======== ========= ============= ============= ======
 pipeline     741      58        0             0             1
 regfile      89       11        0             0             0
 tcm          54       46        0             0             0
